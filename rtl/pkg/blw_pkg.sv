@@ -1,0 +1,470 @@
+// Billow-CI shared types, widths, map layout and link formats
+
+package blw_pkg;
+
+  // Timebase
+  localparam int unsigned SlotCycles = 2560;
+  localparam int unsigned PdmDiv = 20;
+  localparam int unsigned LinkBitCycles = 40;
+  localparam int unsigned LinkChipCycles = 20;
+  localparam int unsigned LinkChipsPerSlot = 128;
+  localparam int unsigned BtBitCycles = 320;
+  localparam int unsigned BtChipCycles = 160;
+  localparam int unsigned ComputePhase = 512;
+  localparam int unsigned FrameStartPhase = 8;
+  localparam int unsigned PlayoutDelaySlots = 2;
+  localparam int unsigned NoMapFrameSlots = 6;
+  localparam int unsigned FrameSlotsMin = 6;
+  localparam int unsigned FrameSlotsMax = 48;
+  localparam int unsigned SlotPhaseW = 12;
+  localparam int unsigned TimestampW = 32;
+
+  // Channels and electrodes
+  localparam int unsigned NumChannels = 24;
+  localparam int unsigned NumElectrodes = 24;
+  localparam int unsigned ChanW = 5;
+  localparam int unsigned ElecW = 5;
+  localparam int unsigned LevelW = 8;
+  localparam int unsigned FrameSlotsW = 6;
+  localparam int unsigned ChanCountMin = 4;
+
+  // Audio words
+  localparam int unsigned SampleW = 18;
+  localparam int unsigned CoefW = 16;
+  localparam int unsigned FirTaps = 128;
+  localparam int unsigned TapW = 7;
+  localparam int unsigned MacAccW = 42;
+  localparam int unsigned FbOutW = 24;
+
+  // Log domain (Q6.12 log2 units)
+  localparam int unsigned LogW = 18;
+  localparam int unsigned LogFrac = 12;
+  localparam int unsigned GainW = 16;
+
+  // Streams of the half-band tree
+  typedef enum logic [1:0] {
+    Stream24k = 2'd0,
+    Stream12k = 2'd1,
+    Stream6k  = 2'd2
+  } stream_e;
+
+  // History RAM: 24k at 0, 12k at 256, 6k at 512, every stream written at 24 kHz
+  localparam int unsigned HistDepth = 1024;
+  localparam int unsigned HistAddrW = 10;
+  localparam int unsigned HistCheckW = 6;
+  localparam int unsigned HistCodeW = SampleW + HistCheckW;
+
+  // Coefficient RAM: channel * 128 + tap, {im, re}
+  localparam int unsigned CoefDepth = NumChannels * FirTaps;
+  localparam int unsigned CoefAddrW = 12;
+  localparam int unsigned CoefDataW = 2 * CoefW;
+  localparam int unsigned CoefCheckW = 7;
+  localparam int unsigned CoefCodeW = CoefDataW + CoefCheckW;
+
+  // Map image
+  localparam int unsigned MapWords = 128;
+  localparam int unsigned MapAddrW = 7;
+
+  localparam int unsigned MapWCfg = 0;
+  localparam int unsigned MapWRate = 1;
+  localparam int unsigned MapWAgc0 = 2;
+  localparam int unsigned MapWAgc1 = 3;
+  localparam int unsigned MapWEnv = 4;
+  localparam int unsigned MapWNr0 = 5;
+  localparam int unsigned MapWNr1 = 6;
+  localparam int unsigned MapWNr2 = 7;
+  localparam int unsigned MapWLoud0 = 8;
+  localparam int unsigned MapWLoud1 = 9;
+  localparam int unsigned MapWMic0 = 10;
+  localparam int unsigned MapWMic1 = 11;
+  localparam int unsigned MapWMic2 = 12;
+  localparam int unsigned MapWBf0 = 13;
+  localparam int unsigned MapWBf1 = 14;
+  localparam int unsigned MapWLink = 15;
+  localparam int unsigned MapWBfFir = 16;
+  localparam int unsigned MapWImp = 20;
+  localparam int unsigned MapWChan = 32;
+  localparam int unsigned MapWElecA = 56;
+  localparam int unsigned MapWElecB = 80;
+  localparam int unsigned MapWLoudTab = 104;
+  localparam int unsigned MapWCrc = 127;
+
+  localparam int unsigned BfFirTaps = 8;
+  localparam int unsigned LoudPoints = 33;
+  localparam int unsigned LoudPointW = 16;
+  localparam int unsigned LoudOne = 32768;
+
+  // Link limits
+  localparam int unsigned GuardChips = 8;
+  localparam int unsigned ChargeW = 24;
+  localparam int unsigned CurrentW = 15;
+  localparam int unsigned NlmsTaps = 8;
+
+  typedef enum logic {
+    StratCis  = 1'b0,
+    StratNofM = 1'b1
+  } strategy_e;
+
+  typedef enum logic [1:0] {
+    SrcMic = 2'd0,
+    SrcAux = 2'd1,
+    SrcMix = 2'd2
+  } input_src_e;
+
+  typedef enum logic [1:0] {
+    BfOmni     = 2'd0,
+    BfFixed    = 2'd1,
+    BfAdaptive = 2'd2
+  } bf_mode_e;
+
+  // Decoded map fields
+  typedef struct packed {
+    logic [ElecW-1:0]  electrode;
+    logic              enable;
+    logic [1:0]        div_code;
+    logic [2:0]        div_phase;
+    logic [ChanW-1:0]  order;
+    logic [GainW-1:0]  gain_offset;
+  } map_chan_t;
+
+  typedef struct packed {
+    logic [LevelW-1:0]  t_level;
+    logic [LevelW-1:0]  c_level;
+    logic [15:0]        rate_limit;
+    logic [ChargeW-1:0] charge_limit;
+    logic               enable;
+  } map_elec_t;
+
+  typedef struct packed {
+    strategy_e                    strategy;
+    logic [ChanW-1:0]             n_select;
+    logic [FrameSlotsW-1:0]       frame_slots;
+    input_src_e                   input_src;
+    bf_mode_e                     bf_mode;
+    logic [7:0]                   phase_width;
+    logic [7:0]                   phase_gap;
+    logic [15:0]                  agg_rate_limit;
+    logic [7:0]                   min_interval;
+    logic signed [LogW-1:0]       agc_threshold;
+    logic [7:0]                   agc_slope;
+    logic [4:0]                   agc_fast_attack;
+    logic [4:0]                   agc_fast_release;
+    logic [4:0]                   agc_slow_attack;
+    logic [4:0]                   agc_slow_release;
+    logic [15:0]                  env_alpha;
+    logic [7:0]                   mix_aux_weight;
+    logic [15:0]                  nr_knee;
+    logic [15:0]                  nr_rise;
+    logic [15:0]                  nr_floor;
+    logic [8:0]                   nr_slope;
+    logic [15:0]                  nr_slew_up;
+    logic [15:0]                  nr_slew_down;
+    logic signed [LogW-1:0]       win_base;
+    logic [15:0]                  win_width;
+    logic [15:0]                  win_recip;
+    logic [15:0]                  mic_stuck_clocks;
+    logic [15:0]                  mic_sat_level;
+    logic [15:0]                  mic_sat_count;
+    logic [7:0]                   mic_mismatch;
+    logic [15:0]                  mic_mismatch_hold;
+    logic [15:0]                  mic_recovery_hold;
+    logic [7:0]                   bf_mu;
+    logic [15:0]                  bf_tap_bound;
+    logic [15:0]                  bf_div_margin;
+    logic [15:0]                  bf_div_hold;
+    logic [7:0]                   bt_timeout;
+    logic [7:0]                   cmd_timeout;
+    logic [3:0]                   cmd_retries;
+    logic [15:0]                  imp_low;
+    logic [15:0]                  imp_high;
+    logic [BfFirTaps-1:0][CoefW-1:0]         bf_fir;
+    map_chan_t [NumChannels-1:0]             chan;
+    map_elec_t [NumElectrodes-1:0]           elec;
+    logic [LoudPoints-1:0][LoudPointW-1:0]   loud_tab;
+  } map_fields_t;
+
+  // Values the checker derives once per map and keeps beside its bank
+  typedef struct packed {
+    logic [ChanW:0]                          chan_count;
+    logic [FrameSlotsW-1:0]                  pulses_per_frame;
+    logic [NumChannels-1:0][ChanW-1:0]       order_chan;
+    logic [NumElectrodes-1:0][LevelW-1:0]    charge_level;
+  } map_derived_t;
+
+  typedef logic [MapWords-1:0][31:0] map_image_t;
+
+  function automatic map_fields_t blw_map_decode(input map_image_t img);
+    map_fields_t m;
+    m = '0;
+    m.strategy         = strategy_e'(img[MapWCfg][0]);
+    m.n_select         = img[MapWCfg][5:1];
+    m.frame_slots      = img[MapWCfg][11:6];
+    m.input_src        = input_src_e'(img[MapWCfg][13:12]);
+    m.bf_mode          = bf_mode_e'(img[MapWCfg][15:14]);
+    m.phase_width      = img[MapWCfg][23:16];
+    m.phase_gap        = img[MapWCfg][31:24];
+    m.agg_rate_limit   = img[MapWRate][15:0];
+    m.min_interval     = img[MapWRate][23:16];
+    m.agc_threshold    = img[MapWAgc0][17:0];
+    m.agc_slope        = img[MapWAgc0][25:18];
+    m.agc_fast_attack  = img[MapWAgc1][4:0];
+    m.agc_fast_release = img[MapWAgc1][12:8];
+    m.agc_slow_attack  = img[MapWAgc1][20:16];
+    m.agc_slow_release = img[MapWAgc1][28:24];
+    m.env_alpha        = img[MapWEnv][15:0];
+    m.mix_aux_weight   = img[MapWEnv][23:16];
+    m.nr_knee          = img[MapWNr0][15:0];
+    m.nr_rise          = img[MapWNr0][31:16];
+    m.nr_floor         = img[MapWNr1][15:0];
+    m.nr_slope         = img[MapWNr1][24:16];
+    m.nr_slew_up       = img[MapWNr2][15:0];
+    m.nr_slew_down     = img[MapWNr2][31:16];
+    m.win_base         = img[MapWLoud0][17:0];
+    m.win_width        = img[MapWLoud1][15:0];
+    m.win_recip        = img[MapWLoud1][31:16];
+    m.mic_stuck_clocks = img[MapWMic0][15:0];
+    m.mic_sat_level    = img[MapWMic0][31:16];
+    m.mic_sat_count    = img[MapWMic1][15:0];
+    m.mic_mismatch     = img[MapWMic1][23:16];
+    m.mic_mismatch_hold = img[MapWMic2][15:0];
+    m.mic_recovery_hold = img[MapWMic2][31:16];
+    m.bf_mu            = img[MapWBf0][7:0];
+    m.bf_tap_bound     = img[MapWBf0][23:8];
+    m.bf_div_margin    = img[MapWBf1][15:0];
+    m.bf_div_hold      = img[MapWBf1][31:16];
+    m.bt_timeout       = img[MapWLink][7:0];
+    m.cmd_timeout      = img[MapWLink][15:8];
+    m.cmd_retries      = img[MapWLink][19:16];
+    m.imp_low          = img[MapWImp][15:0];
+    m.imp_high         = img[MapWImp][31:16];
+    for (int t = 0; t < BfFirTaps; t++) begin
+      m.bf_fir[t] = img[MapWBfFir+t/2][16*(t%2)+:16];
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      m.chan[c].electrode   = img[MapWChan+c][4:0];
+      m.chan[c].enable      = img[MapWChan+c][5];
+      m.chan[c].div_code    = img[MapWChan+c][7:6];
+      m.chan[c].div_phase   = img[MapWChan+c][10:8];
+      m.chan[c].order       = img[MapWChan+c][15:11];
+      m.chan[c].gain_offset = img[MapWChan+c][31:16];
+    end
+    for (int e = 0; e < NumElectrodes; e++) begin
+      m.elec[e].t_level      = img[MapWElecA+e][7:0];
+      m.elec[e].c_level      = img[MapWElecA+e][15:8];
+      m.elec[e].rate_limit   = img[MapWElecA+e][31:16];
+      m.elec[e].charge_limit = img[MapWElecB+e][23:0];
+      m.elec[e].enable       = img[MapWElecB+e][24];
+    end
+    for (int p = 0; p < LoudPoints; p++) begin
+      m.loud_tab[p] = img[MapWLoudTab+p/2][16*(p%2)+:16];
+    end
+    return m;
+  endfunction
+
+  // Map checker reasons
+  typedef enum logic [4:0] {
+    RejNone       = 5'd0,
+    RejCrc        = 5'd1,
+    RejChanCount  = 5'd2,
+    RejElectrode  = 5'd3,
+    RejNRange     = 5'd4,
+    RejOrder      = 5'd5,
+    RejTAboveC    = 5'd6,
+    RejSlope      = 5'd7,
+    RejFrameLen   = 5'd8,
+    RejPulseWidth = 5'd9,
+    RejElecRate   = 5'd10,
+    RejInterval   = 5'd11,
+    RejAggRate    = 5'd12,
+    RejWindow     = 5'd13,
+    RejNrSlope    = 5'd14,
+    RejLoudTable  = 5'd15,
+    RejDivPhase   = 5'd16,
+    RejBusy       = 5'd17
+  } reject_e;
+
+  // Checker bounds
+  localparam int unsigned SlopeBoundStepsPerDb = 16;
+  localparam int unsigned NrSlopeMax = 256;
+  localparam int unsigned WinWidthMin = 8192;
+
+  // Fault classes, sticky except link loss
+  typedef enum logic [2:0] {
+    FaultRamDed     = 3'd0,
+    FaultMapCrc     = 3'd1,
+    FaultLoudness   = 3'd2,
+    FaultFramer     = 3'd3,
+    FaultWatchdog   = 3'd4,
+    FaultLinkLoss   = 3'd5
+  } fault_e;
+  localparam int unsigned NumFaults = 6;
+
+  // Event codes
+  typedef enum logic [7:0] {
+    EvMapAccepted    = 8'h01,
+    EvMapRejected    = 8'h02,
+    EvSwapCompute    = 8'h03,
+    EvSwapPlayout    = 8'h04,
+    EvMicFlags       = 8'h10,
+    EvMicsBothOut    = 8'h11,
+    EvI2sSlip        = 8'h12,
+    EvBfReset        = 8'h13,
+    EvPulseDropped   = 8'h20,
+    EvListOverrun    = 8'h21,
+    EvListPoisoned   = 8'h22,
+    EvLinkLost       = 8'h30,
+    EvLinkLocked     = 8'h31,
+    EvCmdDone        = 8'h32,
+    EvCmdFailed      = 8'h33,
+    EvBtCrcError     = 8'h34,
+    EvImpDisable     = 8'h35,
+    EvRamCorrected   = 8'h40,
+    EvScrubCorrected = 8'h41,
+    EvWatchdogFirst  = 8'h50,
+    EvFaultRamDed    = 8'h80,
+    EvFaultMapCrc    = 8'h81,
+    EvFaultLoudness  = 8'h82,
+    EvFaultFramer    = 8'h83,
+    EvFaultWatchdog  = 8'h84
+  } event_code_e;
+
+  localparam int unsigned EventArgW = 24;
+
+  typedef struct packed {
+    event_code_e            code;
+    logic [EventArgW-1:0]   arg;
+  } event_t;
+
+  // RAM identifiers in fault and event arguments
+  typedef enum logic [1:0] {
+    RamCoef = 2'd0,
+    RamHist = 2'd1
+  } ram_id_e;
+
+  // Channel-stream payloads
+  typedef struct packed {
+    logic signed [FbOutW-1:0] re;
+    logic signed [FbOutW-1:0] im;
+  } fb_result_t;
+
+  typedef struct packed {
+    logic [LogW-1:0] env;
+  } env_result_t;
+
+  typedef struct packed {
+    logic [LogW-1:0]        env;
+    logic signed [LogW-1:0] gain;
+  } nr_result_t;
+
+  typedef struct packed {
+    logic [LogW-1:0]   env;
+    logic [ElecW-1:0]  electrode;
+    logic [LevelW-1:0] level;
+    logic              mismatch;
+  } loud_result_t;
+
+  // Pulse list entry, selector to scheduler
+  typedef struct packed {
+    logic [ChanW-1:0]  slot;
+    logic [ChanW-1:0]  chan;
+    logic [ElecW-1:0]  electrode;
+    logic [LevelW-1:0] level;
+  } pulse_t;
+
+  // Forward link frame
+  localparam int unsigned FrameBits = 64;
+  localparam logic [15:0] SyncChips = 16'hE355;
+  localparam logic [15:0] Crc16Poly = 16'h1021;
+  localparam logic [15:0] Crc16Init = 16'hFFFF;
+  localparam logic [31:0] Crc32Poly = 32'h04C11DB7;
+
+  typedef enum logic [1:0] {
+    FrmIdle = 2'd0,
+    FrmStim = 2'd1,
+    FrmCmd  = 2'd2
+  } frame_kind_e;
+
+  typedef struct packed {
+    logic [ElecW-1:0]  electrode;
+    logic [LevelW-1:0] level;
+    logic [7:0]        phase_width;
+    logic [7:0]        phase_gap;
+    logic              polarity;
+    logic [5:0]        reserved;
+  } stim_body_t;
+
+  typedef enum logic [3:0] {
+    CmdNop        = 4'd0,
+    CmdRelock     = 4'd1,
+    CmdStatusPoll = 4'd2,
+    CmdMeasSetup  = 4'd3
+  } cmd_opcode_e;
+
+  typedef struct packed {
+    logic [3:0]  seq;
+    cmd_opcode_e opcode;
+    logic [23:0] arg;
+    logic [3:0]  reserved;
+  } cmd_body_t;
+
+  typedef struct packed {
+    logic        first_slot;
+    logic        reserved;
+    frame_kind_e kind;
+    logic [35:0] body;
+  } frame_head_t;
+
+  // Register byte offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegFaultStatus = 12'h014;
+  localparam logic [11:0] RegFaultClear = 12'h018;
+  localparam logic [11:0] RegMapCommit = 12'h01C;
+  localparam logic [11:0] RegMapStatus = 12'h020;
+  localparam logic [11:0] RegElecDisable = 12'h024;
+  localparam logic [11:0] RegElecAutoDisable = 12'h028;
+  localparam logic [11:0] RegWdogLoad = 12'h02C;
+  localparam logic [11:0] RegWdogKick = 12'h030;
+  localparam logic [11:0] RegTimestamp = 12'h034;
+  localparam logic [11:0] RegFrameCount = 12'h038;
+  localparam logic [11:0] RegCoefAddr = 12'h040;
+  localparam logic [11:0] RegCoefData = 12'h044;
+  localparam logic [11:0] RegStreamSel0 = 12'h048;
+  localparam logic [11:0] RegStreamSel1 = 12'h04C;
+  localparam logic [11:0] RegEventCount = 12'h050;
+  localparam logic [11:0] RegEventTime = 12'h054;
+  localparam logic [11:0] RegEventData = 12'h058;
+  localparam logic [11:0] RegFaultTime = 12'h060;
+  localparam logic [11:0] RegLinkStatus = 12'h080;
+  localparam logic [11:0] RegCmdPush = 12'h084;
+  localparam logic [11:0] RegCmdStatus = 12'h088;
+  localparam logic [11:0] RegScrubCtrl = 12'h08C;
+  localparam logic [11:0] RegScrubStatus = 12'h090;
+  localparam logic [11:0] RegImpedance = 12'h100;
+  localparam logic [11:0] RegMapStaging = 12'h200;
+  localparam logic [11:0] RegMapActive = 12'h400;
+
+  localparam logic [31:0] BlockId = 32'h424C_5731;
+  localparam logic [31:0] CommitKey = 32'h434D_4954;
+  localparam logic [31:0] KickKey = 32'h4B49_434B;
+
+  // Back-telemetry frame: sync 8, type 4, seq 4, payload 16, CRC 16
+  localparam int unsigned BtFrameBits = 48;
+
+  typedef enum logic [3:0] {
+    BtStatus    = 4'd0,
+    BtAck       = 4'd1,
+    BtImpedance = 4'd2,
+    BtRelockAck = 4'd3
+  } bt_kind_e;
+
+  typedef struct packed {
+    bt_kind_e    kind;
+    logic [3:0]  seq;
+    logic [15:0] payload;
+  } bt_head_t;
+
+endpackage
