@@ -1,0 +1,63 @@
+# Billow-CI build and test entry points
+
+include tools/tools.mk
+
+BUILD ?= build
+TOP := blw_top
+RTL_F := rtl/blw.f
+CHK_F := rtl/blw_chk.f
+SIM_F := dv/sim/sram_models.f
+VLT_WAIVERS := rtl/lint/waivers.vlt
+
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top elab \
+        mutants model synth clean help
+
+all: lint test elab
+
+# What continuous integration runs
+ci: lint test elab mutants
+
+help:
+	@echo "lint      Verilator -Wall and slang on the shipped build"
+	@echo "test      unit testbenches and top-level tests"
+	@echo "elab      synthesis front end: no latch, loop, undriven or multiply driven net"
+	@echo "mutants   one-line RTL faults against their catching tests"
+	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"
+	@echo "synth     full-size synthesis and timing (outside CI)"
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -f $(RTL_F)
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module $(TOP) $(VLT_WAIVERS) \
+	  -f $(RTL_F) -f $(CHK_F) -f $(SIM_F)
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F)
+	slang --top $(TOP) -f $(RTL_F) -f $(CHK_F) -f $(SIM_F)
+
+test: test-unit test-top
+
+test-unit:
+	SIM_UNIT=$(abspath $(SIM_UNIT)) scripts/run_unit_tests.sh $(BUILD)/unit $(TESTS)
+
+test-unit-verilator:
+	SIM_UNIT=$(abspath scripts/sim_unit_verilator.sh) scripts/run_unit_tests.sh $(BUILD)/unit-verilator $(TESTS)
+
+test-top:
+	$(MAKE) -C dv/harness BUILD=$(abspath $(BUILD))/top VERILATE="$(SIM_VERILATE)" run
+
+elab:
+	$(ELAB_CMD)
+
+mutants:
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim $(abspath $(SIM_UNIT))
+
+model:
+	$(MAKE) -C dv/model/murphi BUILD=$(abspath $(BUILD))/model run
+
+synth:
+	$(MAKE) -f tools/synth.mk BUILD=$(abspath $(BUILD))/synth synth
+
+clean:
+	rm -rf $(BUILD)
