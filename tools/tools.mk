@@ -1,0 +1,14 @@
+# Team tool commands, included by the top Makefile
+
+TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+# Simulator: unit testbenches and the C++ top-level harness
+SIM_UNIT ?= $(TOOLS_DIR)sim_unit.sh
+SIM_VERILATE ?= poppy verilate
+
+# Elaboration check of the whole design
+ELAB_CMD = gatesyn lint --top blw_top --rules chip --no-latches --empty-blackboxes \
+           --ours syn/blw_sram_boxes.v -f rtl/blw.f
+
+# Synthesis
+SYNTH_CMD = gatesyn
