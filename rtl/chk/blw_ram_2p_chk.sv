@@ -1,0 +1,54 @@
+// Assertions on blw_ram_2p
+
+module blw_ram_2p_chk #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 32
+) (
+    input logic                     clk_i,
+    input logic                     a_req_i,
+    input logic                     a_we_i,
+    input logic [$clog2(Depth)-1:0] a_addr_i,
+    input logic                     b_req_i,
+    input logic                     b_we_i,
+    input logic [$clog2(Depth)-1:0] b_addr_i
+);
+
+  // Known controls
+  a_a_addr_known :
+  assert property (@(posedge clk_i) a_req_i |-> !$isunknown({a_we_i, a_addr_i}))
+  else $error("%m: unknown address or write enable on port a");
+
+  a_b_addr_known :
+  assert property (@(posedge clk_i) b_req_i |-> !$isunknown({b_we_i, b_addr_i}))
+  else $error("%m: unknown address or write enable on port b");
+
+  a_a_addr_range :
+  assert property (@(posedge clk_i) a_req_i |-> int'(a_addr_i) < Depth)
+  else $error("%m: port a address %0d beyond depth", a_addr_i);
+
+  a_b_addr_range :
+  assert property (@(posedge clk_i) b_req_i |-> int'(b_addr_i) < Depth)
+  else $error("%m: port b address %0d beyond depth", b_addr_i);
+
+  // The macro has no collision logic, so a write must never meet another access
+  a_no_collision :
+  assert property (@(posedge clk_i) a_req_i && b_req_i && (a_we_i || b_we_i) |-> a_addr_i != b_addr_i)
+  else $error("%m: ports a and b access address %0d together with a write", a_addr_i);
+
+  logic unused_width;
+  assign unused_width = (Width == 0);
+
+endmodule
+
+bind blw_ram_2p blw_ram_2p_chk #(
+    .Depth(Depth),
+    .Width(Width)
+) u_blw_ram_2p_chk (
+    .clk_i   (clk_i),
+    .a_req_i (a_req_i),
+    .a_we_i  (a_we_i),
+    .a_addr_i(a_addr_i),
+    .b_req_i (b_req_i),
+    .b_we_i  (b_we_i),
+    .b_addr_i(b_addr_i)
+);
