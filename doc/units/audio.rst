@@ -1,0 +1,313 @@
+Audio half
+==========
+
+The audio half turns the two PDM microphones and the I2S input into one 24 kHz sample
+stream for the filterbank. Every stage runs once per slot of 2,560 cycles, so none of
+them needs more than one multiplier. The front end delivers the front, rear and
+auxiliary samples at phase 0 of each slot, the beamformer answers 67 cycles later
+and the AGC 12 cycles after that, so the sample reaches the filterbank's half-band tree
+long before the compute tick at phase 512.
+
+All samples are 18-bit signed with full scale at +/-2^17. Rounding is always "round half
+up", that is ``(v + 2^(s-1)) >>> s`` for a right shift by s, and saturation clamps to the
+target width. Where a step below says "saturate", the range is that of its result width.
+
+Timebase
+--------
+
+``blw_timebase`` holds the slot phase counter (0 to 2,559) and two sub-counters of 20 and
+40 cycles that are cleared with it, because 2,560 is a multiple of 40. Everything on
+``blw_tick_if`` is decoded from these counters.
+
+================  ==================================================================
+Signal            High in the cycles where
+================  ==================================================================
+``slot_tick``     slot phase is 0
+``pdm_clk``       slot phase mod 20 is 0 to 9
+``pdm_fall_en``   slot phase mod 20 is 9
+``pdm_rise_en``   slot phase mod 20 is 19
+``chip_en``       slot phase mod 20 is 8
+``bit_en``        slot phase mod 40 is 8
+``bt_sample_en``  slot phase mod 10 is 0
+``compute_tick``  slot phase is 512 and the frame's slot countdown has reached zero
+``playout_tick``  slot tick two slots after the slot of a compute tick
+================  ==================================================================
+
+The first cycle after reset is phase 0 of slot 0, and the first compute tick falls at
+phase 512 of slot 0. In the cycle after every compute tick we load the countdown with F,
+which is ``frame_slots`` of the compute map view, or 6 while the view's ``valid`` is low.
+A value below 6 is taken as 6 (a committed map never has one). The countdown steps down
+on each slot tick, and the next compute tick comes at phase 512 of the slot where it is
+zero, which is exactly F slots later. A change of the view at any other time only affects
+the frame after the next compute tick.
+
+``slot_count`` and ``frame_count`` count slot ticks and compute ticks since reset. Each
+one increments on the clock edge that ends its tick cycle, so during the tick cycle of
+slot s the slot count still reads s, and during compute tick k the frame count reads k.
+A unit that needs the list number latches ``frame_count`` on the compute tick.
+
+Front end
+---------
+
+PDM receiver
+~~~~~~~~~~~~
+
+``pdm_clk_o`` is ``pdm_clk`` delayed by one register, so the pin is high in cycles 1 to 10
+of each PDM period and low in cycles 11 to 20. The data line passes ``blw_sync`` (two
+stages). We take the front bit from the synchronizer two cycles after ``pdm_fall_en`` and
+the rear bit two cycles after ``pdm_rise_en``. These are the line levels in cycles 9 and
+19 of the period, one cycle before the pin edge. A 1 counts as +1 and a 0 as -1.
+
+CIC decimator
+~~~~~~~~~~~~~
+
+Each microphone has a fourth-order CIC with rate 32, in 22-bit two's complement that
+wraps. The integrators are registered: on every bit x,
+
+.. code-block:: text
+
+   i1 <= i1 + x
+   i2 <= i2 + i1      (old i1)
+   i3 <= i3 + i2      (old i2)
+   i4 <= i4 + i3      (old i3)
+
+The front end dumps ``i4`` at slot phases 2, 642, 1,282 and 1,922 (dumps 0 to 3 of the
+slot). Dump i after reset therefore holds the state after the first 32 i bits of each
+microphone, and the very first dump (phase 2 of slot 0) reads the zero state. The comb
+stages run one per cycle after the dump, each ``c_out = c_in - c_in(previous dump)``, and
+the result c is ready 5 cycles after the dump. A constant input of all ones gives
+c = 2^20, so 2^20 is full scale here.
+
+Half-band decimators
+~~~~~~~~~~~~~~~~~~~~
+
+Two half-band stages (``DecHb1``, 19 taps, and ``DecHb2``, 63 taps, both signed Q1.17 in
+``blw_coef_pkg``) share one 22 x 18 multiplier per microphone. Every CIC output is shifted
+into the first stage's history (h1[0] is the newest). After dumps 1 and 3 of a slot the
+first stage computes
+
+.. code-block:: text
+
+   u = saturate22( round( sum_k DecHb1[k] * h1[k], 17 ) )
+
+and shifts u into the second stage's history. After dump 3 the second stage computes
+
+.. code-block:: text
+
+   v = saturate18( round( sum_k DecHb2[k] * h2[k], 20 ) )
+
+The shift of 20 takes the CIC scale of 2^20 to the sample scale of 2^17. Both sums are
+exact in the 44-bit accumulator. Histories start at zero after reset.
+
+In model terms, with c[i] the CIC output of dump i counted from reset,
+u[m] = f1(c[2m+1], ..., c[2m+1-18]) and v[n] = f2(u[2n+1], ..., u[2n+1-62]). The second
+stage finishes near phase 2,020 of slot n, and v[n] goes out at phase 0 of slot n+1.
+The streams are not valid on the slot tick that coincides with the first cycle after
+reset, so after a block reset the first sample, v[0], appears on the tick of slot 1.
+
+I2S receiver
+~~~~~~~~~~~~
+
+SCK, WS and SD pass one three-bit ``blw_sync``, and we act on rising SCK edges seen on
+the synchronized clock. The first rising edge that sees WS low after an edge that saw
+it high starts a left word. The 24 rising edges after it shift in SD, MSB first, and
+the 24th completes the word w (signed). The sample is
+``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
+
+The sample is pushed into a two-entry FIFO, which is read on every slot tick.
+
+===========================================  ==========================================
+Case                                         Result
+===========================================  ==========================================
+read with at least one entry                 the oldest entry is output and removed
+read of an empty buffer, codec running       the last output repeats, ``I2sSlip`` arg 0
+second empty read in a row                   the codec counts as stopped, output is 0
+read while stopped                           output is 0, no event
+push into a full buffer without a read       the new sample is dropped, ``I2sSlip`` arg 1
+===========================================  ==========================================
+
+The codec counts as running from the first push after reset or after a stop. A push
+and a read in the same cycle on an empty buffer count as an empty read, and the pushed
+sample is kept, so the buffer settles at one entry.
+
+Microphone health
+~~~~~~~~~~~~~~~~~
+
+The monitor evaluates every check once per slot, on the samples the front end delivers
+at the slot tick. Every check is off while the map view is not valid, and each one is
+also off while its threshold field is zero.
+
+=====================  ==========================================================================
+Check                  Condition at the evaluation
+=====================  ==========================================================================
+stuck (per mic)        the PDM bits of that microphone have shown no transition for at least
+                       ``mic_stuck_clocks`` periods (a saturating count of equal successive bits)
+saturated (per mic)    the last ``mic_sat_count`` samples in a row all had
+                       abs(x) >= 2 * ``mic_sat_level``
+mismatch (pair)        neither microphone carried a stuck or saturated flag before this
+                       evaluation, and the coarse levels have differed by more than
+                       ``mic_mismatch`` for ``mic_mismatch_hold`` evaluations in a row
+=====================  ==========================================================================
+
+The coarse level of a microphone is taken from a smoothed magnitude
+``a <= a - (a >> 8) + abs(x)`` (26 bits unsigned, starting at zero). With p the index of
+the leading one of a, the coarse level is ``16 p`` plus the 4 bits below the leading
+one, so one step is 1/16 of a log2 unit (0.38 dB) and ``mic_mismatch`` is in those
+steps. When the mismatch flag sets, we record which microphone has the lower level
+(rear when its level is strictly lower), and the mismatch flag excludes only that one.
+
+A stuck or saturated flag sets at the evaluation where its condition holds. The flags
+of one microphone clear together at the ``mic_recovery_hold``-th evaluation in a row
+without a stuck or saturated condition on it (a hold of 0 or 1 clears at the first
+one). The mismatch flag clears the same way after ``mic_recovery_hold`` evaluations
+without the mismatch condition.
+
+A microphone is excluded (``mic_excluded_o``, bit 0 front, bit 1 rear) while it is stuck
+or saturated, or while it is the quieter one of a mismatch. Every change of the six
+flags raises ``MicFlags`` with the flags in bits 5:0 and the exclusions in bits 7:6.
+The event register keeps only the newest pending ``MicFlags`` and ``I2sSlip`` argument,
+so a change that follows the previous one before the control unit takes it replaces it.
+
+Beamformer
+----------
+
+``blw_beamformer`` runs a fixed micro-sequence on one 25 x 18 signed multiplier each
+time the front and rear samples arrive, and outputs one sample 67 cycles later. Its
+mode is fixed for the whole sample when it arrives:
+
+=============================  ===========================================================
+Condition                      Mode and output
+=============================  ===========================================================
+both microphones excluded      omni on zero, ``MicsBothOut`` when this state begins
+front excluded                 omni on the rear sample
+rear excluded                  omni on the front sample
+``bf_mode`` 1                  fixed, output c_f
+``bf_mode`` 2                  adaptive, output y
+otherwise                      omni on the front sample
+=============================  ===========================================================
+
+Histories f[k], r[k] and b[k] hold the last 8 front, rear and backward-cardioid samples
+(k = 0 is the current one). B[k] is ``bf_fir[k]`` in signed Q1.15, and the NLMS taps
+W[k] are 24-bit signed Q2.22, starting at zero. Every sample computes all of the
+following, whatever the mode.
+
+.. code-block:: text
+
+   c_f  = saturate18( round( (f[0] << 15) - sum_k B[k] * r[k], 15 ) )
+   b[0] = saturate18( round( (r[0] << 15) - sum_k B[k] * f[k], 15 ) )
+   y    = saturate18( round( (c_f << 22) - sum_k W[k] * b[k], 22 ) )
+
+   E    = sum_k b[k]^2 + 2^16
+   p    = index of the leading one of E           (16 .. 39)
+   R    = RecipTable[ 4 bits below the leading one of E ]
+   G    = round( R * bf_mu * y, 16 )
+   W[k] = saturate24( W[k] + round( G * b[k], p - 15 ) )     adaptive mode only
+
+RecipTable[i] is round(2^15 / (1 + (i + 0.5) / 16)), from 31,775 down to 16,644, so
+R * 2^-(p+15) approximates 1 / E and the update is ``bf_mu / 256`` times
+y * b[k] / E in tap units. There is no divide.
+
+The divergence guard then keeps two power estimates of 25 bits, starting at zero,
+
+.. code-block:: text
+
+   P_y <= P_y - (P_y >> 6) + (y^2 >> 16)
+   P_f <= P_f - (P_f >> 6) + (c_f^2 >> 16)
+
+and the sample is a power hit when
+
+.. code-block:: text
+
+   (P_y >> 6) << 12  >  ((P_f >> 6) * (4096 + bf_div_margin[11:0])) << bf_div_margin[15:12]
+
+which approximates "output power above forward-cardioid power by ``bf_div_margin`` log2
+units", with the fraction of 2^m taken as 1 + m linearly (at most 0.09 log2 units too
+low). In adaptive mode the taps are cleared, and ``BfReset`` is raised, when either
+
+* ``bf_tap_bound`` is not zero and some abs(W[k]) exceeds ``bf_tap_bound`` read as Q1.15
+  (``bf_tap_bound << 7`` in tap units), which sets bit 0 of the argument, or
+* ``bf_div_hold`` is not zero and this is the ``bf_div_hold``-th power hit in a row, which
+  sets bit 1.
+
+The run of power hits restarts after a reset of the taps, after a sample without a hit
+and after any sample that is not adaptive. Outside adaptive mode the taps are held at
+zero, so a return from a fallback starts from cleared taps.
+
+AGC
+---
+
+``blw_agc`` takes the beamformer output (``mic``) and the last auxiliary sample, and
+starts on every ``mic`` sample.
+
+.. code-block:: text
+
+   x = mic                                                    input_src 0 or 3
+   x = aux                                                    input_src 1
+   x = (mic * (256 - mix_aux_weight) + aux * mix_aux_weight + 128) >>> 8    input_src 2
+
+   L      = blw_log2(abs(x))                     Q6.12, 0 for x = 0
+   D      = track(D, L << 16)                    per detector, Q6.28, starts at 0
+   excess = max(0, (D >>> 16) - agc_threshold) * agc_slope
+   g      = -min(round(excess, 8), 2^17)         the smaller of the two detector gains
+   (m, s) = blw_exp2(g)                          m in Q1.15, s the integer part (s <= 0)
+   out    = saturate18( round( x * m, 15 - s ) ) 15 - s limited to 36
+
+``track`` moves the detector state D toward the target T by ``(T - D) >>> k``, with the
+attack shift k of the detector (``agc_fast_attack`` or ``agc_slow_attack``) when T > D
+and its release shift otherwise. ``agc_threshold`` is signed Q6.12 and ``agc_slope`` is
+Q0.8, the fraction of the excess above the threshold that is removed (a slope of 128 is
+a 2:1 compression). The exact ``blw_log2`` and ``blw_exp2`` functions are given in the
+library document. The output follows the ``mic`` sample by exactly 12 cycles.
+
+Events and timing summary
+-------------------------
+
+================  ====================  ===============  =====================================
+Unit              Output                Latency          Event codes
+================  ====================  ===============  =====================================
+front end         front, rear, aux      phase 0          ``MicFlags``, ``I2sSlip``
+beamformer        out                   67 cycles        ``MicsBothOut``, ``BfReset``
+AGC               out                   12 cycles        none
+================  ====================  ===============  =====================================
+
+Every event source holds one event until the control unit takes it. Every sample
+stream carries at most one sample per slot, and its receiver takes every sample (the
+bound checkers assert both).
+
+Verification
+------------
+
+Each testbench compares the RTL with a model written from this document, in Python for
+the decimator, beamformer and AGC and in behavioural SystemVerilog for the others. The
+figures were measured with ``make test-unit`` (the simulator) and also pass with
+``make test-unit-verilator``.
+
+============  ===========================================================  =====================================
+Testbench     What it checks                                               Result
+============  ===========================================================  =====================================
+timebase      every strobe in every cycle against a cycle-count model,     22 compute ticks, 9.4 million strobe
+              compute spacing for F = 6 (no map), 48, 6, 17 (mid-frame     checks, pass
+              change), 9 (change one cycle after the tick) and 2 (taken
+              as 6), playout ticks, both counters
+decimator     a second-order sigma-delta PDM stream (1 kHz at -6 dBFS      720 samples per microphone bit-exact
+              front, 3 kHz at -12 dBFS rear) through ``blw_frontend``,     on seeds 1 and 2, tone SNR 85.5 dB
+              every sample bit-exact, tone SNR over the last 480 samples   front and 82.0 dB rear (limit 70 dB)
+beamformer    3,640 samples through omni, fixed, adaptive, tap-bound and   every sample and event matches on
+              power divergence, front, rear and both excluded, and full-   seeds 1 to 3
+              scale noise, with a stalling event port
+agc           2,000 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
+              0), instant and slowest detectors, extreme threshold and
+              slope with full-scale noise
+i2s           a codec model with locked, fast (19-cycle half bits) and     193 reads, 1 drop and 3 repeats match
+              slow (21) stretches, idle and stopped periods, saturating    on seeds 1 and 2
+              words, every read and slip against a behavioural model
+mic_health    stuck front, saturated rear, dead front capsule with a       5,800 slots and 10 flag events match
+              toggling modulator, quiet rear, both stuck, map withdrawn,   on seeds 1 and 2
+              exclusions and every event against a behavioural model
+============  ===========================================================  =====================================
+
+The 70 dB SNR limit of the decimator test is the 70 dB input range of the accuracy
+target. The I2S and microphone-health testbenches drive ``blw_i2s_rx`` and
+``blw_mic_health`` alone, and inside ``blw_frontend`` both only see quiet inputs (the
+decimator test keeps the I2S pins idle and the map view invalid). No test covers the
+audio half after a soft datapath reset while the timebase keeps running.

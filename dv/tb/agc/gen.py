@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Stimulus and bit-true AGC model for tb_agc."""
+
+import math
+import argparse
+from pathlib import Path
+
+import numpy as np
+
+SAMPLE_W = 18
+LOG_FRAC = 12
+DET_FRAC = 16
+SLOPE_FRAC = 8
+MANT_FRAC = 15
+MAX_SHIFT = 36
+MIX_ONE = 256
+
+LOG_BASE = [round(65536 * math.log2(1 + k / 64)) for k in range(64)] + [65536]
+EXP_BASE = [round(2**20 * 2 ** (k / 64)) - 2**20 for k in range(64)] + [2**20]
+
+
+def log2_q612(x):
+    """Leading one, 64-segment table, linear interpolation, rounded to 12 bits."""
+    if x == 0:
+        return 0
+    exponent = x.bit_length() - 1
+    mant = ((x << 18) >> exponent) & 0x3FFFF
+    index, pos = mant >> 12, mant & 0xFFF
+    delta = LOG_BASE[index + 1] - LOG_BASE[index]
+    fraction = LOG_BASE[index] + ((delta * pos) >> 12)
+    return (exponent << LOG_FRAC) + ((fraction + 8) >> 4)
+
+
+def exp2_q612(x):
+    """Mantissa in Q1.15 and integer shift of 2^(x / 4096)."""
+    shift = x >> LOG_FRAC
+    index, pos = (x >> 6) & 63, x & 63
+    delta = EXP_BASE[index + 1] - EXP_BASE[index]
+    wide = 2**20 + EXP_BASE[index] + ((delta * pos) >> 6)
+    return ((wide + 16) >> 5) & 0xFFFF, shift
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+class Agc:
+    def __init__(self):
+        self.fast = 0
+        self.slow = 0
+
+    @staticmethod
+    def track(state, target, attack, release):
+        diff = target - state
+        return state + (diff >> (attack if target > state else release))
+
+    @staticmethod
+    def excess(state, threshold, slope):
+        over = (state >> DET_FRAC) - threshold
+        return 0 if over <= 0 else over * slope
+
+    @staticmethod
+    def attenuation(value):
+        rounded = (value + (1 << (SLOPE_FRAC - 1))) >> SLOPE_FRAC
+        return -(1 << 17) if rounded >= (1 << 17) else -rounded
+
+    def step(self, mic, aux, p):
+        src = p["src"]
+        if src == 1:
+            x = aux
+        elif src == 2:
+            x = (mic * (MIX_ONE - p["weight"]) + aux * p["weight"] + 128) >> 8
+        else:
+            x = mic
+        level = log2_q612(abs(x)) << DET_FRAC
+        self.fast = self.track(self.fast, level, p["fa"], p["fr"])
+        self.slow = self.track(self.slow, level, p["sa"], p["sr"])
+        fast_excess = self.excess(self.fast, p["thr"], p["slope"])
+        slow_excess = self.excess(self.slow, p["thr"], p["slope"])
+        gain = self.attenuation(max(fast_excess, slow_excess))
+        mant, shift = exp2_q612(gain)
+        out_shift = MAX_SHIFT if shift < -(MAX_SHIFT - MANT_FRAC) else MANT_FRAC - shift
+        return sat((x * mant + (1 << (out_shift - 1))) >> out_shift, SAMPLE_W)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out_dir", type=Path)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    out_dir = args.out_dir
+    out_dir.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    base = dict(src=0, weight=64, thr=14 << LOG_FRAC, slope=128, fa=2, fr=8, sa=6, sr=11)
+    segments = [
+        (400, dict(base), "steps"),
+        (300, dict(base, src=1), "steps"),
+        (300, dict(base, src=2, weight=200), "steps"),
+        (200, dict(base, src=2, weight=0), "steps"),
+        (200, dict(base, src=3, fa=0, fr=0, sa=31, sr=31), "steps"),
+        (300, dict(base, thr=-(20 << LOG_FRAC) & 0x3FFFF, slope=255, fa=1, fr=1), "noise"),
+        (300, dict(base, thr=(3 << LOG_FRAC) + 1234, slope=37, fa=4, fr=14, sa=9, sr=20), "noise"),
+    ]
+    model = Agc()
+    lines = []
+    expected = []
+    n = 0
+    for count, params, kind in segments:
+        thr = params["thr"]
+        signed_thr = thr - (1 << 18) if thr >= (1 << 17) else thr
+        p = dict(params, thr=signed_thr)
+        for i in range(count):
+            if kind == "steps":
+                amp = [0.003, 0.05, 0.7, 0.01, 0.9][(i // 60) % 5]
+                mic = sat(int(round(amp * 131072 * math.sin(2 * math.pi * 1000 * n / 24000))), SAMPLE_W)
+                aux = sat(int(round(0.3 * 131072 * math.sin(2 * math.pi * 450 * n / 24000))), SAMPLE_W)
+            else:
+                mic = int(rng.integers(-(1 << 17), 1 << 17))
+                aux = int(rng.integers(-(1 << 17), 1 << 17))
+            expected.append(model.step(mic, aux, p))
+            lines.append(f"{mic & 0x3FFFF:05x} {aux & 0x3FFFF:05x} {p['src']:x} {p['weight']:02x} "
+                         f"{thr & 0x3FFFF:05x} {p['slope']:02x} {p['fa']:02x} {p['fr']:02x} "
+                         f"{p['sa']:02x} {p['sr']:02x}\n")
+            n += 1
+    (out_dir / "stim.mem").write_text("".join(lines))
+    (out_dir / "expected.mem").write_text("".join(f"{y & 0x3FFFF:05x}\n" for y in expected))
+    (out_dir / "counts.txt").write_text(f"{len(lines)}\n")
+    attenuated = sum(1 for line, y in zip(lines, expected) if abs(y) < abs(int(line[:5], 16) - (1 << 18 if int(line[:5], 16) >> 17 else 0)))
+    print(f"model: {len(lines)} samples, {attenuated} attenuated")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,8 @@
+../../../rtl/pkg/blw_pkg.sv
+../../../rtl/if/blw_tick_if.sv
+../../../rtl/if/blw_map_if.sv
+../../../rtl/if/blw_sample_if.sv
+../../../rtl/if/blw_event_if.sv
+../../../rtl/audio/blw_beamformer.sv
+../../../rtl/chk/blw_beamformer_chk.sv
+tb_beamformer.sv

@@ -1,0 +1,22 @@
+../../../rtl/pkg/blw_pkg.sv
+../../../rtl/pkg/blw_coef_pkg.sv
+../../../rtl/if/blw_tick_if.sv
+../../../rtl/if/blw_map_if.sv
+../../../rtl/if/blw_sample_if.sv
+../../../rtl/if/blw_event_if.sv
+../../../rtl/lib/blw_sync.sv
+../../../rtl/audio/blw_timebase.sv
+../../../rtl/audio/blw_pdm_rx.sv
+../../../rtl/audio/blw_cic.sv
+../../../rtl/audio/blw_halfband_dec.sv
+../../../rtl/audio/blw_i2s_rx.sv
+../../../rtl/audio/blw_mic_health.sv
+../../../rtl/audio/blw_frontend.sv
+../../../rtl/chk/blw_timebase_chk.sv
+../../../rtl/chk/blw_pdm_rx_chk.sv
+../../../rtl/chk/blw_cic_chk.sv
+../../../rtl/chk/blw_halfband_dec_chk.sv
+../../../rtl/chk/blw_i2s_rx_chk.sv
+../../../rtl/chk/blw_mic_health_chk.sv
+../../../rtl/chk/blw_frontend_chk.sv
+tb_decimator.sv

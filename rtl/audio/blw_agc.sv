@@ -1,0 +1,241 @@
+// Broadband AGC with a fast and a slow level detector in the log2 domain. The
+// selected input's magnitude goes through blw_log2, each detector moves toward it
+// by a right shift (attack when rising, release when falling), and each detector
+// level above the threshold gives an attenuation of slope times the excess. The
+// larger attenuation is applied through blw_exp2 and one multiplier.
+
+module blw_agc
+  import blw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    blw_map_if.unit map,
+    blw_sample_if.rx mic,
+    blw_sample_if.rx aux,
+    blw_sample_if.tx out
+);
+
+  localparam int unsigned WeightW = 8;
+  localparam int unsigned MixW = SampleW + WeightW + 2;
+  localparam int unsigned DetFrac = 16;
+  localparam int unsigned DetW = LogW + DetFrac + 2;
+  localparam int unsigned OverW = LogW + 2;
+  localparam int unsigned SlopeFrac = 8;
+  localparam int unsigned SlopeW = 8;
+  localparam int unsigned ExcessW = OverW + SlopeW;
+  localparam int unsigned ShiftW = LogW - LogFrac;
+  localparam int unsigned MantW = 16;
+  localparam int unsigned MantFrac = 15;
+  localparam int unsigned ScaledW = SampleW + MantW + 1;
+  localparam int unsigned MaxShift = ScaledW + 1;
+  localparam int unsigned OutShiftW = $clog2(MaxShift + 1);
+  localparam int unsigned RoundW = MaxShift + 1;
+  localparam int MinGainShift = int'(MantFrac) - int'(MaxShift);
+
+  typedef logic signed [DetW-1:0] det_t;
+
+  logic signed [SampleW-1:0] aux_q;
+  logic signed [SampleW-1:0] input_q;
+  logic input_valid_q;
+  logic [SampleW-1:0] magnitude;
+  logic level_valid;
+  logic [LogW-1:0] level;
+  det_t fast_q;
+  det_t slow_q;
+  logic detect_valid_q;
+  logic [ExcessW-1:0] fast_excess_q;
+  logic [ExcessW-1:0] slow_excess_q;
+  logic excess_valid_q;
+  logic signed [LogW-1:0] gain;
+  logic gain_valid;
+  logic [MantW-1:0] gain_mant;
+  logic signed [ShiftW-1:0] gain_shift;
+  logic signed [ScaledW-1:0] scaled_q;
+  logic [OutShiftW-1:0] out_shift_q;
+  logic scaled_valid_q;
+  logic out_valid_q;
+  logic signed [SampleW-1:0] out_q;
+
+  logic signed [MixW-1:0] mix_sum;
+  logic signed [SampleW-1:0] selected;
+  det_t level_wide;
+  det_t fast_next;
+  det_t slow_next;
+
+  function automatic det_t track(input det_t state, input det_t target, input logic [4:0] attack,
+                                 input logic [4:0] release_shift);
+    det_t diff;
+    diff = target - state;
+    if (target > state) begin
+      return state + (diff >>> attack);
+    end
+    return state + (diff >>> release_shift);
+  endfunction
+
+  function automatic logic [ExcessW-1:0] excess(input det_t state, input logic [7:0] slope);
+    logic signed [OverW-1:0] over;
+    over = OverW'(state >>> DetFrac) - OverW'(map.fields.agc_threshold);
+    if (over <= 0) begin
+      return '0;
+    end
+    return ExcessW'(unsigned'(over)) * ExcessW'(slope);
+  endfunction
+
+  function automatic logic signed [LogW-1:0] attenuation(input logic [ExcessW-1:0] value);
+    logic [ExcessW-1:0] rounded;
+    rounded = (value + ExcessW'(1 << (SlopeFrac - 1))) >> SlopeFrac;
+    if (rounded >= ExcessW'(1 << (LogW - 1))) begin
+      return {1'b1, {(LogW - 1) {1'b0}}};
+    end
+    return -LogW'(rounded);
+  endfunction
+
+  function automatic logic signed [SampleW-1:0] saturate(input logic signed [RoundW-1:0] value);
+    if (value > RoundW'(2 ** (SampleW - 1) - 1)) begin
+      return {1'b0, {(SampleW - 1) {1'b1}}};
+    end else if (value < -RoundW'(2 ** (SampleW - 1))) begin
+      return {1'b1, {(SampleW - 1) {1'b0}}};
+    end
+    return value[SampleW-1:0];
+  endfunction
+
+  // Auxiliary sample, latest one
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aux_q <= '0;
+    end else if (aux.valid) begin
+      aux_q <= aux.data;
+    end
+  end
+
+  // Input select
+  assign mix_sum = MixW'(mic.data) * MixW'($signed(
+      {1'b0, 9'(256 - map.fields.mix_aux_weight)}
+  )) + MixW'(aux_q) * MixW'($signed(
+      {1'b0, map.fields.mix_aux_weight}
+  ));
+
+  always_comb begin
+    unique case (map.fields.input_src)
+      SrcAux:  selected = aux_q;
+      SrcMix:  selected = SampleW'((mix_sum + MixW'(1 << (WeightW - 1))) >>> WeightW);
+      default: selected = mic.data;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      input_valid_q <= 1'b0;
+      input_q <= '0;
+    end else begin
+      input_valid_q <= mic.valid;
+      if (mic.valid) begin
+        input_q <= selected;
+      end
+    end
+  end
+
+  // Level in log2
+  assign magnitude = input_q[SampleW-1] ? SampleW'(-input_q) : SampleW'(input_q);
+
+  blw_log2 #(
+      .InW(SampleW)
+  ) u_log2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(input_valid_q),
+      .x_i    (magnitude),
+      .valid_o(level_valid),
+      .y_o    (level)
+  );
+
+  // Detectors
+  assign level_wide = det_t'({level, {DetFrac{1'b0}}});
+  assign fast_next = track(
+      fast_q, level_wide, map.fields.agc_fast_attack, map.fields.agc_fast_release
+  );
+  assign slow_next = track(
+      slow_q, level_wide, map.fields.agc_slow_attack, map.fields.agc_slow_release
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fast_q <= '0;
+      slow_q <= '0;
+      detect_valid_q <= 1'b0;
+    end else begin
+      detect_valid_q <= level_valid;
+      if (level_valid) begin
+        fast_q <= fast_next;
+        slow_q <= slow_next;
+      end
+    end
+  end
+
+  // Compression
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fast_excess_q  <= '0;
+      slow_excess_q  <= '0;
+      excess_valid_q <= 1'b0;
+    end else begin
+      excess_valid_q <= detect_valid_q;
+      if (detect_valid_q) begin
+        fast_excess_q <= excess(fast_q, map.fields.agc_slope);
+        slow_excess_q <= excess(slow_q, map.fields.agc_slope);
+      end
+    end
+  end
+
+  assign gain = (fast_excess_q > slow_excess_q) ? attenuation(
+      fast_excess_q
+  ) : attenuation(
+      slow_excess_q
+  );
+
+  blw_exp2 u_exp2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(excess_valid_q),
+      .x_i    (gain),
+      .valid_o(gain_valid),
+      .mant_o (gain_mant),
+      .shift_o(gain_shift)
+  );
+
+  // Apply the gain
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scaled_valid_q <= 1'b0;
+      scaled_q <= '0;
+      out_shift_q <= '0;
+    end else begin
+      scaled_valid_q <= gain_valid;
+      if (gain_valid) begin
+        scaled_q <= ScaledW'(input_q) * ScaledW'($signed({1'b0, gain_mant}));
+        if (int'(gain_shift) < MinGainShift) begin
+          out_shift_q <= OutShiftW'(MaxShift);
+        end else begin
+          out_shift_q <= OutShiftW'(MantFrac - gain_shift);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
+    end else begin
+      out_valid_q <= scaled_valid_q;
+      if (scaled_valid_q) begin
+        out_q <=
+            saturate((RoundW'(scaled_q) + (RoundW'(1) <<< (out_shift_q - 1'b1))) >>> out_shift_q);
+      end
+    end
+  end
+
+  assign out.valid = out_valid_q;
+  assign out.data  = out_q;
+
+endmodule

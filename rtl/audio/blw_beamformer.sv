@@ -1,0 +1,510 @@
+// Two-microphone differential beamformer on one serial multiplier. Each sample runs
+// a fixed micro-sequence: forward cardioid, backward cardioid, NLMS filter output,
+// window energy, normalized tap update and the divergence guard. The mode comes
+// from the map unless the health monitor excludes a microphone, in which case we
+// pass the other one (or silence) and hold the NLMS taps at zero.
+
+module blw_beamformer
+  import blw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    blw_tick_if.dst tick,
+    blw_map_if.unit map,
+    blw_sample_if.rx front,
+    blw_sample_if.rx rear,
+    input logic [1:0] mic_excluded_i,
+    blw_sample_if.tx out,
+    blw_event_if.src events
+);
+
+  localparam int unsigned MulAW = 25;
+  localparam int unsigned MulBW = 18;
+  localparam int unsigned ProdW = MulAW + MulBW;
+  localparam int unsigned AccW = 48;
+  localparam int unsigned NlmsTapW = 24;
+  localparam int unsigned TapFrac = 22;
+  localparam int unsigned FirFrac = 15;
+  localparam int unsigned EnergyW = 40;
+  localparam int unsigned EnergyEps = 1 << 16;
+  localparam int unsigned EnergyMsbW = $clog2(EnergyW);
+  localparam int unsigned RecipIdxW = 4;
+  localparam int unsigned RecipW = 16;
+  localparam int unsigned GainShift = 16;
+  localparam int unsigned PowerW = 25;
+  localparam int unsigned PowerShift = 6;
+  localparam int unsigned PowerInShift = 16;
+  localparam int unsigned MarginOne = 4096;
+  localparam int unsigned MarginFrac = 12;
+  localparam int unsigned BoundShift = TapFrac - 15;
+  localparam int unsigned CountW = 16;
+  localparam int unsigned GuardW = ProdW + 16;
+  localparam int unsigned IdxW = $clog2(BfFirTaps);
+
+  typedef enum logic [3:0] {
+    OpIdle,
+    OpFwd,
+    OpBwd,
+    OpFilter,
+    OpEnergy,
+    OpStep,
+    OpGain,
+    OpUpdate,
+    OpOutPower,
+    OpFwdPower,
+    OpGuard,
+    OpFinish
+  } op_e;
+
+  typedef logic signed [SampleW-1:0] sample_t;
+  typedef logic signed [NlmsTapW-1:0] tap_t;
+
+  // Reciprocal of 1 + (i + 0.5) / 16 in Q1.15
+  localparam logic [RecipW-1:0] RecipTable[1<<RecipIdxW] = '{
+      16'd31775,
+      16'd29959,
+      16'd28340,
+      16'd26887,
+      16'd25575,
+      16'd24385,
+      16'd23302,
+      16'd22310,
+      16'd21400,
+      16'd20560,
+      16'd19784,
+      16'd19065,
+      16'd18396,
+      16'd17772,
+      16'd17190,
+      16'd16644
+  };
+
+  op_e op_q;
+  logic [IdxW-1:0] idx_q;
+  logic drain_q;
+  logic [1:0] drain_count_q;
+
+  sample_t front_hist_q[BfFirTaps];
+  sample_t rear_hist_q[BfFirTaps];
+  sample_t bwd_hist_q[BfFirTaps];
+  tap_t taps_q[NlmsTaps];
+  bf_mode_e mode_q;
+  logic [1:0] excluded_q;
+
+  sample_t fwd_q;
+  sample_t filtered_q;
+  logic [EnergyW-1:0] energy_q;
+  logic [EnergyMsbW-1:0] update_shift_q;
+  logic [MulAW-1:0] step_q;
+  logic signed [MulAW-1:0] gain_q;
+  logic [PowerW-1:0] out_power_q;
+  logic [PowerW-1:0] fwd_power_q;
+  logic guard_hit_q;
+  logic [CountW-1:0] div_run_q;
+
+  logic issue_valid_q;
+  op_e issue_op_q;
+  logic [IdxW-1:0] issue_idx_q;
+  logic issue_first_q;
+  logic issue_last_q;
+  logic signed [MulAW-1:0] mul_a_q;
+  logic signed [MulBW-1:0] mul_b_q;
+
+  logic prod_valid_q;
+  op_e prod_op_q;
+  logic [IdxW-1:0] prod_idx_q;
+  logic prod_first_q;
+  logic prod_last_q;
+  logic signed [ProdW-1:0] prod_q;
+  logic signed [AccW-1:0] acc_q;
+
+  logic out_valid_q;
+  sample_t out_q;
+  logic both_out_q;
+  logic reset_pending_q;
+  logic [EventArgW-1:0] reset_arg_q;
+  logic both_pending_q;
+  logic evt_valid_q;
+  event_t evt_q;
+
+  bf_mode_e mode_now;
+  logic adaptive;
+  logic op_last;
+  logic signed [MulAW-1:0] issue_a;
+  logic signed [MulBW-1:0] issue_b;
+  logic signed [AccW-1:0] acc_sum;
+  logic [EnergyMsbW-1:0] energy_msb;
+  logic [RecipIdxW-1:0] recip_index;
+  logic signed [ProdW-1:0] update_delta;
+  logic [BfFirTaps-1:0] over_bound;
+  logic divergence;
+  logic tap_diverged;
+  logic signed [NlmsTapW:0] tap_limit;
+  logic power_diverged;
+  sample_t omni_sample;
+  sample_t result;
+
+  function automatic logic signed [AccW-1:0] round_shift(input logic signed [AccW-1:0] value,
+                                                         input int unsigned shift);
+    return (value + (AccW'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic sample_t saturate_sample(input logic signed [AccW-1:0] value);
+    if (value > AccW'(2 ** (SampleW - 1) - 1)) begin
+      return {1'b0, {(SampleW - 1) {1'b1}}};
+    end else if (value < -AccW'(2 ** (SampleW - 1))) begin
+      return {1'b1, {(SampleW - 1) {1'b0}}};
+    end
+    return value[SampleW-1:0];
+  endfunction
+
+  function automatic tap_t saturate_tap(input logic signed [ProdW-1:0] value);
+    if (value > ProdW'(2 ** (NlmsTapW - 1) - 1)) begin
+      return {1'b0, {(NlmsTapW - 1) {1'b1}}};
+    end else if (value < -ProdW'(2 ** (NlmsTapW - 1))) begin
+      return {1'b1, {(NlmsTapW - 1) {1'b0}}};
+    end
+    return value[NlmsTapW-1:0];
+  endfunction
+
+  // Effective mode
+  always_comb begin
+    if (mic_excluded_i != 2'b00) begin
+      mode_now = BfOmni;
+    end else if (map.fields.bf_mode == BfFixed || map.fields.bf_mode == BfAdaptive) begin
+      mode_now = map.fields.bf_mode;
+    end else begin
+      mode_now = BfOmni;
+    end
+  end
+
+  assign adaptive = (mode_q == BfAdaptive);
+
+  // Sequencer
+  assign op_last = (op_q == OpFwd || op_q == OpBwd || op_q == OpFilter || op_q == OpEnergy
+      || op_q == OpUpdate) ? (idx_q == IdxW'(BfFirTaps - 1)) : 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      op_q <= OpIdle;
+      idx_q <= '0;
+      drain_q <= 1'b0;
+      drain_count_q <= '0;
+    end else if (op_q == OpIdle) begin
+      if (front.valid) begin
+        op_q  <= OpFwd;
+        idx_q <= '0;
+      end
+    end else if (op_q == OpFinish) begin
+      op_q <= OpIdle;
+    end else if (drain_q) begin
+      if (drain_count_q == 2'd1) begin
+        drain_q <= 1'b0;
+        idx_q <= '0;
+        op_q <= op_e'(op_q + 1'b1);
+      end
+      drain_count_q <= drain_count_q - 1'b1;
+    end else if (op_last) begin
+      drain_q <= 1'b1;
+      drain_count_q <= 2'd2;
+    end else begin
+      idx_q <= idx_q + 1'b1;
+    end
+  end
+
+  // Histories and mode, taken with the sample
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mode_q <= BfOmni;
+      excluded_q <= '0;
+      for (int unsigned k = 0; k < BfFirTaps; k++) begin
+        front_hist_q[k] <= '0;
+        rear_hist_q[k]  <= '0;
+      end
+    end else if (op_q == OpIdle && front.valid) begin
+      mode_q <= mode_now;
+      excluded_q <= mic_excluded_i;
+      front_hist_q[0] <= front.data;
+      rear_hist_q[0] <= rear.data;
+      for (int unsigned k = 1; k < BfFirTaps; k++) begin
+        front_hist_q[k] <= front_hist_q[k-1];
+        rear_hist_q[k]  <= rear_hist_q[k-1];
+      end
+    end
+  end
+
+  // Reciprocal of the window energy
+  always_comb begin
+    energy_msb = '0;
+    for (int unsigned b = 0; b < EnergyW; b++) begin
+      if (energy_q[b]) begin
+        energy_msb = EnergyMsbW'(b);
+      end
+    end
+    recip_index = RecipIdxW'(energy_q >> (energy_msb - EnergyMsbW'(RecipIdxW)));
+  end
+
+  // Operand select
+  always_comb begin
+    issue_a = '0;
+    issue_b = '0;
+    unique case (op_q)
+      OpFwd: begin
+        issue_a = MulAW'($signed(map.fields.bf_fir[idx_q]));
+        issue_b = rear_hist_q[idx_q];
+      end
+      OpBwd: begin
+        issue_a = MulAW'($signed(map.fields.bf_fir[idx_q]));
+        issue_b = front_hist_q[idx_q];
+      end
+      OpFilter: begin
+        issue_a = MulAW'(taps_q[idx_q]);
+        issue_b = bwd_hist_q[idx_q];
+      end
+      OpEnergy: begin
+        issue_a = MulAW'(bwd_hist_q[idx_q]);
+        issue_b = bwd_hist_q[idx_q];
+      end
+      OpStep: begin
+        issue_a = MulAW'(RecipTable[recip_index]);
+        issue_b = MulBW'(map.fields.bf_mu);
+      end
+      OpGain: begin
+        issue_a = step_q;
+        issue_b = filtered_q;
+      end
+      OpUpdate: begin
+        issue_a = gain_q;
+        issue_b = bwd_hist_q[idx_q];
+      end
+      OpOutPower: begin
+        issue_a = MulAW'(filtered_q);
+        issue_b = filtered_q;
+      end
+      OpFwdPower: begin
+        issue_a = MulAW'(fwd_q);
+        issue_b = fwd_q;
+      end
+      OpGuard: begin
+        issue_a = MulAW'(fwd_power_q >> PowerShift);
+        issue_b = MulBW'(MarginOne) + MulBW'(map.fields.bf_div_margin[MarginFrac-1:0]);
+      end
+      default: begin
+        issue_a = '0;
+        issue_b = '0;
+      end
+    endcase
+  end
+
+  // Issue and multiply
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_op_q <= OpIdle;
+      issue_idx_q <= '0;
+      issue_first_q <= 1'b0;
+      issue_last_q <= 1'b0;
+      mul_a_q <= '0;
+      mul_b_q <= '0;
+      prod_valid_q <= 1'b0;
+      prod_op_q <= OpIdle;
+      prod_idx_q <= '0;
+      prod_first_q <= 1'b0;
+      prod_last_q <= 1'b0;
+      prod_q <= '0;
+      update_shift_q <= '0;
+    end else begin
+      issue_valid_q <= (op_q != OpIdle) && (op_q != OpFinish) && !drain_q;
+      issue_op_q <= op_q;
+      issue_idx_q <= idx_q;
+      issue_first_q <= (idx_q == '0);
+      issue_last_q <= op_last;
+      mul_a_q <= issue_a;
+      mul_b_q <= issue_b;
+      if (op_q == OpStep && !drain_q) begin
+        update_shift_q <= energy_msb - EnergyMsbW'(FirFrac);
+      end
+      prod_valid_q <= issue_valid_q;
+      prod_op_q <= issue_op_q;
+      prod_idx_q <= issue_idx_q;
+      prod_first_q <= issue_first_q;
+      prod_last_q <= issue_last_q;
+      prod_q <= mul_a_q * mul_b_q;
+    end
+  end
+
+  // Retire
+  assign acc_sum = (prod_first_q ? AccW'(0) : acc_q) + AccW'(prod_q);
+  assign update_delta = (prod_q + (ProdW'(1) <<< (update_shift_q - 1'b1))) >>> update_shift_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+      fwd_q <= '0;
+      filtered_q <= '0;
+      energy_q <= '0;
+      step_q <= '0;
+      gain_q <= '0;
+      out_power_q <= '0;
+      fwd_power_q <= '0;
+      guard_hit_q <= 1'b0;
+      for (int unsigned k = 0; k < BfFirTaps; k++) begin
+        bwd_hist_q[k] <= '0;
+      end
+    end else if (prod_valid_q) begin
+      acc_q <= acc_sum;
+      if (prod_last_q) begin
+        unique case (prod_op_q)
+          OpFwd: begin
+            fwd_q <= saturate_sample(
+                round_shift((AccW'(front_hist_q[0]) <<< FirFrac) - acc_sum, FirFrac));
+          end
+          OpBwd: begin
+            bwd_hist_q[0] <= saturate_sample(
+                round_shift((AccW'(rear_hist_q[0]) <<< FirFrac) - acc_sum, FirFrac)
+            );
+            for (int unsigned k = 1; k < BfFirTaps; k++) begin
+              bwd_hist_q[k] <= bwd_hist_q[k-1];
+            end
+          end
+          OpFilter: begin
+            filtered_q <=
+                saturate_sample(round_shift((AccW'(fwd_q) <<< TapFrac) - acc_sum, TapFrac));
+          end
+          OpEnergy: begin
+            energy_q <= EnergyW'(acc_sum) + EnergyW'(EnergyEps);
+          end
+          OpStep: begin
+            step_q <= prod_q[MulAW-1:0];
+          end
+          OpGain: begin
+            gain_q <= MulAW'(round_shift(AccW'(prod_q), GainShift));
+          end
+          OpOutPower: begin
+            out_power_q <= out_power_q - (out_power_q >> PowerShift)
+                + PowerW'(prod_q >>> PowerInShift);
+          end
+          OpFwdPower: begin
+            fwd_power_q <= fwd_power_q - (fwd_power_q >> PowerShift)
+                + PowerW'(prod_q >>> PowerInShift);
+          end
+          OpGuard: begin
+            guard_hit_q <= (GuardW'(out_power_q >> PowerShift) << MarginFrac)
+                > (GuardW'(prod_q) << map.fields.bf_div_margin[CoefW-1:MarginFrac]);
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Tap update, bound and divergence
+  assign tap_limit = {2'b00, map.fields.bf_tap_bound, {BoundShift{1'b0}}};
+
+  always_comb begin
+    for (int unsigned k = 0; k < NlmsTaps; k++) begin
+      over_bound[k] = ((NlmsTapW + 1)'(taps_q[k]) > tap_limit)
+          || ((NlmsTapW + 1)'(taps_q[k]) < -tap_limit);
+    end
+  end
+
+  assign tap_diverged = (map.fields.bf_tap_bound != '0) && (over_bound != '0);
+  assign power_diverged = adaptive && guard_hit_q && (map.fields.bf_div_hold != '0)
+      && (div_run_q + 1'b1 >= map.fields.bf_div_hold);
+  assign divergence = adaptive && (tap_diverged || power_diverged);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      div_run_q <= '0;
+      for (int unsigned k = 0; k < NlmsTaps; k++) begin
+        taps_q[k] <= '0;
+      end
+    end else begin
+      if (prod_valid_q && prod_op_q == OpUpdate && adaptive) begin
+        taps_q[prod_idx_q] <= saturate_tap(ProdW'(taps_q[prod_idx_q]) + update_delta);
+      end
+      if (op_q == OpFinish) begin
+        if (!adaptive || divergence) begin
+          for (int unsigned k = 0; k < NlmsTaps; k++) begin
+            taps_q[k] <= '0;
+          end
+        end
+        if (!adaptive || divergence || !guard_hit_q) begin
+          div_run_q <= '0;
+        end else if (div_run_q != '1) begin
+          div_run_q <= div_run_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Output
+  always_comb begin
+    unique case (excluded_q)
+      2'b01:   omni_sample = rear_hist_q[0];
+      2'b11:   omni_sample = '0;
+      default: omni_sample = front_hist_q[0];
+    endcase
+    unique case (mode_q)
+      BfFixed:    result = fwd_q;
+      BfAdaptive: result = filtered_q;
+      default:    result = omni_sample;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
+    end else begin
+      out_valid_q <= (op_q == OpFinish);
+      if (op_q == OpFinish) begin
+        out_q <= result;
+      end
+    end
+  end
+
+  assign out.valid = out_valid_q;
+  assign out.data  = out_q;
+
+  // Events
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      both_out_q <= 1'b0;
+      reset_pending_q <= 1'b0;
+      reset_arg_q <= '0;
+      both_pending_q <= 1'b0;
+      evt_valid_q <= 1'b0;
+      evt_q <= '{code: EvBfReset, arg: '0};
+    end else begin
+      if (op_q == OpFinish) begin
+        both_out_q <= (excluded_q == 2'b11);
+        if (excluded_q == 2'b11 && !both_out_q) begin
+          both_pending_q <= 1'b1;
+        end
+        if (divergence) begin
+          reset_pending_q <= 1'b1;
+          reset_arg_q <= EventArgW'({power_diverged, tap_diverged});
+        end
+      end
+      if (evt_valid_q && events.ready) begin
+        evt_valid_q <= 1'b0;
+      end else if (!evt_valid_q && op_q != OpFinish) begin
+        if (both_pending_q) begin
+          evt_valid_q <= 1'b1;
+          evt_q <= '{code: EvMicsBothOut, arg: '0};
+          both_pending_q <= 1'b0;
+        end else if (reset_pending_q) begin
+          evt_valid_q <= 1'b1;
+          evt_q <= '{code: EvBfReset, arg: reset_arg_q};
+          reset_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign events.valid = evt_valid_q;
+  assign events.evt   = evt_q;
+
+endmodule

@@ -1,0 +1,257 @@
+// Audio front end: PDM receiver, one CIC and half-band chain per microphone, the
+// I2S receiver and the microphone health monitor. The CIC dumps at four fixed slot
+// phases, so the decimators stay aligned to the timebase and every stream delivers
+// the previous slot's sample at phase 0. Events from the health monitor and the
+// I2S buffer wait in one register each until the event port takes them.
+
+module blw_frontend
+  import blw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    blw_tick_if.dst tick,
+    input logic pdm_data_i,
+    input logic i2s_sck_i,
+    input logic i2s_ws_i,
+    input logic i2s_sd_i,
+    output logic pdm_clk_o,
+    blw_map_if.unit map,
+    blw_sample_if.tx front,
+    blw_sample_if.tx rear,
+    blw_sample_if.tx aux,
+    output logic [1:0] mic_excluded_o,
+    blw_event_if.src events
+);
+
+  localparam int unsigned CicW = 22;
+  localparam int unsigned CicOrder = 4;
+  localparam int unsigned DumpCycles = 640;
+  localparam int unsigned DumpPhase = 2;
+
+  logic running_q;
+  logic front_bit_valid;
+  logic front_bit;
+  logic rear_bit_valid;
+  logic rear_bit;
+  logic dump;
+  logic [1:0] dump_index;
+  logic [1:0] dump_index_q;
+  logic front_cic_valid;
+  logic rear_cic_valid;
+  logic signed [CicW-1:0] front_cic;
+  logic signed [CicW-1:0] rear_cic;
+  logic front_hb_valid;
+  logic rear_hb_valid;
+  logic signed [SampleW-1:0] front_hb;
+  logic signed [SampleW-1:0] rear_hb;
+  logic signed [SampleW-1:0] front_q;
+  logic signed [SampleW-1:0] rear_q;
+  logic sample_tick;
+
+  logic signed [SampleW-1:0] aux_data;
+  logic slip;
+  logic slip_drop;
+  logic mic_event;
+  logic [EventArgW-1:0] mic_event_arg;
+
+  logic mic_pending_q;
+  logic [EventArgW-1:0] mic_arg_q;
+  logic slip_pending_q;
+  logic [EventArgW-1:0] slip_arg_q;
+  logic evt_valid_q;
+  event_t evt_q;
+
+  // Streams run from the first slot tick after reset
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign sample_tick = tick.slot_tick && running_q;
+
+  // PDM pin
+  blw_pdm_rx u_pdm_rx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pdm_clk_i    (tick.pdm_clk),
+      .pdm_fall_en_i(tick.pdm_fall_en),
+      .pdm_rise_en_i(tick.pdm_rise_en),
+      .pdm_data_i   (pdm_data_i),
+      .pdm_clk_o    (pdm_clk_o),
+      .front_valid_o(front_bit_valid),
+      .front_bit_o  (front_bit),
+      .rear_valid_o (rear_bit_valid),
+      .rear_bit_o   (rear_bit)
+  );
+
+  // CIC dump schedule
+  // The rear bit of every 32nd PDM period lands at phase 1 mod 640, so both
+  // integrators hold a complete block one cycle later.
+  always_comb begin
+    dump = 1'b0;
+    dump_index = '0;
+    for (int unsigned d = 0; d < 4; d++) begin
+      if (tick.slot_phase == SlotPhaseW'(DumpPhase + d * DumpCycles)) begin
+        dump = 1'b1;
+        dump_index = 2'(d);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dump_index_q <= '0;
+    end else if (dump) begin
+      dump_index_q <= dump_index;
+    end
+  end
+
+  // Decimators
+  blw_cic #(
+      .Width(CicW),
+      .Order(CicOrder)
+  ) u_front_cic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(front_bit_valid),
+      .bit_i  (front_bit),
+      .dump_i (dump),
+      .valid_o(front_cic_valid),
+      .data_o (front_cic)
+  );
+
+  blw_cic #(
+      .Width(CicW),
+      .Order(CicOrder)
+  ) u_rear_cic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rear_bit_valid),
+      .bit_i  (rear_bit),
+      .dump_i (dump),
+      .valid_o(rear_cic_valid),
+      .data_o (rear_cic)
+  );
+
+  blw_halfband_dec #(
+      .InW(CicW)
+  ) u_front_hb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (front_cic_valid),
+      .data_i   (front_cic),
+      .compute_i(dump_index_q[0]),
+      .last_i   (dump_index_q[1]),
+      .valid_o  (front_hb_valid),
+      .data_o   (front_hb)
+  );
+
+  blw_halfband_dec #(
+      .InW(CicW)
+  ) u_rear_hb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (rear_cic_valid),
+      .data_i   (rear_cic),
+      .compute_i(dump_index_q[0]),
+      .last_i   (dump_index_q[1]),
+      .valid_o  (rear_hb_valid),
+      .data_o   (rear_hb)
+  );
+
+  // Hold until the slot tick
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      front_q <= '0;
+      rear_q  <= '0;
+    end else begin
+      if (front_hb_valid) begin
+        front_q <= front_hb;
+      end
+      if (rear_hb_valid) begin
+        rear_q <= rear_hb;
+      end
+    end
+  end
+
+  assign front.valid = sample_tick;
+  assign front.data  = front_q;
+  assign rear.valid  = sample_tick;
+  assign rear.data   = rear_q;
+
+  // Auxiliary input
+  blw_i2s_rx u_i2s_rx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .sck_i      (i2s_sck_i),
+      .ws_i       (i2s_ws_i),
+      .sd_i       (i2s_sd_i),
+      .read_i     (sample_tick),
+      .data_o     (aux_data),
+      .slip_o     (slip),
+      .slip_drop_o(slip_drop)
+  );
+
+  assign aux.valid = sample_tick;
+  assign aux.data  = aux_data;
+
+  // Microphone health
+  blw_mic_health u_mic_health (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .front_bit_valid_i(front_bit_valid),
+      .front_bit_i      (front_bit),
+      .rear_bit_valid_i (rear_bit_valid),
+      .rear_bit_i       (rear_bit),
+      .sample_valid_i   (sample_tick),
+      .front_i          (front_q),
+      .rear_i           (rear_q),
+      .map              (map),
+      .excluded_o       (mic_excluded_o),
+      .event_valid_o    (mic_event),
+      .event_arg_o      (mic_event_arg)
+  );
+
+  // Events
+  // A newer event of the same source replaces one that has not reached the port,
+  // so the log always shows the latest flags.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mic_pending_q <= 1'b0;
+      mic_arg_q <= '0;
+      slip_pending_q <= 1'b0;
+      slip_arg_q <= '0;
+      evt_valid_q <= 1'b0;
+      evt_q <= '{code: EvMicFlags, arg: '0};
+    end else begin
+      if (mic_event) begin
+        mic_pending_q <= 1'b1;
+        mic_arg_q <= mic_event_arg;
+      end
+      if (slip) begin
+        slip_pending_q <= 1'b1;
+        slip_arg_q <= EventArgW'(slip_drop);
+      end
+      if (evt_valid_q && events.ready) begin
+        evt_valid_q <= 1'b0;
+      end else if (!evt_valid_q) begin
+        if (mic_pending_q && !mic_event) begin
+          evt_valid_q <= 1'b1;
+          evt_q <= '{code: EvMicFlags, arg: mic_arg_q};
+          mic_pending_q <= 1'b0;
+        end else if (slip_pending_q && !slip) begin
+          evt_valid_q <= 1'b1;
+          evt_q <= '{code: EvI2sSlip, arg: slip_arg_q};
+          slip_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign events.valid = evt_valid_q;
+  assign events.evt   = evt_q;
+
+endmodule

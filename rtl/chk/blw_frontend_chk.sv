@@ -1,0 +1,48 @@
+// Front-end sample streams and event port
+
+module blw_frontend_chk
+  import blw_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    running_i,
+    input logic                    slot_tick_i,
+    input logic   [SlotPhaseW-1:0] slot_phase_i,
+    input logic                    front_valid_i,
+    input logic                    rear_valid_i,
+    input logic                    aux_valid_i,
+    input logic                    evt_valid_i,
+    input logic                    evt_ready_i,
+    input event_t                  evt_i
+);
+
+  // One sample per slot on every stream, at phase 0
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front_valid_i == rear_valid_i) && (front_valid_i == aux_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_valid_i |-> slot_phase_i == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_tick_i && running_i |-> front_valid_i);
+
+  // Event held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_valid_i && !evt_ready_i |=> evt_valid_i && $stable(
+      evt_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_valid_i |-> (evt_i.code == EvMicFlags) || (evt_i.code == EvI2sSlip));
+
+endmodule
+
+bind blw_frontend blw_frontend_chk u_blw_frontend_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .running_i    (running_q),
+    .slot_tick_i  (tick.slot_tick),
+    .slot_phase_i (tick.slot_phase),
+    .front_valid_i(front.valid),
+    .rear_valid_i (rear.valid),
+    .aux_valid_i  (aux.valid),
+    .evt_valid_i  (events.valid),
+    .evt_ready_i  (events.ready),
+    .evt_i        (events.evt)
+);

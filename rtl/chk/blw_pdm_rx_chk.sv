@@ -1,0 +1,30 @@
+// PDM receiver strobes and clock pin
+
+module blw_pdm_rx_chk (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic pdm_clk_i,
+    input logic pdm_clk_o,
+    input logic front_valid_o,
+    input logic rear_valid_o
+);
+
+  localparam int unsigned PdmDiv = blw_pkg::PdmDiv;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(front_valid_o && rear_valid_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front_valid_o |-> ##(PdmDiv / 2) rear_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rear_valid_o |-> ##(PdmDiv / 2) front_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> pdm_clk_o == $past(pdm_clk_i));
+
+endmodule
+
+bind blw_pdm_rx blw_pdm_rx_chk u_blw_pdm_rx_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pdm_clk_i    (pdm_clk_i),
+    .pdm_clk_o    (pdm_clk_o),
+    .front_valid_o(front_valid_o),
+    .rear_valid_o (rear_valid_o)
+);
