@@ -330,6 +330,15 @@ package blw_pkg;
 
   localparam int unsigned EventArgW = 24;
 
+  // Scheduler drop reasons, in EvPulseDropped arg[11:8]
+  typedef enum logic [3:0] {
+    DropBank     = 4'd1,
+    DropDisabled = 4'd2,
+    DropInterval = 4'd3,
+    DropRepeat   = 4'd4,
+    DropCount    = 4'd5
+  } drop_reason_e;
+
   typedef struct packed {
     event_code_e            code;
     logic [EventArgW-1:0]   arg;

@@ -1,0 +1,232 @@
+Scheduler and forward link framer
+=================================
+
+The playout side turns each pulse list from the selector into one forward frame per
+slot. The scheduler (``blw_scheduler``) holds two pulse lists. The selector fills one
+after every compute tick while the other plays, one entry per slot, and at the playout
+boundary the filled list takes over. Every entry is checked again as it issues, because
+a map swap or a run-time disable can arrive after the list was computed. The framer
+(``blw_link_framer``) takes the slot content on the slot tick, checks a pulse once more
+against the playout map, and sends a 64-bit frame starting at phase 8 of the slot.
+Frames are sent back to back, so the line carries one frame in every slot.
+
+Pulse lists
+-----------
+
+A list has 24 entries indexed by slot position. An n-of-m list packs its pulses into
+the first positions, and a CIS list puts each channel at its place in the stimulation
+order and leaves a gap where a channel is not a candidate. Each entry holds an
+electrode and a level with a valid bit, and the list carries these tags:
+
+========== ===============================================================================
+Tag        Meaning
+========== ===============================================================================
+open       the list was started by a compute tick and has not seen ``done`` yet
+complete   ``done`` arrived, with the entry count in ``count``
+bank       compute map bank, read in the cycle after the compute tick
+map valid  the compute map view was valid in that cycle
+armed      ``release_armed`` was high on the compute tick
+poisoned   a ``fault_pulse`` came between the compute tick and ``done`` (both included)
+flushed    ``mute`` rose after the compute tick
+stale      the previous list was still open at this list's compute tick
+========== ===============================================================================
+
+A list is clean when it is armed and not poisoned. The compute tick always opens the
+list that is not playing and clears its valid bits and tags. The selector then sends
+entries with ``valid`` and closes the list with ``done`` and the count, which may come
+alone or with the last entry. ``ready`` is low on the compute tick, so an entry or
+``done`` offered in that cycle is held by the selector and lands in the new list.
+Entries and ``done`` that arrive while no list is open are accepted and dropped.
+
+A pass that is still running at the next compute tick sends its remaining entries into
+the new list. We cannot tell them apart from the new pass, so the new list is marked
+stale and never plays. Its own pass is expected to be skipped by the selector. Note that
+a pass that runs late across two compute ticks would still mix two lists, and the
+scheduler does not detect that case.
+
+At the playout boundary the scheduler looks at the list filled since the last compute
+tick and takes the first rule that applies:
+
+#. Poisoned: the frame plays idle and ``EvListPoisoned`` is raised.
+#. Flushed (also by a mute that rises in the boundary cycle) or computed without a map:
+   the frame plays idle and no event is raised.
+#. Not complete, stale, or a ``count`` that differs from the number of entries received:
+   the frame plays idle and ``EvListOverrun`` is raised, unless the block is muted and
+   ``release_armed`` is low.
+#. Not muted: the list plays.
+#. Muted, ``release_armed`` high and the list armed: ``release_ok`` is asserted in the
+   boundary cycle and the list plays. Control clears ``mute`` on the same edge.
+#. Otherwise the frame plays idle.
+
+Mute
+----
+
+A rising ``mute`` flushes both lists and stops the playing list at once, so every
+following slot is idle. Lists opened while ``mute`` stays high are not flushed, which is
+how a release can happen at all. For example, after a double-bit error the list being
+filled is poisoned by the ``fault_pulse`` and flushed by the mute. The host clears the
+fault, control raises ``release_armed`` once its release conditions hold, and the first
+list whose compute tick sees ``release_armed`` high is armed. If no fault comes before
+its ``done``, that list releases the mute at its boundary.
+
+Slot issue
+----------
+
+On every slot tick the scheduler presents one slot on ``blw_slot_if`` with ``valid``
+high for that cycle. ``first_slot`` is set on the boundary slot, whether the frame plays
+or not. Position 0 is the boundary slot, and the position counts up with every slot
+tick. A slot is idle when no list plays, when the block is muted (except in the release
+cycle), when the entry at that position is not valid, or when the position is F or more
+for the playing map.
+
+An entry that is present is checked in this order. The first failing check turns the
+slot idle and raises ``EvPulseDropped`` with the reason in ``arg[11:8]`` and the
+electrode in ``arg[4:0]``.
+
+====== ======== ===================================================================
+Reason Name     Check that failed
+====== ======== ===================================================================
+1      bank     the map view is valid and its bank equals the list's bank tag
+2      disabled the electrode is below 24, enabled in the map and clear in ``elec_disable``
+3      interval slots since the electrode's last issued pulse reach ``min_interval``
+4      repeat   the electrode has not issued a pulse earlier in this frame
+5      count    fewer than ``pulses_per_frame`` pulses have issued in this frame
+====== ======== ===================================================================
+
+The interval is counted in slot ticks from the slot of the last issued pulse, so with
+``min_interval`` = 4 a pulse on electrode 3 in slot 10 allows the next one from slot 14.
+The counter saturates at 255 and starts saturated after reset. Only pulses that the
+scheduler issues count. A pulse that the framer later drops still counts, which errs on
+the safe side.
+
+The playout map view switches one cycle after the boundary, so at the boundary slot it
+still shows the old map. The checks of the boundary slot therefore read the compute map
+view, which already holds the map of the list about to play, because the compute side
+switched on that list's compute tick and the next compute tick is at least four slots
+away. Every other slot reads the playout view. ``elec_disable`` is read live.
+
+Framer
+------
+
+The framer latches the slot content when ``valid`` is high at phase 0. The final check
+runs in three pipeline stages. In the cycle after the slot tick it reads the playout
+map, which by then shows the new map at a boundary, and looks up the current of the
+level with ``blw_current_pkg::blw_current``. The next stage multiplies the current by
+``phase_width`` and the third compares. A pulse passes when the map is valid, the
+electrode is below 24, enabled and clear in ``elec_disable``, the level is at most the
+electrode's C level, and current times phase width is at most its charge limit. The
+comparison includes equality.
+
+At phase 8 the frame kind is chosen:
+
+* STIM when the slot carries a pulse, the final check passed and ``mute_i`` is low in
+  that cycle.
+* CMD when the slot had no pulse and a command was taken on the slot tick.
+* IDLE otherwise. A pulse that fails the final check goes out as IDLE and raises
+  ``EvFaultFramer`` with the level in ``arg[7:0]`` and the electrode in ``arg[12:8]``.
+
+A command is taken with ``ready`` in the slot tick cycle, and ``ready`` is high only in a
+cycle where the slot is valid and carries no pulse. A slot whose pulse is later turned
+into IDLE by the final check or by ``mute_i`` does not take a command. The reserved
+field of a command is sent as zero.
+
+Frame timing and format
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``link_tx_o`` is a register loaded on ``chip_en``. Chip k of the frame for slot s is
+loaded on the ``chip_en`` at phase 8 + 20k and is on the line from phase 9 + 20k to
+phase 28 + 20k, so chip 127 ends at phase 8 of the next slot, where the next frame
+begins. After reset the line is low until the first frame, which starts at phase 8 of
+the first slot tick the framer sees.
+
+The frame is 16 sync chips (E355, MSB first, sent raw) followed by 56 Manchester bits,
+a 1 sent as chips 1 then 0. The bits are the type nibble {``first_slot``, 0, kind}, the
+36-bit body and the CRC-16 of those 40 bits, all MSB first. The CRC is computed by
+``blw_crc16`` one bit at a time as each data bit leaves, and it replaces the head in the
+shift register after the last chip of bit 39. The STIM body is electrode, level,
+``phase_width``, ``phase_gap``, polarity 0 and six zero bits, the CMD body is sequence,
+opcode, argument and four zero bits, and the IDLE body is zero.
+
+Ports
+-----
+
+``blw_scheduler``:
+
+=============== ========= ==========================================================
+Port            Direction Description
+=============== ========= ==========================================================
+``clk_i``       in        clock
+``rst_ni``      in        datapath reset, synchronous, active low
+``tick``        dst       ``slot_tick``, ``compute_tick``, ``playout_tick``, ``frame_count``
+``list``        rx        pulse list from the selector
+``compute_map`` unit      compute side map view
+``playout_map`` unit      playout side map view
+``mute``        play      ``mute``, ``release_armed``, ``fault_pulse`` in, ``release_ok`` out
+``slot``        tx        slot content to the framer
+``events``      src       ``EvPulseDropped``, ``EvListOverrun``, ``EvListPoisoned``
+=============== ========= ==========================================================
+
+``blw_link_framer``:
+
+=============== ========= ==========================================================
+Port            Direction Description
+=============== ========= ==========================================================
+``clk_i``       in        clock
+``rst_ni``      in        datapath reset, synchronous, active low
+``tick``        dst       ``slot_tick``, ``slot_phase``, ``chip_en``
+``slot``        rx        slot content from the scheduler
+``cmd``         rx        command from the link supervisor
+``playout_map`` unit      playout side map view
+``mute_i``      in        mute from control, gates STIM frames at phase 8
+``link_tx_o``   out       Manchester chip stream
+``events``      src       ``EvFaultFramer``
+=============== ========= ==========================================================
+
+Both units hold one event at a time. At most one event arises per slot and control takes
+it within a few cycles, but an event that arrives while the previous one is still
+waiting is dropped.
+
+Checkers
+--------
+
+``blw_scheduler_chk`` asserts that ``slot.valid`` is high exactly on slot ticks, that
+``stim`` comes only with ``valid``, that ``first_slot`` comes only with a playout tick,
+that no electrode issues twice in one frame, that no pulse issues while muted except in
+the release cycle, and that ``release_ok`` comes only on a playout tick while muted. On
+the list it asserts that an offered entry is held while ``ready`` is low, that positions
+are below 24 and written once per list, that nothing follows ``done`` before the next
+compute tick, that ``count`` equals the entries sent, and that ``ready`` is low on the
+compute tick. ``blw_link_framer_chk`` asserts that no STIM frame starts while
+``mute_i`` is high, that every STIM frame has an enabled electrode and a level at most
+its C level, that a command is taken only in a valid slot without a pulse, that the line
+changes only in the cycle after ``chip_en``, and that the kind is never 3. Both check
+that a pending event is held until taken.
+
+Verification
+------------
+
+``tb_scheduler`` runs 6,000 slots of 64 cycles (the scheduler never reads the slot
+phase) against a behavioural model of the rules above, written in the testbench. The
+model keeps its own lists, reads the map it gave each list instead of the map views,
+and checks every slot's content, ``release_ok``, ``ready`` and every event. The stimulus
+has random maps of F from 6 to 20 slots that swap on about a third of the compute ticks
+(compute view on the compute tick, playout view on the boundary), random lists with
+gaps, repeats and more pulses than the count allows, run-time disables, selector passes
+that finish after the boundary or after the next compute tick, faults, host mutes and
+releases, a playout view on the wrong bank for a whole slot, and one reset in mid-run.
+The test also fails if a drop reason, an overrun, a stale list, a poisoned list, a
+flushed list or a release was never reached.
+
+``tb_framer`` runs 400 slots at full timing with its own Manchester decoder and CRC-16.
+It checks that the line is low before the first slot and after a reset, that the line
+changes only at chip boundaries starting at phase 9, and for every frame the sync
+chips, the Manchester coding, the type and body against a model of the kind rules, and
+the CRC. Charge limits are set at exactly current times width of a chosen level and one
+below it, and ``mute_i`` toggles around phase 8. The expected charge uses the same
+generated current table as the design, so a wrong table entry would not be found here.
+
+Both testbenches run on seeds 1, 2 and 3 under the simulator and under Verilator
+(``make test-unit TESTS="scheduler framer"`` and ``make test-unit-verilator
+TESTS="scheduler framer"``), and all six runs of each pass. Under Verilator the two
+seed-1 runs together reach every line of both units. No formal proof covers these units
+yet, and the framer has not yet run against the link supervisor.
