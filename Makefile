@@ -28,13 +28,13 @@ help:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -F $(RTL_F)
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module $(TOP) $(VLT_WAIVERS) \
-	  -f $(RTL_F) -f $(CHK_F) -f $(SIM_F)
+	  -F $(RTL_F) -F $(CHK_F) -F $(SIM_F)
 
 lint-slang:
-	slang --top $(TOP) -f $(RTL_F)
-	slang --top $(TOP) -f $(RTL_F) -f $(CHK_F) -f $(SIM_F)
+	slang --top $(TOP) -F $(RTL_F)
+	slang --top $(TOP) -F $(RTL_F) -F $(CHK_F) -F $(SIM_F)
 
 test: test-unit test-top
 
