@@ -8,7 +8,7 @@ SIM_VERILATE ?= poppy verilate
 
 # Elaboration check of the whole design
 ELAB_CMD = gatesyn lint --top blw_top --rules chip --no-latches --empty-blackboxes \
-           --ours syn/blw_sram_boxes.v -f rtl/blw.f
+           --ours syn/blw_sram_boxes.v -F rtl/blw.f
 
 # Synthesis
 SYNTH_CMD = gatesyn
