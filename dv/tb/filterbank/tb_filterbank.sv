@@ -1,0 +1,768 @@
+// Filterbank unit testbench, driven by the schedule from gen.py
+
+module tb_filterbank;
+
+  import blw_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned PassCyclesMax = 3200;
+  localparam int unsigned ResetCycles = 16;
+  localparam int unsigned SettleCycles = 100;
+  localparam int unsigned SampleMemDepth = 65536;
+  localparam int unsigned MacroLowWords = 2048;
+  localparam int unsigned HistSweepCycles = HistDepth;
+  localparam int unsigned CoefSweepCycles = CoefDepth;
+
+  logic clk;
+  logic rst_n;
+  logic blk_rst_n;
+  logic running;
+  logic init_busy;
+  logic [NumChannels-1:0][1:0] stream_sel;
+
+  blw_tick_if tick ();
+  blw_sample_if sample ();
+  blw_chan_if #(.payload_t(fb_result_t)) results ();
+  blw_mem_if host ();
+  blw_mem_if scrub ();
+  blw_event_if events ();
+
+  blw_filterbank dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .blk_rst_ni  (blk_rst_n),
+      .tick        (tick),
+      .sample      (sample),
+      .out         (results),
+      .host        (host),
+      .scrub       (scrub),
+      .stream_sel_i(stream_sel),
+      .running_i   (running),
+      .init_busy_o (init_busy),
+      .events         (events)
+  );
+
+  // Clock, cycle count, watchdog
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endtask
+
+  // Unused timebase outputs
+  assign tick.pdm_clk = 1'b0;
+  assign tick.pdm_fall_en = 1'b0;
+  assign tick.pdm_rise_en = 1'b0;
+  assign tick.slot_tick = 1'b0;
+  assign tick.slot_phase = '0;
+  assign tick.chip_en = 1'b0;
+  assign tick.bit_en = 1'b0;
+  assign tick.bt_sample_en = 1'b0;
+  assign tick.playout_tick = 1'b0;
+  assign tick.slot_count = '0;
+  assign tick.frame_count = '0;
+
+  // Result sink with optional backpressure
+  int ready_mode;
+  int stall_left;
+  int unsigned result_count;
+  int unsigned last_result_cycle;
+  logic [ChanW-1:0] result_chan[$];
+  logic [FbOutW-1:0] result_re[$];
+  logic [FbOutW-1:0] result_im[$];
+
+  // Every drive happens on the falling edge with blocking assignments, and a
+  // handshake is recorded with the ready the DUT will see at the next rising edge
+  always @(negedge clk) begin
+    logic ready;
+    if (ready_mode == 0) begin
+      ready = 1'b1;
+    end else if (stall_left > 0) begin
+      stall_left--;
+      ready = 1'b0;
+    end else begin
+      if ($urandom_range(199, 0) == 0) begin
+        stall_left = $urandom_range(400, 50);
+      end
+      ready = ($urandom_range(3, 0) != 0);
+    end
+    results.ready = ready;
+    if (results.valid && ready) begin
+      result_chan.push_back(results.chan);
+      result_re.push_back(results.data.re);
+      result_im.push_back(results.data.im);
+      result_count++;
+      last_result_cycle = cycle;
+    end
+  end
+
+  // Event sink, taking events at a random pace
+  int unsigned event_hold;
+  logic [7:0] event_code[$];
+  logic [EventArgW-1:0] event_arg[$];
+
+  always @(negedge clk) begin
+    logic ready;
+    if (event_hold > 0) begin
+      event_hold--;
+      ready = 1'b0;
+    end else begin
+      ready = ($urandom_range(3, 0) != 0);
+    end
+    events.ready = ready;
+    if (events.valid && ready) begin
+      event_code.push_back(events.evt.code);
+      event_arg.push_back(events.evt.arg);
+    end
+  end
+
+  // Stimulus files
+  logic [17:0] sample_mem[SampleMemDepth];
+  int unsigned sample_index;
+  logic [CoefDataW-1:0] coef_image[CoefDepth];
+  logic [CoefDataW-1:0] load_words[CoefDepth];
+  logic [3:0] load_streams[NumChannels];
+  logic [31:0] sweep_words[HistDepth+CoefDepth];
+  int expected_fd;
+  int unsigned pass_cycles_max;
+  int unsigned passes_timed;
+  int unsigned race_refusals;
+
+  task automatic idle(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic drive_sample();
+    sample.valid = 1'b1;
+    sample.data  = sample_mem[sample_index];
+    sample_index++;
+    @(negedge clk);
+    sample.valid = 1'b0;
+  endtask
+
+  task automatic feed(input int unsigned count, input int unsigned gap);
+    for (int unsigned index = 0; index < count; index++) begin
+      drive_sample();
+      idle(gap - 1);
+    end
+  endtask
+
+  // Host and scrub transfers, driven and sampled on the falling edge
+  // A request is driven on the falling edge and granted in that cycle when
+  // gnt is high once it has settled
+  task automatic wait_host_grant();
+    #1;
+    while (!host.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    host.req = 1'b0;
+  endtask
+
+  task automatic wait_scrub_grant();
+    #1;
+    while (!scrub.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    scrub.req = 1'b0;
+  endtask
+
+  task automatic host_write(input logic [CoefAddrW-1:0] addr, input logic [CoefDataW-1:0] data);
+    host.req   = 1'b1;
+    host.we    = 1'b1;
+    host.ram   = RamCoef;
+    host.addr  = addr;
+    host.wdata = data;
+    wait_host_grant();
+  endtask
+
+  task automatic host_read(input logic [CoefAddrW-1:0] addr, output logic [CoefDataW-1:0] data,
+                           output logic corrected, output logic uncorrectable);
+    host.req  = 1'b1;
+    host.we   = 1'b0;
+    host.ram  = RamCoef;
+    host.addr = addr;
+    wait_host_grant();
+    @(negedge clk);
+    check(host.rvalid, $sformatf("host read of %0d not answered two cycles after the grant", addr));
+    data          = host.rdata;
+    corrected     = host.corrected;
+    uncorrectable = host.uncorrectable;
+  endtask
+
+  task automatic scrub_read(input ram_id_e ram, input logic [CoefAddrW-1:0] addr,
+                            output logic [CoefDataW-1:0] data, output logic corrected,
+                            output logic uncorrectable);
+    scrub.req  = 1'b1;
+    scrub.we   = 1'b0;
+    scrub.ram  = ram;
+    scrub.addr = addr;
+    wait_scrub_grant();
+    @(negedge clk);
+    check(scrub.rvalid, $sformatf("scrub read of %0d not answered two cycles after the grant", addr
+          ));
+    data          = scrub.rdata;
+    corrected     = scrub.corrected;
+    uncorrectable = scrub.uncorrectable;
+  endtask
+
+  // Bit flips in the macro models
+  task automatic flip(input int ram, input int addr, input int bit_index);
+    if (ram == RamCoef) begin
+      if (addr < MacroLowWords) begin
+        dut.u_coef.u_ram.g_macro_3k.u_low.flip_bit(addr, bit_index);
+      end else begin
+        dut.u_coef.u_ram.g_macro_3k.u_high.flip_bit(addr - MacroLowWords, bit_index);
+      end
+    end else begin
+      dut.u_hist.u_ram.g_macro_1k.u_macro.flip_bit(addr, bit_index);
+    end
+  endtask
+
+  // Coefficient load through the host port, checked by reading it back
+  task automatic load_set(input int index);
+    logic [CoefDataW-1:0] data;
+    logic corrected;
+    logic uncorrectable;
+    $readmemh($sformatf("coefs%0d.hex", index), load_words);
+    $readmemh($sformatf("streams%0d.hex", index), load_streams);
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      stream_sel[chan] = load_streams[chan][1:0];
+    end
+    for (int addr = 0; addr < CoefDepth; addr++) begin
+      host_write(CoefAddrW'(addr), load_words[addr]);
+      coef_image[addr] = load_words[addr];
+    end
+    for (int addr = 0; addr < CoefDepth; addr++) begin
+      host_read(CoefAddrW'(addr), data, corrected, uncorrectable);
+      check(data == load_words[addr] && !corrected && !uncorrectable, $sformatf(
+            "coefficient %0d reads %h (c%0d u%0d), wrote %h",
+            addr,
+            data,
+            corrected,
+            uncorrectable,
+            load_words[addr]
+            ));
+    end
+  endtask
+
+  // Hold a host read across the reset and the sweep; it must be granted in
+  // exactly the first cycle after the sweep and never before
+  task automatic reset_and_probe(input bit block, input int unsigned delay);
+    int unsigned busy_cycles;
+    bit saved_running;
+    logic [CoefDataW-1:0] expected;
+    saved_running = running;
+    idle(delay);
+    running   = 1'b0;
+    rst_n     = 1'b0;
+    blk_rst_n = !block;
+    host.req  = 1'b1;
+    host.we   = 1'b0;
+    host.ram  = RamCoef;
+    host.addr = '0;
+    scrub.req = 1'b0;
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      check(!host.gnt, "host granted during reset");
+    end
+    rst_n       = 1'b1;
+    blk_rst_n   = 1'b1;
+    // the cycle in which the reset is released already sweeps word 0
+    busy_cycles = 1;
+    @(negedge clk);
+    while (init_busy) begin
+      check(!host.gnt, "host granted while the RAMs are swept");
+      busy_cycles++;
+      @(negedge clk);
+    end
+    #1;
+    check(host.gnt, "host not granted in the first cycle after the sweep");
+    if (block) begin
+      check(busy_cycles == CoefSweepCycles, $sformatf(
+            "block reset sweep took %0d cycles, expected %0d", busy_cycles, CoefSweepCycles));
+      for (int addr = 0; addr < CoefDepth; addr++) coef_image[addr] = '0;
+    end else begin
+      check(busy_cycles == HistSweepCycles, $sformatf(
+            "soft reset sweep took %0d cycles, expected %0d", busy_cycles, HistSweepCycles));
+    end
+    expected = coef_image[0];
+    @(negedge clk);
+    host.req = 1'b0;
+    @(negedge clk);
+    check(host.rvalid && host.rdata == expected && !host.corrected && !host.uncorrectable,
+          $sformatf(
+          "first host read after reset gave %h (v%0d c%0d u%0d), expected %h",
+          host.rdata,
+          host.rvalid,
+          host.corrected,
+          host.uncorrectable,
+          expected
+          ));
+    result_chan.delete();
+    result_re.delete();
+    result_im.delete();
+    result_count = 0;
+    running = saved_running;
+    @(negedge clk);
+  endtask
+
+  // One pass: tick, an optional sample during the pass, then every result
+  task automatic run_pass(input int mode, input int compare, input int unsigned mid_gap);
+    int unsigned tick_cycle;
+    int unsigned mid_cycle;
+    int expected_re;
+    int expected_im;
+    int scanned;
+    bit mid_done;
+    ready_mode = mode;
+    stall_left = 0;
+    result_chan.delete();
+    result_re.delete();
+    result_im.delete();
+    result_count = 0;
+    tick.compute_tick = 1'b1;
+    @(negedge clk);
+    tick_cycle = cycle - 1;
+    tick.compute_tick = 1'b0;
+    mid_done = (mid_gap == 0);
+    mid_cycle = cycle;
+    while (result_count < NumChannels || !mid_done) begin
+      if (!mid_done && cycle - tick_cycle >= mid_gap) begin
+        drive_sample();
+        mid_done  = 1'b1;
+        mid_cycle = cycle;
+      end else begin
+        @(negedge clk);
+      end
+    end
+    if (mode == 0) begin
+      passes_timed++;
+      if (last_result_cycle - tick_cycle > pass_cycles_max) begin
+        pass_cycles_max = last_result_cycle - tick_cycle;
+      end
+      check(last_result_cycle - tick_cycle <= PassCyclesMax, $sformatf(
+            "pass took %0d cycles", last_result_cycle - tick_cycle));
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      scanned = $fscanf(expected_fd, "%d %d\n", expected_re, expected_im);
+      if (scanned != 2) begin
+        fail("expected results file ended early");
+      end else if (compare != 0) begin
+        check(result_chan[chan] == ChanW'(chan) && $signed(result_re[chan]
+              ) == expected_re && $signed(result_im[chan]) == expected_im, $sformatf(
+              "channel %0d: got chan %0d (%0d, %0d), expected (%0d, %0d)",
+              chan,
+              result_chan[chan],
+              $signed(
+                  result_re[chan]
+              ),
+              $signed(
+                  result_im[chan]
+              ),
+              expected_re,
+              expected_im
+              ));
+      end
+    end
+    ready_mode = 0;
+    while (cycle - mid_cycle < SettleCycles) @(negedge clk);
+  endtask
+
+  // Soft reset while a pass runs; its results are dropped
+  task automatic reset_in_pass(input int unsigned delay);
+    ready_mode = 0;
+    tick.compute_tick = 1'b1;
+    @(negedge clk);
+    tick.compute_tick = 1'b0;
+    reset_and_probe(1'b0, delay);
+  endtask
+
+  // Event record checks
+  task automatic expect_event(input logic [7:0] code, input int ram, input int addr);
+    bit found;
+    found = 1'b0;
+    foreach (event_code[index]) begin
+      if (event_code[index] == code && event_arg[index][EventArgW-1-:2] == 2'(ram)
+          && event_arg[index][CoefAddrW-1:0] == CoefAddrW'(addr)
+          && event_arg[index][EventArgW-3:CoefAddrW] == '0) begin
+        found = 1'b1;
+      end
+    end
+    check(found, $sformatf("no event %h for RAM %0d word %0d", code, ram, addr));
+  endtask
+
+  task automatic expect_quiet(input int no_events);
+    foreach (event_code[index]) begin
+      check(event_code[index] == EvRamCorrected || event_code[index] == EvFaultRamDed, $sformatf(
+            "unknown event code %h", event_code[index]));
+      check(event_code[index] != EvFaultRamDed, $sformatf(
+            "unexpected fault, arg %h", event_arg[index]));
+      if (no_events != 0) begin
+        check(1'b0, $sformatf("unexpected event %h, arg %h", event_code[index], event_arg[index]));
+      end
+    end
+    checks++;
+    event_code.delete();
+    event_arg.delete();
+  endtask
+
+  task automatic scrub_check(input int ram, input int addr, input int corrected,
+                             input logic [31:0] expected);
+    logic [CoefDataW-1:0] data;
+    logic was_corrected;
+    logic uncorrectable;
+    scrub_read(ram_id_e'(ram), CoefAddrW'(addr), data, was_corrected, uncorrectable);
+    check(data == expected && was_corrected == corrected && !uncorrectable, $sformatf(
+          "scrub of RAM %0d word %0d: got %h c%0d u%0d, expected %h c%0d",
+          ram,
+          addr,
+          data,
+          was_corrected,
+          uncorrectable,
+          expected,
+          corrected
+          ));
+  endtask
+
+  task automatic host_check(input int addr, input int corrected, input int uncorrectable,
+                            input logic [31:0] expected);
+    logic [CoefDataW-1:0] data;
+    logic was_corrected;
+    logic was_uncorrectable;
+    host_read(CoefAddrW'(addr), data, was_corrected, was_uncorrectable);
+    check(
+        was_corrected == corrected && was_uncorrectable == uncorrectable
+          && (uncorrectable != 0 || data == expected),
+        $sformatf(
+        "host read of %0d: got %h c%0d u%0d, expected %h c%0d u%0d",
+        addr,
+        data,
+        was_corrected,
+        was_uncorrectable,
+        expected,
+        corrected,
+        uncorrectable
+        ));
+  endtask
+
+  // A double error is reported to the scrubber and never written back
+  task automatic scrub_double(input int ram, input int addr);
+    logic [CoefDataW-1:0] data;
+    logic corrected;
+    logic uncorrectable;
+    repeat (2) begin
+      scrub_read(ram_id_e'(ram), CoefAddrW'(addr), data, corrected, uncorrectable);
+      check(uncorrectable, $sformatf(
+            "scrub read of RAM %0d word %0d missed a double error", ram, addr));
+      @(negedge clk);
+    end
+  endtask
+
+  // Host write between a scrub read and its write-back
+  task automatic scrub_host_race(input int addr, input int bit_index, input logic [31:0] new_word,
+                                 input logic [31:0] old_word);
+    flip(RamCoef, addr, bit_index);
+    scrub.req  = 1'b1;
+    scrub.we   = 1'b0;
+    scrub.ram  = RamCoef;
+    scrub.addr = CoefAddrW'(addr);
+    wait_scrub_grant();
+    host.req   = 1'b1;
+    host.we    = 1'b1;
+    host.ram   = RamCoef;
+    host.addr  = CoefAddrW'(addr);
+    host.wdata = new_word;
+    #1;
+    check(host.gnt, "host write not granted right after the scrub read");
+    @(negedge clk);
+    host.req = 1'b0;
+    check(scrub.rvalid && scrub.corrected && scrub.rdata == old_word, $sformatf(
+          "racing scrub read gave %h c%0d, expected %h corrected",
+          scrub.rdata,
+          scrub.corrected,
+          old_word
+          ));
+    @(negedge clk);
+    scrub_check(RamCoef, addr, 0, new_word);
+    host_write(CoefAddrW'(addr), old_word);
+  endtask
+
+  // Scrub of the history word the tree is about to write. In mode 1 the read
+  // is granted one cycle before the tree write and its write-back must be
+  // dropped; in mode 0 the read is asked for in the write cycle and must wait.
+  task automatic scrub_tree_race(input int mode, input int addr, input logic [31:0] new_word,
+                                 input logic [31:0] old_word);
+    logic [CoefDataW-1:0] data;
+    logic corrected;
+    logic uncorrectable;
+    check(sample_mem[sample_index] == new_word[17:0], "schedule and sample file disagree");
+    if (mode == 1) begin
+      // the scrub port takes a new read one cycle after the last answer
+      @(negedge clk);
+      flip(RamHist, addr, 3);
+      scrub.req    = 1'b1;
+      scrub.we     = 1'b0;
+      scrub.ram    = RamHist;
+      scrub.addr   = CoefAddrW'(addr);
+      sample.valid = 1'b1;
+      sample.data  = sample_mem[sample_index];
+      sample_index++;
+      #1;
+      check(scrub.gnt, "scrub read not granted in the cycle before the tree write");
+      @(negedge clk);
+      scrub.req    = 1'b0;
+      sample.valid = 1'b0;
+      check(dut.hist_write && dut.hist_write_addr == HistAddrW'(addr),
+            "tree did not write the raced word");
+      @(negedge clk);
+      check(scrub.rvalid && scrub.corrected && scrub.rdata == old_word, $sformatf(
+            "raced scrub read gave %h c%0d, expected %h corrected",
+            scrub.rdata,
+            scrub.corrected,
+            old_word
+            ));
+      idle(SettleCycles);
+      scrub_read(RamHist, CoefAddrW'(addr), data, corrected, uncorrectable);
+      check(data == new_word && !corrected && !uncorrectable, $sformatf(
+            "word %0d after the race holds %h c%0d, expected the tree's %h",
+            addr,
+            data,
+            corrected,
+            new_word
+            ));
+    end else begin
+      drive_sample();
+      scrub.req  = 1'b1;
+      scrub.we   = 1'b0;
+      scrub.ram  = RamHist;
+      scrub.addr = CoefAddrW'(addr);
+      #1;
+      check(dut.hist_write && dut.hist_write_addr == HistAddrW'(addr) && !scrub.gnt,
+            "scrub read granted while the tree writes the same word");
+      if (dut.hist_write && dut.hist_write_addr == HistAddrW'(addr) && !scrub.gnt) begin
+        race_refusals++;
+      end
+      @(negedge clk);
+      wait_scrub_grant();
+      @(negedge clk);
+      check(scrub.rvalid && scrub.rdata == new_word && !scrub.corrected, $sformatf(
+            "delayed scrub read gave %h, expected %h", scrub.rdata, new_word));
+      idle(SettleCycles);
+    end
+  endtask
+
+  task automatic sweep(input int index);
+    logic [CoefDataW-1:0] data;
+    logic corrected;
+    logic uncorrectable;
+    $readmemh($sformatf("sweep%0d.hex", index), sweep_words);
+    for (int addr = 0; addr < HistDepth; addr++) begin
+      scrub_read(RamHist, CoefAddrW'(addr), data, corrected, uncorrectable);
+      check(data == sweep_words[addr] && !uncorrectable, $sformatf(
+            "history word %0d: scrub read %h u%0d, expected %h",
+            addr,
+            data,
+            uncorrectable,
+            sweep_words[addr]
+            ));
+    end
+    for (int addr = 0; addr < CoefDepth; addr++) begin
+      scrub_read(RamCoef, CoefAddrW'(addr), data, corrected, uncorrectable);
+      check(data == sweep_words[HistDepth+addr] && !uncorrectable, $sformatf(
+            "coefficient %0d: scrub read %h u%0d, expected %h",
+            addr,
+            data,
+            uncorrectable,
+            sweep_words[HistDepth+addr]
+            ));
+    end
+  endtask
+
+  // Schedule interpreter
+  initial begin
+    int schedule_fd;
+    int scanned;
+    string command;
+    int arg0;
+    int arg1;
+    int arg2;
+    int bits[2];
+    logic [31:0] word0;
+    logic [31:0] word1;
+    bit done;
+
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    ready_mode = 0;
+    stall_left = 0;
+    result_count = 0;
+    sample_index = 0;
+    pass_cycles_max = 0;
+    passes_timed = 0;
+    race_refusals = 0;
+    event_hold = 0;
+    rst_n = 1'b0;
+    blk_rst_n = 1'b0;
+    running = 1'b0;
+    stream_sel = '0;
+    tick.compute_tick = 1'b0;
+    sample.valid = 1'b0;
+    sample.data = '0;
+    host.req = 1'b0;
+    host.we = 1'b0;
+    host.ram = RamCoef;
+    host.addr = '0;
+    host.wdata = '0;
+    scrub.req = 1'b0;
+    scrub.we = 1'b0;
+    scrub.ram = RamCoef;
+    scrub.addr = '0;
+    scrub.wdata = '0;
+    for (int addr = 0; addr < CoefDepth; addr++) coef_image[addr] = '0;
+
+    $readmemh("samples.hex", sample_mem);
+    schedule_fd = $fopen("schedule.txt", "r");
+    expected_fd = $fopen("expected.txt", "r");
+    if (schedule_fd == 0 || expected_fd == 0) begin
+      $fatal(1, "cannot open schedule.txt or expected.txt; run gen.py first");
+    end
+
+    // Power-up from random RAM contents
+    reset_and_probe(1'b1, 2);
+
+    done = 1'b0;
+    while (!done) begin
+      scanned = $fscanf(schedule_fd, "%s", command);
+      if (scanned != 1) begin
+        fail("schedule ended without E");
+        break;
+      end
+      $display("[%0d] %s", cycle, command);
+      case (command)
+        "L": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          load_set(arg0);
+        end
+        "N": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          running = (arg0 != 0);
+          @(negedge clk);
+        end
+        "S": begin
+          void'($fscanf(schedule_fd, "%d %d", arg0, arg1));
+          feed(arg0, arg1);
+        end
+        "P": begin
+          void'($fscanf(schedule_fd, "%d %d %d", arg0, arg1, arg2));
+          run_pass(arg0, arg1, arg2);
+        end
+        "I": begin
+          void'($fscanf(schedule_fd, "%d %d %d", arg0, arg1, arg2));
+          for (int index = 0; index < arg2; index++) begin
+            void'($fscanf(schedule_fd, "%d", bits[index]));
+            flip(arg0, arg1, bits[index]);
+          end
+        end
+        "V": begin
+          void'($fscanf(schedule_fd, "%h %d %d", arg0, arg1, arg2));
+          expect_event(8'(arg0), arg1, arg2);
+        end
+        "Z": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          expect_quiet(arg0);
+        end
+        "Y": begin
+          event_code.delete();
+          event_arg.delete();
+        end
+        "C": begin
+          void'($fscanf(schedule_fd, "%d %d %d %h", arg0, arg1, arg2, word0));
+          scrub_check(arg0, arg1, arg2, word0);
+        end
+        "H": begin
+          void'($fscanf(schedule_fd, "%d %d %h %h", arg0, arg1, word0, word1));
+          scrub_host_race(arg0, arg1, word0, word1);
+        end
+        "K": begin
+          void'($fscanf(schedule_fd, "%d %d %h %h", arg0, arg1, word0, word1));
+          scrub_tree_race(arg0, arg1, word0, word1);
+        end
+        "A": begin
+          void'($fscanf(schedule_fd, "%d %d %d %h", arg0, arg1, arg2, word0));
+          host_check(arg0, arg1, arg2, word0);
+        end
+        "J": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          event_hold = arg0;
+        end
+        "D": begin
+          void'($fscanf(schedule_fd, "%d %d", arg0, arg1));
+          scrub_double(arg0, arg1);
+        end
+        "G": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          sweep(arg0);
+        end
+        "W": begin
+          void'($fscanf(schedule_fd, "%d %h", arg0, word0));
+          host_write(CoefAddrW'(arg0), word0);
+          coef_image[arg0] = word0;
+        end
+        "R": begin
+          reset_and_probe(1'b0, 0);
+        end
+        "M": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          reset_in_pass(arg0);
+        end
+        "B": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          reset_and_probe(1'b1, arg0);
+        end
+        "E": done = 1'b1;
+        default: begin
+          fail($sformatf("unknown schedule command %s", command));
+          done = 1'b1;
+        end
+      endcase
+    end
+
+    check(race_refusals >= 2, $sformatf("only %0d scrub reads met a tree write", race_refusals));
+    check(passes_timed > 0, "no pass was timed");
+    $display("passes timed: %0d, longest %0d cycles (limit %0d)", passes_timed, pass_cycles_max,
+             PassCyclesMax);
+    $display("samples: %0d, checks: %0d, errors: %0d", sample_index, checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
