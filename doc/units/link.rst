@@ -26,7 +26,7 @@ complete   ``done`` arrived, with the entry count in ``count``
 bank       compute map bank, read in the cycle after the compute tick
 map valid  the compute map view was valid in that cycle
 armed      ``release_armed`` was high on the compute tick
-poisoned   a ``fault_pulse`` came between the compute tick and ``done`` (both included)
+poisoned   a ``fault_pulse`` came between the compute tick and the playout boundary
 flushed    ``mute`` rose after the compute tick
 stale      the previous list was still open at this list's compute tick
 ========== ===============================================================================
@@ -67,7 +67,9 @@ how a release can happen at all. For example, after a double-bit error the list 
 filled is poisoned by the ``fault_pulse`` and flushed by the mute. The host clears the
 fault, control raises ``release_armed`` once its release conditions hold, and the first
 list whose compute tick sees ``release_armed`` high is armed. If no fault comes before
-its ``done``, that list releases the mute at its boundary.
+its boundary, that list releases the mute there. A fault after ``done`` still poisons the
+list, because the map swap model showed that a list finished before a fault could
+otherwise be released once the host clears it.
 
 Slot issue
 ----------

@@ -239,8 +239,10 @@ module blw_scheduler
   always_comb begin
     tag_d = tag_q;
 
+    // A fault poisons every list that has not started playing, finished or not,
+    // so that a list computed before the fault can never be released after it.
     for (int l = 0; l < NumLists; l++) begin
-      if (mute.fault_pulse && tag_q[l].open) begin
+      if (mute.fault_pulse) begin
         tag_d[l].poisoned = 1'b1;
       end
       if (mute_rise) begin

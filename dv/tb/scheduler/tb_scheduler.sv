@@ -420,8 +420,8 @@ module tb_scheduler;
 
     // List state at the end of the cycle
     if (fault_now) begin
-      if (latest != null && latest.open) latest.poisoned = 1'b1;
-      if (playing != null && playing.open) playing.poisoned = 1'b1;
+      if (latest != null) latest.poisoned = 1'b1;
+      if (playing != null) playing.poisoned = 1'b1;
     end
     if (mute_rise) begin
       if (latest != null) latest.flushed = 1'b1;
@@ -505,7 +505,7 @@ module tb_scheduler;
       mute_level  = 1'b1;
       armed_level = 1'b0;
       armed_hold  = $urandom_range(30 * SlotLen, 2 * SlotLen);
-    end else if (host_mute_hold == 0 && $urandom_range(19999, 0) == 0) begin
+    end else if (host_mute_hold == 0 && $urandom_range(4999, 0) == 0) begin
       mute_level = 1'b1;
       host_mute_hold = $urandom_range(20 * SlotLen, SlotLen);
     end
