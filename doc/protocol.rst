@@ -1,0 +1,307 @@
+Link protocol and map swap models
+=================================
+
+Two parts of the block keep state on both ends of a lossy path or across a pipeline,
+and a wrong rule in either shows up only in rare orderings. The link supervisor and the
+implant agree on re-lock and command numbers over two lossy channels, and the map swap
+moves two views of the map banks while the scheduler plays lists computed a frame
+earlier. We model-checked both in Murphi before writing the supervisor's RTL. This page
+says what each model contains, what it checks and leaves out, and every rule we had to
+add because the checker found a counterexample.
+
+``make model`` runs both models with rumur (the generated C is compiled with ``-O2
+-mcx16``), then the link model again at the RTL's sizes, then one copy of a model per
+counterexample with the rejected rule switched back in. Each copy must stop with the
+expected message, so the run also shows that the checks can fail. The target is not
+part of CI.
+
+Link protocol model
+-------------------
+
+The message model (``link_protocol.m``) has the supervisor, the control unit's mute, the
+implant and two channels. The forward channel carries RELOCK, command and STIM frames,
+and the back channel carries status, ack and relock ack frames. Both are FIFOs of two
+frames, in order, and either can lose the frame at its head at any time. A frame with a
+CRC error counts as lost, and a back frame that the supervisor sees as a CRC error also
+drops it from the relocking state. The back channel also stands for the implant's queue
+of replies, and a reply that finds it full is lost. The coil can be taken off and put
+back at any time, and while it is off nothing is delivered and the implant sends
+nothing.
+
+The supervisor follows the states of the link supervisor in :doc:`interface` (lost,
+relocking, locked). In the lost state it sends RELOCK with a new number and waits for a
+relock ack with that number. It then counts valid back frames and locks. One host
+command at a time waits in the queue. It is sent only while locked, takes a new number
+on its first transmission, is sent again with the same number when its timer expires,
+and fails after its last retry. The implant executes a command whose number equals the
+one it remembers only once and acknowledges it again. A RELOCK clears the remembered
+number and is always acknowledged. A soft datapath reset can hit the supervisor at any
+point. It restarts in the lost state with number 0, drops the queued command and cuts
+the forward frame on the air, while the implant and the back channel keep their state.
+
+Each receive handler lists every message kind for every state. A message that the state
+does not expect stops the run.
+
+Timers are not counted in the model. The link-loss timer can expire in any state but
+the lost one whenever no back frame is in the channel or the coil is off, which covers
+every pattern of loss. The command timer and the RELOCK repeat timer expire only once
+neither their frame nor its answer is still in a channel. That is the timing contract
+that the RTL must keep (see `Decisions`_).
+
+Checks:
+
+* The supervisor is locked whenever the mute is released, and a STIM frame is only sent
+  while locked.
+* A host command is sent only while locked, and its transmissions stay within
+  ``1 + cmd_retries``.
+* The implant executes each host command at most once, and it never takes a new
+  command for a repeat. A ghost issue number on every command frame makes both
+  checkable.
+* A command counts as done only if the implant executed it.
+* No state is stuck (rumur's deadlock check).
+* From every reachable state, a state in which the link is locked can be reached. Losses,
+  coil-off and resets are unbounded, so this holds once the channels deliver again,
+  however many losses came before.
+
+Sizes and run times (``make model``, 8 threads):
+
+==========================  ==========  ===========  ==========  =========
+Run                         Numbers     Frames to    States      Time
+                                        lock
+==========================  ==========  ===========  ==========  =========
+``link_protocol``           4           2            250,776     2 s
+``link_protocol_full``      16          4            4,284,888   17 to 29 s
+==========================  ==========  ===========  ==========  =========
+
+Both runs have one retry, two frames per channel and four ghost issue numbers. Four
+sequence numbers collide the same way as sixteen: every counterexample below needs a
+number to come round again, and with four it does after three new commands instead of
+fifteen. The full-size run is the same model with 16 numbers and 4 valid frames.
+
+The model leaves out:
+
+* timing in slots. The link loss timeout of at most 36 slots, the RELOCK repeat interval
+  and ``cmd_timeout`` appear only as the order in which events may happen, so the 2 ms
+  mute and 20 ms resume targets are measured in the testbenches, not here.
+* more than one host command. The four-entry queue serves its head only, so later
+  entries only wait and cannot change the protocol.
+* the opcode echo in acks, impedance reports and the implant's locked bit, which change
+  no state of the protocol.
+* more than one retry, which adds transmissions of the same number and no new ordering.
+
+Map swap model
+--------------
+
+The pipeline model (``map_swap.m``) steps through four cycles of every slot: the slot
+tick, the cycle after it, the compute tick and the cycle after that. Host writes and
+commits, the checker's verdict, faults, fault clears, the end of a clean CRC sweep, link
+loss and the selector's ``done`` may come between any two of them. Frames are 2 or 3
+slots long (the map sets F), there are two banks, a list holds one or two pulses, and
+the no-map compute tick comes every 3 slots instead of 6.
+
+The swap follows the control unit's logic exactly. A passing commit makes the swap
+pending, the compute side takes the staging bank on the next compute tick, and the
+playout side follows on the next playout boundary, with the new view from the next
+cycle. With no map in use both sides switch on the compute tick. Staging writes and
+commits are refused while a check runs or a swap is pending. The scheduler keeps two
+lists with the tags of :doc:`units/link` (open, complete, bank, map valid, armed,
+poisoned, flushed, stale) and applies its boundary rules in their order. Its bank check
+reads the compute view in the boundary slot and the playout view in every other slot,
+which is the only bypass the design has. The framer reads the playout view in the cycle
+after the slot tick and sends no STIM frame while muted. Control mutes on a fault or a
+link loss, and a mute that rises flushes both lists.
+
+Checks:
+
+* Every frame plays whole under one map. When a frame starts, the model records the
+  bank, its ghost version and its F from the list's tags. Every STIM frame of that
+  frame must then see the same bank and version in the playout view, and the next
+  boundary must come exactly F slots later.
+* A bank in use is never written. A staging write must not hit the compute bank, the
+  playout bank or the bank of a list that can still play.
+* No poisoned list plays, and no STIM frame comes from a list whose pass saw a fault, or
+  that was computed while a fault was set or before the clean sweep. The second part
+  is kept by a ghost flag that does not use the scheduler's tags.
+* The mute is released only while the release conditions hold.
+* No state is stuck, a pending swap always completes, and the mute can always be
+  released.
+
+``map_swap`` explores 3,061,360 states in 50 to 56 s (``make model``).
+
+The model leaves out the pulse checks at issue other than the bank (electrode, interval,
+repeat, count), run-time electrode disables, the map contents other than F, a pass
+that runs across two compute ticks (the scheduler does not detect it, as
+:doc:`units/link` notes) and host mute and RUN, which act like a link loss.
+
+Decisions
+---------
+
+These rules were fixed while writing the models, some of them because of the
+counterexamples that follow.
+
+#. The supervisor waits 36 slots after any reset before it sends its first RELOCK
+   (`reset_no_quiet`_). Replies that the implant queued before the reset have all
+   arrived or been lost by then, because the implant holds at most four replies and
+   sends one every 6 slots.
+#. A relock ack is expected in every state. Only one that carries the number of the
+   last RELOCK, and arrives in the lost state while that RELOCK waits for its answer,
+   moves the supervisor to relocking. Any other counts as a valid frame and is otherwise
+   ignored (`relock_ack_while_locked`_).
+#. The relock ack itself does not count towards the four valid frames.
+#. The RELOCK repeat interval is 36 slots, longer than the longest wait for a relock
+   ack (one forward frame, the back frame on the air, four queued replies and the ack
+   itself, 31 slots). A new RELOCK takes a new number.
+#. ``cmd_timeout`` must exceed the same 31 slots, so that no ack of an earlier
+   transmission is still on its way when a number is used again
+   (`untimed_retry`_). The map checker does not enforce this.
+#. A command waiting for its ack when the link is lost fails at once and is not
+   retried after the re-lock. Commands still queued stay queued.
+#. After 15 host commands in a row have failed, the supervisor drops to the lost state
+   and re-locks (`fail_no_relock`_). Fifteen is the number of sequence values less
+   one.
+#. An ack completes a command only in the locked state and only when both its number
+   and its opcode echo match.
+#. A back frame with a Manchester violation in its data is treated like a CRC error.
+#. A fault poisons the list being filled until the list's playout boundary, not only
+   until its ``done`` (`poison_to_done`_). The scheduler poisons every list that has not
+   started playing.
+#. The lock check for STIM frames is made when a frame starts. A STIM frame already on
+   the air when the lock drops still reaches the implant (`stim_at_implant`_).
+
+Supervisor constants
+--------------------
+
+The RTL (``blw_link_super``) keeps the model's rules with these values. A map field
+outside the listed range falls back as shown, and so does every field while no map is
+in use.
+
+=======================  ==============================================================
+Quantity                 Value
+=======================  ==============================================================
+Link loss timeout        ``bt_timeout`` slots for 1 to 36, else 36 slots (1.5 ms)
+Quiet time after reset   36 slots before the first RELOCK
+RELOCK repeat interval   36 slots after the last RELOCK, while no relock ack came
+Frames to lock           4 valid back frames after the relock ack
+Command timeout          ``cmd_timeout`` slots after the transmission slot, 0 counts as 1,
+                         36 slots without a map
+Retries                  ``cmd_retries``, none without a map
+Failures before re-lock  15 host commands in a row
+=======================  ==============================================================
+
+The link loss timeout counts slot ticks since the last valid back frame. RELOCK goes out
+in the first idle slot after the lost state is entered, so a link that drops is re-locked
+without waiting for the repeat interval. ``CMD_STATUS.WAITING`` is set by a slot tick at
+which the head command could not go out because the slot carried a pulse. Each event
+kind is held once. A second frame error before the control unit takes the first is
+logged as one ``BtCrcError``.
+
+Counterexamples
+---------------
+
+Each counterexample below has a test case of the same name. The supervisor's
+testbench (``dv/tb/link_super``) runs ``reset_no_quiet``, ``fail_no_relock`` and
+``untimed_retry`` as directed cases, and ``relock_ack_while_locked`` happens within
+``reset_no_quiet``. The scheduler's testbench (``dv/tb/scheduler``) poisons a list on a
+fault that comes after its ``done``, which is the ``poison_to_done`` rule at unit level.
+``stim_at_implant`` needs the framer, the scheduler and control, so it belongs to the
+top-level tests and is not run yet.
+``make model`` runs the other five against the models with the old rule, and
+``relock_ack_while_locked`` is described only, because its old rule was a wrong error
+check rather than a design choice.
+
+relock_ack_while_locked
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The supervisor sends RELOCK 0 and the implant answers. A soft reset comes before the
+ack arrives. After the reset the supervisor sends RELOCK 0 again, and the old ack
+arrives and moves it to relocking and then to locked. The ack of the second RELOCK 0
+then arrives in the locked state. We first treated that as an unexpected message. It
+is harmless, because the implant's number was cleared by either RELOCK, so a relock
+ack is now ignored outside the lost state.
+
+reset_no_quiet
+~~~~~~~~~~~~~~
+
+The supervisor sends RELOCK 0 on either side of a soft reset, so the implant queues two
+relock acks with number 0. The first locks the link, and command 1 is executed, so the
+implant remembers 1. A second soft reset follows, the new RELOCK 0 is lost, and the
+second old ack locks the link again. The first new command again gets number 1, and the
+implant takes it for a repeat and never runs it. The quiet time after reset (decision 1) lets
+the old ack arrive while no RELOCK waits, so it is ignored.
+
+fail_no_relock
+~~~~~~~~~~~~~~
+
+While locked, command A with number 1 is executed. The next three commands (numbers 2,
+3 and 0 in the model) are lost on the forward channel on every try and fail. The fifth
+command gets number 1 again, and the implant, still remembering 1 from A, takes it for a
+repeat. With sixteen numbers the same happens after fifteen failures. Decision 7 makes
+the supervisor re-lock first, which clears the implant's number.
+
+untimed_retry
+~~~~~~~~~~~~~
+
+With timers that may expire while their frame or its answer is still in a channel, the
+supervisor gives up on RELOCKs and sends new ones until a number comes round while an
+old relock ack with that number is still queued. That ack locks the link although the
+implant never saw the newer RELOCKs, and a lost RELOCK lets a command be taken for a
+repeat of one executed before. Decisions 4 and 5 rule this out by timing, and for host
+commands only as long as the map keeps ``cmd_timeout`` above 31 slots.
+
+stim_at_implant
+~~~~~~~~~~~~~~~
+
+A STIM frame is sent while locked, the link-loss timer then expires, and the frame
+reaches the implant after the supervisor has left the locked state. The mute stops
+every later STIM frame, so at most the one frame on the air arrives this way. We kept
+the check at the frame's start (decision 11) rather than add a delay to every STIM
+frame.
+
+poison_to_done
+~~~~~~~~~~~~~~
+
+The block is muted and a list is computed with ``release_armed`` high, so it is armed.
+Its pass finishes, and then a fault arrives. The mute is already high, so nothing is
+flushed, and the list completed before the fault, so it is not poisoned either. The host
+clears the fault and a clean sweep ends (about 256 cycles) before the list's boundary,
+so the boundary releases the mute and plays a list computed before the fault. The
+release rules require a list from a pass that started after the clear. With decision 10
+the fault poisons the list and it plays idle.
+
+Supervisor testbench
+--------------------
+
+The testbench drives the supervisor with its own timebase, a framer stand-in that
+offers each slot idle or with a pulse, and an implant written from :doc:`interface`. The
+implant encodes its back frames with its own CRC-16 and Manchester coder, puts a relock
+ack ahead of its other replies, holds at most four replies, executes a repeated number
+only once, and counts every execution per host command, so the testbench flags a
+command run twice or taken for a repeat. It checks every command frame against the
+numbering rule, the retry spacing and count, the lock rule and the events.
+
+==========================  ===========================================================
+Case                        Checks
+==========================  ===========================================================
+``boot``                    quiet time, RELOCK 0, lock after four frames, ``LinkLocked``
+``command``                 a status poll sent once and done, ``LAST_SEQ``
+``frame_errors``            two CRC errors and one Manchester violation, three events,
+                            lock kept
+``report``                  impedance reports reach the report port field by field
+``retries_to_failure``      acks dropped, three transmissions at least ``cmd_timeout``
+                            apart, one execution, ``CmdFailed``
+``waiting``                 every slot carries a pulse, the command waits with
+                            ``WAITING`` set and goes out when a slot is idle
+``coil_off``                lock drops one timeout after the last valid frame, the
+                            waiting command fails, the queued one stays and runs after
+                            the re-lock, re-lock within 20 ms of restoration
+``reset_no_quiet``          two soft resets around a RELOCK, the old ack is ignored, a
+                            new command after the reset runs
+``fail_no_relock``          15 failed commands force a re-lock, the next one runs
+``untimed_retry``           acks later than ``cmd_timeout``, retries are not executed
+                            again and late acks complete nothing
+``random``                  400 slots with forward losses, back frame errors, pulses,
+                            pushes and event backpressure
+==========================  ===========================================================
+
+The testbench passes on seeds 1 to 3 under the simulator and under Verilator
+(``make test-unit`` and ``make test-unit-verilator`` with ``TESTS=link_super``).

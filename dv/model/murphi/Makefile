@@ -1,0 +1,73 @@
+# Murphi models of the link protocol and the map swap
+
+BUILD ?= build
+SRC := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CFLAGS := -std=c11 -O2 -mcx16
+LIMIT := 300
+
+MODELS := link_protocol map_swap
+
+# Link protocol at the RTL's sizes: 16 sequence numbers, 4 valid frames to lock
+FULL_EDIT := s/SeqMod: 4;/SeqMod: 16;/; s/GoodNeeded: 2;/GoodNeeded: 4;/
+
+# Rejected alternatives: each copy must fail with the quoted message
+CE_NAMES := reset_no_quiet fail_no_relock untimed_retry stim_at_implant poison_to_done
+CE_MODEL_reset_no_quiet := link_protocol
+CE_EDIT_reset_no_quiet := s/ResetQuiet: true/ResetQuiet: false/
+CE_TEXT_reset_no_quiet := new command swallowed as a repeat
+CE_MODEL_fail_no_relock := link_protocol
+CE_EDIT_fail_no_relock := s/FailRelock: true/FailRelock: false/
+CE_TEXT_fail_no_relock := new command swallowed as a repeat
+CE_MODEL_untimed_retry := link_protocol
+CE_EDIT_untimed_retry := s/TimedRetry: true/TimedRetry: false/
+CE_TEXT_untimed_retry := new command swallowed as a repeat
+CE_MODEL_stim_at_implant := link_protocol
+CE_EDIT_stim_at_implant := s/CheckAtImplant: false/CheckAtImplant: true/
+CE_TEXT_stim_at_implant := stimulation taken while the supervisor is not locked
+CE_MODEL_poison_to_done := map_swap
+CE_EDIT_poison_to_done := s/PoisonToBoundary: true/PoisonToBoundary: false/
+CE_TEXT_poison_to_done := list from a faulty pass plays
+
+.PHONY: run models full counterexamples clean
+
+run: models full counterexamples
+
+models: $(addprefix $(BUILD)/,$(addsuffix .pass,$(MODELS)))
+
+full: $(BUILD)/link_protocol_full.pass
+
+counterexamples: $(addprefix $(BUILD)/ce_,$(addsuffix .pass,$(CE_NAMES)))
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.pass: $(SRC)/%.m | $(BUILD)
+	rumur --output $(BUILD)/$*.c $<
+	$(CC) $(CFLAGS) -o $(BUILD)/$* $(BUILD)/$*.c -lpthread
+	timeout $(LIMIT) $(BUILD)/$* > $(BUILD)/$*.log 2>&1 || { tail -40 $(BUILD)/$*.log; exit 1; }
+	grep -q "No error found" $(BUILD)/$*.log
+	grep -A3 "^State Space Explored" $(BUILD)/$*.log | tail -n +2 | tee $@
+
+$(BUILD)/link_protocol_full.m: $(SRC)/link_protocol.m | $(BUILD)
+	sed '$(FULL_EDIT)' $< > $@
+	! cmp -s $< $@
+
+$(BUILD)/link_protocol_full.pass: $(BUILD)/link_protocol_full.m
+	rumur --output $(BUILD)/link_protocol_full.c $<
+	$(CC) $(CFLAGS) -o $(BUILD)/link_protocol_full $(BUILD)/link_protocol_full.c -lpthread
+	timeout $(LIMIT) $(BUILD)/link_protocol_full > $(BUILD)/link_protocol_full.log 2>&1 || { tail -40 $(BUILD)/link_protocol_full.log; exit 1; }
+	grep -q "No error found" $(BUILD)/link_protocol_full.log
+	grep -A3 "^State Space Explored" $(BUILD)/link_protocol_full.log | tail -n +2 | tee $@
+
+# A copy with one switch flipped; the verifier must stop with the expected message
+$(BUILD)/ce_%.pass: | $(BUILD)
+	sed '$(CE_EDIT_$*)' $(SRC)/$(CE_MODEL_$*).m > $(BUILD)/ce_$*.m
+	! cmp -s $(SRC)/$(CE_MODEL_$*).m $(BUILD)/ce_$*.m
+	rumur --output $(BUILD)/ce_$*.c $(BUILD)/ce_$*.m
+	$(CC) $(CFLAGS) -o $(BUILD)/ce_$* $(BUILD)/ce_$*.c -lpthread
+	! timeout $(LIMIT) $(BUILD)/ce_$* > $(BUILD)/ce_$*.log 2>&1
+	grep -q "$(CE_TEXT_$*)" $(BUILD)/ce_$*.log
+	grep -c "^Rule" $(BUILD)/ce_$*.log | sed 's/^/trace steps: /' | tee $@
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,819 @@
+// Link supervisor testbench with its own implant, back-frame encoder and CRC-16
+
+module tb_link_super;
+  import blw_pkg::*;
+
+  localparam int ChipCycles = 160;
+  localparam int BackChips = 96;
+  localparam int QuietSlots = 36;
+  localparam int RelockRepeat = 36;
+  localparam int LinkTimeoutMax = 36;
+  localparam int FramesToLock = 4;
+  localparam int FailLimit = 15;
+  localparam int ReplyDepth = 4;
+  localparam int MaxIssues = 256;
+  localparam longint WatchdogCycles = 64'd12_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = !clk;
+
+  blw_tick_if tick ();
+  blw_map_if map ();
+  blw_cmd_if cmd ();
+  blw_link_ctrl_if link_ctrl ();
+  blw_event_if evt ();
+  logic bt_rx;
+
+  blw_link_super dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .tick     (tick),
+      .map      (map),
+      .bt_rx_i  (bt_rx),
+      .cmd      (cmd),
+      .link_ctrl(link_ctrl),
+      .events      (evt)
+  );
+
+  // Reference CRC-16/CCITT-FALSE, bit by bit
+  function automatic logic [15:0] crc16(input logic [23:0] bits);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = 23; i >= 0; i--) begin
+      logic feedback;
+      feedback = crc[15] ^ bits[i];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ 16'h1021;
+    end
+    return crc;
+  endfunction
+
+  // Checks
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%0t: %s", $time, what);
+    end
+  endtask
+
+  // Timebase
+  longint cycle = 0;
+  int phase = 0;
+  int slot_number = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    phase <= (phase == SlotCycles - 1) ? 0 : phase + 1;
+    if (phase == SlotCycles - 1) slot_number <= slot_number + 1;
+  end
+
+  always_comb begin
+    tick.pdm_clk = 1'b0;
+    tick.pdm_fall_en = 1'b0;
+    tick.pdm_rise_en = 1'b0;
+    tick.slot_tick = (phase == 0);
+    tick.slot_phase = SlotPhaseW'(phase);
+    tick.chip_en = 1'b0;
+    tick.bit_en = 1'b0;
+    tick.bt_sample_en = (phase % 10 == 0);
+    tick.compute_tick = 1'b0;
+    tick.playout_tick = 1'b0;
+    tick.slot_count = TimestampW'(slot_number);
+    tick.frame_count = '0;
+  end
+
+  // Map view
+  bit map_valid_now = 1'b0;
+  int bt_timeout_now = 0;
+  int cmd_timeout_now = 40;
+  int cmd_retries_now = 2;
+
+  always_comb begin
+    map.valid = map_valid_now;
+    map.bank = 1'b0;
+    map.fields = '0;
+    map.fields.bt_timeout = 8'(bt_timeout_now);
+    map.fields.cmd_timeout = 8'(cmd_timeout_now);
+    map.fields.cmd_retries = 4'(cmd_retries_now);
+    map.fields.imp_low = 16'd10;
+    map.fields.imp_high = 16'd200;
+    map.derived = '0;
+    map.elec_disable = '0;
+  end
+
+  function automatic int link_limit();
+    if (!map_valid_now || bt_timeout_now == 0 || bt_timeout_now > LinkTimeoutMax)
+      return LinkTimeoutMax;
+    return bt_timeout_now;
+  endfunction
+
+  function automatic int cmd_limit();
+    if (!map_valid_now) return 36;
+    return (cmd_timeout_now == 0) ? 1 : cmd_timeout_now;
+  endfunction
+
+  function automatic int retry_limit();
+    return map_valid_now ? cmd_retries_now : 0;
+  endfunction
+
+  // Framer stand-in with a pulse in stim_percent of the slots
+  int stim_percent = 0;
+  bit slot_stim;
+
+  always @(posedge clk) begin
+    if (phase == SlotCycles - 1) slot_stim <= ($urandom_range(99, 0) < stim_percent);
+  end
+
+  assign cmd.ready = tick.slot_tick && !slot_stim;
+
+  // Environment controls
+  bit coil_on = 1'b1;
+  int fwd_loss_percent = 0;
+  bit drop_host_frames = 1'b0;
+  bit drop_acks = 1'b0;
+  int corrupt_next = 0;
+  bit corrupt_chip = 1'b0;
+  int ack_delay_frames = 0;
+  bit [15:0] impedance_payload[$];
+
+  // Host side: issues in push order
+  cmd_opcode_e issue_opcode[MaxIssues];
+  logic [23:0] issue_arg[MaxIssues];
+  int issue_exec[MaxIssues];
+  int issue_tx[MaxIssues];
+  int issue_seq[MaxIssues];
+  int issue_last_slot[MaxIssues];
+  int issue_end[MaxIssues];  // 0 open, 1 done, 2 failed, 3 dropped by reset
+  int issues = 0;
+  int head_issue = 0;
+  bit push_valid = 1'b0;
+  cmd_opcode_e push_opcode;
+  logic [23:0] push_arg;
+
+  assign link_ctrl.cmd_valid = push_valid;
+  assign link_ctrl.cmd_opcode = push_opcode;
+  assign link_ctrl.cmd_arg = push_arg;
+
+  cmd_opcode_e push_queue_opcode[$];
+  logic [23:0] push_queue_arg[$];
+
+  task automatic push_command(input cmd_opcode_e opcode, input logic [23:0] arg);
+    int target;
+    target = issues + push_queue_opcode.size() + 1;
+    push_queue_opcode.push_back(opcode);
+    push_queue_arg.push_back(arg);
+    while (issues < target) @(posedge clk);
+  endtask
+
+  // One push at a time, recorded at its handshake
+  always @(posedge clk) begin
+    if (push_valid && link_ctrl.cmd_ready) begin
+      issue_opcode[issues] = push_opcode;
+      issue_arg[issues] = push_arg;
+      issue_exec[issues] = 0;
+      issue_tx[issues] = 0;
+      issue_seq[issues] = -1;
+      issue_last_slot[issues] = 0;
+      issue_end[issues] = 0;
+      issues++;
+      push_valid <= 1'b0;
+    end else if (!push_valid && push_queue_opcode.size() > 0) begin
+      push_opcode <= push_queue_opcode.pop_front();
+      push_arg <= push_queue_arg.pop_front();
+      push_valid <= 1'b1;
+    end
+  end
+
+  // Sequence numbers expected from the rules: 0 after reset, +1 for each new frame
+  int next_seq = 0;
+  int last_relock_seq = -1;
+  int last_relock_slot = -1000;
+  int reset_slot = 0;
+  int relocks_sent = 0;
+  int host_frames = 0;
+
+  // Forward frame on the air, delivered at the end of its slot
+  bit fwd_busy = 1'b0;
+  cmd_body_t fwd_frame;
+  int fwd_issue;
+
+  // Implant
+  bit imp_has_last = 1'b0;
+  int imp_last = 0;
+  logic [23:0] replies[$];
+  int reply_wait[$];
+  int duplicates = 0;
+
+  task automatic implant_receive(input cmd_body_t frame, input int issue);
+    logic [23:0] head;
+    if (frame.opcode == CmdRelock) begin
+      imp_has_last = 1'b0;
+      for (int i = replies.size() - 1; i >= 0; i--) begin
+        if (replies[i][23:20] == BtRelockAck) begin
+          replies.delete(i);
+          reply_wait.delete(i);
+        end
+      end
+      head = {BtRelockAck, frame.seq, 12'd0, frame.opcode};
+      replies.push_front(head);
+      reply_wait.push_front(0);
+      return;
+    end
+    if (imp_has_last && frame.seq == 4'(imp_last)) begin
+      duplicates++;
+      check(issue >= 0 && issue_exec[issue] > 0, $sformatf(
+            "issue %0d taken for a repeat of number %0d without being executed", issue, frame.seq));
+    end else begin
+      imp_has_last = 1'b1;
+      imp_last = frame.seq;
+      if (issue >= 0) begin
+        issue_exec[issue]++;
+        check(issue_exec[issue] == 1, $sformatf("issue %0d executed twice", issue));
+      end
+    end
+    if (!drop_acks && replies.size() < ReplyDepth) begin
+      replies.push_back({BtAck, frame.seq, 12'd0, frame.opcode});
+      reply_wait.push_back(ack_delay_frames);
+    end
+  endtask
+
+  // Back frame encoder
+  logic [BackChips-1:0] chips;
+  int chip_index = 0;
+  // The implant's clock is not locked to ours; the random case moves it by about 1%
+  int chip_cycles = ChipCycles;
+  int chip_timer = 0;
+  bit line_active = 1'b0;
+  logic [23:0] frame_head;
+  bit frame_corrupt;
+  int frames_valid = 0;
+  int frames_corrupt = 0;
+  int reports_sent = 0;
+  longint last_valid_end = 0;
+  // Valid frames since the relock ack of the last RELOCK, -1 when none
+  int frames_since_ack = -1;
+
+  function automatic logic [BackChips-1:0] encode(input logic [23:0] head);
+    logic [BackChips-1:0] line;
+    logic [39:0] data;
+    data = {head, crc16(head)};
+    line = '0;
+    line[BackChips-1-:16] = SyncChips;
+    for (int b = 0; b < 40; b++) begin
+      line[BackChips-17-2*b] = data[39-b];
+      line[BackChips-18-2*b] = !data[39-b];
+    end
+    return line;
+  endfunction
+
+  task automatic next_back_frame();
+    int pick;
+    pick = -1;
+    for (int i = 0; i < replies.size(); i++) begin
+      if (reply_wait[i] == 0) begin
+        pick = i;
+        break;
+      end
+    end
+    for (int i = 0; i < reply_wait.size(); i++) if (reply_wait[i] > 0) reply_wait[i]--;
+    if (pick >= 0) begin
+      frame_head = replies[pick];
+      replies.delete(pick);
+      reply_wait.delete(pick);
+    end else if (impedance_payload.size() > 0) begin
+      frame_head = {BtImpedance, 4'd0, impedance_payload.pop_front()};
+      reports_sent++;
+    end else begin
+      frame_head = {BtStatus, 4'd0, 16'd1};
+    end
+    chips = encode(frame_head);
+    frame_corrupt = 1'b0;
+    if (corrupt_next > 0) begin
+      int bit_index;
+      corrupt_next--;
+      frame_corrupt = 1'b1;
+      bit_index = $urandom_range(39, 0);
+      if (corrupt_chip) begin
+        chips[BackChips-17-2*bit_index] = !chips[BackChips-17-2*bit_index];
+      end else begin
+        chips[BackChips-17-2*bit_index] = !chips[BackChips-17-2*bit_index];
+        chips[BackChips-18-2*bit_index] = !chips[BackChips-18-2*bit_index];
+      end
+    end
+  endtask
+
+  // Frame accounting at the end of each back frame
+  task automatic back_frame_done();
+    if (frame_corrupt) begin
+      frames_corrupt++;
+      frames_since_ack = -1;
+      return;
+    end
+    frames_valid++;
+    last_valid_end = cycle;
+    if (frame_head[23:20] == BtRelockAck && last_relock_seq >= 0 &&
+        frame_head[19:16] == 4'(last_relock_seq)) begin
+      frames_since_ack = 0;
+    end else if (frames_since_ack >= 0) begin
+      frames_since_ack++;
+    end
+  endtask
+
+  // A frame cut by coil-off after its sync is a frame error at the receiver
+  int frames_cut = 0;
+  int frames_cut_maybe = 0;
+
+  always @(posedge clk) begin
+    if (!coil_on) begin
+      if (line_active) begin
+        if (chip_index > 16) frames_cut++;
+        else if (chip_index >= 15) frames_cut_maybe++;
+      end
+      line_active <= 1'b0;
+      bt_rx <= 1'b0;
+    end else if (!line_active || chip_timer >= chip_cycles - 1) begin
+      chip_timer <= 0;
+      if (!line_active || chip_index == BackChips - 1) begin
+        next_back_frame();
+        line_active <= 1'b1;
+        chip_index <= 0;
+        bt_rx <= chips[BackChips-1];
+      end else begin
+        // The receiver can take the frame in the middle of its last chip
+        if (chip_index == BackChips - 2) back_frame_done();
+        chip_index <= chip_index + 1;
+        bt_rx <= chips[BackChips-2-chip_index];
+      end
+    end else begin
+      chip_timer <= chip_timer + 1;
+    end
+  end
+
+  // Slot of the last entry into the lost state from another state
+  int lost_entry_slot = 0;
+  logic [1:0] state_seen = 2'd0;
+
+  always @(posedge clk) begin
+    state_seen <= link_ctrl.state;
+    if (rst_n && link_ctrl.state == 2'd0 && state_seen != 2'd0) lost_entry_slot <= slot_number;
+  end
+
+  // Forward frames and their checks at the transmission slot
+  always @(posedge clk) begin
+    if (rst_n && tick.slot_tick && fwd_busy) begin
+      fwd_busy <= 1'b0;
+      if (coil_on && $urandom_range(
+              99, 0
+          ) >= fwd_loss_percent && !(drop_host_frames && fwd_frame.opcode != CmdRelock)) begin
+        implant_receive(fwd_frame, fwd_issue);
+      end
+    end
+    if (rst_n && cmd.valid && cmd.ready) begin
+      fwd_busy  <= 1'b1;
+      fwd_frame <= cmd.cmd;
+      check(cmd.cmd.reserved == '0, "command frame with reserved bits set");
+      if (cmd.cmd.opcode == CmdRelock) begin
+        fwd_issue <= -1;
+        check(link_ctrl.state == 2'd0, "RELOCK sent outside the lost state");
+        check(int'(cmd.cmd.seq) == next_seq, $sformatf(
+              "RELOCK number %0d, expected %0d", cmd.cmd.seq, next_seq));
+        check(slot_number - reset_slot >= QuietSlots, "RELOCK within the quiet time after reset");
+        check(slot_number - last_relock_slot >= RelockRepeat || last_relock_slot < lost_entry_slot,
+              "RELOCK repeated too early");
+        last_relock_seq <= cmd.cmd.seq;
+        last_relock_slot <= slot_number;
+        frames_since_ack <= -1;
+        next_seq <= (next_seq + 1) % 16;
+        relocks_sent++;
+      end else begin
+        fwd_issue <= head_issue;
+        host_frames++;
+        check(link_ctrl.locked, "host command sent while not locked");
+        check(head_issue < issues, "command frame without a queued command");
+        if (head_issue < issues) begin
+          check(cmd.cmd.opcode == issue_opcode[head_issue] && cmd.cmd.arg == issue_arg[head_issue],
+                "command frame differs from the queue head");
+          if (issue_tx[head_issue] == 0) begin
+            check(int'(cmd.cmd.seq) == next_seq, $sformatf(
+                  "command number %0d, expected %0d", cmd.cmd.seq, next_seq));
+            issue_seq[head_issue] = cmd.cmd.seq;
+            next_seq <= (next_seq + 1) % 16;
+          end else begin
+            check(int'(cmd.cmd.seq) == issue_seq[head_issue], "retry with a new number");
+            check(slot_number - issue_last_slot[head_issue] >= cmd_limit(), $sformatf(
+                  "retry after %0d slots, timeout %0d",
+                  slot_number - issue_last_slot[head_issue],
+                  cmd_limit()
+                  ));
+          end
+          issue_tx[head_issue]++;
+          issue_last_slot[head_issue] = slot_number;
+          check(issue_tx[head_issue] <= 1 + retry_limit(), "more transmissions than retries allow");
+        end
+      end
+    end
+  end
+
+  // Events, with random backpressure
+  int lost_events = 0;
+  int locked_events = 0;
+  int crc_events = 0;
+  int done_events = 0;
+  int failed_events = 0;
+  int ready_percent = 100;
+
+  always @(posedge clk) begin
+    evt.ready <= $urandom_range(99, 0) < ready_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && evt.valid && evt.ready) begin
+      unique case (evt.evt.code)
+        EvLinkLost: lost_events++;
+        EvLinkLocked: locked_events++;
+        EvBtCrcError: crc_events++;
+        EvCmdDone, EvCmdFailed: begin
+          check(head_issue < issues, "command event without a command");
+          if (head_issue < issues) begin
+            check(evt.evt.arg[7:0] == {4'(issue_seq[head_issue]), issue_opcode[head_issue]},
+                  "command event argument");
+            if (evt.evt.code == EvCmdDone) begin
+              done_events++;
+              issue_end[head_issue] = 1;
+              check(issue_exec[head_issue] == 1, "command done without being executed");
+            end else begin
+              failed_events++;
+              issue_end[head_issue] = 2;
+            end
+            check(issue_tx[head_issue] >= 1, "command ended before it was sent");
+            head_issue++;
+          end
+        end
+        default: check(1'b0, $sformatf("unexpected event code %0h", evt.evt.code));
+      endcase
+    end
+  end
+
+  // Lock rules, watched every cycle
+  bit locked_q = 1'b0;
+  longint lock_drop_cycle = 0;
+  int lock_rises = 0;
+  int lock_drops = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+    end else begin
+      locked_q <= link_ctrl.locked;
+      if (link_ctrl.locked && !locked_q) begin
+        lock_rises++;
+        check(frames_since_ack >= FramesToLock, $sformatf(
+              "locked after %0d valid frames since the relock ack", frames_since_ack));
+      end
+      if (!link_ctrl.locked && locked_q) begin
+        lock_drops++;
+        lock_drop_cycle <= cycle;
+      end
+      check(link_ctrl.locked == (link_ctrl.state == 2'd2), "locked differs from the state");
+      check(link_ctrl.queue_level <= 4, "queue level above 4");
+    end
+  end
+
+  // Impedance reports
+  int reports_seen = 0;
+  bit [15:0] report_expect[$];
+
+  always @(posedge clk) begin
+    if (rst_n && link_ctrl.report_valid) begin
+      reports_seen++;
+      check(report_expect.size() > 0, "report without an impedance frame");
+      if (report_expect.size() > 0) begin
+        bit [15:0] payload;
+        payload = report_expect.pop_front();
+        check(
+            link_ctrl.report_electrode == payload[15:11] &&
+                  link_ctrl.report_compliance == payload[10] &&
+                  link_ctrl.report_impedance == payload[9:0],
+            "report fields");
+      end
+    end
+  end
+
+  // Helpers
+  task automatic wait_slots(input int count);
+    repeat (count * SlotCycles) @(posedge clk);
+  endtask
+
+  task automatic wait_locked(input int max_slots, input string where);
+    int waited;
+    waited = 0;
+    while (!link_ctrl.locked && waited < max_slots * SlotCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(link_ctrl.locked, {where, ": no lock"});
+  endtask
+
+  task automatic wait_issue_end(input int issue, input int max_slots, input string where);
+    int waited;
+    waited = 0;
+    while (issue_end[issue] == 0 && waited < max_slots * SlotCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(issue_end[issue] != 0, {where, ": command did not end"});
+  endtask
+
+  task automatic soft_reset();
+    @(posedge clk);
+    #1 rst_n = 1'b0;
+    repeat (16) @(posedge clk);
+    for (int i = head_issue; i < issues; i++) issue_end[i] = 3;
+    head_issue = issues;
+    next_seq = 0;
+    last_relock_seq = -1;
+    frames_since_ack = -1;
+    fwd_busy = 1'b0;
+    #1 rst_n = 1'b1;
+    reset_slot = slot_number;
+  endtask
+
+  // Cases
+  task automatic case_boot();
+    wait_slots(QuietSlots - 2);
+    check(relocks_sent == 0, "boot: RELOCK during the quiet time");
+    wait_locked(QuietSlots + 40, "boot");
+    repeat (8) @(posedge clk);
+    check(locked_events == 1, "boot: no LinkLocked event");
+  endtask
+
+  task automatic case_command();
+    int issue;
+    issue = issues;
+    push_command(CmdStatusPoll, 24'h00_1234);
+    wait_issue_end(issue, 20, "command");
+    check(issue_end[issue] == 1, "command: not done");
+    check(link_ctrl.cmd_done && !link_ctrl.cmd_failed, "command: LAST_DONE");
+    check(link_ctrl.cmd_seq == 4'(issue_seq[issue]), "command: LAST_SEQ");
+    check(issue_tx[issue] == 1, "command: sent more than once");
+  endtask
+
+  task automatic case_frame_errors();
+    int crc_before;
+    crc_before   = crc_events;
+    corrupt_chip = 1'b0;
+    corrupt_next = 2;
+    wait_slots(24);
+    corrupt_chip = 1'b1;
+    corrupt_next = 1;
+    wait_slots(12);
+    check(crc_events - crc_before == 3, $sformatf(
+          "frame_errors: %0d error events for 3 bad frames", crc_events - crc_before));
+    check(link_ctrl.locked, "frame_errors: lock lost on isolated errors");
+  endtask
+
+  task automatic case_report();
+    for (int e = 0; e < 3; e++) begin
+      bit [15:0] payload;
+      payload = {5'(e * 7 + 1), 1'(e % 2), 10'($urandom_range(1023, 0))};
+      impedance_payload.push_back(payload);
+      report_expect.push_back(payload);
+    end
+    wait_slots(30);
+    check(report_expect.size() == 0, "report: reports missing");
+  endtask
+
+  task automatic case_retries_to_failure();
+    int issue;
+    cmd_timeout_now = 8;
+    cmd_retries_now = 2;
+    drop_acks = 1'b1;
+    issue = issues;
+    push_command(CmdMeasSetup, 24'hABCDEF);
+    wait_issue_end(issue, 60, "retries");
+    check(issue_end[issue] == 2, "retries: command did not fail");
+    check(issue_tx[issue] == 3, $sformatf("retries: %0d transmissions", issue_tx[issue]));
+    check(issue_exec[issue] == 1, "retries: implant did not run it exactly once");
+    check(link_ctrl.cmd_failed && !link_ctrl.cmd_done, "retries: LAST_FAILED");
+    drop_acks = 1'b0;
+  endtask
+
+  task automatic case_waiting();
+    int issue;
+    stim_percent = 100;
+    wait_slots(1);
+    issue = issues;
+    push_command(CmdStatusPoll, 24'h000001);
+    wait_slots(10);
+    check(issue_tx[issue] == 0, "waiting: command sent in a pulse slot");
+    check(link_ctrl.cmd_waiting, "waiting: WAITING not set");
+    stim_percent = 0;
+    wait_issue_end(issue, 20, "waiting");
+    check(issue_end[issue] == 1, "waiting: not done");
+    check(!link_ctrl.cmd_waiting, "waiting: WAITING still set");
+  endtask
+
+  task automatic case_coil_off();
+    int issue;
+    int queued;
+    longint off_cycle;
+    longint drop_delay;
+    drop_acks = 1'b1;
+    cmd_timeout_now = 200;
+    issue = issues;
+    push_command(CmdStatusPoll, 24'h000002);
+    wait_slots(3);
+    queued = issues;
+    push_command(CmdMeasSetup, 24'h000003);
+    off_cycle = cycle;
+    coil_on   = 1'b0;
+    wait_slots(link_limit() + 3);
+    check(!link_ctrl.locked, "coil_off: still locked");
+    drop_delay = lock_drop_cycle - last_valid_end;
+    check(
+        drop_delay >= longint'(link_limit() - 1) * SlotCycles &&
+              drop_delay <= longint'(link_limit() + 1) * SlotCycles,
+        $sformatf("coil_off: lock dropped %0d cycles after the last valid frame", drop_delay));
+    check(lock_drop_cycle - off_cycle <= 2 * 61440 * 2, "coil_off: not muted within 2 ms");
+    check(issue_end[issue] == 2, "coil_off: waiting command did not fail");
+    check(issue_end[queued] == 0, "coil_off: queued command left the queue");
+    check(lost_events == 1, "coil_off: no LinkLost event");
+    drop_acks = 1'b0;
+    wait_slots(50);
+    check(!link_ctrl.locked, "coil_off: locked with the coil off");
+    coil_on   = 1'b1;
+    off_cycle = cycle;
+    wait_locked(120, "coil_off restore");
+    check(cycle - off_cycle <= 20 * 61440, "coil_off: no lock within 20 ms of restoration");
+    wait_issue_end(queued, 20, "coil_off queued");
+    check(issue_end[queued] == 1, "coil_off: queued command not done after re-lock");
+    cmd_timeout_now = 40;
+  endtask
+
+  // Soft reset while a relock ack is on its way, then a new command
+  task automatic case_reset_no_quiet();
+    int issue;
+    int relocks;
+    issue = issues;
+    push_command(CmdStatusPoll, 24'h000004);
+    wait_issue_end(issue, 20, "reset_no_quiet first");
+    soft_reset();
+    check(link_ctrl.state == 2'd0, "reset_no_quiet: not lost after reset");
+    relocks = relocks_sent;
+    // Let the first RELOCK go out and reset again before its ack comes back
+    while (relocks_sent == relocks) @(posedge clk);
+    wait_slots(2);
+    soft_reset();
+    wait_slots(QuietSlots - 1);
+    check(link_ctrl.state == 2'd0, "reset_no_quiet: left the lost state on an old ack");
+    wait_locked(QuietSlots + 60, "reset_no_quiet");
+    issue = issues;
+    push_command(CmdStatusPoll, 24'h000005);
+    wait_issue_end(issue, 20, "reset_no_quiet new command");
+    check(issue_end[issue] == 1 && issue_exec[issue] == 1,
+          "reset_no_quiet: new command after reset not run");
+  endtask
+
+  // Fifteen failures in a row force a re-lock, and the next command still runs
+  task automatic case_fail_no_relock();
+    int drops_before;
+    int issue;
+    drops_before = lock_drops;
+    cmd_timeout_now = 2;
+    cmd_retries_now = 0;
+    drop_host_frames = 1'b1;
+    for (int n = 0; n < FailLimit; n++) begin
+      issue = issues;
+      push_command(CmdStatusPoll, 24'(n));
+      wait_issue_end(issue, 10, "fail_no_relock");
+      check(issue_end[issue] == 2, "fail_no_relock: command did not fail");
+    end
+    wait_slots(1);
+    check(lock_drops == drops_before + 1, "fail_no_relock: no re-lock after 15 failures");
+    drop_host_frames = 1'b0;
+    wait_locked(QuietSlots + 60, "fail_no_relock");
+    cmd_timeout_now = 40;
+    issue = issues;
+    push_command(CmdStatusPoll, 24'h000100);
+    wait_issue_end(issue, 45, "fail_no_relock last");
+    check(issue_end[issue] == 1 && issue_exec[issue] == 1, "fail_no_relock: last command not run");
+    cmd_timeout_now = 40;
+    cmd_retries_now = 2;
+  endtask
+
+  // Acks that arrive after the timeout: retries are repeats and late acks are ignored
+  task automatic case_untimed_retry();
+    int first;
+    cmd_timeout_now = 3;
+    cmd_retries_now = 3;
+    ack_delay_frames = 2;
+    first = issues;
+    for (int n = 0; n < 4; n++) push_command(CmdStatusPoll, 24'(16 + n));
+    for (int n = 0; n < 4; n++) begin
+      wait_issue_end(first + n, 60, "untimed_retry");
+      check(issue_exec[first+n] <= 1, "untimed_retry: executed twice");
+    end
+    ack_delay_frames = 0;
+    wait_slots(30);
+    cmd_timeout_now = 40;
+    cmd_retries_now = 2;
+  endtask
+
+  // Random losses on both sides with pulses and pushes
+  task automatic case_random(input int slots);
+    fwd_loss_percent = 10;
+    stim_percent = 40;
+    ready_percent = 60;
+    cmd_timeout_now = 36;
+    cmd_retries_now = 2;
+    for (int s = 0; s < slots; s++) begin
+      if (s % 50 == 0) chip_cycles = ChipCycles - 2 + 2 * $urandom_range(2, 0);
+      if ($urandom_range(99, 0) < 4) corrupt_next = 1;
+      corrupt_chip = $urandom_range(1, 0);
+      if ($urandom_range(99, 0) < 8 && link_ctrl.cmd_ready)
+        push_command(($urandom_range(1, 0) != 0) ? CmdStatusPoll : CmdMeasSetup, 24'($urandom_range(
+                     65535, 0)));
+      wait_slots(1);
+    end
+    fwd_loss_percent = 0;
+    stim_percent = 0;
+    ready_percent = 100;
+    chip_cycles = ChipCycles;
+    wait_slots(200);
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: testbench did not finish");
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    bt_rx = 1'b0;
+    evt.ready = 1'b1;
+    repeat (20) @(posedge clk);
+    #1 rst_n = 1'b1;
+    reset_slot = slot_number;
+
+    $display("%0t: boot", $time);
+    case_boot();
+    map_valid_now  = 1'b1;
+    bt_timeout_now = 24;
+    $display("%0t: command", $time);
+    case_command();
+    $display("%0t: frame_errors", $time);
+    case_frame_errors();
+    $display("%0t: report", $time);
+    case_report();
+    $display("%0t: retries_to_failure", $time);
+    case_retries_to_failure();
+    $display("%0t: waiting", $time);
+    case_waiting();
+    $display("%0t: coil_off", $time);
+    case_coil_off();
+    $display("%0t: reset_no_quiet", $time);
+    case_reset_no_quiet();
+    $display("%0t: fail_no_relock", $time);
+    case_fail_no_relock();
+    $display("%0t: untimed_retry", $time);
+    case_untimed_retry();
+    $display("%0t: random", $time);
+    case_random(400);
+
+    // Totals
+    check(lost_events == lock_drops, $sformatf(
+          "%0d LinkLost events for %0d lock drops", lost_events, lock_drops));
+    check(locked_events == lock_rises, $sformatf(
+          "%0d LinkLocked events for %0d lock rises", locked_events, lock_rises));
+    check(
+        crc_events >= frames_corrupt + frames_cut &&
+              crc_events <= frames_corrupt + frames_cut + frames_cut_maybe,
+        $sformatf(
+        "%0d error events for %0d bad and %0d cut frames", crc_events, frames_corrupt, frames_cut));
+    check(reports_seen == reports_sent, "reports lost");
+    check(
+        done_events + failed_events == head_issue - (issues - head_issue > 0 ? 0 : 0) -
+              count_dropped(),
+        "command events do not match the commands");
+    $display("frames %0d valid %0d bad, relocks %0d, host frames %0d, duplicates %0d",
+             frames_valid, frames_corrupt, relocks_sent, host_frames, duplicates);
+    $display("commands %0d: %0d done, %0d failed; checks %0d, errors %0d", issues, done_events,
+             failed_events, checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+  function automatic int count_dropped();
+    int n;
+    n = 0;
+    for (int i = 0; i < issues; i++) if (issue_end[i] == 3) n++;
+    return n;
+  endfunction
+
+endmodule

@@ -1,0 +1,427 @@
+// Link supervisor
+//
+// We decode back frames and keep the link state: lost after a silence of bt_timeout
+// slots, relocking once the implant acknowledges our last RELOCK, and locked after
+// four more valid frames. While lost we send RELOCK in idle slots, every 36 slots until
+// one is answered. Host commands wait in a four-entry queue and the head is sent only
+// while locked, numbered from the shared 4-bit counter and retried from its own
+// transmission slot until it is acknowledged or runs out of retries.
+
+module blw_link_super
+  import blw_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+          blw_tick_if.dst      tick,
+          blw_map_if.unit      map,
+    input logic                bt_rx_i,
+          blw_cmd_if.tx        cmd,
+          blw_link_ctrl_if.sup link_ctrl,
+          blw_event_if.src     events
+);
+
+  localparam int unsigned SlotCountW = 8;
+  localparam int unsigned RelockTimerW = 6;
+  localparam int unsigned SeqW = 4;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
+  localparam int unsigned GoodW = 3;
+
+  localparam logic [SlotCountW-1:0] LinkTimeoutMax = SlotCountW'(36);
+  localparam logic [SlotCountW-1:0] CmdTimeoutNoMap = SlotCountW'(36);
+  localparam logic [RelockTimerW-1:0] RelockRepeatSlots = RelockTimerW'(36);
+  // After any reset the first RELOCK waits until replies queued before the reset have
+  // drained. Otherwise an old relock ack with number 0 could lock the link.
+  localparam logic [RelockTimerW-1:0] ResetQuietSlots = RelockTimerW'(36);
+  localparam logic [GoodW-1:0] FramesToLock = GoodW'(4);
+  // After 15 failures in a row the implant may remember the number of our next command,
+  // so we re-lock to clear it.
+  localparam logic [SeqW-1:0] FailLimit = SeqW'(15);
+
+  typedef enum logic [1:0] {
+    LinkLost      = 2'd0,
+    LinkRelocking = 2'd1,
+    LinkLocked    = 2'd2
+  } link_state_e;
+
+  typedef struct packed {
+    cmd_opcode_e opcode;
+    logic [23:0] arg;
+  } queue_entry_t;
+
+  // Receiver
+  logic                            rx_valid;
+  logic                            rx_error;
+  bt_head_t                        rx_head;
+
+  // Limits from the map
+  logic         [  SlotCountW-1:0] link_limit;
+  logic         [  SlotCountW-1:0] cmd_limit;
+  logic         [        SeqW-1:0] retry_limit;
+
+  // Link state
+  link_state_e                     state_q;
+  link_state_e                     state_d;
+  logic         [  SlotCountW-1:0] silence_q;
+  logic                            silence_expired;
+  logic         [       GoodW-1:0] good_q;
+  logic         [RelockTimerW-1:0] relock_timer_q;
+  logic                            relock_out_q;
+  logic         [        SeqW-1:0] relock_seq_q;
+  logic         [        SeqW-1:0] seq_q;
+  logic                            relock_ack;
+  logic                            enter_lost;
+
+  // Command queue and the head in flight
+  logic                            queue_push;
+  logic                            queue_pop;
+  logic                            queue_full;
+  logic                            queue_empty;
+  logic         [ QueueLevelW-1:0] queue_level;
+  queue_entry_t                    queue_in;
+  queue_entry_t                    head;
+  logic                            sent_q;
+  logic                            resend_q;
+  logic         [        SeqW-1:0] cmd_seq_q;
+  logic         [        SeqW-1:0] tries_q;
+  logic         [  SlotCountW-1:0] cmd_timer_q;
+  logic                            cmd_expired;
+  logic                            ack_match;
+  logic                            cmd_done;
+  logic                            cmd_failed;
+  logic                            fail_limit_hit;
+  logic         [        SeqW-1:0] fails_q;
+  logic                            waiting_q;
+
+  // Command frame request
+  logic                            relock_req;
+  logic                            host_req;
+  logic                            relock_sent;
+  logic                            host_sent;
+
+  // Status towards control
+  logic                            last_done_q;
+  logic                            last_failed_q;
+  logic         [        SeqW-1:0] last_seq_q;
+  logic                            report_valid_q;
+  logic         [       ElecW-1:0] report_electrode_q;
+  logic         [             9:0] report_impedance_q;
+  logic                            report_compliance_q;
+
+  // Events
+  logic                            lost_pending_q;
+  logic                            locked_pending_q;
+  logic                            failed_pending_q;
+  logic                            done_pending_q;
+  logic                            crc_pending_q;
+  logic         [             7:0] failed_arg_q;
+  logic         [             7:0] done_arg_q;
+  event_t                          event_out;
+  logic                            event_take;
+
+  blw_bt_rx u_bt_rx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sample_en_i  (tick.bt_sample_en),
+      .rx_i         (bt_rx_i),
+      .frame_valid_o(rx_valid),
+      .frame_error_o(rx_error),
+      .head_o       (rx_head)
+  );
+
+  // A link timeout of 0 or above 1.5 ms, or no map at all, falls back to 36 slots
+  always_comb begin
+    link_limit  = LinkTimeoutMax;
+    cmd_limit   = CmdTimeoutNoMap;
+    retry_limit = '0;
+    if (map.valid) begin
+      if ((map.fields.bt_timeout != '0) && (map.fields.bt_timeout <= LinkTimeoutMax)) begin
+        link_limit = map.fields.bt_timeout;
+      end
+      cmd_limit   = (map.fields.cmd_timeout == '0) ? SlotCountW'(1) : map.fields.cmd_timeout;
+      retry_limit = map.fields.cmd_retries;
+    end
+  end
+
+  // Silence since the last valid back frame, in slot ticks
+  assign silence_expired = tick.slot_tick && !rx_valid &&
+      ((silence_q + 1'b1) >= link_limit) && (silence_q != '1);
+
+  // Command frame requests
+  assign relock_req = (state_q == LinkLost) && !relock_out_q && (relock_timer_q == '0);
+  assign host_req = (state_q == LinkLocked) && !queue_empty && (!sent_q || resend_q);
+  assign relock_sent = relock_req && cmd.ready;
+  assign host_sent = host_req && cmd.ready;
+
+  always_comb begin
+    cmd.valid = relock_req || host_req;
+    cmd.cmd   = '0;
+    if (relock_req) begin
+      cmd.cmd.seq = seq_q;
+      cmd.cmd.opcode = CmdRelock;
+    end else begin
+      cmd.cmd.seq = sent_q ? cmd_seq_q : seq_q;
+      cmd.cmd.opcode = head.opcode;
+      cmd.cmd.arg = head.arg;
+    end
+  end
+
+  // Acks and the command timer
+  assign relock_ack = rx_valid && (rx_head.kind == BtRelockAck) && (state_q == LinkLost) &&
+      relock_out_q && (rx_head.seq == relock_seq_q);
+  assign ack_match = rx_valid && (rx_head.kind == BtAck) && (state_q == LinkLocked) && sent_q &&
+      (rx_head.seq == cmd_seq_q) && (rx_head.payload[3:0] == head.opcode);
+  assign cmd_expired = tick.slot_tick && sent_q && !resend_q && !host_sent &&
+      ((cmd_timer_q + 1'b1) >= cmd_limit);
+  assign cmd_done = ack_match;
+  assign cmd_failed = !ack_match && sent_q &&
+      ((cmd_expired && (tries_q >= retry_limit)) || (state_q == LinkLocked && enter_lost));
+  assign fail_limit_hit = !ack_match && sent_q && cmd_expired && (tries_q >= retry_limit) &&
+      (fails_q == FailLimit - 1'b1);
+
+  // Link state
+  always_comb begin
+    state_d = state_q;
+    enter_lost = 1'b0;
+    unique case (state_q)
+      LinkLost: begin
+        if (relock_ack) begin
+          state_d = LinkRelocking;
+        end
+      end
+      LinkRelocking: begin
+        if (rx_error || silence_expired) begin
+          state_d = LinkLost;
+          enter_lost = 1'b1;
+        end else if (rx_valid && (good_q == FramesToLock - 1'b1)) begin
+          state_d = LinkLocked;
+        end
+      end
+      LinkLocked: begin
+        if (silence_expired || fail_limit_hit) begin
+          state_d = LinkLost;
+          enter_lost = 1'b1;
+        end
+      end
+      default: begin
+        state_d = LinkLost;
+        enter_lost = 1'b1;
+      end
+    endcase
+  end
+
+  // Queue
+  assign link_ctrl.cmd_ready = rst_ni && !queue_full;
+  assign queue_push = link_ctrl.cmd_valid && link_ctrl.cmd_ready;
+  assign queue_pop = cmd_done || cmd_failed;
+  assign queue_in.opcode = link_ctrl.cmd_opcode;
+  assign queue_in.arg = link_ctrl.cmd_arg;
+
+  blw_fifo #(
+      .Width($bits(queue_entry_t)),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push),
+      .wdata_i(queue_in),
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .rdata_o(head),
+      .empty_o(queue_empty),
+      .level_o(queue_level)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= LinkLost;
+      silence_q <= '0;
+      good_q <= '0;
+      relock_timer_q <= ResetQuietSlots;
+      relock_out_q <= 1'b0;
+      relock_seq_q <= '0;
+      seq_q <= '0;
+      sent_q <= 1'b0;
+      resend_q <= 1'b0;
+      cmd_seq_q <= '0;
+      tries_q <= '0;
+      cmd_timer_q <= '0;
+      fails_q <= '0;
+      waiting_q <= 1'b0;
+      last_done_q <= 1'b0;
+      last_failed_q <= 1'b0;
+      last_seq_q <= '0;
+      report_valid_q <= 1'b0;
+      report_electrode_q <= '0;
+      report_impedance_q <= '0;
+      report_compliance_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      // Silence counter
+      if (rx_valid) begin
+        silence_q <= '0;
+      end else if (tick.slot_tick && (silence_q != '1)) begin
+        silence_q <= silence_q + 1'b1;
+      end
+
+      // Valid frames after the relock ack
+      if (state_d != LinkRelocking) begin
+        good_q <= '0;
+      end else if (rx_valid && (state_q == LinkRelocking)) begin
+        good_q <= good_q + 1'b1;
+      end
+
+      // RELOCK pacing
+      if (enter_lost) begin
+        relock_timer_q <= '0;
+        relock_out_q   <= 1'b0;
+      end else if (relock_sent) begin
+        relock_timer_q <= RelockRepeatSlots;
+        relock_out_q   <= 1'b1;
+        relock_seq_q   <= seq_q;
+      end else if (tick.slot_tick && (relock_timer_q != '0)) begin
+        relock_timer_q <= relock_timer_q - 1'b1;
+        if (relock_timer_q == RelockTimerW'(1)) begin
+          relock_out_q <= 1'b0;
+        end
+      end
+      if (relock_ack) begin
+        relock_out_q <= 1'b0;
+      end
+
+      // Sequence numbers, one per new frame
+      if (relock_sent || (host_sent && !sent_q)) begin
+        seq_q <= seq_q + 1'b1;
+      end
+
+      // Head command
+      if (cmd_done || cmd_failed) begin
+        sent_q <= 1'b0;
+        resend_q <= 1'b0;
+        tries_q <= '0;
+        cmd_timer_q <= '0;
+      end else if (host_sent) begin
+        sent_q <= 1'b1;
+        resend_q <= 1'b0;
+        cmd_timer_q <= '0;
+        if (!sent_q) begin
+          cmd_seq_q <= seq_q;
+          tries_q   <= '0;
+        end else begin
+          tries_q <= tries_q + 1'b1;
+        end
+      end else if (cmd_expired) begin
+        resend_q <= 1'b1;
+      end else if (tick.slot_tick && sent_q && !resend_q) begin
+        cmd_timer_q <= cmd_timer_q + 1'b1;
+      end
+
+      // A re-lock clears the implant's number and our failure count
+      if (cmd_done || enter_lost) begin
+        fails_q <= '0;
+      end else if (cmd_failed) begin
+        fails_q <= fails_q + 1'b1;
+      end
+
+      if (host_sent || !host_req) begin
+        waiting_q <= 1'b0;
+      end else if (tick.slot_tick) begin
+        waiting_q <= 1'b1;
+      end
+
+      if (cmd_done || cmd_failed) begin
+        last_done_q <= cmd_done;
+        last_failed_q <= cmd_failed;
+        last_seq_q <= cmd_seq_q;
+      end
+
+      // Impedance and compliance reports
+      report_valid_q <= rx_valid && (rx_head.kind == BtImpedance);
+      if (rx_valid && (rx_head.kind == BtImpedance)) begin
+        report_electrode_q  <= rx_head.payload[15:11];
+        report_compliance_q <= rx_head.payload[10];
+        report_impedance_q  <= rx_head.payload[9:0];
+      end
+    end
+  end
+
+  // Events, one held at a time, link changes first
+  always_comb begin
+    event_out = '0;
+    if (lost_pending_q) begin
+      event_out.code = EvLinkLost;
+    end else if (locked_pending_q) begin
+      event_out.code = EvLinkLocked;
+    end else if (failed_pending_q) begin
+      event_out.code = EvCmdFailed;
+      event_out.arg  = EventArgW'(failed_arg_q);
+    end else if (done_pending_q) begin
+      event_out.code = EvCmdDone;
+      event_out.arg  = EventArgW'(done_arg_q);
+    end else begin
+      event_out.code = EvBtCrcError;
+    end
+  end
+
+  assign event_take = events.valid && events.ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lost_pending_q <= 1'b0;
+      locked_pending_q <= 1'b0;
+      failed_pending_q <= 1'b0;
+      done_pending_q <= 1'b0;
+      crc_pending_q <= 1'b0;
+      failed_arg_q <= '0;
+      done_arg_q <= '0;
+    end else begin
+      if (event_take) begin
+        unique case (event_out.code)
+          EvLinkLost: lost_pending_q <= 1'b0;
+          EvLinkLocked: locked_pending_q <= 1'b0;
+          EvCmdFailed: failed_pending_q <= 1'b0;
+          EvCmdDone: done_pending_q <= 1'b0;
+          default: crc_pending_q <= 1'b0;
+        endcase
+      end
+
+      // A new occurrence wins over the take of the previous one
+      if (state_q == LinkLocked && state_d == LinkLost) begin
+        lost_pending_q <= 1'b1;
+      end
+      if (state_q != LinkLocked && state_d == LinkLocked) begin
+        locked_pending_q <= 1'b1;
+      end
+      if (cmd_failed) begin
+        failed_pending_q <= 1'b1;
+        failed_arg_q <= {cmd_seq_q, head.opcode};
+      end
+      if (cmd_done) begin
+        done_pending_q <= 1'b1;
+        done_arg_q <= {cmd_seq_q, head.opcode};
+      end
+      if (rx_error) begin
+        crc_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  assign events.valid = lost_pending_q || locked_pending_q || failed_pending_q || done_pending_q ||
+      crc_pending_q;
+  assign events.evt = event_out;
+
+  // Status
+  assign link_ctrl.locked = (state_q == LinkLocked);
+  assign link_ctrl.state = state_q;
+  assign link_ctrl.queue_level = 4'(queue_level);
+  assign link_ctrl.cmd_waiting = waiting_q;
+  assign link_ctrl.cmd_done = last_done_q;
+  assign link_ctrl.cmd_failed = last_failed_q;
+  assign link_ctrl.cmd_seq = last_seq_q;
+  assign link_ctrl.report_valid = report_valid_q;
+  assign link_ctrl.report_electrode = report_electrode_q;
+  assign link_ctrl.report_impedance = report_impedance_q;
+  assign link_ctrl.report_compliance = report_compliance_q;
+
+endmodule
