@@ -115,9 +115,11 @@ runs in three pipeline stages. In the cycle after the slot tick it reads the pla
 map, which by then shows the new map at a boundary, and looks up the current of the
 level with ``blw_current_pkg::blw_current``. The next stage multiplies the current by
 ``phase_width`` and the third compares. A pulse passes when the map is valid, the
-electrode is below 24, enabled and clear in ``elec_disable``, the level is at most the
-electrode's C level, and current times phase width is at most its charge limit. The
-comparison includes equality.
+electrode is below 24 and enabled in the map, the level is at most the electrode's C
+level, and current times phase width is at most its charge limit. The comparison
+includes equality. A pulse whose electrode is set in ``elec_disable`` goes out as IDLE
+without a fault, because a host write can land between the scheduler's check on the slot
+tick and ours one cycle later.
 
 At phase 8 the frame kind is chosen:
 
@@ -126,6 +128,7 @@ At phase 8 the frame kind is chosen:
 * CMD when the slot had no pulse and a command was taken on the slot tick.
 * IDLE otherwise. A pulse that fails the final check goes out as IDLE and raises
   ``EvFaultFramer`` with the level in ``arg[7:0]`` and the electrode in ``arg[12:8]``.
+  A pulse on a run-time disabled electrode goes out as IDLE with no event.
 
 A command is taken with ``ready`` in the slot tick cycle, and ``ready`` is high only in a
 cycle where the slot is valid and carries no pulse. A slot whose pulse is later turned

@@ -53,6 +53,7 @@ module blw_link_framer
   map_elec_t     [      ElecSpan-1:0] elec_span;
   logic          [      ElecSpan-1:0] disable_span;
   logic                               enable_ok_q;
+  logic                               disabled_q;
   logic                               level_ok_q;
   logic          [      CurrentW-1:0] current_q;
   logic          [               7:0] width_q;
@@ -98,8 +99,8 @@ module blw_link_framer
       width_q <= playout_map.fields.phase_width;
       gap_q <= playout_map.fields.phase_gap;
       limit_q <= elec_span[elec_index].charge_limit;
-      enable_ok_q <= playout_map.valid && elec_in_range && elec_span[elec_index].enable &&
-          !disable_span[elec_index];
+      enable_ok_q <= playout_map.valid && elec_in_range && elec_span[elec_index].enable;
+      disabled_q <= disable_span[elec_index];
       level_ok_q <= content_q.level <= elec_span[elec_index].c_level;
     end
     if (stage_q[1]) begin
@@ -107,6 +108,8 @@ module blw_link_framer
     end
   end
 
+  // A run-time disable can land between the scheduler's check and ours, so a
+  // disabled electrode only turns the pulse into IDLE. Everything else is a fault.
   assign check_failed = stage_q[2] && content_q.stim &&
       !(enable_ok_q && level_ok_q && (ChargeW'(charge_q) <= limit_q));
 
@@ -195,7 +198,7 @@ module blw_link_framer
       end
       if (stage_q[2]) begin
         check_done_q <= 1'b1;
-        check_ok_q   <= !check_failed;
+        check_ok_q   <= !check_failed && !disabled_q;
       end
 
       // Chip output

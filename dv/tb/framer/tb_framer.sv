@@ -90,6 +90,7 @@ module tb_framer;
   bit [4:0] cap_electrode;
   bit [7:0] cap_level;
   bit cap_check_ok;
+  bit cap_disabled;
   event_t expected_events[$];
 
   // Decoder
@@ -108,6 +109,7 @@ module tb_framer;
   int n_check_fail;
   int n_muted_stim;
   int n_equal_limit;
+  int n_disabled;
 
   function automatic void fail(string message);
     errors++;
@@ -208,11 +210,14 @@ module tb_framer;
     int e;
     e = cap_electrode;
     cap_check_ok = map_valid_now && e < NumElectrodes;
+    cap_disabled = 1'b0;
     if (cap_check_ok) begin
       charge = longint'(blw_current_pkg::blw_current(cap_level)) * map_now.phase_width;
-      cap_check_ok = map_now.elec[e].enable && !disable_mask[e] &&
+      cap_check_ok = map_now.elec[e].enable &&
           cap_level <= map_now.elec[e].c_level && charge <= map_now.elec[e].charge_limit;
       if (cap_stim && cap_check_ok && charge == map_now.elec[e].charge_limit) n_equal_limit++;
+      cap_disabled = disable_mask[e];
+      if (cap_stim && cap_check_ok && cap_disabled) n_disabled++;
     end
     if (cap_stim && !cap_check_ok) begin
       event_t ev;
@@ -231,7 +236,7 @@ module tb_framer;
     kind = FrmIdle;
     body = '0;
     if (cap_stim) begin
-      if (!cap_check_ok) begin
+      if (!cap_check_ok || cap_disabled) begin
         kind = FrmIdle;
       end else if (mute_level) begin
         n_muted_stim++;
@@ -442,10 +447,10 @@ module tb_framer;
     end
 
     $display(
-        "frames: stim %0d, cmd %0d, idle %0d, failed checks %0d, muted pulses %0d, at limit %0d",
-        n_stim, n_cmd, n_idle, n_check_fail, n_muted_stim, n_equal_limit);
+        "frames: stim %0d, cmd %0d, idle %0d, failed checks %0d, muted pulses %0d, at limit %0d, disabled %0d",
+        n_stim, n_cmd, n_idle, n_check_fail, n_muted_stim, n_equal_limit, n_disabled);
     if (n_stim < 20 || n_cmd < 10 || n_idle < 20 || n_check_fail < 5 || n_muted_stim == 0 ||
-        n_equal_limit == 0) begin
+        n_equal_limit == 0 || n_disabled == 0) begin
       fail("a scenario of the test was never reached");
     end
     if (expected_events.size() != 0) fail("expected events were never sent");
