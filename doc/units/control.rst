@@ -1,0 +1,276 @@
+Control unit
+============
+
+The control unit (``blw_control``) is where the host meets the block. It holds the
+patient map in two flop banks, checks a new map when the host commits it, and swaps it
+in at a frame boundary. It also owns the fault state and the ``mute_o`` line, the event
+log, the watchdog, the RAM scrubber and the interrupt. Everything runs on ``clk_i`` and
+is reset by the block reset alone, so a soft datapath reset keeps the registers, the
+map banks, the stream selects and the log.
+
+The unit is split into these modules:
+
+=====================  ==============================================================
+Module                 Job
+=====================  ==============================================================
+``blw_apb_regs``       APB4 completer, register file, soft reset, coefficient port,
+                       host command push, impedance registers, interrupt
+``blw_map_banks``      two 128 x 32 banks with their derived values, map views
+``blw_map_checker``    CRC-32 and rule check of the staging bank, derived values
+``blw_map_swap``       bank roles and the pending swap
+``blw_crc_sweep``      continuous CRC-32 check of the banks in use
+``blw_fault_ctrl``     sticky faults, first timestamps, mute and release
+``blw_event_log``      32-entry event FIFO with fault-first arbitration
+``blw_watchdog``       slot-counting watchdog
+``blw_scrubber``       background read of both SECDED RAMs
+=====================  ==============================================================
+
+Ports
+-----
+
+===========================  =========  ==================================================
+Port                         Direction  Meaning
+===========================  =========  ==================================================
+``clk_i``, ``rst_ni``        in         clock and synchronized block reset
+``psel_i`` ... ``pprot_i``   in         APB4 requester signals (PPROT is ignored)
+``prdata_o``, ``pready_o``   out        APB4 completer signals
+``pslverr_o``                out        APB4 completer error
+``irq_o``                    out        OR of the enabled pending interrupt bits
+``mute_o``                   out        stimulation muted
+``tick``                     dst        timebase ticks and counters
+``compute_map``              ctrl       compute-side map view
+``playout_map``              ctrl       playout-side map view
+``mute``                     ctrl       mute handshake with the scheduler
+``host_mem``, ``scrub_mem``  req_side   host and scrubber access to the SECDED RAMs
+``link``                     ctrl       host commands, link state, telemetry reports
+``*_event`` (seven)          sink       frontend, beamformer, filterbank, loudness,
+                                        scheduler, framer and supervisor events
+``dp_rst_no``                out        soft datapath reset, low for 16 cycles
+``running_o``                out        CTRL.RUN
+``stream_sel_o``             out        stream of each filterbank channel
+``fb_init_busy_i``           in         the filterbank is clearing its RAMs
+===========================  =========  ==================================================
+
+Register access
+---------------
+
+Read data is sampled in the APB setup phase, so a register read shows its value in the
+cycle before the access phase. Every access completes in its first access cycle except
+COEF_DATA, which holds PREADY low until the coefficient RAM has answered. ``irq_o`` and
+``mute_o`` are registered, so both follow their cause by one cycle. IRQ_STATUS.CMD_DONE
+is set when LAST_DONE or LAST_FAILED rises, or when the last sequence number changes
+while one of them is set. IRQ_STATUS.LINK_CHANGE is set on any change of the link state.
+LINK_STATUS[15:8] reads 0 because the supervisor does not pass that count yet.
+
+A transfer ends with PSLVERR, and changes nothing, in these cases:
+
+* an offset outside the register map, or an address that is not word aligned,
+* a write to a read-only register, or a write with PSTRB other than 4'hF,
+* MAP_COMMIT with a value other than CommitKey, WDOG_KICK with a value other than KickKey,
+* COEF_DATA while RUN is set, while the filterbank initializes its RAMs, during the soft
+  datapath reset, or while COEF_ADDR points past word 3071,
+* a write to STREAM_SEL0 or STREAM_SEL1 while RUN is set, or with a field of 3,
+* CMD_PUSH with the RELOCK or NOP opcode, during the soft datapath reset, or when the
+  supervisor queue holds four commands or a pushed command has not yet been taken,
+* a write to MAP_STAGING while a check runs or a swap is pending.
+
+The address and data checks are registered in the setup phase, which keeps the
+completer outputs short. The checks that depend on the state (RUN, a running check, a
+pending swap, the RAM clearing, the soft reset and the command queue) are made in the
+access cycle, so a MAP_STAGING write whose access phase falls in the cycle after the
+playout side switched is performed. A read that ends with an error returns zero and
+pops nothing. Reading a write-only register returns zero without an error. A MAP_COMMIT with the key
+while a check runs or a swap is pending is not an error on the bus. It is rejected with
+reason RejBusy (17), which MAP_STATUS and the log show.
+
+Writing 1 to CTRL.SOFT_RESET pulls ``dp_rst_no`` low for 16 cycles starting in the cycle
+after the write, and CTRL.SOFT_RESET reads 1 for the same cycles. If a coefficient
+access were still running, the last reset cycle would be held until it ends. An access
+in the first cycle after the reset completes normally.
+
+Map banks and swap
+------------------
+
+One bank is the staging bank and the host writes it through MAP_STAGING. The other
+bank, or both when a swap is under way, is in use and cannot be written. On COMMIT the
+checker runs over the staging bank, and when the map passes, its derived values are
+stored next to it and a swap is pending.
+
+The swap then follows the ticks of the timebase:
+
+* At the next compute tick the compute side switches to the new bank. The compute view
+  shows the new map from the cycle after the tick, which is when the timebase reads F
+  for the next frame.
+* At the next playout boundary, two slots later, the playout side switches the same
+  way. The list that plays up to that boundary was computed with the old map and plays
+  out under it.
+* The swap stays pending, and both banks refuse writes, until the playout side has
+  switched. The old bank then becomes the staging bank.
+
+After reset no map is in use. The timebase makes a compute tick every 6 slots, and the
+first map that passes switches both sides together at the next compute tick. For
+example, with an F = 6 map in use and an F = 10 map committed, the compute side switches
+at compute tick k, compute tick k+1 comes 10 slots later, and the playout side switches
+at the slot tick two slots after tick k.
+
+Map checker
+-----------
+
+The checker starts in the cycle after the MAP_COMMIT write, and CHECK_BUSY reads 1
+from that cycle on. It reads the staging bank in a few hundred cycles (the CRC takes 127, the
+channel and electrode loops two cycles per item, and the charge search 384). Each rule
+is evaluated on its own and remembers the first channel, electrode or table point that
+broke it. When several rules fail, the first one in the table below is reported, with
+that index in MAP_STATUS.REASON_INDEX (0 for rules that are not per item).
+
+The table uses these names: m is the number of enabled channels, n the n-of-m
+selection, P the pulses per frame (n for n-of-m, m for CIS), F the frame length in
+slots, D the rate divider of a channel (1 << div_code), and for an electrode T, C, its
+rate limit R and its charge limit Q. W is win_width and V win_recip. S is the steepest
+loudness-table step, the largest P[i+1] - P[i].
+
+=====  ===============  ==========  =======================================================
+Order  Reason           Index       Accepted when
+=====  ===============  ==========  =======================================================
+1      RejCrc (1)       0           CRC-32 of words 0..126 equals word 127
+2      RejChanCount     0           4 <= m <= 24
+3      RejElectrode     channel     every enabled channel names an electrode below 24
+                                    that is enabled and used by no lower enabled channel
+4      RejNRange        0           n-of-m only: 1 <= n <= m
+5      RejOrder         channel     every enabled channel has order < m, and no two
+                                    enabled channels share an order
+6      RejDivPhase      channel     div_phase < D for every enabled channel
+7      RejFrameLen      0           6 <= F <= 48 and P <= F
+8      RejPulseWidth    0           2 * phase_width + phase_gap + 8 <= 128
+9      RejElecRate      channel     24000 <= R * F * D for every enabled channel
+10     RejInterval      channel     CIS: min_interval <= F * D, n-of-m:
+                                    min_interval + P <= F * D + 1
+11     RejAggRate       0           n-of-m: P * 24000 <= agg_rate_limit * F, CIS: the
+                                    sum over enabled channels of 24000 * (8 / D) is at
+                                    most 8 * agg_rate_limit * F
+12     RejWindow        0           W >= 8192 and W * V - 2^28 lies in [-W, W]
+13     RejNrSlope       0           nr_slope <= 256
+14     RejLoudTable     point       every point is at most 32768 and no point is below
+                                    the one before it
+15     RejTAboveC       electrode   T <= C on every enabled electrode
+16     RejSlope         electrode   (C - T) * S * 2048 <= 16 * 3083 * W on every enabled
+                                    electrode
+=====  ===============  ==========  =======================================================
+
+The CIS aggregate rule is the sum of 24000 / (F * D) over the channels, multiplied
+through by 8 * F. Since 8 is a multiple of every divider, it needs no division and is
+exact. For example, seven CIS channels at F = 7 sum to exactly 24,000 pulses per second,
+so a limit of 24,000 passes and 23,999 fails.
+
+The slope rule bounds the loudness slope at SlopeBoundStepsPerDb (16) steps per dB. The
+window fraction goes from 0 to 65536 across a window of W in Q6.12 log2 units, and a
+table step of S covers 2048 of it, so the steepest slope is (C - T) * S * 4 / (W * k)
+steps per dB, with k = 20 log10 2 dB per log2 unit. The checker takes k as 3083 / 512,
+which is 0.015 % above the true value, so a map exactly at 16 steps per dB passes and
+the highest slope accepted is 16.0023 steps per dB. For example, with C - T = 200,
+W = 8192 and a linear table of step 986 the slope is 15.99 and the map passes, while
+step 987 gives 16.01 and the map fails.
+
+A passing map gets these derived values, stored beside its bank:
+
+* ``chan_count`` is m and ``pulses_per_frame`` is P.
+* ``order_chan[o]`` is the enabled channel with order o, and 0 for o >= m.
+* ``charge_level[e]`` is the highest level L for which
+  ``blw_current(L) * phase_width <= Q``, found by an 8-step binary search of the current
+  table for every electrode. It is 0 when even level 0 is above the limit.
+
+Faults, mute and release
+------------------------
+
+A fault is an event whose code is one of the EvFault codes. The event log takes fault
+events before any other, and when it takes one the fault controller sets the sticky bit
+of its class, records the slot counter in FAULT_TIME if the bit was clear since the last
+FAULT_CLEAR, pulses ``fault_pulse`` and sets ``mute``. With seven unit sources and ten of
+our own, a fault waits at most 16 cycles behind other faults, far inside the one-slot
+limit.
+Link loss (``link.locked`` low) is the sixth class. It mutes the same way but is not
+sticky, and FAULT_STATUS bit 5 shows the current state.
+
+``mute`` is also set while RUN is clear, while HOST_MUTE is set and while no map is in
+use. It falls only through the release handshake. ``release_armed`` is high when no
+sticky bit is set, the link is locked, HOST_MUTE is clear, RUN is set, a map is in use
+and the CRC sweep has finished a clean pass since the last FAULT_CLEAR or bank switch.
+When the scheduler raises ``release_ok`` at a playout boundary while all of that holds,
+``mute`` is low from the next cycle.
+
+The CRC sweep reads the compute-side bank one word a cycle, then the playout-side bank
+when it differs, and compares each CRC-32 with the bank's word 127. A mismatch raises
+EvFaultMapCrc with the bank number, once until the next restart, so a stuck bit cannot
+flood the log.
+
+Event log
+---------
+
+The log holds 32 records of timestamp, code and argument. In every cycle it takes one
+pending event, a fault event from the lowest source index if there is one, and
+otherwise any event from the lowest index. A taken event is always acknowledged. It is
+stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
+otherwise dropped and counted in EVENT_COUNT. Reading EVENT_DATA pops the oldest record
+and returns zero when the log is empty.
+
+================  ================  =============================================
+Source index      Code              Argument
+================  ================  =============================================
+0 to 6            from the unit     from the unit (frontend first, supervisor last)
+7                 EvMapAccepted,    reason in [12:8], index in [7:0]
+                  EvMapRejected
+8                 EvMapRejected     RejBusy, for a commit while busy
+9                 EvSwapCompute     new compute bank
+10                EvSwapPlayout     new playout bank
+11                EvWatchdogFirst   0
+12                EvFaultWatchdog   0
+13                EvFaultMapCrc     bank
+14                EvScrubCorrected  RAM in [23:22], word address in [11:0]
+15                EvFaultRamDed     RAM in [23:22], word address in [11:0]
+16                EvImpDisable      electrode
+================  ================  =============================================
+
+Watchdog and scrubber
+---------------------
+
+The watchdog counts slot ticks while WDOG_ENABLE is set. After WDOG_LOAD slots (a load
+of 0 counts as 1) without a kick it sets IRQ_STATUS.WDOG and logs EvWatchdogFirst, and
+after the same time again it raises EvFaultWatchdog and stops until it is kicked or
+disabled.
+
+The scrubber reads coefficient words 0 to 3071 and then history words 0 to 1023,
+waiting SCRUB_CTRL[31:16] cycles before each read. A corrected read is counted and
+written back with the corrected data. The responder must drop that write if the word
+was written since the read. A double error is logged as EvFaultRamDed. The scrubber
+restarts the current word whenever the datapath is in reset or the filterbank
+initializes its RAMs.
+
+Verification
+------------
+
+``make test-unit TESTS="map_checker control"`` runs both testbenches under the
+simulator, and ``make test-unit-verilator`` runs them under Verilator.
+
+``tb_map_checker`` checks every verdict, reason, index and derived value against a
+Python checker written from the rules above, on directed maps for
+every rule and 300 random maps per seed, many of them mutated. The directed maps include
+a map at the slope bound and one just above it, a 24-channel CIS map at F = 24 under a
+2,000 pulses per second limit with maps just over each limit, a 6-channel CIS map at
+F = 6, the noise-reduction slope at 256 and 257, and CRC failures.
+
+``tb_control`` drives the unit through APB with models of the timebase, the scheduler's
+release handshake, both RAM ports, the supervisor and the seven event sources. It covers
+every PSLVERR case, the register fields, the coefficient port with auto increment, the
+soft reset length and an access in the first cycle after it and after the block reset,
+commit and swap timing against the compute and playout ticks, writes refused while a
+bank is in use, fault muting and the release rule, link loss, a flipped bank bit found
+by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
+arbitration, impedance auto disable and one full scrub sweep. The worst time from a
+fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
+against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
+``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both
+testbenches.
+
+These are not tested yet: the scrubber restarting a word during a datapath reset, the
+hold of the soft reset behind a running coefficient access (the APB port cannot create
+that case, so only the bound checker watches it), and the unit at the top level.

@@ -1,0 +1,25 @@
+../../../rtl/pkg/blw_pkg.sv
+../../../rtl/pkg/blw_current_pkg.sv
+../../../rtl/if/blw_tick_if.sv
+../../../rtl/if/blw_map_if.sv
+../../../rtl/if/blw_mute_if.sv
+../../../rtl/if/blw_mem_if.sv
+../../../rtl/if/blw_link_ctrl_if.sv
+../../../rtl/if/blw_event_if.sv
+../../../rtl/lib/blw_crc32.sv
+../../../rtl/ctrl/blw_map_checker.sv
+../../../rtl/ctrl/blw_map_swap.sv
+../../../rtl/ctrl/blw_map_banks.sv
+../../../rtl/ctrl/blw_crc_sweep.sv
+../../../rtl/ctrl/blw_event_log.sv
+../../../rtl/ctrl/blw_fault_ctrl.sv
+../../../rtl/ctrl/blw_watchdog.sv
+../../../rtl/ctrl/blw_scrubber.sv
+../../../rtl/ctrl/blw_apb_regs.sv
+../../../rtl/ctrl/blw_control.sv
+../../../rtl/chk/blw_map_checker_chk.sv
+../../../rtl/chk/blw_apb_regs_chk.sv
+../../../rtl/chk/blw_control_chk.sv
+../../../rtl/chk/blw_fault_ctrl_chk.sv
+../../../rtl/chk/blw_event_log_chk.sv
+tb_control.sv

@@ -1,0 +1,1054 @@
+// Control unit through its APB port, with ticks, memories, link and event sources as models
+
+module tb_control;
+  import blw_pkg::*;
+
+  localparam int ExpectWords = 5 + 2 * NumChannels;
+  localparam int NumMaps = 4;
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int PollLimit = 200_000;
+  localparam int NumUnitSources = 7;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  int errors = 0;
+  int checks = 0;
+
+  task automatic expect_equal(input string what, input longint got, input longint want);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      $error("%s: got 0x%0h, expected 0x%0h", what, got, want);
+    end
+  endtask
+
+  // APB requester
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = 4'hF;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic mute_out;
+  logic dp_rst_n;
+  logic running;
+  logic [NumChannels-1:0][1:0] stream_sel;
+  logic fb_init_busy = 1'b0;
+
+  blw_tick_if tick ();
+  blw_map_if compute_map ();
+  blw_map_if playout_map ();
+  blw_mute_if mute ();
+  blw_mem_if host_mem ();
+  blw_mem_if scrub_mem ();
+  blw_link_ctrl_if link ();
+  blw_event_if ev_frontend ();
+  blw_event_if ev_beamformer ();
+  blw_event_if ev_filterbank ();
+  blw_event_if ev_loudness ();
+  blw_event_if ev_scheduler ();
+  blw_event_if ev_framer ();
+  blw_event_if ev_supervisor ();
+
+  blw_control dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (pprot),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .irq_o           (irq),
+      .mute_o          (mute_out),
+      .tick            (tick),
+      .compute_map     (compute_map),
+      .playout_map     (playout_map),
+      .mute            (mute),
+      .host_mem        (host_mem),
+      .scrub_mem       (scrub_mem),
+      .link            (link),
+      .frontend_event  (ev_frontend),
+      .beamformer_event(ev_beamformer),
+      .filterbank_event(ev_filterbank),
+      .loudness_event  (ev_loudness),
+      .scheduler_event (ev_scheduler),
+      .framer_event    (ev_framer),
+      .supervisor_event(ev_supervisor),
+      .dp_rst_no       (dp_rst_n),
+      .running_o       (running),
+      .stream_sel_o    (stream_sel),
+      .fb_init_busy_i  (fb_init_busy)
+  );
+
+  // Timebase model
+  int phase = 0;
+  logic [31:0] slot_count = '0;
+  logic [31:0] frame_count = '0;
+  int slots_left = 0;
+  int playout_left = 0;
+  logic read_period = 1'b0;
+  logic slot_tick_q;
+  logic compute_tick_q;
+  logic playout_tick_q;
+
+  assign slot_tick_q = (phase == 0);
+  assign compute_tick_q = (phase == int'(ComputePhase)) && (slots_left == 0);
+  assign playout_tick_q = (phase == 0) && (playout_left == 1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= 0;
+      slot_count <= '0;
+      frame_count <= '0;
+      slots_left <= 0;
+      playout_left <= 0;
+      read_period <= 1'b0;
+    end else begin
+      phase <= (phase == int'(SlotCycles) - 1) ? 0 : phase + 1;
+      if (slot_tick_q) begin
+        slot_count <= slot_count + 1;
+        if (slots_left > 0) slots_left <= slots_left - 1;
+        if (playout_left > 0) playout_left <= playout_left - 1;
+      end
+      if (compute_tick_q) begin
+        frame_count  <= frame_count + 1;
+        read_period  <= 1'b1;
+        playout_left <= 3;
+      end
+      // The next period comes from the compute-side view one cycle after the tick
+      if (read_period) begin
+        read_period <= 1'b0;
+        slots_left <= compute_map.valid ? int'(compute_map.fields.frame_slots) :
+            int'(NoMapFrameSlots);
+      end
+    end
+  end
+
+  assign tick.pdm_clk = 1'b0;
+  assign tick.pdm_fall_en = 1'b0;
+  assign tick.pdm_rise_en = 1'b0;
+  assign tick.slot_tick = slot_tick_q && rst_n;
+  assign tick.slot_phase = SlotPhaseW'(phase);
+  assign tick.chip_en = 1'b0;
+  assign tick.bit_en = 1'b0;
+  assign tick.bt_sample_en = 1'b0;
+  assign tick.compute_tick = compute_tick_q && rst_n;
+  assign tick.playout_tick = playout_tick_q && rst_n;
+  assign tick.slot_count = slot_count;
+  assign tick.frame_count = frame_count;
+
+  // Scheduler model of the release handshake
+  logic   list_clean = 1'b0;
+  logic   release_ok;
+  longint release_cycle = -1;
+  assign mute.release_ok = release_ok;
+  assign release_ok = tick.playout_tick && mute.mute && mute.release_armed && list_clean;
+
+  always @(posedge clk) begin
+    if (tick.compute_tick) list_clean <= mute.release_armed && !mute.fault_pulse;
+    else if (mute.fault_pulse) list_clean <= 1'b0;
+    if (release_ok) release_cycle <= cycle;
+    if (release_cycle >= 0 && cycle == release_cycle + 1 && mute_out !== 1'b0) begin
+      errors++;
+      $error("mute still high in the cycle after release_ok");
+    end
+  end
+
+  // Coefficient RAM model on the host port
+  logic [31:0] coef_model[CoefDepth];
+  logic host_gnt = 1'b0;
+  logic host_rvalid = 1'b0;
+  logic [31:0] host_rdata = '0;
+  int host_writes = 0;
+  assign host_mem.gnt = host_gnt;
+  assign host_mem.rvalid = host_rvalid;
+  assign host_mem.rdata = host_rdata;
+  assign host_mem.corrected = 1'b0;
+  assign host_mem.uncorrectable = 1'b0;
+
+  always @(posedge clk) begin
+    host_rvalid <= 1'b0;
+    host_gnt <= host_mem.req && !host_gnt && ($urandom_range(0, 2) != 0);
+    if (host_mem.req && host_gnt) begin
+      if (host_mem.ram != RamCoef) begin
+        errors++;
+        $error("host access to a RAM other than the coefficients");
+      end
+      if (host_mem.we) begin
+        coef_model[host_mem.addr] <= host_mem.wdata;
+        host_writes <= host_writes + 1;
+      end else begin
+        host_rvalid <= 1'b1;
+        host_rdata  <= coef_model[host_mem.addr];
+      end
+    end
+  end
+
+  // Scrub port model with planted errors
+  logic scrub_gnt = 1'b0;
+  logic scrub_rvalid = 1'b0;
+  logic scrub_corr = 1'b0;
+  logic scrub_double = 1'b0;
+  logic [31:0] scrub_rdata = '0;
+  int scrub_reads = 0;
+  int scrub_writebacks = 0;
+  logic [11:0] last_writeback_addr = '0;
+  ram_id_e last_writeback_ram = RamCoef;
+  logic [31:0] last_writeback_data = '0;
+  localparam logic [11:0] CorrectedAddr = 12'd3000;
+  localparam logic [11:0] DoubleAddr = 12'd7;
+  assign scrub_mem.gnt = scrub_gnt;
+  assign scrub_mem.rvalid = scrub_rvalid;
+  assign scrub_mem.rdata = scrub_rdata;
+  assign scrub_mem.corrected = scrub_corr;
+  assign scrub_mem.uncorrectable = scrub_double;
+
+  always @(posedge clk) begin
+    scrub_rvalid <= 1'b0;
+    scrub_corr <= 1'b0;
+    scrub_double <= 1'b0;
+    scrub_gnt <= scrub_mem.req && !scrub_gnt && ($urandom_range(0, 3) != 0);
+    if (scrub_mem.req && scrub_gnt) begin
+      if (scrub_mem.we) begin
+        scrub_writebacks <= scrub_writebacks + 1;
+        last_writeback_addr <= scrub_mem.addr;
+        last_writeback_ram <= scrub_mem.ram;
+        last_writeback_data <= scrub_mem.wdata;
+      end else begin
+        scrub_reads  <= scrub_reads + 1;
+        scrub_rvalid <= 1'b1;
+        scrub_rdata  <= {20'h5A5A5, scrub_mem.addr};
+        scrub_corr   <= (scrub_mem.ram == RamCoef) && (scrub_mem.addr == CorrectedAddr);
+        scrub_double <= (scrub_mem.ram == RamHist) && (scrub_mem.addr == DoubleAddr);
+      end
+    end
+  end
+
+  // Supervisor model
+  logic link_locked = 1'b1;
+  logic [1:0] link_state = 2'd2;
+  logic [3:0] queue_level = '0;
+  logic cmd_ready = 1'b0;
+  logic report_valid = 1'b0;
+  logic [ElecW-1:0] report_electrode = '0;
+  logic [9:0] report_impedance = '0;
+  logic report_compliance = 1'b0;
+  int cmds_taken = 0;
+  cmd_opcode_e last_cmd_opcode;
+  logic [23:0] last_cmd_arg;
+  assign link.locked = link_locked;
+  assign link.state = link_state;
+  assign link.queue_level = queue_level;
+  assign link.cmd_waiting = 1'b0;
+  logic cmd_done = 1'b0;
+  logic cmd_failed = 1'b0;
+  logic [3:0] cmd_seq = 4'd3;
+  assign link.cmd_done = cmd_done;
+  assign link.cmd_failed = cmd_failed;
+  assign link.cmd_seq = cmd_seq;
+  assign link.cmd_ready = cmd_ready;
+  assign link.report_valid = report_valid;
+  assign link.report_electrode = report_electrode;
+  assign link.report_impedance = report_impedance;
+  assign link.report_compliance = report_compliance;
+
+  always @(posedge clk) begin
+    if (link.cmd_valid && cmd_ready) begin
+      cmds_taken <= cmds_taken + 1;
+      last_cmd_opcode <= link.cmd_opcode;
+      last_cmd_arg <= link.cmd_arg;
+    end
+  end
+
+  // Unit event sources
+  logic [NumUnitSources-1:0] ev_valid = '0;
+  event_t ev_evt[NumUnitSources];
+  logic [NumUnitSources-1:0] ev_ready;
+  initial for (int s = 0; s < NumUnitSources; s++) ev_evt[s] = '0;
+
+  assign ev_frontend.valid = ev_valid[0];
+  assign ev_frontend.evt = ev_evt[0];
+  assign ev_ready[0] = ev_frontend.ready;
+  assign ev_beamformer.valid = ev_valid[1];
+  assign ev_beamformer.evt = ev_evt[1];
+  assign ev_ready[1] = ev_beamformer.ready;
+  assign ev_filterbank.valid = ev_valid[2];
+  assign ev_filterbank.evt = ev_evt[2];
+  assign ev_ready[2] = ev_filterbank.ready;
+  assign ev_loudness.valid = ev_valid[3];
+  assign ev_loudness.evt = ev_evt[3];
+  assign ev_ready[3] = ev_loudness.ready;
+  assign ev_scheduler.valid = ev_valid[4];
+  assign ev_scheduler.evt = ev_evt[4];
+  assign ev_ready[4] = ev_scheduler.ready;
+  assign ev_framer.valid = ev_valid[5];
+  assign ev_framer.evt = ev_evt[5];
+  assign ev_ready[5] = ev_framer.ready;
+  assign ev_supervisor.valid = ev_valid[6];
+  assign ev_supervisor.evt = ev_evt[6];
+  assign ev_ready[6] = ev_supervisor.ready;
+
+  // Fault to mute latency, measured from the first cycle a fault event is offered
+  longint fault_offered = -1;
+  int worst_mute_latency = 0;
+  always @(posedge clk) begin
+    if (fault_offered >= 0 && mute_out === 1'b1) begin
+      if (int'(cycle - fault_offered) > worst_mute_latency) begin
+        worst_mute_latency = int'(cycle - fault_offered);
+      end
+      fault_offered = -1;
+    end
+  end
+
+  // Maps and their verdicts from the reference checker
+  logic [31:0] map_words[NumMaps*MapWords];
+  logic [31:0] map_expect[NumMaps*ExpectWords];
+
+  // Bus tasks
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] rdata, output bit err);
+    int waited;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strobe;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    waited = 0;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (waited > 1000) $fatal(1, "PREADY never came for 0x%03h", addr);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, input bit want_err);
+    logic [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, unused, err);
+    expect_equal($sformatf("PSLVERR of write 0x%03h", addr), err, want_err);
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    expect_equal($sformatf("PSLVERR of read 0x%03h", addr), err, 0);
+  endtask
+
+  task automatic check_reg(input logic [11:0] addr, input logic [31:0] mask,
+                           input logic [31:0] want);
+    logic [31:0] data;
+    read_reg(addr, data);
+    expect_equal($sformatf("register 0x%03h", addr), data & mask, want & mask);
+  endtask
+
+  task automatic raise_event(input int src, input event_code_e code, input logic [23:0] arg);
+    int waited;
+    @(negedge clk);
+    ev_valid[src] = 1'b1;
+    ev_evt[src]   = '{code: code, arg: arg};
+    if (code inside {EvFaultRamDed, EvFaultMapCrc, EvFaultLoudness, EvFaultFramer,
+                     EvFaultWatchdog} && fault_offered < 0) begin
+      fault_offered = cycle;
+    end
+    #1;
+    waited = 0;
+    while (!ev_ready[src]) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (waited > 1000) $fatal(1, "event source %0d never taken", src);
+    end
+    @(posedge clk);
+    #1;
+    ev_valid[src] = 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_compute_tick();
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > PollLimit) $fatal(1, "no compute tick");
+    end while (!tick.compute_tick);
+  endtask
+
+  task automatic wait_playout_tick();
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > PollLimit) $fatal(1, "no playout tick");
+    end while (!tick.playout_tick);
+  endtask
+
+  task automatic drain_log();
+    logic [31:0] data;
+    for (int i = 0; i < 40; i++) begin
+      read_reg(RegEventCount, data);
+      if (data[5:0] == 0) return;
+      read_reg(RegEventData, data);
+    end
+  endtask
+
+  task automatic next_event(input string what, input event_code_e code, input logic [23:0] arg,
+                            input bit check_arg);
+    logic [31:0] data;
+    read_reg(RegEventData, data);
+    expect_equal({what, " event code"}, data[31:24], code);
+    if (check_arg) expect_equal({what, " event arg"}, data[23:0], arg);
+  endtask
+
+  // Find a given event in the log, popping everything up to it
+  task automatic find_event(input string what, input event_code_e code, output logic [23:0] arg);
+    logic [31:0] data;
+    for (int i = 0; i < 40; i++) begin
+      read_reg(RegEventData, data);
+      if (data[31:24] == code) begin
+        arg = data[23:0];
+        checks++;
+        return;
+      end
+    end
+    errors++;
+    $error("%s: event 0x%02h not in the log", what, code);
+  endtask
+
+  task automatic load_map(input int k);
+    for (int i = 0; i < MapWords; i++) begin
+      write_reg(RegMapStaging + 12'(4 * i), map_words[k*MapWords+i], 1'b0);
+    end
+    for (int i = 0; i < MapWords; i += 37) begin
+      check_reg(RegMapStaging + 12'(4 * i), '1, map_words[k*MapWords+i]);
+    end
+  endtask
+
+  task automatic commit_and_wait(input int k, input bit poke_staging = 1'b0);
+    logic [31:0] data;
+    int waited = 0;
+    write_reg(RegMapCommit, CommitKey, 1'b0);
+    if (poke_staging) begin
+      // The staging bank is refused while the check reads it
+      check_reg(RegMapStatus, 32'h1, 32'h1);
+      write_reg(RegMapStaging + 12'h20, 32'h0, 1'b1);
+      check_reg(RegMapStaging + 12'h20, '1, map_words[k*MapWords+8]);
+    end
+    do begin
+      read_reg(RegMapStatus, data);
+      waited++;
+      if (waited > 2000) $fatal(1, "map check never finished");
+    end while (data[0]);
+    expect_equal($sformatf("map %0d accepted", k), data[1], map_expect[k*ExpectWords]);
+    expect_equal($sformatf("map %0d reason", k), data[6:2], map_expect[k*ExpectWords+1]);
+    expect_equal($sformatf("map %0d index", k), data[15:8], map_expect[k*ExpectWords+2]);
+  endtask
+
+  task automatic check_view_is_map(input string what, input int k, input bit playout);
+    map_fields_t f;
+    map_derived_t d;
+    int base;
+    base = k * ExpectWords;
+    f = playout ? playout_map.fields : compute_map.fields;
+    d = playout ? playout_map.derived : compute_map.derived;
+    expect_equal({what, " frame_slots"}, f.frame_slots, map_words[k*MapWords+MapWCfg][11:6]);
+    expect_equal({what, " phase_width"}, f.phase_width, map_words[k*MapWords+MapWCfg][23:16]);
+    expect_equal({what, " chan_count"}, d.chan_count, map_expect[base+3]);
+    expect_equal({what, " pulses"}, d.pulses_per_frame, map_expect[base+4]);
+    for (int o = 0; o < NumChannels; o++) begin
+      expect_equal({what, " order_chan"}, d.order_chan[o], map_expect[base+5+o]);
+    end
+    for (int e = 0; e < NumElectrodes; e++) begin
+      expect_equal({what, " charge_level"}, d.charge_level[e], map_expect[base+5+NumChannels+e]);
+    end
+  endtask
+
+  task automatic wait_mute_release();
+    int waited = 0;
+    while (mute_out) begin
+      @(posedge clk);
+      waited++;
+      if (waited > PollLimit) begin
+        errors++;
+        $error("mute was never released");
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  // Tests
+  task automatic test_first_access();
+    // Setup phase in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = RegId;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    expect_equal("PREADY in the first access", pready, 1);
+    expect_equal("ID in the first access", prdata, BlockId);
+    expect_equal("PSLVERR in the first access", pslverr, 0);
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_equal("mute after reset", mute_out, 1);
+    expect_equal("dp_rst_no after reset", dp_rst_n, 1);
+    expect_equal("no map after reset", compute_map.valid, 0);
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] data;
+    bit err;
+    // Unmapped, unaligned and read-only
+    apb(1'b0, 12'h03C, '0, 4'h0, data, err);
+    expect_equal("read unmapped 0x03C", err, 1);
+    expect_equal("data of a refused read", data, 0);
+    apb(1'b0, 12'h078, '0, 4'h0, data, err);
+    expect_equal("read unmapped 0x078", err, 1);
+    apb(1'b0, 12'h160, '0, 4'h0, data, err);
+    expect_equal("read unmapped 0x160", err, 1);
+    apb(1'b0, 12'h600, '0, 4'h0, data, err);
+    expect_equal("read unmapped 0x600", err, 1);
+    apb(1'b0, 12'h006, '0, 4'h0, data, err);
+    expect_equal("read unaligned 0x006", err, 1);
+    write_reg(12'h094, 32'h1, 1'b1);
+    write_reg(RegId, 32'h1, 1'b1);
+    write_reg(RegStatus, 32'h1, 1'b1);
+    write_reg(RegTimestamp, 32'h1, 1'b1);
+    write_reg(RegMapStatus, 32'h1, 1'b1);
+    write_reg(RegEventData, 32'h1, 1'b1);
+    write_reg(RegImpedance + 12'h8, 32'h1, 1'b1);
+    write_reg(RegMapActive + 12'h10, 32'h1, 1'b1);
+    write_reg(RegFaultTime, 32'h1, 1'b1);
+
+    // Read-write registers
+    write_reg(RegIrqEnable, 32'hFFFF_FFFF, 1'b0);
+    check_reg(RegIrqEnable, '1, 32'h7F);
+    write_reg(RegIrqEnable, 32'h0, 1'b0);
+    write_reg(RegElecDisable, 32'hFF12_3456, 1'b0);
+    check_reg(RegElecDisable, '1, 32'h0012_3456);
+    expect_equal("elec_disable view", compute_map.elec_disable, 24'h12_3456);
+    write_reg(RegElecDisable, 32'h0, 1'b0);
+    write_reg(RegWdogLoad, 32'hABCD_1234, 1'b0);
+    check_reg(RegWdogLoad, '1, 32'h1234);
+    write_reg(RegScrubCtrl, 32'h0040_0000, 1'b0);
+    check_reg(RegScrubCtrl, '1, 32'h0040_0000);
+    write_reg(RegCtrl, 32'hFFFF_FFE2, 1'b0);
+    check_reg(RegCtrl, '1, 32'h0000_0002);
+    write_reg(RegCtrl, 32'h0, 1'b0);
+
+    // A strobe other than 4'hF changes nothing
+    apb(1'b1, RegWdogLoad, 32'h5555, 4'h3, data, err);
+    expect_equal("PSLVERR of a partial strobe", err, 1);
+    check_reg(RegWdogLoad, '1, 32'h1234);
+
+    // Keys
+    write_reg(RegMapCommit, 32'h1234_5678, 1'b1);
+    write_reg(RegWdogKick, 32'h0, 1'b1);
+    write_reg(RegWdogKick, KickKey, 1'b0);
+    check_reg(RegMapStatus, 32'h3, 32'h0);
+
+    // Stream selects
+    write_reg(RegStreamSel0, 32'h1111_2222, 1'b0);
+    write_reg(RegStreamSel0, 32'hC000_0000, 1'b1);
+    write_reg(RegStreamSel0, 32'h0000_0003, 1'b1);
+    check_reg(RegStreamSel0, '1, 32'h1111_2222);
+    write_reg(RegStreamSel1, 32'hFFFF_A5A5, 1'b0);
+    write_reg(RegStreamSel1, 32'h0000_0300, 1'b1);
+    check_reg(RegStreamSel1, '1, 32'h0000_A5A5);
+    expect_equal("stream_sel_o[0]", stream_sel[0], 2'd2);
+    expect_equal("stream_sel_o[15]", stream_sel[15], 2'd0);
+    expect_equal("stream_sel_o[23]", stream_sel[23], 2'd2);
+    expect_equal("stream_sel_o[16]", stream_sel[16], 2'd1);
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    write_reg(RegStreamSel0, 32'h0, 1'b1);
+    write_reg(RegStreamSel1, 32'h0, 1'b1);
+    check_reg(RegStreamSel0, '1, 32'h1111_2222);
+    expect_equal("running_o", running, 1);
+    write_reg(RegCtrl, 32'h0, 1'b0);
+    expect_equal("running_o cleared", running, 0);
+
+    // Commands
+    write_reg(RegCmdPush, {4'd0, 4'(CmdRelock), 24'h0}, 1'b1);
+    write_reg(RegCmdPush, {4'd0, 4'(CmdNop), 24'h0}, 1'b1);
+    queue_level = 4'd4;
+    write_reg(RegCmdPush, {4'd0, 4'(CmdStatusPoll), 24'h0}, 1'b1);
+    queue_level = 4'd1;
+    write_reg(RegCmdPush, {4'd0, 4'(CmdMeasSetup), 24'hABCDEF}, 1'b0);
+    expect_equal("cmd_valid held", link.cmd_valid, 1);
+    // A second push while the first is not taken finds the queue full
+    write_reg(RegCmdPush, {4'd0, 4'(CmdStatusPoll), 24'h1}, 1'b1);
+    @(negedge clk);
+    cmd_ready = 1'b1;
+    @(negedge clk);
+    cmd_ready = 1'b0;
+    expect_equal("command taken", cmds_taken, 1);
+    expect_equal("command opcode", last_cmd_opcode, CmdMeasSetup);
+    expect_equal("command argument", last_cmd_arg, 24'hABCDEF);
+    expect_equal("cmd_valid dropped", link.cmd_valid, 0);
+    check_reg(RegCmdStatus, 32'hF07, 32'h301);
+
+    // Command completion and link state changes interrupt
+    check_reg(RegIrqStatus, 32'h30, 32'h00);
+    @(negedge clk);
+    cmd_done = 1'b1;
+    check_reg(RegIrqStatus, 32'h10, 32'h10);
+    check_reg(RegCmdStatus, 32'h70, 32'h20);
+    write_reg(RegIrqStatus, 32'h10, 1'b0);
+    check_reg(RegIrqStatus, 32'h10, 32'h00);
+    @(negedge clk);
+    cmd_done = 1'b0;
+    cmd_failed = 1'b1;
+    cmd_seq = 4'd4;
+    check_reg(RegIrqStatus, 32'h10, 32'h10);
+    check_reg(RegCmdStatus, 32'hF70, 32'h440);
+    write_reg(RegIrqStatus, 32'h10, 1'b0);
+    @(negedge clk);
+    cmd_failed = 1'b0;
+    cmd_seq = 4'd3;
+    link_state = 2'd1;
+    @(negedge clk);
+    link_state = 2'd2;
+    check_reg(RegIrqStatus, 32'h30, 32'h20);
+    write_reg(RegIrqStatus, 32'h20, 1'b0);
+    check_reg(RegIrqStatus, 32'h30, 32'h00);
+    check_reg(RegLinkStatus, 32'hFF, 32'h32);
+    check_reg(RegId, '1, BlockId);
+  endtask
+
+  task automatic test_coefficients();
+    logic [31:0] data;
+    bit err;
+    int low_cycles;
+    write_reg(RegCoefAddr, 32'h8000_0010, 1'b0);
+    write_reg(RegCoefData, 32'h1111_AAAA, 1'b0);
+    write_reg(RegCoefData, 32'h2222_BBBB, 1'b0);
+    write_reg(RegCoefData, 32'h3333_CCCC, 1'b0);
+    check_reg(RegCoefAddr, '1, 32'h8000_0013);
+    expect_equal("coefficient 16", coef_model[16], 32'h1111_AAAA);
+    expect_equal("coefficient 18", coef_model[18], 32'h3333_CCCC);
+    write_reg(RegCoefAddr, 32'h0000_0011, 1'b0);
+    check_reg(RegCoefData, '1, 32'h2222_BBBB);
+    check_reg(RegCoefData, '1, 32'h2222_BBBB);
+    write_reg(RegCoefAddr, 32'(CoefDepth), 1'b0);
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    write_reg(RegCoefAddr, 32'h11, 1'b0);
+
+    // Refused while running and while the RAMs initialize
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    apb(1'b0, RegCoefData, '0, 4'h0, data, err);
+    expect_equal("COEF_DATA read while running", err, 1);
+    expect_equal("COEF_DATA data while running", data, 0);
+    write_reg(RegCtrl, 32'h0, 1'b0);
+    fb_init_busy = 1'b1;
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    check_reg(RegStatus, 32'h10, 32'h10);
+    fb_init_busy = 1'b0;
+    expect_equal("refused writes changed nothing", coef_model[17], 32'h2222_BBBB);
+
+    // Soft datapath reset: 16 cycles, refused accesses, then an access at once
+    write_reg(RegCtrl, 32'h4, 1'b0);
+    check_reg(RegCtrl, 32'h4, 32'h4);
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    write_reg(RegCmdPush, {4'd0, 4'(CmdStatusPoll), 24'h0}, 1'b1);
+    expect_equal("no command pushed during the soft reset", link.cmd_valid, 0);
+    low_cycles = 0;
+    while (!dp_rst_n) begin
+      @(negedge clk);
+      low_cycles++;
+      if (low_cycles > 100) break;
+    end
+    // The reset was already low for the cycles of the two accesses above
+    check_reg(RegCtrl, 32'h4, 32'h0);
+  endtask
+
+  task automatic test_soft_reset_timing();
+    int low = 0;
+    logic [31:0] data;
+    bit err;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegCtrl;
+    pwdata = 32'h4;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    while (!dp_rst_n) begin
+      low++;
+      @(negedge clk);
+      if (low > 100) break;
+    end
+    expect_equal("soft reset length", low, 16);
+    // A coefficient access in the first cycle after the soft reset
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = RegCoefData;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+    end
+    data = prdata;
+    err  = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_equal("coefficient read after soft reset", err, 0);
+    expect_equal("coefficient data after soft reset", data, 32'h2222_BBBB);
+  endtask
+
+  task automatic test_maps();
+    logic [31:0] data;
+    logic first_bank;
+    logic [23:0] arg;
+    // First map in the no-map state switches both sides on one compute tick
+    drain_log();
+    load_map(0);
+    commit_and_wait(0);
+    check_reg(RegStatus, 32'h3, 32'h2);
+    write_reg(RegMapStaging, 32'h0, 1'b1);
+    first_bank = !compute_map.bank;
+    wait_compute_tick();
+    expect_equal("compute view before the switch", compute_map.valid, 0);
+    @(negedge clk);
+    expect_equal("compute view after the tick", compute_map.valid, 1);
+    expect_equal("playout view after the tick", playout_map.valid, 1);
+    expect_equal("compute bank", compute_map.bank, first_bank);
+    expect_equal("playout bank", playout_map.bank, first_bank);
+    check_view_is_map("first map compute", 0, 1'b0);
+    check_view_is_map("first map playout", 0, 1'b1);
+    check_reg(RegStatus, 32'h183, {23'd0, first_bank, first_bank, 7'd1});
+    check_reg(RegMapActive + 12'(4 * 40), '1, map_words[40]);
+    find_event("first accept", EvMapAccepted, arg);
+    find_event("first swap", EvSwapCompute, arg);
+    find_event("first swap", EvSwapPlayout, arg);
+
+    // Rejected maps leave the views alone
+    load_map(2);
+    commit_and_wait(2, 1'b1);
+    load_map(3);
+    commit_and_wait(3);
+    find_event("reject", EvMapRejected, arg);
+    expect_equal("reject arg", arg, {11'd0, 5'(map_expect[2*ExpectWords+1]), 8'd0});
+    expect_equal("bank kept", compute_map.bank, first_bank);
+
+    // Second map: compute side on the tick, playout side two slots later
+    load_map(1);
+    commit_and_wait(1);
+    check_reg(RegStatus, 32'h2, 32'h2);
+    write_reg(RegMapStaging + 12'h10, 32'h0, 1'b1);
+    write_reg(RegMapCommit, CommitKey, 1'b0);
+    check_reg(RegMapStatus, 32'h7E, {25'd0, 5'(RejBusy), 2'b00});
+    wait_compute_tick();
+    expect_equal("compute bank at the tick", compute_map.bank, first_bank);
+    @(negedge clk);
+    expect_equal("compute bank after the tick", compute_map.bank, !first_bank);
+    expect_equal("playout bank after the tick", playout_map.bank, first_bank);
+    check_view_is_map("second map compute", 1, 1'b0);
+    check_view_is_map("first map still playing", 0, 1'b1);
+    write_reg(RegMapStaging + 12'h10, 32'h0, 1'b1);
+    check_reg(RegMapActive + 12'(4 * 40), '1, map_words[MapWords+40]);
+    wait_playout_tick();
+    expect_equal("playout bank at the boundary", playout_map.bank, first_bank);
+    @(negedge clk);
+    expect_equal("playout bank after the boundary", playout_map.bank, !first_bank);
+    check_view_is_map("second map playing", 1, 1'b1);
+    check_reg(RegStatus, 32'h2, 32'h0);
+    // The old bank is the staging bank again
+    write_reg(RegMapStaging + 12'h10, 32'h1234_5678, 1'b0);
+    check_reg(RegMapStaging + 12'h10, '1, 32'h1234_5678);
+    check_reg(RegMapActive + 12'h10, '1, map_words[MapWords+4]);
+    drain_log();
+  endtask
+
+  task automatic run_and_release();
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    wait_mute_release();
+    expect_equal("release at a playout boundary", release_cycle >= 0, 1);
+  endtask
+
+  task automatic test_faults();
+    logic [31:0] data;
+    logic [31:0] stamp;
+    logic [23:0] arg;
+    // A fault event mutes at once and is logged
+    write_reg(RegIrqEnable, 32'h2, 1'b0);
+    expect_equal("unmuted before the fault", mute_out, 0);
+    stamp = slot_count;
+    raise_event(3, EvFaultLoudness, 24'h000042);
+    wait_cycles(3);
+    expect_equal("muted after the fault", mute_out, 1);
+    expect_equal("mute interface", mute.mute, 1);
+    expect_equal("fault interrupt", irq, 1);
+    check_reg(RegFaultStatus, '1, 32'h4);
+    check_reg(RegFaultTime + 12'h8, '1, stamp);
+    check_reg(RegStatus, 32'h44, 32'h04);
+    // A second occurrence keeps the first timestamp
+    wait_cycles(SlotCycles + 10);
+    raise_event(3, EvFaultLoudness, 24'h000043);
+    check_reg(RegFaultTime + 12'h8, '1, stamp);
+    next_event("loudness fault", EvFaultLoudness, 24'h000042, 1'b1);
+    next_event("loudness fault again", EvFaultLoudness, 24'h000043, 1'b1);
+    write_reg(RegIrqStatus, 32'h2, 1'b0);
+    wait_cycles(2);
+    expect_equal("fault interrupt cleared", irq, 0);
+    // Clear, then release at a playout boundary after a clean sweep
+    write_reg(RegFaultClear, 32'h4, 1'b0);
+    check_reg(RegFaultStatus, '1, 32'h0);
+    wait_mute_release();
+    // Host mute
+    write_reg(RegCtrl, 32'h3, 1'b0);
+    wait_cycles(2);
+    expect_equal("host mute", mute_out, 1);
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    wait_mute_release();
+    // Link loss is not sticky
+    stamp = slot_count;
+    @(negedge clk);
+    link_locked = 1'b0;
+    link_state  = 2'd0;
+    wait_cycles(2);
+    expect_equal("muted on link loss", mute_out, 1);
+    check_reg(RegFaultStatus, '1, 32'h20);
+    check_reg(RegFaultTime + 12'h14, '1, stamp);
+    wait_cycles(3 * SlotCycles);
+    expect_equal("still muted while the link is lost", mute_out, 1);
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state  = 2'd2;
+    wait_cycles(2);
+    check_reg(RegFaultStatus, '1, 32'h0);
+    wait_mute_release();
+    drain_log();
+  endtask
+
+  // Upset one flop of a bank in use, as a particle would
+  task automatic flip_bank_bit(input logic bank);
+    @(negedge clk);
+    if (bank) dut.u_banks.bank1_q[50][7] = !dut.u_banks.bank1_q[50][7];
+    else dut.u_banks.bank0_q[50][7] = !dut.u_banks.bank0_q[50][7];
+  endtask
+
+  task automatic test_crc_sweep();
+    logic [23:0] arg;
+    logic bank;
+    bank = compute_map.bank;
+    expect_equal("unmuted before the flip", mute_out, 0);
+    flip_bank_bit(bank);
+    wait_cycles(600);
+    expect_equal("muted by the sweep", mute_out, 1);
+    check_reg(RegFaultStatus, '1, 32'h2);
+    find_event("sweep", EvFaultMapCrc, arg);
+    expect_equal("sweep fault bank", arg, 24'(bank));
+    flip_bank_bit(bank);
+    write_reg(RegFaultClear, 32'h2, 1'b0);
+    wait_mute_release();
+    drain_log();
+  endtask
+
+  task automatic test_watchdog();
+    logic [31:0] data;
+    logic [23:0] arg;
+    write_reg(RegWdogLoad, 32'd3, 1'b0);
+    @(negedge clk);
+    while (!tick.slot_tick) @(negedge clk);
+    write_reg(RegCtrl, 32'h11, 1'b0);
+    wait_cycles(2 * SlotCycles + 100);
+    check_reg(RegIrqStatus, 32'h8, 32'h0);
+    wait_cycles(SlotCycles);
+    check_reg(RegIrqStatus, 32'h8, 32'h8);
+    expect_equal("no fault after the first expiry", mute_out, 0);
+    // A kick restarts the count
+    write_reg(RegWdogKick, KickKey, 1'b0);
+    write_reg(RegIrqStatus, 32'h8, 1'b0);
+    wait_cycles(2 * SlotCycles);
+    check_reg(RegFaultStatus, '1, 32'h0);
+    wait_cycles(5 * SlotCycles);
+    expect_equal("muted by the second expiry", mute_out, 1);
+    check_reg(RegFaultStatus, '1, 32'h10);
+    find_event("watchdog", EvWatchdogFirst, arg);
+    find_event("watchdog", EvWatchdogFirst, arg);
+    find_event("watchdog", EvFaultWatchdog, arg);
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    write_reg(RegFaultClear, 32'h10, 1'b0);
+    wait_mute_release();
+    drain_log();
+  endtask
+
+  task automatic test_event_log();
+    logic [31:0] data;
+    logic [31:0] first_time;
+    drain_log();
+    check_reg(RegEventData, '1, 32'h0);
+    check_reg(RegEventCount, '1, 32'h0);
+    first_time = slot_count;
+    for (int i = 0; i < 40; i++) raise_event(6, EvBtCrcError, 24'(i));
+    check_reg(RegEventCount, '1, {16'd12, 16'd28});
+    for (int i = 0; i < 5; i++) raise_event(5, EvFaultFramer, 24'(i));
+    check_reg(RegEventCount, '1, {16'd13, 16'd32});
+    check_reg(RegFaultStatus, '1, 32'h8);
+    check_reg(RegEventTime, '1, first_time);
+    for (int i = 0; i < 28; i++) next_event("filler", EvBtCrcError, 24'(i), 1'b1);
+    for (int i = 0; i < 4; i++) next_event("reserved", EvFaultFramer, 24'(i), 1'b1);
+    check_reg(RegEventCount, 32'h3F, 32'h0);
+    check_reg(RegEventData, '1, 32'h0);
+
+    // Fault events go first
+    @(negedge clk);
+    ev_valid[0] = 1'b1;
+    ev_evt[0]   = '{code: EvMicFlags, arg: 24'h11};
+    ev_valid[4] = 1'b1;
+    ev_evt[4]   = '{code: EvFaultRamDed, arg: 24'h22};
+    @(negedge clk);
+    ev_valid[4] = 1'b0;
+    @(negedge clk);
+    ev_valid[0] = 1'b0;
+    next_event("fault first", EvFaultRamDed, 24'h22, 1'b1);
+    next_event("then the event", EvMicFlags, 24'h11, 1'b1);
+    write_reg(RegFaultClear, 32'h3F, 1'b0);
+    wait_mute_release();
+    drain_log();
+  endtask
+
+  task automatic test_impedance();
+    logic [15:0] low;
+    logic [15:0] high;
+    logic [ 9:0] bad_value;
+    logic [23:0] arg;
+    low  = compute_map.fields.imp_low;
+    high = compute_map.fields.imp_high;
+    @(negedge clk);
+    report_valid = 1'b1;
+    report_electrode = 5'd5;
+    report_impedance = 10'd300;
+    report_compliance = 1'b1;
+    @(negedge clk);
+    report_valid = 1'b0;
+    check_reg(RegImpedance + 12'h14, '1, {20'd0, 1'b1, 1'b1, 10'd300});
+    check_reg(RegIrqStatus, 32'h40, 32'h40);
+    if (low > 0) bad_value = 10'd0;
+    else bad_value = 10'd1023;
+    expect_equal("impedance bounds leave room", (low > 0) || (high < 1023), 1);
+    write_reg(RegCtrl, 32'h9, 1'b0);
+    @(negedge clk);
+    report_valid = 1'b1;
+    report_electrode = 5'd9;
+    report_impedance = bad_value;
+    report_compliance = 1'b0;
+    @(negedge clk);
+    report_valid = 1'b0;
+    check_reg(RegElecAutoDisable, '1, 32'h200);
+    expect_equal("auto disable in the view", compute_map.elec_disable, 24'h200);
+    find_event("impedance", EvImpDisable, arg);
+    expect_equal("impedance event electrode", arg, 24'd9);
+    write_reg(RegElecAutoDisable, 32'h200, 1'b0);
+    check_reg(RegElecAutoDisable, '1, 32'h0);
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    drain_log();
+  endtask
+
+  task automatic test_scrubber();
+    logic [31:0] data;
+    logic [23:0] arg;
+    int waited = 0;
+    write_reg(RegScrubCtrl, 32'h0001_0001, 1'b0);
+    do begin
+      wait_cycles(2000);
+      read_reg(RegScrubStatus, data);
+      waited++;
+    end while (data[31:16] == 0 && waited < 100);
+    expect_equal("one scrub sweep", data[31:16], 1);
+    expect_equal("corrected words", data[15:0], 1);
+    expect_equal("write-backs", scrub_writebacks, 1);
+    expect_equal("write-back address", last_writeback_addr, CorrectedAddr);
+    expect_equal("write-back RAM", last_writeback_ram, RamCoef);
+    expect_equal("write-back data", last_writeback_data, {20'h5A5A5, CorrectedAddr});
+    write_reg(RegScrubCtrl, 32'h0, 1'b0);
+    expect_equal("words read in one sweep", scrub_reads >= CoefDepth + HistDepth, 1);
+    check_reg(RegFaultStatus, '1, 32'h1);
+    find_event("scrub", EvScrubCorrected, arg);
+    expect_equal("corrected location", arg, {2'(RamCoef), 10'd0, CorrectedAddr});
+    find_event("scrub", EvFaultRamDed, arg);
+    expect_equal("double-error location", arg, {2'(RamHist), 10'd0, DoubleAddr});
+    write_reg(RegFaultClear, 32'h1, 1'b0);
+    wait_mute_release();
+  endtask
+
+  initial begin
+    $readmemh("ctrl_maps.hex", map_words);
+    $readmemh("ctrl_expect.hex", map_expect);
+    for (int i = 0; i < int'(CoefDepth); i++) coef_model[i] = '0;
+    if (map_expect[0] !== 32'd1 || map_expect[ExpectWords] !== 32'd1 ||
+        map_expect[2*ExpectWords] !== 32'd0) begin
+      $fatal(1, "control maps are not the expected accept and reject set");
+    end
+    repeat (4) @(posedge clk);
+
+    test_first_access();
+    test_registers();
+    test_coefficients();
+    test_soft_reset_timing();
+    test_maps();
+    run_and_release();
+    test_faults();
+    test_crc_sweep();
+    test_watchdog();
+    test_event_log();
+    test_impedance();
+    test_scrubber();
+
+    expect_equal("fault events muted within one slot", worst_mute_latency <= int'(SlotCycles), 1);
+    $display("worst fault-to-mute latency %0d cycles", worst_mute_latency);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $error("TEST FAILED");
+    $finish;
+  end
+
+endmodule

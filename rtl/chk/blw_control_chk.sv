@@ -1,0 +1,90 @@
+// Map bank ownership, fault-to-mute time and the scrub port
+
+module blw_control_chk
+  import blw_pkg::*;
+#(
+    parameter int unsigned NumSources = 17
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     staging_write,
+    input logic                     staging_bank,
+    input logic                     compute_bank,
+    input logic                     playout_bank,
+    input logic                     compute_valid,
+    input logic                     playout_valid,
+    input logic                     swap_pending,
+    input logic                     check_busy,
+    input logic                     compute_switch,
+    input logic                     playout_switch,
+    input logic    [NumSources-1:0] src_valid,
+    input event_t                   src_evt       [NumSources],
+    input logic                     mute_o,
+    input logic                     scrub_req,
+    input logic                     scrub_gnt,
+    input logic                     scrub_we,
+    input ram_id_e                  scrub_ram,
+    input logic    [ CoefAddrW-1:0] scrub_addr,
+    input logic    [ CoefDataW-1:0] scrub_wdata
+);
+
+  // A bank in use is never written
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      staging_write |-> !swap_pending && !check_busy);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      staging_write |-> (!compute_valid || (staging_bank != compute_bank)) &&
+      (!playout_valid || (staging_bank != playout_bank)));
+
+  // Sides change banks only on their switch
+  assert property (@(posedge clk_i) disable iff (!rst_ni) compute_bank != $past(
+      compute_bank
+  ) |-> $past(
+      compute_switch
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) playout_bank != $past(
+      playout_bank
+  ) |-> $past(
+      playout_switch
+  ));
+
+  // Mute rises within one slot of any fault event offered to the log
+  logic fault_offered;
+  logic [15:0] wait_q;
+
+  always_comb begin
+    fault_offered = 1'b0;
+    for (int s = 0; s < NumSources; s++) begin
+      if (src_valid[s] && (src_evt[s].code inside {EvFaultRamDed, EvFaultMapCrc, EvFaultLoudness,
+                                                   EvFaultFramer, EvFaultWatchdog})) begin
+        fault_offered = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || mute_o) begin
+      wait_q <= '0;
+    end else if (fault_offered || (wait_q != '0)) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 16'(SlotCycles));
+
+  // Scrub port
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_req && !scrub_gnt |=> scrub_req && $stable(
+      scrub_we
+  ) && $stable(
+      scrub_ram
+  ) && $stable(
+      scrub_addr
+  ) && $stable(
+      scrub_wdata
+  ));
+
+endmodule
+
+bind blw_control blw_control_chk u_blw_control_chk (.*);

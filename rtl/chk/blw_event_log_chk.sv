@@ -1,0 +1,67 @@
+// Event log FIFO, arbitration and source handshakes
+
+module blw_event_log_chk
+  import blw_pkg::*;
+#(
+    parameter int unsigned NumSources = 16,
+    parameter int unsigned Depth = 32,
+    parameter int unsigned PtrW = $clog2(Depth)
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic   [NumSources-1:0] src_valid_i,
+    input event_t                  src_evt_i  [NumSources],
+    input logic   [NumSources-1:0] src_ready_o,
+    input logic   [NumSources-1:0] fault_req,
+    input logic                    any_fault,
+    input logic   [        PtrW:0] count_q,
+    input logic                    push,
+    input logic                    pop
+);
+
+  localparam int unsigned FaultReserve = 4;
+
+  // Level
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (PtrW + 1)'(Depth));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == $past(
+      count_q
+  ) + (PtrW + 1)'($past(
+      push
+  )) - (PtrW + 1)'($past(
+      pop
+  )));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push && !any_fault |-> count_q < (PtrW + 1)'(Depth - FaultReserve));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+
+  // One source at a time, faults first
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_ready_o));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (src_ready_o & ~src_valid_i) == '0);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      any_fault |-> (src_ready_o & ~fault_req) == '0);
+
+  // Every source holds its event until it is taken
+  for (genvar s = 0; s < NumSources; s++) begin : g_source
+    logic   waiting_q;
+    event_t evt_q;
+
+    always_ff @(posedge clk_i) begin
+      waiting_q <= src_valid_i[s] && !src_ready_o[s];
+      evt_q     <= src_evt_i[s];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiting_q |-> src_valid_i[s] && (src_evt_i[s] == evt_q));
+  end
+
+endmodule
+
+bind blw_event_log blw_event_log_chk #(
+    .NumSources(NumSources),
+    .Depth     (Depth)
+) u_blw_event_log_chk (.*);

@@ -1,0 +1,623 @@
+// APB4 completer and register file.
+// Read data is captured in the setup phase, and every access completes in its first
+// access cycle, except COEF_DATA, which holds PREADY low until the coefficient RAM has
+// answered on the host port. Error checks are made in the access phase, and a transfer
+// with PSLVERR changes nothing.
+
+module blw_apb_regs
+  import blw_pkg::*;
+(
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            psel_i,
+    input  logic                                            penable_i,
+    input  logic                                            pwrite_i,
+    input  logic        [             11:0]                 paddr_i,
+    input  logic        [             31:0]                 pwdata_i,
+    input  logic        [              3:0]                 pstrb_i,
+    // PPROT is accepted and ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [              2:0]                 pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [             31:0]                 prdata_o,
+    output logic                                            pready_o,
+    output logic                                            pslverr_o,
+    output logic                                            irq_o,
+    input  logic        [   TimestampW-1:0]                 timestamp_i,
+    input  logic        [   TimestampW-1:0]                 frame_count_i,
+    input  logic                                            map_valid_i,
+    input  logic                                            swap_pending_i,
+    input  logic                                            compute_bank_i,
+    input  logic                                            playout_bank_i,
+    input  logic                                            check_busy_i,
+    input  logic                                            verdict_i,
+    input  logic                                            verdict_accepted_i,
+    input  reject_e                                         verdict_reason_i,
+    input  logic        [              7:0]                 verdict_index_i,
+    input  logic                                            muted_i,
+    input  logic                                            release_armed_i,
+    input  logic        [    NumFaults-1:0]                 fault_status_i,
+    input  logic        [    NumFaults-1:0][TimestampW-1:0] fault_time_i,
+    input  logic                                            fault_pulse_i,
+    input  logic                                            wdog_first_i,
+    input  logic                                            init_busy_i,
+    input  logic                                            event_empty_i,
+    input  logic        [              5:0]                 event_level_i,
+    input  logic        [             15:0]                 event_dropped_i,
+    input  logic        [   TimestampW-1:0]                 event_time_i,
+    input  event_t                                          event_head_i,
+    input  logic        [             15:0]                 scrub_corrected_i,
+    input  logic        [             15:0]                 scrub_sweeps_i,
+    output logic        [     MapAddrW-1:0]                 map_word_o,
+    input  logic        [             31:0]                 staging_rdata_i,
+    input  logic        [             31:0]                 active_rdata_i,
+    input  logic        [             15:0]                 imp_low_i,
+    input  logic        [             15:0]                 imp_high_i,
+    input  logic                                            link_locked_i,
+    input  logic        [              1:0]                 link_state_i,
+    input  logic        [              3:0]                 link_queue_level_i,
+    input  logic                                            link_cmd_waiting_i,
+    input  logic                                            link_cmd_done_i,
+    input  logic                                            link_cmd_failed_i,
+    input  logic        [              3:0]                 link_cmd_seq_i,
+    input  logic                                            report_valid_i,
+    input  logic        [        ElecW-1:0]                 report_electrode_i,
+    input  logic        [              9:0]                 report_impedance_i,
+    input  logic                                            report_compliance_i,
+    output logic                                            run_o,
+    output logic                                            host_mute_o,
+    output logic                                            wdog_enable_o,
+    output logic        [             15:0]                 wdog_load_o,
+    output logic                                            wdog_kick_o,
+    output logic        [    NumFaults-1:0]                 fault_clear_o,
+    output logic                                            commit_o,
+    output logic                                            staging_write_o,
+    output logic        [             31:0]                 staging_wdata_o,
+    output logic                                            event_pop_o,
+    output logic        [NumElectrodes-1:0]                 elec_disable_o,
+    output logic        [  NumChannels-1:0][           1:0] stream_sel_o,
+    output logic                                            scrub_enable_o,
+    output logic        [             15:0]                 scrub_gap_o,
+    output logic                                            dp_rst_no,
+    output logic                                            host_req_o,
+    input  logic                                            host_gnt_i,
+    output logic                                            host_we_o,
+    output logic        [    CoefAddrW-1:0]                 host_addr_o,
+    output logic        [    CoefDataW-1:0]                 host_wdata_o,
+    input  logic                                            host_rvalid_i,
+    input  logic        [    CoefDataW-1:0]                 host_rdata_i,
+    output logic                                            cmd_valid_o,
+    input  logic                                            cmd_ready_i,
+    output cmd_opcode_e                                     cmd_opcode_o,
+    output logic        [             23:0]                 cmd_arg_o,
+    output logic                                            imp_disable_o,
+    output logic        [        ElecW-1:0]                 imp_disable_elec_o
+);
+
+  localparam int unsigned IrqW = 7;
+  localparam int unsigned IrqEvent = 0;
+  localparam int unsigned IrqFault = 1;
+  localparam int unsigned IrqMapDone = 2;
+  localparam int unsigned IrqWdog = 3;
+  localparam int unsigned IrqCmdDone = 4;
+  localparam int unsigned IrqLinkChange = 5;
+  localparam int unsigned IrqImpReport = 6;
+  localparam int unsigned SoftResetCycles = 16;
+  localparam int unsigned CmdQueueDepth = 4;
+  localparam logic [1:0] StreamInvalid = 2'd3;
+
+  // Transfer phases
+  logic setup;
+  logic access;
+  logic aligned;
+
+  assign setup   = psel_i && !penable_i;
+  assign access  = psel_i && penable_i;
+  assign aligned = (paddr_i[1:0] == 2'b00);
+
+  // Address decode
+  logic hit_id, hit_ctrl, hit_status, hit_irq_status, hit_irq_enable, hit_fault_status;
+  logic hit_fault_clear, hit_map_commit, hit_map_status, hit_elec_disable, hit_elec_auto;
+  logic hit_wdog_load, hit_wdog_kick, hit_timestamp, hit_frame_count, hit_coef_addr;
+  logic hit_coef_data, hit_stream0, hit_stream1, hit_event_count, hit_event_time;
+  logic hit_event_data, hit_fault_time, hit_link_status, hit_cmd_push, hit_cmd_status;
+  logic hit_scrub_ctrl, hit_scrub_status, hit_impedance, hit_staging, hit_active;
+  logic mapped, read_only;
+
+  always_comb begin
+    hit_id = aligned && (paddr_i == RegId);
+    hit_ctrl = aligned && (paddr_i == RegCtrl);
+    hit_status = aligned && (paddr_i == RegStatus);
+    hit_irq_status = aligned && (paddr_i == RegIrqStatus);
+    hit_irq_enable = aligned && (paddr_i == RegIrqEnable);
+    hit_fault_status = aligned && (paddr_i == RegFaultStatus);
+    hit_fault_clear = aligned && (paddr_i == RegFaultClear);
+    hit_map_commit = aligned && (paddr_i == RegMapCommit);
+    hit_map_status = aligned && (paddr_i == RegMapStatus);
+    hit_elec_disable = aligned && (paddr_i == RegElecDisable);
+    hit_elec_auto = aligned && (paddr_i == RegElecAutoDisable);
+    hit_wdog_load = aligned && (paddr_i == RegWdogLoad);
+    hit_wdog_kick = aligned && (paddr_i == RegWdogKick);
+    hit_timestamp = aligned && (paddr_i == RegTimestamp);
+    hit_frame_count = aligned && (paddr_i == RegFrameCount);
+    hit_coef_addr = aligned && (paddr_i == RegCoefAddr);
+    hit_coef_data = aligned && (paddr_i == RegCoefData);
+    hit_stream0 = aligned && (paddr_i == RegStreamSel0);
+    hit_stream1 = aligned && (paddr_i == RegStreamSel1);
+    hit_event_count = aligned && (paddr_i == RegEventCount);
+    hit_event_time = aligned && (paddr_i == RegEventTime);
+    hit_event_data = aligned && (paddr_i == RegEventData);
+    hit_link_status = aligned && (paddr_i == RegLinkStatus);
+    hit_cmd_push = aligned && (paddr_i == RegCmdPush);
+    hit_cmd_status = aligned && (paddr_i == RegCmdStatus);
+    hit_scrub_ctrl = aligned && (paddr_i == RegScrubCtrl);
+    hit_scrub_status = aligned && (paddr_i == RegScrubStatus);
+    hit_fault_time   = aligned && (paddr_i[11:5] == RegFaultTime[11:5]) &&
+        (paddr_i[4:2] < 3'(NumFaults));
+    hit_impedance    = aligned && (paddr_i[11:8] == RegImpedance[11:8]) &&
+        (paddr_i[7:2] < 6'(NumElectrodes));
+    hit_staging = aligned && (paddr_i[11:9] == RegMapStaging[11:9]);
+    hit_active = aligned && (paddr_i[11:9] == RegMapActive[11:9]);
+
+    mapped = hit_id || hit_ctrl || hit_status || hit_irq_status || hit_irq_enable ||
+        hit_fault_status || hit_fault_clear || hit_map_commit || hit_map_status ||
+        hit_elec_disable || hit_elec_auto || hit_wdog_load || hit_wdog_kick ||
+        hit_timestamp || hit_frame_count || hit_coef_addr || hit_coef_data ||
+        hit_stream0 || hit_stream1 || hit_event_count || hit_event_time ||
+        hit_event_data || hit_fault_time || hit_link_status || hit_cmd_push ||
+        hit_cmd_status || hit_scrub_ctrl || hit_scrub_status || hit_impedance ||
+        hit_staging || hit_active;
+    read_only = hit_id || hit_status || hit_fault_status || hit_map_status ||
+        hit_timestamp || hit_frame_count || hit_event_count || hit_event_time ||
+        hit_event_data || hit_fault_time || hit_link_status || hit_cmd_status ||
+        hit_scrub_status || hit_impedance || hit_active;
+  end
+
+  // Register state
+  logic run_q;
+  logic host_mute_q;
+  logic imp_auto_q;
+  logic wdog_enable_q;
+  logic [4:0] soft_count_q;
+  logic [IrqW-1:IrqFault] irq_flags_q;
+  logic [IrqW-1:0] irq_pending;
+  logic [IrqW-1:0] irq_enable_q;
+  logic irq_q;
+  logic [NumElectrodes-1:0] elec_disable_q;
+  logic [NumElectrodes-1:0] elec_auto_q;
+  logic [15:0] wdog_load_q;
+  logic [CoefAddrW-1:0] coef_addr_q;
+  logic coef_auto_q;
+  logic [NumChannels-1:0][1:0] stream_sel_q;
+  logic scrub_enable_q;
+  logic [15:0] scrub_gap_q;
+  logic [NumElectrodes-1:0][11:0] impedance_q;
+  logic last_accepted_q;
+  reject_e last_reason_q;
+  logic [7:0] last_index_q;
+  logic cmd_valid_q;
+  cmd_opcode_e cmd_opcode_q;
+  logic [23:0] cmd_arg_q;
+  logic [31:0] rdata_q;
+  logic pop_armed_q;
+  logic [1:0] link_state_q;
+  logic cmd_end_q;
+  logic [3:0] cmd_seq_q;
+  logic dp_rst_nq;
+
+  // Coefficient access
+  typedef enum logic [1:0] {
+    CoefIdle,
+    CoefReq,
+    CoefWait,
+    CoefDone
+  } coef_state_e;
+
+  coef_state_e coef_state_q;
+  logic coef_we_q;
+  logic [CoefDataW-1:0] coef_wdata_q;
+
+  // Error cases
+  logic strobe_error;
+  logic coef_error;
+  logic stream_invalid;
+  logic fixed_error;
+  logic stream_error;
+  logic cmd_full;
+  logic cmd_error;
+  logic error;
+  logic coef_wait;
+  logic complete;
+  logic write_ok;
+  logic read_ok;
+  logic soft_reset_busy;
+
+  assign soft_reset_busy = (soft_count_q != '0);
+  assign strobe_error = pwrite_i && (pstrb_i != 4'hF);
+
+  // A stream field of 3 has no stream behind it
+  always_comb begin
+    stream_invalid = 1'b0;
+    for (int c = 0; c < 16; c++) begin
+      if ((hit_stream0 || (c < NumChannels - 16)) && (pwdata_i[2*c+:2] == StreamInvalid)) begin
+        stream_invalid = 1'b1;
+      end
+    end
+  end
+
+  // Errors that depend on the address and data only
+  always_comb begin
+    fixed_error = 1'b0;
+    if (!mapped) begin
+      fixed_error = 1'b1;
+    end else if (pwrite_i) begin
+      fixed_error = strobe_error || read_only ||
+          (hit_map_commit && (pwdata_i != CommitKey)) ||
+          (hit_wdog_kick && (pwdata_i != KickKey)) ||
+          ((hit_stream0 || hit_stream1) && stream_invalid) ||
+          (hit_cmd_push && ((pwdata_i[27:24] == CmdRelock) || (pwdata_i[27:24] == CmdNop)));
+    end
+  end
+
+  // The address decode is registered in the setup phase, which keeps the completer
+  // outputs short. Errors that depend on the state are decided in the access cycle.
+  logic fixed_error_q;
+  logic target_coef_q;
+  logic target_stream_q;
+  logic target_cmd_q;
+  logic target_staging_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fixed_error_q    <= 1'b0;
+      target_coef_q    <= 1'b0;
+      target_stream_q  <= 1'b0;
+      target_cmd_q     <= 1'b0;
+      target_staging_q <= 1'b0;
+    end else if (setup) begin
+      fixed_error_q    <= fixed_error;
+      target_coef_q    <= hit_coef_data;
+      target_stream_q  <= (hit_stream0 || hit_stream1) && pwrite_i;
+      target_cmd_q     <= hit_cmd_push && pwrite_i;
+      target_staging_q <= hit_staging && pwrite_i;
+    end
+  end
+
+  assign coef_error = (coef_state_q == CoefIdle) &&
+      (run_q || init_busy_i || soft_reset_busy || (coef_addr_q >= CoefAddrW'(CoefDepth)));
+  assign stream_error = run_q;
+  assign cmd_full = cmd_valid_q || (link_queue_level_i >= 4'(CmdQueueDepth));
+  assign cmd_error = cmd_full || soft_reset_busy;
+
+  assign error = fixed_error_q || (target_coef_q && coef_error) ||
+      (target_stream_q && stream_error) || (target_cmd_q && cmd_error) ||
+      (target_staging_q && (check_busy_i || swap_pending_i));
+
+  assign coef_wait = access && target_coef_q && !error && (coef_state_q != CoefDone);
+  assign complete = access && !coef_wait;
+  assign write_ok = complete && pwrite_i && !error;
+  assign read_ok = complete && !pwrite_i && !error;
+
+  // The event bit follows the log level and is not stored
+  always_comb begin
+    irq_pending = '0;
+    irq_pending[IrqW-1:IrqFault] = irq_flags_q;
+    irq_pending[IrqEvent] = !event_empty_i;
+  end
+
+  // Read mux, sampled in the setup phase
+  logic [31:0] read_value;
+
+  always_comb begin
+    read_value = '0;
+    if (hit_id) read_value = BlockId;
+    if (hit_ctrl)
+      read_value = {27'd0, wdog_enable_q, imp_auto_q, soft_reset_busy, host_mute_q, run_q};
+    if (hit_status) begin
+      read_value = {
+        22'd0,
+        check_busy_i,
+        playout_bank_i,
+        compute_bank_i,
+        release_armed_i,
+        link_cmd_waiting_i,
+        init_busy_i,
+        link_locked_i,
+        muted_i,
+        swap_pending_i,
+        map_valid_i
+      };
+    end
+    if (hit_irq_status) read_value = 32'(irq_pending);
+    if (hit_irq_enable) read_value = 32'(irq_enable_q);
+    if (hit_fault_status) read_value = 32'(fault_status_i);
+    if (hit_map_status) begin
+      read_value = {
+        12'd0,
+        map_valid_i,
+        swap_pending_i,
+        playout_bank_i,
+        compute_bank_i,
+        last_index_q,
+        1'b0,
+        last_reason_q,
+        last_accepted_q,
+        check_busy_i
+      };
+    end
+    if (hit_elec_disable) read_value = 32'(elec_disable_q);
+    if (hit_elec_auto) read_value = 32'(elec_auto_q);
+    if (hit_wdog_load) read_value = 32'(wdog_load_q);
+    if (hit_timestamp) read_value = timestamp_i;
+    if (hit_frame_count) read_value = frame_count_i;
+    if (hit_coef_addr) read_value = {coef_auto_q, 19'd0, coef_addr_q};
+    if (hit_stream0) read_value = stream_sel_q[15:0];
+    if (hit_stream1) read_value = 32'(stream_sel_q[NumChannels-1:16]);
+    if (hit_event_count) read_value = {event_dropped_i, 10'd0, event_level_i};
+    if (hit_event_time) read_value = event_time_i;
+    if (hit_event_data) read_value = event_head_i;
+    for (int f = 0; f < NumFaults; f++) begin
+      if (hit_fault_time && (paddr_i[4:2] == 3'(f))) read_value = fault_time_i[f];
+    end
+    if (hit_link_status) read_value = {24'd0, link_cmd_seq_i, 2'd0, link_state_i};
+    if (hit_cmd_status) begin
+      read_value = {
+        20'd0,
+        link_cmd_seq_i,
+        1'b0,
+        link_cmd_failed_i,
+        link_cmd_done_i,
+        link_cmd_waiting_i,
+        1'b0,
+        link_queue_level_i[2:0]
+      };
+    end
+    if (hit_scrub_ctrl) read_value = {scrub_gap_q, 15'd0, scrub_enable_q};
+    if (hit_scrub_status) read_value = {scrub_sweeps_i, scrub_corrected_i};
+    for (int e = 0; e < NumElectrodes; e++) begin
+      if (hit_impedance && (paddr_i[7:2] == 6'(e))) read_value = 32'(impedance_q[e]);
+    end
+    if (hit_staging) read_value = staging_rdata_i;
+    if (hit_active) read_value = active_rdata_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rdata_q     <= '0;
+      pop_armed_q <= 1'b0;
+    end else if (setup) begin
+      rdata_q     <= read_value;
+      pop_armed_q <= hit_event_data && !event_empty_i;
+    end else if ((coef_state_q == CoefWait) && host_rvalid_i) begin
+      rdata_q <= host_rdata_i;
+    end
+  end
+
+  // Coefficient port
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      coef_state_q <= CoefIdle;
+      coef_we_q    <= 1'b0;
+      coef_wdata_q <= '0;
+    end else begin
+      case (coef_state_q)
+        CoefIdle: begin
+          if (access && target_coef_q && !error) begin
+            coef_state_q <= CoefReq;
+            coef_we_q    <= pwrite_i;
+            coef_wdata_q <= pwdata_i;
+          end
+        end
+        CoefReq: begin
+          if (host_gnt_i) begin
+            coef_state_q <= coef_we_q ? CoefDone : CoefWait;
+          end
+        end
+        CoefWait: begin
+          if (host_rvalid_i) begin
+            coef_state_q <= CoefDone;
+          end
+        end
+        CoefDone: coef_state_q <= CoefIdle;
+        default:  coef_state_q <= CoefIdle;
+      endcase
+    end
+  end
+
+  // Register writes
+  logic cmd_done_edge;
+  logic [IrqW-1:0] irq_set;
+  logic report_in_range;
+  logic report_already_disabled;
+  logic report_out_of_range;
+
+  assign cmd_done_edge = (link_cmd_done_i || link_cmd_failed_i) &&
+      (!cmd_end_q || (link_cmd_seq_i != cmd_seq_q));
+  assign report_in_range = report_electrode_i < ElecW'(NumElectrodes);
+
+  always_comb begin
+    report_already_disabled = 1'b0;
+    for (int e = 0; e < NumElectrodes; e++) begin
+      if (report_electrode_i == ElecW'(e)) report_already_disabled = elec_auto_q[e];
+    end
+  end
+  assign report_out_of_range = (16'(report_impedance_i) < imp_low_i) ||
+      (16'(report_impedance_i) > imp_high_i);
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqFault] = fault_pulse_i;
+    irq_set[IrqMapDone] = verdict_i;
+    irq_set[IrqWdog] = wdog_first_i;
+    irq_set[IrqCmdDone] = cmd_done_edge;
+    irq_set[IrqLinkChange] = (link_state_i != link_state_q);
+    irq_set[IrqImpReport] = report_valid_i;
+  end
+
+  // Link and command state are taken over in reset, so leaving reset raises no interrupt
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      run_q           <= 1'b0;
+      host_mute_q     <= 1'b0;
+      imp_auto_q      <= 1'b0;
+      wdog_enable_q   <= 1'b0;
+      soft_count_q    <= '0;
+      dp_rst_nq       <= 1'b1;
+      irq_flags_q     <= '0;
+      irq_enable_q    <= '0;
+      irq_q           <= 1'b0;
+      elec_disable_q  <= '0;
+      elec_auto_q     <= '0;
+      wdog_load_q     <= '0;
+      coef_addr_q     <= '0;
+      coef_auto_q     <= 1'b0;
+      stream_sel_q    <= '0;
+      scrub_enable_q  <= 1'b0;
+      scrub_gap_q     <= '0;
+      impedance_q     <= '0;
+      last_accepted_q <= 1'b0;
+      last_reason_q   <= RejNone;
+      last_index_q    <= '0;
+      cmd_valid_q     <= 1'b0;
+      cmd_opcode_q    <= CmdNop;
+      cmd_arg_q       <= '0;
+      link_state_q    <= link_state_i;
+      cmd_end_q       <= link_cmd_done_i || link_cmd_failed_i;
+      cmd_seq_q       <= link_cmd_seq_i;
+    end else begin
+      link_state_q <= link_state_i;
+      cmd_end_q    <= link_cmd_done_i || link_cmd_failed_i;
+      cmd_seq_q    <= link_cmd_seq_i;
+
+      // Control bits and the soft datapath reset
+      if (write_ok && hit_ctrl) begin
+        run_q         <= pwdata_i[0];
+        host_mute_q   <= pwdata_i[1];
+        imp_auto_q    <= pwdata_i[3];
+        wdog_enable_q <= pwdata_i[4];
+      end
+      if (write_ok && hit_ctrl && pwdata_i[2]) begin
+        soft_count_q <= 5'(SoftResetCycles);
+      end else if (soft_reset_busy && !((soft_count_q == 5'd1) && (coef_state_q != CoefIdle))) begin
+        // The last reset cycle waits for a coefficient access to finish
+        soft_count_q <= soft_count_q - 1'b1;
+      end
+      dp_rst_nq <= !((write_ok && hit_ctrl && pwdata_i[2]) ||
+                     (soft_count_q > 5'd1) ||
+                     ((soft_count_q == 5'd1) && (coef_state_q != CoefIdle)));
+
+      // Interrupts
+      for (int b = IrqFault; b < IrqW; b++) begin
+        if (irq_set[b]) begin
+          irq_flags_q[b] <= 1'b1;
+        end else if (write_ok && hit_irq_status && pwdata_i[b]) begin
+          irq_flags_q[b] <= 1'b0;
+        end
+      end
+      if (write_ok && hit_irq_enable) begin
+        irq_enable_q <= pwdata_i[IrqW-1:0];
+      end
+      irq_q <= |(irq_pending & irq_enable_q);
+
+      // Electrodes and impedance reports
+      if (write_ok && hit_elec_disable) begin
+        elec_disable_q <= pwdata_i[NumElectrodes-1:0];
+      end
+      for (int e = 0; e < NumElectrodes; e++) begin
+        if (report_valid_i && report_in_range && (report_electrode_i == ElecW'(e))) begin
+          impedance_q[e] <= {1'b1, report_compliance_i, report_impedance_i};
+          if (imp_auto_q && map_valid_i && report_out_of_range) begin
+            elec_auto_q[e] <= 1'b1;
+          end
+        end else if (write_ok && hit_elec_auto && pwdata_i[e]) begin
+          elec_auto_q[e] <= 1'b0;
+        end
+      end
+
+      // Watchdog, coefficients, streams, scrubber
+      if (write_ok && hit_wdog_load) begin
+        wdog_load_q <= pwdata_i[15:0];
+      end
+      if (write_ok && hit_coef_addr) begin
+        coef_addr_q <= pwdata_i[CoefAddrW-1:0];
+        coef_auto_q <= pwdata_i[31];
+      end else if ((coef_state_q == CoefDone) && coef_auto_q) begin
+        coef_addr_q <= coef_addr_q + 1'b1;
+      end
+      if (write_ok && hit_stream0) begin
+        stream_sel_q[15:0] <= pwdata_i;
+      end
+      if (write_ok && hit_stream1) begin
+        stream_sel_q[NumChannels-1:16] <= pwdata_i[2*(NumChannels-16)-1:0];
+      end
+      if (write_ok && hit_scrub_ctrl) begin
+        scrub_enable_q <= pwdata_i[0];
+        scrub_gap_q    <= pwdata_i[31:16];
+      end
+
+      // Map verdicts
+      if (verdict_i) begin
+        last_accepted_q <= verdict_accepted_i;
+        last_reason_q   <= verdict_reason_i;
+        last_index_q    <= verdict_index_i;
+      end
+
+      // Host commands
+      if (cmd_valid_q && cmd_ready_i) begin
+        cmd_valid_q <= 1'b0;
+      end
+      if (write_ok && hit_cmd_push) begin
+        cmd_valid_q  <= 1'b1;
+        cmd_opcode_q <= cmd_opcode_e'(pwdata_i[27:24]);
+        cmd_arg_q    <= pwdata_i[23:0];
+      end
+    end
+  end
+
+  // Impedance auto-disable events
+  logic imp_disable_q;
+  logic [ElecW-1:0] imp_disable_elec_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      imp_disable_q      <= 1'b0;
+      imp_disable_elec_q <= '0;
+    end else begin
+      imp_disable_q <= report_valid_i && report_in_range && imp_auto_q && map_valid_i &&
+          report_out_of_range && !report_already_disabled;
+      imp_disable_elec_q <= report_electrode_i;
+    end
+  end
+
+  // Outputs
+  assign prdata_o           = (complete && error) ? '0 : rdata_q;
+  assign pready_o           = access && !coef_wait;
+  assign pslverr_o          = complete && error;
+  assign irq_o              = irq_q;
+  assign map_word_o         = paddr_i[MapAddrW+1:2];
+  assign run_o              = run_q;
+  assign host_mute_o        = host_mute_q;
+  assign wdog_enable_o      = wdog_enable_q;
+  assign wdog_load_o        = wdog_load_q;
+  assign wdog_kick_o        = write_ok && hit_wdog_kick;
+  assign fault_clear_o      = (write_ok && hit_fault_clear) ? pwdata_i[NumFaults-1:0] : '0;
+  assign commit_o           = write_ok && hit_map_commit;
+  assign staging_write_o    = write_ok && hit_staging;
+  assign staging_wdata_o    = pwdata_i;
+  assign event_pop_o        = read_ok && hit_event_data && pop_armed_q;
+  assign elec_disable_o     = elec_disable_q | elec_auto_q;
+  assign stream_sel_o       = stream_sel_q;
+  assign scrub_enable_o     = scrub_enable_q;
+  assign scrub_gap_o        = scrub_gap_q;
+  assign dp_rst_no          = dp_rst_nq;
+  assign host_req_o         = (coef_state_q == CoefReq);
+  assign host_we_o          = coef_we_q;
+  assign host_addr_o        = coef_addr_q;
+  assign host_wdata_o       = coef_wdata_q;
+  assign cmd_valid_o        = cmd_valid_q;
+  assign cmd_opcode_o       = cmd_opcode_q;
+  assign cmd_arg_o          = cmd_arg_q;
+  assign imp_disable_o      = imp_disable_q;
+  assign imp_disable_elec_o = imp_disable_elec_q;
+
+endmodule

@@ -1,0 +1,214 @@
+/* Billow-CI register map: byte offsets from the APB base, fields as shift and mask */
+
+#ifndef BLW_REGS_H
+#define BLW_REGS_H
+
+/* Register offsets */
+#define BLW_ID                      0x000u
+#define BLW_CTRL                    0x004u
+#define BLW_STATUS                  0x008u
+#define BLW_IRQ_STATUS              0x00Cu
+#define BLW_IRQ_ENABLE              0x010u
+#define BLW_FAULT_STATUS            0x014u
+#define BLW_FAULT_CLEAR             0x018u
+#define BLW_MAP_COMMIT              0x01Cu
+#define BLW_MAP_STATUS              0x020u
+#define BLW_ELEC_DISABLE            0x024u
+#define BLW_ELEC_AUTO_DISABLE       0x028u
+#define BLW_WDOG_LOAD               0x02Cu
+#define BLW_WDOG_KICK               0x030u
+#define BLW_TIMESTAMP               0x034u
+#define BLW_FRAME_COUNT             0x038u
+#define BLW_COEF_ADDR               0x040u
+#define BLW_COEF_DATA               0x044u
+#define BLW_STREAM_SEL0             0x048u
+#define BLW_STREAM_SEL1             0x04Cu
+#define BLW_EVENT_COUNT             0x050u
+#define BLW_EVENT_TIME              0x054u
+#define BLW_EVENT_DATA              0x058u
+#define BLW_FAULT_TIME(f)           (0x060u + 4u * (unsigned)(f))
+#define BLW_LINK_STATUS             0x080u
+#define BLW_CMD_PUSH                0x084u
+#define BLW_CMD_STATUS              0x088u
+#define BLW_SCRUB_CTRL              0x08Cu
+#define BLW_SCRUB_STATUS            0x090u
+#define BLW_IMPEDANCE(e)            (0x100u + 4u * (unsigned)(e))
+#define BLW_MAP_STAGING(i)          (0x200u + 4u * (unsigned)(i))
+#define BLW_MAP_ACTIVE(i)           (0x400u + 4u * (unsigned)(i))
+
+/* Values */
+#define BLW_ID_VALUE                0x424C5731u
+#define BLW_COMMIT_KEY              0x434D4954u
+#define BLW_KICK_KEY                0x4B49434Bu
+#define BLW_MAP_WORDS               128u
+#define BLW_NUM_ELECTRODES          24u
+#define BLW_NUM_CHANNELS            24u
+#define BLW_NUM_FAULTS              6u
+#define BLW_EVENT_LOG_DEPTH         32u
+#define BLW_CMD_QUEUE_DEPTH         4u
+
+/* CTRL */
+#define BLW_CTRL_RUN                (1u << 0)
+#define BLW_CTRL_HOST_MUTE          (1u << 1)
+#define BLW_CTRL_SOFT_RESET         (1u << 2)
+#define BLW_CTRL_IMP_AUTO_DISABLE   (1u << 3)
+#define BLW_CTRL_WDOG_ENABLE        (1u << 4)
+
+/* STATUS */
+#define BLW_STATUS_MAP_VALID        (1u << 0)
+#define BLW_STATUS_SWAP_PENDING     (1u << 1)
+#define BLW_STATUS_MUTED            (1u << 2)
+#define BLW_STATUS_LINK_LOCKED      (1u << 3)
+#define BLW_STATUS_INIT_BUSY        (1u << 4)
+#define BLW_STATUS_CMD_WAITING      (1u << 5)
+#define BLW_STATUS_RELEASE_ARMED    (1u << 6)
+#define BLW_STATUS_ACTIVE_BANK      (1u << 7)
+#define BLW_STATUS_PLAYOUT_BANK     (1u << 8)
+#define BLW_STATUS_CHECK_BUSY       (1u << 9)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define BLW_IRQ_EVENT               (1u << 0)
+#define BLW_IRQ_FAULT               (1u << 1)
+#define BLW_IRQ_MAP_DONE            (1u << 2)
+#define BLW_IRQ_WDOG                (1u << 3)
+#define BLW_IRQ_CMD_DONE            (1u << 4)
+#define BLW_IRQ_LINK_CHANGE         (1u << 5)
+#define BLW_IRQ_IMP_REPORT          (1u << 6)
+
+/* Fault classes: FAULT_STATUS and FAULT_CLEAR bits, FAULT_TIME index */
+#define BLW_FAULT_RAM_DED           0u
+#define BLW_FAULT_MAP_CRC           1u
+#define BLW_FAULT_LOUDNESS          2u
+#define BLW_FAULT_FRAMER            3u
+#define BLW_FAULT_WATCHDOG          4u
+#define BLW_FAULT_LINK_LOSS         5u
+
+/* MAP_STATUS */
+#define BLW_MAP_STATUS_CHECK_BUSY         (1u << 0)
+#define BLW_MAP_STATUS_LAST_ACCEPTED      (1u << 1)
+#define BLW_MAP_STATUS_LAST_REASON_SHIFT  2u
+#define BLW_MAP_STATUS_LAST_REASON_MASK   (0x1Fu << 2)
+#define BLW_MAP_STATUS_REASON_INDEX_SHIFT 8u
+#define BLW_MAP_STATUS_REASON_INDEX_MASK  (0xFFu << 8)
+#define BLW_MAP_STATUS_COMPUTE_BANK       (1u << 16)
+#define BLW_MAP_STATUS_PLAYOUT_BANK       (1u << 17)
+#define BLW_MAP_STATUS_SWAP_PENDING       (1u << 18)
+#define BLW_MAP_STATUS_MAP_VALID          (1u << 19)
+
+/* Map checker reasons (LAST_REASON) */
+#define BLW_REJ_NONE                0u
+#define BLW_REJ_CRC                 1u
+#define BLW_REJ_CHAN_COUNT          2u
+#define BLW_REJ_ELECTRODE           3u
+#define BLW_REJ_N_RANGE             4u
+#define BLW_REJ_ORDER               5u
+#define BLW_REJ_T_ABOVE_C           6u
+#define BLW_REJ_SLOPE               7u
+#define BLW_REJ_FRAME_LEN           8u
+#define BLW_REJ_PULSE_WIDTH         9u
+#define BLW_REJ_ELEC_RATE           10u
+#define BLW_REJ_INTERVAL            11u
+#define BLW_REJ_AGG_RATE            12u
+#define BLW_REJ_WINDOW              13u
+#define BLW_REJ_NR_SLOPE            14u
+#define BLW_REJ_LOUD_TABLE          15u
+#define BLW_REJ_DIV_PHASE           16u
+#define BLW_REJ_BUSY                17u
+
+/* ELEC_DISABLE, ELEC_AUTO_DISABLE */
+#define BLW_ELEC_MASK               0x00FFFFFFu
+
+/* WDOG_LOAD */
+#define BLW_WDOG_LOAD_MASK          0x0000FFFFu
+
+/* COEF_ADDR and COEF_DATA */
+#define BLW_COEF_ADDR_ADDRESS_MASK  0x00000FFFu
+#define BLW_COEF_ADDR_AUTO_INCREMENT (1u << 31)
+#define BLW_COEF_DATA_RE_SHIFT      0u
+#define BLW_COEF_DATA_RE_MASK       0x0000FFFFu
+#define BLW_COEF_DATA_IM_SHIFT      16u
+#define BLW_COEF_DATA_IM_MASK       0xFFFF0000u
+
+/* STREAM_SEL0 (channels 0..15) and STREAM_SEL1 (channels 16..23) */
+#define BLW_STREAM_SEL_SHIFT(c)     (2u * ((unsigned)(c) % 16u))
+#define BLW_STREAM_SEL_MASK(c)      (3u << BLW_STREAM_SEL_SHIFT(c))
+#define BLW_STREAM_24K              0u
+#define BLW_STREAM_12K              1u
+#define BLW_STREAM_6K               2u
+
+/* EVENT_COUNT and EVENT_DATA */
+#define BLW_EVENT_COUNT_LEVEL_MASK    0x0000003Fu
+#define BLW_EVENT_COUNT_DROPPED_SHIFT 16u
+#define BLW_EVENT_COUNT_DROPPED_MASK  0xFFFF0000u
+#define BLW_EVENT_DATA_CODE_SHIFT     24u
+#define BLW_EVENT_DATA_CODE_MASK      0xFF000000u
+#define BLW_EVENT_DATA_ARG_MASK       0x00FFFFFFu
+
+/* Event codes */
+#define BLW_EV_MAP_ACCEPTED         0x01u
+#define BLW_EV_MAP_REJECTED         0x02u
+#define BLW_EV_SWAP_COMPUTE         0x03u
+#define BLW_EV_SWAP_PLAYOUT         0x04u
+#define BLW_EV_MIC_FLAGS            0x10u
+#define BLW_EV_MICS_BOTH_OUT        0x11u
+#define BLW_EV_I2S_SLIP             0x12u
+#define BLW_EV_BF_RESET             0x13u
+#define BLW_EV_PULSE_DROPPED        0x20u
+#define BLW_EV_LIST_OVERRUN         0x21u
+#define BLW_EV_LIST_POISONED        0x22u
+#define BLW_EV_LINK_LOST            0x30u
+#define BLW_EV_LINK_LOCKED          0x31u
+#define BLW_EV_CMD_DONE             0x32u
+#define BLW_EV_CMD_FAILED           0x33u
+#define BLW_EV_BT_CRC_ERROR         0x34u
+#define BLW_EV_IMP_DISABLE          0x35u
+#define BLW_EV_RAM_CORRECTED        0x40u
+#define BLW_EV_SCRUB_CORRECTED      0x41u
+#define BLW_EV_WATCHDOG_FIRST       0x50u
+#define BLW_EV_FAULT_RAM_DED        0x80u
+#define BLW_EV_FAULT_MAP_CRC        0x81u
+#define BLW_EV_FAULT_LOUDNESS       0x82u
+#define BLW_EV_FAULT_FRAMER         0x83u
+#define BLW_EV_FAULT_WATCHDOG       0x84u
+
+/* LINK_STATUS */
+#define BLW_LINK_STATUS_STATE_MASK          0x00000003u
+#define BLW_LINK_STATUS_LAST_SEQ_SHIFT      4u
+#define BLW_LINK_STATUS_LAST_SEQ_MASK       0x000000F0u
+#define BLW_LINK_STATUS_VALID_FRAMES_SHIFT  8u
+#define BLW_LINK_STATUS_VALID_FRAMES_MASK   0x0000FF00u
+#define BLW_LINK_LOST               0u
+#define BLW_LINK_RELOCKING          1u
+#define BLW_LINK_LOCKED             2u
+
+/* CMD_PUSH */
+#define BLW_CMD_PUSH_OPCODE_SHIFT   24u
+#define BLW_CMD_PUSH_OPCODE_MASK    0x0F000000u
+#define BLW_CMD_PUSH_ARG_MASK       0x00FFFFFFu
+#define BLW_CMD_NOP                 0u
+#define BLW_CMD_RELOCK              1u
+#define BLW_CMD_STATUS_POLL         2u
+#define BLW_CMD_MEAS_SETUP          3u
+
+/* CMD_STATUS */
+#define BLW_CMD_STATUS_LEVEL_MASK           0x00000007u
+#define BLW_CMD_STATUS_WAITING              (1u << 4)
+#define BLW_CMD_STATUS_LAST_DONE            (1u << 5)
+#define BLW_CMD_STATUS_LAST_FAILED          (1u << 6)
+#define BLW_CMD_STATUS_LAST_SEQ_SHIFT       8u
+#define BLW_CMD_STATUS_LAST_SEQ_MASK        0x00000F00u
+
+/* SCRUB_CTRL and SCRUB_STATUS */
+#define BLW_SCRUB_CTRL_ENABLE               (1u << 0)
+#define BLW_SCRUB_CTRL_INTERVAL_SHIFT       16u
+#define BLW_SCRUB_CTRL_INTERVAL_MASK        0xFFFF0000u
+#define BLW_SCRUB_STATUS_CORRECTED_MASK     0x0000FFFFu
+#define BLW_SCRUB_STATUS_SWEEPS_SHIFT       16u
+#define BLW_SCRUB_STATUS_SWEEPS_MASK        0xFFFF0000u
+
+/* IMPEDANCE */
+#define BLW_IMPEDANCE_VALUE_MASK    0x000003FFu
+#define BLW_IMPEDANCE_COMPLIANCE_OK (1u << 10)
+#define BLW_IMPEDANCE_VALID         (1u << 11)
+
+#endif
