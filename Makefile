@@ -28,12 +28,12 @@ help:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -F $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -F $(RTL_F) syn/blw_sram_boxes.v
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --top-module $(TOP) $(VLT_WAIVERS) \
 	  -F $(RTL_F) -F $(CHK_F) -F $(SIM_F)
 
 lint-slang:
-	slang --top $(TOP) -F $(RTL_F)
+	slang --top $(TOP) -F $(RTL_F) syn/blw_sram_boxes.v
 	slang --top $(TOP) -F $(RTL_F) -F $(CHK_F) -F $(SIM_F)
 
 test: test-unit test-top

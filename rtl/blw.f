@@ -1,0 +1,54 @@
+pkg/blw_pkg.sv
+pkg/blw_current_pkg.sv
+pkg/blw_coef_pkg.sv
+frame/blw_fb_pkg.sv
+if/blw_tick_if.sv
+if/blw_sample_if.sv
+if/blw_chan_if.sv
+if/blw_list_if.sv
+if/blw_map_if.sv
+if/blw_event_if.sv
+if/blw_mem_if.sv
+if/blw_slot_if.sv
+if/blw_cmd_if.sv
+if/blw_mute_if.sv
+if/blw_link_ctrl_if.sv
+-F lib/blw_lib.f
+audio/blw_timebase.sv
+audio/blw_pdm_rx.sv
+audio/blw_cic.sv
+audio/blw_halfband_dec.sv
+audio/blw_i2s_rx.sv
+audio/blw_mic_health.sv
+audio/blw_frontend.sv
+audio/blw_beamformer.sv
+audio/blw_agc.sv
+frame/blw_fb_tree.sv
+frame/blw_fb_hist.sv
+frame/blw_fb_coef.sv
+frame/blw_fb_mac.sv
+frame/blw_fb_init.sv
+frame/blw_fb_access.sv
+frame/blw_fb_event.sv
+frame/blw_filterbank.sv
+frame/blw_envelope.sv
+frame/blw_noise_red.sv
+frame/blw_loud_path_a.sv
+frame/blw_loud_path_b.sv
+frame/blw_loudness.sv
+frame/blw_chan_select.sv
+link/blw_scheduler.sv
+link/blw_link_framer.sv
+link/blw_bt_rx.sv
+link/blw_link_super.sv
+ctrl/blw_apb_regs.sv
+ctrl/blw_map_banks.sv
+ctrl/blw_map_checker.sv
+ctrl/blw_map_swap.sv
+ctrl/blw_crc_sweep.sv
+ctrl/blw_fault_ctrl.sv
+ctrl/blw_event_log.sv
+ctrl/blw_watchdog.sv
+ctrl/blw_scrubber.sv
+ctrl/blw_control.sv
+top/blw_top.sv
