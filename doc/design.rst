@@ -1,0 +1,278 @@
+Billow-CI design description
+============================
+
+Billow-CI runs the whole sound-processing chain of a cochlear implant in RTL, from the
+two PDM microphones to the Manchester stream that drives the coil. We built it around
+the fact that at 61.44 MHz a 24 kHz audio sample and a 41.67 us stimulation slot are both
+exactly 2,560 cycles long. One timebase therefore drives the audio side and the link,
+and every rate in the block is an enable derived from one slot counter.
+
+The block has two halves. The audio half runs once per sample (PDM decimation,
+beamformer and AGC) and writes one 24 kHz stream into the filterbank's history RAM. The
+frame half runs once per analysis frame of F slots. The filterbank evaluates 24 complex
+128-tap filters on one shared MAC, and the envelope, noise-reduction and loudness stages
+turn each result into a level while the MAC moves on to the next channel. The selector
+then builds the pulse list, the scheduler plays it from two slots after the analysis
+point, and the framer sends one frame per slot. Control holds the patient map, the fault
+state and the host registers. What is seen at the ports is specified in
+:doc:`interface`.
+
+Block diagram
+-------------
+
+::
+
+                   +-----------+  front  +------------+       +-------+
+    pdm_data_i --->|           |-------->|            |  mic  |       |
+    pdm_clk_o  <---| frontend  |  rear   | beamformer |------>|  AGC  |---+
+    i2s_sck/ws/sd->|           |-------->|            |       |       |   |
+                   |           |----------------- aux ------->|       |   |
+                   +-----------+                              +-------+   |
+                                                                          v
+    +-----------+   +-----------+   +-----------+   +----------+   +-------------+
+    | selector  |<--| loudness  |<--| noise     |<--| envelope |<--| filterbank  |
+    | CIS or    |   | paths A,B |   | reduction |   | log2     |   | tree, MAC,  |
+    | n-of-m    |   | comparator|   |           |   | smoother |   | hist, coef  |
+    +-----------+   +-----------+   +-----------+   +----------+   +-------------+
+          | list                                                       ^ host, scrub
+          v                                                            |
+    +-----------+  slot  +-----------+                                 |
+    | scheduler |------->|  framer   |-----> link_tx_o                 |
+    +-----------+        +-----------+                                 |
+          ^ mute               ^ cmd                                   |
+          |              +------------+                                |
+          |   bt_rx_i -->| supervisor |                                |
+          |              +------------+                                |
+    +-------------------------------------------------------------+    |
+    | control: APB4, map banks and checker, faults and mute,      |----+
+    | event log, scrubber, watchdog, IRQ          -> mute_o, irq_o|
+    +-------------------------------------------------------------+
+    +-------------------------------------------------------------+
+    | timebase: slot phase, PDM and link enables, compute and     |
+    | playout ticks, slot and frame counters (to every unit)      |
+    +-------------------------------------------------------------+
+
+Units and their interfaces
+--------------------------
+
+Units talk through SystemVerilog interfaces with modports. A sample stream
+(``blw_sample_if``) is a one-cycle valid with a signed sample, and the receiver must
+take every sample. A channel stream (``blw_chan_if``) is valid and ready with a channel
+index, a last flag and a payload, and carries the 24 per-frame records between the
+frame-half stages, so a slow stage can throttle its producer. The map view
+(``blw_map_if``) is a read-only structure of decoded map fields, the values the checker
+derived, and the run-time electrode disable mask. Every event source holds its request
+on ``blw_event_if`` until control takes it.
+
+=====================  ====================================================================
+Unit                   Interfaces besides the clock and the datapath reset
+=====================  ====================================================================
+``blw_timebase``       tick source, compute map view
+``blw_frontend``       tick, PDM and I2S ports, compute map view, front, rear and aux
+                       sample streams, ``mic_excluded_o[1:0]``, events
+``blw_beamformer``     tick, map view, front and rear streams in, ``mic_excluded_i``,
+                       sample stream out, events
+``blw_agc``            map view, microphone and aux streams in, sample stream out
+``blw_filterbank``     block reset, tick, sample stream in, ``fb_result_t`` channel
+                       stream out, host and scrub memory ports, stream selects,
+                       ``running_i``, ``init_busy_o``, events
+``blw_envelope``       map view, ``fb_result_t`` in, ``env_result_t`` out
+``blw_noise_red``      map view, ``env_result_t`` in, ``nr_result_t`` out
+``blw_loudness``       map view, ``nr_result_t`` in, ``loud_result_t`` out, events
+``blw_chan_select``    tick, map view, ``loud_result_t`` in, pulse list out
+``blw_scheduler``      tick, pulse list in, compute and playout map views, mute
+                       handshake, slot content out, events
+``blw_link_framer``    tick, slot content in, command in, playout map view, ``mute_i``,
+                       ``link_tx_o``, events
+``blw_link_super``     tick, map view, ``bt_rx_i``, command out, link control, events
+``blw_control``        APB4 ports, ``irq_o``, ``mute_o``, tick, compute and playout map
+                       views, mute handshake, host and scrub memory ports, link control,
+                       seven event sinks, ``dp_rst_no``, ``running_o``, stream selects,
+                       ``fb_init_busy_i``
+=====================  ====================================================================
+
+Each unit is described bit for bit in its own document: :doc:`units/audio` (timebase,
+front end, beamformer, AGC), :doc:`units/filterbank`, :doc:`units/frame` (envelope,
+noise reduction, loudness, selector), :doc:`units/link` (scheduler and
+framer), :doc:`units/control` and :doc:`units/library` (the shared library
+blocks). The link supervisor has no unit document yet. Its behaviour at the ports is
+given in :doc:`interface`, and the rules behind it in :doc:`protocol`.
+
+The resets work as follows. ``rst_ni`` is synchronized inside and is the block reset.
+Control owns the soft datapath reset, and the top combines the two into the datapath
+reset of the audio half, the frame half, the scheduler, the framer and the supervisor.
+The filterbank also sees the block reset alone, because after a block reset it zeroes
+both RAMs, but after a soft reset it zeroes only the history RAM and keeps the
+coefficients. Control, the map banks and the event log see only the block reset.
+
+Timebase
+--------
+
+The timebase counts slot phases 0 to 2,559. Everything else is decoded from that
+counter:
+
+* The slot tick is phase 0. The front end aligns its decimators to it, so the front,
+  rear and aux samples of a slot arrive as one-cycle valids at phase 0.
+* The PDM clock has a period of 20 cycles, high in phases 0 to 9 modulo 20 (the pin
+  follows one cycle later). The front microphone is sampled just before the falling
+  edge and the rear one just before the rising edge.
+* The link chip enable is high at phases 8 + 20k and the bit enable at 8 + 40k. The
+  frame of every slot starts at phase 8.
+* The back-telemetry sample enable is high every 10 cycles, 16 samples per chip.
+* The compute tick falls at phase 512, by which time the slot's sample has passed the
+  beamformer, the AGC and the half-band tree and sits in the history RAM. With a map,
+  compute tick k + 1 comes F slots after tick k, with F read from the compute-side map
+  view in the cycle after tick k. With no map it comes every six slots.
+* The playout boundary of list k is the slot tick two slots after the slot of compute
+  tick k.
+
+Because the compute side switches banks on the compute tick, every unit that needs list
+k's map reads the view at least one cycle after the tick. The playout side switches on
+the playout boundary in the same way.
+
+An example with F = 8 shows how the lists tile the time axis. Compute tick k falls at
+phase 512 of slot 100, and list k plays in slots 102 to 109. Compute tick k + 1 falls in
+slot 108, and list k + 1 plays from slot 110, right after list k. Each playing frame is
+therefore F slots of one map, even across a map swap, because F for the next
+tick is read from the map that the current list was computed with.
+
+Latency
+-------
+
+We measure latency from the slot in which a decimated sample arrives to the start of
+each STIM frame computed from it. The filters' group delay comes on top and is not
+counted, as the requirements allow.
+
+A pass includes every sample that arrived up to the slot of its compute tick. The worst
+case is a sample that arrives in the slot just after a compute tick. It waits F - 1 slots
+for the next tick, its list starts playing two slots after that tick, and the last of
+its P pulses goes out P - 1 slots later. Counting from the arrival slot, that is
+(F - 1) + 2 + (P - 1) = F + P slots. P is at most F, so the latency is at most 2F slots,
+the two analysis frames of the target, and the bound is met exactly when P equals F. As
+an example, with F = 8 and 8-channel CIS a sample arriving in slot 101 is first used by
+compute tick 108, and its last pulse starts at phase 8 of slot 117, 16 slots later.
+
+The multirate filterbank needed care to keep this bound. In the first architecture the
+half-band tree decimated, so the newest 12 kHz or 6 kHz sample could be one or three
+slots older than the compute tick, and channels on those streams missed the two-frame
+target. We now compute and store every stream at the full 24 kHz rate. Stream 12k is the
+first half-band low-pass applied at every input sample, and stream 6k is the second
+half-band, with its taps spaced by 2, applied to stream 12k at every sample. The MAC
+reads a 12k channel at stride 2 and a 6k channel at stride 4, starting from the sample
+written in the compute tick's slot. Every channel therefore starts from a sample of the
+same slot, and its longer impulse response (256 or 512 input samples for 128 taps) only
+adds group delay.
+
+The history RAM holds 256 entries of stream 24k, 256 of stream 12k and 512 of stream 6k.
+A 12k channel spans 255 entries and a 6k channel 509. The MAC finishes about 3,080
+cycles after its compute tick, so only one new sample (that of the next slot) is written
+while it runs. That sample lands on the entry just past the oldest tap of every stream,
+so the latched window stays intact. Note that the 12k buffer has no entry to spare, so a
+pass that ran past the sample of the slot after next would overwrite its oldest tap.
+
+Cycle budget of a pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+A list must be complete at its playout boundary, 4,608 cycles after its compute tick.
+
+==========================================================  =======  =====================
+Step                                                        Cycles   Source
+==========================================================  =======  =====================
+MAC, 24 channels by 128 complex taps, last result taken     3,077    filterbank unit test
+Envelope, noise reduction, loudness and selection after     119      pipeline depths, not
+the last result                                                      measured
+Total                                                       3,196
+==========================================================  =======  =====================
+
+That leaves about 1,400 cycles of margin for backpressure and scrub cycles. The top-level
+figure has not been measured yet.
+
+Fixed-point chain
+-----------------
+
+The chain is summarized in the table. The unit documents give each step bit for bit.
+
+=====================  ================================================================  ==================
+Step                   Format and rounding                                               Document
+=====================  ================================================================  ==================
+Samples                18-bit signed, full scale +/-2^17                                 :doc:`units/audio`
+Coefficients           16-bit signed Q1.15, complex {im, re}, SECDED protected           :doc:`units/filterbank`
+MAC                    42-bit accumulators, arithmetic shift right by 16 with round      :doc:`units/filterbank`
+                       half up, saturated to 24 bits
+Envelope               0.5 log2(re^2 + im^2) of the 24-bit results, Q6.12 log2 units,    :doc:`units/frame`
+                       0 to 23.5, then a one-pole smoother (``env_alpha``, Q0.16)
+Noise reduction        gain in Q6.12 log2 units, slope Q1.8 dB per dB, product rounded   :doc:`units/frame`
+                       half up, slew limited
+Window                 x = env + gain + ``gain_offset``, u = clamp(((x - base) x         :doc:`units/frame`
+                       ``win_recip``) >>> 12, 0, 65536), Q0.16
+Loudness table         index u[15:11], fraction u[10:0], L = P[i] + ((P[i+1] - P[i]) x   :doc:`units/frame`
+                       frac >>> 11), Q1.15 (u = 65536 gives P[32])
+Level                  T + ((C - T) x L + 16384) >>> 15, then the minimum with C and     :doc:`units/frame`
+                       with the charge-limited level
+Charge                 15-bit current code per level (0.1 uA), times phase width in      :doc:`units/library`
+                       chips, against the 24-bit map limit
+=====================  ================================================================  ==================
+
+A log2 unit is 6.02 dB, so one LSB of the 12 fraction bits is 0.0015 dB. Working in the
+log domain turns every gain into an addition, and the only multiplications after the MAC
+are the smoother, the noise-reduction slope, the window and the loudness interpolation.
+
+Error budget
+------------
+
+The level target sets the precision of the chain. An envelope error of e dB moves the
+level by e times the local slope in steps per dB, which is (C - T) times the steepest
+table segment over the window width. The checker bounds that slope at 16 steps per dB.
+The noise-reduction gain adds to the envelope, and its target moves with the SNR at
+``nr_slope`` dB per dB, bounded by the checker at 1 dB per dB. The SNR is the envelope
+minus the noise floor, and the floor is an earlier envelope value, so in the worst case
+the two errors have opposite signs and an envelope error reaches the window input
+1 + 2 x 1 = 3 times. We size the words so that the fixed-point level, before its final
+rounding, stays within a third of a step of the double-precision level. The model and
+the design round the final level the same way, so a third of a step leaves room for the
+model's own tolerance within the one-step target.
+
+The script ``dv/model/error_budget.py`` derives each contribution from the word widths.
+It runs the log2 unit's table and interpolation over a dense sweep of inputs, runs the
+smoother with the smallest coefficient that still passes 200 Hz at 4,000 frames per
+second, and takes the remaining terms from the widths. ``python3
+dv/model/error_budget.py`` printed:
+
+==========================================  ============
+Contribution                                Level steps
+==========================================  ============
+log2 table, interpolation and halving       0.0598
+envelope smoother                           0.0716
+noise-reduction gain product                0.0118
+window fraction Q0.16                       0.0235
+loudness table interpolation                0.0078
+level rounding (same rule as the model)     0
+Total of the log-domain chain               0.1744
+Budget, a third of a step                   0.3333
+==========================================  ============
+
+The log-domain chain takes about half of the budget. The rest is left for the rounding
+of the MAC results to integers, which matters only at small filter outputs. Its worst
+case is 0.71 LSB on the magnitude, which stays within the remaining 0.159 steps when
+the filter output magnitude is at least 1,856 (envelope 10.86). At the slope bound the
+budget therefore holds only where the steep part of the loudness function lies at an
+envelope of 10.86 or more, which is the top 37 dB below a full-scale tone. Below that the
+worst case grows by a factor of 4 for every 2 log2 units (0.29 steps at envelope 10,
+1.15 steps at envelope 8). The bound is a worst case, and the smoother averages the
+rounding of successive frames, so typical errors are much smaller. Keeping four more
+fraction bits in the MAC results would move the limit down by 24 dB. An accuracy run at
+the slope bound must place its window above envelope 11.
+
+For the envelope target alone (a third of 0.5 dB) the chain holds down to a filter
+output magnitude of 38 (envelope 5.24), so the coefficients must be scaled so that a
+full-scale tone at a channel's centre gives an envelope of 16.87 or more to cover a
+70 dB input range. The designed coefficients carry a gain of 4 and give about 17.0
+(:doc:`units/filterbank`), which meets this with a margin of only 0.8 dB.
+
+The script takes its widths from the RTL parameters: a 64-segment log2 table with 16
+fraction bits and 12 interpolation bits, an envelope halved by truncation, a smoother
+state with 8 bits below the envelope LSB that truncates its update and its output, a
+noise-reduction product rounded half up, a window fraction truncated to Q0.16 (taken at
+the widest window, 96 dB) and a loudness interpolation that truncates to Q1.15. The smoother term uses the smallest
+``env_alpha`` that still passes 200 Hz at 4,000 frames per second (0.2696). A smaller
+coefficient widens its dead band in proportion.

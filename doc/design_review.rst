@@ -1,0 +1,182 @@
+Design review
+=============
+
+The architecture was reviewed twice by reviewers who had no part in it and were given
+only the requirements and the plan. They worked concrete cases through it and reported
+faults they could show. The first review covered the whole plan. The second covered
+the changes that followed it (the soft datapath reset, the scrubber, the multirate
+history and the command numbering) and the error budget. Every finding is listed below
+with the test or run that covers it. A test marked "planned" is not written yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 1
+     - A 24-channel CIS map with F = 24 (or 8-of-20 with F = 8) has P = F, so no slot
+       is ever idle and impedance requests and status polls never go out.
+     - high
+     - The implant reports impedance and compliance on regular pulses without being
+       asked, commands carry no current, and host commands wait visibly
+       (``CMD_WAITING``) for an idle slot. Re-lock runs while muted and never waits.
+     - ``commands`` top-level test.
+   * - 2
+     - With F = 8 and 8-channel CIS a sample just after an analysis point waited 7
+       slots and its list played a frame later, so the last pulse took 23 slots
+       against 16.
+     - high
+     - Loudness runs per channel in the filterbank's shadow and selection follows.
+       Playout starts two slots after the compute tick, and the worst case is F + P,
+       at most 2F slots.
+     - ``latency`` top-level test. It takes the two-slot playout delay from the
+       specification, because the compute tick cannot be seen at the ports.
+   * - 3
+     - With C - T = 100 steps, a 30 dB window and a compressive table (26.7 steps
+       per dB), a third of the 0.5 dB envelope target moves the level by 4.4 steps.
+     - high
+     - The checker bounds the loudness slope at 16 steps per dB (reason
+       ``RejSlope``), and the words are sized for a third of a step at that bound.
+       The integer MAC results meet it only where the steep part of the loudness
+       function lies at an envelope of 10.86 or more (:doc:`design`).
+     - Error budget script (:doc:`design`), map checker unit test (``slope_at_bound``,
+       ``slope_above_bound``). An accuracy run with a map at the slope bound is
+       planned, because the level tests use 2 steps per dB.
+   * - 4
+     - 24-channel CIS at F = 24 has every interval exactly 24 slots, yet the packed
+       bound F x D - (P - 1) = 1 rejected any minimum interval above one slot.
+     - medium
+     - CIS uses fixed slots, so its interval is F x D. The per-electrode rate limit
+       and the minimum interval are checked separately.
+     - Map checker unit test (``cis24_f24_2000pps``, ``cis24_rate_999``) and the
+       ``random`` top-level test, which checks every interval and rate.
+   * - 5
+     - With F at least 6 and one pulse per channel per frame, 4 channels reach only
+       16,000 pps, not 24,000.
+     - medium
+     - No change. The limit of 4,000 frames per second sets this bound, and 24,000
+       pps is the link's ceiling, which any map with P = F and 6 or more channels
+       reaches.
+     - ``rate_24k`` top-level test.
+   * - 6
+     - After reset the scrubber and the first pass read words that were never
+       written, and about half of random SECDED words decode as double errors, so
+       every power-up would mute.
+     - high
+     - After reset zero codewords are written to both RAMs before a pass, a scrub or
+       a host access is allowed.
+     - ``boot_commit_run`` top-level test from random RAM contents, and the filterbank
+       unit test (host read held across the reset and the clearing).
+   * - 7
+     - A double-bit error flushes the lists, but the same pass writes the next list
+       afterwards. If the host clears the fault just before a boundary that list
+       plays, and a flop upset in C can send a level above the committed C.
+     - high
+     - A list whose pass saw a fault is poisoned. Release also needs a full clean CRC
+       sweep after the clear and a list from a pass that started after it.
+     - ``faults`` top-level test (history double-bit error with an immediate clear).
+       Its flipped-C part needs fault injection into the map banks, which does
+       not exist yet, so that part fails.
+   * - 8
+     - A front capsule that dies silent while its modulator still toggles trips
+       neither the stuck nor the saturation rule, and the mismatch rule excluded the
+       good rear microphone.
+     - high
+     - A mismatch excludes the quieter microphone.
+     - Microphone health unit test (``mic_health``), which checks the exclusion of the
+       quieter microphone against its model. A top-level test with a dead front
+       capsule is planned.
+   * - 9
+     - Link events fill the 32 entries between clinic visits, after which a
+       double-bit error is counted but not recorded.
+     - medium
+     - The last four entries take fault records only, and every fault class has a
+       sticky status bit with its first timestamp.
+     - Control unit test (log filled with link events, then fault records in the
+       reserved entries). A top-level test is planned.
+   * - 10
+     - With no map there was no F and no frame tick, so a committed map waited forever
+       while both banks refused writes.
+     - medium
+     - A defined no-map state makes a compute tick every six slots, the first passing
+       commit switches both sides at once, and no CRC sweep runs until a map is in
+       use.
+     - ``boot_commit_run`` top-level test and the control unit test (first map in the
+       no-map state).
+   * - 11
+     - An impedance command in an idle slot drove current four slots after the
+       electrode's last pulse, inside its nine-slot minimum interval, unchecked.
+     - medium
+     - Commands carry no current, and impedance is measured on regular pulses.
+     - The implant's command check, in every top-level test.
+   * - 12
+     - 1 / 61.44 MHz is 16.276 ns, not 16.3 ns.
+     - low
+     - The constraints use 16.276 ns.
+     - ``make synth`` timing report (not run yet).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 1
+     - A soft datapath reset reset the filterbank, which then zeroed both RAMs and
+       erased the filter coefficients that the soft reset must keep.
+     - high
+     - The filterbank has a second reset input carrying the block reset alone. The
+       coefficient RAM is cleared only after the block reset, and a soft reset clears
+       only the history RAM.
+     - ``resets`` top-level test (soft reset while stopped keeps the coefficients) and
+       the filterbank unit test.
+   * - 2
+     - A scrubber read of a history word in the cycle in which the tree writes it on
+       the other port can return a mix of old and new bits and raise a false
+       double-bit fault.
+     - high
+     - The filterbank holds the scrub read off and retries it. The 2P RAM wrapper's
+       checker asserts that the ports never access one address in one cycle when
+       either writes.
+     - The 2P wrapper assertion in every simulation, and the filterbank unit test
+       (scrub read against a tree write).
+   * - 3
+     - Channels on the 12 kHz and 6 kHz streams missed the two-frame latency,
+       because the decimated tree output lagged the compute tick by up to three
+       slots.
+     - high
+     - Every stream is computed and stored at 24 kHz, and the MAC reads 12 kHz
+       channels at stride 2 and 6 kHz channels at stride 4.
+     - ``latency`` top-level test with channels on the 12 kHz and 6 kHz streams
+       (planned). The current ``latency`` test uses only the 24 kHz stream.
+   * - 4
+     - After a soft reset the supervisor numbered its commands from 0 again, so a new
+       command numbered like the implant's remembered one was acknowledged but not
+       executed.
+     - high
+     - RELOCK is exempt from the duplicate check and clears the implant's remembered
+       number, and host commands wait for the relock acknowledgement.
+     - Murphi model of the link protocol (``make model``, :doc:`protocol`) and the
+       ``reset_no_quiet`` case of the link supervisor unit test, in which a command
+       after a soft reset must be executed. A top-level test is planned.
+   * - 5
+     - The level error budget left out the noise-reduction slope, which multiplies
+       envelope errors before the window.
+     - medium
+     - The checker bounds ``nr_slope`` at 1 dB per dB (``RejNrSlope``), and the error
+       budget includes it.
+     - Error budget script (:doc:`design`) and the map checker unit test
+       (``nr_slope_256``, ``nr_slope_257``).

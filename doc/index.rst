@@ -1,0 +1,25 @@
+Billow-CI
+=========
+
+Billow-CI is the sound processor of a 24-electrode cochlear implant. It turns two PDM
+microphones and an I2S stream into a CRC-protected Manchester link to the implant, and
+a host configures it over APB4. :doc:`design` explains how the block works and
+:doc:`interface` specifies everything seen at its ports and registers. The findings of
+the design reviews are kept in :doc:`design_review`, :doc:`verification` describes the
+top-level tests, and :doc:`protocol` the model checking of the link protocol and the map
+swap. Each unit has a bit-true description of its own.
+
+.. toctree::
+   :maxdepth: 2
+
+   design
+   interface
+   design_review
+   verification
+   protocol
+   units/audio
+   units/filterbank
+   units/frame
+   units/link
+   units/control
+   units/library

@@ -1,0 +1,1131 @@
+Billow-CI interface specification
+=================================
+
+Billow-CI is the sound processor of a 24-electrode cochlear implant. It takes two
+PDM microphones and an I2S auxiliary stream, turns them into one stimulation pulse
+list per analysis frame, and sends one 64-bit Manchester-coded frame per 41.67 us
+slot to the RF modulator. A host microcontroller loads the patient map and reads
+status over APB4 and takes one interrupt. Everything runs on one 61.44 MHz clock, and
+the PDM clock, the link chips and the back-telemetry sampling are enables derived
+from it.
+
+This document gives everything that can be seen at the ports and registers. The
+internal structure is described in :doc:`design`, and each unit has its bit-true
+description (:doc:`units/audio`, :doc:`units/filterbank`, :doc:`units/frame`,
+:doc:`units/link`, :doc:`units/control` and :doc:`units/library`).
+
+Ports
+-----
+
+The block has flat ports. Every input is sampled on the rising edge of ``clk_i``. The
+APB completer answers in the access cycle from its decoded address, and every other
+output is driven from a register.
+
+=================  =====  =====  ==========================================================
+Port               Dir    Width  Function
+=================  =====  =====  ==========================================================
+``clk_i``          in     1      61.44 MHz system clock (period 16.276 ns)
+``rst_ni``         in     1      block reset, active low, synchronized inside
+``psel_i``         in     1      APB4 select
+``penable_i``      in     1      APB4 enable (access phase)
+``pwrite_i``       in     1      APB4 write
+``paddr_i``        in     12     APB4 byte address
+``pwdata_i``       in     32     APB4 write data
+``pstrb_i``        in     4      APB4 write strobes
+``pprot_i``        in     3      APB4 protection type (ignored)
+``prdata_o``       out    32     APB4 read data
+``pready_o``       out    1      APB4 ready
+``pslverr_o``      out    1      APB4 error response
+``irq_o``          out    1      interrupt, active high, level
+``pdm_clk_o``      out    1      PDM clock, 3.072 MHz
+``pdm_data_i``     in     1      shared PDM data line of both microphones (asynchronous)
+``i2s_sck_i``      in     1      I2S bit clock from the codec (asynchronous)
+``i2s_ws_i``       in     1      I2S word select from the codec (asynchronous)
+``i2s_sd_i``       in     1      I2S serial data from the codec (asynchronous)
+``link_tx_o``      out    1      Manchester chip stream to the RF modulator
+``mute_o``         out    1      stimulation muted, active high
+``bt_rx_i``        in     1      back-telemetry chips from the RF receiver (asynchronous)
+=================  =====  =====  ==========================================================
+
+The asynchronous inputs pass through two-stage synchronizers. APB inputs are
+synchronous to ``clk_i``.
+
+Resets
+------
+
+Block reset
+~~~~~~~~~~~
+
+``rst_ni`` is the block reset. It is asserted into the logic at the first clock edge
+at which it is low and is released two cycles after it rises, through the reset
+synchronizer. The block reset clears all registers of the block. While it is
+asserted the outputs are ``pready_o = 0``, ``pslverr_o = 0``, ``prdata_o = 0``,
+``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0`` and ``mute_o = 1``.
+
+The host must not start an APB transfer before the internal reset is released. The
+first setup phase may fall in the first cycle after the release and is served
+normally. After the release the filterbank writes zero codewords into every word of
+both SECDED RAMs (the coefficient RAM and the history RAM). While it does so,
+``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with an error response. The
+clearing ends 3,072 cycles after the reset is released, and a coefficient access in the
+next cycle is served.
+
+After the block reset there is no map, ``RUN`` is 0, the link state is lost and the
+block is muted. The timebase makes a compute tick every six slots.
+
+Soft datapath reset
+~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to ``CTRL.SOFT_RESET`` starts the soft datapath reset. It lasts 16 cycles,
+during which ``CTRL.SOFT_RESET`` reads 1, and then clears itself. The soft reset and
+the block reset are combined into the datapath reset, which covers the audio half
+(front end, beamformer, AGC), the frame half (filterbank datapath, envelope, noise
+reduction, loudness, selector), the scheduler, the framer and the link supervisor.
+The table lists what each reset does.
+
+=======================================  ===========  ================
+State                                    Block reset  Soft reset
+=======================================  ===========  ================
+Registers of the control unit            cleared      kept
+Map banks and derived values             cleared      kept
+Map swap state (pending swap, views)     cleared      kept
+Event log and dropped count              cleared      kept
+Sticky faults and fault timestamps       cleared      kept
+Impedance registers, auto-disable mask   cleared      kept
+Timebase, slot and frame counters        cleared      kept
+Stream selects                           cleared      kept
+Coefficient RAM contents                 zeroed       kept
+History RAM contents                     zeroed       zeroed
+Audio and frame-half state               cleared      cleared
+Pulse lists (scheduler)                  flushed      flushed
+Framer (frame in progress)               cleared      cleared
+Supervisor (link state, command queue)   cleared      cleared
+=======================================  ===========  ================
+
+A frame that is being sent when the soft reset starts is cut short and
+``link_tx_o`` goes to 0. Because the supervisor restarts in the lost state, the
+link-loss fault is raised, the block mutes, and stimulation comes back only after a
+re-lock (`Link supervisor`_). The supervisor's sequence counter restarts at 0, and the
+re-lock clears the number that the implant remembers, so a new command is not taken
+for a repeat of an old one.
+
+A coefficient access that is in progress when ``SOFT_RESET`` is written completes
+first, and the datapath reset starts after it has ended.
+
+No port accepts a transfer while the logic behind it is in reset:
+
+* ``COEF_DATA`` reads and writes end with ``PSLVERR`` while the datapath is in reset
+  and while the history RAM is being cleared (1,024 cycles after the soft reset ends).
+* ``CMD_PUSH`` ends with ``PSLVERR`` while the datapath is in reset.
+* ``pdm_clk_o`` and ``link_tx_o`` stay low, and the audio inputs are ignored.
+* Back-telemetry chips on ``bt_rx_i`` are ignored.
+
+All other registers stay accessible during the soft reset.
+
+Host port (APB4)
+----------------
+
+Transfers
+~~~~~~~~~
+
+The host port is an APB4 completer with a 12-bit byte address. Registers are 32 bits
+wide and word aligned. Every access completes in its first access cycle
+(``pready_o`` high with ``penable_i``), with no wait state, except ``COEF_DATA``. A
+``COEF_DATA`` access holds ``pready_o`` low until the coefficient RAM has been read or
+written through the filterbank's host port. When the RAM is free this takes a few cycles. The
+scrubber can add a cycle, and a pass that was still running when ``RUN`` was cleared
+holds the access until the pass ends (about 3,100 cycles).
+``pprot_i`` is ignored. A read returns the value the register had in the setup cycle.
+``prdata_o`` is 0 on a read that ends with an error.
+
+A write must set all four strobes, and a read returns all four bytes.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+An access ends with ``pslverr_o = 1`` in the cases below. A write that ends with an
+error changes nothing, and a read that ends with an error has no side effect (in
+particular it does not pop the event log).
+
+==  ==================================================================================
+#   Case
+==  ==================================================================================
+1   The address is not one of the registers of `Register map`_, or is not word aligned.
+2   A write to a read-only register.
+3   A write with ``pstrb_i`` other than ``4'hF``.
+4   A write to ``MAP_COMMIT`` with a value other than ``0x434D4954``.
+5   A write to ``WDOG_KICK`` with a value other than ``0x4B49434B``.
+6   A write to ``MAP_STAGING`` while a map check runs or a swap is pending.
+7   A ``COEF_DATA`` read or write while ``CTRL.RUN`` is 1.
+8   A ``COEF_DATA`` read or write while the RAMs are being cleared or the datapath is
+    in reset.
+9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 3,072 or
+    more.
+10  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` while ``CTRL.RUN`` is 1.
+11  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` with any two-bit field equal to 3.
+12  A write to ``CMD_PUSH`` when the command queue holds four entries, or when the
+    previous push has not yet been taken into the queue.
+13  A write to ``CMD_PUSH`` with opcode ``RELOCK`` (1) or ``NOP`` (0).
+14  A write to ``CMD_PUSH`` while the datapath is in reset.
+==  ==================================================================================
+
+A read of a write-only register returns 0 without an error.
+
+Register map
+------------
+
+Access types are RW (read and write), RO (read only), WO (write only, reads 0) and W1C
+(write 1 to clear). Bits not listed read 0 and are ignored on write. Reset values are
+those after the block reset.
+
+============  =========================  ======  ==========  ====================================
+Offset        Name                       Access  Reset       Function
+============  =========================  ======  ==========  ====================================
+0x000         ``ID``                     RO      0x424C5731  block identifier ("BLW1")
+0x004         ``CTRL``                   RW      0           run, host mute, soft reset, options
+0x008         ``STATUS``                 RO      see fields  block state
+0x00C         ``IRQ_STATUS``             W1C     0           pending interrupt causes
+0x010         ``IRQ_ENABLE``             RW      0           interrupt enables
+0x014         ``FAULT_STATUS``           RO      0x20        fault classes
+0x018         ``FAULT_CLEAR``            WO      0           clears sticky faults
+0x01C         ``MAP_COMMIT``             WO      0           checks and commits the staging bank
+0x020         ``MAP_STATUS``             RO      0           map check result and bank state
+0x024         ``ELEC_DISABLE``           RW      0           run-time electrode disable
+0x028         ``ELEC_AUTO_DISABLE``      W1C     0           electrodes disabled by impedance
+0x02C         ``WDOG_LOAD``              RW      0           watchdog period
+0x030         ``WDOG_KICK``              WO      0           watchdog kick
+0x034         ``TIMESTAMP``              RO      0           slot counter
+0x038         ``FRAME_COUNT``            RO      0           compute-tick counter
+0x040         ``COEF_ADDR``              RW      0           coefficient address
+0x044         ``COEF_DATA``              RW      0           coefficient data
+0x048         ``STREAM_SEL0``            RW      0           stream of channels 0 to 15
+0x04C         ``STREAM_SEL1``            RW      0           stream of channels 16 to 23
+0x050         ``EVENT_COUNT``            RO      0           event log level and drops
+0x054         ``EVENT_TIME``             RO      0           timestamp of the oldest entry
+0x058         ``EVENT_DATA``             RO      0           oldest entry, popped by the read
+0x060..0x074  ``FAULT_TIME[0..5]``       RO      0           first-occurrence timestamps
+0x080         ``LINK_STATUS``            RO      0           link state
+0x084         ``CMD_PUSH``               WO      0           queues a host command
+0x088         ``CMD_STATUS``             RO      0           command queue state
+0x08C         ``SCRUB_CTRL``             RW      0           scrubber enable and interval
+0x090         ``SCRUB_STATUS``           RO      0           scrubber counters
+0x100..0x15C  ``IMPEDANCE[0..23]``       RO      0           last impedance report per electrode
+0x200..0x3FC  ``MAP_STAGING[0..127]``    RW      0           staging map bank
+0x400..0x5FC  ``MAP_ACTIVE[0..127]``     RO      0           compute-side map bank
+============  =========================  ======  ==========  ====================================
+
+All other addresses are unmapped. ``ELEC_AUTO_DISABLE`` is read-only apart from its
+write-1-to-clear bits.
+
+CTRL (0x004)
+~~~~~~~~~~~~
+
+=====  ====================  ======  ==================================================
+Bits   Field                 Access  Function
+=====  ====================  ======  ==================================================
+0      ``RUN``               RW      enables stimulation and the filterbank passes
+1      ``HOST_MUTE``         RW      mutes stimulation while 1
+2      ``SOFT_RESET``        RW      write 1 starts the 16-cycle datapath reset, reads 1
+                                     while it lasts, writing 0 has no effect
+3      ``IMP_AUTO_DISABLE``  RW      lets an out-of-range impedance report disable its
+                                     electrode
+4      ``WDOG_ENABLE``       RW      enables the watchdog
+=====  ====================  ======  ==================================================
+
+STATUS (0x008)
+~~~~~~~~~~~~~~
+
+=====  =================  ==================================================================
+Bits   Field              Meaning
+=====  =================  ==================================================================
+0      ``MAP_VALID``      a map has been committed and is in use
+1      ``SWAP_PENDING``   an accepted map waits for its compute or playout switch
+2      ``MUTED``          ``mute_o`` is high
+3      ``LINK_LOCKED``    the link supervisor is in the locked state
+4      ``INIT_BUSY``      the filterbank is clearing its RAMs
+5      ``CMD_WAITING``    a host command waits for an idle slot
+6      ``RELEASE_ARMED``  every release condition except the list holds (`Mute and release`_)
+7      ``ACTIVE_BANK``    bank used by the compute side
+8      ``PLAYOUT_BANK``   bank used by the playout side
+9      ``CHECK_BUSY``     the map checker runs
+=====  =================  ==================================================================
+
+After the block reset ``STATUS`` reads with ``INIT_BUSY`` set while the RAMs are
+cleared and every other bit 0 except ``MUTED``.
+
+IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two registers have the same bits. ``irq_o`` is the OR over the bits that are
+pending and enabled. A pending bit is set by its cause and cleared by writing 1 to it.
+When a cause and a clear of the same bit fall in one cycle, the bit stays set.
+
+====  ===============  ====================================================================
+Bit   Field            Set by
+====  ===============  ====================================================================
+0     ``EVENT``        the event log is not empty (a level, not cleared by writing)
+1     ``FAULT``        a new fault of any class, including link loss
+2     ``MAP_DONE``     the end of a map check (accepted or rejected)
+3     ``WDOG``         the first watchdog expiry
+4     ``CMD_DONE``     the end of a host command (acknowledged or failed)
+5     ``LINK_CHANGE``  a change of ``LINK_STATUS.STATE``
+6     ``IMP_REPORT``   a new impedance report
+====  ===============  ====================================================================
+
+FAULT_STATUS (0x014), FAULT_CLEAR (0x018) and FAULT_TIME (0x060)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FAULT_STATUS`` has one bit per fault class (`Faults`_). Bits 0 to 4 are sticky, set
+by the fault and cleared only by writing 1 to the same bit of ``FAULT_CLEAR``. Bit 5
+shows the current link-loss state and follows the supervisor. It is 1 after the block
+reset, because the link starts lost.
+
+``FAULT_TIME[f]`` at 0x060 + 4f holds ``TIMESTAMP`` at the first occurrence of class
+f since its last clear. Writing 1 to bit f of ``FAULT_CLEAR`` clears sticky bit f (bits
+0 to 4) and re-arms ``FAULT_TIME[f]`` (bits 0 to 5), so the next occurrence is recorded.
+``FAULT_TIME[f]`` keeps its value until then.
+
+MAP_STATUS (0x020)
+~~~~~~~~~~~~~~~~~~
+
+======  ==================  ================================================================
+Bits    Field               Meaning
+======  ==================  ================================================================
+0       ``CHECK_BUSY``      the map checker runs
+1       ``LAST_ACCEPTED``   the last finished check accepted its map
+6:2     ``LAST_REASON``     reason code of the last finished check (0 when accepted)
+15:8    ``REASON_INDEX``    channel, electrode or table point of the reported failure
+16      ``COMPUTE_BANK``    bank used by the compute side
+17      ``PLAYOUT_BANK``    bank used by the playout side
+18      ``SWAP_PENDING``    as ``STATUS.SWAP_PENDING``
+19      ``MAP_VALID``       as ``STATUS.MAP_VALID``
+======  ==================  ================================================================
+
+Electrode disable (0x024, 0x028)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 23:0 of ``ELEC_DISABLE`` are a mask written by the host. Bits 23:0 of
+``ELEC_AUTO_DISABLE`` are set by impedance reports when ``CTRL.IMP_AUTO_DISABLE`` is 1
+and cleared by writing 1. An electrode is disabled at run time when its bit is set in
+either register. A disabled electrode is left out of selection, and a pulse already in
+a list for it is dropped at issue (`Scheduling and pulse checks`_).
+
+Watchdog (0x02C, 0x030)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``WDOG_LOAD[15:0]`` is the watchdog period in slots (0 counts as 1). While
+``CTRL.WDOG_ENABLE`` is 1 the watchdog counts slot ticks. A write of ``0x4B49434B`` to
+``WDOG_KICK`` restarts the count and clears the first-expiry state. When the count
+reaches the period without a kick, the first expiry sets ``IRQ_STATUS.WDOG``, logs
+``WatchdogFirst`` and restarts the count. A second expiry without a kick in between
+raises the watchdog fault, after which the watchdog stops until it is kicked or
+disabled. Setting ``WDOG_ENABLE`` starts the count from zero.
+
+Counters (0x034, 0x038)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``TIMESTAMP`` is the 32-bit slot counter, incremented at every slot tick.
+``FRAME_COUNT`` is the 32-bit compute-tick counter. Both wrap and are cleared only by
+the block reset.
+
+Coefficient access (0x040, 0x044)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========  =====  ======================  ==============================================
+Register     Bits   Field                   Function
+===========  =====  ======================  ==============================================
+COEF_ADDR    11:0   ``ADDRESS``             coefficient word, channel * 128 + tap
+COEF_ADDR    31     ``AUTO_INCREMENT``      adds 1 to ``ADDRESS`` after every successful
+                                            ``COEF_DATA`` access
+COEF_DATA    15:0   ``RE``                  real part, signed Q1.15
+COEF_DATA    31:16  ``IM``                  imaginary part, signed Q1.15
+===========  =====  ======================  ==============================================
+
+An access that ends with an error does not increment the address. Reading a word whose
+stored codeword has a single-bit error returns the corrected value. Reading a word with
+a double-bit error returns the uncorrected data bits and raises the RAM fault.
+
+Stream selects (0x048, 0x04C)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Channel c uses bits 2c+1:2c of ``STREAM_SEL0`` for c below 16, and bits 2(c-16)+1:2(c-16)
+of ``STREAM_SEL1`` otherwise. The value is the stream of the half-band tree that feeds
+its filter: 0 for 24 kHz, 1 for 12 kHz and 2 for 6 kHz. A channel on the 12 kHz stream
+reads every second history sample and one on the 6 kHz stream every fourth, so its
+128 taps span 256 or 512 samples at 24 kHz.
+
+Event log (0x050 to 0x058)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ======  ============  ===============================================================
+Reg     Bits    Field         Meaning
+======  ======  ============  ===============================================================
+COUNT   5:0     ``LEVEL``     entries in the log, 0 to 32
+COUNT   31:16   ``DROPPED``   events dropped because the log was full, saturating at 65,535
+TIME    31:0    ``TIME``      ``TIMESTAMP`` of the oldest entry (0 when empty)
+DATA    31:24   ``CODE``      event code of the oldest entry
+DATA    23:0    ``ARG``       argument of the oldest entry
+======  ======  ============  ===============================================================
+
+A read of ``EVENT_DATA`` returns the oldest entry and removes it. It returns 0 and
+removes nothing when the log is empty. Software reads ``EVENT_TIME`` first and then
+``EVENT_DATA``.
+
+Link registers (0x080 to 0x088)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ======  =================  ==========================================================
+Reg     Bits    Field              Meaning
+======  ======  =================  ==========================================================
+LINK    1:0     ``STATE``          0 lost, 1 relocking, 2 locked
+LINK    7:4     ``LAST_SEQ``       sequence number of the last command frame sent
+LINK    15:8    ``VALID_FRAMES``   consecutive valid back frames, saturating at 255
+PUSH    23:0    ``ARG``            command argument
+PUSH    27:24   ``OPCODE``         command opcode (`Command frames`_)
+STATUS  2:0     ``LEVEL``          commands in the queue, 0 to 4
+STATUS  4       ``WAITING``        the head command waits for an idle slot
+STATUS  5       ``LAST_DONE``      the last finished host command was acknowledged
+STATUS  6       ``LAST_FAILED``    the last finished host command ran out of retries
+STATUS  11:8    ``LAST_SEQ``       sequence number of the last finished host command
+======  ======  =================  ==========================================================
+
+Scrubber (0x08C, 0x090)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ======  ================  ===========================================================
+Reg     Bits    Field             Meaning
+======  ======  ================  ===========================================================
+CTRL    0       ``ENABLE``        enables the SRAM scrubber
+CTRL    31:16   ``INTERVAL``      cycles between two scrub reads
+STATUS  15:0    ``CORRECTED``     words found with a single-bit error, saturating
+STATUS  31:16   ``SWEEPS``        completed sweeps over both RAMs, wrapping
+======  ======  ================  ===========================================================
+
+The scrubber reads coefficient words 0 to 3,071 and then history words 0 to 1,023,
+waiting ``INTERVAL`` cycles before each read, in cycles that the MAC leaves free. A word with a single-bit error
+is written back corrected and logged (``ScrubCorrected``). A double-bit error raises
+the RAM fault.
+
+Impedance (0x100 + 4e)
+~~~~~~~~~~~~~~~~~~~~~~
+
+``IMPEDANCE[e]`` holds the last report for electrode e: bits 9:0 the impedance in
+units of 100 ohm, bit 10 compliance ok and bit 11 valid (a report has been received
+since the block reset).
+
+Map banks (0x200, 0x400)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``MAP_STAGING[i]`` at 0x200 + 4i reads and writes word i of the staging bank, the bank
+that is not in use. ``MAP_ACTIVE[i]`` at 0x400 + 4i reads word i of the bank used by
+the compute side. Before the first swap ``MAP_ACTIVE`` reads the other bank, which is
+all zero after the block reset.
+
+The map image
+-------------
+
+A map is 128 words of 32 bits. Word 127 holds the CRC-32 of words 0 to 126. Fields are
+unsigned unless marked signed. Log-domain values are in log2 units with 12 fraction
+bits (4,096 = 1.0 = 6.02 dB). Bits that are not listed are reserved. They are covered by
+the CRC, ignored by the datapath, and should be written as 0.
+
+Global words
+~~~~~~~~~~~~
+
+========  =====  =====================  ===================================  =======================
+Word      Bits   Field                  Unit                                 Range
+========  =====  =====================  ===================================  =======================
+0         0      ``strategy``           0 CIS, 1 n-of-m                      0, 1
+0         5:1    ``n_select``           pulses per frame (n)                 1 to m for n-of-m
+0         11:6   ``frame_slots``        slots per frame (F)                  6 to 48, at least P
+0         13:12  ``input_src``          0 mic, 1 aux, 2 mix, 3 as 0          0 to 3
+0         15:14  ``bf_mode``            0 omni, 1 fixed, 2 adaptive, 3 as 0  0 to 3
+0         23:16  ``phase_width``        chips (0.326 us)                     2 w + g + 8 at most 128
+0         31:24  ``phase_gap``          chips                                see ``phase_width``
+1         15:0   ``agg_rate_limit``     pulses per second                    any
+1         23:16  ``min_interval``       slots                                any
+2         17:0   ``agc_threshold``      log2, signed Q6.12                   any
+2         25:18  ``agc_slope``          Q0.8                                 0 to 255
+3         4:0    ``agc_fast_attack``    shift (coefficient 2^-k)             0 to 31
+3         12:8   ``agc_fast_release``   shift                                0 to 31
+3         20:16  ``agc_slow_attack``    shift                                0 to 31
+3         28:24  ``agc_slow_release``   shift                                0 to 31
+4         15:0   ``env_alpha``          Q0.16 smoother coefficient           0 to 65,535
+4         23:16  ``mix_aux_weight``     Q0.8 weight of aux in mix            0 to 255
+5         15:0   ``nr_knee``            log2, Q4.12                          any
+5         31:16  ``nr_rise``            log2 per frame, Q4.12                any
+6         15:0   ``nr_floor``           log2, Q4.12 (attenuation)            any
+6         24:16  ``nr_slope``           dB per dB, Q1.8                      0 to 256
+7         15:0   ``nr_slew_up``         log2 per frame, Q4.12                any
+7         31:16  ``nr_slew_down``       log2 per frame, Q4.12                any
+8         17:0   ``win_base``           log2, signed Q6.12                   any
+9         15:0   ``win_width``          log2, Q4.12                          8,192 to 65,535
+9         31:16  ``win_recip``          round(2^28 / win_width)              rule 12
+10        15:0   ``mic_stuck_clocks``   PDM clock periods                    any (0 is off)
+10        31:16  ``mic_sat_level``      2 sample LSBs                        any (0 is off)
+11        15:0   ``mic_sat_count``      slots                                any (0 is off)
+11        23:16  ``mic_mismatch``       1/16 log2 (0.38 dB)                  any (0 is off)
+12        15:0   ``mic_mismatch_hold``  slots                                any
+12        31:16  ``mic_recovery_hold``  slots                                any
+13        7:0    ``bf_mu``              NLMS step, Q0.8                      any
+13        23:8   ``bf_tap_bound``       Q1.15 tap magnitude                  any (0 is off)
+14        15:0   ``bf_div_margin``      log2, Q4.12                          any
+14        31:16  ``bf_div_hold``        samples in a row                     any (0 is off)
+15        7:0    ``bt_timeout``         link loss timeout, slots             12 to 36 (0 is 36)
+15        15:8   ``cmd_timeout``        slots from transmission              32 to 255
+15        19:16  ``cmd_retries``        retries after the first              0 to 15
+16 to 19  31:0   ``bf_fir[0..7]``       signed Q1.15, tap t in word          any
+                                        16 + t/2, bits 16(t mod 2) + 15:0
+20        15:0   ``imp_low``            100 ohm                              any
+20        31:16  ``imp_high``           100 ohm                              any
+127       31:0   CRC-32                 see `Map CRC`_
+========  =====  =====================  ===================================  =======================
+
+The exact use of the audio fields (AGC, microphone monitor and beamformer) is given in
+:doc:`units/audio`, and that of the envelope, noise-reduction and window fields in
+:doc:`units/frame`.
+
+Channel and electrode words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word 32 + c describes channel c (0 to 23). Words 56 + e and 80 + e describe electrode e
+(0 to 23).
+
+========  ======  ================  ==================================  =====================
+Word      Bits    Field             Unit                                Range
+========  ======  ================  ==================================  =====================
+32 + c    4:0     ``electrode``     electrode index                     0 to 23, distinct
+32 + c    5       ``enable``        channel enabled                     0, 1
+32 + c    7:6     ``div_code``      rate divider D = 1 << div_code      1, 2, 4, 8
+32 + c    10:8    ``div_phase``     frame phase p of the divider        0 to D - 1
+32 + c    15:11   ``order``         position in the stimulation order   0 to m - 1, distinct
+32 + c    31:16   ``gain_offset``   log2, signed Q4.12                  any
+56 + e    7:0     ``t_level``       clinical steps (T)                  0 to C
+56 + e    15:8    ``c_level``       clinical steps (C)                  T to 255
+56 + e    31:16   ``rate_limit``    pulses per second on the electrode  any
+80 + e    23:0    ``charge_limit``  current code x chips                any
+80 + e    24      ``enable``        electrode enabled                   0, 1
+========  ======  ================  ==================================  =====================
+
+The loudness growth table has 33 points of 16 bits. Point p is at word 104 + p/2, bits
+16(p mod 2) + 15:0 (words 104 to 120, and the upper half of word 120 is reserved). A
+point is unsigned Q1.15 with 32,768 = 1.0.
+
+A channel with divider D and phase p is a candidate in list k when ``k mod D == p``.
+The list number k is the value that ``FRAME_COUNT`` takes at the compute tick that
+starts the pass (the count after that tick). A ``div_phase`` of D or more does not
+match, and the checker rejects it.
+
+The current code of a level comes from a constant table of 15-bit values in units of
+0.1 uA, geometric from 10 uA at level 0 to 1,750 uA at level 255. The code of level l
+is floor(100 x 175^(l/255) + 0.5), so level 0 has code 100 and level 255 code 17,500.
+The charge per phase of a pulse is its current code times ``phase_width``, and
+``charge_limit`` is in the same unit (0.1 uA x 0.326 us, 32.6 fC). For example, level
+120 (code 1,136) with a phase width of 25 chips needs a limit of at least 28,400.
+
+Map CRC
+~~~~~~~
+
+Word 127 holds the standard reflected CRC-32 (polynomial 0x04C11DB7, reflected, initial
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF) of words 0 to 126, each taken as four
+little-endian bytes. This is the value of Python's ``zlib.crc32`` over the 508 bytes of
+the words in order. For example, words 0 to 126 all zero give the CRC 0x0FBB6D54, and
+the same words with word 0 set to 0x12345678 give 0x5CC2771E.
+
+Checker rules
+~~~~~~~~~~~~~
+
+A commit runs the checker over the staging bank. The map is accepted only when all
+rules below hold. Here m is the number of enabled channels, P the pulses per frame (n
+for n-of-m and m for CIS), F is ``frame_slots`` and, for a channel, D its divider and
+e its electrode. Rules about a channel apply to enabled channels, and rules about an
+electrode apply to electrodes whose ``enable`` bit is set.
+
+====  ====  ==================  ================================================================
+Pri   Code  Reason              Rule that fails
+====  ====  ==================  ================================================================
+1     1     ``RejCrc``          word 127 differs from the CRC-32 of words 0 to 126
+2     2     ``RejChanCount``    m is below 4 or above 24
+3     3     ``RejElectrode``    a channel's electrode is 24 or more, is not enabled, or is used
+                                by an earlier enabled channel
+4     4     ``RejNRange``       n-of-m with n = 0 or n > m
+5     5     ``RejOrder``        a channel's order is m or more, or equals an earlier channel's
+6     16    ``RejDivPhase``     a channel's ``div_phase`` is D or more
+7     8     ``RejFrameLen``     F below 6, above 48 or below P
+8     9     ``RejPulseWidth``   2 x ``phase_width`` + ``phase_gap`` + 8 exceeds 128
+9     10    ``RejElecRate``     ``rate_limit`` of e x F x D is below 24,000
+10    11    ``RejInterval``     CIS with F x D below ``min_interval``, or n-of-m with
+                                F x D + 1 below ``min_interval`` + P
+11    12    ``RejAggRate``      n-of-m with P x 24,000 above ``agg_rate_limit`` x F, or CIS
+                                with the sum over channels of 192,000 / D above
+                                ``agg_rate_limit`` x F x 8
+12    13    ``RejWindow``       ``win_width`` below 8,192, or ``win_width`` x ``win_recip``
+                                differs from 2^28 by more than ``win_width``
+13    14    ``RejNrSlope``      ``nr_slope`` above 256 (1.0 dB per dB)
+14    15    ``RejLoudTable``    a point above 32,768, or a point below the one before it
+15    6     ``RejTAboveC``      an electrode with T above C
+16    7     ``RejSlope``        an electrode with (C - T) x S x 2,048 above
+                                ``win_width`` x 16 x 3,083, S the largest step between two
+                                neighbouring table points
+====  ====  ==================  ================================================================
+
+When several rules fail, ``LAST_REASON`` gives the one with the highest priority (the
+smallest number in the first column) and ``REASON_INDEX`` the first channel, electrode
+or table point at which that rule failed (0 for the global rules). The rates are
+compared by multiplication, so the rules are exact. In rule 11, 192,000 / D is an
+integer for every divider.
+
+Rule 16 bounds the loudness slope at 16 clinical steps per dB. The steepest level slope
+is (C - T) times the steepest table segment over the window width. A table segment is
+1/32 of the window, so with S in Q1.15 and ``win_width`` in Q4.12 the slope in steps
+per dB is (C - T) x S x 4 / (``win_width`` x 6.0206). The checker uses 3,083 / 512 =
+6.0215 for 20 log10(2), which is just above the true value, so a map exactly at the
+bound passes.
+
+For every electrode the checker also derives the charge-limited level, the highest
+level whose current code times ``phase_width`` is at most ``charge_limit`` (0 when no
+level qualifies). It is found by an eight-step binary search of the current table and
+is kept beside the bank. Note that no rule rejects an enabled electrode whose limit is
+below the charge of level 0. Such a map is accepted, and the first pulse on that
+electrode goes out as IDLE and raises the framer fault.
+
+Reason code 17 (``RejBusy``) is not a checker rule. It is reported for a commit that
+arrives while a check runs or a swap is pending (`Requests that meet`_).
+
+Map commit and swap
+-------------------
+
+The host writes the staging bank through ``MAP_STAGING`` and then writes ``0x434D4954``
+to ``MAP_COMMIT``. The checker runs (``CHECK_BUSY`` reads 1) and ends by setting
+``IRQ_STATUS.MAP_DONE`` and logging ``MapAccepted`` or ``MapRejected``. A rejected map
+changes nothing else. An accepted map makes the swap pending:
+
+1. At the next compute tick the compute side switches to the new bank. Units that work
+   on list k read the new map from the cycle after that tick. The old bank now only
+   serves the playout side. ``SwapCompute`` is logged.
+2. At the playout boundary of that list, two slots later, the playout side switches as
+   well, ``SwapPlayout`` is logged and the swap is no longer pending. The old bank
+   becomes the staging bank and keeps the old map.
+
+The list that is playing while the compute side switches was computed with the old map
+and plays out under it, so each playing frame is F slots of a single map.
+With no map, the first accepted commit switches both sides at the next compute tick.
+
+Both banks in use are read continuously by a CRC-32 sweep. A sweep that does not match
+word 127 raises the map CRC fault. The sweep starts only once a map is in use.
+
+Audio inputs
+------------
+
+PDM microphones
+~~~~~~~~~~~~~~~
+
+Both microphones share ``pdm_data_i`` and are clocked by ``pdm_clk_o``. One PDM clock
+period is 20 system cycles, and the PDM clock is aligned to the slot. ``pdm_clk_o`` is
+a register output that is high in the cycles whose slot phase modulo 20 is 1 to 10 and
+low in the cycles 11 to 19 and 0. The microphones share the line by clock phase.
+
+==========  ======================================  ======================================
+Microphone  Drives the line while ``pdm_clk_o`` is  Value taken from ``pdm_data_i``
+==========  ======================================  ======================================
+Front       high                                    at the ``clk_i`` edge that ends phase 9
+                                                    (mod 20), one cycle before
+                                                    ``pdm_clk_o`` falls
+Rear        low                                     at the ``clk_i`` edge that ends phase
+                                                    19 (mod 20), one cycle before
+                                                    ``pdm_clk_o`` rises
+==========  ======================================  ======================================
+
+Each microphone must therefore have valid data on the line no later than nine system
+cycles (146 ns) after the ``pdm_clk_o`` edge that starts its half period, and keep it
+until the edge that ends it. The line passes a two-stage synchronizer, and the front end
+accounts for its delay by reading the synchronizer output two cycles after the strobe.
+A level that changes within one system cycle of a sampling edge may be taken at either
+value. Each microphone is decimated by 128 to 24 kHz, and the decimated samples are
+aligned to the slot (`Timebase`_).
+
+I2S input
+~~~~~~~~~
+
+The codec is the I2S master and drives ``i2s_sck_i``, ``i2s_ws_i`` and ``i2s_sd_i``.
+The block oversamples all three on ``clk_i`` through synchronizers and detects the
+rising edges of SCK. The format is standard I2S: ``i2s_ws_i`` low marks the left slot,
+each slot has 32 bit clocks, data changes on the falling SCK edge and is taken on the
+rising edge, and the MSB follows the WS transition by one bit clock. The block uses the
+left slot and takes its first 24 bits as a signed sample, which is rounded half up to
+18 bits and saturated. The codec runs at 24 kHz frames (SCK at 1.536 MHz, 40 system
+cycles per bit), frequency-locked to the block's clock source. Every SCK level must
+last at least four system cycles.
+
+The samples pass a two-entry elastic buffer that is read at the slot tick. A buffer that
+runs empty repeats the last sample, and one that runs full drops a sample. Both log
+``I2sSlip``. The details are in :doc:`units/audio`.
+
+Timebase
+--------
+
+All timing is counted in slot phases 0 to 2,559 of ``clk_i`` (one slot, one 24 kHz
+sample). The table gives the fixed points of a slot.
+
+===================  ==========================================================================
+Phase                Event
+===================  ==========================================================================
+0                    slot tick, decimated front, rear and aux samples delivered, scheduler
+                     presents the slot's content to the framer, playout boundary when due
+8                    forward frame of the slot starts (first chip on ``link_tx_o`` from phase 9)
+512                  compute tick when due
+===================  ==========================================================================
+
+The first cycle after the block reset is phase 0 of slot 0, and the first compute tick
+falls at phase 512 of slot 0. The compute tick then comes every F slots, with F from the
+compute-side map (six slots with no map). The playout boundary of list k is the slot
+tick two slots after the slot of compute tick k. ``TIMESTAMP`` and ``FRAME_COUNT``
+increment on the clock edge that ends the slot tick or compute tick. The first
+decimated samples after the block reset arrive at the slot tick of slot 1.
+
+Forward link
+------------
+
+Chip timing
+~~~~~~~~~~~
+
+The forward link runs at 1.536 Mbit/s Manchester, 3.072 Mchip/s, so a chip lasts 20
+cycles and a slot holds 128 chips. The frame of slot s starts at phase 8 of slot s.
+Chip j (0 to 127) of the frame is driven on ``link_tx_o`` from phase 9 + 20j to phase
+28 + 20j, and the last chip stays on the line until phase 8 of the next slot, so the
+frames follow one another without a gap. After a reset the line is low until the first
+frame, which starts at phase 8 of the first slot after the reset. Each frame starts 9
+cycles after its slot tick, well within one link bit (40 cycles).
+
+Frame format
+~~~~~~~~~~~~
+
+A frame is 64 bit times, sent MSB first:
+
+===========  =====  ==========================================================================
+Field        Bits   Coding
+===========  =====  ==========================================================================
+Sync         8      16 raw chips 1110 0011 0101 0101 (0xE355), sent as they are
+Type         4      ``{first_slot, 0, kind[1:0]}``, Manchester
+Body         36     by kind, Manchester
+CRC-16       16     over type and body (40 bits), Manchester
+===========  =====  ==========================================================================
+
+Manchester coding sends bit 1 as chips 1 then 0 and bit 0 as chips 0 then 1. Data chips
+never hold three equal chips in a row, so the runs 111 and 000 in the sync pattern are
+Manchester violations and the sync pattern cannot occur within the data.
+
+``first_slot`` is 1 in the slot of every playout boundary, also when that frame plays
+idle, and 0 in the others. The kinds are:
+
+====  ========  ================================================================================
+Kind  Name      Sent
+====  ========  ================================================================================
+0     IDLE      in a slot without a pulse or command, body all zero
+1     STIM      for a pulse that passed all checks
+2     CMD       for a command of the supervisor, only in a slot without a pulse
+3     (none)    never sent
+====  ========  ================================================================================
+
+STIM body, MSB first:
+
+=====  ===============  ========================================================
+Bits   Field            Meaning
+=====  ===============  ========================================================
+35:31  ``electrode``    electrode 0 to 23
+30:23  ``level``        clinical step 0 to 255
+22:15  ``phase_width``  chips, from the playing map
+14:7   ``phase_gap``    chips, from the playing map
+6      ``polarity``     0, cathodic phase first (the only value in this version)
+5:0    reserved         0
+=====  ===============  ========================================================
+
+CMD body, MSB first:
+
+=====  ==========  ============================================
+Bits   Field       Meaning
+=====  ==========  ============================================
+35:32  ``seq``     command sequence number
+31:28  ``opcode``  0 NOP, 1 RELOCK, 2 STATUS_POLL, 3 MEAS_SETUP
+27:4   ``arg``     argument
+3:0    reserved    0
+=====  ==========  ============================================
+
+Opcodes 4 to 15 are not defined in this version. ``CMD_PUSH`` accepts them and the
+supervisor sends them unchanged, so host software must not use them.
+
+The CRC-16 has polynomial 0x1021 and initial value 0xFFFF, takes the 40 bits of type
+and body MSB first, and has no reflection and no final XOR (the CRC-16/CCITT-FALSE
+parameters, whose check value over the ASCII string "123456789" is 0x29B1). The CRC is
+sent MSB first.
+
+A STIM frame for slot s drives the pulse after the frame ends. Both phases, the gap and
+8 guard chips must fit in 128 chips, which is checker rule 8, so a pulse always ends
+before the next frame ends and pulses do not overlap.
+
+Example frame
+~~~~~~~~~~~~~
+
+Take a STIM frame in the first slot of a frame, for electrode 5 at level 120 with a
+phase width of 25 chips and a gap of 8 chips. The type nibble is 1001 (``first_slot``
+= 1, kind 1). The body is 00101 01111000 00011001 00001000 0 000000, which is
+0x2BC0C8400. Type and body together are the 40 bits 0x92BC0C8400, and their CRC-16 is
+0x6FDB. The 56 data bits are therefore 0x92BC0C84006FDB, and the 128 chips on the link
+are, in groups of 16::
+
+    1110001101010101 1001011001011001 1001101010100101 0101010110100101
+    1001010101100101 0101010101010101 0110100110101010 1010011010011010
+
+For reference, the CRC of an IDLE frame is 0x110C, or 0x33DC with ``first_slot`` set.
+
+Back telemetry
+--------------
+
+The implant sends back frames back to back on ``bt_rx_i``, one every 250 us. A back
+frame is 48 bit times at 192 kbit/s Manchester, so a chip lasts 160 cycles and a frame
+96 chips (15,360 cycles). The receiver samples the synchronized line every 10 cycles,
+16 samples per chip, and follows the chip edges, so the implant's clock need not be
+locked to ours. The frame is:
+
+===========  =====  ==========================================================================
+Field        Bits   Coding
+===========  =====  ==========================================================================
+Sync         8      16 raw chips 1110 0011 0101 0101, as on the forward link
+Kind         4      Manchester, MSB first
+Seq          4      Manchester
+Payload      16     Manchester
+CRC-16       16     over kind, seq and payload (24 bits), same CRC as the forward link
+===========  =====  ==========================================================================
+
+====  ================  ====================================================================
+Kind  Name              Payload
+====  ================  ====================================================================
+0     status            bit 0 is 1 when the implant is locked, others 0 (heartbeat)
+1     ack               acknowledges the command numbered ``seq``, bits 3:0 echo its opcode
+2     impedance report  bits 15:11 electrode, bit 10 compliance ok, bits 9:0 impedance in
+                        100 ohm
+3     relock ack        acknowledges the RELOCK numbered ``seq``
+====  ================  ====================================================================
+
+A back frame is valid when its sync was found, it has 40 Manchester-valid data bits
+and its CRC matches. A frame with a CRC error or a Manchester violation in its data
+logs ``BtCrcError``. Other kinds are
+ignored but count as valid frames. For example, a status heartbeat with seq 0 and
+payload 0x0001 has the CRC 0xDCBD.
+
+The implant measures impedance and compliance on the regular stimulation pulses and
+reports them without being asked. A report updates ``IMPEDANCE[e]`` and sets
+``IRQ_STATUS.IMP_REPORT``. When ``CTRL.IMP_AUTO_DISABLE`` is 1 and the impedance is
+below ``imp_low`` or above ``imp_high``, the electrode's bit in ``ELEC_AUTO_DISABLE`` is
+set and ``ImpDisable`` is logged, provided a map is in use (the limits come from the
+map) and the bit was not set already. A report for an electrode number of 24 or more is
+ignored.
+
+Link supervisor
+---------------
+
+States
+~~~~~~
+
+The supervisor keeps the link state shown in ``LINK_STATUS.STATE``.
+
+===========  ===================================================================================
+State        Behaviour
+===========  ===================================================================================
+lost         After any reset, or when no valid back frame has arrived for the link loss timeout.
+             The link-loss fault is active. RELOCK commands are sent in idle slots.
+relocking    A relock ack with the sequence number of the last RELOCK has arrived. The
+             supervisor counts consecutive valid back frames.
+locked       Four consecutive valid back frames have followed the relock ack. The link-loss
+             fault clears and host commands may go out.
+===========  ===================================================================================
+
+The link loss timeout is ``bt_timeout`` slots. A value of 0 or above 36, or the absence
+of a map, gives 36 slots, so the timeout is at most 1.5 ms, and with the mute that
+follows within one slot a coil taken off the head is muted within 2 ms. The silence
+count restarts with every valid back frame and advances at every slot tick, and a back
+frame with a CRC error or a Manchester violation in its data does not restart it. The
+implant sends a back frame every 6 slots, so a timeout below 7 slots loses the link
+between two good frames and one below 12 loses it on a single bad frame. Maps should
+use 12 to 36.
+
+After any reset the supervisor stays quiet for 36 slots before it sends its first
+RELOCK, so that replies the implant queued before the reset have arrived or been lost.
+While the link is lost it sends a RELOCK frame in the next idle slot, with a new number,
+and repeats it every 36 slots until a relock ack carrying the number of the last RELOCK
+arrives while that RELOCK still waits for its answer. That ack moves the supervisor to
+relocking. A relock ack with another number, or one that arrives in another state,
+counts as a valid frame and is otherwise ignored. In the relocking state a CRC error or
+the timeout returns to lost. The relock ack itself is not one of the four valid frames
+that lead to the locked state.
+
+Leaving the locked state raises the link-loss fault, sets ``IRQ_STATUS.FAULT`` and
+``LINK_CHANGE``, and logs ``LinkLost``. Reaching it logs ``LinkLocked`` and sets
+``LINK_CHANGE``. Stimulation resumes at a later playout boundary under the release rules
+(`Mute and release`_), with a list computed after the lock. In the worst case a RELOCK
+goes out just before the implant can hear it, and the next one follows 36 slots later
+(1.5 ms). The relock ack can take up to 31 slots when the implant's reply queue is full,
+the four back frames take 24 slots more, and the next compute tick and its playout
+boundary at most 50 slots, so stimulation resumes within about 141 slots (5.9 ms) of
+the link coming back, inside the 20 ms target.
+
+Command frames
+~~~~~~~~~~~~~~
+
+The supervisor numbers each command frame with a 4-bit counter that starts at 0 after
+reset and counts up by one for each new command, RELOCK included. A retry of a command
+repeats its number. The implant executes a command whose number equals the last one it
+executed only once, and acknowledges it again. RELOCK is exempt from this check and
+clears the number the implant remembers, so after any reset of either side the first
+host command cannot be taken for a repeat.
+
+Host commands are written to ``CMD_PUSH`` and wait in a four-entry queue. The head of
+the queue is sent only in the locked state, after the relock ack, and only in a slot
+that carries no pulse. While every slot carries a pulse (P equal to F) the command
+waits and ``CMD_STATUS.WAITING`` and ``STATUS.CMD_WAITING`` read 1. It goes out once a
+slot is idle, for instance after the host sets ``HOST_MUTE``. RELOCK never waits,
+because it is sent while the block is muted and every slot is idle.
+
+A command is done when an ack with its number and opcode echo arrives in the locked
+state. An ack with another number or opcode is ignored. The timeout of ``cmd_timeout``
+slots is counted from the slot in which its frame was sent. When it runs out, the
+command is sent again with the same number, up to ``cmd_retries`` times, and then fails.
+At the end the command leaves the queue, ``CMD_STATUS`` shows ``LAST_DONE`` or
+``LAST_FAILED`` and ``LAST_SEQ``, ``IRQ_STATUS.CMD_DONE`` is set, and ``CmdDone`` or
+``CmdFailed`` is logged. A command carries no stimulation current.
+
+``cmd_timeout`` must be at least 32 slots. The implant answers within 31 slots even
+with a full reply queue, so a shorter timeout can retry a number whose first ack is
+still on its way, and after the number comes round again an old ack could complete
+the wrong command. The map checker does not enforce this bound. A value of 0 counts as
+1, and with no map the timeout is 36 slots and no retry is made.
+
+After 15 host commands in a row have failed, the supervisor drops to the lost state and
+re-locks. Otherwise the sixteenth number would come round while the implant still
+remembers it from the last command it executed, and a new command would be taken for a
+repeat.
+
+Faults
+------
+
+========  ==================  =====================================================  ======
+Class     Name                Raised by                                              Sticky
+========  ==================  =====================================================  ======
+0         ``FaultRamDed``     a double-bit error in the coefficient or history RAM,  yes
+                              found by any read (MAC, tree, scrubber or host)
+1         ``FaultMapCrc``     a CRC sweep of a bank in use that does not match       yes
+2         ``FaultLoudness``   the two loudness datapaths disagree on a channel's     yes
+                              electrode or level
+3         ``FaultFramer``     the framer's final check of a pulse against the        yes
+                              playing map fails (electrode not enabled in the map,
+                              level above C, or charge above the limit)
+4         ``FaultWatchdog``   the second watchdog expiry                             yes
+5         ``FaultLinkLoss``   the link is not locked                                 no
+========  ==================  =====================================================  ======
+
+On a new fault the control unit sets the class bit of ``FAULT_STATUS``, records
+``FAULT_TIME`` if it is armed, sets ``IRQ_STATUS.FAULT``, logs the fault record and
+mutes. ``mute_o`` rises within one slot (2,560 cycles) of the fault being detected.
+From that cycle on no STIM frame starts, the scheduler flushes both pulse lists and
+every slot is idle. A frame already being sent completes. A list that sees a fault
+between its compute tick and its playout boundary is poisoned and does not play
+(``ListPoisoned``). A
+single-bit RAM error is corrected on the fly, changes no output and only logs
+``RamCorrected`` or ``ScrubCorrected``.
+
+Mute and release
+----------------
+
+The block is muted (``mute_o`` = 1) after reset and whenever any of these holds: a
+sticky fault is set, the link is not locked, ``HOST_MUTE`` is 1, ``RUN`` is 0, or no map
+is in use. Mute releases only at a playout boundary, when all of the following hold:
+
+* every sticky fault has been cleared by the host,
+* the link is locked,
+* ``HOST_MUTE`` is 0 and ``RUN`` is 1,
+* a map is in use,
+* a full CRC sweep of the banks in use has completed without error since the last
+  fault clear,
+* the list about to play is clean, which means that the conditions above already held
+  at its compute tick and no fault occurred between that tick and its playout
+  boundary.
+
+The clean sweep also restarts at every bank switch of a swap. ``STATUS.RELEASE_ARMED``
+shows the first five conditions. At the boundary where the last one is met, that list
+plays and ``mute_o`` falls in the next cycle. A host mute or a cleared ``RUN`` mutes
+within one slot like a fault, but is not logged as one.
+
+Scheduling and pulse checks
+---------------------------
+
+The scheduler plays one list entry per slot from the playout boundary on, and slot
+positions F and above stay idle. As each entry issues it is checked again, in this
+order: the list must have been computed with the map now playing, the electrode must be
+enabled in that map and not disabled at run time, the slots since its last issued pulse
+must be at least ``min_interval``, it must have had no other pulse in this frame, and
+the frame must not exceed P pulses. An entry that fails becomes an idle slot and logs
+``PulseDropped`` with the number of the failed check. With a valid map, only a map swap
+or a run-time disable can make an entry fail.
+
+A list that is not complete at its playout boundary (or whose pass ran past the next
+compute tick) is replaced by an idle frame, and ``ListOverrun`` is logged unless the
+block is muted and not armed for release. A poisoned list plays idle and logs
+``ListPoisoned``.
+
+The framer checks each pulse once more against the playing map before its STIM frame
+starts (electrode enabled in the map, level at most C, current code times
+``phase_width`` at most ``charge_limit``). A pulse that fails goes out as an IDLE frame
+and raises the framer fault. A pulse whose electrode was disabled at run time after the
+scheduler issued it also goes out as IDLE, but raises no fault, because a host write can
+land between the two checks. The framer also starts no STIM frame while ``mute_o`` is
+high.
+
+Event log
+---------
+
+The event log is a 32-entry FIFO. Each entry holds the slot timestamp, an 8-bit code
+and a 24-bit argument. Each unit that reports events holds one event until the control
+unit takes it. A unit raises at most a few events per slot and control takes each
+within a few cycles, but a second event that a unit raises while its first one still
+waits is lost without being counted. The control unit takes at most one event per
+cycle, fault events first and then the sources in a fixed order. The last four entries
+are kept for fault records. A non-fault event that arrives with 28 or more entries in the log is dropped,
+and a fault record is dropped only when the log holds 32. A dropped event is still
+taken from its source and adds one to ``EVENT_COUNT.DROPPED``. A dropped fault is still
+recorded in ``FAULT_STATUS`` and ``FAULT_TIME``.
+
+====  ==================  ===================  =============================================
+Code  Event               Source               Argument
+====  ==================  ===================  =============================================
+0x01  ``MapAccepted``     control              0
+0x02  ``MapRejected``     control              reason code in 12:8, index in 7:0
+0x03  ``SwapCompute``     control              new compute bank in bit 0
+0x04  ``SwapPlayout``     control              new playout bank in bit 0
+0x10  ``MicFlags``        front end            exclusions in 7:6 (rear, front), flags in 5:0
+0x11  ``MicsBothOut``     beamformer           0
+0x12  ``I2sSlip``         front end            0 repeat, 1 drop
+0x13  ``BfReset``         beamformer           bit 1 power divergence, bit 0 tap bound
+0x20  ``PulseDropped``    scheduler            failed check in 11:8, electrode in 4:0
+0x21  ``ListOverrun``     scheduler            ``FRAME_COUNT`` bits 23:0
+0x22  ``ListPoisoned``    scheduler            ``FRAME_COUNT`` bits 23:0
+0x30  ``LinkLost``        supervisor           0
+0x31  ``LinkLocked``      supervisor           0
+0x32  ``CmdDone``         supervisor           sequence in 7:4, opcode in 3:0
+0x33  ``CmdFailed``       supervisor           sequence in 7:4, opcode in 3:0
+0x34  ``BtCrcError``      supervisor           0
+0x35  ``ImpDisable``      control              electrode in 4:0
+0x40  ``RamCorrected``    filterbank           RAM in 23:22, address in 11:0
+0x41  ``ScrubCorrected``  control              RAM in 23:22, address in 11:0
+0x50  ``WatchdogFirst``   control              0
+0x80  ``FaultRamDed``     filterbank, control  RAM in 23:22, address in 11:0
+0x81  ``FaultMapCrc``     control              bank in bit 0
+0x82  ``FaultLoudness``   loudness             channel
+0x83  ``FaultFramer``     framer               electrode in 12:8, level in 7:0
+0x84  ``FaultWatchdog``   control              0
+====  ==================  ===================  =============================================
+
+Codes from 0x80 up are fault records. The RAM identifier is 0 for the coefficient RAM
+and 1 for the history RAM. The failed checks of ``PulseDropped`` are 1 (map bank), 2
+(electrode disabled), 3 (minimum interval), 4 (second pulse on the electrode in this
+frame) and 5 (pulse count). The microphone flags are, from bit 0 up: front stuck, front
+saturated, rear stuck, rear saturated, mismatch, and rear quieter. The unit documents
+give the exact conditions.
+
+The fixed order among sources is front end, beamformer, filterbank, loudness,
+scheduler, framer, supervisor, and then the control unit's own events (map verdict,
+busy commit, compute swap, playout swap, watchdog first expiry, watchdog fault, map
+CRC, scrub correction, scrub double error, impedance disable).
+
+Requests that meet
+------------------
+
+This section gives the outcome wherever two requests can meet on one address or
+resource in the same cycle or while one of them is in progress.
+
+APB write against a pending swap
+    A ``MAP_STAGING`` write while ``SWAP_PENDING`` or ``CHECK_BUSY`` reads 1 ends with
+    an error and writes nothing. The decision is made in the access cycle, so a write
+    whose access phase falls in the cycle after the playout-side switch is performed.
+    Writes to other registers are not affected by a swap.
+
+Commit while a check runs
+    A write of the commit key while a check runs or a swap is pending completes without
+    an error but starts nothing. It is reported like a rejected check with reason 17
+    (``RejBusy``) and index 0. ``MAP_STATUS`` shows ``LAST_ACCEPTED`` = 0 and
+    ``LAST_REASON`` = 17, ``IRQ_STATUS.MAP_DONE`` is set and ``MapRejected`` is logged.
+    The check or swap in progress goes on unchanged, and a check that finishes later
+    writes its own result into ``MAP_STATUS``. When the busy commit falls in the cycle in
+    which the check ends, the check's result is recorded first and the busy rejection
+    one cycle later, so ``MAP_STATUS`` then shows reason 17 and the check's own result
+    is found in the event log.
+
+Host against the scrubber on one RAM word
+    The host and the scrubber share the filterbank's port to the RAMs and are served one
+    at a time. The host goes first, and the scrubber waits. If the host writes a word
+    between the scrubber's read of that word and its corrected write-back, the write-back
+    is cancelled, so older data cannot overwrite a host write. The scrubber
+    reads the word again in its next sweep.
+
+Scrub read against a tree write on one history word
+    The filterbank does not let a scrub read of a history word happen in the cycle in which
+    the half-band tree writes the same word on the other port. The scrub read is held off
+    and granted in the next cycle, so it cannot return a mix of old and new data or
+    raise a false double-bit fault. A scrub read granted one cycle before the tree
+    writes the word returns the older word, and its write-back is dropped because the
+    word has changed. The RAM wrapper's checker asserts that the two ports never access
+    one address in one cycle when either of them writes.
+
+Several event sources in one cycle
+    Fault events are taken before other events, then the sources in a fixed order. The
+    others stay pending at their sources and are taken in later cycles, so nothing is
+    lost and the log order follows the order in which events were taken. Their
+    timestamps are the slot counter at the time they are taken.
+
+Full event log
+    See `Event log`_. Faults always reach ``FAULT_STATUS`` and ``FAULT_TIME``. A read of
+    ``EVENT_DATA`` and a new entry in the same cycle are both performed.
+
+Command queue against re-lock
+    Host commands stay in the queue while the link is lost or relocking. A command that
+    is waiting for its ack when the link is lost is not retried after the re-lock. It
+    fails, because the implant may have executed it and the re-lock clears the number
+    that would have caught a repeat. RELOCK frames do not enter the host queue, so a full
+    queue does not delay a re-lock.
+
+Run-time electrode disable in the same frame as a map swap
+    A write to ``ELEC_DISABLE`` (or a new bit in ``ELEC_AUTO_DISABLE``) applies to both
+    map views from the next cycle, whatever the swap state. The selector leaves the
+    electrode out of every list that it completes later, and the scheduler drops any entry for
+    it that issues later, whichever map the entry came from. The electrode's map enable
+    bit is taken from the map the list was computed with for selection, and from the
+    playing map at issue and in the framer. No STIM frame for a run-time disabled
+    electrode starts from the slot after the write on.
+
+Run-time disable against a pulse being issued
+    The scheduler checks the disable mask at the slot tick and the framer one cycle
+    later. When a write to ``ELEC_DISABLE`` or a new ``ELEC_AUTO_DISABLE`` bit lands
+    between the two, the framer sends IDLE for that slot without a fault. A write that
+    lands before the slot tick stops the pulse at the scheduler, which logs
+    ``PulseDropped``.
+
+Soft reset during a coefficient access
+    The control unit holds the soft reset until a coefficient access has ended, so the
+    access completes and the RAM word is written or read whole. A ``COEF_DATA`` access
+    that starts while the soft reset or the history clearing runs ends with an error.
+
+Fault in the same cycle as a host clear
+    The fault wins. The sticky bit stays set, and because the clear re-armed
+    ``FAULT_TIME``, it records the timestamp of this new occurrence. The clean CRC sweep
+    required for release restarts.
+
+Interrupt cause against a clear
+    A cause and a write of 1 to the same ``IRQ_STATUS`` bit in one cycle leave the bit
+    set. The same holds for ``ELEC_AUTO_DISABLE``.
+
+Watchdog kick against expiry
+    A kick in the cycle in which the count expires restarts the count, and the expiry is
+    not counted.
+
+Commit against a compute tick
+    A check that finishes in the cycle of a compute tick makes its swap pending for the
+    next compute tick, not this one.

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Level error budget of the fixed-point chain against the double-precision model."""
+
+import math
+import sys
+
+import numpy as np
+
+# Word widths of the chain
+LOG_FRAC = 12
+LOG_LSB = 2.0**-LOG_FRAC
+DB_PER_LOG2 = 20.0 * math.log10(2.0)
+
+LOG2_TABLE_BITS = 6
+LOG2_TABLE_FRAC = 16
+LOG2_INTERP_BITS = 12
+
+SMOOTH_EXTRA_FRAC = 8
+ALPHA_FRAC = 16
+
+NR_SLOPE_FRAC = 8
+NR_SLOPE_MAX = 256
+
+WIN_FRAC = 16
+WIN_WIDTH_MAX = 65535
+
+LOUD_FRAC = 15
+LEVEL_SPAN_MAX = 255
+
+FB_OUT_FRAC = 0
+
+# Checker bounds and targets
+SLOPE_BOUND = 16.0
+NR_SLOPE_BOUND = NR_SLOPE_MAX / 2.0**NR_SLOPE_FRAC
+LEVEL_TARGET = 1.0
+ENVELOPE_TARGET_DB = 0.5
+SHARE = 1.0 / 3.0
+
+# The smoother must pass 200 Hz at the highest frame rate (4000 frames per second).
+ENV_CUTOFF_HZ = 200.0
+FRAME_RATE_MAX = 4000.0
+
+
+def round_half_up(value):
+    return np.floor(value + 0.5)
+
+
+def log2_table():
+    points = np.arange(2**LOG2_TABLE_BITS + 1) / 2.0**LOG2_TABLE_BITS
+    return round_half_up(np.log2(1.0 + points) * 2.0**LOG2_TABLE_FRAC)
+
+
+def fixed_log2(power):
+    """blw_log2 on an unsigned integer: normalize, table, linear interpolation, Q6.12."""
+    power = np.asarray(power, dtype=np.float64)
+    exponent = np.frexp(power)[1] - 1.0
+    mantissa_bits = LOG2_TABLE_BITS + LOG2_INTERP_BITS
+    # Mantissa below the leading one, truncated to the bits the unit keeps
+    scaled = np.floor(power * 2.0 ** (mantissa_bits - exponent)) - 2.0**mantissa_bits
+    index = np.floor(scaled / 2.0**LOG2_INTERP_BITS).astype(np.int64)
+    frac = scaled - index * 2.0**LOG2_INTERP_BITS
+    table = log2_table()
+    delta = table[index + 1] - table[index]
+    interp = table[index] + np.floor(delta * frac / 2.0**LOG2_INTERP_BITS)
+    shift = LOG2_TABLE_FRAC - LOG_FRAC
+    frac_part = round_half_up(interp / 2.0**shift)
+    return exponent * 2.0**LOG_FRAC + frac_part
+
+
+def log2_error():
+    """Worst envelope error of 0.5 * log2(re^2 + im^2) in log2 units."""
+    rng = np.random.default_rng(1)
+    exponents = rng.integers(20, 47, size=400000)
+    mantissas = 1.0 + rng.random(400000)
+    power = np.floor(mantissas * 2.0**exponents)
+    grid = 2.0**40 + np.arange(0, 2**40, 2**21, dtype=np.float64)
+    power = np.concatenate([power, grid])
+    code = fixed_log2(power)
+    envelope = np.floor(code / 2.0)
+    exact = 0.5 * np.log2(power)
+    return np.max(np.abs(envelope * LOG_LSB - exact))
+
+
+def smoother_alpha_min():
+    alpha = 1.0 - math.exp(-2.0 * math.pi * ENV_CUTOFF_HZ / FRAME_RATE_MAX)
+    return math.floor(alpha * 2.0**ALPHA_FRAC) / 2.0**ALPHA_FRAC
+
+
+def smoother_error(alpha):
+    """Worst distance between the fixed-point and the exact one-pole smoother.
+
+    The state keeps SMOOTH_EXTRA_FRAC bits below the envelope LSB and the
+    update truncates, so the recursion stalls inside a dead band below
+    one state LSB over alpha; the output then drops the extra bits.
+    """
+    state_lsb = LOG_LSB * 2.0**-SMOOTH_EXTRA_FRAC
+    alpha_code = round(alpha * 2.0**ALPHA_FRAC)
+    rng = np.random.default_rng(2)
+    steps = 4000
+    inputs = np.cumsum(rng.normal(0.0, 0.05, size=steps)) + 10.0
+    inputs = np.floor(inputs / LOG_LSB) * LOG_LSB
+    state = int(round(inputs[0] / state_lsb))
+    exact = inputs[0]
+    worst = 0.0
+    for value in inputs:
+        target = int(round(value / state_lsb))
+        state += (alpha_code * (target - state)) >> ALPHA_FRAC
+        exact += alpha_code / 2.0**ALPHA_FRAC * (value - exact)
+        output = (state >> SMOOTH_EXTRA_FRAC) * LOG_LSB
+        worst = max(worst, abs(output - exact))
+    bound = state_lsb / alpha + LOG_LSB
+    return max(worst, bound)
+
+
+def nr_product_error():
+    """Rounding of nr_slope * (snr - knee) back to the envelope LSB, half up."""
+    return 0.5 * LOG_LSB
+
+
+def window_error():
+    """Truncation of the Q0.16 window fraction, as a level error at the slope bound."""
+    width_db = WIN_WIDTH_MAX * LOG_LSB * DB_PER_LOG2
+    return SLOPE_BOUND * width_db * 2.0**-WIN_FRAC
+
+
+def table_error():
+    """Floor in the loudness table interpolation, as a level error."""
+    return LEVEL_SPAN_MAX * 2.0**-LOUD_FRAC
+
+
+def mac_rounding_db(magnitude):
+    """Worst envelope error in dB from rounding re and im to integers."""
+    offset = math.sqrt(0.5) * 2.0**-FB_OUT_FRAC
+    return 20.0 * math.log10(magnitude / (magnitude - offset))
+
+
+def main():
+    amplification = 1.0 + 2.0 * NR_SLOPE_BOUND
+    steps_per_log2 = SLOPE_BOUND * DB_PER_LOG2
+    alpha = smoother_alpha_min()
+
+    envelope_log2 = log2_error()
+    smoother_log2 = smoother_error(alpha)
+    envelope_total_log2 = envelope_log2 + smoother_log2
+
+    rows = [
+        ("log2 table, interpolation and halving", envelope_log2 * amplification * steps_per_log2),
+        ("envelope smoother", smoother_log2 * amplification * steps_per_log2),
+        ("noise-reduction gain product", nr_product_error() * steps_per_log2),
+        ("window fraction Q0.16", window_error()),
+        ("loudness table interpolation", table_error()),
+        ("level rounding (same rule as the model)", 0.0),
+    ]
+    log_total = sum(value for _, value in rows)
+    budget = SHARE * LEVEL_TARGET
+
+    print("Level error budget at %.0f steps/dB and noise-reduction slope %.2f dB/dB"
+          % (SLOPE_BOUND, NR_SLOPE_BOUND))
+    print("envelope error reaches the level %.1f times (1 + 2 x slope)" % amplification)
+    print("smoother alpha at 200 Hz and 4000 frames/s: %.4f" % alpha)
+    print()
+    print("%-44s %10s" % ("contribution", "steps"))
+    for name, value in rows:
+        print("%-44s %10.4f" % (name, value))
+    print("%-44s %10.4f" % ("total without filterbank rounding", log_total))
+    print("%-44s %10.4f" % ("budget (a third of a step)", budget))
+
+    # Filterbank output rounding takes what is left
+    margin_steps = budget - log_total
+    if margin_steps <= 0.0:
+        print("RESULT: FAIL, the log-domain chain alone exceeds the budget")
+        return 1
+    margin_db = margin_steps / (amplification * SLOPE_BOUND)
+    offset = math.sqrt(0.5) * 2.0**-FB_OUT_FRAC
+    magnitude_min = offset / (1.0 - 10.0 ** (-margin_db / 20.0))
+    env_min = math.log2(magnitude_min)
+    print()
+    print("filterbank rounding (re, im to integers) takes the remaining %.4f steps" % margin_steps)
+    print("when the filter output magnitude is at least %.0f (envelope %.2f)"
+          % (magnitude_min, env_min))
+    for env in (6.0, 8.0, 10.0, 12.0, 14.0):
+        level = mac_rounding_db(2.0**env) * amplification * SLOPE_BOUND
+        state = "within" if log_total + level <= budget else "over"
+        print("  envelope %4.1f: rounding %.4f steps, total %.4f (%s)"
+              % (env, level, log_total + level, state))
+
+    # Envelope target, a third of 0.5 dB
+    envelope_db = envelope_total_log2 * DB_PER_LOG2
+    envelope_budget = SHARE * ENVELOPE_TARGET_DB
+    env_margin = envelope_budget - envelope_db
+    magnitude_env = offset / (1.0 - 10.0 ** (-env_margin / 20.0))
+    print()
+    print("envelope error without filterbank rounding: %.4f dB (budget %.4f dB)"
+          % (envelope_db, envelope_budget))
+    print("envelope budget holds for a filter output magnitude of at least %.1f (envelope %.2f)"
+          % (magnitude_env, math.log2(magnitude_env)))
+    print("so a 70 dB input range needs a full-scale tone at envelope %.2f or more"
+          % (math.log2(magnitude_env) + 70.0 / DB_PER_LOG2))
+
+    print()
+    print("RESULT: PASS" if log_total <= budget else "RESULT: FAIL")
+    return 0 if log_total <= budget else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
