@@ -24,6 +24,8 @@ module blw_halfband_dec
   localparam int unsigned AccW = ProdW + 4;
   localparam int unsigned TapIdxW = $clog2(DecHb2Taps);
   localparam int unsigned Tap1IdxW = $clog2(DecHb1Taps);
+  localparam int unsigned Tap1Span = 2 ** Tap1IdxW;
+  localparam int unsigned Tap2Span = 2 ** TapIdxW;
   localparam int unsigned Stage1Shift = HbCoefFrac;
   localparam int unsigned Stage2Shift = HbCoefFrac + (InW - 2) - (SampleW - 1);
 
@@ -40,6 +42,10 @@ module blw_halfband_dec
 
   logic signed [InW-1:0] hist1_q[DecHb1Taps];
   logic signed [InW-1:0] hist2_q[DecHb2Taps];
+  logic signed [InW-1:0] hist1_span[Tap1Span];
+  logic signed [InW-1:0] hist2_span[Tap2Span];
+  logic signed [HbCoefW-1:0] coef1_span[Tap1Span];
+  logic signed [HbCoefW-1:0] coef2_span[Tap2Span];
 
   logic issue_valid_q;
   logic issue_first_q;
@@ -139,6 +145,23 @@ module blw_halfband_dec
   end
 
   // Operand fetch
+  // Histories and coefficients are read through copies padded with zeros to a
+  // power of two, so a tap index past the end gives zero instead of an x.
+  always_comb begin
+    hist1_span = '{default: '0};
+    coef1_span = '{default: '0};
+    for (int unsigned k = 0; k < DecHb1Taps; k++) begin
+      hist1_span[k] = hist1_q[k];
+      coef1_span[k] = DecHb1[k];
+    end
+    hist2_span = '{default: '0};
+    coef2_span = '{default: '0};
+    for (int unsigned k = 0; k < DecHb2Taps; k++) begin
+      hist2_span[k] = hist2_q[k];
+      coef2_span[k] = DecHb2[k];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
@@ -153,11 +176,11 @@ module blw_halfband_dec
       issue_last_q   <= last_tap;
       issue_stage2_q <= (state_q == StStage2);
       if (state_q == StStage1) begin
-        mul_a_q <= hist1_q[tap_q[Tap1IdxW-1:0]];
-        mul_b_q <= DecHb1[tap_q[Tap1IdxW-1:0]];
+        mul_a_q <= hist1_span[tap_q[Tap1IdxW-1:0]];
+        mul_b_q <= coef1_span[tap_q[Tap1IdxW-1:0]];
       end else begin
-        mul_a_q <= hist2_q[tap_q];
-        mul_b_q <= DecHb2[tap_q];
+        mul_a_q <= hist2_span[tap_q];
+        mul_b_q <= coef2_span[tap_q];
       end
     end
   end

@@ -43,10 +43,12 @@ module blw_chan_select
   assign done_fire = list.done && list.ready;
 
   // Records of the pass
-  logic [  LogW-1:0] env_q      [NumChannels];
-  logic [ ElecW-1:0] electrode_q[NumChannels];
-  logic [LevelW-1:0] level_q    [NumChannels];
+  logic [  LogW-1:0] env_q         [NumChannels];
+  logic [ ElecW-1:0] electrode_q   [NumChannels];
+  logic [LevelW-1:0] level_q       [NumChannels];
   logic [PhaseW-1:0] frame_q;
+  logic [ ElecW-1:0] electrode_span[  ChanSpace];
+  logic [LevelW-1:0] level_span    [  ChanSpace];
 
   always_ff @(posedge clk_i) begin
     if (in_fire) begin
@@ -59,10 +61,21 @@ module blw_chan_select
     end
   end
 
+  // Zero-padded copies for the list output
+  always_comb begin
+    electrode_span = '{default: '0};
+    level_span = '{default: '0};
+    for (int c = 0; c < NumChannels; c++) begin
+      electrode_span[c] = electrode_q[c];
+      level_span[c] = level_q[c];
+    end
+  end
+
   // Candidates
   logic [  ElecSpace-1:0] usable_electrode;
   logic [NumChannels-1:0] candidate;
   logic [NumChannels-1:0] candidate_q;
+  logic [  ChanSpace-1:0] candidate_span;
 
   always_comb begin
     usable_electrode = '0;
@@ -86,6 +99,8 @@ module blw_chan_select
       candidate_q <= candidate;
     end
   end
+
+  assign candidate_span = ChanSpace'(candidate_q);
 
   // Rank rows, larger key wins: envelope, then lower electrode, then lower channel
   logic [KeyW-1:0] key[NumChannels];
@@ -134,25 +149,27 @@ module blw_chan_select
       ranked_row_q <= row_q;
     end
     if (row_valid_q) begin
-      chosen_q[ranked_row_q] <= candidate_q[ranked_row_q] && (rank < map.fields.n_select);
+      chosen_q[ranked_row_q] <= candidate_span[ranked_row_q] && (rank < map.fields.n_select);
     end
   end
 
   // Stimulation order walk
-  logic [       RowW-1:0] position_q;
-  logic [FrameSlotsW-1:0] count_q;
-  logic [       RowW-1:0] positions;
-  logic [      ChanW-1:0] order_chan;
-  logic [      ChanW-1:0] pick;
-  logic [  ChanSpace-1:0] take_vector;
-  logic                   order_ok;
-  logic                   take;
-  logic                   walk_done;
+  logic [       RowW-1:0]            position_q;
+  logic [FrameSlotsW-1:0]            count_q;
+  logic [       RowW-1:0]            positions;
+  logic [      ChanW-1:0]            order_chan;
+  logic [  ChanSpace-1:0][ChanW-1:0] order_span;
+  logic [      ChanW-1:0]            pick;
+  logic [  ChanSpace-1:0]            take_vector;
+  logic                              order_ok;
+  logic                              take;
+  logic                              walk_done;
 
   assign positions = (map.derived.chan_count > (ChanW + 1)'(NumChannels)) ? RowW'(NumChannels) :
       RowW'(map.derived.chan_count);
   assign walk_done = (position_q >= positions);
-  assign order_chan = walk_done ? '0 : map.derived.order_chan[position_q];
+  assign order_span = (ChanSpace * ChanW)'(map.derived.order_chan);
+  assign order_chan = walk_done ? '0 : order_span[position_q];
   assign order_ok = (order_chan < ChanW'(NumChannels));
   assign pick = order_ok ? order_chan : '0;
   assign take_vector = {
@@ -228,8 +245,8 @@ module blw_chan_select
       list.valid = 1'b1;
       list.pulse.slot = (map.fields.strategy == StratCis) ? position_q : ChanW'(count_q);
       list.pulse.chan = pick;
-      list.pulse.electrode = electrode_q[pick];
-      list.pulse.level = level_q[pick];
+      list.pulse.electrode = electrode_span[pick];
+      list.pulse.level = level_span[pick];
     end else if (state_q == Finish) begin
       list.done = 1'b1;
     end

@@ -35,6 +35,20 @@ module blw_loud_path_a
   localparam int unsigned LevelProductW = SpanW + LoudW;
   localparam int unsigned LevelShift = 15;
   localparam int unsigned RawW = LevelProductW - LevelShift + 1;
+  localparam int unsigned ChanSpan = 2 ** ChanW;
+  localparam int unsigned ElecSpan = 2 ** ElecW;
+  localparam int unsigned PointSpan = 2 ** IndexW;
+
+  // Map tables padded with zeros for indexed reads
+  map_chan_t [ ChanSpan-1:0]                 chan_span;
+  map_elec_t [ ElecSpan-1:0]                 elec_span;
+  logic      [ ElecSpan-1:0][    LevelW-1:0] charge_span;
+  logic      [PointSpan-1:0][LoudPointW-1:0] point_span;
+
+  assign chan_span   = (ChanSpan * $bits(map_chan_t))'(map.fields.chan);
+  assign elec_span   = (ElecSpan * $bits(map_elec_t))'(map.fields.elec);
+  assign charge_span = (ElecSpan * LevelW)'(map.derived.charge_level);
+  assign point_span  = (PointSpan * LoudPointW)'(map.fields.loud_tab);
 
   logic [Stages-1:0] valid_q;
 
@@ -54,11 +68,11 @@ module blw_loud_path_a
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      electrode_q[0] <= map.fields.chan[chan_i].electrode;
+      electrode_q[0] <= chan_span[chan_i].electrode;
       sum_q <= SumW'($signed(
           {1'b0, env_i}
       )) + SumW'(gain_i) + SumW'($signed(
-          map.fields.chan[chan_i].gain_offset
+          chan_span[chan_i].gain_offset
       ));
     end
     for (int s = 1; s < Stages; s++) begin
@@ -114,9 +128,9 @@ module blw_loud_path_a
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      low_point_q <= map.fields.loud_tab[index];
-      high_point_q <= (index == IndexW'(LoudPoints - 1)) ? map.fields.loud_tab[LoudPoints-1] :
-          map.fields.loud_tab[index+1'b1];
+      low_point_q <= point_span[index];
+      high_point_q <= (index == IndexW'(LoudPoints - 1)) ? point_span[LoudPoints-1] :
+          point_span[index+1'b1];
       frac_q <= unit_q[FracW-1:0];
     end
   end
@@ -153,9 +167,9 @@ module blw_loud_path_a
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
       loud_q <= $signed({1'b0, base_point_q}) + seg_step;
-      t_level_q <= map.fields.elec[electrode_5].t_level;
-      c_level_q <= map.fields.elec[electrode_5].c_level;
-      charge_level_q <= map.derived.charge_level[electrode_5];
+      t_level_q <= elec_span[electrode_5].t_level;
+      c_level_q <= elec_span[electrode_5].c_level;
+      charge_level_q <= charge_span[electrode_5];
       electrode_ok_q <= (electrode_5 < ElecW'(NumElectrodes));
     end
   end

@@ -30,6 +30,9 @@ module blw_loud_path_b
   localparam int unsigned UnitOne = 1 << (UnitW - 1);
   localparam int unsigned LevelShift = 15;
   localparam int unsigned RawW = 12;
+  localparam int unsigned ChanSpan = 2 ** ChanW;
+  localparam int unsigned ElecSpan = 2 ** ElecW;
+  localparam int unsigned PointSpan = 2 ** IndexW;
 
   typedef enum logic [3:0] {
     Idle,
@@ -72,20 +75,28 @@ module blw_loud_path_b
 
   assign multiply_done = (count_q == last_bit_q);
 
-  // Own map reads
-  logic [ ElecW-1:0] chan_electrode;
-  logic [ GainW-1:0] chan_offset;
-  logic [LevelW-1:0] t_level;
-  logic [LevelW-1:0] c_level;
-  logic [IndexW-1:0] index;
-  logic [IndexW-1:0] high_index;
-  logic [LevelW-1:0] charge_level;
+  // Own map reads, through tables padded with zeros
+  map_chan_t [ ChanSpan-1:0]                 chan_span;
+  map_elec_t [ ElecSpan-1:0]                 elec_span;
+  logic      [ ElecSpan-1:0][    LevelW-1:0] charge_span;
+  logic      [PointSpan-1:0][LoudPointW-1:0] point_span;
+  logic      [    ElecW-1:0]                 chan_electrode;
+  logic      [    GainW-1:0]                 chan_offset;
+  logic      [   LevelW-1:0]                 t_level;
+  logic      [   LevelW-1:0]                 c_level;
+  logic      [   IndexW-1:0]                 index;
+  logic      [   IndexW-1:0]                 high_index;
+  logic      [   LevelW-1:0]                 charge_level;
 
-  assign chan_electrode = map.fields.chan[chan_q].electrode;
-  assign chan_offset = map.fields.chan[chan_q].gain_offset;
-  assign t_level = map.fields.elec[electrode_q].t_level;
-  assign c_level = map.fields.elec[electrode_q].c_level;
-  assign charge_level = map.derived.charge_level[electrode_q];
+  assign chan_span = (ChanSpan * $bits(map_chan_t))'(map.fields.chan);
+  assign elec_span = (ElecSpan * $bits(map_elec_t))'(map.fields.elec);
+  assign charge_span = (ElecSpan * LevelW)'(map.derived.charge_level);
+  assign point_span = (PointSpan * LoudPointW)'(map.fields.loud_tab);
+  assign chan_electrode = chan_span[chan_q].electrode;
+  assign chan_offset = chan_span[chan_q].gain_offset;
+  assign t_level = elec_span[electrode_q].t_level;
+  assign c_level = elec_span[electrode_q].c_level;
+  assign charge_level = charge_span[electrode_q];
   assign index = unit_q[UnitW-1:FracW];
   assign high_index = (index == IndexW'(LoudPoints - 1)) ? index : index + 1'b1;
 
@@ -196,13 +207,13 @@ module blw_loud_path_b
       end
 
       ReadLow: begin
-        low_point_q <= map.fields.loud_tab[index];
+        low_point_q <= point_span[index];
       end
 
       ReadHigh: begin
         acc_q <= '0;
         multiplicand_q <= AccW'($signed(
-            {1'b0, map.fields.loud_tab[high_index]}
+            {1'b0, point_span[high_index]}
         )) - AccW'($signed(
             {1'b0, low_point_q}
         ));

@@ -23,6 +23,7 @@ module blw_noise_red
   localparam int unsigned AttenW = AttenProductW - SlopeFrac + 1;
   localparam int unsigned StepW = LogW + 1;
   localparam int unsigned RecordW = ChanW + 1 + 2 * LogW;
+  localparam int unsigned ChanSpan = 2 ** ChanW;
 
   typedef struct packed {
     logic [ChanW-1:0] chan;
@@ -78,6 +79,7 @@ module blw_noise_red
 
   // Floor and SNR
   logic [LogW-1:0] floor_q      [NumChannels];
+  logic [LogW-1:0] floor_span   [   ChanSpan];
   logic [  LogW:0] raised_floor;
   logic [LogW-1:0] new_floor;
   logic            snr_valid_q;
@@ -85,7 +87,15 @@ module blw_noise_red
   logic [LogW-1:0] snr_env_q;
   logic [LogW-1:0] snr_q;
 
-  assign raised_floor = {1'b0, floor_q[input_tag_q.chan]} + (LogW + 1)'(map.fields.nr_rise);
+  // Zero-padded copy for the channel read
+  always_comb begin
+    floor_span = '{default: '0};
+    for (int c = 0; c < NumChannels; c++) begin
+      floor_span[c] = floor_q[c];
+    end
+  end
+
+  assign raised_floor = {1'b0, floor_span[input_tag_q.chan]} + (LogW + 1)'(map.fields.nr_rise);
   assign new_floor = ({1'b0, input_env_q} < raised_floor) ? input_env_q : raised_floor[LogW-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -174,13 +184,22 @@ module blw_noise_red
 
   // Slew-limited gain
   logic signed [LogW-1:0] gain_q   [NumChannels];
+  logic signed [LogW-1:0] gain_span[ChanSpan];
   logic signed [LogW-1:0] old_gain;
   logic signed [StepW-1:0] gap;
   logic signed [StepW-1:0] slew_up;
   logic signed [StepW-1:0] slew_down;
   logic signed [LogW-1:0] new_gain;
 
-  assign old_gain = gain_q[target_tag_q.chan];
+  // Zero-padded copy for the channel read
+  always_comb begin
+    gain_span = '{default: '0};
+    for (int c = 0; c < NumChannels; c++) begin
+      gain_span[c] = gain_q[c];
+    end
+  end
+
+  assign old_gain = gain_span[target_tag_q.chan];
   assign gap = StepW'(target_q) - StepW'(old_gain);
   assign slew_up = $signed(StepW'(map.fields.nr_slew_up));
   assign slew_down = -$signed(StepW'(map.fields.nr_slew_down));
