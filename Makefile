@@ -9,7 +9,7 @@ CHK_F := rtl/blw_chk.f
 SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top elab \
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top budget elab \
         mutants model synth clean help
 
 all: lint test elab
@@ -20,6 +20,7 @@ ci: lint test elab mutants
 help:
 	@echo "lint      Verilator -Wall and slang on the shipped build"
 	@echo "test      unit testbenches and top-level tests"
+	@echo "budget    error budget of the fixed-point chain"
 	@echo "elab      synthesis front end: no latch, loop, undriven or multiply driven net"
 	@echo "mutants   one-line RTL faults against their catching tests"
 	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"
@@ -36,7 +37,7 @@ lint-slang:
 	slang --top $(TOP) -F $(RTL_F) syn/blw_sram_boxes.v
 	slang --top $(TOP) -F $(RTL_F) -F $(CHK_F) -F $(SIM_F)
 
-test: test-unit test-top
+test: test-unit test-top budget
 
 test-unit:
 	SIM_UNIT=$(abspath $(SIM_UNIT)) scripts/run_unit_tests.sh $(BUILD)/unit $(TESTS)
@@ -46,6 +47,10 @@ test-unit-verilator:
 
 test-top:
 	$(MAKE) -C dv/harness BUILD=$(abspath $(BUILD))/top VERILATE="$(SIM_VERILATE)" run
+
+# Error budget of the fixed-point chain against the accuracy targets
+budget:
+	python3 dv/model/error_budget.py
 
 elab:
 	$(ELAB_CMD)
