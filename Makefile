@@ -10,7 +10,7 @@ SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top budget elab \
-        mutants model synth clean help
+        mutants model synth pnr clean help
 
 all: lint test elab
 
@@ -25,6 +25,7 @@ help:
 	@echo "mutants   one-line RTL faults against their catching tests"
 	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"
 	@echo "synth     full-size synthesis and timing (outside CI)"
+	@echo "pnr       layout of the whole block at both corners (outside CI)"
 
 lint: lint-verilator lint-slang
 
@@ -63,6 +64,9 @@ model:
 
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(abspath $(BUILD))/synth synth
+
+pnr:
+	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr
 
 clean:
 	rm -rf $(BUILD)
