@@ -62,8 +62,11 @@ synchronizer. The block reset clears all registers of the block. While it is
 asserted the outputs are ``pready_o = 0``, ``pslverr_o = 0``, ``prdata_o = 0``,
 ``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0`` and ``mute_o = 1``.
 
-The host must not start an APB transfer before the internal reset is released. The
-first setup phase may fall in the first cycle after the release and is served
+A transfer that meets the block reset is held with ``pready_o`` low until the reset
+is released, and then completes one cycle later than it would otherwise, because its
+address is decoded again in the first access cycle after the release. This holds both
+for a transfer started during the reset and for one whose access phase the reset cuts.
+The first setup phase may also fall in the first cycle after the release and is served
 normally. After the release the filterbank writes zero codewords into every word of
 both SECDED RAMs (the coefficient RAM and the history RAM). While it does so,
 ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with an error response. The
@@ -165,7 +168,9 @@ particular it does not pop the event log).
 11  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` with any two-bit field equal to 3.
 12  A write to ``CMD_PUSH`` when the command queue holds four entries, or when the
     previous push has not yet been taken into the queue.
-13  A write to ``CMD_PUSH`` with opcode ``RELOCK`` (1) or ``NOP`` (0).
+13  A write to ``CMD_PUSH`` with an opcode other than ``STATUS_POLL`` (2) and
+    ``MEAS_SETUP`` (3). This covers ``NOP`` (0), ``RELOCK`` (1) and the undefined
+    opcodes 4 to 15.
 14  A write to ``CMD_PUSH`` while the datapath is in reset.
 ==  ==================================================================================
 
@@ -389,6 +394,11 @@ STATUS  6       ``LAST_FAILED``    the last finished host command ran out of ret
 STATUS  11:8    ``LAST_SEQ``       sequence number of the last finished host command
 ======  ======  =================  ==========================================================
 
+``VALID_FRAMES`` counts every valid back frame of any kind. A back frame with a CRC
+error or a Manchester violation sets it to 0, and so does a missing frame, which is
+the slot tick that makes 8 slot ticks without a valid frame. The count is 0 after any
+reset, and it does not take part in the lock rules.
+
 Scrubber (0x08C, 0x090)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -472,7 +482,7 @@ Word      Bits   Field                  Unit                                 Ran
 14        15:0   ``bf_div_margin``      log2, Q4.12                          any
 14        31:16  ``bf_div_hold``        samples in a row                     any (0 is off)
 15        7:0    ``bt_timeout``         link loss timeout, slots             12 to 36 (0 is 36)
-15        15:8   ``cmd_timeout``        slots from transmission              32 to 255
+15        15:8   ``cmd_timeout``        slots from transmission              32 to 255, rule 18
 15        19:16  ``cmd_retries``        retries after the first              0 to 15
 16 to 19  31:0   ``bf_fir[0..7]``       signed Q1.15, tap t in word          any
                                         16 + t/2, bits 16(t mod 2) + 15:0
@@ -503,7 +513,7 @@ Word      Bits    Field             Unit                                Range
 56 + e    7:0     ``t_level``       clinical steps (T)                  0 to C
 56 + e    15:8    ``c_level``       clinical steps (C)                  T to 255
 56 + e    31:16   ``rate_limit``    pulses per second on the electrode  any
-80 + e    23:0    ``charge_limit``  current code x chips                any
+80 + e    23:0    ``charge_limit``  current code x chips                rule 17
 80 + e    24      ``enable``        electrode enabled                   0, 1
 ========  ======  ================  ==================================  =====================
 
@@ -567,6 +577,9 @@ Pri   Code  Reason              Rule that fails
 16    7     ``RejSlope``        an electrode with (C - T) x S x 2,048 above
                                 ``win_width`` x 16 x 3,083, S the largest step between two
                                 neighbouring table points
+17    18    ``RejChargeFloor``  an electrode of an enabled channel with ``charge_limit`` below
+                                100 x ``phase_width``, the charge of level 0
+18    19    ``RejCmdTimeout``   ``cmd_timeout`` below 32
 ====  ====  ==================  ================================================================
 
 When several rules fail, ``LAST_REASON`` gives the one with the highest priority (the
@@ -585,9 +598,14 @@ bound passes.
 For every electrode the checker also derives the charge-limited level, the highest
 level whose current code times ``phase_width`` is at most ``charge_limit`` (0 when no
 level qualifies). It is found by an eight-step binary search of the current table and
-is kept beside the bank. Note that no rule rejects an enabled electrode whose limit is
-below the charge of level 0. Such a map is accepted, and the first pulse on that
-electrode goes out as IDLE and raises the framer fault.
+is kept beside the bank. Rule 17 makes sure that level 0 fits on every electrode that a
+channel uses, so no pulse of an accepted map can fail the charge check at its lowest
+level. For example, with a phase width of 25 chips the limit must be at least 2,500. An
+electrode that no enabled channel uses may have a lower limit, and its charge-limited
+level is then 0.
+
+Rule 18 keeps the command timeout longer than the slowest acknowledgement, which can
+take 31 slots (`Command frames`_).
 
 Reason code 17 (``RejBusy``) is not a checker rule. It is reported for a commit that
 arrives while a check runs or a swap is pending (`Requests that meet`_).
@@ -751,8 +769,8 @@ Bits   Field       Meaning
 3:0    reserved    0
 =====  ==========  ============================================
 
-Opcodes 4 to 15 are not defined in this version. ``CMD_PUSH`` accepts them and the
-supervisor sends them unchanged, so host software must not use them.
+Opcodes 4 to 15 are not defined in this version, and ``CMD_PUSH`` refuses them with
+an error response, as it does ``NOP`` and ``RELOCK``.
 
 The CRC-16 has polynomial 0x1021 and initial value 0xFFFF, takes the 40 bits of type
 and body MSB first, and has no reflection and no final XOR (the CRC-16/CCITT-FALSE
@@ -894,11 +912,11 @@ At the end the command leaves the queue, ``CMD_STATUS`` shows ``LAST_DONE`` or
 ``LAST_FAILED`` and ``LAST_SEQ``, ``IRQ_STATUS.CMD_DONE`` is set, and ``CmdDone`` or
 ``CmdFailed`` is logged. A command carries no stimulation current.
 
-``cmd_timeout`` must be at least 32 slots. The implant answers within 31 slots even
-with a full reply queue, so a shorter timeout can retry a number whose first ack is
-still on its way, and after the number comes round again an old ack could complete
-the wrong command. The map checker does not enforce this bound. A value of 0 counts as
-1, and with no map the timeout is 36 slots and no retry is made.
+``cmd_timeout`` must be at least 32 slots, and the map checker rejects a smaller value
+(rule 18). The implant answers within 31 slots even with a full reply queue, so a
+shorter timeout could retry a number whose first ack is still on its way, and after the
+number comes round again an old ack could complete the wrong command. With no map the
+timeout is 36 slots and no retry is made.
 
 After 15 host commands in a row have failed, the supervisor drops to the lost state and
 re-locks. Otherwise the sixteenth number would come round while the implant still

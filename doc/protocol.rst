@@ -153,7 +153,8 @@ counterexamples that follow.
    itself, 31 slots). A new RELOCK takes a new number.
 #. ``cmd_timeout`` must exceed the same 31 slots, so that no ack of an earlier
    transmission is still on its way when a number is used again
-   (`untimed_retry`_). The map checker does not enforce this.
+   (`untimed_retry`_). The map checker rejects a map with a ``cmd_timeout`` below 32
+   (``RejCmdTimeout``).
 #. A command waiting for its ack when the link is lost fails at once and is not
    retried after the re-lock. Commands still queued stay queued.
 #. After 15 host commands in a row have failed, the supervisor drops to the lost state
@@ -182,8 +183,8 @@ Link loss timeout        ``bt_timeout`` slots for 1 to 36, else 36 slots (1.5 ms
 Quiet time after reset   36 slots before the first RELOCK
 RELOCK repeat interval   36 slots after the last RELOCK, while no relock ack came
 Frames to lock           4 valid back frames after the relock ack
-Command timeout          ``cmd_timeout`` slots after the transmission slot, 0 counts as 1,
-                         36 slots without a map
+Command timeout          ``cmd_timeout`` slots after the transmission slot (32 to 255 in
+                         an accepted map), 36 slots without a map
 Retries                  ``cmd_retries``, none without a map
 Failures before re-lock  15 host commands in a row
 =======================  ==============================================================
@@ -194,6 +195,15 @@ without waiting for the repeat interval. ``CMD_STATUS.WAITING`` is set by a slot
 which the head command could not go out because the slot carried a pulse. Each event
 kind is held once. A second frame error before the control unit takes the first is
 logged as one ``BtCrcError``.
+
+The supervisor also counts valid back frames in a row for ``LINK_STATUS.VALID_FRAMES``.
+Every valid frame adds one, up to 255, whatever its kind. A frame with a CRC error or a
+Manchester violation clears the count, and so does a missing frame, which is a slot
+tick that makes 8 slot ticks since the last valid frame. The implant sends a frame
+every 6 slots, so a running link never reaches 8, even with the implant's clock a few
+percent off. For example, when the coil is taken off just after a valid frame, the
+count holds for 7 slots and reads 0 one slot later. The count has no part in the lock
+rules.
 
 Counterexamples
 ---------------
@@ -245,8 +255,8 @@ With timers that may expire while their frame or its answer is still in a channe
 supervisor gives up on RELOCKs and sends new ones until a number comes round while an
 old relock ack with that number is still queued. That ack locks the link although the
 implant never saw the newer RELOCKs, and a lost RELOCK lets a command be taken for a
-repeat of one executed before. Decisions 4 and 5 rule this out by timing, and for host
-commands only as long as the map keeps ``cmd_timeout`` above 31 slots.
+repeat of one executed before. Decisions 4 and 5 rule this out by timing. For host
+commands the map checker keeps ``cmd_timeout`` above 31 slots.
 
 stim_at_implant
 ~~~~~~~~~~~~~~~

@@ -114,6 +114,8 @@
 #define BLW_REJ_LOUD_TABLE          15u
 #define BLW_REJ_DIV_PHASE           16u
 #define BLW_REJ_BUSY                17u
+#define BLW_REJ_CHARGE_FLOOR        18u
+#define BLW_REJ_CMD_TIMEOUT         19u
 
 /* ELEC_DISABLE, ELEC_AUTO_DISABLE */
 #define BLW_ELEC_MASK               0x00FFFFFFu

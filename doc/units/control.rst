@@ -60,7 +60,16 @@ COEF_DATA, which holds PREADY low until the coefficient RAM has answered. ``irq_
 ``mute_o`` are registered, so both follow their cause by one cycle. IRQ_STATUS.CMD_DONE
 is set when LAST_DONE or LAST_FAILED rises, or when the last sequence number changes
 while one of them is set. IRQ_STATUS.LINK_CHANGE is set on any change of the link state.
-LINK_STATUS[15:8] reads 0 because the supervisor does not pass that count yet.
+LINK_STATUS[15:8] shows the supervisor's count of valid back frames in a row
+(``link.valid_frames``).
+
+PREADY is held low while ``rst_ni`` is asserted, so no transfer completes while the
+registers behind it are in reset. Because the decode is registered in the setup phase,
+a transfer whose setup phase fell in the reset has nothing decoded when the reset ends.
+We decode it again in its first access cycle after the release and complete it in the
+next one. For example, an ID read started during the reset returns the ID one cycle
+after the release, and a MAP_COMMIT with a wrong key whose access phase was cut by the
+reset still ends with PSLVERR.
 
 A transfer ends with PSLVERR, and changes nothing, in these cases:
 
@@ -70,8 +79,9 @@ A transfer ends with PSLVERR, and changes nothing, in these cases:
 * COEF_DATA while RUN is set, while the filterbank initializes its RAMs, during the soft
   datapath reset, or while COEF_ADDR points past word 3071,
 * a write to STREAM_SEL0 or STREAM_SEL1 while RUN is set, or with a field of 3,
-* CMD_PUSH with the RELOCK or NOP opcode, during the soft datapath reset, or when the
-  supervisor queue holds four commands or a pushed command has not yet been taken,
+* CMD_PUSH with an opcode other than STATUS_POLL (2) and MEAS_SETUP (3), during the
+  soft datapath reset, or when the supervisor queue holds four commands or a pushed
+  command has not yet been taken,
 * a write to MAP_STAGING while a check runs or a swap is pending.
 
 The address and data checks are registered in the setup phase, which keeps the
@@ -155,7 +165,20 @@ Order  Reason           Index       Accepted when
 15     RejTAboveC       electrode   T <= C on every enabled electrode
 16     RejSlope         electrode   (C - T) * S * 2048 <= 16 * 3083 * W on every enabled
                                     electrode
+17     RejChargeFloor   electrode   Q >= 100 * phase_width on every electrode that an
+       (18)                         enabled channel uses, so level 0 always fits
+18     RejCmdTimeout    0           cmd_timeout >= 32, because an ack can take 31 slots
+       (19)
 =====  ===============  ==========  =======================================================
+
+Rules 17 and 18 have the codes 18 and 19, after RejBusy. The charge floor is the
+current code of level 0 (100) times the map's phase width, which the checker computes
+once in the global step. It is compared with Q in the electrode loop, where the set of
+electrodes used by enabled channels is already known. For
+example, with phase_width = 37 an electrode in use needs Q >= 3700, while an enabled
+electrode that no channel uses may have Q = 0. The command timeout rule follows the
+worst acknowledgement time in the protocol description (Link supervisor, Command
+frames), and 0, which the supervisor would take as 1, is rejected with the rest.
 
 The CIS aggregate rule is the sum of 24000 / (F * D) over the channels, multiplied
 through by 8 * F. Since 8 is a multiple of every divider, it needs no division and is
@@ -177,7 +200,8 @@ A passing map gets these derived values, stored beside its bank:
 * ``order_chan[o]`` is the enabled channel with order o, and 0 for o >= m.
 * ``charge_level[e]`` is the highest level L for which
   ``blw_current(L) * phase_width <= Q``, found by an 8-step binary search of the current
-  table for every electrode. It is 0 when even level 0 is above the limit.
+  table for every electrode. It is 0 when even level 0 is above the limit, which rule 17
+  allows only on an electrode that no enabled channel uses.
 
 Faults, mute and release
 ------------------------
@@ -256,15 +280,24 @@ Python checker written from the rules above, on directed maps for
 every rule and 300 random maps per seed, many of them mutated. The directed maps include
 a map at the slope bound and one just above it, a 24-channel CIS map at F = 24 under a
 2,000 pulses per second limit with maps just over each limit, a 6-channel CIS map at
-F = 6, the noise-reduction slope at 256 and 257, and CRC failures.
+F = 6, the noise-reduction slope at 256 and 257, and CRC failures. For the charge floor
+they hold an electrode in use at exactly 100 * phase_width (accepted) and one below
+(rejected), an electrode below the floor that only a disabled channel names
+(accepted), and a wider phase width that moves the floor past a limit. The command
+timeout is tried at 32 and 255 (accepted) and at 31 and 0 (rejected), and two maps
+check the priority between the new rules and the older ones. The generator stops when
+any reason other than RejBusy never comes out of the Python checker.
 
 ``tb_control`` drives the unit through APB with models of the timebase, the scheduler's
 release handshake, both RAM ports, the supervisor and the seven event sources. It covers
 every PSLVERR case, the register fields, the coefficient port with auto increment, the
 soft reset length and an access in the first cycle after it and after the block reset,
 commit and swap timing against the compute and playout ticks, writes refused while a
-bank is in use, fault muting and the release rule, link loss, a flipped bank bit found
-by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
+bank is in use, the RejCmdTimeout and RejChargeFloor reasons and their log entries,
+transfers that meet the block reset (a read started in reset, a refused write whose
+access phase the reset cuts and a write started in reset, each completing after the
+release), CMD_PUSH with every opcode, LINK_STATUS.VALID_FRAMES for several counts,
+fault muting and the release rule, link loss, a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
 arbitration, impedance auto disable and one full scrub sweep. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,

@@ -31,6 +31,9 @@ module blw_apb_regs_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o);
 
+  // No transfer completes while the completer is in reset
+  assert property (@(posedge clk_i) !rst_ni |-> !pready_o && !pslverr_o);
+
   // Requester rules that the completer relies on
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel_i && !penable_i |=> psel_i && penable_i);

@@ -27,6 +27,8 @@ module blw_link_super_chk
     input logic            cmd_failed_i,
     input logic            rx_valid_i,
     input logic            rx_error_i,
+    input logic            frame_missing_i,
+    input logic      [7:0] valid_frames_i,
     input logic            event_valid_i,
     input logic            event_ready_i,
     input event_t          event_i
@@ -114,6 +116,22 @@ module blw_link_super_chk
   rx_strobes_exclusive_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_valid_i && rx_error_i));
 
+  // Valid frames in a row
+  valid_frames_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_error_i || frame_missing_i |=> valid_frames_i == '0);
+  valid_frames_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid_i |=> valid_frames_i == (($past(
+      valid_frames_i
+  ) == 8'hFF) ? 8'hFF : $past(
+      valid_frames_i
+  ) + 8'd1));
+  valid_frames_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rx_valid_i && !rx_error_i && !frame_missing_i |=> $stable(
+      valid_frames_i
+  ));
+
   // Event handshake
   event_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -128,37 +146,41 @@ module blw_link_super_chk
   cover property (@(posedge clk_i) disable iff (!rst_ni) state_i == Relocking ##1 state_i == Locked);
   retry_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) host_sent && sent_i);
+  valid_frames_saturated_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) valid_frames_i == 8'hFF && rx_valid_i);
   slot_with_pulse_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) slot_tick_i && cmd_valid_i && !cmd_ready_i);
 
 endmodule
 
 bind blw_link_super blw_link_super_chk u_link_super_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .slot_tick_i  (tick.slot_tick),
-    .state_i      (state_q),
-    .locked_i     (link_ctrl.locked),
-    .good_i       (good_q),
-    .cmd_valid_i  (cmd.valid),
-    .cmd_ready_i  (cmd.ready),
-    .cmd_i        (cmd.cmd),
-    .relock_out_i (relock_out_q),
-    .relock_seq_i (relock_seq_q),
-    .sent_i       (sent_q),
-    .cmd_seq_i    (cmd_seq_q),
-    .tries_i      (tries_q),
-    .retry_limit_i(retry_limit),
-    .queue_push_i (queue_push),
-    .queue_full_i (queue_full),
-    .queue_pop_i  (queue_pop),
-    .queue_empty_i(queue_empty),
-    .queue_level_i(queue_level),
-    .cmd_done_i   (cmd_done),
-    .cmd_failed_i (cmd_failed),
-    .rx_valid_i   (rx_valid),
-    .rx_error_i   (rx_error),
-    .event_valid_i(events.valid),
-    .event_ready_i(events.ready),
-    .event_i      (events.evt)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .slot_tick_i    (tick.slot_tick),
+    .state_i        (state_q),
+    .locked_i       (link_ctrl.locked),
+    .good_i         (good_q),
+    .cmd_valid_i    (cmd.valid),
+    .cmd_ready_i    (cmd.ready),
+    .cmd_i          (cmd.cmd),
+    .relock_out_i   (relock_out_q),
+    .relock_seq_i   (relock_seq_q),
+    .sent_i         (sent_q),
+    .cmd_seq_i      (cmd_seq_q),
+    .tries_i        (tries_q),
+    .retry_limit_i  (retry_limit),
+    .queue_push_i   (queue_push),
+    .queue_full_i   (queue_full),
+    .queue_pop_i    (queue_pop),
+    .queue_empty_i  (queue_empty),
+    .queue_level_i  (queue_level),
+    .cmd_done_i     (cmd_done),
+    .cmd_failed_i   (cmd_failed),
+    .rx_valid_i     (rx_valid),
+    .rx_error_i     (rx_error),
+    .frame_missing_i(frame_missing),
+    .valid_frames_i (link_ctrl.valid_frames),
+    .event_valid_i  (events.valid),
+    .event_ready_i  (events.ready),
+    .event_i        (events.evt)
 );

@@ -2,7 +2,8 @@
 // Read data is captured in the setup phase, and every access completes in its first
 // access cycle, except COEF_DATA, which holds PREADY low until the coefficient RAM has
 // answered on the host port. Error checks are made in the access phase, and a transfer
-// with PSLVERR changes nothing.
+// with PSLVERR changes nothing. PREADY stays low while we are in reset, and a transfer
+// whose setup phase fell in reset is decoded again in its first access cycle after it.
 
 module blw_apb_regs
   import blw_pkg::*;
@@ -60,6 +61,7 @@ module blw_apb_regs
     input  logic                                            link_cmd_done_i,
     input  logic                                            link_cmd_failed_i,
     input  logic        [              3:0]                 link_cmd_seq_i,
+    input  logic        [              7:0]                 link_valid_frames_i,
     input  logic                                            report_valid_i,
     input  logic        [        ElecW-1:0]                 report_electrode_i,
     input  logic        [              9:0]                 report_impedance_i,
@@ -110,10 +112,16 @@ module blw_apb_regs
   logic setup;
   logic access;
   logic aligned;
+  logic decoded_q;
+  logic capture;
+  logic host_opcode;
 
   assign setup   = psel_i && !penable_i;
   assign access  = psel_i && penable_i;
   assign aligned = (paddr_i[1:0] == 2'b00);
+
+  // An access phase without a decode had its setup phase in reset
+  assign capture = setup || (access && !decoded_q);
 
   // Address decode
   logic hit_id, hit_ctrl, hit_status, hit_irq_status, hit_irq_enable, hit_fault_status;
@@ -245,6 +253,8 @@ module blw_apb_regs
     end
   end
 
+  assign host_opcode = (pwdata_i[27:24] == CmdStatusPoll) || (pwdata_i[27:24] == CmdMeasSetup);
+
   // Errors that depend on the address and data only
   always_comb begin
     fixed_error = 1'b0;
@@ -255,12 +265,13 @@ module blw_apb_regs
           (hit_map_commit && (pwdata_i != CommitKey)) ||
           (hit_wdog_kick && (pwdata_i != KickKey)) ||
           ((hit_stream0 || hit_stream1) && stream_invalid) ||
-          (hit_cmd_push && ((pwdata_i[27:24] == CmdRelock) || (pwdata_i[27:24] == CmdNop)));
+          (hit_cmd_push && !host_opcode);
     end
   end
 
   // The address decode is registered in the setup phase, which keeps the completer
   // outputs short. Errors that depend on the state are decided in the access cycle.
+  // The access cannot complete before its decode is registered.
   logic fixed_error_q;
   logic target_coef_q;
   logic target_stream_q;
@@ -269,17 +280,23 @@ module blw_apb_regs
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      decoded_q        <= 1'b0;
       fixed_error_q    <= 1'b0;
       target_coef_q    <= 1'b0;
       target_stream_q  <= 1'b0;
       target_cmd_q     <= 1'b0;
       target_staging_q <= 1'b0;
-    end else if (setup) begin
-      fixed_error_q    <= fixed_error;
-      target_coef_q    <= hit_coef_data;
-      target_stream_q  <= (hit_stream0 || hit_stream1) && pwrite_i;
-      target_cmd_q     <= hit_cmd_push && pwrite_i;
-      target_staging_q <= hit_staging && pwrite_i;
+    end else begin
+      if (capture) begin
+        decoded_q        <= 1'b1;
+        fixed_error_q    <= fixed_error;
+        target_coef_q    <= hit_coef_data;
+        target_stream_q  <= (hit_stream0 || hit_stream1) && pwrite_i;
+        target_cmd_q     <= hit_cmd_push && pwrite_i;
+        target_staging_q <= hit_staging && pwrite_i;
+      end else if (complete) begin
+        decoded_q <= 1'b0;
+      end
     end
   end
 
@@ -294,7 +311,7 @@ module blw_apb_regs
       (target_staging_q && (check_busy_i || swap_pending_i));
 
   assign coef_wait = access && target_coef_q && !error && (coef_state_q != CoefDone);
-  assign complete = access && !coef_wait;
+  assign complete = rst_ni && access && decoded_q && !coef_wait;
   assign write_ok = complete && pwrite_i && !error;
   assign read_ok = complete && !pwrite_i && !error;
 
@@ -359,7 +376,9 @@ module blw_apb_regs
     for (int f = 0; f < NumFaults; f++) begin
       if (hit_fault_time && (paddr_i[4:2] == 3'(f))) read_value = fault_time_i[f];
     end
-    if (hit_link_status) read_value = {24'd0, link_cmd_seq_i, 2'd0, link_state_i};
+    if (hit_link_status) begin
+      read_value = {16'd0, link_valid_frames_i, link_cmd_seq_i, 2'd0, link_state_i};
+    end
     if (hit_cmd_status) begin
       read_value = {
         20'd0,
@@ -385,7 +404,7 @@ module blw_apb_regs
     if (!rst_ni) begin
       rdata_q     <= '0;
       pop_armed_q <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       rdata_q     <= read_value;
       pop_armed_q <= hit_event_data && !event_empty_i;
     end else if ((coef_state_q == CoefWait) && host_rvalid_i) begin
@@ -402,7 +421,7 @@ module blw_apb_regs
     end else begin
       case (coef_state_q)
         CoefIdle: begin
-          if (access && target_coef_q && !error) begin
+          if (access && decoded_q && target_coef_q && !error) begin
             coef_state_q <= CoefReq;
             coef_we_q    <= pwrite_i;
             coef_wdata_q <= pwdata_i;
@@ -591,7 +610,7 @@ module blw_apb_regs
 
   // Outputs
   assign prdata_o           = (complete && error) ? '0 : rdata_q;
-  assign pready_o           = access && !coef_wait;
+  assign pready_o           = complete;
   assign pslverr_o          = complete && error;
   assign irq_o              = irq_q;
   assign map_word_o         = paddr_i[MapAddrW+1:2];

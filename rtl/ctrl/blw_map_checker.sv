@@ -25,6 +25,10 @@ module blw_map_checker
   localparam int unsigned MaxPulseChips = LinkChipsPerSlot;
   localparam int unsigned ItemW = MapAddrW;
   localparam int unsigned BitW = 3;
+  localparam int unsigned FloorW = CurrentW + 8;
+  localparam logic [CurrentW-1:0] LevelZeroCurrent = blw_current_pkg::blw_current('0);
+  // An ack can take 31 slots with a full reply queue in the implant
+  localparam logic [7:0] CmdTimeoutMin = 8'd32;
 
   // 20 log10(2) is taken as 3083 / 512, just above the true value, so a map exactly at
   // the bound passes. The factor 4 * 512 on the left comes from the table and window scaling.
@@ -65,7 +69,9 @@ module blw_map_checker
   localparam int unsigned RuleLoudTable = 13;
   localparam int unsigned RuleTAboveC = 14;
   localparam int unsigned RuleSlope = 15;
-  localparam int unsigned NumRules = 16;
+  localparam int unsigned RuleChargeFloor = 16;
+  localparam int unsigned RuleCmdTimeout = 17;
+  localparam int unsigned NumRules = 18;
 
   localparam reject_e RuleReason[NumRules] = '{
       RejCrc,
@@ -83,7 +89,9 @@ module blw_map_checker
       RejNrSlope,
       RejLoudTable,
       RejTAboveC,
-      RejSlope
+      RejSlope,
+      RejChargeFloor,
+      RejCmdTimeout
   };
 
   state_e state_q, state_d;
@@ -164,6 +172,10 @@ module blw_map_checker
   logic [LevelW-1:0] elec_t_q;
   logic [LevelW-1:0] elec_c_q;
   logic elec_enable_q;
+  logic elec_used_item;
+  logic elec_used_item_q;
+  logic [ChargeW-1:0] elec_charge_q;
+  logic [FloorW-1:0] floor_charge_q;
   logic [23:0] slope_left_q;
   logic [31:0] slope_right_q;
 
@@ -211,11 +223,13 @@ module blw_map_checker
     item_chan = '0;
     item_elec = '0;
     chan_elec = '0;
+    elec_used_item = 1'b0;
     for (int i = 0; i < NumChannels; i++) begin
       if (item_q == ItemW'(i)) item_chan = fields.chan[i];
     end
     for (int i = 0; i < NumElectrodes; i++) begin
       if (item_q == ItemW'(i)) item_elec = fields.elec[i];
+      if (item_q == ItemW'(i)) elec_used_item = elec_used_q[i];
       if (item_chan.electrode == ElecW'(i)) chan_elec = fields.elec[i];
     end
   end
@@ -264,6 +278,7 @@ module blw_map_checker
             (33'(window_product_q) > window_high) || (window_low < WindowOne);
         bad[RuleNrSlope] = fields.nr_slope > 9'(NrSlopeMax);
         bad[RuleAggRate] = (fields.strategy == StratNofM) && (pulse_rate_q > agg_frame_q);
+        bad[RuleCmdTimeout] = fields.cmd_timeout < CmdTimeoutMin;
       end
       StChan: begin
         if (sub_q && chan_q.enable) begin
@@ -286,7 +301,8 @@ module blw_map_checker
       StElec: begin
         if (sub_q && elec_enable_q) begin
           bad[RuleTAboveC] = elec_t_q > elec_c_q;
-          bad[RuleSlope]   = (elec_t_q <= elec_c_q) && (slope_left_scaled > 36'(slope_right_q));
+          bad[RuleSlope] = (elec_t_q <= elec_c_q) && (slope_left_scaled > 36'(slope_right_q));
+          bad[RuleChargeFloor] = elec_used_item_q && (elec_charge_q < ChargeW'(floor_charge_q));
         end
       end
       default: ;
@@ -427,6 +443,9 @@ module blw_map_checker
       elec_t_q          <= '0;
       elec_c_q          <= '0;
       elec_enable_q     <= 1'b0;
+      elec_used_item_q  <= 1'b0;
+      elec_charge_q     <= '0;
+      floor_charge_q    <= '0;
       slope_left_q      <= '0;
       slope_right_q     <= '0;
       level_q           <= '0;
@@ -459,6 +478,7 @@ module blw_map_checker
           window_product_q <= fields.win_width * fields.win_recip;
           agg_frame_q      <= 22'(fields.agg_rate_limit) * 22'(fields.frame_slots);
           pulse_rate_q     <= 22'(pulses_q) * 22'(SlotRate);
+          floor_charge_q   <= FloorW'(LevelZeroCurrent) * FloorW'(fields.phase_width);
         end
 
         StChan: begin
@@ -490,11 +510,13 @@ module blw_map_checker
 
         StElec: begin
           if (!sub_q) begin
-            elec_t_q      <= item_elec.t_level;
-            elec_c_q      <= item_elec.c_level;
-            elec_enable_q <= item_elec.enable;
-            slope_left_q  <= 24'(level_span) * 24'(max_step_q);
-            slope_right_q <= 32'(fields.win_width) * SlopeRightScale;
+            elec_t_q         <= item_elec.t_level;
+            elec_c_q         <= item_elec.c_level;
+            elec_enable_q    <= item_elec.enable;
+            elec_used_item_q <= elec_used_item;
+            elec_charge_q    <= item_elec.charge_limit;
+            slope_left_q     <= 24'(level_span) * 24'(max_step_q);
+            slope_right_q    <= 32'(fields.win_width) * SlopeRightScale;
           end
         end
 

@@ -15,6 +15,7 @@ interface blw_link_ctrl_if;
   logic              cmd_done;
   logic              cmd_failed;
   logic [3:0]        cmd_seq;
+  logic [7:0]        valid_frames;
 
   logic              report_valid;
   logic [ElecW-1:0]  report_electrode;
@@ -33,6 +34,7 @@ interface blw_link_ctrl_if;
       input cmd_done,
       input cmd_failed,
       input cmd_seq,
+      input valid_frames,
       input report_valid,
       input report_electrode,
       input report_impedance,
@@ -51,6 +53,7 @@ interface blw_link_ctrl_if;
       output cmd_done,
       output cmd_failed,
       output cmd_seq,
+      output valid_frames,
       output report_valid,
       output report_electrode,
       output report_impedance,

@@ -5,7 +5,8 @@
 // four more valid frames. While lost we send RELOCK in idle slots, every 36 slots until
 // one is answered. Host commands wait in a four-entry queue and the head is sent only
 // while locked, numbered from the shared 4-bit counter and retried from its own
-// transmission slot until it is acknowledged or runs out of retries.
+// transmission slot until it is acknowledged or runs out of retries. For the host we
+// also count valid back frames in a row, which a bad frame or a missing one clears.
 
 module blw_link_super
   import blw_pkg::*;
@@ -26,6 +27,7 @@ module blw_link_super
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
   localparam int unsigned GoodW = 3;
+  localparam int unsigned FramesW = 8;
 
   localparam logic [SlotCountW-1:0] LinkTimeoutMax = SlotCountW'(36);
   localparam logic [SlotCountW-1:0] CmdTimeoutNoMap = SlotCountW'(36);
@@ -34,6 +36,9 @@ module blw_link_super
   // drained. Otherwise an old relock ack with number 0 could lock the link.
   localparam logic [RelockTimerW-1:0] ResetQuietSlots = RelockTimerW'(36);
   localparam logic [GoodW-1:0] FramesToLock = GoodW'(4);
+  // Back frames come every 6 slots. We call one missing after 8 slot ticks without a
+  // valid frame, which leaves room for the implant's clock and our chip tracking.
+  localparam logic [SlotCountW-1:0] MissingSlots = SlotCountW'(8);
   // After 15 failures in a row the implant may remember the number of our next command,
   // so we re-lock to clear it.
   localparam logic [SeqW-1:0] FailLimit = SeqW'(15);
@@ -71,6 +76,8 @@ module blw_link_super
   logic         [        SeqW-1:0] seq_q;
   logic                            relock_ack;
   logic                            enter_lost;
+  logic         [     FramesW-1:0] valid_frames_q;
+  logic                            frame_missing;
 
   // Command queue and the head in flight
   logic                            queue_push;
@@ -146,6 +153,8 @@ module blw_link_super
   // Silence since the last valid back frame, in slot ticks
   assign silence_expired = tick.slot_tick && !rx_valid &&
       ((silence_q + 1'b1) >= link_limit) && (silence_q != '1);
+
+  assign frame_missing = tick.slot_tick && !rx_valid && ((silence_q + 1'b1) == MissingSlots);
 
   // Command frame requests
   assign relock_req = (state_q == LinkLost) && !relock_out_q && (relock_timer_q == '0);
@@ -237,6 +246,7 @@ module blw_link_super
       state_q <= LinkLost;
       silence_q <= '0;
       good_q <= '0;
+      valid_frames_q <= '0;
       relock_timer_q <= ResetQuietSlots;
       relock_out_q <= 1'b0;
       relock_seq_q <= '0;
@@ -263,6 +273,13 @@ module blw_link_super
         silence_q <= '0;
       end else if (tick.slot_tick && (silence_q != '1)) begin
         silence_q <= silence_q + 1'b1;
+      end
+
+      // Valid frames in a row, for the host
+      if (rx_error || frame_missing) begin
+        valid_frames_q <= '0;
+      end else if (rx_valid && (valid_frames_q != '1)) begin
+        valid_frames_q <= valid_frames_q + 1'b1;
       end
 
       // Valid frames after the relock ack
@@ -419,6 +436,7 @@ module blw_link_super
   assign link_ctrl.cmd_done = last_done_q;
   assign link_ctrl.cmd_failed = last_failed_q;
   assign link_ctrl.cmd_seq = last_seq_q;
+  assign link_ctrl.valid_frames = valid_frames_q;
   assign link_ctrl.report_valid = report_valid_q;
   assign link_ctrl.report_electrode = report_electrode_q;
   assign link_ctrl.report_impedance = report_impedance_q;

@@ -280,7 +280,9 @@ package blw_pkg;
     RejNrSlope    = 5'd14,
     RejLoudTable  = 5'd15,
     RejDivPhase   = 5'd16,
-    RejBusy       = 5'd17
+    RejBusy        = 5'd17,
+    RejChargeFloor = 5'd18,
+    RejCmdTimeout  = 5'd19
   } reject_e;
 
   // Checker bounds

@@ -24,7 +24,11 @@ def maps():
     third["nr_slope"] = 300
     fourth = mm.cis_params(12, 12)
     fourth["chans"][9]["electrode"] = 3
-    return [first, second, third, fourth]
+    fifth = mm.cis_params(12, 12)
+    fifth["cmd_timeout"] = 31
+    sixth = mm.cis_params(8, 8)
+    sixth["elecs"][3]["charge"] = mm.current_table()[0] * sixth["pw"] - 1
+    return [first, second, third, fourth, fifth, sixth]
 
 
 def main():

@@ -4,7 +4,7 @@ module tb_control;
   import blw_pkg::*;
 
   localparam int ExpectWords = 5 + 2 * NumChannels;
-  localparam int NumMaps = 4;
+  localparam int NumMaps = 6;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int PollLimit = 200_000;
   localparam int NumUnitSources = 7;
@@ -246,6 +246,7 @@ module tb_control;
   logic link_locked = 1'b1;
   logic [1:0] link_state = 2'd2;
   logic [3:0] queue_level = '0;
+  logic [7:0] valid_frames = '0;
   logic cmd_ready = 1'b0;
   logic report_valid = 1'b0;
   logic [ElecW-1:0] report_electrode = '0;
@@ -258,6 +259,7 @@ module tb_control;
   assign link.state = link_state;
   assign link.queue_level = queue_level;
   assign link.cmd_waiting = 1'b0;
+  assign link.valid_frames = valid_frames;
   logic cmd_done = 1'b0;
   logic cmd_failed = 1'b0;
   logic [3:0] cmd_seq = 4'd3;
@@ -510,6 +512,102 @@ module tb_control;
   endtask
 
   // Tests
+  task automatic reset_cycles(input int n);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Hold the access phase until PREADY, counting the cycles after reset release
+  task automatic finish_access(input string what, output logic [31:0] data, output bit err,
+                               output int waited);
+    waited = 0;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (waited > 1000) $fatal(1, "%s: PREADY never came", what);
+    end
+    data = prdata;
+    err  = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Accesses that meet the block reset complete only after it ends
+  task automatic test_access_in_reset();
+    logic [31:0] data;
+    bit err;
+    int waited;
+    bit ready_seen;
+
+    // Setup and access phases inside the reset
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = RegId;
+    @(negedge clk);
+    penable = 1'b1;
+    ready_seen = 1'b0;
+    for (int i = 0; i < 5; i++) begin
+      #1;
+      if (pready || pslverr) ready_seen = 1'b1;
+      @(negedge clk);
+    end
+    expect_equal("PREADY during reset", ready_seen, 0);
+    rst_n = 1'b1;
+    finish_access("read started in reset", data, err, waited);
+    expect_equal("read started in reset waits past the release", waited >= 1, 1);
+    expect_equal("read started in reset, wait", waited <= 2, 1);
+    expect_equal("read started in reset, data", data, BlockId);
+    expect_equal("read started in reset, PSLVERR", err, 0);
+
+    // Reset that falls on the access phase of a refused write
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegMapCommit;
+    pwdata = 32'h1234_5678;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n = 1'b0;
+    ready_seen = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      #1;
+      if (pready || pslverr) ready_seen = 1'b1;
+      @(negedge clk);
+    end
+    expect_equal("PREADY of a write cut by reset", ready_seen, 0);
+    rst_n = 1'b1;
+    finish_access("write cut by reset", data, err, waited);
+    expect_equal("wrong key after reset, PSLVERR", err, 1);
+    expect_equal("wrong key after reset, wait", waited >= 1 && waited <= 2, 1);
+    check_reg(RegMapStatus, 32'h3, 32'h0);
+
+    // A good write whose setup phase fell in reset
+    reset_cycles(3);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegWdogLoad;
+    pwdata = 32'h0000_0777;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    finish_access("write started in reset", data, err, waited);
+    expect_equal("write started in reset, PSLVERR", err, 0);
+    check_reg(RegWdogLoad, '1, 32'h777);
+    reset_cycles(4);
+  endtask
+
   task automatic test_first_access();
     // Setup phase in the first cycle after reset
     @(negedge clk);
@@ -536,6 +634,7 @@ module tb_control;
   task automatic test_registers();
     logic [31:0] data;
     bit err;
+    logic [7:0] frame_counts[5] = '{8'd1, 8'd4, 8'hA5, 8'h5A, 8'hFF};
     // Unmapped, unaligned and read-only
     apb(1'b0, 12'h03C, '0, 4'h0, data, err);
     expect_equal("read unmapped 0x03C", err, 1);
@@ -608,6 +707,13 @@ module tb_control;
     // Commands
     write_reg(RegCmdPush, {4'd0, 4'(CmdRelock), 24'h0}, 1'b1);
     write_reg(RegCmdPush, {4'd0, 4'(CmdNop), 24'h0}, 1'b1);
+    for (int op = 4; op < 16; op++) begin
+      write_reg(RegCmdPush, {4'd0, 4'(op), 24'h5A5A5A}, 1'b1);
+    end
+    write_reg(RegCmdPush, {4'hF, 4'(CmdRelock), 24'h0}, 1'b1);
+    wait_cycles(2);
+    expect_equal("no command from a refused opcode", cmds_taken, 0);
+    expect_equal("no cmd_valid from a refused opcode", link.cmd_valid, 0);
     queue_level = 4'd4;
     write_reg(RegCmdPush, {4'd0, 4'(CmdStatusPoll), 24'h0}, 1'b1);
     queue_level = 4'd1;
@@ -624,6 +730,15 @@ module tb_control;
     expect_equal("command argument", last_cmd_arg, 24'hABCDEF);
     expect_equal("cmd_valid dropped", link.cmd_valid, 0);
     check_reg(RegCmdStatus, 32'hF07, 32'h301);
+    write_reg(RegCmdPush, {4'hF, 4'(CmdStatusPoll), 24'h13579B}, 1'b0);
+    expect_equal("status poll pushed", link.cmd_valid, 1);
+    @(negedge clk);
+    cmd_ready = 1'b1;
+    @(negedge clk);
+    cmd_ready = 1'b0;
+    expect_equal("status poll taken", cmds_taken, 2);
+    expect_equal("status poll opcode", last_cmd_opcode, CmdStatusPoll);
+    expect_equal("status poll argument", last_cmd_arg, 24'h13579B);
 
     // Command completion and link state changes interrupt
     check_reg(RegIrqStatus, 32'h30, 32'h00);
@@ -650,6 +765,15 @@ module tb_control;
     write_reg(RegIrqStatus, 32'h20, 1'b0);
     check_reg(RegIrqStatus, 32'h30, 32'h00);
     check_reg(RegLinkStatus, 32'hFF, 32'h32);
+
+    // Valid back frames in a row
+    foreach (frame_counts[i]) begin
+      @(negedge clk);
+      valid_frames = frame_counts[i];
+      check_reg(RegLinkStatus, '1, {16'd0, frame_counts[i], 8'h32});
+    end
+    @(negedge clk);
+    valid_frames = 8'd0;
     check_reg(RegId, '1, BlockId);
   endtask
 
@@ -777,6 +901,17 @@ module tb_control;
     find_event("reject", EvMapRejected, arg);
     expect_equal("reject arg", arg, {11'd0, 5'(map_expect[2*ExpectWords+1]), 8'd0});
     expect_equal("bank kept", compute_map.bank, first_bank);
+
+    // Command timeout and charge floor reasons, which need all five reason bits
+    drain_log();
+    for (int k = 4; k < 6; k++) begin
+      load_map(k);
+      commit_and_wait(k);
+      find_event("new rule", EvMapRejected, arg);
+      expect_equal("new rule reject arg", arg, {
+                   11'd0, 5'(map_expect[k*ExpectWords+1]), 8'(map_expect[k*ExpectWords+2])});
+    end
+    expect_equal("bank kept after the new rules", compute_map.bank, first_bank);
 
     // Second map: compute side on the tick, playout side two slots later
     load_map(1);
@@ -1025,11 +1160,13 @@ module tb_control;
     $readmemh("ctrl_expect.hex", map_expect);
     for (int i = 0; i < int'(CoefDepth); i++) coef_model[i] = '0;
     if (map_expect[0] !== 32'd1 || map_expect[ExpectWords] !== 32'd1 ||
-        map_expect[2*ExpectWords] !== 32'd0) begin
+        map_expect[2*ExpectWords] !== 32'd0 || map_expect[4*ExpectWords+1] !== 32'(RejCmdTimeout) ||
+        map_expect[5*ExpectWords+1] !== 32'(RejChargeFloor)) begin
       $fatal(1, "control maps are not the expected accept and reject set");
     end
     repeat (4) @(posedge clk);
 
+    test_access_in_reset();
     test_first_access();
     test_registers();
     test_coefficients();

@@ -12,7 +12,9 @@ module tb_link_super;
   localparam int FailLimit = 15;
   localparam int ReplyDepth = 4;
   localparam int MaxIssues = 256;
-  localparam longint WatchdogCycles = 64'd12_000_000;
+  localparam longint WatchdogCycles = 64'd16_000_000;
+  localparam int MissingSlots = 8;
+  localparam int FramesMax = 255;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -33,7 +35,7 @@ module tb_link_super;
       .bt_rx_i  (bt_rx),
       .cmd      (cmd),
       .link_ctrl(link_ctrl),
-      .events      (evt)
+      .events   (evt)
   );
 
   // Reference CRC-16/CCITT-FALSE, bit by bit
@@ -257,6 +259,10 @@ module tb_link_super;
   longint last_valid_end = 0;
   // Valid frames since the relock ack of the last RELOCK, -1 when none
   int frames_since_ack = -1;
+  // Valid frames in a row as LINK_STATUS shows them
+  int frames_in_row = 0;
+  longint frame_start_cycle = 0;
+  longint reset_end_cycle = 0;
 
   function automatic logic [BackChips-1:0] encode(input logic [23:0] head);
     logic [BackChips-1:0] line;
@@ -292,6 +298,7 @@ module tb_link_super;
       frame_head = {BtStatus, 4'd0, 16'd1};
     end
     chips = encode(frame_head);
+    frame_start_cycle = cycle;
     frame_corrupt = 1'b0;
     if (corrupt_next > 0) begin
       int bit_index;
@@ -312,8 +319,11 @@ module tb_link_super;
     if (frame_corrupt) begin
       frames_corrupt++;
       frames_since_ack = -1;
+      frames_in_row = 0;
       return;
     end
+    // A frame that began before the end of a reset is not seen whole by the receiver
+    if (frame_start_cycle >= reset_end_cycle && frames_in_row < FramesMax) frames_in_row++;
     frames_valid++;
     last_valid_end = cycle;
     if (frame_head[23:20] == BtRelockAck && last_relock_seq >= 0 &&
@@ -328,8 +338,10 @@ module tb_link_super;
   int frames_cut = 0;
   int frames_cut_maybe = 0;
 
+  // Every coil-off in this bench lasts longer than MissingSlots, so the count is 0 after it
   always @(posedge clk) begin
     if (!coil_on) begin
+      frames_in_row = 0;
       if (line_active) begin
         if (chip_index > 16) frames_cut++;
         else if (chip_index >= 15) frames_cut_maybe++;
@@ -351,6 +363,19 @@ module tb_link_super;
       end
     end else begin
       chip_timer <= chip_timer + 1;
+    end
+  end
+
+  // Valid frame count, compared in the middle of every good frame. A Manchester
+  // violation clears the count at the bad chip, so a corrupted frame is not compared.
+  int count_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && coil_on && line_active && !frame_corrupt && chip_index == BackChips / 2 &&
+        chip_timer == 0) begin
+      count_checks++;
+      check(int'(link_ctrl.valid_frames) == frames_in_row, $sformatf(
+            "valid frames %0d, expected %0d", link_ctrl.valid_frames, frames_in_row));
     end
   end
 
@@ -532,6 +557,7 @@ module tb_link_super;
   task automatic soft_reset();
     @(posedge clk);
     #1 rst_n = 1'b0;
+    frames_in_row = 0;
     repeat (16) @(posedge clk);
     for (int i = head_issue; i < issues; i++) issue_end[i] = 3;
     head_issue = issues;
@@ -541,6 +567,7 @@ module tb_link_super;
     fwd_busy = 1'b0;
     #1 rst_n = 1'b1;
     reset_slot = slot_number;
+    reset_end_cycle = cycle;
   endtask
 
   // Cases
@@ -575,6 +602,48 @@ module tb_link_super;
     check(crc_events - crc_before == 3, $sformatf(
           "frame_errors: %0d error events for 3 bad frames", crc_events - crc_before));
     check(link_ctrl.locked, "frame_errors: lock lost on isolated errors");
+  endtask
+
+  // A missing frame clears the count 8 slots after the last valid one, and not before
+  task automatic case_missing_frame();
+    int held;
+    while (!(line_active && chip_index == 2 && !frame_corrupt)) @(posedge clk);
+    held = link_ctrl.valid_frames;
+    check(held > 0 && held == frames_in_row, $sformatf(
+          "missing_frame: %0d valid frames before the gap, expected %0d", held, frames_in_row));
+    coil_on = 1'b0;
+    // The receiver takes the last frame within its last chip, which began at last_valid_end
+    while (cycle < last_valid_end + (MissingSlots - 1) * SlotCycles - 200) @(posedge clk);
+    check(int'(link_ctrl.valid_frames) == held, "missing_frame: count cleared too early");
+    while (cycle < last_valid_end + MissingSlots * SlotCycles + 400) @(posedge clk);
+    check(link_ctrl.valid_frames == 0, "missing_frame: count kept over a missing frame");
+    check(link_ctrl.locked, "missing_frame: lock lost within the timeout");
+    coil_on = 1'b1;
+    wait_slots(14);
+    check(link_ctrl.valid_frames >= 1, "missing_frame: no count after the gap");
+  endtask
+
+  // 255 good frames in a row and more: the count saturates, and a bad frame clears it
+  task automatic case_saturate();
+    corrupt_next = 0;
+    wait_slots((FramesMax + 4) * 6);
+    check(link_ctrl.valid_frames == 8'(FramesMax), $sformatf(
+          "saturate: %0d valid frames after %0d good ones", link_ctrl.valid_frames, frames_in_row));
+    wait_slots(13);
+    check(link_ctrl.valid_frames == 8'(FramesMax), "saturate: count left 255");
+    corrupt_chip = 1'b0;
+    corrupt_next = 1;
+    while (corrupt_next > 0) @(posedge clk);
+    // Middle of the bad frame, then the middle of the next one
+    while (!(line_active && chip_index == BackChips / 2)) @(posedge clk);
+    check(link_ctrl.valid_frames == 8'(FramesMax), "saturate: count changed inside a frame");
+    // Two chips after the bad frame, before a missing frame could clear the count
+    while (!(line_active && chip_index == 2)) @(posedge clk);
+    check(link_ctrl.valid_frames == 0, "saturate: a bad frame did not clear the count");
+    while (!(line_active && chip_index == BackChips / 2)) @(posedge clk);
+    while (!(line_active && chip_index == 0)) @(posedge clk);
+    while (!(line_active && chip_index == BackChips / 2)) @(posedge clk);
+    check(link_ctrl.valid_frames == 1, "saturate: count did not restart at 1");
   endtask
 
   task automatic case_report();
@@ -768,6 +837,8 @@ module tb_link_super;
     case_command();
     $display("%0t: frame_errors", $time);
     case_frame_errors();
+    $display("%0t: missing_frame", $time);
+    case_missing_frame();
     $display("%0t: report", $time);
     case_report();
     $display("%0t: retries_to_failure", $time);
@@ -784,6 +855,8 @@ module tb_link_super;
     case_untimed_retry();
     $display("%0t: random", $time);
     case_random(400);
+    $display("%0t: saturate", $time);
+    case_saturate();
 
     // Totals
     check(lost_events == lock_drops, $sformatf(
@@ -796,6 +869,7 @@ module tb_link_super;
         $sformatf(
         "%0d error events for %0d bad and %0d cut frames", crc_events, frames_corrupt, frames_cut));
     check(reports_seen == reports_sent, "reports lost");
+    check(count_checks > 400, $sformatf("only %0d valid frame count checks", count_checks));
     check(
         done_events + failed_events == head_issue - (issues - head_issue > 0 ? 0 : 0) -
               count_dropped(),

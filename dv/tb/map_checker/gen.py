@@ -262,11 +262,42 @@ def directed():
     p["elecs"][8]["charge"] = currents[0] * 37 - 1
     add("charge_levels", p)
 
+    # Charge floor: level 0 must fit on every electrode in use
+    q = copy.deepcopy(p)
+    q["elecs"][8]["charge"] = currents[0] * 37
+    add("charge_floor_at_bound", q)
+    q2 = copy.deepcopy(q)
+    q2["elecs"][20]["charge"] = currents[0] * 37 - 1
+    q2["chans"][20]["electrode"] = 20
+    add("charge_floor_disabled_chan", q2)
+    q2 = copy.deepcopy(q)
+    q2["elecs"][23]["enable"] = 0
+    q2["elecs"][12]["charge"] = currents[0] * 37 - 1
+    add("charge_floor_e12", q2)
+    q2 = copy.deepcopy(q)
+    q2["pw"] = 38
+    add("charge_floor_wider_phase", q2)
+
+    # Command timeout at 32 slots and one below
+    p = mm.cis_params(12)
+    for name, timeout in (("cmd_timeout_32", 32), ("cmd_timeout_31", 31), ("cmd_timeout_0", 0),
+                          ("cmd_timeout_255", 255)):
+        q = copy.deepcopy(p)
+        q["cmd_timeout"] = timeout
+        add(name, q)
+
     # Several faults at once, the higher priority wins
     q = copy.deepcopy(mm.cis_params(12))
     q["nr_slope"] = 300
     q["chans"][3]["order"] = 0
     add("priority_order_over_nr", q)
+    q = mm.cis_params(8)
+    q["cmd_timeout"] = 31
+    q["elecs"][2]["charge"] = 0
+    add("priority_floor_over_cmd_timeout", q)
+    q = copy.deepcopy(q)
+    q["elecs"][6]["t"], q["elecs"][6]["c"] = 130, 129
+    add("priority_t_above_c_over_floor", q)
     return cases
 
 
@@ -338,7 +369,7 @@ def main():
             fn.write(name + "\n")
     with open(os.path.join(out, "ncases.hex"), "w") as f:
         f.write("%08x\n" % len(cases))
-    missing = [r for r in range(17) if r not in reasons]
+    missing = [r for r in range(20) if r != mm.REJ["busy"] and r not in reasons]
     if missing:
         raise SystemExit("reasons never expected: %s" % missing)
     print("cases %d, verdicts %s" % (len(cases), sorted(reasons.items())))

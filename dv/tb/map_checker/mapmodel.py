@@ -9,19 +9,22 @@ NUM_CHANNELS = 24
 NUM_ELECTRODES = 24
 LOUD_POINTS = 33
 LOUD_ONE = 32768
-WORD_CFG, WORD_RATE, WORD_NR1, WORD_LOUD0, WORD_LOUD1 = 0, 1, 6, 8, 9
+WORD_CFG, WORD_RATE, WORD_NR1, WORD_LOUD0, WORD_LOUD1, WORD_LINK = 0, 1, 6, 8, 9, 15
 WORD_CHAN, WORD_ELEC_A, WORD_ELEC_B, WORD_LOUD_TAB, WORD_CRC = 32, 56, 80, 104, 127
 SLOPE_BOUND = 16
 NR_SLOPE_MAX = 256
 WIN_WIDTH_MIN = 8192
 GUARD_CHIPS = 8
 SLOT_RATE = 24000
+# An implant ack can take 31 slots, so a command timeout must be at least 32
+CMD_TIMEOUT_MIN = 32
 
 REJ = {
     "none": 0, "crc": 1, "chan_count": 2, "electrode": 3, "n_range": 4,
     "order": 5, "t_above_c": 6, "slope": 7, "frame_len": 8, "pulse_width": 9,
     "elec_rate": 10, "interval": 11, "agg_rate": 12, "window": 13,
     "nr_slope": 14, "loud_table": 15, "div_phase": 16, "busy": 17,
+    "charge_floor": 18, "cmd_timeout": 19,
 }
 
 # 20 log10(2) as the checker takes it
@@ -43,7 +46,7 @@ def default_params():
         "agg": 24000, "min_interval": 4, "nr_slope": 128,
         "win_width": 20410, "win_recip": None, "win_base": 0,
         "chans": [], "elecs": [], "loud": [i * 1000 for i in range(LOUD_POINTS)],
-        "fill": 0,
+        "fill": 0, "cmd_timeout": None,
     }
 
 
@@ -84,6 +87,8 @@ def build(p):
     w[WORD_RATE] = (p["agg"] & 0xFFFF) | ((p["min_interval"] & 255) << 16)
     w[WORD_NR1] = (w[WORD_NR1] & 0xFE00FFFF) | ((p["nr_slope"] & 0x1FF) << 16)
     w[WORD_LOUD0] = p["win_base"] & 0x3FFFF
+    if p.get("cmd_timeout") is not None:
+        w[WORD_LINK] = (w[WORD_LINK] & 0xFFFF00FF) | ((p["cmd_timeout"] & 255) << 8)
     recip = p["win_recip"]
     if recip is None:
         recip = min(0xFFFF, (2 ** 28 + p["win_width"] // 2) // max(p["win_width"], 1))
@@ -118,6 +123,7 @@ def fields(w):
     f["nr_slope"] = (w[WORD_NR1] >> 16) & 0x1FF
     f["win_width"] = w[WORD_LOUD1] & 0xFFFF
     f["win_recip"] = w[WORD_LOUD1] >> 16
+    f["cmd_timeout"] = (w[WORD_LINK] >> 8) & 255
     f["chans"] = []
     for c in range(NUM_CHANNELS):
         x = w[WORD_CHAN + c]
@@ -208,6 +214,12 @@ def check(w, currents):
         slope = Fraction(span * steepest * 4, 1) / (ww * DB_PER_OCTAVE)
         if slope > SLOPE_BOUND:
             return REJ["slope"], e, None
+    used = set(f["chans"][c]["electrode"] for c in enabled)
+    for e in live:
+        if e in used and f["elecs"][e]["charge"] < currents[0] * f["pw"]:
+            return REJ["charge_floor"], e, None
+    if f["cmd_timeout"] < CMD_TIMEOUT_MIN:
+        return REJ["cmd_timeout"], 0, None
     order_chan = [0] * NUM_CHANNELS
     for c in enabled:
         order_chan[f["chans"][c]["order"]] = c
