@@ -197,10 +197,11 @@ Step                   Format and rounding                                      
 =====================  ================================================================  ==================
 Samples                18-bit signed, full scale +/-2^17                                 :doc:`units/audio`
 Coefficients           16-bit signed Q1.15, complex {im, re}, SECDED protected           :doc:`units/filterbank`
-MAC                    42-bit accumulators, arithmetic shift right by 16 with round      :doc:`units/filterbank`
-                       half up, saturated to 24 bits
-Envelope               0.5 log2(re^2 + im^2) of the 24-bit results, Q6.12 log2 units,    :doc:`units/frame`
-                       0 to 23.5, then a one-pole smoother (``env_alpha``, Q0.16)
+MAC                    42-bit accumulators, arithmetic shift right by 10 with round      :doc:`units/filterbank`
+                       half up, saturated to 30 bits (a full-scale tone gives about 2^23)
+Envelope               0.5 log2(re^2 + im^2) of the 30-bit results, Q6.12 log2 units,    :doc:`units/frame`
+                       0 to 29.5 (about 23.0 for a full-scale tone), then a one-pole
+                       smoother (``env_alpha``, Q0.16)
 Noise reduction        gain in Q6.12 log2 units, slope Q1.8 dB per dB, product rounded   :doc:`units/frame`
                        half up, slew limited
 Window                 x = env + gain + ``gain_offset``, u = clamp(((x - base) x         :doc:`units/frame`
@@ -235,8 +236,8 @@ model's own tolerance within the one-step target.
 The script ``dv/model/error_budget.py`` derives each contribution from the word widths.
 It runs the log2 unit's table and interpolation over a dense sweep of inputs, runs the
 smoother with the smallest coefficient that still passes 200 Hz at 4,000 frames per
-second, and takes the remaining terms from the widths. ``python3
-dv/model/error_budget.py`` printed:
+second, and takes the remaining terms from the widths. ``make budget``, which runs
+``python3 dv/model/error_budget.py``, printed:
 
 ==========================================  ============
 Contribution                                Level steps
@@ -251,28 +252,46 @@ Total of the log-domain chain               0.1744
 Budget, a third of a step                   0.3333
 ==========================================  ============
 
-The log-domain chain takes about half of the budget. The rest is left for the rounding
-of the MAC results to integers, which matters only at small filter outputs. Its worst
-case is 0.71 LSB on the magnitude, which stays within the remaining 0.159 steps when
-the filter output magnitude is at least 1,856 (envelope 10.86). At the slope bound the
-budget therefore holds only where the steep part of the loudness function lies at an
-envelope of 10.86 or more, which is the top 37 dB below a full-scale tone. Below that the
-worst case grows by a factor of 4 for every 2 log2 units (0.29 steps at envelope 10,
-1.15 steps at envelope 8). The bound is a worst case, and the smoother averages the
-rounding of successive frames, so typical errors are much smaller. Keeping four more
-fraction bits in the MAC results would move the limit down by 24 dB. An accuracy run at
-the slope bound must place its window above envelope 11.
+The log-domain chain takes about half of the budget. The rest is left for rounding re
+and im to integers in the filterbank, which matters only at small filter outputs. Its
+worst case is 0.71 LSB on the magnitude, which stays within the remaining 0.159 steps
+when the filter output magnitude is at least 1,856 (envelope 10.86). Below that the worst
+case grows by a factor of 4 for every 2 log2 units. The filterbank results are 30 bits
+wide and a full-scale tone at a channel's centre gives an envelope of about 23.0, so this
+limit lies 73 dB below a full-scale tone and the budget holds over the whole 70 dB input
+range at the slope bound. The script fails when the rounding term exceeds the remaining
+budget anywhere in that range. It printed these totals for the rounding at a few
+envelopes:
+
+================================  ===================  ============
+Envelope                          Rounding (steps)     Total
+================================  ===================  ============
+23.00, full-scale tone            0.0000               0.1745
+17.00                             0.0022               0.1767
+14.00                             0.0180               0.1924
+11.37, 70 dB below full scale     0.1111               0.2856
+10.00                             0.2880               0.4624, over
+8.00                              1.1532               1.3276, over
+================================  ===================  ============
+
+We first rounded the results to 24 bits with a shift by 16. That put the limit only 37 dB
+below a full-scale tone, so the steep part of a loudness function lower down could miss
+the one-step target. The six extra bits move the limit down by 36 dB. The bound is a worst
+case, and the smoother averages the rounding of successive frames, so typical errors are
+much smaller. An accuracy run at the slope bound must still place its window above
+envelope 10.86, which every window within 70 dB of a full-scale tone does.
 
 For the envelope target alone (a third of 0.5 dB) the chain holds down to a filter
-output magnitude of 38 (envelope 5.24), so the coefficients must be scaled so that a
-full-scale tone at a channel's centre gives an envelope of 16.87 or more to cover a
-70 dB input range. The designed coefficients carry a gain of 4 and give about 17.0
-(:doc:`units/filterbank`), which meets this with a margin of only 0.8 dB.
+output magnitude of 38 (envelope 5.24), so a full-scale tone at a channel's centre must
+give an envelope of 16.87 or more to cover a 70 dB input range. The designed
+coefficients give about 23.0 (:doc:`units/filterbank`), which meets this with a margin of
+37 dB.
 
 The script takes its widths from the RTL parameters: a 64-segment log2 table with 16
 fraction bits and 12 interpolation bits, an envelope halved by truncation, a smoother
 state with 8 bits below the envelope LSB that truncates its update and its output, a
 noise-reduction product rounded half up, a window fraction truncated to Q0.16 (taken at
-the widest window, 96 dB) and a loudness interpolation that truncates to Q1.15. The smoother term uses the smallest
+the widest window, 96 dB), a loudness interpolation that truncates to Q1.15, and
+filterbank results of 30 bits after a shift by 10. The smoother term uses the smallest
 ``env_alpha`` that still passes 200 Hz at 4,000 frames per second (0.2696). A smaller
 coefficient widens its dead band in proportion.

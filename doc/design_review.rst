@@ -44,8 +44,9 @@ First review
      - high
      - The checker bounds the loudness slope at 16 steps per dB (reason
        ``RejSlope``), and the words are sized for a third of a step at that bound.
-       The integer MAC results meet it only where the steep part of the loudness
-       function lies at an envelope of 10.86 or more (:doc:`design`).
+       The filterbank keeps 30-bit results with 10 bits shifted off, so its
+       rounding stays within the budget down to 73 dB below a full-scale tone
+       (:doc:`design`).
      - Error budget script (:doc:`design`), map checker unit test (``slope_at_bound``,
        ``slope_above_bound``). An accuracy run with a map at the slope bound is
        planned, because the level tests use 2 steps per dB.

@@ -54,7 +54,7 @@ Tree taps (``TreeHb``)            18-bit signed Q1.17, 47 taps, 25 of them nonze
 Band-pass taps                    16-bit signed Q1.15 each for re and im, word ``{im, re}``
 Tree accumulator                  42 bits, cannot overflow
 MAC accumulators                  42 bits each for re and im, cannot overflow
-Results                           24-bit signed re and im (``fb_result_t``)
+Results                           30-bit signed re and im (``fb_result_t``)
 ================================  ===========================================================
 
 In the formulas below ``>>`` is an arithmetic shift right (toward minus infinity) and
@@ -104,8 +104,8 @@ For channel c = 0 to 23 in order, with s its stream and stride 1, 2 or 4 for 24k
 
    acc_re = sum(j = 0..127) re[c][j] * x_s[p - stride * j]
    acc_im = sum(j = 0..127) im[c][j] * x_s[p - stride * j]
-   re     = sat((acc_re + 2^15) >> 16, 24)
-   im     = sat((acc_im + 2^15) >> 16, 24)
+   re     = sat((acc_re + 2^9) >> 10, 30)
+   im     = sat((acc_im + 2^9) >> 10, 30)
 
 where re[c][j] and im[c][j] come from coefficient word c * 128 + j. The record of channel
 c carries ``chan = c``, ``last`` on channel 23 and ``data = {re, im}``. A pass reads the
@@ -127,11 +127,15 @@ Coefficients
 The committed set (``dv/tests/cases/fb_coefs.hex`` and ``fb_streams.hex``) is designed by
 ``scripts/blw_coeffs.py``, which also writes the half-band tables of ``blw_coef_pkg``. The
 24 bands are log-spaced from 250 Hz to 8 kHz. Each filter is a Kaiser-windowed low-pass
-of half the band width, shifted to the band centre. The taps carry a gain of 4, because
-the analytic filter passes half of a real tone and the MAC drops one more bit, so a real
-tone of amplitude A at a band centre gives a result of magnitude A. A full-scale tone
-therefore gives about 2^17 (an envelope of about 17.0), which leaves 6 bits of headroom
-in the 24-bit result. Each channel uses the slowest stream whose passband holds its band:
+of half the band width, shifted to the band centre. The taps carry a gain of 4, and the
+analytic filter passes half of a real tone. The shift by 10 drops only 10 of the taps' 15
+fraction bits, a further gain of 32, so a real tone of amplitude A at a band centre gives
+a result of magnitude 64 A. A full-scale tone therefore gives about 2^23 (an envelope of
+about 23.0), which leaves 6 bits of headroom in the 30-bit result. We keep these low
+bits because rounding re and im to integers is the largest error of the level chain at
+small outputs. With 30 bits that error stays within the budget down to 73 dB below a
+full-scale tone (see Error budget in :doc:`../design`). Each channel uses the slowest
+stream whose passband holds its band:
 
 =========  ==========  ================================
 Channels   Stream      Centres (Hz)

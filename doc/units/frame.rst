@@ -25,21 +25,23 @@ RTL, so it can be read as exact integer arithmetic.
 Envelope
 --------
 
-For the result (re, im) of channel c, both 24-bit signed, the stage computes the
-energy ``E = re*re + im*im`` (48 bits unsigned, at most 2^47), its log2 with the
+For the result (re, im) of channel c, both 30-bit signed, the stage computes the
+energy ``E = re*re + im*im`` (60 bits unsigned, at most 2^59), its log2 with the
 library's ``blw_log2`` (:doc:`library`), and halves it by truncation:
 
 .. code-block:: text
 
-   half  = log2(E) >> 1                     0 for E = 0, at most 23.5 (96,256)
+   half  = log2(E) >> 1                     0 for E = 0, at most 29.5 (120,832)
    diff  = (half << 8) - S[c]               S[c] is the state, 26 bits unsigned
    S[c]  = S[c] + ((diff * env_alpha) >>> 16)
    env   = S[c] >> 8
 
-The state keeps 8 bits below the envelope LSB, so a small ``env_alpha`` still moves
-it. The update truncates toward minus infinity. A rising envelope therefore settles
-up to 65,536 / ``env_alpha`` state LSBs below its input, and a falling one settles
-exactly on it. ``env_alpha`` = 0 freezes the state. Every S[c] is 0 after reset.
+A full-scale tone at a channel's centre gives an envelope of about 23.0 (94,208), and
+only a saturated result reaches 29.5. The state keeps 8 bits below the envelope LSB, so
+a small ``env_alpha`` still moves it. The update truncates toward minus infinity. A
+rising envelope therefore settles up to 65,536 / ``env_alpha`` state LSBs below its
+input, and a falling one settles exactly on it. ``env_alpha`` = 0 freezes the state.
+Every S[c] is 0 after reset.
 
 The two squares are registered multipliers, and the sum is registered before the
 log2 unit. Channel number and ``last`` travel beside the log2 pipeline in a small tag
@@ -97,9 +99,9 @@ P is the 33-point growth table (unsigned 16 bits), T and C come from the electro
 words, and Q[e] is ``derived.charge_level[e]`` from the map view. L always lies between
 P[i] and P[i+1], so it fits in 16 bits even for a table the checker would reject. An
 electrode index of 24 or more gives level 0. As an example, with ``win_base`` =
-40,960 (10.0), ``win_width`` = 20,480 (a 30 dB window, ``win_recip`` = 13,107), an
-input x of 51,200 gives w = 32,767, so i = 15 and frac = 2,047. With T = 40 and C = 200
-and L = 16,384 the level is 40 + 80 = 120.
+65,536 (16.0, 42 dB below a full-scale tone), ``win_width`` = 20,480 (a 30 dB window,
+``win_recip`` = 13,107), an input x of 75,776 gives w = 32,767, so i = 15 and
+frac = 2,047. With T = 40 and C = 200 and L = 16,384 the level is 40 + 80 = 120.
 
 Path A (``blw_loud_path_a``) is a nine-stage pipeline with three array multipliers
 (window, segment and level), each followed by a register. Its answer comes exactly 9
@@ -217,7 +219,7 @@ the unit's own rules below.
 Checker                    Rules besides handshakes and record order
 =========================  ==============================================================
 ``blw_envelope_chk``       credit count within the FIFO depth, no push into a full FIFO,
-                           no log2 result without a tag, envelope at most 23.5
+                           no log2 result without a tag, envelope at most 29.5
 ``blw_noise_red_chk``      no push into a full FIFO, gain never positive, envelope
                            passed on unchanged
 ``blw_loudness_chk``       path A equals path B unless a testbench allows a mismatch, the

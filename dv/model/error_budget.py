@@ -27,7 +27,15 @@ WIN_WIDTH_MAX = 65535
 LOUD_FRAC = 15
 LEVEL_SPAN_MAX = 255
 
+# Filterbank results. The analytic filter passes half of a real tone, so a band-centre
+# tone of amplitude A gives A * 2^(COEF_FRAC + TAP_GAIN_LOG2 - 1 - MAC_SHIFT).
+SAMPLE_BITS = 18
+COEF_FRAC = 15
+TAP_GAIN_LOG2 = 2
+MAC_SHIFT = 10
+FB_OUT_BITS = 30
 FB_OUT_FRAC = 0
+FULL_SCALE_ENV = (SAMPLE_BITS - 1) + COEF_FRAC + TAP_GAIN_LOG2 - 1 - MAC_SHIFT
 
 # Checker bounds and targets
 SLOPE_BOUND = 16.0
@@ -35,6 +43,7 @@ NR_SLOPE_BOUND = NR_SLOPE_MAX / 2.0**NR_SLOPE_FRAC
 LEVEL_TARGET = 1.0
 ENVELOPE_TARGET_DB = 0.5
 SHARE = 1.0 / 3.0
+INPUT_RANGE_DB = 70.0
 
 # The smoother must pass 200 Hz at the highest frame rate (4000 frames per second).
 ENV_CUTOFF_HZ = 200.0
@@ -70,7 +79,7 @@ def fixed_log2(power):
 def log2_error():
     """Worst envelope error of 0.5 * log2(re^2 + im^2) in log2 units."""
     rng = np.random.default_rng(1)
-    exponents = rng.integers(20, 47, size=400000)
+    exponents = rng.integers(20, 2 * FB_OUT_BITS - 1, size=400000)
     mantissas = 1.0 + rng.random(400000)
     power = np.floor(mantissas * 2.0**exponents)
     grid = 2.0**40 + np.arange(0, 2**40, 2**21, dtype=np.float64)
@@ -174,32 +183,52 @@ def main():
     offset = math.sqrt(0.5) * 2.0**-FB_OUT_FRAC
     magnitude_min = offset / (1.0 - 10.0 ** (-margin_db / 20.0))
     env_min = math.log2(magnitude_min)
+    range_log2 = INPUT_RANGE_DB / DB_PER_LOG2
+    env_bottom = FULL_SCALE_ENV - range_log2
     print()
+    print("filterbank results: %d bits after a shift by %d, a full-scale tone at envelope %.1f"
+          % (FB_OUT_BITS, MAC_SHIFT, FULL_SCALE_ENV))
     print("filterbank rounding (re, im to integers) takes the remaining %.4f steps" % margin_steps)
-    print("when the filter output magnitude is at least %.0f (envelope %.2f)"
-          % (magnitude_min, env_min))
-    for env in (6.0, 8.0, 10.0, 12.0, 14.0):
+    print("when the filter output magnitude is at least %.0f (envelope %.2f, %.1f dB below"
+          " a full-scale tone)" % (magnitude_min, env_min,
+                                   (FULL_SCALE_ENV - env_min) * DB_PER_LOG2))
+    for env in sorted({8.0, 10.0, env_bottom, 14.0, 17.0, 20.0, FULL_SCALE_ENV}):
         level = mac_rounding_db(2.0**env) * amplification * SLOPE_BOUND
         state = "within" if log_total + level <= budget else "over"
-        print("  envelope %4.1f: rounding %.4f steps, total %.4f (%s)"
+        print("  envelope %5.2f: rounding %.4f steps, total %.4f (%s)"
               % (env, level, log_total + level, state))
+
+    # The whole input range, from a full-scale tone down by INPUT_RANGE_DB
+    sweep = np.linspace(env_bottom, FULL_SCALE_ENV, 2001)
+    worst_rounding = max(mac_rounding_db(2.0**env) for env in sweep) * amplification * SLOPE_BOUND
+    range_ok = log_total + worst_rounding <= budget
+    print("over %.0f dB below a full-scale tone (envelope %.2f to %.2f) the rounding takes at"
+          " most %.4f steps, total %.4f (%s)"
+          % (INPUT_RANGE_DB, env_bottom, FULL_SCALE_ENV, worst_rounding,
+             log_total + worst_rounding, "within" if range_ok else "over"))
 
     # Envelope target, a third of 0.5 dB
     envelope_db = envelope_total_log2 * DB_PER_LOG2
     envelope_budget = SHARE * ENVELOPE_TARGET_DB
     env_margin = envelope_budget - envelope_db
-    magnitude_env = offset / (1.0 - 10.0 ** (-env_margin / 20.0))
+    envelope_ok = env_margin > 0.0
+    if envelope_ok:
+        magnitude_env = offset / (1.0 - 10.0 ** (-env_margin / 20.0))
+        needed = math.log2(magnitude_env) + range_log2
+        envelope_ok = FULL_SCALE_ENV >= needed
     print()
     print("envelope error without filterbank rounding: %.4f dB (budget %.4f dB)"
           % (envelope_db, envelope_budget))
-    print("envelope budget holds for a filter output magnitude of at least %.1f (envelope %.2f)"
-          % (magnitude_env, math.log2(magnitude_env)))
-    print("so a 70 dB input range needs a full-scale tone at envelope %.2f or more"
-          % (math.log2(magnitude_env) + 70.0 / DB_PER_LOG2))
+    if env_margin > 0.0:
+        print("envelope budget holds for a filter output magnitude of at least %.1f (envelope %.2f)"
+              % (magnitude_env, math.log2(magnitude_env)))
+        print("so a %.0f dB input range needs a full-scale tone at envelope %.2f or more (have %.1f)"
+              % (INPUT_RANGE_DB, needed, FULL_SCALE_ENV))
 
+    passed = log_total <= budget and range_ok and envelope_ok
     print()
-    print("RESULT: PASS" if log_total <= budget else "RESULT: FAIL")
-    return 0 if log_total <= budget else 1
+    print("RESULT: PASS" if passed else "RESULT: FAIL")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

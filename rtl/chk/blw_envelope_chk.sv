@@ -28,6 +28,8 @@ module blw_envelope_chk
 );
 
   localparam logic [ChanW-1:0] LastChan = ChanW'(NumChannels - 1);
+  // Half the log2 of 2 * (2^(FbOutW-1))^2, from a saturated result
+  localparam logic [LogW-1:0] EnvMax = LogW'((FbOutW << LogFrac) - (1 << (LogFrac - 1)));
 
   logic             in_fire;
   logic             out_fire;
@@ -95,9 +97,8 @@ module blw_envelope_chk
   else $error("%m: output FIFO overflow");
 
   a_env_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_i |-> out_data_i.env <= LogW'(47 * 2048 + 2048))
-  else $error("%m: envelope above 23.5");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> out_data_i.env <= EnvMax)
+  else $error("%m: envelope above %0d", EnvMax);
 
 endmodule
 

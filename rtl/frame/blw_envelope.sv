@@ -24,6 +24,7 @@ module blw_envelope
   localparam int unsigned CreditW = $clog2(BufferDepth + 1);
   localparam int unsigned TagW = ChanW + 1;
   localparam int unsigned RecordW = TagW + LogW;
+  localparam int unsigned ChanSpan = 2 ** ChanW;
 
   typedef struct packed {
     logic [ChanW-1:0] chan;
@@ -139,6 +140,8 @@ module blw_envelope
   logic              diff_valid_q;
   tag_t              diff_tag_q;
   logic [StateW-1:0] state_q      [NumChannels];
+  logic [StateW-1:0] state_span   [   ChanSpan];
+  logic [StateW-1:0] old_state;
   logic [StateW-1:0] old_state_q;
   logic [ DiffW-1:0] diff_q;
   logic [  LogW-1:0] half_log;
@@ -146,6 +149,16 @@ module blw_envelope
 
   assign half_log = log_value >> 1;
   assign target_state = {half_log, ExtraFrac'(0)};
+
+  // Zero-padded copy for the channel read
+  always_comb begin
+    state_span = '{default: '0};
+    for (int c = 0; c < NumChannels; c++) begin
+      state_span[c] = state_q[c];
+    end
+  end
+
+  assign old_state = state_span[log_tag.chan];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -158,8 +171,8 @@ module blw_envelope
   always_ff @(posedge clk_i) begin
     if (log_valid) begin
       diff_tag_q  <= log_tag;
-      old_state_q <= state_q[log_tag.chan];
-      diff_q      <= {1'b0, target_state} - {1'b0, state_q[log_tag.chan]};
+      old_state_q <= old_state;
+      diff_q      <= {1'b0, target_state} - {1'b0, old_state};
     end
   end
 

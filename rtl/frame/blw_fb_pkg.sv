@@ -20,7 +20,7 @@ package blw_fb_pkg;
   localparam logic Base6k = 1'b1;
 
   // MAC output scaling
-  localparam int unsigned MacShift = 16;
+  localparam int unsigned MacShift = 10;
   localparam int unsigned ProductW = CoefW + SampleW;
 
   // Tree scaling, Q1.17 taps

@@ -34,7 +34,7 @@ package blw_pkg;
   localparam int unsigned FirTaps = 128;
   localparam int unsigned TapW = 7;
   localparam int unsigned MacAccW = 42;
-  localparam int unsigned FbOutW = 24;
+  localparam int unsigned FbOutW = 30;
 
   // Log domain (Q6.12 log2 units)
   localparam int unsigned LogW = 18;

@@ -10,7 +10,9 @@ NUM_CHANNELS = 24
 MAP_WORDS = 128
 NUM_SEGMENTS = 6
 PASSES_PER_SEGMENT = 40
-FB_OUT_W = 24
+FB_OUT_W = 30
+
+OUT_MASK = (1 << FB_OUT_W) - 1
 
 W_ENV, W_NR0, W_NR1, W_NR2 = 4, 5, 6, 7
 
@@ -110,7 +112,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
 
     model = Model()
-    level = [rng.uniform(0, 22) for _ in range(NUM_CHANNELS)]
+    level = [rng.uniform(0, FB_OUT_W - 2) for _ in range(NUM_CHANNELS)]
     with open(out / "maps.hex", "w") as fmap, open(out / "segments.hex", "w") as fseg, \
             open(out / "records.hex", "w") as frec:
         for segment in range(NUM_SEGMENTS):
@@ -123,10 +125,10 @@ def main():
             fseg.write(f"{int(reset):08x} {PASSES_PER_SEGMENT:08x}\n")
             for _ in range(PASSES_PER_SEGMENT):
                 for chan in range(NUM_CHANNELS):
-                    level[chan] = min(max(level[chan] + rng.uniform(-3, 3), 0), 23)
+                    level[chan] = min(max(level[chan] + rng.uniform(-3, 3), 0), FB_OUT_W - 1)
                     re, im = random_result(rng, level[chan])
                     env, gain = model.step(m, chan, re, im)
-                    frec.write(f"{re & 0xFFFFFF:06x} {im & 0xFFFFFF:06x} "
+                    frec.write(f"{re & OUT_MASK:08x} {im & OUT_MASK:08x} "
                                f"{env:05x} {gain & 0x3FFFF:05x}\n")
     with open(out / "counts.hex", "w") as f:
         f.write(f"{NUM_SEGMENTS:08x}\n")

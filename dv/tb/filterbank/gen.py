@@ -16,8 +16,10 @@ COEF_WORDS = NUM_CHANNELS * TAPS
 HIST_WORDS = 1024
 SAMPLE_MIN = -(1 << 17)
 SAMPLE_MAX = (1 << 17) - 1
-OUT_MIN = -(1 << 23)
-OUT_MAX = (1 << 23) - 1
+MAC_SHIFT = 10
+OUT_BITS = 30
+OUT_MIN = -(1 << (OUT_BITS - 1))
+OUT_MAX = (1 << (OUT_BITS - 1)) - 1
 STRIDE = {0: 1, 1: 2, 2: 4}
 EV_CORRECTED = 0x40
 EV_FAULT = 0x80
@@ -87,7 +89,8 @@ class Model:
                 x = self.past(seq, newest - stride * tap)
                 acc_re += int(self.coefs[chan, tap, 0]) * x
                 acc_im += int(self.coefs[chan, tap, 1]) * x
-            results.append((round_shift(acc_re, 16, 24), round_shift(acc_im, 16, 24)))
+            results.append((round_shift(acc_re, MAC_SHIFT, OUT_BITS),
+                            round_shift(acc_im, MAC_SHIFT, OUT_BITS)))
         return results
 
     def hist_word(self, addr):
@@ -377,7 +380,8 @@ def build(out, seed):
     # Sanity on the model itself, not on the design
     mags = [abs(complex(*r)) for r in tone]
     print(f"tone pass: channel 5 |y| = {mags[5]:.0f}, channel 21 |y| = {mags[21]:.0f}, "
-          f"quietest {min(mags):.0f} (input amplitude {0.45 * (1 << 17):.0f})")
+          f"quietest {min(mags):.0f} (a band-centre tone of this amplitude gives "
+          f"{0.45 * (1 << 17) * (1 << (16 - MAC_SHIFT)):.0f})")
     print(f"dc pass: channel 0 result {saturated[0]}")
     print(f"{len(sched.lines)} commands, {len(sched.samples)} samples, "
           f"{len(sched.expected)} passes")
