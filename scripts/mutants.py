@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults and runs each against the test that should catch it."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
+UNITS = os.path.join(ROOT, "dv", "mutants", "units.csv")
+FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line; the first that applies is used
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("add-to-sub", r"(?<=\w|\)|\]) \+ (?=\w|\()", " - "),
+    ("sub-to-add", r"(?<=\w|\)|\]) - (?=\w|\()", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[a-z_(])", ""),
+    ("shift-right-more", r">>> ?(\d+)", None),
+]
+
+
+def mutate(text):
+    """Returns (operator, new text) for the first operator that changes the line."""
+    for name, pattern, repl in OPERATORS:
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        if repl is None:
+            amount = int(match.group(1)) + 1
+            new = text[: match.start()] + ">>> " + str(amount) + text[match.end() :]
+        else:
+            new = text[: match.start()] + repl + text[match.end() :]
+        if new != text:
+            return name, new
+    return None
+
+
+def logic_line(text):
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//"):
+        return False
+    skip = ("module", "endmodule", "input", "output", "import", "localparam", "parameter", "logic",
+            "typedef", "`", "assert", "cover", "end", "begin", "case", "default")
+    return not stripped.startswith(skip)
+
+
+def read_units():
+    with open(UNITS, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuffled(lines, seed):
+    """Orders candidate lines with shuf, reproducibly from the seed."""
+    source = os.path.join(ROOT, "dv", "mutants", "random_source")
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    result = subprocess.run(["shuf", "--random-source=" + source], input="\n".join(lines) + "\n",
+                            capture_output=True, text=True, check=True)
+    os.remove(source)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    candidates = {"control": [], "datapath": []}
+    tests = {}
+    for unit in read_units():
+        if unit["unit"] not in args.units:
+            continue
+        tests[unit["unit"]] = unit["test"]
+        path = os.path.join(ROOT, unit["file"])
+        with open(path) as handle:
+            for number, text in enumerate(handle, start=1):
+                text = text.rstrip("\n")
+                if logic_line(text) and mutate(text) and (unit["file"], text) not in taken:
+                    candidates[unit["kind"]].append("%s|%s|%d" % (unit["unit"], unit["file"], number))
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    for kind in ("control", "datapath"):
+        for pick in shuffled(candidates[kind], args.seed + kind)[: args.count // 2]:
+            unit, path, number = pick.split("|")
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().split("\n")[int(number) - 1]
+            operator, new = mutate(text)
+            rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
+                         "operator": operator, "old": text, "new": new, "test": tests[unit]})
+            next_id += 1
+    write_table(rows)
+    print("table holds %d mutants" % len(rows))
+
+
+def copy_tree(dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    for part in ("rtl", "dv/tb", "dv/sim", "dv/tests", "scripts"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(dest, part))
+
+
+def apply(dest, row):
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    lines[index] = row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run(args):
+    rows = read_table()
+    waived = {}
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.csv")
+    if os.path.exists(waiver_file):
+        with open(waiver_file, newline="") as handle:
+            waived = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    build = os.path.abspath(args.build)
+    killed = survived = broken = 0
+    survivors = []
+    for row in rows:
+        dest = os.path.join(build, "m%s" % row["id"])
+        copy_tree(dest)
+        if not apply(dest, row):
+            print("mutant %s: line not found in %s" % (row["id"], row["file"]))
+            broken += 1
+            continue
+        env = dict(os.environ, SIM_UNIT=args.sim)
+        result = subprocess.run([os.path.join(dest, "scripts", "run_unit_tests.sh"),
+                                 os.path.join(dest, "build"), row["test"]],
+                                env=env, capture_output=True, text=True)
+        log = result.stdout + result.stderr
+        with open(os.path.join(dest, "run.log"), "w") as handle:
+            handle.write(log)
+        if result.returncode == 0:
+            state = "waived" if row["id"] in waived else "SURVIVED"
+            survived += row["id"] not in waived
+            if row["id"] not in waived:
+                survivors.append(row["id"])
+        elif re.search(r"simulation failed|no TEST PASSED", log) and not build_error(dest):
+            state = "killed"
+            killed += 1
+        else:
+            state = "BUILD ERROR"
+            broken += 1
+        print("mutant %s %-9s %s:%s %s -> %s" % (row["id"], state, row["file"], row["line"],
+                                                row["old"].strip(), row["new"].strip()))
+        shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+    print("mutants: %d killed, %d survived, %d waived, %d did not build" %
+          (killed, survived, len([r for r in rows if r["id"] in waived]), broken))
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+def build_error(dest):
+    """A build error is no kill: look for compiler messages in the simulation logs."""
+    for folder, _, files in os.walk(os.path.join(dest, "build")):
+        for name in files:
+            if name == "sim.log":
+                with open(os.path.join(folder, name), errors="replace") as handle:
+                    text = handle.read()
+                if re.search(r"syntax error|%Error-|error: .*(undeclared|unknown|expected)", text):
+                    return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", default="billow")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("units", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--sim", required=True)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
