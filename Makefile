@@ -9,7 +9,7 @@ CHK_F := rtl/blw_chk.f
 SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top budget elab \
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top test-top-long test-top-sim budget elab \
         mutants model synth pnr clean help
 
 all: lint test elab
@@ -46,7 +46,15 @@ test-unit:
 test-unit-verilator:
 	SIM_UNIT=$(abspath scripts/sim_unit_verilator.sh) scripts/run_unit_tests.sh $(BUILD)/unit-verilator $(TESTS)
 
+# The top-level list runs on Verilator: the team simulator builds the same harness,
+# but with the bound checkers it runs the list about five times slower than CI allows
 test-top:
+	$(MAKE) -C dv/harness BUILD=$(abspath $(BUILD))/top VERILATE=verilator run
+
+test-top-long:
+	$(MAKE) -C dv/harness BUILD=$(abspath $(BUILD))/top VERILATE=verilator run-long
+
+test-top-sim:
 	$(MAKE) -C dv/harness BUILD=$(abspath $(BUILD))/top VERILATE="$(SIM_VERILATE)" run
 
 # Error budget of the fixed-point chain against the accuracy targets

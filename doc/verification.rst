@@ -1,0 +1,358 @@
+Top-level verification
+======================
+
+The top-level environment drives ``blw_top`` through its ports only and judges it
+against models written from :doc:`interface`. A C++ harness runs the simulation cycle by
+cycle, plays the microphones, the codec and the implant, and checks every forward frame
+on ``link_tx_o`` twice: once with the implant's own safety rules, and once against a
+transaction-level model of the link stream. A NumPy model of the analysis chain scores
+the levels that a run records. Nothing in the environment reads an internal signal. The
+only way into the design is the fault injection of the SRAM models.
+
+Environment
+-----------
+
+The harness is a Verilator C++ testbench (``dv/harness``) around the verilated
+``blw_top``. Every cycle it first drives the inputs, then settles the model with the
+clock low and samples every output, and then raises the clock. So each model sees the
+outputs exactly as the rising edge takes its inputs, and the APB driver sees
+``pready_o`` and ``prdata_o`` of the access cycle.
+
+=================  =======================================================================
+Part               Job
+=================  =======================================================================
+Clock and reset    61.44 MHz clock in cycles, ``rst_ni`` held low for a number of cycles,
+                   the design started from random register and RAM contents
+APB driver         blocking APB4 accesses with 0 to 3 random idle cycles between them,
+                   random ``pprot_i``, a zero-gap mode for back-to-back accesses
+PDM microphones    a front and a rear second-order sigma-delta modulator on one data line
+I2S codec          the codec as clock master at 24 kHz frames, 24-bit left-justified data
+Implant            link receiver, protocol side (acks, relock, reports), safety checks
+Scoreboard         compares every playing frame with the transaction-level model
+Cycle watchdog     ends a test with a failure when its cycle budget runs out
+=================  =======================================================================
+
+The microphone model follows the clock edges it sees on ``pdm_clk_o``. After a rising
+edge the front capsule drives its next bit, and after a falling edge the rear capsule
+does, each three cycles late, so each bit is stable well before the edge that takes it
+and holds for more than one cycle after it. Every capsule has its own delay and gain,
+and can be stuck at 0 or 1 or have a dead capsule (zero input to a running modulator,
+which gives an idle pattern of about 50 % ones). The signal source is a tone, speech-
+shaped noise (white noise through a one-pole low-pass at 500 Hz) or silence, with an
+optional onset time. The modulator input is clipped at 0.7 to keep the loop stable.
+
+The implant receiver recovers the chip clock from the transitions on ``link_tx_o``,
+takes each chip in its middle, finds the sync chips 0xE355, decodes the 56 Manchester
+bits and checks the CRC-16. It records each frame with the cycle of its first chip and
+the level of ``mute_o`` in the cycle before, which is the cycle in which the framer
+decides the frame. A frame whose line goes quiet for three chips is reported as cut
+short, which is an error except in the window of a reset that the test announces.
+
+The protocol side of the implant answers on ``bt_rx_i`` with back frames sent back to
+back at 160 cycles per chip. A relock ack follows every RELOCK, and a RELOCK clears the
+number the implant remembers. A host command is executed once per sequence number and
+acknowledged every time. Impedance and compliance are reported for every electrode
+that receives a pulse, and otherwise a status heartbeat is sent with the locked bit set
+while valid forward frames arrive. The implant can be told to lose forward frames at a
+given rate, to corrupt back frames at a given rate (one inverted bit, so the CRC fails),
+to drop its command acks, to lose its telemetry, or to have its coil off (it takes no
+forward frame and sends nothing).
+
+Implant checks
+--------------
+
+These rules hold for every frame of every test. They use only the maps that the test
+committed and saw accepted, and the disable masks that the host wrote. Around a swap a
+pulse may satisfy either of the last two committed maps.
+
+=================================  ==================================================================
+Check                              Rule
+=================================  ==================================================================
+Frame format                       CRC-16 and Manchester valid, type bit 2 zero, kind 3 never sent,
+                                   IDLE body zero, STIM polarity and reserved bits zero
+Slot grid                          every frame starts within 40 cycles (one link bit) of the grid set
+                                   by the first frame after reset, so frames never drift or overlap
+Level                              at most C of the electrode
+Charge                             current code of the level times ``phase_width`` at most
+                                   ``charge_limit``, with the current table of :doc:`interface`
+Non-overlap                        two phase widths plus the gap plus 8 guard chips within 128 chips,
+                                   and each pulse (from the end of its frame) ends 8 chips before the
+                                   next one begins
+Interval                           slots between two pulses on one electrode at least ``min_interval``
+Electrode rate                     any nine pulses on one electrode span at least 8 x 24,000 /
+                                   ``rate_limit`` slots, less one frame for n-of-m placement
+Aggregate rate                     pulses in any 384 slots at most ``agg_rate_limit`` x 384 / 24,000 + P
+Pulse count                        at most P STIM frames between two ``first_slot`` flags
+Mute                               no STIM frame starts while ``mute_o`` is high
+Run-time disable                   no STIM frame for a disabled electrode from the slot after the write
+Commands                           no CMD frame with an opcode that is not defined (it could stimulate),
+                                   reserved bits zero
+=================================  ==================================================================
+
+The current table is the one of :doc:`interface` (floor(100 x 175^(l/255) + 0.5)). It
+agrees with the generated table in the design for all 256 levels.
+
+Reference models
+----------------
+
+Map builder
+~~~~~~~~~~~
+
+``blw_map.cpp`` turns a short description (strategy, channel count, electrodes, order,
+dividers, T and C, phase width and gap, loudness exponent, window in dB) into a map that
+passes every checker rule. It derives the electrode and aggregate rate limits, the
+minimum interval and the window reciprocal, and it sets each charge limit halfway
+between two current steps so that a rounding difference in a table can never flip a
+result. It packs the 128-word image with the CRC-32 of :doc:`interface` and can decode an
+image back. ``check_map`` states the checker rules of :doc:`interface` in the model's own
+code and is used to keep the random maps legal.
+
+Transaction-level model and scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard groups the frames into playing frames at each ``first_slot`` flag and
+asks which committed map explains each group. For a map it predicts:
+
+* the frame length F, when no slot of the frame was muted,
+* for CIS, the channel of every slot (its place in the stimulation order), a STIM frame
+  in every slot whose channel is a candidate, and an IDLE or CMD frame elsewhere,
+* for n-of-m, min(n, candidates) pulses packed into the first slots in stimulation
+  order, and with tied envelopes exactly the candidates with the lowest electrode
+  numbers,
+* the phase width and gap of every STIM frame, and a level at most C and the charge
+  limited level.
+
+A channel is a candidate when its electrode is enabled in the map and was not disabled
+at run time over the life of the list, and its divider phase matches the list number.
+The list number is not visible at the ports, so the scoreboard keeps the eight possible
+values of the list number modulo 8 and drops each one that a frame contradicts. A frame
+that no committed map explains, a frame that goes back to an older map after a newer one
+has played, and a CMD frame in a slot that should carry a pulse are errors. Slots around
+a run-time disable, muted frames and frames cut by a reset are checked for safety only.
+
+When a test gives it an envelope prediction, the scoreboard also scores the level of
+every STIM frame against the double-precision chain. For a stationary tone of amplitude
+A at frequency f, the complex filter output has a magnitude between
+A/2 (\|H(f)\| - \|H(-f)\|) and A/2 (\|H(f)\| + \|H(-f)\|), in units of 2^22 per full scale (samples at 2^17, taps at 2^15, a shift of 10 in the MAC), and
+the envelope is the log2 of it. A margin of 0.25 dB on each side covers the decimator
+passband and the assumption that the front end has unit gain. The loudness stage is
+then evaluated in double precision (window, 33-point table, T, C and the charge limit),
+and a level passes when it lies within one clinical step of that range. Levels are not
+predicted bit for bit. The fixed-point chain is specified to stay within a third of a
+step of this model, and the test asks for one step.
+
+Chain model
+~~~~~~~~~~~
+
+``chain_model.py`` is a second, independent implementation in NumPy, run on a recording
+prefix (``chain_model.py DIR/cis_basic``). It reads the
+coefficients, the map image, the input and the frames that a test recorded, filters the
+tone through every channel's complex filter in double precision, takes the envelope range
+over the steady state, maps it through its own decode of the map and its own loudness
+function, and scores every recorded STIM level. The model self-test writes a recording at
+the C++ model's levels, so the two models are checked against each other on every run.
+
+No documented observation point gives the internal envelopes, so envelopes are not
+scored directly. The 0.5 dB envelope target is covered through the levels only. In
+``cis_basic`` (120 steps over a 66 dB window) one step is about 0.55 dB of envelope, and in
+``accuracy_bound`` (16 steps per dB) it is about 0.06 dB.
+
+Tests
+-----
+
+Every test is one named function of the harness, run on a fixed seed and ending with a
+``PASS`` or ``FAIL`` line. A test passes only when every check passed, at least one check
+ran, no assertion of the design fired and its cycle watchdog did not expire. The design
+starts from random register and RAM contents, so the bound checkers are switched on
+after the second cycle of the first reset, once the reset synchronizer has asserted the
+internal reset. Before that, every register still holds its random start value and a
+checker could only report noise.
+
+The test maps use ``bt_timeout`` = 36. Its encoding is not yet in the specification.
+With 6 the link was lost after every back frame, which fits a unit of one slot.
+
+==================  ===========================================================================
+Test                What it does and measures
+==================  ===========================================================================
+model_selftest      CRC check values, frame and map round trips, the checker rules of the
+                    model, and synthetic streams with a level above C, a repeated electrode
+                    and a missing pulse, each of which must be caught
+link_lock           after reset with no map, the supervisor sends RELOCK, the implant answers,
+                    LINK_STATUS reaches locked, the link-loss bit of FAULT_STATUS clears and
+                    ``LinkLocked`` is logged, with no back-telemetry CRC error
+boot_commit_run     reset values of the outputs, an ID read in the first cycle after reset,
+                    STATUS and FAULT_STATUS after reset, a coefficient access right after the
+                    RAM clearing (review finding 6), commit of an 8-channel CIS map, RUN, relock
+                    with the implant and 400 slots of scored frames
+cis_basic           filterbank coefficients loaded over APB, 12-channel CIS at F = 12, a 1 kHz
+                    tone at -20 dBFS, 600 slots of levels scored against the chain, and a
+                    recording for ``chain_model.py``
+aux_tone            the same on the I2S input alone (``input_src`` = 1), a 1.5 kHz tone
+nofm_basic          8-of-8 with tied envelopes (zero coefficients), then a swap to 4-of-10 where
+                    ties go to the lower electrode numbers
+rate_24k            6-channel CIS at F = 6, pulses counted over 50 ms (must be 1,200, which is
+                    24,000 per second) and overlaps counted (must be zero)
+accuracy_bound      review finding 3: a map at the loudness slope bound (15.9 steps per dB), a
+                    tone on a channel centre, levels scored with a margin of only 0.03 dB
+latency             6-channel CIS at F = 6, 24-channel CIS at F = 24 and 8-of-20 at F = 8, worst
+                    case in slots from the slot grid, printed against 2F
+latency_onset       the same three maps, measured from the ports: a step on both microphones
+                    at eight phases across the frame and four more around the worst of
+                    them, filters reduced to tap 0, the first high pulse of every electrode
+                    timed, less the decimator delay
+map_swap            swap to a different map while one plays, a staging write refused while the
+                    check runs or the swap is pending, a write to MAP_ACTIVE and a wrong commit
+                    key refused, the staging bank writable again after the swap, then a swap in
+                    the same frame as a run-time disable of one of its electrodes
+resets              block reset in mid-traffic with an access in the first cycle after it, no
+                    map and no pulse until a new commit, then a soft datapath reset in
+                    mid-traffic with accesses right after it ends (map kept, stimulation back
+                    after relock), then a soft reset while stopped (coefficients kept, a
+                    coefficient access served as soon as the history clearing allows)
+faults              single-bit errors in both RAMs (the link must equal a reference run of the
+                    same seed frame for frame), a double-bit error in the history RAM (mute,
+                    FAULT_STATUS, FAULT_TIME, the fault record) followed by an immediate clear
+                    (review finding 7: no pulse from a list computed before the clear), and a
+                    map bank bit flip (mute and a logged map or framer fault)
+coil_off            coil taken off in mid-traffic (mute within 2 ms) and put back (stimulation
+                    within 20 ms)
+commands            review finding 1 at P = F: a queued status poll waits visibly, no pulse is
+                    lost, impedance reports reach IMPEDANCE, the poll goes out after HOST_MUTE
+                    and is executed once, then with the acks lost the command is repeated with
+                    its number cmd_retries times, at least cmd_timeout slots apart, executed
+                    once and fails
+random              random legal maps (strategy, 4 to 24 channels, F, n, order, dividers,
+                    widths, levels, tight charge limits), speech-shaped noise, random swaps and
+                    disables, and on odd seeds one corrupted back frame in a hundred; zero
+                    overlaps and zero rate violations
+chain_model         ``chain_model.py`` on the recording of ``model_selftest`` and of
+                    ``cis_basic``
+==================  ===========================================================================
+
+Latency is measured in two ways. The compute tick cannot be seen at the ports, so
+``latency`` takes the specified playout delay of two slots: a sample that arrives just
+after compute tick k waits F - 1 slots, and the pulse in slot i of the frame starts i
+slots after the boundary, which gives i + F + 1 slots. ``latency_onset`` needs no such
+rule. Every filter is reduced to tap 0 (so the filterbank adds no group delay), the
+envelope smoother is nearly open (``env_alpha`` = 65,535), and a step of 0.3 of full
+scale is applied to both microphones at a random point of the frame. The time from the
+step to the first pulse of each electrode above the middle of its range, less the
+decimator's group delay of 18.23 slots (fourth-order CIC at rate 32, half-bands of 19
+and 63 taps, from the front-end specification), is the latency. The level threshold is
+set at half the step, so it is crossed at the decimator's group delay, and the test
+allows one slot on top of 2F for the rise. Eight onsets sample the frame every F/8
+slots and four more sample the worst of them every F/32 slots, so the worst phase can
+still be missed by up to F/64 slots.
+
+Cover points
+------------
+
+Each cover point is reached by construction in the test named beside it. The harness
+prints ``COVER`` lines at the end of every test for the points it can count from the
+link (frames by strategy, P = F, dividers, swaps between frames, pulses dropped for the
+minimum interval, muted frames with pulses, RELOCK and host commands, retries, corrupted
+back frames, cut frames and mute edges). The others are counted by the test's own checks.
+
+==========================================================  ===================================
+Cover point                                                 Test
+==========================================================  ===================================
+APB access in the first cycle after the block reset         boot_commit_run, resets
+APB access right after the soft reset ends                  resets
+Coefficient access right after the RAM clearing             every test (boot)
+CIS and n-of-m, n = m with tied envelopes, n below m        cis_basic, nofm_basic, random
+F = 6 with P = F, F = 24 with P = F, F up to 48             rate_24k, latency, random
+Dividers 2, 4 and 8 with phases                             random
+Map swap while playing, and with a disable in one frame     map_swap, random
+Staging write and commit refused while busy                 map_swap
+Mute and release after a fault and an early clear           faults
+Coil-off with pulses queued, relock and resume              coil_off
+Command waiting at P = F, retry, duplicate, failure         commands
+Back-telemetry CRC errors                                   random (odd seeds)
+Single-bit and double-bit RAM errors                        faults
+==========================================================  ===================================
+
+Running
+-------
+
+The harness builds with Verilator 5.052 or with the simulator's Verilator-compatible
+front end, with the same options (``--cc --exe --build --assert --timing``). The build
+goes to ``BUILD_DIR`` (``build/harness`` by default), never into the source tree.
+
+::
+
+    make -C dv/harness run                         # build and run tests.list
+    make -C dv/harness run VERILATE=<front end> SIM_NAME=<name>
+    make -C dv/harness run-long                    # more random seeds
+    build/harness/verilator/blw_harness cis_basic +seed=1 +outdir=DIR
+
+``tests.list`` holds the regular run and ``tests_long.list`` the longer one (more random
+seeds and ``latency_onset``, which alone simulates about 13 million cycles). The run
+prints one line per test and ends with ``N passed, N failed``. Each test leaves
+its log in ``BUILD_DIR/SIM_NAME/run/TEST_SEED/run.log``. The plusarg ``+fe_gain_db=X``
+tells the level predictors that the front end has a gain of X dB, ``+verbose`` prints the
+commits, disables and the implant's traffic, ``+dump_frames=1`` writes every decoded frame
+to ``frames.csv`` in the output folder, and ``+probe_scope=NAME`` tells whether a DPI scope
+of the design exists.
+
+Results
+-------
+
+The figures below were measured with Verilator 5.052, bound checkers included, on seed 1
+(and seeds 1 to 3 for ``random``), by ``make -C dv/harness run`` while ``latency_onset``
+was still in the regular list. That run passed 19 of its 21 entries and simulated 44
+million cycles in all.
+
+=======================================  ==========================  ==============================
+Quantity                                 Target                      Measured
+=======================================  ==========================  ==============================
+Levels against the chain (cis_basic)     within one step             599 scored, none outside
+Levels at the slope bound, 0.03 dB       within one step             395 scored, worst 0.07 step
+margin (accuracy_bound)                                              beyond the model range
+Aggregate rate, 6-channel CIS, F = 6     24,000 pulses per second    24,000 (1,200 in 50 ms)
+Overlaps and rate violations             zero                        zero in every test
+Latency from the slot grid, F = 6, 24,   2F = 12, 48, 16 slots       12, 48, 16 slots
+and 8-of-20 at F = 8
+Latency from the ports, same maps        2F, plus one slot of        13.3, 49.0, 16.6 slots
+(latency_onset)                          sampling                    (fails at F = 6)
+Coil-off to mute                         2 ms                        1.42 ms
+Link back to stimulation                 20 ms                       2.13 ms
+Single-bit RAM errors                    no change on the link       200 frames equal to the
+                                                                     reference run
+Double-bit error to mute                 one slot                    5 cycles after injection,
+                                                                     logged in the same slot
+=======================================  ==========================  ==============================
+
+The simulator's Verilator-compatible front end builds and runs the same harness. With the
+bound checkers it ran about five times slower than Verilator here, so the timings above
+come from Verilator.
+
+Known issues
+~~~~~~~~~~~~
+
+* ``latency_onset`` fails for 6-channel CIS at F = 6 (13.3 slots against 13). Measured
+  from the microphone, the decimated sample leaves the front end at the slot tick after
+  its last input bit, a quarter slot later, and the specification counts latency only from
+  the sample's arrival. Either the requirement is read from the arrival, or the design
+  misses it by that quarter slot.
+* ``faults`` fails at its map bank part, because the map banks have no DPI export for
+  fault injection.
+
+Not yet checked
+---------------
+
+* Levels are scored for stationary tones only, and only within one step. Bit-exact levels
+  and envelopes are not predicted, and envelopes are not scored directly.
+* The level predictors assume a front end of unit gain, a flat decimator passband within
+  0.25 dB, an AGC at unity with ``agc_slope`` = 0 and no noise reduction gain with
+  ``nr_slope`` = 0 and ``nr_floor`` = 0. Channels on the 12 kHz and 6 kHz streams are not
+  scored (every test uses the 24 kHz stream).
+* The beamformer, the AGC, the microphone health monitor (stuck, saturated, dead capsule)
+  and I2S slips have models in the harness but no top-level test.
+* The map bank flip needs a DPI export in the map banks that does not exist yet, so that
+  part of ``faults`` fails, and no test yet provokes a framer check failure alone or a
+  loudness comparator mismatch.
+* The watchdog, the scrubber registers, the event log overflow (review finding 9), the
+  interrupt line beyond its reset value and impedance-driven auto-disable are not checked
+  at the top level.
+* Only the cover points that show on the link are counted, and no run merges the counts
+  of all tests yet.

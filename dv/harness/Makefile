@@ -1,0 +1,37 @@
+# Top-level harness build and run
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD ?= $(ROOT)/build/harness
+BUILD_DIR ?= $(BUILD)
+VERILATE ?= verilator
+SIM_NAME ?= $(firstword $(VERILATE))
+JOBS ?= $(shell nproc)
+
+DESIGN_FILES ?= -F $(ROOT)/rtl/blw.f -F $(ROOT)/rtl/blw_chk.f -F $(ROOT)/dv/sim/sram_models.f
+HARNESS_SOURCES := $(wildcard $(ROOT)/dv/harness/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp)
+HARNESS_HEADERS := $(wildcard $(ROOT)/dv/harness/*.h) $(wildcard $(ROOT)/dv/model/*.h)
+OBJ_DIR := $(BUILD_DIR)/$(SIM_NAME)
+BINARY := $(OBJ_DIR)/blw_harness
+
+VFLAGS := --cc --exe --build --assert --timing -Wno-fatal \
+  --top-module blw_top --x-assign unique --x-initial unique \
+  -j $(JOBS) --Mdir $(OBJ_DIR) -o blw_harness \
+  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness" \
+  -LDFLAGS "-Wl,-u,flip_bit"
+
+.PHONY: build run run-long clean
+
+build: $(BINARY)
+
+$(BINARY): $(HARNESS_SOURCES) $(HARNESS_HEADERS)
+	mkdir -p $(OBJ_DIR)
+	cd $(ROOT) && $(VERILATE) $(VFLAGS) $(DESIGN_FILES) $(HARNESS_SOURCES)
+
+run: build
+	BUILD_DIR=$(BUILD_DIR) SIM_NAME=$(SIM_NAME) bash $(ROOT)/dv/harness/run_tests.sh $(ROOT)/dv/harness/tests.list
+
+run-long: build
+	BUILD_DIR=$(BUILD_DIR) SIM_NAME=$(SIM_NAME) bash $(ROOT)/dv/harness/run_tests.sh $(ROOT)/dv/harness/tests_long.list
+
+clean:
+	rm -rf $(OBJ_DIR)

@@ -1,0 +1,358 @@
+// Top-level harness around blw_top
+#include "harness.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+
+namespace blw {
+
+Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed), implant(opts.seed * 7919u + 13u) {
+  context = std::make_unique<VerilatedContext>();
+  std::vector<std::string> plusargs = {"blw_harness", "+verilator+seed+" + std::to_string(options.seed),
+                                       "+verilator+rand+reset+2"};
+  std::vector<const char*> argv;
+  for (auto& text : plusargs) argv.push_back(text.c_str());
+  context->commandArgs(static_cast<int>(argv.size()), argv.data());
+  context->fatalOnError(false);
+  context->errorLimit(1000);
+  // registers hold random values until the first reset edge, so the checkers start after it
+  context->assertOn(false);
+  top = std::make_unique<Vblw_top>(context.get(), options.model_name.c_str());
+
+  receiver.on_frame = [this](FwdFrame& frame) { on_frame(frame); };
+  implant.verbose = options.verbose;
+  receiver.on_cut = [this](uint64_t start) {
+    expect(start >= cut_allowed_from && start <= cut_allowed_until,
+           "frame at cycle " + std::to_string(start) + " cut short outside a reset");
+  };
+  pdm.source.kind = Source::kSilence;
+  i2s.source.kind = Source::kSilence;
+
+  top->clk_i = 0;
+  top->rst_ni = 0;
+  top->psel_i = 0;
+  top->penable_i = 0;
+  top->pwrite_i = 0;
+  top->paddr_i = 0;
+  top->pwdata_i = 0;
+  top->pstrb_i = 0;
+  top->pprot_i = 0;
+  top->pdm_data_i = 0;
+  top->i2s_sck_i = 0;
+  top->i2s_ws_i = 0;
+  top->i2s_sd_i = 0;
+  top->bt_rx_i = 0;
+  top->eval();
+}
+
+Harness::~Harness() {
+  if (top) top->final();
+}
+
+bool Harness::mute_at(uint64_t at) const {
+  int level = 0;
+  for (auto& edge : mute_edges) {
+    if (edge.first > at) break;
+    level = edge.second;
+  }
+  return level != 0;
+}
+
+void Harness::on_frame(FwdFrame& frame) {
+  frame.mute_at_start = frame.start_cycle > 0 && mute_at(frame.start_cycle - 1);
+  const long offset = static_cast<long>(static_cast<int64_t>(frame.start_cycle - receiver.anchor_cycle)) -
+                      (frame.slot - receiver.slot_base) * kSlotCycles;
+  safety.check(frame, offset);
+  scoreboard.on_frame(frame);
+  implant.receive(frame, cycle);
+  if (record_frames) frames.push_back(frame);
+}
+
+void Harness::step() {
+  top->pdm_data_i = pdm.drive(cycle);
+  top->bt_rx_i = implant.drive(cycle);
+  i2s.step(cycle);
+  top->i2s_sck_i = i2s.sck;
+  top->i2s_ws_i = i2s.ws;
+  top->i2s_sd_i = i2s.sd;
+
+  // outputs are sampled just before the rising edge, with this cycle's inputs settled
+  top->clk_i = 0;
+  top->eval();
+  sampled_ready_ = top->pready_o;
+  sampled_error_ = top->pslverr_o;
+  sampled_data_ = top->prdata_o;
+  pdm.observe_clock(top->pdm_clk_o, cycle);
+  if (!in_reset_) receiver.sample(top->link_tx_o, cycle);
+  if (top->mute_o != last_mute_) {
+    last_mute_ = top->mute_o;
+    mute_edges.push_back({cycle, last_mute_});
+  }
+
+  context->timeInc(1);
+  top->clk_i = 1;
+  top->eval();
+  context->timeInc(1);
+  ++cycle;
+
+  if (context->errorCount() != design_errors_) {
+    design_errors_ = context->errorCount();
+    failures_.push_back("assertion or $error in the design at cycle " + std::to_string(cycle));
+    if (design_errors_ <= 20)
+      std::printf("ERROR: assertion or $error in the design at cycle %llu\n", static_cast<unsigned long long>(cycle));
+  }
+  if (context->gotFinish()) abort_test("$finish called inside the design");
+  if (cycle >= options.max_cycles) abort_test("cycle watchdog expired at " + std::to_string(cycle));
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) step();
+}
+
+bool Harness::run_until(const std::function<bool()>& done, uint64_t timeout) {
+  const uint64_t end = cycle + timeout;
+  while (cycle < end) {
+    if (done()) return true;
+    step();
+  }
+  return done();
+}
+
+void Harness::hold_reset(int cycles) {
+  in_reset_ = true;
+  top->rst_ni = 0;
+  top->psel_i = 0;
+  top->penable_i = 0;
+  run(2);
+  context->assertOn(true);
+  run(static_cast<uint64_t>(std::max(0, cycles - 2)));
+}
+
+// the next step after this is the first cycle out of reset
+void Harness::release_reset() {
+  top->rst_ni = 1;
+  in_reset_ = false;
+  receiver.resync();
+  scoreboard.finish();
+  safety.reset_history();
+}
+
+ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int strobe, int gap) {
+  const int idle = gap >= 0 ? gap : std::uniform_int_distribution<int>(0, options.max_apb_gap)(random);
+  top->psel_i = 0;
+  top->penable_i = 0;
+  run(static_cast<uint64_t>(idle));
+
+  top->psel_i = 1;
+  top->penable_i = 0;
+  top->pwrite_i = write_access;
+  top->paddr_i = address & 0xFFF;
+  top->pwdata_i = write_access ? data : random();
+  top->pstrb_i = write_access ? (strobe & 0xF) : 0;
+  top->pprot_i = random() & 7;
+  step();
+
+  ApbResult result;
+  top->penable_i = 1;
+  for (;;) {
+    step();
+    if (sampled_ready_) break;
+    if (++result.waits > 8192) abort_test("APB access to 0x" + std::to_string(address) + " never completed");
+  }
+  result.data = sampled_data_;
+  result.error = sampled_error_;
+  result.done_cycle = cycle;
+  top->psel_i = 0;
+  top->penable_i = 0;
+  return result;
+}
+
+uint32_t Harness::read(uint32_t address) {
+  const ApbResult result = apb(false, address, 0);
+  char text[96];
+  std::snprintf(text, sizeof text, "read of 0x%03X completes without PSLVERR", address);
+  expect(!result.error, text);
+  return result.data;
+}
+
+void Harness::write(uint32_t address, uint32_t data) {
+  const ApbResult result = apb(true, address, data);
+  char text[96];
+  std::snprintf(text, sizeof text, "write of 0x%08X to 0x%03X completes without PSLVERR", data, address);
+  expect(!result.error, text);
+  if (address == kRegCtrl) ctrl_shadow = data & ~kCtrlSoftReset;
+}
+
+void Harness::set_disable(uint32_t mask) {
+  write(kRegElecDisable, mask);
+  if (options.verbose) std::printf("NOTE: cycle %llu ELEC_DISABLE = 0x%06X\n", static_cast<unsigned long long>(cycle), mask);
+  disable_shadow = mask;
+  scoreboard.set_disable(mask, cycle);
+  safety.disable_history.push_back({cycle, mask});
+}
+
+void Harness::expect(bool condition, const std::string& what) {
+  ++checks_;
+  if (condition) return;
+  failures_.push_back(what);
+  if (failures_.size() <= 30)
+    std::printf("CHECK FAILED at cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
+}
+
+void Harness::note(const std::string& text) { std::printf("NOTE: %s\n", text.c_str()); }
+
+long Harness::errors() const {
+  return static_cast<long>(failures_.size() + safety.errors.size() + scoreboard.errors());
+}
+
+std::string Harness::arg(const std::string& name, const std::string& fallback) const {
+  const std::string prefix = "+" + name + "=";
+  for (auto& text : options.args)
+    if (text.rfind(prefix, 0) == 0) return text.substr(prefix.size());
+  return fallback;
+}
+
+bool Harness::boot() {
+  hold_reset(16);
+  expect(!top->pready_o && !top->pslverr_o && !top->prdata_o && !top->irq_o && !top->pdm_clk_o &&
+             !top->link_tx_o && top->mute_o,
+         "outputs at their reset values while rst_ni is low");
+  release_reset();
+
+  // the internal reset is released two cycles after rst_ni rises, and the next cycle may start a transfer
+  run(2);
+  const ApbResult first = apb(false, kRegId, 0, 0xF, 0);
+  expect(!first.error && first.data == kBlockId && first.waits == 0,
+         "ID read in the first cycle after reset is served normally");
+  const ApbResult status = apb(false, kRegStatus, 0, 0xF, 0);
+  char text[96];
+  std::snprintf(text, sizeof text, "STATUS after reset shows only MUTED and INIT_BUSY (read 0x%X)", status.data);
+  expect(!status.error && (status.data & ~kStatusInitBusy) == kStatusMuted, text);
+  const ApbResult early_coef = apb(false, kRegCoefData, 0, 0xF, 0);
+  if (status.data & kStatusInitBusy)
+    expect(early_coef.error, "COEF_DATA refused while the RAMs are cleared");
+  const ApbResult fault = apb(false, kRegFaultStatus, 0, 0xF, 0);
+  std::snprintf(text, sizeof text, "FAULT_STATUS resets to 0x20, link lost (read 0x%X)", fault.data);
+  expect(!fault.error && fault.data == 0x20, text);
+  expect(!top->irq_o, "irq_o low after reset");
+
+  // poll back to back, so the coefficient access falls right after the clearing ends
+  bool ready = false;
+  const uint64_t limit = cycle + 40000;
+  while (!ready && cycle < limit) ready = !(apb(false, kRegStatus, 0, 0xF, 0).data & kStatusInitBusy);
+  expect(ready, "RAM initialization ends within 40000 cycles");
+
+  // review finding 6: a coefficient access right after initialization sees a zero word
+  const ApbResult coef = apb(false, kRegCoefData, 0, 0xF, 0);
+  expect(!coef.error && coef.data == 0, "coefficient word 0 reads zero right after initialization");
+  expect(!(read(kRegFaultStatus) & 0x1F), "no sticky fault after initialization from random RAM contents");
+  return ready;
+}
+
+bool Harness::load_coefficients(const std::vector<uint32_t>& words, const std::vector<int>& streams) {
+  uint32_t select0 = 0;
+  uint32_t select1 = 0;
+  for (int c = 0; c < 24; ++c) {
+    const uint32_t code = static_cast<uint32_t>(streams.empty() ? 0 : streams[c]) & 3u;
+    if (c < 16) select0 |= code << (2 * c);
+    else select1 |= code << (2 * (c - 16));
+  }
+  write(kRegStreamSel0, select0);
+  write(kRegStreamSel1, select1);
+  write(kRegCoefAddr, 0x80000000u);
+  long refused = 0;
+  for (size_t i = 0; i < words.size(); ++i) refused += apb(true, kRegCoefData, words[i]).error;
+  expect(refused == 0, "every coefficient write accepted");
+
+  // spot check by reading back a few words
+  bool match = true;
+  for (uint32_t address : {0u, 127u, 1000u, 3071u}) {
+    if (address >= words.size()) continue;
+    write(kRegCoefAddr, address);
+    match = match && read(kRegCoefData) == words[address];
+  }
+  expect(match, "coefficient words read back as written");
+  return refused == 0 && match;
+}
+
+bool Harness::commit(const MapDesc& map, bool expect_accept, int* reason) {
+  const std::string model_reason = check_map(map);
+  if (expect_accept && !model_reason.empty()) abort_test("test built an invalid map: " + model_reason);
+  const MapImage image = build_image(map);
+  for (int i = 0; i < kMapWords; ++i) write(kRegMapStaging + 4u * i, image[i]);
+  write(kRegMapCommit, kCommitKey);
+  const uint64_t commit_cycle = cycle;
+  if (options.verbose)
+    std::printf("NOTE: cycle %llu commit of a %s map, %d channels, F = %d, P = %d\n",
+                static_cast<unsigned long long>(cycle), map.strategy == kCis ? "CIS" : "n-of-m", derive(map).chan_count,
+                map.frame_slots, derive(map).pulses_per_frame);
+  // known to the scoreboard at once, because its frames may close before the check result is polled
+  scoreboard.add_map(map, commit_cycle);
+  uint32_t status = 0;
+  const bool done = run_until(
+      [&] {
+        status = read(kRegMapStatus);
+        return !(status & kMapStatusBusy);
+      },
+      100000);
+  expect(done, "map check finishes");
+  const bool accepted = status & kMapStatusAccepted;
+  if (reason) *reason = static_cast<int>((status >> 2) & 0x1F);
+  expect(accepted == expect_accept, expect_accept ? "map accepted" : "map rejected");
+  if (!accepted) scoreboard.drop_last_map();
+  if (accepted) {
+    safety.maps.push_back(map);
+    safety.map_cycles.push_back(commit_cycle);
+  }
+  return accepted;
+}
+
+bool Harness::start_run(uint32_t extra_ctrl) {
+  write(kRegCtrl, kCtrlRun | extra_ctrl);
+  return true;
+}
+
+bool Harness::wait_for_stim(uint64_t timeout_cycles) {
+  const long before = safety.stats.stim;
+  return run_until([&] { return safety.stats.stim > before; }, timeout_cycles);
+}
+
+int Harness::finish() {
+  scoreboard.finish();
+  if (arg("dump_frames", "0") == "1") {
+    FILE* file = std::fopen((options.out_dir + "/frames.csv").c_str(), "w");
+    if (file) {
+      std::fprintf(file, "start_cycle,slot,kind,first_slot,electrode,level,width,gap,muted,cmd_seq,cmd_opcode\n");
+      for (auto& frame : frames)
+        std::fprintf(file, "%llu,%ld,%d,%d,%d,%d,%d,%d,%d,%d,%d\n", static_cast<unsigned long long>(frame.start_cycle),
+                     frame.slot, frame.kind(), frame.first_slot(), frame.electrode(), frame.level(), frame.phase_width(),
+                     frame.phase_gap(), frame.mute_at_start, frame.cmd_seq(), frame.cmd_opcode());
+      std::fclose(file);
+    }
+  }
+  const long total_checks = checks();
+  std::printf("SUMMARY %s seed %u: cycles %llu, frames %ld (stim %ld, idle %ld, cmd %ld), playing frames %ld, "
+              "scored levels %ld (worst %.2f steps outside the model range), overlaps %ld, rate violations %ld, "
+              "checks %ld, errors %ld\n",
+              options.test.c_str(), options.seed, static_cast<unsigned long long>(cycle), receiver.frames,
+              safety.stats.stim, safety.stats.idle, safety.stats.cmd, scoreboard.playing_frames,
+              scoreboard.levels_scored, scoreboard.level_worst, safety.stats.overlaps,
+              safety.stats.rate_violations + safety.stats.interval_violations, total_checks, errors());
+  std::map<std::string, long> cover = scoreboard.cover;
+  cover["CMD frame RELOCK"] += implant.relock_commands;
+  cover["CMD frame host command"] += implant.commands_received - implant.relock_commands;
+  cover["command repeated by retry"] += implant.duplicates;
+  cover["back frame corrupted"] += implant.back_errors_injected;
+  cover["frame cut by a reset"] += receiver.cut_frames;
+  cover["mute edge"] += static_cast<long>(mute_edges.size());
+  for (auto& entry : cover)
+    if (entry.second) std::printf("COVER %s: %ld\n", entry.first.c_str(), entry.second);
+  const bool pass = errors() == 0 && total_checks > 0;
+  if (!pass && total_checks == 0) std::printf("no check ran\n");
+  std::printf("%s %s\n", pass ? "PASS" : "FAIL", options.test.c_str());
+  return pass ? 0 : 1;
+}
+
+}  // namespace blw

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Runs every test of a list, several at a time, and prints "N passed, N failed"
+set -u
+
+list=$1
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build_dir=${BUILD_DIR:-$root/build/harness}
+sim_name=${SIM_NAME:-verilator}
+binary=$build_dir/$sim_name/blw_harness
+limit=${TEST_TIME_LIMIT:-600}
+jobs=${TEST_JOBS:-$(nproc)}
+run_dir=$build_dir/$sim_name/run
+
+if [ ! -x "$binary" ]; then
+  echo "FAIL build: $binary missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+run_one() {
+  local name=$1 seed=$2 rest=$3
+  local out=$run_dir/${name}_$seed
+  [ "$name" = chain_model ] && out=$run_dir/chain_model_${rest}_$seed
+  mkdir -p "$out"
+  local start status
+  start=$(date +%s)
+  if [ "$name" = chain_model ]; then
+    # scores the levels that an earlier test of the list recorded
+    python3 "$root/dv/model/chain_model.py" "$run_dir/${rest}_$seed/$rest" > "$out/run.log" 2>&1
+  else
+    # shellcheck disable=SC2086
+    timeout "$limit" "$binary" "$name" +seed="$seed" +outdir="$out" $rest > "$out/run.log" 2>&1
+  fi
+  status=$?
+  [ $status -eq 124 ] && echo "wall-clock limit of $limit s reached" >> "$out/run.log"
+  if [ $status -eq 0 ] && grep -q "^PASS" "$out/run.log"; then
+    echo "PASS $(( $(date +%s) - start ))" > "$out/result"
+  else
+    echo "FAIL $(( $(date +%s) - start ))" > "$out/result"
+  fi
+}
+
+entries=()
+while read -r name seed rest; do
+  case "$name" in ''|'#'*) continue ;; esac
+  entries+=("$name|$seed|$rest")
+done < "$list"
+
+# simulations first, several at a time, then the model runs that read their recordings
+for pass in simulation model; do
+  for entry in "${entries[@]}"; do
+    IFS='|' read -r name seed rest <<< "$entry"
+    if { [ $pass = simulation ] && [ "$name" = chain_model ]; } || { [ $pass = model ] && [ "$name" != chain_model ]; }; then
+      continue
+    fi
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_one "$name" "$seed" "$rest" &
+  done
+  wait
+done
+
+passed=0
+failed=0
+for entry in "${entries[@]}"; do
+  IFS='|' read -r name seed rest <<< "$entry"
+  out=$run_dir/${name}_$seed
+  [ "$name" = chain_model ] && out=$run_dir/chain_model_${rest}_$seed
+  read -r verdict seconds < "$out/result"
+  label="$name${rest:+ $rest} seed $seed"
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    echo "PASS $label (${seconds} s)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $label (${seconds} s, log $out/run.log)"
+    grep -E "CHECK FAILED|SCOREBOARD ERROR|IMPLANT CHECK|^ERROR|aborted|%Error|Assertion|FAIL chain" "$out/run.log" | head -5 | sed 's/^/    /'
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

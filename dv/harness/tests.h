@@ -1,0 +1,19 @@
+// Top-level test table
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "harness.h"
+
+namespace blw {
+
+struct TestEntry {
+  const char* name;
+  int (*body)(Harness&);
+  uint64_t watchdog_cycles;
+};
+
+const std::vector<TestEntry>& test_table();
+
+}  // namespace blw
