@@ -17,6 +17,7 @@ swap. Each unit has a bit-true description of its own.
    design_review
    verification
    protocol
+   formal
    units/audio
    units/filterbank
    units/frame

@@ -4,10 +4,13 @@ chk/blw_beamformer_chk.sv
 chk/blw_chan_select_chk.sv
 chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
+chk/blw_cover_top.sv
 chk/blw_envelope_chk.sv
 chk/blw_event_log_chk.sv
+chk/blw_event_log_formal_chk.sv
 chk/blw_fault_ctrl_chk.sv
 chk/blw_fifo_chk.sv
+chk/blw_fifo_formal_chk.sv
 chk/blw_filterbank_chk.sv
 chk/blw_frontend_chk.sv
 chk/blw_halfband_dec_chk.sv
@@ -15,11 +18,14 @@ chk/blw_i2s_rx_chk.sv
 chk/blw_link_framer_chk.sv
 chk/blw_link_super_chk.sv
 chk/blw_loudness_chk.sv
+chk/blw_map_banks_formal_chk.sv
 chk/blw_map_checker_chk.sv
+chk/blw_map_swap_formal_chk.sv
 chk/blw_mic_health_chk.sv
 chk/blw_noise_red_chk.sv
 chk/blw_pdm_rx_chk.sv
 chk/blw_ram_1p_chk.sv
 chk/blw_ram_2p_chk.sv
 chk/blw_scheduler_chk.sv
+chk/blw_scheduler_formal_chk.sv
 chk/blw_timebase_chk.sv

@@ -23,3 +23,6 @@
 ../../../rtl/chk/blw_fault_ctrl_chk.sv
 ../../../rtl/chk/blw_event_log_chk.sv
 tb_control.sv
+../../../rtl/chk/blw_event_log_formal_chk.sv
+../../../rtl/chk/blw_map_swap_formal_chk.sv
+../../../rtl/chk/blw_map_banks_formal_chk.sv

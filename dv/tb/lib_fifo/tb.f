@@ -2,3 +2,4 @@
 ../../../rtl/lib/blw_fifo.sv
 ../../../rtl/chk/blw_fifo_chk.sv
 tb_lib_fifo.sv
+../../../rtl/chk/blw_fifo_formal_chk.sv

@@ -8,3 +8,4 @@
 ../../../rtl/link/blw_scheduler.sv
 ../../../rtl/chk/blw_scheduler_chk.sv
 tb_scheduler.sv
+../../../rtl/chk/blw_scheduler_formal_chk.sv

@@ -1,0 +1,260 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that random simulation reaches least often:
+ordering, exclusive ownership of the map banks, nothing lost or duplicated, and progress
+within a bound. Each proof runs on one unit, the RTL exactly as it is in ``rtl/``, made
+small through its parameters where it has them. A harness module under
+``dv/formal/<name>/`` instantiates the unit, ties its inputs to free values under
+assumptions taken from :doc:`interface` and the unit descriptions, and states every
+property as an immediate assertion in a clocked block. Yosys reads the sources with its
+built-in SystemVerilog front end, which takes assertions only in that form.
+
+Every property except two (marked in the tables) also exists as a concurrent SVA
+assertion in a bound checker under ``rtl/chk``, so that the unit testbenches check it in
+simulation at full size. Where the
+unit's own checker already held the property, the tables below name that assertion.
+The new ones are in the ``blw_<unit>_formal_chk`` checkers.
+
+Running the proofs
+------------------
+
+``make -C dv/formal run BUILD=<dir>`` runs every proof and cover task, writes one result
+line per task, and fails unless every task reports PASS. A failed, unknown or timed-out
+result counts as a failure, and so does a task that cannot run at all. Every task has a
+time-out of 600 s. Unbounded proofs use either ``abc pdr`` or k-induction with
+``smtbmc`` and yices. k-induction proves the property for every depth, and the depth
+given with it is only the induction length. Each proof has a cover task next to it that
+must reach a few interesting states, so that an assumption that rules out all useful
+behaviour shows up as a failure.
+
+The run times below were measured by ``make -C dv/formal run -j4`` on the project's
+build machine, where all tasks together took 25 s of wall time. They vary by a factor of
+about two with the machine's load.
+
+==========================  ============================  ==========
+Task                        Engine                        Run time
+==========================  ============================  ==========
+fifo prove                  abc pdr                       3 s
+fifo cover                  smtbmc yices, depth 16        2 s
+event_log prove             smtbmc yices, k-induction 10  8 s
+event_log cover             smtbmc yices, depth 24        2 s
+map_swap order_alternate    abc pdr                       1 s
+map_swap order_free         abc pdr                       1 s
+map_swap banks              smtbmc yices, k-induction 3   22 s
+map_swap cover              smtbmc yices, depth 20        12 s
+scheduler prove             abc pdr                       8 s
+scheduler cover             smtbmc yices, depth 24        6 s
+==========================  ============================  ==========
+
+FIFO
+----
+
+The harness runs ``blw_fifo`` at ``Depth`` = 4 and ``Width`` = 4 and follows one
+tracked word. A free input picks any word that is pushed. The harness remembers its
+value and counts the words ahead of it, one less on every pop. The word must sit at the
+head with its own value when none is ahead, and it can never be counted ahead of the
+level. Because the tracked word can be any word, the i-th pop returns the i-th push, so
+nothing is lost, duplicated or reordered. The environment keeps the use rules of the
+FIFO (no push into a full FIFO without a pop, no pop from an empty one).
+
+========================================  =========  =================  ==========================
+Property                                  Kind       Formal assertion   SVA assertion
+========================================  =========  =================  ==========================
+The tracked word is at the head with its  unbounded  ``head_value_a``,   ``fifo_head_a``
+own value when no word is ahead of it                ``in_fifo_a``
+Level follows pushes and pops             unbounded  ``level_a``         ``a_level_step``,
+                                                                         ``fifo_level_a``
+Level at most the depth                   unbounded  ``level_range_a``   ``a_level_range``
+Full and empty agree with the level       unbounded  ``full_a``,         ``a_full_flag``,
+                                                     ``empty_a``         ``a_empty_flag``
+========================================  =========  =================  ==========================
+
+``fifo_head_a`` compares the head with a shadow queue, which in simulation checks every
+word instead of one tracked word.
+
+Event log
+---------
+
+The harness runs ``blw_event_log`` with 3 sources and ``Depth`` = 8, so the last four
+entries are reserved for fault records as in the full-size log. Sources keep an event
+until it is taken, as the event interface requires. The harness has its own model of
+the arbitration (faults first, then the lowest source index) and of the log level and
+drop counter from the rule in :doc:`units/control` (a record is stored below
+``Depth`` - 4 entries, a fault record below ``Depth``). The record order is checked with
+one tracked record, picked by a free input among the stored ones, as for the FIFO.
+
+Two helper assertions reach into the log (the write pointer equals the read pointer plus
+the level, and the tracked record sits in its entry). They hold in every reachable
+state and make the induction start from reachable states only.
+
+=============================================  =========  ======================  ==============================
+Property                                       Kind       Formal assertion        SVA assertion
+=============================================  =========  ======================  ==============================
+A taken fault is stored while the log holds    unbounded  ``fault_kept_a``        ``log_fault_kept_a``
+fewer than ``Depth`` records
+A non-fault record never takes a reserved      unbounded  ``plain_reserve_a``     ``log_plain_reserve_a``
+entry
+A taken event is stored or the drop counter    unbounded  ``no_silent_loss_a``,   ``log_no_silent_loss_a``
+moves (unless saturated)                                  ``dropped_a``
+Level follows the storage rule                 unbounded  ``level_a``             ``log_level_a``
+Grant goes to a fault first, then the lowest   unbounded  ``grant_a``,            ``log_grant_order_a``
+index                                                     ``taken_a``
+Records leave in the order they were stored,   unbounded  ``head_a``,             ``log_head_a``
+with their own timestamp and event                        ``in_log_a``
+=============================================  =========  ======================  ==============================
+
+Taken together, the first two rows mean that with the log full of non-fault records up
+to the reserved entries, the next four fault events are all stored.
+
+Map swap and map banks
+----------------------
+
+The harness connects ``blw_map_swap`` to ``blw_map_banks`` as control does. A free input
+picks one map word, and the harness reads it from the compute bank through the host read
+port and from the playout bank through the sweep port. The environment follows control.
+The staging bank is written and a check passes only while no swap is pending, because
+APB answers a staging write with PSLVERR then and a commit cannot start a check. A
+compute tick (phase 512) and a playout tick (phase 0) never fall in the same cycle.
+
+We run the order properties twice. In ``order_free`` the ticks come in any order, which
+covers a soft datapath reset that restarts the timebase while control keeps its banks.
+In ``order_alternate`` every compute tick is followed by its playout tick before the
+next compute tick, as the timebase produces them, and the progress properties are added.
+The ``banks`` task adds the two 4096-bit banks and proves that the views in use hold
+still, with free tick order.
+
+================================================  =========  ===========================  ============================
+Property                                          Kind       Formal assertion             SVA assertion
+================================================  =========  ===========================  ============================
+No host or checker write reaches the compute or   unbounded  ``write_compute_a``,         ``banks_write_free_a``
+playout bank while it is in use                              ``write_playout_a``
+A bank word and the derived values of a side in   unbounded  ``compute_word_a``,          none (see below)
+use do not change until that side switches                   ``playout_word_a``,
+                                                             ``compute_derived_a``,
+                                                             ``playout_derived_a``
+Both sides use one bank whenever no swap is in    unbounded  ``roles_a``                  ``swap_roles_a``
+progress
+The compute side switches only on a compute tick  unbounded  ``compute_at_tick_a``        ``swap_compute_at_tick_a``
+with a swap pending
+The playout side switches only on a playout tick  unbounded  ``playout_at_tick_a``,       ``swap_playout_at_tick_a``,
+to the bank the compute side already uses, or                ``playout_follows_a``        ``swap_playout_follows_a``
+together with it while no map is in use
+A passing commit leaves a swap pending            unbounded  ``pending_set_a``            ``swap_pending_set_a``
+Progress: the compute side takes a pending swap   unbounded  ``compute_progress_a``       ``swap_compute_progress_a``
+on the next compute tick
+Progress: the playout side takes it on the        unbounded  ``playout_progress_a``       ``swap_playout_progress_a``
+playout tick after that, and the swap is no
+longer pending
+================================================  =========  ===========================  ============================
+
+The two progress properties bound a swap to one compute tick and one playout tick after
+the commit, that is at most F + 2 slots. Under free tick order they do not hold, because
+a playout tick lost to a soft reset delays the playout side until the next one. The
+swap then waits and stays safe, which ``order_free`` proves.
+
+The stability of the views in use has no SVA form. The control testbench flips bits of
+the banks on purpose to test the CRC sweep, and a checker cannot tell such an upset
+from a write. The unnamed assertions at the top of ``blw_control_chk`` also check that
+no staging write happens during a check or a pending swap and that it never addresses a
+bank in use.
+
+Scheduler
+---------
+
+The scheduler has no size parameters, so this proof runs at full size. The harness
+drives ``blw_scheduler`` with free lists, free mute and fault inputs, a free
+event ``ready``, and free map views. The whole content of both views and
+``elec_disable`` changes freely in every cycle, and only the bank and valid bits of the
+views follow :doc:`interface` and :doc:`units/link`:
+
+* the compute view changes only in the cycle after a compute tick,
+* the playout view changes only in the cycle after a compute or playout tick, and only
+  to the compute view's bank and valid bit,
+* in the cycle after a playout tick the playout view equals the compute view.
+
+The map swap proof shows that control keeps these rules. The ticks are free too, except
+that a compute tick never falls on a slot tick, the playout tick is the second slot tick
+after a compute tick, and compute ticks are at least six slots apart (the smallest F).
+Slot ticks may follow each other in consecutive cycles, because the scheduler never
+reads the slot phase.
+
+The harness keeps its own model of the lists. A list starts at a compute tick and is
+poisoned by a ``fault_pulse`` from that tick up to the cycle before its playout tick. Its
+bank is the compute view's bank in the cycle after the tick. From its playout tick to
+the next one it is the list that may play.
+
+=================================================  =========  =======================  ================================
+Property                                           Kind       Formal assertion         SVA assertion
+=================================================  =========  =======================  ================================
+A slot is presented exactly on each slot tick      unbounded  ``slot_valid_a``         ``slot_on_tick_a``,
+                                                                                       ``slot_every_tick_a``
+At most one pulse per slot, only in a valid slot   unbounded  ``one_pulse_a``          ``stim_with_valid_a``
+No electrode twice within a frame                  unbounded  ``electrode_once_a``     ``electrode_once_per_frame_a``
+Pulse electrodes in range                          unbounded  ``electrode_range_a``    ``electrode_in_range_a``
+A poisoned list never plays                        unbounded  ``poisoned_silent_a``    ``sched_poisoned_silent_a``
+A pulse issues only under the bank its list was    unbounded  ``bank_view_a``          ``sched_bank_owned_a``
+computed with, as seen by the scheduler's checks
+The playout view the framer checks next cycle      unbounded  ``bank_owned_a``         none (formal only)
+shows the list's own bank
+=================================================  =========  =======================  ================================
+
+``bank_owned_a`` is the stronger form of ownership and depends on the view rules above.
+In simulation the scheduler testbench puts the playout view on a wrong bank for a whole
+slot, which breaks those rules on purpose, so we check only the same-cycle form there.
+
+Note that a ``fault_pulse`` in the very cycle of a playout tick does not poison the list
+that starts playing in that cycle. Its first pulse goes out in the same cycle as the
+fault, and the mute that control raises within one slot stops the rest of the frame.
+
+Simulation of the SVA assertions
+--------------------------------
+
+The new checkers are bound in the unit testbenches: ``blw_fifo_formal_chk`` in
+``lib_fifo``, ``blw_event_log_formal_chk``, ``blw_map_swap_formal_chk`` and
+``blw_map_banks_formal_chk`` in ``control``, and ``blw_scheduler_formal_chk`` in
+``scheduler``. Every one of these testbenches passes with them on all its seeds under the
+simulator and under Verilator.
+
+Deliberate test bugs
+--------------------
+
+To see that the proofs can fail, we applied one-line bugs by hand to copies of the RTL
+and ran the matching task once on each. These are deliberate test bugs, not part of the
+design, and no script in the project repeats them.
+
+==============  ==================================================  ===========================
+Unit            Deliberate bug                                      Result
+==============  ==================================================  ===========================
+blw_fifo        head read at the write pointer                      ``head_value_a`` fails
+blw_fifo        read pointer wraps after entry 2                    ``head_value_a`` fails
+blw_event_log   plain records allowed up to ``Depth`` - 3           ``level_a``,
+                                                                    ``plain_reserve_a`` fail
+blw_event_log   drops of fault records not counted                  ``dropped_a`` unproven
+blw_event_log   highest source index granted first                  ``grant_a`` fails
+blw_event_log   timestamp stored plus one                           ``head_a`` fails
+blw_scheduler   poisoned lists not checked at the boundary          ``poisoned_silent_a`` fails
+blw_scheduler   issue check ignores the list's bank                 ``bank_owned_a`` fails
+blw_scheduler   repeat check removed                                ``electrode_once_a`` fails
+blw_map_swap    compute side switches while the playout side waits  ``roles_a`` fails
+blw_map_swap    playout side switches on a pending swap             ``playout_at_tick_a`` fails
+blw_map_banks   bank 1 written when the playout side uses it        ``compute_word_a`` unproven
+==============  ==================================================  ===========================
+
+"Unproven" means the induction step failed while the base case, which is only as deep
+as the induction length, found no trace. The task then reports UNKNOWN, which the run
+target counts as a failure, but it gives no counterexample. In simulation the head-word
+bug in ``lib_fifo`` fired ``fifo_head_a``, and the pending-swap bug in ``control`` fired
+``swap_roles_a``, ``swap_playout_at_tick_a`` and ``swap_playout_follows_a``.
+
+Limits
+------
+
+* The FIFO and the event log are proven at small sizes only (4 and 8 entries). The
+  full-size units differ in their parameters alone.
+* The scheduler proof takes the map view rules as assumptions. They are proven for
+  ``blw_map_swap`` under alternating ticks, but the two proofs are not run together.
+* The map banks are proven against control's write rule as an assumption (no staging
+  write and no passing check while a swap is pending). The APB decode that enforces the
+  rule is checked only by simulation.
+* The rest of control, the framer and the selector have no formal proof.

@@ -1,0 +1,253 @@
+module blw_scheduler_formal
+  import blw_pkg::*;
+#(
+    parameter int unsigned MinFrameSlots = 6
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             slot_tick_i,
+    input logic                             compute_tick_i,
+    input logic                             playout_tick_i,
+    input logic         [   TimestampW-1:0] frame_count_i,
+    input logic                             list_valid_i,
+    input pulse_t                           list_pulse_i,
+    input logic                             list_done_i,
+    input logic         [  FrameSlotsW-1:0] list_count_i,
+    input logic                             compute_valid_i,
+    input logic                             compute_bank_i,
+    input map_fields_t                      compute_fields_i,
+    input map_derived_t                     compute_derived_i,
+    input logic                             playout_valid_i,
+    input logic                             playout_bank_i,
+    input map_fields_t                      playout_fields_i,
+    input map_derived_t                     playout_derived_i,
+    input logic         [NumElectrodes-1:0] elec_disable_i,
+    input logic                             mute_i,
+    input logic                             release_armed_i,
+    input logic                             fault_pulse_i,
+    input logic                             event_ready_i
+);
+
+  localparam int unsigned SlotCountW = $clog2(MinFrameSlots + 1);
+
+  blw_tick_if tick ();
+  blw_list_if list ();
+  blw_map_if compute_map ();
+  blw_map_if playout_map ();
+  blw_mute_if mute ();
+  blw_slot_if slot ();
+  blw_event_if events ();
+
+  assign tick.pdm_clk = 1'b0;
+  assign tick.pdm_fall_en = 1'b0;
+  assign tick.pdm_rise_en = 1'b0;
+  assign tick.slot_tick = slot_tick_i;
+  assign tick.slot_phase = '0;
+  assign tick.chip_en = 1'b0;
+  assign tick.bit_en = 1'b0;
+  assign tick.bt_sample_en = 1'b0;
+  assign tick.compute_tick = compute_tick_i;
+  assign tick.playout_tick = playout_tick_i;
+  assign tick.slot_count = '0;
+  assign tick.frame_count = frame_count_i;
+
+  assign list.valid = list_valid_i;
+  assign list.pulse = list_pulse_i;
+  assign list.done = list_done_i;
+  assign list.count = list_count_i;
+
+  assign compute_map.valid = compute_valid_i;
+  assign compute_map.bank = compute_bank_i;
+  assign compute_map.fields = compute_fields_i;
+  assign compute_map.derived = compute_derived_i;
+  assign compute_map.elec_disable = elec_disable_i;
+  assign playout_map.valid = playout_valid_i;
+  assign playout_map.bank = playout_bank_i;
+  assign playout_map.fields = playout_fields_i;
+  assign playout_map.derived = playout_derived_i;
+  assign playout_map.elec_disable = elec_disable_i;
+
+  assign mute.mute = mute_i;
+  assign mute.release_armed = release_armed_i;
+  assign mute.fault_pulse = fault_pulse_i;
+
+  assign events.ready = event_ready_i;
+
+  blw_scheduler u_scheduler (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .tick       (tick),
+      .list       (list),
+      .compute_map(compute_map),
+      .playout_map(playout_map),
+      .mute       (mute),
+      .slot       (slot),
+      .events     (events)
+  );
+
+  // Start in reset
+  logic started_q = 1'b0;
+  logic live_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    live_q    <= rst_ni;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // The compute tick is at phase 512, away from every slot tick. The playout tick is
+  // the second slot tick after it, and compute ticks are at least six slots apart.
+  logic [           1:0] playout_due_q;
+  logic [SlotCountW-1:0] slots_since_q;
+  logic                  computed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      playout_due_q <= '0;
+      slots_since_q <= '0;
+      computed_q    <= 1'b0;
+    end else if (compute_tick_i) begin
+      playout_due_q <= 2'd2;
+      slots_since_q <= '0;
+      computed_q    <= 1'b1;
+    end else if (slot_tick_i) begin
+      if (playout_due_q != '0) begin
+        playout_due_q <= playout_due_q - 1'b1;
+      end
+      if (slots_since_q != SlotCountW'(MinFrameSlots)) begin
+        slots_since_q <= slots_since_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!(compute_tick_i && slot_tick_i));
+    assume (playout_tick_i == (slot_tick_i && playout_due_q == 2'd1));
+    if (computed_q) begin
+      assume (!compute_tick_i || slots_since_q == SlotCountW'(MinFrameSlots));
+    end
+  end
+
+  // A side changes its view only in the cycle after its tick, the playout side only
+  // to the compute side's view, and the two agree after every playout tick.
+  logic compute_tick_q;
+  logic playout_tick_q;
+  logic compute_valid_q;
+  logic compute_bank_q;
+  logic playout_valid_q;
+  logic playout_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    compute_tick_q  <= compute_tick_i;
+    playout_tick_q  <= playout_tick_i;
+    compute_valid_q <= compute_valid_i;
+    compute_bank_q  <= compute_bank_i;
+    playout_valid_q <= playout_valid_i;
+    playout_bank_q  <= playout_bank_i;
+  end
+
+  always_comb begin
+    if (started_q && !compute_tick_q) begin
+      assume (compute_valid_i == compute_valid_q && compute_bank_i == compute_bank_q);
+    end
+    if (started_q && !compute_tick_q && !playout_tick_q) begin
+      assume (playout_valid_i == playout_valid_q && playout_bank_i == playout_bank_q);
+    end
+    if (started_q && (playout_valid_i != playout_valid_q || playout_bank_i != playout_bank_q)) begin
+      assume (playout_valid_i == compute_valid_i && playout_bank_i == compute_bank_i);
+    end
+    if (started_q && playout_tick_q) begin
+      assume (playout_valid_i == compute_valid_i && playout_bank_i == compute_bank_i);
+    end
+  end
+
+  // Poison and map bank of the list being filled and of the list playing
+  logic fill_poisoned_q;
+  logic fill_bank_q;
+  logic frame_poisoned_q;
+  logic frame_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_poisoned_q  <= 1'b0;
+      fill_bank_q      <= 1'b0;
+      frame_poisoned_q <= 1'b0;
+      frame_bank_q     <= 1'b0;
+    end else begin
+      if (compute_tick_i) begin
+        fill_poisoned_q <= fault_pulse_i;
+      end else if (fault_pulse_i) begin
+        fill_poisoned_q <= 1'b1;
+      end
+      if (compute_tick_q) begin
+        fill_bank_q <= compute_bank_i;
+      end
+      if (playout_tick_i) begin
+        frame_poisoned_q <= fill_poisoned_q;
+        frame_bank_q     <= fill_bank_q;
+      end
+    end
+  end
+
+  logic stim_poisoned;
+  logic stim_bank;
+  logic view_valid;
+  logic view_bank;
+
+  assign stim_poisoned = playout_tick_i ? fill_poisoned_q : frame_poisoned_q;
+  assign stim_bank = playout_tick_i ? fill_bank_q : frame_bank_q;
+  assign view_valid = playout_tick_i ? compute_valid_i : playout_valid_i;
+  assign view_bank = playout_tick_i ? compute_bank_i : playout_bank_i;
+
+  // Electrodes of the running frame
+  logic [NumElectrodes-1:0] used_q;
+  logic                     stim_q;
+  logic                     stim_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else if (slot.valid) begin
+      if (playout_tick_i) begin
+        used_q <= '0;
+      end
+      if (slot.stim && slot.electrode < ElecW'(NumElectrodes)) begin
+        used_q[slot.electrode] <= 1'b1;
+      end
+    end
+    stim_q      <= rst_ni && slot.stim;
+    stim_bank_q <= stim_bank;
+  end
+
+  // Properties
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && started_q) begin
+      slot_valid_a : assert (slot.valid == slot_tick_i);
+      one_pulse_a : assert (!slot.stim || slot.valid);
+      electrode_range_a : assert (!slot.stim || slot.electrode < ElecW'(NumElectrodes));
+      electrode_once_a : assert (!(slot.stim && !playout_tick_i) || !used_q[slot.electrode]);
+      poisoned_silent_a : assert (!(slot.stim && stim_poisoned));
+      bank_view_a : assert (!slot.stim || (view_valid && view_bank == stim_bank));
+    end
+    if (rst_ni && live_q) begin
+      bank_owned_a : assert (!stim_q || (playout_valid_i && playout_bank_i == stim_bank_q));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && started_q) begin
+      stim_c : cover (slot.stim && !slot.first_slot && used_q != '0);
+      swap_stim_c :
+      cover (slot.stim && playout_tick_i && frame_bank_q != fill_bank_q && frame_poisoned_q);
+    end
+  end
+
+  logic unused;
+  assign unused = ^{slot.level, events.valid, events.evt, mute.release_ok, list.ready};
+
+endmodule
