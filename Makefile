@@ -1,6 +1,7 @@
 # Billow-CI build and test entry points
 
 include tools/tools.mk
+include mk/coverage.mk
 
 BUILD ?= build
 TOP := blw_top
@@ -10,18 +11,20 @@ SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top test-top-long test-top-sim budget elab \
-        mutants model synth pnr clean help
+        coverage formal mutants model synth pnr clean help
 
 all: lint test elab
 
 # What continuous integration runs
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 help:
 	@echo "lint      Verilator -Wall and slang on the shipped build"
 	@echo "test      unit testbenches and top-level tests"
 	@echo "budget    error budget of the fixed-point chain"
 	@echo "elab      synthesis front end: no latch, loop, undriven or multiply driven net"
+	@echo "coverage  line, branch and cover-point coverage of the RTL under Verilator"
+	@echo "formal    SymbiYosys proofs of the FIFO, event log, map swap and scheduler"
 	@echo "mutants   one-line RTL faults against their catching tests"
 	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"
 	@echo "synth     full-size synthesis and timing (outside CI)"
@@ -66,6 +69,9 @@ elab:
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants --sim $(abspath $(SIM_UNIT))
+
+formal:
+	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal run
 
 model:
 	$(MAKE) -C dv/model/murphi BUILD=$(abspath $(BUILD))/model run

@@ -49,6 +49,13 @@ Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed),
 
 Harness::~Harness() {
   if (top) top->final();
+#if VM_COVERAGE
+  // A test can build a second model for a reference run, so each model gets its own file
+  static int coverage_files = 0;
+  const std::string suffix = coverage_files == 0 ? "" : "_" + std::to_string(coverage_files);
+  ++coverage_files;
+  context->coveragep()->write(options.out_dir + "/coverage" + suffix + ".dat");
+#endif
 }
 
 bool Harness::mute_at(uint64_t at) const {

@@ -1,0 +1,1 @@
+../../rtl/chk/blw_cover_top.sv
