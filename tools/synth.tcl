@@ -49,7 +49,7 @@ read_rtl -top $top -ignore_assertions [list_sources $file_list]
 set_keep_hierarchy $units
 read_sdc $sdc
 
-synthesize
+synthesize -stages $build/stages
 
 # Netlist and reports
 write_netlist -flat -paths $build/$top.v
