@@ -11,7 +11,7 @@ SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top test-top-long test-top-sim budget elab \
-        coverage formal mutants model synth pnr clean help
+        coverage formal mutants model synth pnr signoff clean help
 
 all: lint test elab
 
@@ -28,7 +28,8 @@ help:
 	@echo "mutants   one-line RTL faults against their catching tests"
 	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"
 	@echo "synth     full-size synthesis and timing (outside CI)"
-	@echo "pnr       layout of the whole block at both corners (outside CI)"
+	@echo "pnr       layout of the whole block at both corners, then sign-off (outside CI)"
+	@echo "signoff   equivalence, reset from X and a top-level test on the netlists (outside CI)"
 
 lint: lint-verilator lint-slang
 
@@ -81,6 +82,10 @@ synth:
 
 pnr:
 	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr
+
+# Sign-off steps alone, on the netlists of an earlier make pnr
+signoff:
+	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr-signoff
 
 clean:
 	rm -rf $(BUILD)

@@ -18,6 +18,7 @@ swap. Each unit has a bit-true description of its own.
    verification
    protocol
    formal
+   signoff
    units/audio
    units/filterbank
    units/frame

@@ -1,0 +1,2 @@
+-F ../sim/sram_models.f
+tb_gate_reset.sv
