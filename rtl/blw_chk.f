@@ -2,6 +2,7 @@ chk/blw_agc_chk.sv
 chk/blw_apb_regs_chk.sv
 chk/blw_beamformer_chk.sv
 chk/blw_chan_select_chk.sv
+chk/blw_chan_stream_chk.sv
 chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
 chk/blw_cover_top.sv

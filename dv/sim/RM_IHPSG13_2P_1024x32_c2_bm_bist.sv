@@ -40,88 +40,38 @@ module RM_IHPSG13_2P_1024x32_c2_bm_bist (
   localparam int Words = 1024;
   localparam int DataW = 32;
 
+  // Stored words, as the core holds them
   logic [DataW-1:0] memory[Words];
-  logic [DataW-1:0] a_dout_q;
-  logic [DataW-1:0] b_dout_q;
-  logic [DataW-1:0] a_written;
-  logic [DataW-1:0] b_written;
 
   export "DPI-C" function flip_bit;
 
-  function automatic int unsigned name_hash(string name);
-    int unsigned hash = 32'h811C9DC5;
-    for (int i = 0; i < name.len(); i++) begin
-      hash = (hash ^ 32'(name[i])) * 32'h01000193;
-    end
-    return hash;
-  endfunction
-
   // Invert one stored bit, as a soft error would
   function automatic void flip_bit(int addr, int bit_index);
-    if (addr < 0 || addr >= Words || bit_index < 0 || bit_index >= DataW) begin
-      $error("%m: flip_bit(%0d, %0d) out of range", addr, bit_index);
-    end else begin
-      memory[addr][bit_index] = ~memory[addr][bit_index];
-    end
+    u_core.flip_bit(addr, bit_index);
   endfunction
 
-  // Random power-up contents, drawn from the seed. The instance name is mixed in
-  // because some simulators give every instance of a module the same sequence.
-  initial begin
-    int unsigned salt;
-    salt = name_hash($sformatf("%m"));
-    for (int word = 0; word < Words; word++) begin
-      memory[word] = $urandom ^ (salt * (2 * word + 1));
-    end
-  end
-
-  assign a_written = (memory[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
-  assign b_written = (memory[B_ADDR] & ~B_BM) | (B_DIN & B_BM);
+  // Random contents, salted with this instance's name
+  initial u_core.power_up($sformatf("%m"));
 
   // Collisions between the ports are left to the wrapper checker, as the macro has no handling for them
-  always @(posedge A_CLK) begin
-    if (A_MEN) begin
-      if (A_DLY !== 1'b1) begin
-        $error("%m: A_DLY must be tied high");
-      end
-      if (A_WEN) begin
-        memory[A_ADDR] <= a_written;
-      end
-      if (A_REN) begin
-        a_dout_q <= A_WEN ? a_written : memory[A_ADDR];
-      end
-    end
-  end
-
-  always @(posedge B_CLK) begin
-    if (B_MEN) begin
-      if (B_DLY !== 1'b1) begin
-        $error("%m: B_DLY must be tied high");
-      end
-      if (B_WEN) begin
-        memory[B_ADDR] <= b_written;
-      end
-      if (B_REN) begin
-        b_dout_q <= B_WEN ? b_written : memory[B_ADDR];
-      end
-    end
-  end
-
-  // BIST mode is not modelled
-  always @(posedge A_CLK) begin
-    if (A_BIST_EN !== 1'b0 || A_BIST_MEN !== 1'b0) begin
-      $error("%m: BIST port A used");
-    end
-  end
-
-  always @(posedge B_CLK) begin
-    if (B_BIST_EN !== 1'b0 || B_BIST_MEN !== 1'b0) begin
-      $error("%m: BIST port B used");
-    end
-  end
-
-  assign A_DOUT = a_dout_q;
-  assign B_DOUT = b_dout_q;
+  blw_sram_model #(
+      .Words(Words),
+      .DataW(DataW),
+      .Ports(2)
+  ) u_core (
+      .clk_i     ({B_CLK, A_CLK}),
+      .men_i     ({B_MEN, A_MEN}),
+      .wen_i     ({B_WEN, A_WEN}),
+      .ren_i     ({B_REN, A_REN}),
+      .addr_i    ({B_ADDR, A_ADDR}),
+      .din_i     ({B_DIN, A_DIN}),
+      .dly_i     ({B_DLY, A_DLY}),
+      .dout_o    ({B_DOUT, A_DOUT}),
+      .bm_i      ({B_BM, A_BM}),
+      .bist_en_i ({B_BIST_EN, A_BIST_EN}),
+      .bist_men_i({B_BIST_MEN, A_BIST_MEN}),
+      .memory_o  (memory)
+  );
 
   logic unused_bist;
   assign unused_bist = ^{

@@ -20,12 +20,8 @@ module blw_chan_select_chk
     input logic                             qualify_i
 );
 
-  localparam logic [ChanW-1:0] LastChan = ChanW'(NumChannels - 1);
-
-  logic                     in_fire;
   logic                     list_fire;
   logic                     done_fire;
-  logic [        ChanW-1:0] in_expected_q;
   logic [NumElectrodes-1:0] used_q;
   logic [  NumChannels-1:0] chan_used_q;
   logic [  FrameSlotsW-1:0] entries_q;
@@ -41,22 +37,17 @@ module blw_chan_select_chk
     end
   end
 
-  assign in_fire   = in_valid_i && in_ready_i;
   assign list_fire = list_valid_i && list_ready_i;
   assign done_fire = list_done_i && list_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      in_expected_q <= '0;
       used_q <= '0;
       chan_used_q <= '0;
       entries_q <= '0;
       any_q <= 1'b0;
       last_slot_q <= '0;
     end else begin
-      if (in_fire) begin
-        in_expected_q <= in_last_i ? '0 : in_chan_i + 1'b1;
-      end
       if (done_fire) begin
         used_q <= '0;
         chan_used_q <= '0;
@@ -76,19 +67,21 @@ module blw_chan_select_chk
     end
   end
 
+  // Channel stream
+  blw_chan_stream_chk #(
+      .DataT(loud_result_t),
+      .Label("input")
+  ) u_in_stream_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_i),
+      .ready_i(in_ready_i),
+      .chan_i (in_chan_i),
+      .last_i (in_last_i),
+      .data_i (in_data_i)
+  );
+
   // Handshakes
-  a_in_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_i |=> in_valid_i && $stable(
-      {in_chan_i, in_last_i, in_data_i}
-  ))
-  else $error("%m: input record changed or dropped while stalled");
-
-  a_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_fire |-> in_chan_i == in_expected_q && in_last_i == (in_chan_i == LastChan))
-  else $error("%m: input channel %0d out of order", in_chan_i);
-
   a_list_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       list_valid_i && !list_ready_i |=> list_valid_i && $stable(

@@ -23,55 +23,38 @@ module blw_noise_red_chk
     input logic                      record_full_i
 );
 
-  localparam logic [ChanW-1:0] LastChan = ChanW'(NumChannels - 1);
-
-  logic             in_fire;
-  logic             out_fire;
-  logic [ChanW-1:0] in_expected_q;
-  logic [ChanW-1:0] out_expected_q;
+  logic in_fire;
+  logic out_fire;
 
   assign in_fire  = in_valid_i && in_ready_i;
   assign out_fire = out_valid_i && out_ready_i;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      in_expected_q  <= '0;
-      out_expected_q <= '0;
-    end else begin
-      if (in_fire) begin
-        in_expected_q <= in_last_i ? '0 : in_chan_i + 1'b1;
-      end
-      if (out_fire) begin
-        out_expected_q <= out_last_i ? '0 : out_chan_i + 1'b1;
-      end
-    end
-  end
+  // Channel streams
+  blw_chan_stream_chk #(
+      .DataT(env_result_t),
+      .Label("input")
+  ) u_in_stream_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_i),
+      .ready_i(in_ready_i),
+      .chan_i (in_chan_i),
+      .last_i (in_last_i),
+      .data_i (in_data_i)
+  );
 
-  // Handshakes
-  a_in_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_i |=> in_valid_i && $stable(
-      {in_chan_i, in_last_i, in_data_i}
-  ))
-  else $error("%m: input record changed or dropped while stalled");
-
-  a_out_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_i && !out_ready_i |=> out_valid_i && $stable(
-      {out_chan_i, out_last_i, out_data_i}
-  ))
-  else $error("%m: output record changed or dropped while stalled");
-
-  // Record order
-  a_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_fire |-> in_chan_i == in_expected_q && in_last_i == (in_chan_i == LastChan))
-  else $error("%m: input channel %0d out of order", in_chan_i);
-
-  a_out_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_fire |-> out_chan_i == out_expected_q && out_last_i == (out_chan_i == LastChan))
-  else $error("%m: output channel %0d out of order", out_chan_i);
+  blw_chan_stream_chk #(
+      .DataT(nr_result_t),
+      .Label("output")
+  ) u_out_stream_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(out_valid_i),
+      .ready_i(out_ready_i),
+      .chan_i (out_chan_i),
+      .last_i (out_last_i),
+      .data_i (out_data_i)
+  );
 
   // Buffers
   a_credit_bound :

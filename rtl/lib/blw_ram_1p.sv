@@ -16,6 +16,7 @@ module blw_ram_1p #(
   localparam int unsigned FlopBitsMax = 4096;
   localparam int unsigned MacroW = 64;
   localparam int unsigned LowDepth = 2048;
+  localparam int unsigned HighDepth = 1024;
 
   if (Depth * Width <= FlopBitsMax) begin : g_flops
 
@@ -105,51 +106,13 @@ module blw_ram_1p #(
       assign unused_addr = addr_i[10];
     end
 
-  end else if (Depth <= 1024 && Width <= MacroW) begin : g_macro_1k
+  end else if (Depth <= LowDepth && Width <= MacroW) begin : g_macro_single
 
-    logic [MacroW-1:0] din;
-    logic [MacroW-1:0] dout;
-    logic [       9:0] macro_addr;
+    localparam int unsigned MacroAddrW = (Depth <= HighDepth) ? 10 : 11;
 
-    always_comb begin
-      din = '0;
-      din[Width-1:0] = wdata_i;
-      macro_addr = '0;
-      macro_addr[AddrW-1:0] = addr_i;
-    end
-
-    RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i),
-        .A_WEN      (we_i),
-        .A_REN      (!we_i),
-        .A_ADDR     (macro_addr),
-        .A_DIN      (din),
-        .A_DLY      (1'b1),
-        .A_DOUT     (dout),
-        .A_BM       ({MacroW{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR(10'd0),
-        .A_BIST_DIN ({MacroW{1'b0}}),
-        .A_BIST_BM  ({MacroW{1'b0}})
-    );
-
-    assign rdata_o = dout[Width-1:0];
-
-    if (Width < MacroW) begin : g_unused
-      logic unused_dout;
-      assign unused_dout = ^dout[MacroW-1:Width];
-    end
-
-  end else if (Depth <= LowDepth && Width <= MacroW) begin : g_macro_2k
-
-    logic [MacroW-1:0] din;
-    logic [MacroW-1:0] dout;
-    logic [      10:0] macro_addr;
+    logic [    MacroW-1:0] din;
+    logic [    MacroW-1:0] dout;
+    logic [MacroAddrW-1:0] macro_addr;
 
     always_comb begin
       din = '0;
@@ -158,25 +121,48 @@ module blw_ram_1p #(
       macro_addr[AddrW-1:0] = addr_i;
     end
 
-    RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i),
-        .A_WEN      (we_i),
-        .A_REN      (!we_i),
-        .A_ADDR     (macro_addr),
-        .A_DIN      (din),
-        .A_DLY      (1'b1),
-        .A_DOUT     (dout),
-        .A_BM       ({MacroW{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR(11'd0),
-        .A_BIST_DIN ({MacroW{1'b0}}),
-        .A_BIST_BM  ({MacroW{1'b0}})
-    );
+    // The macro type is the only difference between the sizes
+    if (Depth <= HighDepth) begin : g_1k
+      RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
+          .A_CLK      (clk_i),
+          .A_MEN      (req_i),
+          .A_WEN      (we_i),
+          .A_REN      (!we_i),
+          .A_ADDR     (macro_addr),
+          .A_DIN      (din),
+          .A_DLY      (1'b1),
+          .A_DOUT     (dout),
+          .A_BM       ({MacroW{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({MacroAddrW{1'b0}}),
+          .A_BIST_DIN ({MacroW{1'b0}}),
+          .A_BIST_BM  ({MacroW{1'b0}})
+      );
+    end else begin : g_2k
+      RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
+          .A_CLK      (clk_i),
+          .A_MEN      (req_i),
+          .A_WEN      (we_i),
+          .A_REN      (!we_i),
+          .A_ADDR     (macro_addr),
+          .A_DIN      (din),
+          .A_DLY      (1'b1),
+          .A_DOUT     (dout),
+          .A_BM       ({MacroW{1'b1}}),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR({MacroAddrW{1'b0}}),
+          .A_BIST_DIN ({MacroW{1'b0}}),
+          .A_BIST_BM  ({MacroW{1'b0}})
+      );
+    end
 
     assign rdata_o = dout[Width-1:0];
 

@@ -7,6 +7,7 @@
 ../../../rtl/frame/blw_envelope.sv
 ../../../rtl/frame/blw_noise_red.sv
 ../../../rtl/chk/blw_fifo_chk.sv
+../../../rtl/chk/blw_chan_stream_chk.sv
 ../../../rtl/chk/blw_envelope_chk.sv
 ../../../rtl/chk/blw_noise_red_chk.sv
 tb_envelope_nr.sv

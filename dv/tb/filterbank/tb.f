@@ -11,6 +11,7 @@
 ../../../rtl/lib/blw_ram_2p.sv
 ../../../rtl/lib/blw_secded_enc.sv
 ../../../rtl/lib/blw_secded_dec.sv
+../../../dv/sim/blw_sram_model.sv
 ../../../dv/sim/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
 ../../../dv/sim/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
 ../../../dv/sim/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv

@@ -5,5 +5,6 @@
 ../../../rtl/frame/blw_loud_path_a.sv
 ../../../rtl/frame/blw_loud_path_b.sv
 ../../../rtl/frame/blw_loudness.sv
+../../../rtl/chk/blw_chan_stream_chk.sv
 ../../../rtl/chk/blw_loudness_chk.sv
 tb_loudness.sv
