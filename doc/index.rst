@@ -19,6 +19,7 @@ swap. Each unit has a bit-true description of its own.
    protocol
    formal
    signoff
+   mutants
    units/audio
    units/filterbank
    units/frame

@@ -12,6 +12,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.csv")
+MAX_WAIVERS = 2
+PROOF_SECONDS = 1800
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line; the first that applies is used
@@ -119,8 +121,9 @@ def draw(args):
 def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
-    for part in ("rtl", "dv/tb", "dv/sim", "dv/tests", "scripts"):
+    for part in ("rtl", "dv/tb", "dv/sim", "dv/tests", "dv/mutants", "scripts"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(dest, part))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(dest, "gold", "rtl"))
 
 
 def apply(dest, row):
@@ -139,16 +142,49 @@ def apply(dest, row):
     return True
 
 
+def read_keyed(name, fields):
+    path = os.path.join(ROOT, "dv", "mutants", name)
+    if not os.path.exists(path):
+        return {}
+    with open(path, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    for row in rows:
+        if any(not row.get(field) for field in fields):
+            raise SystemExit("%s: row %s lacks one of %s" % (name, row, ", ".join(fields)))
+    return {row["id"]: row for row in rows}
+
+
+def prove(dest, row, proof):
+    """Runs the equivalence proof of one mutant; only a finished proof that passed counts."""
+    source = os.path.join(ROOT, "dv", "mutants", proof)
+    workdir = os.path.join(dest, "eqy")
+    shutil.rmtree(workdir, ignore_errors=True)
+    try:
+        result = subprocess.run(["eqy", "-j", str(os.cpu_count() or 1), "-f", source, "-d", workdir],
+                                cwd=dest, capture_output=True, text=True, timeout=PROOF_SECONDS)
+        log = result.stdout + result.stderr
+        passed = result.returncode == 0 and "DONE (PASS" in log and os.path.exists(
+            os.path.join(workdir, "PASS"))
+    except (OSError, subprocess.TimeoutExpired) as error:
+        log = "proof did not finish: %s\n" % error
+        passed = False
+    with open(os.path.join(dest, "proof.log"), "w") as handle:
+        handle.write(log)
+    return passed
+
+
 def run(args):
     rows = read_table()
-    waived = {}
-    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.csv")
-    if os.path.exists(waiver_file):
-        with open(waiver_file, newline="") as handle:
-            waived = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    waived = {key: row["reason"] for key, row in read_keyed("waivers.csv", ("id", "reason")).items()}
+    equivalent = read_keyed("equivalent.csv", ("id", "proof", "reason"))
+    if len(waived) > MAX_WAIVERS:
+        print("mutants: %d waivers, at most %d are allowed" % (len(waived), MAX_WAIVERS))
+        return 1
     build = os.path.abspath(args.build)
-    killed = survived = broken = 0
+    killed = survived = broken = proved = unproved = 0
     survivors = []
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     for row in rows:
         dest = os.path.join(build, "m%s" % row["id"])
         copy_tree(dest)
@@ -163,7 +199,14 @@ def run(args):
         log = result.stdout + result.stderr
         with open(os.path.join(dest, "run.log"), "w") as handle:
             handle.write(log)
-        if result.returncode == 0:
+        if result.returncode == 0 and row["id"] in equivalent:
+            if prove(dest, row, equivalent[row["id"]]["proof"]):
+                state = "proved equivalent"
+                proved += 1
+            else:
+                state = "PROOF FAILED"
+                unproved += 1
+        elif result.returncode == 0:
             state = "waived" if row["id"] in waived else "SURVIVED"
             survived += row["id"] not in waived
             if row["id"] not in waived:
@@ -174,12 +217,13 @@ def run(args):
         else:
             state = "BUILD ERROR"
             broken += 1
-        print("mutant %s %-9s %s:%s %s -> %s" % (row["id"], state, row["file"], row["line"],
+        print("mutant %s %-17s %s:%s %s -> %s" % (row["id"], state, row["file"], row["line"],
                                                 row["old"].strip(), row["new"].strip()))
         shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
-    print("mutants: %d killed, %d survived, %d waived, %d did not build" %
-          (killed, survived, len([r for r in rows if r["id"] in waived]), broken))
-    return 0 if survived == 0 and broken == 0 else 1
+    print("mutants: %d killed, %d proved equivalent, %d survived, %d proofs failed, %d waived, "
+          "%d did not build" % (killed, proved, survived, unproved,
+                                len([r for r in rows if r["id"] in waived]), broken))
+    return 0 if survived == 0 and broken == 0 and unproved == 0 else 1
 
 
 def build_error(dest):
@@ -204,6 +248,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--only", help="comma-separated ids, to rerun a few rows")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -375,6 +375,15 @@ def build(out, seed):
     sched.run_pass(1, kind="tone")
     sched.emit("Z", 1)
 
+    # Output stall long enough to use up the MAC's result credits
+    sched.feed(6)
+    sched.run_pass(2)
+    sched.feed(6)
+    sched.run_pass(2, mid_gap=0)
+    sched.feed(6)
+    sched.run_pass(0, mid_gap=0)
+    sched.emit("Z", 1)
+
     sched.write_files()
 
     # Sanity on the model itself, not on the design

@@ -8,6 +8,8 @@ module tb_filterbank;
   localparam int unsigned PassCyclesMax = 3200;
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned SettleCycles = 100;
+  localparam int unsigned LongStallCycles = 4 * FirTaps;
+  localparam int unsigned PassCyclesStalled = 50_000;
   localparam int unsigned SampleMemDepth = 65536;
   localparam int unsigned MacroLowWords = 2048;
   localparam int unsigned HistSweepCycles = HistDepth;
@@ -90,6 +92,7 @@ module tb_filterbank;
   logic [ChanW-1:0] result_chan[$];
   logic [FbOutW-1:0] result_re[$];
   logic [FbOutW-1:0] result_im[$];
+  int unsigned result_cycle[$];
 
   // Every drive happens on the falling edge with blocking assignments, and a
   // handshake is recorded with the ready the DUT will see at the next rising edge
@@ -100,6 +103,8 @@ module tb_filterbank;
     end else if (stall_left > 0) begin
       stall_left--;
       ready = 1'b0;
+    end else if (ready_mode == 2) begin
+      ready = 1'b1;
     end else begin
       if ($urandom_range(199, 0) == 0) begin
         stall_left = $urandom_range(400, 50);
@@ -111,6 +116,7 @@ module tb_filterbank;
       result_chan.push_back(results.chan);
       result_re.push_back(results.data.re);
       result_im.push_back(results.data.im);
+      result_cycle.push_back(cycle);
       result_count++;
       last_result_cycle = cycle;
     end
@@ -288,6 +294,7 @@ module tb_filterbank;
     repeat (ResetCycles) begin
       @(negedge clk);
       check(!host.gnt, "host granted during reset");
+      check(!dut.u_mac.busy_o, "MAC busy during reset");
     end
     rst_n       = 1'b1;
     blk_rst_n   = 1'b1;
@@ -296,6 +303,7 @@ module tb_filterbank;
     @(negedge clk);
     while (init_busy) begin
       check(!host.gnt, "host granted while the RAMs are swept");
+      check(!dut.u_mac.busy_o, "MAC busy while the RAMs are swept");
       busy_cycles++;
       @(negedge clk);
     end
@@ -338,11 +346,14 @@ module tb_filterbank;
     int expected_im;
     int scanned;
     bit mid_done;
+    // Mode 2 holds ready low from the tick until the MAC has used up its
+    // output credits and must wait at a channel's first tap
     ready_mode = mode;
-    stall_left = 0;
+    stall_left = (mode == 2) ? LongStallCycles : 0;
     result_chan.delete();
     result_re.delete();
     result_im.delete();
+    result_cycle.delete();
     result_count = 0;
     tick.compute_tick = 1'b1;
     @(negedge clk);
@@ -351,6 +362,10 @@ module tb_filterbank;
     mid_done = (mid_gap == 0);
     mid_cycle = cycle;
     while (result_count < NumChannels || !mid_done) begin
+      if (cycle - tick_cycle > PassCyclesStalled) begin
+        fail($sformatf("pass gave %0d of %0d results", result_count, NumChannels));
+        break;
+      end
       if (!mid_done && cycle - tick_cycle >= mid_gap) begin
         drive_sample();
         mid_done  = 1'b1;
@@ -366,6 +381,18 @@ module tb_filterbank;
       end
       check(last_result_cycle - tick_cycle <= PassCyclesMax, $sformatf(
             "pass took %0d cycles", last_result_cycle - tick_cycle));
+    end
+    // With ready held high and no sample to write, the MAC issues one tap per
+    // cycle, so results leave exactly one channel length apart
+    if (mode == 0 && mid_gap == 0) begin
+      for (int chan = 1; chan < NumChannels && chan < result_cycle.size(); chan++) begin
+        check(result_cycle[chan] - result_cycle[chan-1] == FirTaps, $sformatf(
+              "channel %0d result came %0d cycles after the previous one, expected %0d",
+              chan,
+              result_cycle[chan] - result_cycle[chan-1],
+              FirTaps
+              ));
+      end
     end
     for (int chan = 0; chan < NumChannels; chan++) begin
       scanned = $fscanf(expected_fd, "%d %d\n", expected_re, expected_im);

@@ -1,0 +1,114 @@
+Mutation testing
+================
+
+We check the strength of the unit testbenches by planting one-line faults in the
+RTL and running each against the test that should catch it. These are deliberate
+test faults. Each one is applied to a copy of the source tree in the build folder,
+and the shipped RTL is never changed.
+
+Draw and table
+--------------
+
+``scripts/mutants.py draw`` lists every logic line of the files named in
+``dv/mutants/units.csv``, shuffles the control and the datapath lines separately with
+``shuf`` from a fixed seed, and takes half of the count from each. The first operator
+of a fixed list that changes a line gives its fault (for example ``==`` to ``!=``,
+``<`` to ``<=``, ``1'b0`` to ``1'b1``, or a dropped ``!``). The rows go into
+``dv/mutants/mutants.csv`` with the old text, the new text and the test, and the
+table is committed before any run. A row leaves the table only if it does not build
+or its line is gone, and a later draw only adds rows.
+
+Run
+---
+
+``make mutants`` copies ``rtl``, the testbenches, the SRAM models, the test inputs
+and the scripts into one folder per row, replaces the line and runs the row's unit
+test with every seed in the simulator. A row ends in one of these states:
+
+===================  ==============================================================
+State                Meaning
+===================  ==============================================================
+killed               the test failed with an error, an assertion or the cycle
+                     watchdog, and no compiler error was found in its logs
+proved equivalent    the test passed and the proof named in
+                     ``dv/mutants/equivalent.csv`` passed on this copy
+waived               the test passed and ``dv/mutants/waivers.csv`` gives a reason
+SURVIVED             the test passed, with no proof and no waiver
+PROOF FAILED         the proof did not pass, did not run or did not finish
+BUILD ERROR          the copy did not compile, which is never a kill
+===================  ==============================================================
+
+The run fails on any survivor, failed proof or build error, and when more than two
+rows are waived. ``--only`` reruns a few rows by id.
+
+A proof is an ``eqy`` script in ``dv/mutants/equiv``, run from the mutant's folder.
+Its gold design is read from an untouched copy of ``rtl`` in the same folder and its
+gate design from the mutated one, both with ``read_slang``. The unit is the top of
+both, and a unit with interface ports is wrapped in a flat-port shell
+(``noise_red_flat.sv``). Registers are matched by name and every partition is
+proved by SAT induction of depth 2. Only a run that prints a pass and leaves eqy's
+``PASS`` file counts, and a proof is stopped after 30 minutes and then fails.
+
+Outcome
+-------
+
+The table below gives the state of every row in ``make mutants``.
+
+====  =============  ==============================================================
+Id    Test           Outcome
+====  =============  ==============================================================
+1     link_super     killed
+2     link_super     killed
+3     map_checker    waived (see below)
+4     scheduler      killed
+5     map_checker    proved equivalent by ``equiv/5.eqy``
+6     control        killed
+7     chan_select    killed
+8     link_super     killed
+9     scheduler      killed
+10    map_checker    killed
+11    control        killed
+12    filterbank     killed
+13    framer         killed
+14    map_checker    killed
+15    map_checker    killed
+16    agc            killed
+17    envelope_nr    killed
+18    beamformer     killed
+19    agc            killed
+20    filterbank     killed by the idle checks of the MAC in reset and in the RAM sweep
+21    filterbank     killed
+22    decimator      proved equivalent by ``equiv/22.eqy``
+23    lib_exp2       killed
+24    loudness       killed
+25    filterbank     killed by the result spacing check of an always-ready pass
+26    envelope_nr    killed
+27    decimator      killed
+28    beamformer     killed
+29    filterbank     killed
+30    envelope_nr    proved equivalent by ``equiv/30.eqy``
+====  =============  ==============================================================
+
+Rows 5, 22 and 30 turn a loop bound ``<`` into ``<=``. The extra step only reads
+and writes one element past the end of an array, and an out-of-range write does
+nothing in SystemVerilog, so the proofs show that the unit's ports do not change.
+
+Row 20 sets the reset value of the MAC's first pipeline valid. The filterbank
+masks it at its own ports, because the history sweep after every reset holds off
+any pass for far longer than the three cycles the false valid lasts. The MAC's
+``busy_o`` is high in reset and for those cycles, though, so the filterbank
+testbench now checks that the MAC is idle throughout the reset and the sweep.
+
+Row 25 lets a channel start its first tap without a reserved output slot. Results
+stay correct, because the channel then waits for a credit at its second tap, but
+every channel loses a few cycles. The filterbank testbench now checks that an
+always-ready pass with no sample written during it delivers results exactly one
+channel length (128 cycles) apart. The testbench also runs two passes with the
+output ready held low for 512 cycles from the tick, which use up the MAC's credits.
+
+Row 3 is waived. It sets the reset value of ``elec_enable_q`` in the map checker to
+one, but the register is only read in the second half of an electrode step, and
+the first half always loads it, so no test can see the change. The equivalence
+check matches the register one to one with its gold copy, and its reset value
+differs, so the partitioned proof cannot pass. A sequential proof that carries the
+load-before-read ordering as an invariant has not been written.
