@@ -10,10 +10,12 @@ JOBS ?= $(shell nproc)
 DESIGN_FILES ?= -F $(ROOT)/rtl/blw.f -F $(ROOT)/rtl/blw_chk.f -F $(ROOT)/dv/sim/sram_models.f
 HARNESS_SOURCES := $(wildcard $(ROOT)/dv/harness/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp)
 HARNESS_HEADERS := $(wildcard $(ROOT)/dv/harness/*.h) $(wildcard $(ROOT)/dv/model/*.h)
+PUBLIC_CONFIG := $(ROOT)/dv/harness/public.vlt
+DESIGN_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/dv/sim/*.sv $(ROOT)/dv/sim/*.f)
 OBJ_DIR := $(BUILD_DIR)/$(SIM_NAME)
 BINARY := $(OBJ_DIR)/blw_harness
 
-VFLAGS := --cc --exe --build --assert --timing -Wno-fatal \
+VFLAGS := --cc --exe --build --assert --timing --vpi -Wno-fatal \
   --top-module blw_top --x-assign unique --x-initial unique \
   -j $(JOBS) --Mdir $(OBJ_DIR) -o blw_harness \
   -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness" \
@@ -23,9 +25,9 @@ VFLAGS := --cc --exe --build --assert --timing -Wno-fatal \
 
 build: $(BINARY)
 
-$(BINARY): $(HARNESS_SOURCES) $(HARNESS_HEADERS)
+$(BINARY): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(PUBLIC_CONFIG) $(DESIGN_SOURCES)
 	mkdir -p $(OBJ_DIR)
-	cd $(ROOT) && $(VERILATE) $(VFLAGS) $(DESIGN_FILES) $(HARNESS_SOURCES)
+	cd $(ROOT) && $(VERILATE) $(VFLAGS) $(PUBLIC_CONFIG) $(DESIGN_FILES) $(HARNESS_SOURCES)
 
 run: build
 	BUILD_DIR=$(BUILD_DIR) SIM_NAME=$(SIM_NAME) bash $(ROOT)/dv/harness/run_tests.sh $(ROOT)/dv/harness/tests.list

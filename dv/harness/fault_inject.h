@@ -1,6 +1,7 @@
-// Fault injection through the SRAM models' DPI exports
+// Fault injection into the SRAM models and the map bank registers
 #pragma once
 
+#include <cstdint>
 #include <string>
 
 namespace blw {
@@ -16,10 +17,11 @@ struct RamScope {
 extern const RamScope kCoefRamLow;
 extern const RamScope kCoefRamHigh;
 extern const RamScope kHistRam;
-extern const char* kMapBankScope;
 
-// Returns false with a reason when the scope or the export is missing
+// Returns false with a reason when the scope, the export or the register is missing
 bool flip_ram_bit(const RamScope& ram, int address, int bit, std::string& reason);
-bool flip_map_bit(int bank, int word, int bit, std::string& reason);
+bool read_map_word(const std::string& model, int bank, int word, uint32_t& value, std::string& reason);
+bool write_map_word(const std::string& model, int bank, int word, uint32_t value, std::string& reason);
+bool flip_map_bit(const std::string& model, int bank, int word, int bit, std::string& reason);
 
 }  // namespace blw

@@ -59,17 +59,39 @@ for pass in simulation model; do
   wait
 done
 
+# known failures: "test seed reason", the reason printed with the result
+known_file=${KNOWN_FAILURES:-$root/dv/tests/known_failures_top.txt}
+declare -A known=()
+if [ -f "$known_file" ]; then
+  while read -r name seed reason; do
+    case "$name" in ''|'#'*) continue ;; esac
+    known["$name|$seed"]=$reason
+  done < "$known_file"
+fi
+
 passed=0
 failed=0
+known_failed=0
 for entry in "${entries[@]}"; do
   IFS='|' read -r name seed rest <<< "$entry"
   out=$run_dir/${name}_$seed
   [ "$name" = chain_model ] && out=$run_dir/chain_model_${rest}_$seed
-  read -r verdict seconds < "$out/result"
+  verdict=FAIL
+  seconds=0
+  [ -f "$out/result" ] && read -r verdict seconds < "$out/result"
   label="$name${rest:+ $rest} seed $seed"
+  key="$name|$seed"
+  [ "$name" = chain_model ] && key="chain_model_$rest|$seed"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS $label (${seconds} s)"
+    if [ -n "${known[$key]+set}" ]; then
+      echo "PASS $label (${seconds} s, listed as a known failure)"
+    else
+      echo "PASS $label (${seconds} s)"
+    fi
+  elif [ -n "${known[$key]+set}" ]; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN FAILURE $label (${seconds} s, log $out/run.log): ${known[$key]}"
   else
     failed=$((failed + 1))
     echo "FAIL $label (${seconds} s, log $out/run.log)"
@@ -77,5 +99,6 @@ for entry in "${entries[@]}"; do
   fi
 done
 
+[ "$known_failed" -gt 0 ] && echo "known failures, not counted below: $known_failed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -69,6 +69,17 @@ uint64_t first_stim_after(const Harness& h, uint64_t from) {
   return 0;
 }
 
+double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to);
+
+// The list playing at a boundary was computed at phase 512 two slots before it
+uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
+  uint64_t boundary = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
+  const uint64_t slot_start = boundary - kFrameStartPhase;
+  return slot_start - 2 * kSlotCycles + 512;
+}
+
 uint64_t mute_rise_after(const Harness& h, uint64_t from) {
   for (auto& edge : h.mute_edges)
     if (edge.first >= from && edge.second) return edge.first;
@@ -129,6 +140,12 @@ int test_model_selftest(Harness& h) {
   MapSpec slope = cis_spec(8, 8);
   slope.win_width_db = 5.0;
   h.expect(!check_map(make_map(slope)).empty(), "model rejects a window below its minimum or a slope above 16");
+  bad = map;
+  bad.elec[bad.chan[2].electrode].charge_limit = 100u * bad.phase_width - 1;
+  h.expect(check_map(bad) == "charge floor", "model rejects a charge limit below 100 x phase_width");
+  bad = map;
+  bad.cmd_timeout = 31;
+  h.expect(check_map(bad) == "cmd timeout", "model rejects cmd_timeout below 32");
 
   // a synthetic stream of the map, then the same stream with one fault each
   auto run_stream = [&](int fault) {
@@ -318,11 +335,11 @@ int test_accuracy_bound(Harness& h) {
 // The auxiliary input alone, a tone from the I2S codec scored like cis_basic
 int test_aux_tone(Harness& h) {
   const double amplitude = std::pow(10.0, -20.0 / 20.0);
-  const double hz = 1500.0;
-  h.i2s.source.set_tone(amplitude, hz);
-  h.pdm.source.set_tone(0.3, 440.0);
-
   FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  const double hz = bank.center_hz[4];
+  h.i2s.source.set_tone(amplitude, hz);
+  h.pdm.source.set_tone(0.3, bank.center_hz[1]);
+
   MapSpec spec = cis_spec(8, 8);
   MapDesc map = make_map(spec);
   map.input_src = 1;
@@ -505,8 +522,7 @@ int test_latency_onset(Harness& h) {
                 entry.name, worst, 2 * map.frame_slots, measured);
     h.expect(measured == onsets, std::string(entry.name) + ": every onset reached every electrode");
     h.pdm.source.onset_seconds = -1.0;
-    // one slot of slack for where the step crosses the level threshold inside the decimator's rise
-    h.expect(worst <= 2.0 * map.frame_slots + 1.0, std::string(entry.name) + ": worst case within two frames");
+    h.expect(worst <= 2.0 * map.frame_slots, std::string(entry.name) + ": worst case within two frames");
   }
   return 0;
 }
@@ -641,7 +657,12 @@ int test_resets(Harness& h) {
 
 int test_faults(Harness& h) {
   std::string reason;
-  const MapDesc map = make_map(cis_spec(8, 8));
+  // a narrow window so that a loud tone reaches C, and no charge clamp on channel 3 to hide a raised C
+  MapSpec fault_spec = cis_spec(8, 8);
+  fault_spec.win_base_dbfs = -70.0;
+  fault_spec.win_width_db = 30.0;
+  MapDesc map = make_map(fault_spec);
+  map.elec[map.chan[3].electrode].charge_limit = 0xFFFFFF;
   FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   h.pdm.source.set_tone(0.1, 1000.0);
 
@@ -744,21 +765,132 @@ int test_faults(Harness& h) {
       early = true;
   h.expect(!early, "no STIM frame between the mute and two slots after the last clear");
 
-  // map bank bit flip: C of one electrode raised in the bank in use
-  const int electrode = map.chan[0].electrode;
+  // the list that plays first after the last clear must come from a pass that started after it
+  h.expect(resumed == 0 || list_tick_before(h, resumed) > last_clear,
+           "first list after the double-bit error was computed after the last clear");
   h.write(kRegFaultClear, 0x1F);
-  h.run_slots(200);
-  const uint64_t flip_cycle = h.cycle;
-  const bool map_flip = flip_map_bit(static_cast<int>((h.read(kRegStatus) >> 7) & 1), 56 + electrode, 15, reason);
+  h.run_slots(100);
+
+  // map bank bit flip in a word that no unit reads, so only the CRC sweep can find it
+  const std::string model = h.options.model_name;
+  drain_events(h);
+  const int compute_bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  uint64_t flip_cycle = h.cycle;
+  bool map_flip = flip_map_bit(model, compute_bank, 25, 3, reason);
   h.expect(map_flip, "map bank injection: " + (map_flip ? std::string("done") : reason));
-  if (map_flip) {
-    h.run_slots(20);
-    h.expect(mute_rise_after(h, flip_cycle) != 0 && mute_rise_after(h, flip_cycle) <= flip_cycle + 2 * kSlotCycles,
-             "map bank bit flip mutes within one slot of a CRC sweep");
-    h.expect(h.read(kRegFaultStatus) & ((1u << kFaultMapCrc) | (1u << kFaultFramer)), "map fault logged");
-    h.write(kRegFaultClear, 0x1F);
-    h.run_slots(200);
+  if (!map_flip) return 1;
+  h.run_slots(4);
+  uint64_t crc_mute = mute_rise_after(h, flip_cycle);
+  h.expect(crc_mute != 0 && crc_mute <= flip_cycle + 2 * kSlotCycles,
+           "bank bit flip mutes within one slot of one CRC sweep");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultMapCrc), "FAULT_STATUS shows the map CRC fault");
+  std::vector<uint32_t> events = drain_events(h);
+  h.expect(has_event(events, kEvFaultMapCrc), "map CRC fault logged");
+  std::printf("faults: bank bit flip muted %llu cycles after injection\n",
+              static_cast<unsigned long long>(crc_mute ? crc_mute - flip_cycle : 0));
+  flip_map_bit(model, compute_bank, 25, 3, reason);
+  h.write(kRegFaultClear, 0x1F);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes once the word is restored and the fault cleared");
+  h.run_slots(40);
+
+  // review finding 7: C raised by a flop upset in the bank, cleared at once, only committed-C levels play
+  const int target_chan = 3;
+  const int electrode = map.chan[target_chan].electrode;
+  const int committed_c = map.elec[electrode].c_level;
+  h.pdm.source.set_tone(0.3, bank.center_hz[target_chan]);
+  h.run_slots(200);
+  long at_c = 0;
+  for (auto& frame : h.frames)
+    at_c += frame.start_cycle > h.cycle - 20 * kSlotCycles && frame.kind() == kFrameStim &&
+            frame.electrode() == electrode && frame.level() == committed_c;
+  std::printf("faults: electrode %d mean level %.1f with the loud tone, C %d\n", electrode,
+              mean_level(h, electrode, h.cycle - 20 * kSlotCycles, h.cycle), committed_c);
+  h.expect(at_c > 0, "loud tone drives the target electrode to its C level");
+  int c_bit = -1;
+  for (int b = 7; b >= 0 && c_bit < 0; --b)
+    if (!((committed_c >> b) & 1)) c_bit = 8 + b;
+  const int bank_now = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  flip_cycle = h.cycle;
+  map_flip = flip_map_bit(model, bank_now, 56 + electrode, c_bit, reason);
+  h.expect(map_flip, "C bit injection: " + (map_flip ? std::string("done") : reason));
+  if (!map_flip) return 1;
+  h.run_until([&] { return h.mute_at(h.cycle); }, 4 * kSlotCycles);
+  flip_map_bit(model, bank_now, 56 + electrode, c_bit, reason);
+  uint64_t c_clear = 0;
+  for (int round = 0; round < 20; ++round) {
+    if (h.read(kRegFaultStatus) & 0x1F) {
+      h.write(kRegFaultClear, 0x1F);
+      c_clear = h.cycle;
+    }
+    h.run_slots(2);
   }
+  h.expect(c_clear != 0, "flipped C raised a fault that was cleared");
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the flipped C is cleared");
+  const uint64_t c_muted = mute_rise_after(h, flip_cycle);
+  h.expect(c_muted != 0 && c_muted <= flip_cycle + 2 * kSlotCycles, "flipped C mutes within one slot of one CRC sweep");
+  const uint64_t c_resumed = c_muted ? first_stim_after(h, c_muted) : 0;
+  h.run_slots(40);
+  long above = 0;
+  for (auto& frame : h.frames)
+    above += frame.start_cycle > flip_cycle && frame.kind() == kFrameStim && frame.electrode() == electrode &&
+             frame.level() > committed_c;
+  h.expect(above == 0, "no STIM frame above the committed C after the C bit flip");
+  std::printf("faults: C bit %d flipped at %llu, mute at %llu, last clear at %llu, first STIM at %llu from the list of %llu\n",
+              c_bit, static_cast<unsigned long long>(flip_cycle), static_cast<unsigned long long>(c_muted),
+              static_cast<unsigned long long>(c_clear), static_cast<unsigned long long>(c_resumed),
+              static_cast<unsigned long long>(c_resumed ? list_tick_before(h, c_resumed) : 0));
+  h.expect(c_resumed == 0 || list_tick_before(h, c_resumed) > c_clear,
+           "first list after the C bit flip was computed after the clear");
+
+  // framer check alone: C lowered in the playout bank after a swap, with the CRC made to match
+  MapDesc second = map;
+  second.phase_gap = map.phase_gap + 2;
+  h.commit(second);
+  h.expect(h.run_until([&] { return !(h.read(kRegMapStatus) & (1u << 18)); }, 100 * kSlotCycles), "swap completes");
+  h.run_slots(3L * map.frame_slots);
+  const int playout_bank = static_cast<int>((h.read(kRegStatus) >> 8) & 1);
+  const MapDerived derived = derive(second);
+  const int last_chan = derived.order_chan[derived.pulses_per_frame - 1];
+  const int last_electrode = second.chan[last_chan].electrode;
+  const size_t seen = h.frames.size();
+  h.run_until([&] { return h.frames.size() > seen && h.frames.back().first_slot(); }, 2L * map.frame_slots * kSlotCycles);
+  const uint64_t group_start = h.frames.back().start_cycle;
+  MapImage image{};
+  bool read_ok = true;
+  for (int w = 0; w < kMapWords && read_ok; ++w) read_ok = read_map_word(model, playout_bank, w, image[w], reason);
+  const uint32_t original_word = image[56 + last_electrode];
+  const uint32_t original_crc = image[127];
+  image[56 + last_electrode] &= ~0xFF00u;
+  image[127] = crc32_bytes(reinterpret_cast<const uint8_t*>(image.data()), 127 * 4);
+  const bool framer_flip = read_ok && write_map_word(model, playout_bank, 56 + last_electrode, image[56 + last_electrode], reason) &&
+                           write_map_word(model, playout_bank, 127, image[127], reason);
+  h.expect(framer_flip, "C lowered in the playout bank: " + (framer_flip ? std::string("done") : reason));
+  if (!framer_flip) return 1;
+  const uint64_t framer_flip_cycle = h.cycle;
+  h.run_slots(map.frame_slots + 2L);
+  const uint64_t check_slot = group_start - kFrameStartPhase + static_cast<uint64_t>(derived.pulses_per_frame - 1) * kSlotCycles;
+  const uint64_t framer_mute = mute_rise_after(h, framer_flip_cycle);
+  std::printf("faults: framer check muted %lld cycles after the slot of electrode %d\n",
+              static_cast<long long>(framer_mute) - static_cast<long long>(check_slot), last_electrode);
+  h.expect(framer_mute >= check_slot && framer_mute <= check_slot + kSlotCycles, "framer check failure mutes within one slot");
+  const uint32_t framer_faults = h.read(kRegFaultStatus);
+  h.expect(framer_faults & (1u << kFaultFramer), "FAULT_STATUS shows the framer fault");
+  h.expect(!(framer_faults & (1u << kFaultMapCrc)), "no map CRC fault, the image CRC still matches");
+  events = drain_events(h);
+  bool framer_logged = false;
+  for (uint32_t entry : events)
+    framer_logged |= (entry >> 24) == kEvFaultFramer && static_cast<int>((entry >> 8) & 0x1F) == last_electrode &&
+                     static_cast<int>(entry & 0xFF) > 0;
+  h.expect(framer_logged, "framer fault logged with the electrode and its level");
+  long lowered = 0;
+  for (auto& frame : h.frames)
+    lowered += frame.start_cycle > framer_flip_cycle && frame.kind() == kFrameStim && frame.electrode() == last_electrode;
+  h.expect(lowered == 0, "no STIM frame for the electrode whose C was lowered");
+  write_map_word(model, playout_bank, 56 + last_electrode, original_word, reason);
+  write_map_word(model, playout_bank, 127, original_crc, reason);
+  h.write(kRegFaultClear, 0x1F);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the framer fault is cleared");
+  h.run_slots(40);
   return 0;
 }
 
@@ -893,6 +1025,559 @@ int test_random(Harness& h) {
   return 0;
 }
 
+namespace {
+
+struct LogEntry {
+  uint32_t time = 0;
+  int code = 0;
+  uint32_t arg = 0;
+};
+
+std::vector<LogEntry> drain_log(Harness& h) {
+  std::vector<LogEntry> entries;
+  const int count = static_cast<int>(h.read(kRegEventCount) & 0x3F);
+  for (int i = 0; i < count; ++i) {
+    LogEntry entry;
+    entry.time = h.read(kRegEventTime);
+    const uint32_t data = h.read(kRegEventData);
+    entry.code = static_cast<int>(data >> 24);
+    entry.arg = data & 0xFFFFFF;
+    entries.push_back(entry);
+  }
+  return entries;
+}
+
+long stim_to(const Harness& h, int electrode, uint64_t from, uint64_t to = UINT64_MAX) {
+  long count = 0;
+  for (auto& frame : h.frames)
+    count += frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim &&
+             frame.electrode() == electrode;
+  return count;
+}
+
+double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to) {
+  double sum = 0.0;
+  long count = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim && frame.electrode() == electrode) {
+      sum += frame.level();
+      ++count;
+    }
+  return count ? sum / count : -1.0;
+}
+
+void score_tone(Harness& h, const FilterBank& bank, double amplitude, double hz, long settle, long slots, long minimum,
+                const std::string& what) {
+  h.run_slots(settle);
+  EnvelopePrediction prediction = tone_prediction(bank, amplitude, hz, 0.25);
+  prediction.from_cycle = h.cycle;
+  h.scoreboard.set_prediction(prediction);
+  const long scored = h.scoreboard.levels_scored;
+  const long outside = h.scoreboard.level_outside;
+  h.run_slots(slots);
+  h.scoreboard.set_prediction(EnvelopePrediction());
+  std::printf("%s: %ld levels scored, %ld outside one step\n", what.c_str(), h.scoreboard.levels_scored - scored,
+              h.scoreboard.level_outside - outside);
+  h.expect(h.scoreboard.levels_scored - scored >= minimum, what + ": at least " + std::to_string(minimum) + " levels scored");
+  h.expect(h.scoreboard.level_outside == outside, what + ": every level within one step of the model");
+}
+
+// a scored tone proves little unless it lifts its channel well above T
+void expect_driven(Harness& h, const MapDesc& map, int chan, long slots, const std::string& what) {
+  const int electrode = map.chan[chan].electrode;
+  const double level = mean_level(h, electrode, h.cycle - slots * kSlotCycles, h.cycle);
+  std::printf("%s: electrode %d mean level %.1f, T %d, C %d\n", what.c_str(), electrode, level, map.elec[electrode].t_level,
+              map.elec[electrode].c_level);
+  h.expect(level > map.elec[electrode].t_level + 10, what + ": the tone lifts its channel at least 10 steps above T");
+}
+
+constexpr uint32_t kCtrlImpAutoDisable = 1u << 3;
+constexpr uint32_t kCtrlWdogEnable = 1u << 4;
+constexpr uint32_t kKickKey = 0x4B49434B;
+constexpr int kEvMicFlags = 0x10;
+constexpr int kEvMicsBothOut = 0x11;
+constexpr int kEvI2sSlip = 0x12;
+constexpr int kEvImpDisable = 0x35;
+constexpr int kEvWatchdogFirst = 0x50;
+constexpr int kEvFaultWatchdog = 0x84;
+constexpr uint32_t kIrqFault = 1u << 1;
+constexpr uint32_t kIrqWdog = 1u << 3;
+
+}  // namespace
+
+// Review finding 8: a dead front capsule still toggles its line, the mismatch rule must exclude it
+int test_mic_health(Harness& h) {
+  const double amplitude = 0.1;
+  FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  const double hz = bank.center_hz[4];
+  h.pdm.source.set_tone(amplitude, hz);
+  h.pdm.front.dead_capsule = true;
+  MapDesc map = make_map(cis_spec(8, 8));
+  map.bf_mode = 0;
+  map.mic_mismatch = 16;
+  map.mic_mismatch_hold = 8;
+  map.mic_recovery_hold = 1024;
+
+  h.boot();
+  h.load_coefficients(bank.words(), {});
+  if (!h.commit(map)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.run_slots(100);
+  const std::vector<LogEntry> log = drain_log(h);
+  bool front_out = false;
+  bool rear_out = false;
+  bool both_out = false;
+  for (auto& entry : log) {
+    if (entry.code == kEvMicFlags) {
+      std::printf("mic_health: MicFlags 0x%02X at slot %u\n", entry.arg, entry.time);
+      front_out |= ((entry.arg >> 6) & 1) && ((entry.arg >> 4) & 1);
+      rear_out |= (entry.arg >> 7) & 1;
+    }
+    both_out |= entry.code == kEvMicsBothOut;
+  }
+  h.expect(front_out, "MicFlags names the front microphone excluded by the mismatch rule");
+  h.expect(!rear_out, "the rear microphone is never excluded");
+  h.expect(!both_out, "MicsBothOut never logged");
+  // omni on the front would give silence, so levels that follow the tone prove omni on the rear
+  score_tone(h, bank, amplitude, hz, 140, 300, 250, "mic_health rear omni");
+  expect_driven(h, map, 4, 300, "mic_health rear omni");
+  return 0;
+}
+
+// Auxiliary input through the I2S codec: levels follow the aux tone, and both slip directions are logged
+int test_i2s(Harness& h) {
+  FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  const int loud_chan = 4;
+  const double hz = bank.center_hz[loud_chan];
+  h.i2s.source.set_tone(0.1, hz);
+  h.pdm.source.set_tone(0.3, bank.center_hz[1]);
+  MapDesc map = make_map(cis_spec(8, 8));
+  map.input_src = 1;
+  const int electrode = map.chan[loud_chan].electrode;
+
+  h.boot();
+  h.load_coefficients(bank.words(), {});
+  if (!h.commit(map)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  const uint64_t loud_from = h.cycle + 140 * kSlotCycles;
+  score_tone(h, bank, 0.1, hz, 140, 240, 200, "i2s at -20 dBFS");
+  const double loud = mean_level(h, electrode, loud_from, h.cycle);
+
+  h.i2s.source.amplitude = 0.01;
+  const uint64_t quiet_from = h.cycle + 140 * kSlotCycles;
+  score_tone(h, bank, 0.01, hz, 140, 240, 200, "i2s at -40 dBFS");
+  const double quiet = mean_level(h, electrode, quiet_from, h.cycle);
+  std::printf("i2s: electrode %d mean level %.1f at -20 dBFS, %.1f at -40 dBFS\n", electrode, loud, quiet);
+  h.expect(quiet >= 0.0 && loud > quiet + 5.0, "the level follows the aux tone down");
+
+  // one frame left out, then one frame too many
+  drain_log(h);
+  h.i2s.enabled = false;
+  h.run(kSlotCycles);
+  h.i2s.enabled = true;
+  h.run_slots(10);
+  // four extra frames, because the buffer first fills its two entries
+  h.i2s.sck_half = 10;
+  h.run(4 * kSlotCycles);
+  h.i2s.sck_half = 20;
+  h.run_slots(10);
+  bool repeat = false;
+  bool drop = false;
+  for (auto& entry : drain_log(h)) {
+    if (entry.code != kEvI2sSlip) continue;
+    std::printf("i2s: I2sSlip arg %u at slot %u\n", entry.arg, entry.time);
+    repeat |= entry.arg == 0;
+    drop |= entry.arg == 1;
+  }
+  h.expect(repeat, "a missing codec frame is logged as I2sSlip with arg 0");
+  h.expect(drop, "an extra codec frame is logged as I2sSlip with arg 1");
+  h.run_slots(100);
+  h.expect(stim_to(h, electrode, h.cycle - 80 * kSlotCycles) > 0, "stimulation goes on after the slips");
+  return 0;
+}
+
+int test_watchdog(Harness& h) {
+  if (!bring_up(h, make_map(cis_spec(8, 8)))) return 1;
+  h.run_slots(20);
+  const uint32_t period = 20;
+  h.write(kRegIrqStatus, 0x7F);
+  h.write(kRegIrqEnable, kIrqWdog);
+  h.write(kRegWdogLoad, period);
+  h.write(kRegCtrl, kCtrlRun | kCtrlWdogEnable);
+  h.expect(h.apb(true, kRegWdogKick, 0x12345678).error, "a kick with a wrong key is refused");
+  for (int i = 0; i < 8; ++i) {
+    h.run_slots(period / 2);
+    h.write(kRegWdogKick, kKickKey);
+  }
+  const uint64_t last_kick = h.cycle;
+  h.expect(!h.top->irq_o && !(h.read(kRegIrqStatus) & kIrqWdog), "no expiry while kicked");
+  h.expect(mute_rise_after(h, last_kick - 80 * kSlotCycles) == 0, "no mute while kicked");
+
+  const bool first = h.run_until([&] { return h.top->irq_o != 0; }, (period + 3) * kSlotCycles);
+  const uint64_t first_cycle = h.cycle;
+  const double first_slots = static_cast<double>(first_cycle - last_kick) / kSlotCycles;
+  h.expect(first && first_slots >= period - 1 && first_slots <= period + 1, "first expiry one period after the kick");
+  h.expect(h.read(kRegIrqStatus) & kIrqWdog, "IRQ_STATUS.WDOG set by the first expiry");
+  h.expect(!(h.read(kRegFaultStatus) & (1u << kFaultWatchdog)), "no watchdog fault at the first expiry");
+  h.expect(mute_rise_after(h, last_kick) == 0, "the first expiry does not mute");
+
+  h.write(kRegIrqEnable, kIrqWdog | kIrqFault);
+  h.run_slots(period + 3);
+  const uint64_t muted = mute_rise_after(h, first_cycle);
+  const double fault_slots = muted ? static_cast<double>(muted - first_cycle) / kSlotCycles : -1.0;
+  std::printf("watchdog: first expiry %.2f slots after the last kick, mute %.2f slots after the first expiry\n",
+              first_slots, fault_slots);
+  h.expect(muted != 0 && fault_slots >= period - 1 && fault_slots <= period + 1,
+           "second expiry mutes within one slot, one period after the first");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultWatchdog), "FAULT_STATUS shows the watchdog fault");
+  h.expect(h.read(kRegIrqStatus) & kIrqFault, "IRQ_STATUS.FAULT set");
+  h.expect(h.top->irq_o, "irq_o high");
+  bool logged_first = false;
+  bool logged_fault = false;
+  for (auto& entry : drain_log(h)) {
+    logged_first |= entry.code == kEvWatchdogFirst;
+    logged_fault |= entry.code == kEvFaultWatchdog;
+  }
+  h.expect(logged_first && logged_fault, "WatchdogFirst and the watchdog fault logged");
+  const uint64_t stopped = h.cycle;
+  h.run_slots(10);
+  h.expect(stim_after(h, muted) == 0, "no STIM frame after the watchdog fault");
+
+  h.write(kRegCtrl, kCtrlRun);
+  h.write(kRegFaultClear, 1u << kFaultWatchdog);
+  h.write(kRegIrqStatus, 0x7F);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes once the watchdog is off and the fault cleared");
+  h.expect(first_stim_after(h, stopped) != 0, "STIM frames after the clear");
+  h.run_slots(20);
+  return 0;
+}
+
+// Review finding 9: link events fill the log, then a double-bit error still leaves its record
+int test_event_log(Harness& h) {
+  if (!bring_up(h, make_map(cis_spec(8, 8)))) return 1;
+  h.run_slots(20);
+  std::map<int, int> codes;
+  for (auto& entry : drain_log(h)) ++codes[entry.code];
+  for (auto& entry : codes) std::printf("event_log: %d entries of code 0x%02X before the fill\n", entry.second, entry.first);
+  const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+  h.implant.options.back_error_rate = 1.0;
+  uint32_t count = 0;
+  h.run_until(
+      [&] {
+        h.run_slots(10);
+        count = h.read(kRegEventCount);
+        return (count & 0x3F) >= 28 && (count >> 16) >= 2;
+      },
+      200 * kMs);
+  h.implant.options.back_error_rate = 0.0;
+  std::printf("event_log: log full with %u entries, %u dropped, %u dropped before the fill, at %.2f ms\n", count & 0x3F,
+              count >> 16, dropped_before, h.cycle / 61440.0);
+  h.expect((count & 0x3F) == 28, "non-fault events stop at 28 entries (read " + std::to_string(count & 0x3F) + ")");
+  h.expect((count >> 16) >= 2, "dropped events counted");
+  h.expect(h.wait_for_stim(40 * kMs), "link back and stimulating");
+  h.run_slots(20);
+
+  std::string reason;
+  const uint32_t before = h.read(kRegTimestamp);
+  for (int word = 0; word < 256; ++word) {
+    flip_ram_bit(kHistRam, word, 0, reason);
+    flip_ram_bit(kHistRam, word, 1, reason);
+  }
+  h.run_slots(4);
+  const uint32_t after = h.read(kRegTimestamp);
+  const uint32_t faults = h.read(kRegFaultStatus);
+  const uint32_t fault_time = h.read(kRegFaultTime + 4 * kFaultRamDed);
+  count = h.read(kRegEventCount);
+  h.expect(faults & (1u << kFaultRamDed), "FAULT_STATUS shows the double-bit error");
+  h.expect(fault_time >= before && fault_time <= after, "FAULT_TIME falls between the injection and the read");
+  h.expect((count & 0x3F) > 28 && (count & 0x3F) <= 32, "fault records take the reserved entries");
+  const std::vector<LogEntry> log = drain_log(h);
+  int records = 0;
+  bool timed = false;
+  int link_events = 0;
+  for (size_t i = 0; i < log.size(); ++i) {
+    if (i < 28) link_events += log[i].code >= 0x30 && log[i].code <= 0x34;
+    if (log[i].code != kEvFaultRamDed) continue;
+    ++records;
+    if (records == 1) {
+      std::printf("event_log: fault record 0x%06X at slot %u, FAULT_TIME %u\n", log[i].arg, log[i].time, fault_time);
+      timed = log[i].time >= fault_time && log[i].time <= fault_time + 1 && ((log[i].arg >> 22) & 3) == 1;
+    }
+  }
+  std::printf("event_log: %zu entries, %d link events among the first 28, %d fault records, %u dropped\n", log.size(),
+              link_events, records, count >> 16);
+  h.expect(link_events >= 20, "the log was filled by link events");
+  h.expect(records >= 1, "the double-bit error has a record in a full log");
+  h.expect(timed, "the record names the history RAM and carries the fault's timestamp");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), "the sticky bit stays set after the log is read");
+  h.write(kRegFaultClear, 1u << kFaultRamDed);
+  return 0;
+}
+
+int test_impedance(Harness& h) {
+  const MapDesc map = make_map(cis_spec(8, 8));
+  if (!bring_up(h, map)) return 1;
+  h.run_slots(40);
+  const int quiet = map.chan[5].electrode;
+  h.implant.options.impedance[quiet] = map.imp_low - 5;
+  h.run_slots(120);
+  h.expect(h.read(kRegElecAutoDisable) == 0, "no auto disable while IMP_AUTO_DISABLE is clear");
+  h.expect((h.read(kRegImpedance + 4u * quiet) & 0xFFF) == (0x800u | 0x400u | static_cast<uint32_t>(map.imp_low - 5)),
+           "IMPEDANCE shows the low report");
+  h.implant.options.impedance[quiet] = 50;
+  h.run_slots(20);
+
+  h.write(kRegCtrl, kCtrlRun | kCtrlImpAutoDisable);
+  h.run_slots(40);
+  h.expect(h.read(kRegElecAutoDisable) == 0, "in-range reports disable nothing");
+  drain_log(h);
+  const int target = map.chan[2].electrode;
+  h.implant.options.impedance[target] = map.imp_high + 50;
+  uint64_t previous = h.cycle;
+  uint32_t mask = 0;
+  const bool seen = h.run_until(
+      [&] {
+        previous = h.cycle;
+        mask = h.apb(false, kRegElecAutoDisable, 0, 0xF, 0).data;
+        return mask != 0;
+      },
+      20 * kMs);
+  h.expect(seen && mask == (1u << target), "ELEC_AUTO_DISABLE names exactly the out-of-range electrode");
+  h.scoreboard.set_disable(h.disable_shadow | mask, previous);
+  h.safety.disable_history.push_back({previous, h.disable_shadow | mask});
+  h.run_slots(200);
+  const long after = stim_to(h, target, previous + kSlotCycles);
+  std::printf("impedance: electrode %d disabled near cycle %llu, %ld STIM frames to it afterwards\n", target,
+              static_cast<unsigned long long>(previous), after);
+  h.expect(after == 0, "no STIM frame to the auto-disabled electrode from the next slot on");
+  h.expect(stim_after(h, previous + kSlotCycles) >= 150, "the other electrodes keep stimulating");
+  bool logged = false;
+  for (auto& entry : drain_log(h)) logged |= entry.code == kEvImpDisable && static_cast<int>(entry.arg & 0x1F) == target;
+  h.expect(logged, "ImpDisable logged with the electrode");
+
+  h.implant.options.impedance[target] = 50;
+  h.run_slots(20);
+  h.write(kRegElecAutoDisable, 1u << target);
+  h.scoreboard.set_disable(h.disable_shadow, h.cycle);
+  h.safety.disable_history.push_back({h.cycle, h.disable_shadow});
+  const uint64_t cleared = h.cycle;
+  h.run_slots(60);
+  h.expect(h.read(kRegElecAutoDisable) == 0, "ELEC_AUTO_DISABLE cleared by writing 1");
+  h.expect(stim_to(h, target, cleared) > 0, "the electrode is stimulated again after the clear");
+  return 0;
+}
+
+// Second review, case 3: channels on the 12 kHz and 6 kHz streams keep the two-frame latency
+int test_multirate_latency(Harness& h) {
+  const double decimator_delay_slots = (4.0 * 31.0 / 2.0) / 128.0 + 9.0 / 4.0 + 31.0 / 2.0;
+  // 47-tap half-band, and the same taps dilated by two for the 6 kHz stream
+  const double tree_delay[3] = {0.0, 23.0, 69.0};
+  std::vector<uint32_t> words(24 * 128, 0);
+  for (int c = 0; c < 24; ++c) words[c * 128] = 32767;
+  std::vector<int> streams(24, 0);
+  streams[0] = 2;
+  streams[1] = 1;
+  MapSpec spec = cis_spec(6, 6);
+  // the worst case belongs to the last slots of the frame, so the slow channels take them
+  spec.order = {5, 4, 0, 1, 2, 3};
+  spec.env_alpha = 65535;
+  spec.win_base_dbfs = 20.0 * std::log10(0.15) - 10.0;
+  spec.win_width_db = 20.0;
+  const MapDesc map = make_map(spec);
+  const int onsets = std::stoi(h.arg("onsets", "4"));
+
+  h.boot();
+  h.load_coefficients(words, streams);
+  if (!h.commit(map)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.run_slots(100);
+  const int middle = (spec.t_level + spec.c_level) / 2;
+  double worst[3] = {0.0, 0.0, 0.0};
+  int measured = 0;
+  std::mt19937 random(h.options.seed + 23u);
+  for (int k = 0; k < onsets; ++k) {
+    h.pdm.source.kind = Source::kSilence;
+    h.pdm.source.onset_seconds = -1.0;
+    // the 6 kHz stream remembers about 175 slots of input through the decimator and both half-bands
+    h.run_slots(180);
+    uint64_t boundary = 0;
+    for (auto it = h.frames.rbegin(); it != h.frames.rend(); ++it)
+      if (it->first_slot()) {
+        boundary = it->start_cycle;
+        break;
+      }
+    const double offset = (k + std::uniform_real_distribution<double>(0.0, 1.0)(random)) * map.frame_slots / onsets;
+    const uint64_t onset = boundary + static_cast<uint64_t>((map.frame_slots + offset) * kSlotCycles);
+    h.run_until([&] { return h.cycle >= onset; }, 3ull * map.frame_slots * kSlotCycles);
+    h.pdm.source.kind = Source::kDc;
+    h.pdm.source.amplitude = 0.3;
+    h.pdm.source.onset_seconds = static_cast<double>(onset) / kClockHz;
+    h.run_slots(2L * map.frame_slots + 110);
+    bool all = true;
+    for (int c = 0; c < 6; ++c) {
+      const int stream = streams[c];
+      uint64_t first_high = 0;
+      for (auto& frame : h.frames)
+        if (frame.start_cycle >= onset && frame.kind() == kFrameStim && frame.electrode() == map.chan[c].electrode &&
+            frame.level() > middle) {
+          first_high = frame.start_cycle;
+          break;
+        }
+      if (!first_high) {
+        all = false;
+        continue;
+      }
+      const double latency = static_cast<double>(first_high - onset) / kSlotCycles - decimator_delay_slots - tree_delay[stream];
+      worst[stream] = std::max(worst[stream], latency);
+    }
+    measured += all;
+  }
+  const char* names[3] = {"24 kHz", "12 kHz", "6 kHz"};
+  for (int s = 0; s < 3; ++s) {
+    std::printf("multirate_latency: %s stream, worst case %.1f slots beyond the decimator and tree delay against 2F = %d\n",
+                names[s], worst[s], 2 * map.frame_slots);
+    // the 24 kHz stream is judged by latency_onset, this test adds the two slower streams
+    if (s > 0)
+      h.expect(worst[s] <= 2.0 * map.frame_slots, std::string(names[s]) + " stream: worst case within two frames");
+  }
+  h.expect(measured == onsets, "every onset reached every electrode");
+  h.pdm.source.onset_seconds = -1.0;
+  return 0;
+}
+
+// Second review, case 4: after a soft reset the supervisor numbers from 0 again, and the implant must still execute
+int test_cmd_after_soft_reset(Harness& h) {
+  const MapDesc map = make_map(cis_spec(8, 10));
+  if (!bring_up(h, map)) return 1;
+  h.run_slots(30);
+  const uint32_t command = (static_cast<uint32_t>(kCmdMeasSetup) << 24) | 0x77;
+  long executed = h.implant.commands_executed;
+  h.write(kRegCmdPush, command);
+  bool done = h.run_until([&] { return (h.read(kRegCmdStatus) & 0x60) != 0; }, 20 * kMs);
+  h.expect(done && (h.read(kRegCmdStatus) & (1u << 5)), "first command acknowledged");
+  h.expect(h.implant.commands_executed == executed + 1, "first command executed");
+
+  const long relocks = h.implant.relock_commands;
+  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 4 * kSlotCycles);
+  h.write(kRegCtrl, kCtrlRun | kCtrlSoftReset);
+  const uint64_t soft = h.cycle;
+  const bool locked = h.run_until(
+      [&] { return h.implant.relock_commands > relocks && (h.read(kRegLinkStatus) & 3) == 2; }, 40 * kMs);
+  h.expect(locked && h.implant.relock_commands > relocks, "link relocked with a RELOCK after the soft reset");
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation resumes");
+
+  executed = h.implant.commands_executed;
+  const long duplicates = h.implant.duplicates;
+  h.write(kRegCmdPush, command);
+  done = h.run_until([&] { return (h.read(kRegCmdStatus) & 0x60) != 0; }, 20 * kMs);
+  const uint32_t status = h.read(kRegCmdStatus);
+  int sequence = -1;
+  int old_sequence = -2;
+  for (auto& frame : h.frames)
+    if (frame.kind() == kFrameCmd && frame.cmd_opcode() == kCmdMeasSetup) {
+      if (frame.start_cycle > soft) sequence = frame.cmd_seq();
+      else old_sequence = frame.cmd_seq();
+    }
+  h.expect(sequence == old_sequence, "the new command carries the number of the one before the reset, so the hazard is exercised");
+  std::printf("cmd_after_soft_reset: command sequence %d before the soft reset, %d after, CMD_STATUS 0x%X\n", old_sequence,
+              sequence, status);
+  h.expect(done && (status & (1u << 5)) && !(status & (1u << 6)), "new command acknowledged");
+  h.expect(h.implant.commands_executed == executed + 1, "the implant executes the command sent after the soft reset");
+  h.expect(h.implant.duplicates == duplicates, "the implant did not take it for a repeat");
+  h.run_slots(20);
+  return 0;
+}
+
+// Review finding 1 at P = F: the poll waits without a lost pulse, goes out on a host mute, and times from transmission
+int test_p_equals_f_commands(Harness& h) {
+  const MapDesc map = make_map(cis_spec(6, 6));
+  if (!bring_up(h, map)) return 1;
+  h.run_slots(30);
+  h.implant.options.drop_acks = true;
+  const uint64_t push = h.cycle;
+  h.write(kRegCmdPush, (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x5A);
+  const long wait_slots = 2L * map.cmd_timeout + 20;
+  h.run_slots(wait_slots);
+  const uint64_t mute = h.cycle;
+  h.expect(h.read(kRegCmdStatus) & (1u << 4), "CMD_STATUS.WAITING while P = F");
+  const long slots = static_cast<long>((mute - push) / kSlotCycles) - 2;
+  long stim = 0;
+  long other = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= push + kSlotCycles && frame.start_cycle < push + (slots + 1) * kSlotCycles) {
+      stim += frame.kind() == kFrameStim;
+      other += frame.kind() != kFrameStim;
+    }
+  std::printf("p_equals_f_commands: %ld STIM and %ld other frames in %ld slots of waiting\n", stim, other, slots);
+  h.expect(stim == slots && other == 0, "every slot carries its pulse while the poll waits");
+
+  h.write(kRegCtrl, kCtrlRun | kCtrlHostMute);
+  h.run_until([&] { return (h.read(kRegCmdStatus) & 0x60) != 0; }, 60 * kMs);
+  std::vector<long> sent;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= push && frame.kind() == kFrameCmd && frame.cmd_opcode() == kCmdStatusPoll) sent.push_back(frame.slot);
+  h.expect(!sent.empty(), "the poll goes out once the host mutes");
+  if (sent.size() >= 2) {
+    std::printf("p_equals_f_commands: sent at slot %ld, first retry %ld slots later, cmd_timeout %d\n", sent[0],
+                sent[1] - sent[0], map.cmd_timeout);
+    h.expect(sent[1] - sent[0] >= map.cmd_timeout, "the retry timer starts at transmission, not at the push");
+  }
+  h.expect(static_cast<int>(sent.size()) == 1 + map.cmd_retries, "one send plus cmd_retries retries");
+  h.expect(h.read(kRegCmdStatus) & (1u << 6), "the poll fails once the retries are used up");
+  h.implant.options.drop_acks = false;
+
+  // once more with acks, the poll executes once
+  const long executed = h.implant.commands_executed;
+  h.write(kRegCmdPush, (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x5B);
+  const bool done = h.run_until([&] { return (h.read(kRegCmdStatus) & (1u << 5)) != 0; }, 20 * kMs);
+  h.expect(done && h.implant.commands_executed == executed + 1, "a poll sent while muted is executed once");
+  h.write(kRegCtrl, kCtrlRun);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the host mute");
+  h.run_slots(20);
+  return 0;
+}
+
+// Checker rules 17 and 18 against the model's own verdict
+int test_checker_rules(Harness& h) {
+  h.boot();
+  struct Case {
+    const char* name;
+    MapDesc map;
+    int reason;
+    int index;
+  };
+  std::vector<Case> cases;
+  MapDesc floor_map = make_map(cis_spec(8, 8));
+  const int floor_electrode = floor_map.chan[4].electrode;
+  floor_map.elec[floor_electrode].charge_limit = 100u * floor_map.phase_width - 1;
+  cases.push_back({"charge limit one below 100 x phase_width", floor_map, 18, floor_electrode});
+  MapDesc edge_map = make_map(cis_spec(8, 8));
+  edge_map.elec[edge_map.chan[4].electrode].charge_limit = 100u * edge_map.phase_width;
+  cases.push_back({"charge limit at 100 x phase_width", edge_map, 0, 0});
+  MapDesc timeout_map = make_map(cis_spec(8, 8));
+  timeout_map.cmd_timeout = 31;
+  cases.push_back({"cmd_timeout 31", timeout_map, 19, 0});
+  MapDesc timeout_edge = make_map(cis_spec(8, 8));
+  timeout_edge.cmd_timeout = 32;
+  cases.push_back({"cmd_timeout 32", timeout_edge, 0, 0});
+  for (auto& entry : cases) {
+    const bool model_accepts = check_map(entry.map).empty();
+    h.expect(model_accepts == (entry.reason == 0), std::string("model verdict for ") + entry.name);
+    int reason = -1;
+    h.commit(entry.map, model_accepts, &reason);
+    const uint32_t status = h.read(kRegMapStatus);
+    const int index = static_cast<int>((status >> 8) & 0xFF);
+    std::printf("checker_rules: %s, reason %d index %d\n", entry.name, reason, index);
+    h.expect(reason == entry.reason, std::string(entry.name) + ": LAST_REASON " + std::to_string(entry.reason));
+    if (entry.reason) h.expect(index == entry.index, std::string(entry.name) + ": REASON_INDEX " + std::to_string(entry.index));
+    h.run_slots(20);
+  }
+  return 0;
+}
+
 const std::vector<TestEntry>& test_table() {
   static const std::vector<TestEntry> table = {
       {"model_selftest", test_model_selftest, 200000},
@@ -911,6 +1596,15 @@ const std::vector<TestEntry>& test_table() {
       {"coil_off", test_coil_off, 16000000},
       {"commands", test_commands, 30000000},
       {"random", test_random, 20000000},
+      {"mic_health", test_mic_health, 8000000},
+      {"i2s", test_i2s, 10000000},
+      {"watchdog", test_watchdog, 6000000},
+      {"event_log", test_event_log, 16000000},
+      {"impedance", test_impedance, 8000000},
+      {"multirate_latency", test_multirate_latency, 30000000},
+      {"cmd_after_soft_reset", test_cmd_after_soft_reset, 12000000},
+      {"p_equals_f_commands", test_p_equals_f_commands, 16000000},
+      {"checker_rules", test_checker_rules, 4000000},
   };
   return table;
 }

@@ -253,6 +253,12 @@ std::string check_map(const MapDesc& m) {
   }
   if (m.strategy == kNofM) aggregate = 24000.0 * d.pulses_per_frame / f;
   if (aggregate > m.agg_rate_limit + 1e-9) return "aggregate rate";
+  // level 0 draws 10 uA, so a limit below 100 x phase_width leaves no legal level at all
+  for (int c = 0; c < 24; ++c)
+    if (m.chan[c].enable && m.elec[m.chan[c].electrode].charge_limit < 100u * static_cast<uint32_t>(m.phase_width))
+      return "charge floor";
+  // an ack can take 31 slots, so a shorter timeout would retry a command that is still being answered
+  if (m.cmd_timeout < 32) return "cmd timeout";
   return "";
 }
 
