@@ -2,6 +2,8 @@
 """Draws one-line RTL faults and runs each against the test that should catch it."""
 
 import argparse
+import collections
+import concurrent.futures
 import csv
 import os
 import re
@@ -181,17 +183,14 @@ def run(args):
         print("mutants: %d waivers, at most %d are allowed" % (len(waived), MAX_WAIVERS))
         return 1
     build = os.path.abspath(args.build)
-    killed = survived = broken = proved = unproved = 0
-    survivors = []
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
-    for row in rows:
+
+    def run_row(row):
         dest = os.path.join(build, "m%s" % row["id"])
         copy_tree(dest)
         if not apply(dest, row):
-            print("mutant %s: line not found in %s" % (row["id"], row["file"]))
-            broken += 1
-            continue
+            return "LINE NOT FOUND"
         env = dict(os.environ, SIM_UNIT=args.sim)
         result = subprocess.run([os.path.join(dest, "scripts", "run_unit_tests.sh"),
                                  os.path.join(dest, "build"), row["test"]],
@@ -200,30 +199,30 @@ def run(args):
         with open(os.path.join(dest, "run.log"), "w") as handle:
             handle.write(log)
         if result.returncode == 0 and row["id"] in equivalent:
-            if prove(dest, row, equivalent[row["id"]]["proof"]):
-                state = "proved equivalent"
-                proved += 1
-            else:
-                state = "PROOF FAILED"
-                unproved += 1
+            state = "proved equivalent" if prove(dest, row, equivalent[row["id"]]["proof"]) \
+                else "PROOF FAILED"
         elif result.returncode == 0:
             state = "waived" if row["id"] in waived else "SURVIVED"
-            survived += row["id"] not in waived
-            if row["id"] not in waived:
-                survivors.append(row["id"])
         elif re.search(r"simulation failed|no TEST PASSED", log) and not build_error(dest):
             state = "killed"
-            killed += 1
         else:
             state = "BUILD ERROR"
-            broken += 1
+        shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+        return state
+
+    # Rows run side by side; each has its own copy of the tree
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        states = list(pool.map(run_row, rows))
+
+    counts = collections.Counter(states)
+    for row, state in zip(rows, states):
         print("mutant %s %-17s %s:%s %s -> %s" % (row["id"], state, row["file"], row["line"],
                                                 row["old"].strip(), row["new"].strip()))
-        shutil.rmtree(os.path.join(dest, "build"), ignore_errors=True)
+    broken = counts["BUILD ERROR"] + counts["LINE NOT FOUND"]
     print("mutants: %d killed, %d proved equivalent, %d survived, %d proofs failed, %d waived, "
-          "%d did not build" % (killed, proved, survived, unproved,
-                                len([r for r in rows if r["id"] in waived]), broken))
-    return 0 if survived == 0 and broken == 0 and unproved == 0 else 1
+          "%d did not build" % (counts["killed"], counts["proved equivalent"], counts["SURVIVED"],
+                                counts["PROOF FAILED"], counts["waived"], broken))
+    return 0 if counts["SURVIVED"] == 0 and broken == 0 and counts["PROOF FAILED"] == 0 else 1
 
 
 def build_error(dest):
@@ -248,6 +247,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--only", help="comma-separated ids, to rerun a few rows")
     args = parser.parse_args()
     if args.command == "draw":
