@@ -47,9 +47,9 @@ First review
        The filterbank keeps 30-bit results with 10 bits shifted off, so its
        rounding stays within the budget down to 73 dB below a full-scale tone
        (:doc:`design`).
-     - Error budget script (:doc:`design`), map checker unit test (``slope_at_bound``,
-       ``slope_above_bound``). An accuracy run with a map at the slope bound is
-       planned, because the level tests use 2 steps per dB.
+     - Error budget (``make budget``), map checker unit test (``slope_at_bound``,
+       ``slope_above_bound``), and the ``accuracy_bound`` top-level test, which
+       scores levels with a map at the slope bound.
    * - 4
      - 24-channel CIS at F = 24 has every interval exactly 24 slots, yet the packed
        bound F x D - (P - 1) = 1 rejected any minimum interval above one slot.
@@ -82,26 +82,27 @@ First review
      - high
      - A list whose pass saw a fault is poisoned. Release also needs a full clean CRC
        sweep after the clear and a list from a pass that started after it.
-     - ``faults`` top-level test (history double-bit error with an immediate clear).
-       Its flipped-C part needs fault injection into the map banks, which does
-       not exist yet, so that part fails.
+     - ``faults`` top-level test: a history double-bit error with an immediate clear,
+       and a raised C bit in the bank in use followed by a clear. No STIM frame comes
+       from a faulty pass or carries a level above the committed C.
    * - 8
      - A front capsule that dies silent while its modulator still toggles trips
        neither the stuck nor the saturation rule, and the mismatch rule excluded the
        good rear microphone.
      - high
      - A mismatch excludes the quieter microphone.
-     - Microphone health unit test (``mic_health``), which checks the exclusion of the
-       quieter microphone against its model. A top-level test with a dead front
-       capsule is planned.
+     - Microphone health unit test (``mic_health``) and the ``mic_health`` top-level
+       test, in which a dead front capsule is excluded and the levels follow the
+       rear microphone.
    * - 9
      - Link events fill the 32 entries between clinic visits, after which a
        double-bit error is counted but not recorded.
      - medium
      - The last four entries take fault records only, and every fault class has a
        sticky status bit with its first timestamp.
-     - Control unit test (log filled with link events, then fault records in the
-       reserved entries). A top-level test is planned.
+     - Control unit test and the ``event_log`` top-level test (log filled with link
+       events, then fault records in the reserved entries, the sticky bit and its
+       timestamp).
    * - 10
      - With no map there was no F and no frame tick, so a committed map waited forever
        while both banks refused writes.
@@ -161,8 +162,9 @@ Second review
      - high
      - Every stream is computed and stored at 24 kHz, and the MAC reads 12 kHz
        channels at stride 2 and 6 kHz channels at stride 4.
-     - ``latency`` top-level test with channels on the 12 kHz and 6 kHz streams
-       (planned). The current ``latency`` test uses only the 24 kHz stream.
+     - ``multirate_latency`` top-level test with channels on the 12 kHz and 6 kHz
+       streams. Measured from the microphones it reaches 12.2 slots against 2F = 12,
+       the same miss as ``latency_onset`` (README, known issues).
    * - 4
      - After a soft reset the supervisor numbered its commands from 0 again, so a new
        command numbered like the implant's remembered one was acknowledged but not
@@ -170,9 +172,10 @@ Second review
      - high
      - RELOCK is exempt from the duplicate check and clears the implant's remembered
        number, and host commands wait for the relock acknowledgement.
-     - Murphi model of the link protocol (``make model``, :doc:`protocol`) and the
-       ``reset_no_quiet`` case of the link supervisor unit test, in which a command
-       after a soft reset must be executed. A top-level test is planned.
+     - Murphi model of the link protocol (``make model``, :doc:`protocol`), the
+       ``reset_no_quiet`` case of the link supervisor unit test, and the
+       ``cmd_after_soft_reset`` top-level test, in which the implant executes a
+       command that reuses a number from before the soft reset.
    * - 5
      - The level error budget left out the noise-reduction slope, which multiplies
        envelope errors before the window.
