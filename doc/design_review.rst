@@ -27,7 +27,9 @@ First review
      - The implant reports impedance and compliance on regular pulses without being
        asked, commands carry no current, and host commands wait visibly
        (``CMD_WAITING``) for an idle slot. Re-lock runs while muted and never waits.
-     - ``commands`` top-level test.
+     - ``commands`` and ``p_equals_f_commands`` top-level tests (a status poll waits
+       through a P = F map without a STIM frame lost, goes out once the host mutes,
+       and its retry timer starts at transmission).
    * - 2
      - With F = 8 and 8-channel CIS a sample just after an analysis point waited 7
        slots and its list played a frame later, so the last pulse took 23 slots
