@@ -7,7 +7,7 @@ COV_VERILATE ?= verilator --coverage-line --coverage-user
 # Counting slows the harness down, so a test gets more wall-clock time than in make test
 COV_TIME_LIMIT ?= 1800
 COV_DESIGN_FILES = -F $(abspath rtl/blw.f) -F $(abspath rtl/blw_chk.f) \
-  -F $(abspath dv/sim/sram_models.f) -F $(abspath dv/coverage/cover.f)
+  -F $(abspath dv/sim/sram_models.f)
 COV_UNIT_NAMES = $(notdir $(patsubst %/,%,$(wildcard dv/tb/*/)))
 
 .PHONY: coverage coverage-unit coverage-top coverage-report

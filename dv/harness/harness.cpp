@@ -342,11 +342,12 @@ int Harness::finish() {
   const long total_checks = checks();
   std::printf("SUMMARY %s seed %u: cycles %llu, frames %ld (stim %ld, idle %ld, cmd %ld), playing frames %ld, "
               "scored levels %ld (worst %.2f steps outside the model range), overlaps %ld, rate violations %ld, "
-              "checks %ld, errors %ld\n",
+              "worst frame start off the slot grid %d cycles, checks %ld, errors %ld\n",
               options.test.c_str(), options.seed, static_cast<unsigned long long>(cycle), receiver.frames,
               safety.stats.stim, safety.stats.idle, safety.stats.cmd, scoreboard.playing_frames,
               scoreboard.levels_scored, scoreboard.level_worst, safety.stats.overlaps,
-              safety.stats.rate_violations + safety.stats.interval_violations, total_checks, errors());
+              safety.stats.rate_violations + safety.stats.interval_violations, safety.stats.worst_grid_offset,
+              total_checks, errors());
   std::map<std::string, long> cover = scoreboard.cover;
   cover["CMD frame RELOCK"] += implant.relock_commands;
   cover["CMD frame host command"] += implant.commands_received - implant.relock_commands;

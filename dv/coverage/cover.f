@@ -1,1 +1,0 @@
-../../rtl/chk/blw_cover_top.sv
