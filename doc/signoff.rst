@@ -13,8 +13,10 @@ behind each step and their versions are listed in ``tools/README.rst``.
 Results
 -------
 
-Every figure below comes from one commit of the RTL. We synthesized it, laid it out and
-ran each check on that same commit. The synthesized netlist has 198,543 cells, 25,984 of
+Every figure below comes from one commit of the RTL (7fbff1f). We synthesized it, laid it
+out and ran each check on that same commit. The only RTL change since then folds the two
+single-macro branches of the 1P RAM wrapper into one, and the block instantiates neither
+of them. The synthesized netlist has 198,543 cells, 25,984 of
 them registers, plus the three SRAM macros. The routed netlist has 239,963 cells without
 the fill cells.
 
