@@ -45,22 +45,24 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the shipped build),
 `make test` (unit testbenches in the team simulator, the top-level list on
 Verilator, and the error budget), `make elab` (the synthesis front end refuses
-latches, combinational loops, undriven and multiply driven nets) and
-`make mutants`. Other targets run outside CI:
+latches, combinational loops, undriven and multiply driven nets),
+`make formal` (SymbiYosys proofs) and `make mutants`. `.ci/run` installs the
+Python packages and calls it. Other targets run outside CI:
 
 | Target | What it does |
 |---|---|
 | `make test-unit-verilator` | every unit testbench under Verilator |
 | `make test-top-long` | longer top-level runs (more random seeds, latency from the ports) |
 | `make test-top-sim` | the top-level list on the team simulator |
+| `make coverage` | line, branch and cover-point coverage under Verilator |
 | `make model` | the Murphi models of the link protocol and the map swap |
 | `make synth` | full-size synthesis and timing at the slow corner |
-| `make pnr` | layout of the whole block at the slow and fast corners |
+| `make pnr` | layout of the whole block at the slow and fast corners, then sign-off |
 
 The commands of the team's own tools are in `tools/`, with their versions and
 the tool behind each step in `tools/README.rst`. The block needs Verilator
-5.052, slang, Verible, Python 3 with NumPy and SciPy, and for `make model`
-the Debian package `rumur`.
+5.052, slang, Verible, SymbiYosys with Yosys and Yices, Python 3 with NumPy
+and SciPy, and for `make model` the Debian package `rumur`.
 
 ## Layout
 
@@ -100,7 +102,7 @@ the Debian package `rumur`.
 | Router DRC violations | none | none | `make pnr` |
 | Synthesized netlist against the RTL | equivalent | equivalent | `make pnr` |
 | Routed against synthesized netlist | equivalent | equivalent | `make pnr` |
-| Reset from X on the netlist | every control output known | known, synthesized and routed netlists | `make pnr` |
+| Reset from X on the synthesized netlist | every control output known | known; `boot_commit_run` passes on the same netlist | `make pnr` |
 | Cells after synthesis | | 198,543 (25,984 registers, 3.88 mm²) | `make synth` |
 
 The whole block is laid out at full size, not at reduced sizes or unit by
