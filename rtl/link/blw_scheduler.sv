@@ -239,8 +239,9 @@ module blw_scheduler
   always_comb begin
     tag_d = tag_q;
 
-    // A fault poisons every list that has not started playing, finished or not,
-    // so that a list computed before the fault can never be released after it.
+    // A fault poisons both lists, finished or not, so that a list computed before
+    // the fault can never be released after it. The playing list's flag is not
+    // read again, because only the list waiting for its boundary is judged.
     for (int l = 0; l < NumLists; l++) begin
       if (mute.fault_pulse) begin
         tag_d[l].poisoned = 1'b1;
