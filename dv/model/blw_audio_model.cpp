@@ -1,0 +1,527 @@
+// Bit-true model of the audio half, from the PDM and I2S pins to the filterbank input
+#include "blw_audio_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+#include <utility>
+
+namespace blw {
+
+namespace {
+
+constexpr int kSlotLength = 2560;
+constexpr int kDumpSpacing = 640;
+constexpr int kPdmPeriod = 20;
+constexpr int kFrontTakePhase = 11;
+constexpr int kRearTakePhase = 1;
+constexpr int kCicWidth = 22;
+constexpr int kSampleWidth = 18;
+constexpr int kTapWidth = 24;
+constexpr int kPowerWidth = 25;
+constexpr int kMagnitudeWidth = 26;
+constexpr int kRunLimit = 0xFFFF;
+
+// Decimator half-bands as scripts/blw_coeffs.py writes them into blw_coef_pkg (Q1.17)
+constexpr std::array<int64_t, 19> kDecHb1 = {12, 0, -411, 0, 2444, 0, -9149, 0, 39870, 65536,
+                                             39870, 0, -9149, 0, 2444, 0, -411, 0, 12};
+constexpr std::array<int64_t, 63> kDecHb2 = {
+    -4,     0, 16,     0, -41,    0, 89,    0, -168,   0, 292,   0, -477,  0, 744,   0,
+    -1118,  0, 1636,   0, -2356,  0, 3381,  0, -4932,  0, 7580,  0, -13436, 0, 41563, 65536,
+    41563,  0, -13436, 0, 7580,   0, -4932, 0, 3381,   0, -2356, 0, 1636,  0, -1118, 0,
+    744,    0, -477,   0, 292,    0, -168,  0, 89,     0, -41,   0, 16,    0, -4};
+
+int64_t wrap(int64_t value, int width) {
+  const int64_t span = int64_t{1} << width;
+  int64_t result = value & (span - 1);
+  if (result >= span / 2) result -= span;
+  return result;
+}
+
+int64_t saturate(int64_t value, int width) {
+  const int64_t high = (int64_t{1} << (width - 1)) - 1;
+  return std::clamp(value, -high - 1, high);
+}
+
+// round half up, then an arithmetic shift
+int64_t round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+int leading_one(uint64_t value) {
+  int index = -1;
+  while (value) {
+    value >>= 1;
+    ++index;
+  }
+  return index;
+}
+
+struct MathTables {
+  std::array<int64_t, 65> log2_points{};
+  std::array<int64_t, 65> exp2_points{};
+  std::array<int64_t, 16> recip{};
+  MathTables() {
+    for (int k = 0; k <= 64; ++k) {
+      log2_points[k] = static_cast<int64_t>(std::floor(65536.0 * std::log2(1.0 + k / 64.0) + 0.5));
+      exp2_points[k] = static_cast<int64_t>(std::floor(1048576.0 * std::pow(2.0, k / 64.0) + 0.5));
+    }
+    for (int i = 0; i < 16; ++i) recip[i] = static_cast<int64_t>(std::floor(32768.0 / (1.0 + (i + 0.5) / 16.0) + 0.5));
+  }
+};
+
+const MathTables& tables() {
+  static const MathTables instance;
+  return instance;
+}
+
+}  // namespace
+
+AudioTiming audio_timing_default() { return AudioTiming{}; }
+
+AudioModel::AudioModel(const AudioTiming& timing) : timing_(timing) {}
+
+// Library functions
+
+int32_t AudioModel::log2_q12(uint64_t x) {
+  if (x == 0) return 0;
+  const auto& t = tables();
+  const int e = leading_one(x);
+  const int64_t scaled = e <= 18 ? static_cast<int64_t>(x << (18 - e)) : static_cast<int64_t>(x >> (e - 18));
+  const int64_t m = scaled - (int64_t{1} << 18);
+  const int i = static_cast<int>(m >> 12);
+  const int64_t r = m & 0xFFF;
+  const int64_t f = t.log2_points[i] + (((t.log2_points[i + 1] - t.log2_points[i]) * r) >> 12);
+  return static_cast<int32_t>(e * 4096 + ((f + 8) >> 4));
+}
+
+void AudioModel::exp2_q12(int32_t x, int32_t& mantissa, int32_t& shift) {
+  const auto& t = tables();
+  shift = x >> 12;
+  const int f = x & 0xFFF;
+  const int i = f >> 6;
+  const int64_t r = f & 0x3F;
+  const int64_t v = t.exp2_points[i] + (((t.exp2_points[i + 1] - t.exp2_points[i]) * r) >> 6);
+  mantissa = static_cast<int32_t>((v + 16) >> 5);
+}
+
+// Control
+
+void AudioModel::reset() {
+  AudioModel fresh(timing_);
+  fresh.config_ = config_;
+  fresh.cycle_ = cycle_;
+  fresh.ready_ = std::move(ready_);
+  fresh.events_ = std::move(events_);
+  *this = std::move(fresh);
+}
+
+void AudioModel::set_map(const MapDesc* map) {
+  config_ = Config{};
+  if (!map) return;
+  config_.valid = true;
+  config_.input_src = map->input_src & 3;
+  config_.bf_mode = map->bf_mode & 3;
+  config_.agc_threshold = static_cast<int32_t>(wrap(map->agc_threshold, 18));
+  config_.agc_slope = map->agc_slope & 0xFF;
+  config_.agc_fast_attack = map->agc_fast_attack & 31;
+  config_.agc_fast_release = map->agc_fast_release & 31;
+  config_.agc_slow_attack = map->agc_slow_attack & 31;
+  config_.agc_slow_release = map->agc_slow_release & 31;
+  config_.mix_aux_weight = map->mix_aux_weight & 0xFF;
+  config_.mic_stuck_clocks = map->mic_stuck_clocks & 0xFFFF;
+  config_.mic_sat_level = map->mic_sat_level & 0xFFFF;
+  config_.mic_sat_count = map->mic_sat_count & 0xFFFF;
+  config_.mic_mismatch = map->mic_mismatch & 0xFF;
+  config_.mic_mismatch_hold = map->mic_mismatch_hold & 0xFFFF;
+  config_.mic_recovery_hold = map->mic_recovery_hold & 0xFFFF;
+  config_.bf_mu = map->bf_mu & 0xFF;
+  config_.bf_tap_bound = map->bf_tap_bound & 0xFFFF;
+  config_.bf_div_margin = map->bf_div_margin & 0xFFFF;
+  config_.bf_div_hold = map->bf_div_hold & 0xFFFF;
+  for (int k = 0; k < 8; ++k) config_.bf_fir[k] = static_cast<int32_t>(wrap(map->bf_fir[k], 16));
+}
+
+void AudioModel::raise(int code, uint32_t arg) {
+  AudioEvent event;
+  event.cycle = cycle_;
+  event.slot = slot_;
+  event.phase = phase_;
+  event.code = code;
+  event.arg = arg;
+  events_.push_back(event);
+}
+
+bool AudioModel::pop(AudioSample& sample) {
+  if (ready_.empty()) return false;
+  sample = ready_.front();
+  ready_.pop_front();
+  return true;
+}
+
+bool AudioModel::pop(long& slot, int32_t& value) {
+  AudioSample sample;
+  if (!pop(sample)) return false;
+  slot = sample.slot;
+  value = sample.out;
+  return true;
+}
+
+bool AudioModel::pop_event(AudioEvent& event) {
+  if (events_.empty()) return false;
+  event = events_.front();
+  events_.pop_front();
+  return true;
+}
+
+// One clock cycle
+
+void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd) {
+  slot_ = slot;
+  phase_ = phase;
+
+  // CIC dumps read the integrators before this cycle's bit
+  for (int k = 0; k < 4; ++k) {
+    const int dump_at = ((timing_.dump_phase - kDumpSpacing * (3 - k)) % kSlotLength + kSlotLength) % kSlotLength;
+    if (phase == dump_at) {
+      dump(front_, k);
+      dump(rear_, k);
+      if (k == 3) decimated_ = true;
+    }
+  }
+
+  // PDM bits leave the two-stage synchronizer two cycles after the line level
+  const int synced = pdm_sync_[1];
+  pdm_sync_[1] = pdm_sync_[0];
+  pdm_sync_[0] = pdm_data & 1;
+  if (phase % kPdmPeriod == kFrontTakePhase) take_bit(front_, synced);
+  if (phase % kPdmPeriod == kRearTakePhase) take_bit(rear_, synced);
+
+  // I2S pins through the synchronizer and edge register
+  i2s_pipe_.push_back({i2s_sck & 1, i2s_ws & 1, i2s_sd & 1});
+  pushed_this_cycle_ = false;
+  int32_t pushed_value = 0;
+  if (static_cast<int>(i2s_pipe_.size()) > timing_.i2s_push_delay) {
+    const auto pins = i2s_pipe_.front();
+    i2s_pipe_.pop_front();
+    if (pins[0] && !i2s_last_sck_) {
+      i2s_edge(pins[1], pins[2]);
+      if (word_bits_ == 24) {
+        const int64_t w = wrap(word_, 24);
+        pushed_value = static_cast<int32_t>(saturate((w + 32) >> 6, kSampleWidth));
+        pushed_this_cycle_ = true;
+        word_bits_ = -1;
+      }
+    }
+    i2s_last_sck_ = pins[0];
+  } else {
+    // synchronizer flops still hold their reset value
+    i2s_last_sck_ = 0;
+  }
+
+  // delivery at the sample phase reads the elastic buffer before this cycle's push
+  if (phase == timing_.sample_phase && decimated_) deliver(slot, phase);
+
+  if (pushed_this_cycle_) {
+    if (!codec_running_) codec_running_ = true;
+    if (fifo_.size() < 2) fifo_.push_back(pushed_value);
+    else raise(kEvI2sSlip, 1);
+  }
+
+  while (!in_flight_.empty() && in_flight_.front().cycle <= cycle_) {
+    ready_.push_back(in_flight_.front().sample);
+    in_flight_.pop_front();
+  }
+  ++cycle_;
+}
+
+// Front end
+
+void AudioModel::take_bit(Decimator& mic, int bit) {
+  const int32_t x = bit ? 1 : -1;
+  auto& i = mic.integrator;
+  const std::array<int32_t, 4> old = i;
+  i[0] = static_cast<int32_t>(wrap(int64_t{old[0]} + x, kCicWidth));
+  i[1] = static_cast<int32_t>(wrap(int64_t{old[1]} + old[0], kCicWidth));
+  i[2] = static_cast<int32_t>(wrap(int64_t{old[2]} + old[1], kCicWidth));
+  i[3] = static_cast<int32_t>(wrap(int64_t{old[3]} + old[2], kCicWidth));
+  if (mic.last_bit == bit) mic.equal_run = std::min(mic.equal_run + 1, kRunLimit);
+  else mic.equal_run = 0;
+  mic.last_bit = bit;
+}
+
+void AudioModel::dump(Decimator& mic, int dump_index) {
+  int64_t value = mic.integrator[3];
+  for (int s = 0; s < 4; ++s) {
+    const int64_t difference = wrap(value - mic.comb[s], kCicWidth);
+    mic.comb[s] = static_cast<int32_t>(value);
+    value = difference;
+  }
+  std::copy_backward(mic.first.begin(), mic.first.end() - 1, mic.first.end());
+  mic.first[0] = value;
+  if (dump_index != 1 && dump_index != 3) return;
+
+  int64_t sum = 0;
+  for (size_t k = 0; k < kDecHb1.size(); ++k) sum += kDecHb1[k] * mic.first[k];
+  const int64_t u = saturate(round_shift(sum, 17), kCicWidth);
+  std::copy_backward(mic.second.begin(), mic.second.end() - 1, mic.second.end());
+  mic.second[0] = u;
+  if (dump_index != 3) return;
+
+  sum = 0;
+  for (size_t k = 0; k < kDecHb2.size(); ++k) sum += kDecHb2[k] * mic.second[k];
+  mic.output = static_cast<int32_t>(saturate(round_shift(sum, 20), kSampleWidth));
+}
+
+void AudioModel::i2s_edge(int ws, int sd) {
+  if (!ws && ws_seen_high_) {
+    word_bits_ = 0;
+    word_ = 0;
+  } else if (word_bits_ >= 0 && word_bits_ < 24) {
+    word_ = (word_ << 1) | sd;
+    ++word_bits_;
+  }
+  ws_seen_high_ = ws != 0;
+}
+
+int32_t AudioModel::i2s_read() {
+  if (!fifo_.empty()) {
+    aux_last_ = fifo_.front();
+    fifo_.pop_front();
+    last_read_empty_ = false;
+    return aux_last_;
+  }
+  if (!codec_running_) {
+    aux_last_ = 0;
+    return 0;
+  }
+  if (!last_read_empty_) {
+    last_read_empty_ = true;
+    raise(kEvI2sSlip, 0);
+    return aux_last_;
+  }
+  codec_running_ = false;
+  last_read_empty_ = false;
+  aux_last_ = 0;
+  return 0;
+}
+
+void AudioModel::deliver(long slot, int phase) {
+  decimated_ = false;
+  AudioSample sample;
+  sample.slot = slot;
+  sample.index = sample_index_++;
+  sample.front = front_.output;
+  sample.rear = rear_.output;
+  sample.aux = i2s_read();
+  (void)phase;
+
+  // the beamformer latches its mode with the exclusions of the previous evaluation
+  const uint8_t excluded_before = excluded_;
+  health(sample.front, sample.rear);
+  sample.excluded = excluded_;
+
+  const uint8_t saved = excluded_;
+  excluded_ = excluded_before;
+  sample.beam = beamform(sample.front, sample.rear, sample.bf_mode);
+  excluded_ = saved;
+
+  sample.out = agc(sample.beam, sample.aux);
+  sample.cycle = cycle_ + static_cast<uint64_t>(timing_.beam_latency + timing_.agc_latency);
+  in_flight_.push_back({sample.cycle, sample});
+}
+
+// Microphone health
+
+void AudioModel::health(int32_t front, int32_t rear) {
+  const Config& c = config_;
+  const std::array<int32_t, 2> x = {front, rear};
+  const std::array<const Decimator*, 2> mic = {&front_, &rear_};
+  std::array<int, 2> level{};
+  std::array<bool, 2> stuck{};
+  std::array<bool, 2> saturated{};
+
+  for (int m = 0; m < 2; ++m) {
+    const uint32_t magnitude = static_cast<uint32_t>(std::abs(x[m]));
+    const bool sat_on = c.valid && c.mic_sat_level != 0 && c.mic_sat_count != 0;
+    if (sat_on && magnitude >= 2u * static_cast<uint32_t>(c.mic_sat_level)) sat_run_[m] = std::min(sat_run_[m] + 1, kRunLimit);
+    else sat_run_[m] = 0;
+    saturated[m] = sat_on && sat_run_[m] >= c.mic_sat_count;
+    stuck[m] = c.valid && c.mic_stuck_clocks != 0 && mic[m]->equal_run >= c.mic_stuck_clocks;
+
+    const uint32_t a = magnitude_[m];
+    magnitude_[m] = static_cast<uint32_t>((a - (a >> 8) + magnitude) & ((1u << kMagnitudeWidth) - 1));
+    const uint32_t smoothed = magnitude_[m];
+    if (smoothed) {
+      const int p = leading_one(smoothed);
+      const uint32_t below = p >= 4 ? (smoothed >> (p - 4)) & 15u : (smoothed << (4 - p)) & 15u;
+      level[m] = 16 * p + static_cast<int>(below);
+    }
+  }
+
+  const uint8_t before = flags_;
+  const bool any_flag_before = (before & 0x0F) != 0;
+  const bool mismatch_raw = c.valid && c.mic_mismatch != 0 && !any_flag_before &&
+                            std::abs(level[0] - level[1]) > c.mic_mismatch;
+  if (mismatch_raw) mismatch_run_ = std::min(mismatch_run_ + 1, kRunLimit);
+  else mismatch_run_ = 0;
+  const int recovery = std::max(c.mic_recovery_hold, 1);
+
+  for (int m = 0; m < 2; ++m) {
+    const int stuck_bit = m == 0 ? kMicFrontStuck : kMicRearStuck;
+    const int sat_bit = m == 0 ? kMicFrontSaturated : kMicRearSaturated;
+    if (stuck[m] || saturated[m]) {
+      if (stuck[m]) flags_ |= 1u << stuck_bit;
+      if (saturated[m]) flags_ |= 1u << sat_bit;
+      clean_run_[m] = 0;
+    } else if (flags_ & ((1u << stuck_bit) | (1u << sat_bit))) {
+      if (++clean_run_[m] >= recovery) {
+        flags_ &= ~((1u << stuck_bit) | (1u << sat_bit));
+        clean_run_[m] = 0;
+      }
+    } else {
+      clean_run_[m] = 0;
+    }
+  }
+
+  if (!(flags_ & (1u << kMicMismatch))) {
+    mismatch_clean_run_ = 0;
+    if (mismatch_raw && mismatch_run_ >= std::max(c.mic_mismatch_hold, 1)) {
+      flags_ |= 1u << kMicMismatch;
+      if (level[1] < level[0]) flags_ |= 1u << kMicRearQuieter;
+      else flags_ &= ~(1u << kMicRearQuieter);
+    }
+  } else if (mismatch_raw) {
+    mismatch_clean_run_ = 0;
+  } else if (++mismatch_clean_run_ >= recovery) {
+    flags_ &= ~((1u << kMicMismatch) | (1u << kMicRearQuieter));
+    mismatch_clean_run_ = 0;
+  }
+
+  const bool mismatch = flags_ & (1u << kMicMismatch);
+  const bool rear_quieter = flags_ & (1u << kMicRearQuieter);
+  uint8_t excluded = 0;
+  if ((flags_ & 0x03) || (mismatch && !rear_quieter)) excluded |= 1;
+  if ((flags_ & 0x0C) || (mismatch && rear_quieter)) excluded |= 2;
+  const uint8_t excluded_before = excluded_;
+  excluded_ = excluded;
+  if (flags_ != before || excluded_ != excluded_before) {
+    raise(kEvMicFlags, (static_cast<uint32_t>(excluded_) << 6) | flags_);
+  }
+}
+
+// Beamformer
+
+int32_t AudioModel::beamform(int32_t front, int32_t rear, int& mode) {
+  const Config& c = config_;
+  const auto& t = tables();
+  std::copy_backward(front_history_.begin(), front_history_.end() - 1, front_history_.end());
+  std::copy_backward(rear_history_.begin(), rear_history_.end() - 1, rear_history_.end());
+  front_history_[0] = front;
+  rear_history_[0] = rear;
+
+  int64_t sum = int64_t{front} << 15;
+  for (int k = 0; k < 8; ++k) sum -= int64_t{c.bf_fir[k]} * rear_history_[k];
+  const int64_t forward = saturate(round_shift(sum, 15), kSampleWidth);
+  sum = int64_t{rear} << 15;
+  for (int k = 0; k < 8; ++k) sum -= int64_t{c.bf_fir[k]} * front_history_[k];
+  const int64_t backward = saturate(round_shift(sum, 15), kSampleWidth);
+  std::copy_backward(back_history_.begin(), back_history_.end() - 1, back_history_.end());
+  back_history_[0] = static_cast<int32_t>(backward);
+
+  sum = forward << 22;
+  for (int k = 0; k < 8; ++k) sum -= int64_t{taps_[k]} * back_history_[k];
+  const int64_t y = saturate(round_shift(sum, 22), kSampleWidth);
+
+  // mode for this sample
+  int32_t output = front;
+  const bool front_out = excluded_ & 1;
+  const bool rear_out = excluded_ & 2;
+  const bool both = front_out && rear_out;
+  mode = 0;
+  if (both) output = 0;
+  else if (front_out) output = rear;
+  else if (rear_out) output = front;
+  else if (c.bf_mode == 1) {
+    mode = 1;
+    output = static_cast<int32_t>(forward);
+  } else if (c.bf_mode == 2) {
+    mode = 2;
+    output = static_cast<int32_t>(y);
+  }
+  if (both && !both_out_) raise(kEvMicsBothOut, 0);
+  both_out_ = both;
+
+  // NLMS step
+  if (mode == 2) {
+    int64_t energy = int64_t{1} << 16;
+    for (int k = 0; k < 8; ++k) energy += int64_t{back_history_[k]} * back_history_[k];
+    const int p = leading_one(static_cast<uint64_t>(energy));
+    const int index = static_cast<int>((energy >> (p - 4)) & 15);
+    const int64_t gain = round_shift(t.recip[index] * c.bf_mu * y, 16);
+    for (int k = 0; k < 8; ++k)
+      taps_[k] = static_cast<int32_t>(saturate(taps_[k] + round_shift(gain * back_history_[k], p - 15), kTapWidth));
+  } else {
+    taps_.fill(0);
+  }
+
+  // divergence guard
+  const uint32_t power_mask = (1u << kPowerWidth) - 1;
+  power_out_ = static_cast<uint32_t>((power_out_ - (power_out_ >> 6) + static_cast<uint64_t>(y * y >> 16)) & power_mask);
+  power_fwd_ =
+      static_cast<uint32_t>((power_fwd_ - (power_fwd_ >> 6) + static_cast<uint64_t>(forward * forward >> 16)) & power_mask);
+  const uint64_t lhs = static_cast<uint64_t>(power_out_ >> 6) << 12;
+  const uint64_t rhs = (static_cast<uint64_t>(power_fwd_ >> 6) * (4096u + (c.bf_div_margin & 0xFFF)))
+                       << ((c.bf_div_margin >> 12) & 0xF);
+  const bool hit = lhs > rhs;
+
+  if (mode == 2) {
+    hit_run_ = hit ? std::min(hit_run_ + 1, kRunLimit) : 0;
+    uint32_t reason = 0;
+    if (c.bf_tap_bound != 0) {
+      const int64_t bound = int64_t{c.bf_tap_bound} << 7;
+      for (int k = 0; k < 8; ++k)
+        if (std::llabs(taps_[k]) > bound) reason |= 1;
+    }
+    if (c.bf_div_hold != 0 && hit_run_ >= c.bf_div_hold) reason |= 2;
+    if (reason) {
+      taps_.fill(0);
+      hit_run_ = 0;
+      raise(kEvBfReset, reason);
+    }
+  } else {
+    hit_run_ = 0;
+  }
+  return output;
+}
+
+// AGC
+
+int32_t AudioModel::agc(int32_t mic, int32_t aux) {
+  const Config& c = config_;
+  int64_t x = mic;
+  if (c.input_src == 1) x = aux;
+  else if (c.input_src == 2) x = (int64_t{mic} * (256 - c.mix_aux_weight) + int64_t{aux} * c.mix_aux_weight + 128) >> 8;
+
+  const int64_t target = int64_t{log2_q12(static_cast<uint64_t>(x < 0 ? -x : x))} << 16;
+  auto track = [&](int64_t& detector, int attack, int release) {
+    const int shift = target > detector ? attack : release;
+    detector += (target - detector) >> shift;
+  };
+  track(fast_detector_, c.agc_fast_attack, c.agc_fast_release);
+  track(slow_detector_, c.agc_slow_attack, c.agc_slow_release);
+
+  auto detector_gain = [&](int64_t detector) {
+    const int64_t excess = std::max<int64_t>(0, (detector >> 16) - c.agc_threshold) * c.agc_slope;
+    return -std::min<int64_t>(round_shift(excess, 8), int64_t{1} << 17);
+  };
+  const int64_t g = std::min(detector_gain(fast_detector_), detector_gain(slow_detector_));
+  int32_t mantissa = 0;
+  int32_t shift = 0;
+  exp2_q12(static_cast<int32_t>(g), mantissa, shift);
+  const int down = std::min(15 - shift, 36);
+  return static_cast<int32_t>(saturate(round_shift(x * mantissa, down), kSampleWidth));
+}
+
+}  // namespace blw
