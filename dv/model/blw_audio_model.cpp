@@ -114,6 +114,8 @@ void AudioModel::reset() {
   fresh.cycle_ = cycle_;
   fresh.ready_ = std::move(ready_);
   fresh.events_ = std::move(events_);
+  fresh.on_sample = std::move(on_sample);
+  fresh.on_event = std::move(on_event);
   *this = std::move(fresh);
 }
 
@@ -151,6 +153,7 @@ void AudioModel::raise(int code, uint32_t arg) {
   event.code = code;
   event.arg = arg;
   events_.push_back(event);
+  if (on_event) on_event(event);
 }
 
 bool AudioModel::pop(AudioSample& sample) {
@@ -232,6 +235,7 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   while (!in_flight_.empty() && in_flight_.front().cycle <= cycle_) {
     ready_.push_back(in_flight_.front().sample);
     in_flight_.pop_front();
+    if (on_sample) on_sample(ready_.back());
   }
   ++cycle_;
 }

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 
 #include "blw_map.h"
 
@@ -80,6 +81,10 @@ class AudioModel {
 
   // Events in the order they were raised (every raise, before the event register's coalescing)
   bool pop_event(AudioEvent& event);
+
+  // Observers called as a sample becomes ready or an event is raised, besides the queues
+  std::function<void(const AudioSample&)> on_sample;
+  std::function<void(const AudioEvent&)> on_event;
 
   uint8_t mic_flags() const { return flags_; }
   uint8_t mic_excluded() const { return excluded_; }
