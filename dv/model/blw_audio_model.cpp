@@ -116,7 +116,9 @@ void AudioModel::reset() {
   fresh.events_ = std::move(events_);
   fresh.on_sample = std::move(on_sample);
   fresh.on_event = std::move(on_event);
+  fresh.on_reset = std::move(on_reset);
   *this = std::move(fresh);
+  if (on_reset) on_reset();
 }
 
 void AudioModel::set_map(const MapDesc* map) {

@@ -85,6 +85,7 @@ class AudioModel {
   // Observers called as a sample becomes ready or an event is raised, besides the queues
   std::function<void(const AudioSample&)> on_sample;
   std::function<void(const AudioEvent&)> on_event;
+  std::function<void()> on_reset;
 
   uint8_t mic_flags() const { return flags_; }
   uint8_t mic_excluded() const { return excluded_; }
