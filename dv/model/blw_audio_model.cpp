@@ -266,18 +266,31 @@ void AudioModel::dump(Decimator& mic, int dump_index) {
   }
   std::copy_backward(mic.first.begin(), mic.first.end() - 1, mic.first.end());
   mic.first[0] = value;
+  std::copy_backward(mic.first_exact.begin(), mic.first_exact.end() - 1, mic.first_exact.end());
+  mic.first_exact[0] = static_cast<double>(value);
   if (dump_index != 1 && dump_index != 3) return;
 
   int64_t sum = 0;
-  for (size_t k = 0; k < kDecHb1.size(); ++k) sum += kDecHb1[k] * mic.first[k];
+  double exact = 0.0;
+  for (size_t k = 0; k < kDecHb1.size(); ++k) {
+    sum += kDecHb1[k] * mic.first[k];
+    exact += static_cast<double>(kDecHb1[k]) * mic.first_exact[k];
+  }
   const int64_t u = saturate(round_shift(sum, 17), kCicWidth);
   std::copy_backward(mic.second.begin(), mic.second.end() - 1, mic.second.end());
   mic.second[0] = u;
+  std::copy_backward(mic.second_exact.begin(), mic.second_exact.end() - 1, mic.second_exact.end());
+  mic.second_exact[0] = exact / 131072.0;
   if (dump_index != 3) return;
 
   sum = 0;
-  for (size_t k = 0; k < kDecHb2.size(); ++k) sum += kDecHb2[k] * mic.second[k];
+  exact = 0.0;
+  for (size_t k = 0; k < kDecHb2.size(); ++k) {
+    sum += kDecHb2[k] * mic.second[k];
+    exact += static_cast<double>(kDecHb2[k]) * mic.second_exact[k];
+  }
   mic.output = static_cast<int32_t>(saturate(round_shift(sum, 20), kSampleWidth));
+  mic.output_exact = exact / 1048576.0;
 }
 
 void AudioModel::i2s_edge(int ws, int sd) {
@@ -320,6 +333,8 @@ void AudioModel::deliver(long slot, int phase) {
   sample.index = sample_index_++;
   sample.front = front_.output;
   sample.rear = rear_.output;
+  sample.front_exact = front_.output_exact;
+  sample.rear_exact = rear_.output_exact;
   sample.aux = i2s_read();
   (void)phase;
 

@@ -37,6 +37,9 @@ struct AudioSample {
   int32_t out = 0;        // AGC output, the filterbank input
   int bf_mode = 0;        // 0 omni, 1 fixed, 2 adaptive, as the beamformer ran it
   uint8_t excluded = 0;   // mic_excluded after this evaluation, bit 0 front, bit 1 rear
+  // the decimator outputs in double precision (no rounding or saturation), same bits and scale
+  double front_exact = 0.0;
+  double rear_exact = 0.0;
 };
 
 enum AudioEventCode { kEvMicFlags = 0x10, kEvMicsBothOut = 0x11, kEvI2sSlip = 0x12, kEvBfReset = 0x13 };
@@ -127,6 +130,9 @@ class AudioModel {
     std::array<int64_t, 19> first{};
     std::array<int64_t, 63> second{};
     int32_t output = 0;
+    std::array<double, 19> first_exact{};
+    std::array<double, 63> second_exact{};
+    double output_exact = 0.0;
     int last_bit = -1;
     int equal_run = 0;
   };
