@@ -8,10 +8,12 @@ SIM_NAME ?= $(firstword $(VERILATE))
 JOBS ?= $(shell nproc)
 
 DESIGN_FILES ?= -F $(ROOT)/rtl/blw.f -F $(ROOT)/rtl/blw_chk.f -F $(ROOT)/dv/sim/sram_models.f
+# The probe is bound into RTL builds only, never into a netlist build
+PROBE_FILES = $(if $(findstring rtl/blw.f,$(DESIGN_FILES)),$(ROOT)/dv/harness/blw_tb_probe.sv)
 HARNESS_SOURCES := $(wildcard $(ROOT)/dv/harness/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp)
 HARNESS_HEADERS := $(wildcard $(ROOT)/dv/harness/*.h) $(wildcard $(ROOT)/dv/model/*.h)
 PUBLIC_CONFIG := $(ROOT)/dv/harness/public.vlt
-DESIGN_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/dv/sim/*.sv $(ROOT)/dv/sim/*.f)
+DESIGN_SOURCES := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/dv/sim/*.sv $(ROOT)/dv/sim/*.f) $(PROBE_FILES)
 OBJ_DIR := $(BUILD_DIR)/$(SIM_NAME)
 BINARY := $(OBJ_DIR)/blw_harness
 
@@ -27,7 +29,7 @@ build: $(BINARY)
 
 $(BINARY): $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(PUBLIC_CONFIG) $(DESIGN_SOURCES)
 	mkdir -p $(OBJ_DIR)
-	cd $(ROOT) && $(VERILATE) $(VFLAGS) $(PUBLIC_CONFIG) $(DESIGN_FILES) $(HARNESS_SOURCES)
+	cd $(ROOT) && $(VERILATE) $(VFLAGS) $(PUBLIC_CONFIG) $(DESIGN_FILES) $(PROBE_FILES) $(HARNESS_SOURCES)
 
 run: build
 	BUILD_DIR=$(BUILD_DIR) SIM_NAME=$(SIM_NAME) bash $(ROOT)/dv/harness/run_tests.sh $(ROOT)/dv/harness/tests.list
