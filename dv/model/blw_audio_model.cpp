@@ -231,7 +231,7 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   if (pushed_this_cycle_) {
     if (!codec_running_) codec_running_ = true;
     if (fifo_.size() < 2) fifo_.push_back(pushed_value);
-    else raise(kEvI2sSlip, 1);
+    else raise(kAudioI2sSlip, 1);
   }
 
   while (!in_flight_.empty() && in_flight_.front().cycle <= cycle_) {
@@ -317,7 +317,7 @@ int32_t AudioModel::i2s_read() {
   }
   if (!last_read_empty_) {
     last_read_empty_ = true;
-    raise(kEvI2sSlip, 0);
+    raise(kAudioI2sSlip, 0);
     return aux_last_;
   }
   codec_running_ = false;
@@ -428,7 +428,7 @@ void AudioModel::health(int32_t front, int32_t rear) {
   const uint8_t excluded_before = excluded_;
   excluded_ = excluded;
   if (flags_ != before || excluded_ != excluded_before) {
-    raise(kEvMicFlags, (static_cast<uint32_t>(excluded_) << 6) | flags_);
+    raise(kAudioMicFlags, (static_cast<uint32_t>(excluded_) << 6) | flags_);
   }
 }
 
@@ -471,7 +471,7 @@ int32_t AudioModel::beamform(int32_t front, int32_t rear, int& mode) {
     mode = 2;
     output = static_cast<int32_t>(y);
   }
-  if (both && !both_out_) raise(kEvMicsBothOut, 0);
+  if (both && !both_out_) raise(kAudioMicsBothOut, 0);
   both_out_ = both;
 
   // NLMS step
@@ -509,7 +509,7 @@ int32_t AudioModel::beamform(int32_t front, int32_t rear, int& mode) {
     if (reason) {
       taps_.fill(0);
       hit_run_ = 0;
-      raise(kEvBfReset, reason);
+      raise(kAudioBfReset, reason);
     }
   } else {
     hit_run_ = 0;

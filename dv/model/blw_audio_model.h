@@ -42,7 +42,7 @@ struct AudioSample {
   double rear_exact = 0.0;
 };
 
-enum AudioEventCode { kEvMicFlags = 0x10, kEvMicsBothOut = 0x11, kEvI2sSlip = 0x12, kEvBfReset = 0x13 };
+enum AudioEventCode { kAudioMicFlags = 0x10, kAudioMicsBothOut = 0x11, kAudioI2sSlip = 0x12, kAudioBfReset = 0x13 };
 
 struct AudioEvent {
   long slot = 0;
