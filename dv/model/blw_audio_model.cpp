@@ -200,8 +200,11 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   const int synced = pdm_sync_[1];
   pdm_sync_[1] = pdm_sync_[0];
   pdm_sync_[0] = pdm_data & 1;
-  if (phase % kPdmPeriod == kFrontTakePhase) take_bit(front_, synced);
-  if (phase % kPdmPeriod == kRearTakePhase) take_bit(rear_, synced);
+  // a bit is taken two cycles after its strobe, so none in the first two cycles out of reset
+  const bool strobed = since_reset_ >= 2;
+  ++since_reset_;
+  if (strobed && phase % kPdmPeriod == kFrontTakePhase) take_bit(front_, synced);
+  if (strobed && phase % kPdmPeriod == kRearTakePhase) take_bit(rear_, synced);
 
   // I2S pins through the synchronizer and edge register
   i2s_pipe_.push_back({i2s_sck & 1, i2s_ws & 1, i2s_sd & 1});

@@ -160,6 +160,7 @@ class AudioModel {
 
   // front end
   std::array<int, 2> pdm_sync_{};
+  uint64_t since_reset_ = 0;
   std::deque<std::array<int, 3>> i2s_pipe_;
   int i2s_last_sck_ = 0;
   Decimator front_;
