@@ -6,7 +6,15 @@
 #include <cstdlib>
 #include <map>
 
+#if __has_include("audio_check.h")
+#include "audio_check.h"
+#define BLW_AUDIO_CHECK 1
+#endif
+
 namespace blw {
+
+// the first cycle of slot 0 follows the release of rst_ni through the two-stage reset synchronizer
+constexpr uint64_t kResetToSlotZero = 2;
 
 Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed), implant(opts.seed * 7919u + 13u) {
   context = std::make_unique<VerilatedContext>();
@@ -45,6 +53,18 @@ Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed),
   top->i2s_sd_i = 0;
   top->bt_rx_i = 0;
   top->eval();
+  audio = reference.audio();
+  probe_subscription = std::make_unique<ProbeSubscription>(
+      [this](const ProbeEvent& event) { reference.probe(event.point, event.chan, event.a, event.b, cycle); });
+  implant.on_back_frame = [this](uint32_t head, bool corrupted, uint64_t start) {
+    reference.back_frame(head, corrupted, start);
+  };
+  // these tests raise faults, lose the link or fire the watchdog, which the model does not predict
+  for (const char* name : {"faults", "coil_off", "watchdog", "event_log"})
+    if (options.test == name) reference.external_causes = true;
+#ifdef BLW_AUDIO_CHECK
+  audio_check_attach(*this);
+#endif
 }
 
 Harness::~Harness() {
@@ -73,6 +93,7 @@ void Harness::on_frame(FwdFrame& frame) {
                       (frame.slot - receiver.slot_base) * kSlotCycles;
   safety.check(frame, offset);
   scoreboard.on_frame(frame);
+  reference.on_frame(frame);
   implant.receive(frame, cycle);
   if (record_frames) frames.push_back(frame);
 }
@@ -93,6 +114,8 @@ void Harness::step() {
   sampled_data_ = top->prdata_o;
   pdm.observe_clock(top->pdm_clk_o, cycle);
   if (!in_reset_) receiver.sample(top->link_tx_o, cycle);
+  if (!in_reset_)
+    reference.clock(cycle, top->mute_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
   if (top->mute_o != last_mute_) {
     last_mute_ = top->mute_o;
     mute_edges.push_back({cycle, last_mute_});
@@ -142,6 +165,7 @@ void Harness::release_reset() {
   top->rst_ni = 1;
   in_reset_ = false;
   receiver.resync();
+  reference.block_reset(cycle + kResetToSlotZero);
   scoreboard.finish();
   safety.reset_history();
 }
@@ -171,6 +195,7 @@ ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int s
   result.data = sampled_data_;
   result.error = sampled_error_;
   result.done_cycle = cycle;
+  reference.apb(cycle - 1, write_access, address, data, result.error);
   top->psel_i = 0;
   top->penable_i = 0;
   return result;
@@ -211,7 +236,7 @@ void Harness::expect(bool condition, const std::string& what) {
 void Harness::note(const std::string& text) { std::printf("NOTE: %s\n", text.c_str()); }
 
 long Harness::errors() const {
-  return static_cast<long>(failures_.size() + safety.errors.size() + scoreboard.errors());
+  return static_cast<long>(failures_.size() + safety.errors.size() + scoreboard.errors() + reference.errors());
 }
 
 std::string Harness::arg(const std::string& name, const std::string& fallback) const {
@@ -327,6 +352,9 @@ bool Harness::wait_for_stim(uint64_t timeout_cycles) {
 }
 
 int Harness::finish() {
+#ifdef BLW_AUDIO_CHECK
+  audio_check_finish(*this);
+#endif
   scoreboard.finish();
   if (arg("dump_frames", "0") == "1") {
     FILE* file = std::fopen((options.out_dir + "/frames.csv").c_str(), "w");
@@ -348,7 +376,19 @@ int Harness::finish() {
               scoreboard.levels_scored, scoreboard.level_worst, safety.stats.overlaps,
               safety.stats.rate_violations + safety.stats.interval_violations, safety.stats.worst_grid_offset,
               total_checks, errors());
+  reference.finish();
+  if (reference.external_causes)
+    std::printf("NOTE: the model accepted mute edges and link states from causes outside it (faults, link loss, "
+                "watchdog), so mute timing is scored by rule only in this test\n");
+  std::printf("MODEL %s seed %u: frames compared %ld (stim %ld), stim frames with the level left open %ld, "
+              "model samples %ld, hypotheses forked %ld, dropped %ld, mismatches %d; probe: %ld passes and %ld "
+              "filterbank inputs compared, %ld stage and %ld input differences\n",
+              options.test.c_str(), options.seed, reference.frames_compared, reference.stim_compared,
+              reference.frames_level_free, reference.samples, reference.forks, reference.hypotheses_dropped,
+              reference.errors(), reference.passes_compared, reference.inputs_compared, reference.stage_mismatches,
+              reference.input_mismatches);
   std::map<std::string, long> cover = scoreboard.cover;
+  for (auto& entry : reference.cover) cover[entry.first] += entry.second;
   cover["CMD frame RELOCK"] += implant.relock_commands;
   cover["CMD frame host command"] += implant.commands_received - implant.relock_commands;
   cover["command repeated by retry"] += implant.duplicates;

@@ -13,6 +13,7 @@
 #include "blw_map.h"
 #include "blw_tlm.h"
 #include "implant.h"
+#include "probe.h"
 #include "sources.h"
 #include "verilated.h"
 
@@ -133,6 +134,10 @@ class Harness {
   LinkReceiver receiver;
   SafetyChecker safety;
   Scoreboard scoreboard;
+  ReferenceModel reference;
+  // the audio half of the reference model, for checks next to the probe
+  AudioModel* audio = nullptr;
+  std::unique_ptr<ProbeSubscription> probe_subscription;
   Implant implant;
   std::vector<FwdFrame> frames;
   std::vector<std::pair<uint64_t, int>> mute_edges;

@@ -282,6 +282,9 @@ void Implant::next_back_frame() {
     chips_[kSyncLength + 2 * bit + 1] ^= 1;
     ++back_errors_injected;
   }
+  const bool corrupted = chips_ != encode_back(static_cast<int>(head >> 20), static_cast<int>((head >> 16) & 0xF),
+                                              static_cast<int>(head & 0xFFFF));
+  if (on_back_frame) on_back_frame(head, corrupted, chip_start_);
   chip_index_ = 0;
   ++back_frames;
 }

@@ -105,6 +105,8 @@ class Implant {
  public:
   explicit Implant(uint32_t seed) : random_(seed) {}
   ImplantOptions options;
+  // every back frame as it starts on bt_rx_i: head (kind, seq, payload), corrupted, first cycle
+  std::function<void(uint32_t, bool, uint64_t)> on_back_frame;
   bool verbose = false;
   void receive(const FwdFrame& frame, uint64_t cycle);
   int drive(uint64_t cycle);

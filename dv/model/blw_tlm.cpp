@@ -1,8 +1,11 @@
 // Transaction-level model of the link stream and its scoreboard
 #include "blw_tlm.h"
 
+#include "blw_audio_model.h"
+
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 
 namespace blw {
 
@@ -294,5 +297,270 @@ void Scoreboard::on_frame(const FwdFrame& frame) {
 }
 
 void Scoreboard::finish() { close_group(); }
+
+}  // namespace blw
+
+namespace blw {
+
+ReferenceModel::ReferenceModel() : audio_(std::make_unique<AudioModel>()) {}
+
+ReferenceModel::~ReferenceModel() = default;
+
+void ReferenceModel::fail(const std::string& text) {
+  if (errors_.size() < 10 && !quiet) std::printf("MODEL MISMATCH: %s\n", text.c_str());
+  errors_.push_back(text);
+}
+
+void ReferenceModel::block_reset(uint64_t first_cycle) {
+  first_cycle_ = first_cycle;
+  hypotheses_.clear();
+  hypotheses_.emplace_back(timing, first_cycle);
+  hypotheses_.front().external_causes = external_causes;
+  audio_->reset();
+  audio_in_reset_ = false;
+  model_inputs_.clear();
+  design_inputs_.clear();
+  design_pass_open_ = false;
+  audio_map_id_ = -2;
+  last_frame_slot_ = -1;
+}
+
+long ReferenceModel::slot_of_frame(const FwdFrame& frame) const {
+  const int64_t offset = static_cast<int64_t>(frame.start_cycle) - static_cast<int64_t>(first_cycle_) -
+                         timing.frame_start_phase - 1;
+  return static_cast<long>((offset + kSlotCycles / 2) / kSlotCycles);
+}
+
+void ReferenceModel::resolve(const std::string& context, long slot) {
+  bool any_good = false;
+  for (auto& hypothesis : hypotheses_) any_good = any_good || hypothesis.error.empty();
+  if (any_good) {
+    hypotheses_.erase(std::remove_if(hypotheses_.begin(), hypotheses_.end(),
+                                     [](const PlayoutModel& h) { return !h.error.empty(); }),
+                      hypotheses_.end());
+    return;
+  }
+  PlayoutModel& keep = hypotheses_.front();
+  std::string text = context.empty() ? keep.error : context;
+  text += "; model state: " + keep.describe_state(slot);
+  const int list_number = keep.list_of_slot(slot);
+  const int chan = keep.chan_of_slot(slot);
+  if (list_number >= 0) text += "; " + explain(slot, chan, list_number);
+  fail(text);
+  keep.error.clear();
+  hypotheses_.resize(1);
+}
+
+void ReferenceModel::clock(uint64_t cycle, int mute_o, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd) {
+  if (hypotheses_.empty() || cycle < first_cycle_) return;
+  PlayoutModel& lead = hypotheses_.front();
+  const uint64_t offset = cycle - first_cycle_;
+  const long slot = static_cast<long>(offset / kSlotCycles);
+  const int phase = static_cast<int>(offset % kSlotCycles);
+
+  // audio half on the lead hypothesis' compute map
+  if (use_audio) {
+    if (lead.in_datapath_reset(cycle)) {
+      if (!audio_in_reset_) {
+        audio_->reset();
+        model_inputs_.clear();
+        design_inputs_.clear();
+        design_pass_open_ = false;
+      }
+      audio_in_reset_ = true;
+    } else {
+      audio_in_reset_ = false;
+      const int map_id = lead.compute_map_id();
+      if (map_id != audio_map_id_) {
+        audio_->set_map(lead.compute_desc());
+        audio_map_id_ = map_id;
+      }
+      audio_->clock(slot, phase, pdm_data, i2s_sck, i2s_ws, i2s_sd);
+      AudioSample sample;
+      while (audio_->pop(sample)) {
+        ++samples;
+        model_inputs_.push_back(sample.out);
+        for (auto& hypothesis : hypotheses_) hypothesis.audio_sample(sample.out);
+      }
+    }
+  }
+
+  forks_.clear();
+  for (auto& hypothesis : hypotheses_) hypothesis.clock(cycle, mute_o, forks_);
+  for (auto& fork : forks_) hypotheses_.push_back(fork);
+  forks += static_cast<long>(forks_.size());
+  resolve("", slot);
+  if (phase == timing.compute_phase) {
+    const PlayoutModel& now = hypotheses_.front();
+    if (!now.recent_passes.empty() && now.recent_passes.back().tick_cycle == cycle) {
+      model_passes_.push_back(now.recent_passes.back());
+      if (model_passes_.size() > 8) model_passes_.pop_front();
+    }
+  }
+
+  // equal hypotheses are merged once per slot, and the number is capped
+  if (phase == 1 && hypotheses_.size() > 1) {
+    std::vector<uint64_t> seen;
+    std::vector<PlayoutModel> kept;
+    for (auto& hypothesis : hypotheses_) {
+      const uint64_t signature = hypothesis.signature();
+      if (std::find(seen.begin(), seen.end(), signature) != seen.end()) continue;
+      seen.push_back(signature);
+      kept.push_back(hypothesis);
+    }
+    if (static_cast<int>(kept.size()) > max_hypotheses) {
+      hypotheses_dropped += static_cast<long>(kept.size()) - max_hypotheses;
+      kept.resize(static_cast<size_t>(max_hypotheses));
+    }
+    hypotheses_ = std::move(kept);
+  }
+}
+
+void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t data, bool error) {
+  if (hypotheses_.empty() || error) return;
+  if (!write) {
+    // a successful COEF_DATA read also moves an auto-incrementing address
+    if (address == 0x044)
+      for (auto& hypothesis : hypotheses_) hypothesis.coefficient_read();
+    return;
+  }
+  forks_.clear();
+  for (auto& hypothesis : hypotheses_) hypothesis.apb_write(edge, address, data, forks_);
+  for (auto& fork : forks_) hypotheses_.push_back(fork);
+  forks += static_cast<long>(forks_.size());
+}
+
+void ReferenceModel::on_frame(const FwdFrame& frame) {
+  if (hypotheses_.empty()) return;
+  const long slot = slot_of_frame(frame);
+  if (std::getenv("BLW_MODEL_DEBUG") && frames_compared < 4)
+    std::printf("MODEL DEBUG: frame at offset %lld in slot %ld\n",
+                static_cast<long long>(frame.start_cycle - first_cycle_) % kSlotCycles, slot);
+  if (last_frame_slot_ >= 0 && slot > last_frame_slot_ + 1 && !hypotheses_.front().in_datapath_reset(frame.start_cycle))
+    ++cover["model slots without a frame on the link"];
+  last_frame_slot_ = slot;
+  ++frames_compared;
+  stim_compared += frame.kind() == kFrameStim;
+  const bool level_free = !use_audio && !hypotheses_.front().coefficients_zero;
+  frames_level_free += level_free && frame.kind() == kFrameStim;
+  std::string first;
+  for (auto& hypothesis : hypotheses_) {
+    const std::string mismatch = hypothesis.check_frame(frame, slot, use_audio);
+    if (!mismatch.empty() && hypothesis.error.empty()) hypothesis.error = mismatch;
+    if (first.empty()) first = mismatch;
+  }
+  resolve(first, slot);
+}
+
+void ReferenceModel::back_frame(uint32_t head, bool corrupted, uint64_t start_cycle) {
+  if (corrupted || ((head >> 20) & 0xF) != kBtImpedance) return;
+  const int payload = static_cast<int>(head & 0xFFFF);
+  const uint64_t end = start_cycle + static_cast<uint64_t>(kBtFrameChips) * kBtChipCycles;
+  for (auto& hypothesis : hypotheses_) hypothesis.impedance_report(end, payload >> 11, payload & 0x3FF);
+}
+
+void ReferenceModel::probe(int point, int chan, int64_t a, int64_t b, uint64_t cycle) {
+  if (hypotheses_.empty()) return;
+  probe_seen = true;
+  enum { kAgc = 4, kFilterbank = 5, kEnvelope = 6, kNoiseRed = 7, kLoudness = 8 };
+  if (point == kAgc) {
+    design_inputs_.push_back(static_cast<int32_t>(a));
+    // inputs are compared in order since the last datapath reset
+    while (!design_inputs_.empty() && !model_inputs_.empty()) {
+      ++inputs_compared;
+      if (design_inputs_.front() != model_inputs_.front()) {
+        ++input_mismatches;
+        if (first_input_mismatch_ < 0) first_input_mismatch_ = input_index_;
+      }
+      ++input_index_;
+      design_inputs_.pop_front();
+      model_inputs_.pop_front();
+    }
+    return;
+  }
+  if (chan < 0 || chan >= kNumChannels) return;
+  if (point == kFilterbank) {
+    if (chan == 0 || !design_pass_open_) {
+      design_pass_ = DesignPass();
+      design_pass_.first_cycle = cycle;
+      design_pass_open_ = true;
+    }
+    design_pass_.re[chan] = a;
+    design_pass_.im[chan] = b;
+  } else if (point == kEnvelope) {
+    design_pass_.env[chan] = a;
+  } else if (point == kNoiseRed) {
+    design_pass_.nr_env[chan] = a;
+    design_pass_.gain[chan] = b;
+  } else if (point == kLoudness) {
+    design_pass_.electrode[chan] = a;
+    design_pass_.level[chan] = b;
+    design_pass_.seen[chan] = true;
+    if (chan == kNumChannels - 1 && design_pass_open_) {
+      design_pass_open_ = false;
+      compare_pass(design_pass_);
+    }
+  }
+}
+
+void ReferenceModel::compare_pass(const DesignPass& design) {
+  const PassResult* model = nullptr;
+  for (auto& pass : model_passes_)
+    if (pass.tick_cycle <= design.first_cycle) model = &pass;
+  if (!model) {
+    ++cover["model pass without a partner in the design"];
+    return;
+  }
+  ++passes_compared;
+  for (int c = 0; c < kNumChannels; ++c) {
+    if (!design.seen[c]) continue;
+    const ChannelTrace& m = model->chan[c];
+    char text[320];
+    text[0] = 0;
+    if (design.re[c] != m.re || design.im[c] != m.im)
+      std::snprintf(text, sizeof text, "filterbank result (%lld, %lld), model (%lld, %lld)",
+                    static_cast<long long>(design.re[c]), static_cast<long long>(design.im[c]),
+                    static_cast<long long>(m.re), static_cast<long long>(m.im));
+    else if (design.env[c] != m.env)
+      std::snprintf(text, sizeof text, "envelope %lld, model %d", static_cast<long long>(design.env[c]), m.env);
+    else if (design.nr_env[c] != m.env || design.gain[c] != m.gain)
+      std::snprintf(text, sizeof text, "noise reduction (env %lld, gain %lld), model (env %d, gain %d, floor %d)",
+                    static_cast<long long>(design.nr_env[c]), static_cast<long long>(design.gain[c]), m.env, m.gain,
+                    m.floor);
+    else if (design.electrode[c] != m.electrode || design.level[c] != m.level)
+      std::snprintf(text, sizeof text, "loudness (electrode %lld, level %lld), model (electrode %d, level %d)",
+                    static_cast<long long>(design.electrode[c]), static_cast<long long>(design.level[c]), m.electrode,
+                    m.level);
+    if (!text[0]) continue;
+    ++stage_mismatches;
+    std::string stage = text;
+    if (first_input_mismatch_ >= 0 && stage.rfind("filterbank", 0) == 0)
+      stage += " (the filterbank input from the audio half already differs from sample " +
+               std::to_string(first_input_mismatch_) + " since the last reset)";
+    const std::string note = "list " + std::to_string(model->frame_count) + " channel " + std::to_string(c) + ": " + stage;
+    stage_notes_.push_back({static_cast<int>(model->frame_count), note});
+    if (stage_notes_.size() > 64) stage_notes_.pop_front();
+    if (stage_mismatches <= 5 && !quiet) std::printf("MODEL STAGE: %s\n", note.c_str());
+  }
+}
+
+std::string ReferenceModel::explain(long slot, int chan, int list_number) const {
+  (void)slot;
+  if (!probe_seen) return "no probe in this build, stage not localized";
+  for (auto& entry : stage_notes_)
+    if (entry.first == list_number && (chan < 0 || entry.second.find("channel " + std::to_string(chan) + ":") != std::string::npos))
+      return "first stage that differs: " + entry.second;
+  if (first_input_mismatch_ >= 0)
+    return "the filterbank input from the audio half differs from sample " + std::to_string(first_input_mismatch_);
+  return "every probed stage of this list agrees with the model, so the difference lies after the selector "
+         "(scheduler, framer, mute or supervisor)";
+}
+
+void ReferenceModel::finish() {
+  if (stage_mismatches) fail("stage values differ from the model in " + std::to_string(stage_mismatches) +
+                             " channel records of " + std::to_string(passes_compared) + " passes");
+  for (auto& hypothesis : hypotheses_)
+    for (auto& entry : hypothesis.cover) cover[entry.first] = std::max(cover[entry.first], entry.second);
+}
 
 }  // namespace blw

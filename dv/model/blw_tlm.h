@@ -4,11 +4,15 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
 
+#include <memory>
+
 #include "blw_link.h"
+#include "blw_link_model.h"
 #include "blw_map.h"
 
 namespace blw {
@@ -45,6 +49,8 @@ class Scoreboard {
   void set_disable(uint32_t mask, uint64_t cycle);
   void set_prediction(const EnvelopePrediction& prediction) { prediction_ = prediction; }
   void on_frame(const FwdFrame& frame);
+  // a back frame from the implant model, as it starts on bt_rx_i
+  void back_frame(uint32_t head, bool corrupted, uint64_t start_cycle);
   void finish();
   void forget_maps() {
     close_group();
@@ -100,6 +106,88 @@ class Scoreboard {
   int oldest_allowed_map_ = 0;
   std::array<long, 32> last_pulse_slot_{};
   std::array<bool, 32> has_pulse_{};
+};
+
+// Reference model of the whole block at the ports: predicts every forward frame and the mute line
+// from the same stimuli as the design. Where the specification leaves a time open, the model keeps
+// one hypothesis per possible outcome and drops those that the link or mute_o contradict.
+class AudioModel;
+
+class ReferenceModel {
+ public:
+  ReferenceModel();
+  ~ReferenceModel();
+  TimingSpec timing;
+  bool use_audio = true;
+  bool external_causes = false;
+  bool quiet = false;
+  int max_hypotheses = 16;
+
+  void block_reset(uint64_t first_cycle);
+  void clock(uint64_t cycle, int mute_o, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd);
+  void apb(uint64_t edge, bool write, uint32_t address, uint32_t data, bool error);
+  void on_frame(const FwdFrame& frame);
+  // a back frame from the implant model, as it starts on bt_rx_i
+  void back_frame(uint32_t head, bool corrupted, uint64_t start_cycle);
+  void finish();
+  // the probe's view of a stage, to name the first stage that disagrees with the model
+  void probe(int point, int chan, int64_t a, int64_t b, uint64_t cycle);
+
+  long slot_of_frame(const FwdFrame& frame) const;
+  int errors() const { return static_cast<int>(errors_.size()); }
+  const std::vector<std::string>& error_list() const { return errors_; }
+  bool active() const { return !hypotheses_.empty(); }
+  AudioModel* audio() { return audio_.get(); }
+  const PlayoutModel* primary() const { return hypotheses_.empty() ? nullptr : &hypotheses_.front(); }
+
+  long frames_compared = 0;
+  long stim_compared = 0;
+  long frames_level_free = 0;
+  long hypotheses_dropped = 0;
+  long forks = 0;
+  long samples = 0;
+  long passes_compared = 0;
+  long stage_mismatches = 0;
+  long inputs_compared = 0;
+  long input_mismatches = 0;
+  bool probe_seen = false;
+  std::map<std::string, long> cover;
+
+ private:
+  void resolve(const std::string& context, long slot);
+  void fail(const std::string& text);
+
+  std::vector<PlayoutModel> hypotheses_;
+  std::vector<PlayoutModel> forks_;
+  std::unique_ptr<AudioModel> audio_;
+  bool audio_in_reset_ = false;
+  int audio_map_id_ = -2;
+  uint64_t first_cycle_ = 0;
+  long last_frame_slot_ = -1;
+  std::vector<std::string> errors_;
+
+  // the design's stage values of one pass, from the probe
+  struct DesignPass {
+    uint64_t first_cycle = 0;
+    std::array<bool, kNumChannels> seen{};
+    std::array<int64_t, kNumChannels> re{};
+    std::array<int64_t, kNumChannels> im{};
+    std::array<int64_t, kNumChannels> env{};
+    std::array<int64_t, kNumChannels> nr_env{};
+    std::array<int64_t, kNumChannels> gain{};
+    std::array<int64_t, kNumChannels> electrode{};
+    std::array<int64_t, kNumChannels> level{};
+  };
+  void compare_pass(const DesignPass& design);
+  std::string explain(long slot, int chan, int list_number) const;
+  DesignPass design_pass_;
+  bool design_pass_open_ = false;
+  std::deque<PassResult> model_passes_;
+  std::deque<std::pair<int, std::string>> stage_notes_;
+  std::deque<int32_t> model_inputs_;
+  std::deque<int32_t> design_inputs_;
+  long first_input_mismatch_ = -1;
+  long input_index_ = 0;
 };
 
 }  // namespace blw

@@ -1,0 +1,215 @@
+// Transaction-level model of the playout side: timebase, map swap, pulse lists, scheduler,
+// framer, mute and the supervisor's commands
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "blw_frame_model.h"
+#include "blw_link.h"
+#include "blw_map.h"
+
+namespace blw {
+
+// Slot phases and delays of the timebase section
+struct TimingSpec {
+  int compute_phase = 512;
+  int playout_delay_slots = 2;
+  int frame_start_phase = 8;
+  int no_map_frame_slots = 6;
+  int soft_reset_cycles = 16;
+  int history_clear_cycles = 1024;
+  int block_clear_cycles = 3072;
+  // the checker reads the bank in a few hundred cycles; the model allows this many
+  int check_max_cycles = 1500;
+  // the supervisor is quiet for 36 slots after a reset, then needs a relock ack and four back frames
+  int lock_min_slots = 60;
+};
+
+enum class LinkState { kLost, kUnknown, kLocked };
+
+struct ExpectedFrame {
+  long slot = 0;
+  int nibble = 0;
+  uint64_t body = 0;
+  bool cmd_allowed = false;
+  bool level_known = true;
+  bool electrode_known = true;
+  int list_number = -1;
+  int position = -1;
+  int chan = -1;
+  std::string why;
+};
+
+struct CommandRecord {
+  int seq = -1;
+  int opcode = 0;
+  int arg = 0;
+};
+
+struct PulseList {
+  bool open = false;
+  bool complete = false;
+  bool stale = false;
+  bool poisoned = false;
+  bool flushed = false;
+  bool armed = false;
+  bool map_valid = false;
+  bool has_pass = false;
+  int bank = -1;
+  int map_id = -1;
+  long tick_slot = 0;
+  uint64_t tick_cycle = 0;
+  uint64_t mark_deadline = 0;
+  uint32_t mask_at_tick = 0;
+  PassResult pass;
+};
+
+struct MapSlot {
+  int id = -1;
+  MapDesc desc;
+  MapDerived derived;
+};
+
+class PlayoutModel {
+ public:
+  PlayoutModel() = default;
+  PlayoutModel(const TimingSpec& timing, uint64_t first_cycle);
+
+  // once per clk_i cycle, with mute_o as driven in that cycle; forks go into the vector
+  void clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& forks);
+  void apb_write(uint64_t edge, uint32_t address, uint32_t data, std::vector<PlayoutModel>& forks);
+  void audio_sample(int32_t value);
+  // an impedance report whose last chip reaches bt_rx_i at the given cycle
+  void impedance_report(uint64_t end_cycle, int electrode, int impedance);
+  void coefficient_read() {
+    if (coef_addr_ >> 31) coef_addr_ = 0x80000000u | ((coef_addr_ + 1) & 0xFFF);
+  }
+  // the frame seen on the link, checked against this hypothesis; empty when it matches
+  std::string check_frame(const FwdFrame& frame, long slot, bool audio_known);
+
+  long slot_of_cycle(uint64_t cycle) const;
+  uint64_t slot_cycle(long slot) const { return first_cycle_ + static_cast<uint64_t>(slot) * kSlotCycles; }
+  uint64_t signature() const;
+  int list_of_slot(long slot) const {
+    auto found = expected_.find(slot);
+    return found == expected_.end() ? -1 : found->second.list_number;
+  }
+  int chan_of_slot(long slot) const {
+    auto found = expected_.find(slot);
+    return found == expected_.end() ? -1 : found->second.chan;
+  }
+  std::string describe_state(long slot) const;
+
+  std::string error;
+  bool external_causes = false;
+  bool coefficients_zero = true;
+  long forks_made = 0;
+  std::map<std::string, long> cover;
+  const PassResult* pass_for_list(int list_number) const;
+  const MapDesc* compute_desc() const { return map_in_use_ && compute_map() ? &compute_map()->desc : nullptr; }
+  bool in_datapath_reset(uint64_t cycle) const { return cycle < datapath_reset_until_; }
+  uint64_t first_cycle() const { return first_cycle_; }
+  int compute_map_id() const { return map_in_use_ && compute_map() ? compute_map()->id : -1; }
+  std::deque<PassResult> recent_passes;
+
+ private:
+  const MapSlot* compute_map() const { return compute_bank_ >= 0 && bank_valid_[compute_bank_] ? &bank_[compute_bank_] : nullptr; }
+  const MapSlot* playout_map() const { return playout_bank_ >= 0 && bank_valid_[playout_bank_] ? &bank_[playout_bank_] : nullptr; }
+  bool running() const { return run_; }
+  bool release_armed_possible() const;
+  bool release_armed_certain() const;
+  void slot_tick(uint64_t cycle, long slot, int mute_o, std::vector<PlayoutModel>& forks);
+  void compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
+  void compute_tick_after_fork(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
+  void boundary(uint64_t cycle, long slot, PulseList& list, std::vector<PlayoutModel>& forks);
+  void issue(uint64_t cycle, long slot);
+  void datapath_reset(uint64_t cycle);
+  void flush_lists();
+  void commit(uint64_t edge);
+  void finish_check();
+  void change_mask(uint64_t edge, uint32_t host_mask, uint32_t auto_mask, std::vector<PlayoutModel>& forks);
+  uint32_t effective_mask() const { return disable_mask_ | auto_mask_; }
+
+  TimingSpec timing_;
+  uint64_t first_cycle_ = 0;
+  uint64_t cycle_ = 0;
+
+  // control registers
+  bool run_ = false;
+  bool host_mute_ = false;
+  uint32_t disable_mask_ = 0;
+  uint32_t auto_mask_ = 0;
+  bool imp_auto_disable_ = false;
+  struct AutoDisable {
+    uint64_t from = 0;
+    uint64_t until = 0;
+    uint32_t bit = 0;
+    bool forked = false;
+  };
+  std::vector<AutoDisable> auto_pending_;
+  std::vector<std::pair<uint64_t, uint32_t>> disable_changes_;
+  std::array<int, kNumChannels> stream_sel_{};
+  uint32_t coef_addr_ = 0;
+  std::shared_ptr<CoefficientRam> coefs_ = std::make_shared<CoefficientRam>();
+
+  // map banks and swap
+  std::array<MapImage, 2> image_{};
+  std::array<MapSlot, 2> bank_{};
+  std::array<bool, 2> bank_valid_{};
+  int compute_bank_ = 0;
+  int playout_bank_ = 0;
+  bool map_in_use_ = false;
+  bool check_running_ = false;
+  uint64_t check_start_ = 0;
+  bool check_accepts_ = false;
+  bool swap_pending_ = false;
+  bool swap_compute_done_ = false;
+  int swap_list_ = -1;
+  int next_map_id_ = 0;
+
+  // timebase
+  long next_compute_slot_ = 0;
+  uint32_t frame_count_ = 0;
+  uint64_t datapath_reset_until_ = 0;
+  uint64_t init_busy_until_ = 0;
+
+  // frame half
+  FrameModel frame_;
+  uint64_t pass_busy_until_ = 0;
+
+  // scheduler
+  std::array<PulseList, 2> lists_{};
+  int filling_ = 0;
+  int playing_ = -1;
+  std::map<long, int> boundaries_;
+  long position_ = 0;
+  int frame_pulses_ = 0;
+  std::array<long, kNumElectrodes> last_pulse_slot_{};
+  std::array<bool, kNumElectrodes> has_pulse_{};
+  std::array<bool, kNumElectrodes> used_in_frame_{};
+
+  // mute and link
+  bool muted_ = true;
+  bool release_pending_ = false;
+  uint64_t release_cycle_ = 0;
+  uint64_t mute_cause_from_ = 0;
+  uint64_t mute_cause_until_ = 0;
+  LinkState link_ = LinkState::kLost;
+  uint64_t link_unknown_from_ = 0;
+
+  // supervisor commands
+  int next_seq_ = 0;
+  CommandRecord last_cmd_;
+  std::vector<CommandRecord> host_queue_;
+  size_t host_sent_ = 0;
+
+  std::map<long, ExpectedFrame> expected_;
+};
+
+}  // namespace blw
