@@ -185,6 +185,7 @@ bool AudioModel::pop_event(AudioEvent& event) {
 void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd) {
   slot_ = slot;
   phase_ = phase;
+  const bool first_cycle = since_reset_ == 0;
 
   // CIC dumps read the integrators before this cycle's bit
   for (int k = 0; k < 4; ++k) {
@@ -192,7 +193,6 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
     if (phase == dump_at) {
       dump(front_, k);
       dump(rear_, k);
-      if (k == 3) decimated_ = true;
     }
   }
 
@@ -228,8 +228,9 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
     i2s_last_sck_ = 0;
   }
 
-  // delivery at the sample phase reads the elastic buffer before this cycle's push
-  if (phase == timing_.sample_phase && decimated_) deliver(slot, phase);
+  // every sample phase delivers, except in the first cycle out of reset, and reads the elastic
+  // buffer before this cycle's push
+  if (phase == timing_.sample_phase && !first_cycle) deliver(slot, phase);
 
   if (pushed_this_cycle_) {
     if (!codec_running_) codec_running_ = true;
@@ -330,7 +331,6 @@ int32_t AudioModel::i2s_read() {
 }
 
 void AudioModel::deliver(long slot, int phase) {
-  decimated_ = false;
   AudioSample sample;
   sample.slot = slot;
   sample.index = sample_index_++;

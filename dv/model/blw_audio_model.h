@@ -14,7 +14,7 @@ namespace blw {
 struct AudioTiming {
   // phase of the CIC dump that completes a decimated sample (dumps every 640 cycles before it)
   int dump_phase = 1922;
-  // phase at which front, rear and aux leave the front end (the first one after the dump)
+  // phase at which front, rear and aux leave the front end, in every slot
   int sample_phase = 0;
   int beam_latency = 67;
   int agc_latency = 12;
@@ -165,7 +165,6 @@ class AudioModel {
   int i2s_last_sck_ = 0;
   Decimator front_;
   Decimator rear_;
-  bool decimated_ = false;
   long sample_index_ = 0;
 
   // I2S receiver and elastic buffer
