@@ -215,7 +215,7 @@ int test_model_selftest(Harness& h) {
   h.expect(inside == 240, "model levels fall inside the model range");
   write_recording(h, "model_selftest", bank, tone_map, 0.1, 1000.0, 0);
   h.frames.clear();
-  return 0;
+  return test_reference_selftest(h);
 }
 
 int test_boot_commit_run(Harness& h) {

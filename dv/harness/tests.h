@@ -16,4 +16,7 @@ struct TestEntry {
 
 const std::vector<TestEntry>& test_table();
 
+// hand-worked values of the specification against the reference model
+int test_reference_selftest(Harness& h);
+
 }  // namespace blw

@@ -1,0 +1,149 @@
+// Self-test of the reference model against values worked out by hand from the specification
+#include <cstdio>
+#include <string>
+
+#include "blw_crc.h"
+#include "blw_frame_model.h"
+#include "tests.h"
+
+namespace blw {
+
+namespace {
+
+FwdFrame make_frame(long slot, int nibble, uint64_t body) {
+  FwdFrame frame;
+  frame.start_cycle = static_cast<uint64_t>(slot) * kSlotCycles + kFrameStartPhase + 1;
+  frame.slot = slot;
+  frame.nibble = nibble;
+  frame.body = body;
+  frame.crc = crc16_bits((static_cast<uint64_t>(nibble) << 36) | body, 40);
+  frame.crc_ok = true;
+  return frame;
+}
+
+// The hand-worked stream: a 4-channel CIS map at F = 6 committed after the first compute tick,
+// RUN set, and the link assumed locked from the list whose boundary is slot 62. With zero
+// coefficients every envelope is 0, the window puts u at 0, so every level is T = 40.
+enum class Fault { kNone, kLevel, kExtraPulse, kLateRelease, kWrongOrder };
+
+int run_stream(Fault fault, long* stim_scored = nullptr) {
+  ReferenceModel model;
+  model.quiet = true;
+  model.use_audio = false;
+  model.block_reset(0);
+
+  MapSpec spec;
+  spec.strategy = kCis;
+  spec.channels = 4;
+  spec.frame_slots = 6;
+  const MapDesc map = make_map(spec);
+  const MapImage image = build_image(map);
+
+  const long release_slot = 62;
+  const uint64_t release_cycle = static_cast<uint64_t>(release_slot) * kSlotCycles + 1 + (fault == Fault::kLateRelease);
+  const long last_slot = 80;
+  int word = 0;
+  for (uint64_t cycle = 0; cycle < static_cast<uint64_t>(last_slot + 1) * kSlotCycles + 20; ++cycle) {
+    model.clock(cycle, cycle < release_cycle ? 1 : 0, 0, 0, 0, 0);
+    // staging words and the commit land between the first and the second compute tick
+    if (cycle >= 600 && cycle < 600 + kMapWords && word < kMapWords) {
+      model.apb(cycle, true, 0x200u + 4u * static_cast<uint32_t>(word), image[word], false);
+      ++word;
+    }
+    if (cycle == 800) model.apb(cycle, true, 0x01C, 0x434D4954, false);
+    if (cycle == 2500) model.apb(cycle, true, 0x004, 1, false);
+
+    // the frame of slot s is complete on the line just after phase 8 of slot s + 1
+    if (cycle % kSlotCycles != kFrameStartPhase + 2 || cycle < kSlotCycles) continue;
+    const long slot = static_cast<long>(cycle / kSlotCycles) - 1;
+    const bool first = slot % 6 == 2;
+    int nibble = first ? 0x8 : 0x0;
+    uint64_t body = 0;
+    const int position = static_cast<int>((slot - 2) % 6);
+    if (slot >= release_slot && position < 4) {
+      // CIS order 0..3 on electrodes 23, 22, 21 and 20, phase width 20 and gap 4
+      int electrode = 23 - position;
+      int level = 40;
+      if (fault == Fault::kLevel && slot == release_slot + 7) level = 41;
+      if (fault == Fault::kWrongOrder && slot == release_slot + 6 + 1) electrode = 21;
+      if (fault == Fault::kWrongOrder && slot == release_slot + 6 + 2) electrode = 22;
+      nibble |= kFrameStim;
+      body = stim_body(electrode, level, 20, 4);
+    }
+    if (fault == Fault::kExtraPulse && slot == release_slot + 4) {
+      nibble |= kFrameStim;
+      body = stim_body(19, 40, 20, 4);
+    }
+    model.on_frame(make_frame(slot, nibble, body));
+  }
+  model.finish();
+  if (stim_scored) *stim_scored = model.stim_compared;
+  return model.errors();
+}
+
+}  // namespace
+
+int test_reference_selftest(Harness& h) {
+  // library log2 and the loudness example of the unit specifications
+  h.expect(log2_q12(12345) == 55671, "log2 of 12345 is 55671 as in the library example");
+  h.expect(log2_q12(1) == 0 && log2_q12(uint64_t{1} << 28) == 28 * 4096, "log2 of powers of two is exact");
+  MapDesc loud{};
+  loud.win_base = 65536;
+  loud.win_width = 20480;
+  loud.win_recip = 13107;
+  loud.loud_tab.fill(16384);
+  loud.chan[0].electrode = 3;
+  loud.elec[3].t_level = 40;
+  loud.elec[3].c_level = 200;
+  loud.elec[3].charge_limit = 0xFFFFFF;
+  loud.phase_width = 20;
+  h.expect(loudness_level(loud, derive(loud), 0, 75776, 0) == 120, "loudness example gives level 120");
+
+  // the example frame of the forward link
+  const uint64_t head = (uint64_t{0x9} << 36) | stim_body(5, 120, 25, 8);
+  h.expect(head == 0x92BC0C8400ull, "example STIM frame type and body are 0x92BC0C8400");
+  h.expect(crc16_bits(head, 40) == 0x6FDB, "example STIM frame CRC is 0x6FDB");
+  h.expect(crc16_bits(0, 40) == 0x110C && crc16_bits(uint64_t{0x8} << 36, 40) == 0x33DC, "IDLE frame CRCs");
+
+  // a 24 kHz channel with tap 0 at 0.5 on a DC input of 1024: re = 2^14, E = 2^28, half log2 = 14 * 4096;
+  // with env_alpha = 0.5 the state goes 0, 7,340,032, 11,010,048, so the envelope reads 28,672 then 43,008,
+  // and with win_base 0 and win_width 8.0 (recip 8,192) w = 2 x env, so u is 57,344 then clamps at 65,536:
+  // L = P[28] = 28,672 gives 40 + (160 x 28,672 + 16,384) >> 15 = 180, and L = P[32] gives 200
+  FrameModel frame;
+  for (int n = 0; n < 200; ++n) frame.push_sample(1024);
+  CoefficientRam coefs;
+  coefs.words[0] = 16384;
+  MapDesc map{};
+  map.strategy = kCis;
+  map.env_alpha = 32768;
+  map.win_base = 0;
+  map.win_width = 32768;
+  map.win_recip = 8192;
+  map.phase_width = 20;
+  for (int p = 0; p < kLoudPoints; ++p) map.loud_tab[p] = 1024 * p;
+  map.chan[0] = {7, true, 0, 0, 0, 0};
+  map.elec[7] = {40, 200, 1000, 0xFFFFFF, true};
+  const MapDerived derived = derive(map);
+  std::array<int, kNumChannels> streams{};
+  const PassResult first = frame.pass(map, derived, coefs, streams, 1, 0);
+  const PassResult second = frame.pass(map, derived, coefs, streams, 2, 0);
+  h.expect(first.chan[0].re == 16384 && first.chan[0].im == 0, "filterbank result (16384, 0)");
+  h.expect(first.chan[0].env == 28672 && second.chan[0].env == 43008, "envelope 28672 then 43008");
+  h.expect(first.chan[0].level == 180 && second.chan[0].level == 200, "levels 180 then 200");
+  h.expect(first.list[0].valid && first.list[0].electrode == 7 && first.count == 1, "CIS list holds electrode 7");
+
+  // the whole model on a hand-worked stream, and the same stream with one fault each
+  long stim_scored = 0;
+  const int clean = run_stream(Fault::kNone, &stim_scored);
+  std::printf("reference_selftest: %d mismatches on the hand-worked stream, %ld STIM frames scored\n", clean,
+              stim_scored);
+  h.expect(clean == 0, "reference model accepts the hand-worked stream");
+  h.expect(stim_scored == 13, "the hand-worked stream has 13 STIM frames from slot 62 to 80");
+  h.expect(run_stream(Fault::kLevel) > 0, "a level one step off is a mismatch");
+  h.expect(run_stream(Fault::kExtraPulse) > 0, "a pulse in an idle CIS slot is a mismatch");
+  h.expect(run_stream(Fault::kLateRelease) > 0, "mute_o falling one cycle late is a mismatch");
+  h.expect(run_stream(Fault::kWrongOrder) > 0, "two pulses swapped in the stimulation order is a mismatch");
+  return 0;
+}
+
+}  // namespace blw
