@@ -7,6 +7,11 @@
 #include "svdpi.h"
 #include "tests.h"
 
+#if __has_include("tests_accuracy.h")
+#include "tests_accuracy.h"
+#define BLW_ACCURACY_TESTS 1
+#endif
+
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   blw::HarnessOptions options;
@@ -19,7 +24,11 @@ int main(int argc, char** argv) {
     else if (text == "+verbose") options.verbose = true;
     else if (text[0] != '+' && text[0] != '-' && options.test.empty()) options.test = text;
   }
-  for (auto& entry : blw::test_table()) {
+  std::vector<blw::TestEntry> entries = blw::test_table();
+#ifdef BLW_ACCURACY_TESTS
+  entries.insert(entries.end(), blw::accuracy_test_table().begin(), blw::accuracy_test_table().end());
+#endif
+  for (auto& entry : entries) {
     if (options.test != entry.name) continue;
     options.max_cycles = entry.watchdog_cycles;
     for (auto& text : options.args)

@@ -557,7 +557,11 @@ std::string ReferenceModel::explain(long slot, int chan, int list_number) const 
 }
 
 void ReferenceModel::finish() {
-  if (stage_mismatches) fail("stage values differ from the model in " + std::to_string(stage_mismatches) +
+  // a test that corrupts RAM words changes stage values that the model cannot know
+  if (stage_mismatches && external_causes && !quiet)
+    std::printf("NOTE: %ld stage values differ from the model after causes outside it, not counted as errors\n",
+                stage_mismatches);
+  if (stage_mismatches && !external_causes) fail("stage values differ from the model in " + std::to_string(stage_mismatches) +
                              " channel records of " + std::to_string(passes_compared) + " passes");
   for (auto& hypothesis : hypotheses_)
     for (auto& entry : hypothesis.cover) cover[entry.first] = std::max(cover[entry.first], entry.second);
