@@ -86,11 +86,13 @@ int loudness_level(const MapDesc& map, const MapDerived& derived, int chan, int 
 }
 
 int CoefficientRam::re(int chan, int tap) const {
-  return static_cast<int16_t>(words[chan * kFirTaps + tap] & 0xFFFF);
+  const int stored = tap < stored_taps ? tap : kFirTaps - 1 - tap;
+  return static_cast<int16_t>(words[chan * stored_taps + stored] & 0xFFFF);
 }
 
 int CoefficientRam::im(int chan, int tap) const {
-  return static_cast<int16_t>(words[chan * kFirTaps + tap] >> 16);
+  if (tap < stored_taps) return static_cast<int16_t>(words[chan * stored_taps + tap] >> 16);
+  return -static_cast<int16_t>(words[chan * stored_taps + kFirTaps - 1 - tap] >> 16);
 }
 
 void FrameModel::reset() {

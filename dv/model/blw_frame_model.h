@@ -23,9 +23,12 @@ int current_of_level(int level);
 // the level function both loudness paths compute
 int loudness_level(const MapDesc& map, const MapDerived& derived, int chan, int env, int gain);
 
-// coefficient RAM contents as the host wrote them, word {im, re}
+// coefficient RAM contents as the host wrote them, word {im, re}; with 64 stored taps a
+// channel's tap 127 - j is the conjugate of its stored tap j
 struct CoefficientRam {
   std::array<uint32_t, kCoefWords> words{};
+  int stored_taps = kFirTaps;
+  int words_in_use() const { return kNumChannels * stored_taps; }
   int re(int chan, int tap) const;
   int im(int chan, int tap) const;
 };

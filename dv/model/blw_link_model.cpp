@@ -60,6 +60,7 @@ std::string frame_text(int nibble, uint64_t body) {
 PlayoutModel::PlayoutModel(const TimingSpec& timing, uint64_t first_cycle)
     : timing_(timing), first_cycle_(first_cycle), cycle_(first_cycle) {
   init_busy_until_ = first_cycle + static_cast<uint64_t>(timing.block_clear_cycles);
+  coefs_->stored_taps = timing.stored_taps;
   link_unknown_from_ = first_cycle + static_cast<uint64_t>(timing.lock_min_slots) * kSlotCycles;
   compute_bank_ = 0;
   playout_bank_ = 0;
@@ -159,7 +160,7 @@ void PlayoutModel::apb_write(uint64_t edge, uint32_t address, uint32_t data, std
     coef_addr_ = data & 0x80000FFFu;
   } else if (address == 0x044) {
     const uint32_t word = coef_addr_ & 0xFFF;
-    if (word < static_cast<uint32_t>(kCoefWords)) {
+    if (word < static_cast<uint32_t>(coefs_->words_in_use())) {
       if (coefs_.use_count() > 1) coefs_ = std::make_shared<CoefficientRam>(*coefs_);
       coefs_->words[word] = data;
       if (data) coefficients_zero = false;
@@ -353,7 +354,7 @@ void PlayoutModel::compute_tick_after_fork(uint64_t cycle, long slot, std::vecto
   const PulseList& previous = lists_[1 - index];
   PulseList list;
   list.open = true;
-  list.stale = previous.open && !previous.complete;
+  list.stale = timing_.open_previous_makes_stale && previous.open && !previous.complete;
   list.bank = compute_bank_;
   list.map_valid = map != nullptr;
   list.map_id = map ? map->id : -1;

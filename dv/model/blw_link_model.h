@@ -29,6 +29,10 @@ struct TimingSpec {
   int check_max_cycles = 1500;
   // the supervisor is quiet for 36 slots after a reset, then needs a relock ack and four back frames
   int lock_min_slots = 60;
+  // taps of each channel that the host loads (128, or 64 for linear-phase filters)
+  int stored_taps = 128;
+  // a list opened while the previous one still waits for its pass is stale and plays idle
+  bool open_previous_makes_stale = true;
 };
 
 enum class LinkState { kLost, kUnknown, kLocked };
