@@ -54,6 +54,10 @@ class AudioCheck {
                                    " model and " + std::to_string(design_[p].size()) + " design samples unpaired");
       }
     }
+    if (compared == 0) {
+      std::printf("AUDIO no audio samples left the design\n");
+      return;
+    }
     std::printf("AUDIO compared %ld samples (front %ld, rear %ld, aux %ld, beamformer %ld, AGC %ld), "
                 "%ld differ, cycle offset design - model %lld to %lld\n",
                 compared, compared_[0], compared_[1], compared_[2], compared_[3], compared_[4], mismatches_,

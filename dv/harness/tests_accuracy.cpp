@@ -1,0 +1,411 @@
+// Accuracy of envelopes and levels against the double-precision chain
+#include "tests_accuracy.h"
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <fstream>
+#include <memory>
+#include <regex>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "blw_audio_model.h"
+#include "probe.h"
+
+namespace blw {
+
+namespace {
+
+constexpr uint64_t kMs = 61440;
+constexpr int kTaps = 128;
+constexpr int kTreeTaps = 47;
+// the history RAM is swept for this many cycles after the block reset, and samples are dropped
+constexpr uint64_t kSweepCycles = 3072;
+constexpr double kLimitDb = 0.5;
+constexpr double kLimitSteps = 1.0;
+constexpr double kInputRangeDb = 70.0;
+// the tone peak, and the noise RMS a little lower because the source clips it at 0.6
+constexpr double kLoudestToneDbfs = -6.0;
+constexpr double kLoudestNoiseDbfs = -12.0;
+constexpr int kInputSteps = 8;
+constexpr long kSlotsPerStep = 100;
+// a full-scale tone at a band centre gives an envelope of about 23.0 with the committed filters
+constexpr double kFullScaleEnvelope = 23.0;
+constexpr double kBandLowHz = 250.0;
+constexpr double kBandHighHz = 8000.0;
+
+std::string repository_root() {
+  std::string path = __FILE__;
+  for (int up = 0; up < 3; ++up) {
+    const size_t slash = path.find_last_of('/');
+    if (slash == std::string::npos) return ".";
+    path = path.substr(0, slash);
+  }
+  return path;
+}
+
+std::vector<std::string> read_lines(const std::string& file) {
+  std::vector<std::string> lines;
+  std::ifstream input(file);
+  std::string line;
+  while (std::getline(input, line))
+    if (!line.empty()) lines.push_back(line);
+  return lines;
+}
+
+// One half-band table of the generated package, in declaration order
+std::vector<int64_t> package_table(const std::string& text, const std::string& name) {
+  std::vector<int64_t> values;
+  const size_t start = text.find(name + "[" + name + "Taps] = '{");
+  if (start == std::string::npos) return values;
+  const size_t end = text.find("};", start);
+  const std::string body = text.substr(start, end - start);
+  const std::regex number("(-?)18'sd([0-9]+)");
+  for (auto it = std::sregex_iterator(body.begin(), body.end(), number); it != std::sregex_iterator(); ++it) {
+    const int64_t magnitude = std::stoll((*it)[2].str());
+    values.push_back((*it)[1].str() == "-" ? -magnitude : magnitude);
+  }
+  return values;
+}
+
+// The committed coefficient set and the tree taps, as the chain uses them
+struct ChainTables {
+  std::vector<uint32_t> words;
+  std::vector<int> streams;
+  std::array<std::array<std::complex<double>, kTaps>, 24> taps{};
+  std::vector<int64_t> tree;
+  std::string problem;
+};
+
+ChainTables load_tables() {
+  ChainTables tables;
+  const std::string root = repository_root();
+  for (const auto& line : read_lines(root + "/dv/tests/cases/fb_coefs.hex"))
+    tables.words.push_back(static_cast<uint32_t>(std::stoul(line, nullptr, 16)));
+  for (const auto& line : read_lines(root + "/dv/tests/cases/fb_streams.hex")) tables.streams.push_back(std::stoi(line));
+  std::ifstream package(root + "/rtl/pkg/blw_coef_pkg.sv");
+  std::stringstream text;
+  text << package.rdbuf();
+  tables.tree = package_table(text.str(), "TreeHb");
+
+  // a full set holds 128 taps per channel, a linear-phase set the first 64 with the rest mirrored
+  const size_t per_channel = tables.words.size() / 24;
+  if (tables.streams.size() != 24) tables.problem = "stream selects not readable";
+  else if (tables.words.size() != 24 * 128 && tables.words.size() != 24 * 64) tables.problem = "coefficient set not readable";
+  else if (static_cast<int>(tables.tree.size()) != kTreeTaps) tables.problem = "TreeHb not found in the coefficient package";
+  if (!tables.problem.empty()) return tables;
+
+  for (int c = 0; c < 24; ++c) {
+    for (size_t j = 0; j < per_channel; ++j) {
+      const uint32_t word = tables.words[c * per_channel + j];
+      const std::complex<double> tap(static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16));
+      tables.taps[c][j] = tap;
+      if (per_channel == 64) tables.taps[c][kTaps - 1 - j] = std::conj(tap);
+    }
+  }
+  return tables;
+}
+
+double band_centre(int chan) {
+  const double ratio = kBandHighHz / kBandLowHz;
+  const double low = kBandLowHz * std::pow(ratio, chan / 24.0);
+  const double high = kBandLowHz * std::pow(ratio, (chan + 1) / 24.0);
+  return 0.5 * (low + high);
+}
+
+// The chain from the decimated front microphone to the envelope, in double precision. The beamformer
+// runs omni and the AGC at slope 0, so both pass the sample unchanged.
+class DoubleChain {
+ public:
+  DoubleChain(Harness& harness, const ChainTables& tables, const MapDesc& map)
+      : harness_(harness),
+        tables_(tables),
+        map_(map),
+        subscription_([this](const ProbeEvent& event) { on_probe(event); }) {
+    previous_ = harness_.audio->on_sample;
+    harness_.audio->on_sample = [this](const AudioSample& sample) {
+      if (previous_) previous_(sample);
+      // the model counts its cycles from the first one out of the block reset
+      if (sample.index == 0) block_start_ = harness_.cycle - sample.cycle;
+      if (sample.index >= static_cast<long>(exact_.size())) exact_.resize(sample.index + 1, 0.0);
+      exact_[sample.index] = sample.front_exact;
+      known_.resize(exact_.size(), false);
+      known_[sample.index] = true;
+    };
+    smooth_.fill(0.0);
+  }
+
+  ~DoubleChain() { harness_.audio->on_sample = previous_; }
+
+  struct Pass {
+    uint64_t cycle = 0;
+    long newest = -1;
+    std::array<double, 24> envelope{};
+    std::array<double, 24> design{};
+    std::array<bool, 24> seen{};
+  };
+
+  std::vector<Pass> passes;
+  long envelopes_scored = 0;
+  std::array<long, 3> scored_by_stream{};
+  double envelope_worst_db = 0.0;
+  long envelope_outside = 0;
+  double floor_log2 = 0.0;
+  double result_worst_db = 0.0;
+  std::string problem;
+  bool trace = false;
+
+ private:
+  void on_probe(const ProbeEvent& event) {
+    if (event.point == kProbeAgc) {
+      agc_cycles_.push_back(harness_.cycle);
+      return;
+    }
+    if (event.point == kProbeFilterbank) {
+      if (event.chan == 0) start_pass();
+      if (passes.empty() || event.chan < 0 || event.chan >= 24) return;
+      const std::complex<double> exact = result(event.chan);
+      const double design = std::hypot(static_cast<double>(event.a), static_cast<double>(event.b));
+      if (std::abs(exact) > std::exp2(floor_log2) && design > 0.0)
+        result_worst_db = std::max(result_worst_db, std::fabs(20.0 * std::log10(design / std::abs(exact))));
+      last_result_[event.chan] = exact;
+      if (trace && (event.chan == 0 || event.chan == 20))
+        std::printf("pass %zu chan %d newest %ld: design %.1f %.1f, double %.1f %.1f\n", passes.size() - 1, event.chan,
+                    passes.back().newest, static_cast<double>(event.a), static_cast<double>(event.b), exact.real(),
+                    exact.imag());
+      return;
+    }
+    if (event.point == kProbeEnvelope) {
+      if (passes.empty() || event.chan < 0 || event.chan >= 24) return;
+      Pass& pass = passes.back();
+      const int c = event.chan;
+      const double magnitude = std::abs(last_result_[c]);
+      // the log domain ends at one result LSB (log2 of E = 0 is 0), and the smoother starts there
+      const double half = std::log2(std::max(magnitude, 1.0));
+      smooth_[c] += (half - smooth_[c]) * map_.env_alpha / 65536.0;
+      pass.envelope[c] = smooth_[c];
+      pass.design[c] = static_cast<double>(event.a) / 4096.0;
+      pass.seen[c] = true;
+      if (smooth_[c] < floor_log2) return;
+      const double error_db = std::fabs(pass.design[c] - smooth_[c]) * kDbPerLog2;
+      envelope_worst_db = std::max(envelope_worst_db, error_db);
+      ++envelopes_scored;
+      const int code = tables_.streams[c] & 3;
+      ++scored_by_stream[code == 3 ? 0 : code];
+      if (error_db > kLimitDb && ++envelope_outside <= 10) {
+        char text[200];
+        std::snprintf(text, sizeof text, "envelope of channel %d in pass %zu: design %.4f, double model %.4f (%.2f dB)", c,
+                      passes.size() - 1, pass.design[c], smooth_[c], error_db);
+        harness_.expect(false, text);
+      }
+    }
+  }
+
+  // the pass reads the newest sample that the tree has written, the last one accepted before its first result
+  void start_pass() {
+    Pass pass;
+    pass.cycle = harness_.cycle;
+    extend_streams();
+    pass.newest = static_cast<long>(accepted_.size()) - 1;
+    passes.push_back(pass);
+  }
+
+  void extend_streams() {
+    while (next_agc_ < agc_cycles_.size()) {
+      if (agc_cycles_[next_agc_] >= block_start_ + kSweepCycles) accepted_.push_back(static_cast<long>(next_agc_));
+      ++next_agc_;
+    }
+    while (x24_.size() < accepted_.size()) {
+      const long index = accepted_[x24_.size()];
+      if (index >= static_cast<long>(known_.size()) || !known_[index]) {
+        if (problem.empty()) problem = "model sample " + std::to_string(index) + " missing at a pass";
+        x24_.push_back(0.0);
+      } else {
+        x24_.push_back(exact_[index]);
+      }
+      const long n = static_cast<long>(x24_.size()) - 1;
+      double sum = 0.0;
+      for (int k = 0; k < kTreeTaps; ++k) sum += static_cast<double>(tables_.tree[k]) * at(x24_, n - k);
+      x12_.push_back(sum / 131072.0);
+      sum = 0.0;
+      for (int k = 0; k < kTreeTaps; ++k) sum += static_cast<double>(tables_.tree[k]) * at(x12_, n - 2 * k);
+      x6_.push_back(sum / 131072.0);
+    }
+  }
+
+  static double at(const std::vector<double>& stream, long n) { return n >= 0 ? stream[n] : 0.0; }
+
+  std::complex<double> result(int c) const {
+    const long p = passes.back().newest;
+    const int code = tables_.streams[c] & 3;
+    const int stream = code == 3 ? 0 : code;
+    const int stride = 1 << stream;
+    const std::vector<double>& x = stream == 0 ? x24_ : stream == 1 ? x12_ : x6_;
+    std::complex<double> sum = 0.0;
+    for (int j = 0; j < kTaps; ++j) sum += tables_.taps[c][j] * at(x, p - stride * j);
+    return sum / 1024.0;
+  }
+
+  Harness& harness_;
+  const ChainTables& tables_;
+  MapDesc map_;
+  uint64_t block_start_ = UINT64_MAX / 2;
+  std::vector<uint64_t> agc_cycles_;
+  size_t next_agc_ = 0;
+  ProbeSubscription subscription_;
+  std::function<void(const AudioSample&)> previous_;
+  std::vector<double> exact_;
+  std::vector<bool> known_;
+  std::vector<long> accepted_;
+  std::vector<double> x24_;
+  std::vector<double> x12_;
+  std::vector<double> x6_;
+  std::array<std::complex<double>, 24> last_result_{};
+  std::array<double, 24> smooth_{};
+};
+
+struct LevelScore {
+  long scored = 0;
+  std::array<long, 3> by_stream{};
+  long outside = 0;
+  double worst = 0.0;
+};
+
+// Every stimulation frame on the link against the level of the double-precision envelope of its pass
+LevelScore score_levels(Harness& h, const DoubleChain& chain, const MapDesc& map, const ChainTables& tables,
+                        uint64_t from_cycle) {
+  LevelScore score;
+  const MapDerived derived = derive(map);
+  std::array<int, 32> chan_of{};
+  chan_of.fill(-1);
+  for (int c = 0; c < 24; ++c)
+    if (map.chan[c].enable) chan_of[map.chan[c].electrode] = c;
+
+  uint64_t boundary = 0;
+  for (const auto& frame : h.frames) {
+    if (frame.first_slot()) boundary = frame.start_cycle - kFrameStartPhase;
+    if (frame.start_cycle < from_cycle || frame.kind() != kFrameStim || frame.mute_at_start || boundary == 0) continue;
+    // the list that plays from a boundary was computed well before it, and passes are at least 6 slots apart
+    const DoubleChain::Pass* pass = nullptr;
+    for (const auto& candidate : chain.passes)
+      if (candidate.cycle + 1000 <= boundary) pass = &candidate;
+    const int electrode = frame.electrode();
+    if (!pass || electrode >= 24 || chan_of[electrode] < 0) {
+      h.expect(false, "stimulation frame at cycle " + std::to_string(frame.start_cycle) + " matches no pass or channel");
+      continue;
+    }
+    const int c = chan_of[electrode];
+    if (!pass->seen[c]) continue;
+    const double expected = level_double(map, derived, c, pass->envelope[c]);
+    const double error = std::fabs(frame.level() - expected);
+    score.worst = std::max(score.worst, error);
+    ++score.scored;
+    const int code = tables.streams[c] & 3;
+    ++score.by_stream[code == 3 ? 0 : code];
+    if (error > kLimitSteps && ++score.outside <= 10) {
+      char text[200];
+      std::snprintf(text, sizeof text, "level of electrode %d at cycle %llu: link %d, double model %.2f", electrode,
+                    static_cast<unsigned long long>(frame.start_cycle), frame.level(), expected);
+      h.expect(false, text);
+    }
+  }
+  return score;
+}
+
+enum class Input { kTone, kNoise };
+
+// Eight input levels 10 dB apart, from -6 dBFS down over the 70 dB range, on all 24 channels
+int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
+  const ChainTables tables = load_tables();
+  if (!tables.problem.empty()) {
+    h.expect(false, std::string(name) + ": " + tables.problem);
+    return 1;
+  }
+  if (!h.audio) {
+    h.expect(false, std::string(name) + ": no audio half model in the harness");
+    return 1;
+  }
+
+  MapSpec spec;
+  spec.strategy = kCis;
+  spec.channels = 24;
+  spec.frame_slots = 24;
+  spec.t_level = 20;
+  spec.c_level = 200;
+  spec.win_base_dbfs = -76.0;
+  spec.win_width_db = 70.0;
+  MapDesc map = make_map(spec);
+  map.bf_mode = 0;
+  map.input_src = 0;
+  map.agc_slope = 0;
+
+  const double hz = band_centre(tone_chan);
+  const double loudest = input == Input::kTone ? kLoudestToneDbfs : kLoudestNoiseDbfs;
+  auto set_level = [&](double dbfs) {
+    const double amplitude = std::pow(10.0, dbfs / 20.0);
+    if (input == Input::kTone) h.pdm.source.set_tone(amplitude, hz);
+    else h.pdm.source.set_noise(amplitude, h.options.seed);
+  };
+  set_level(loudest);
+
+  DoubleChain chain(h, tables, map);
+  chain.trace = h.arg("accuracy_trace", "0") != "0";
+  h.boot();
+  // 70 dB below the envelope of a tone at the loudest input level at its band centre
+  chain.floor_log2 = kFullScaleEnvelope + (loudest - kInputRangeDb) / kDbPerLog2;
+
+  h.load_coefficients(tables.words, tables.streams);
+  if (!h.commit(map)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  const uint64_t scored_from = h.cycle;
+  for (int step = 0; step < kInputSteps; ++step) {
+    set_level(loudest - step * kInputRangeDb / (kInputSteps - 1));
+    h.run_slots(kSlotsPerStep);
+  }
+
+  const LevelScore levels = score_levels(h, chain, map, tables, scored_from);
+  h.expect(chain.problem.empty(), chain.problem.empty() ? "double chain complete" : chain.problem);
+  std::printf("%s: %.0f Hz input, %d levels from %.0f to %.0f dBFS, %zu passes\n", name,
+              input == Input::kTone ? hz : 0.0, kInputSteps, loudest, loudest - kInputRangeDb,
+              chain.passes.size());
+  std::printf("ACCURACY %s envelopes: %ld scored (24k %ld, 12k %ld, 6k %ld) above %.2f, worst %.3f dB (limit %.1f), "
+              "%ld beyond; filterbank results worst %.3f dB\n",
+              name, chain.envelopes_scored, chain.scored_by_stream[0], chain.scored_by_stream[1],
+              chain.scored_by_stream[2], chain.floor_log2, chain.envelope_worst_db, kLimitDb, chain.envelope_outside,
+              chain.result_worst_db);
+  std::printf("ACCURACY %s levels: %ld scored (24k %ld, 12k %ld, 6k %ld), worst %.2f steps (limit %.0f), %ld beyond\n",
+              name, levels.scored, levels.by_stream[0], levels.by_stream[1], levels.by_stream[2], levels.worst,
+              kLimitSteps, levels.outside);
+
+  h.expect(chain.envelope_outside == 0, "every envelope within 0.5 dB of the double-precision chain");
+  h.expect(levels.outside == 0, "every level on the link within one step of the double-precision chain");
+  for (int stream = 0; stream < 3; ++stream) {
+    h.expect(levels.by_stream[stream] >= 100, "levels scored on channels of stream " + std::to_string(stream));
+    h.expect(chain.scored_by_stream[stream] >= 20, "envelopes scored on channels of stream " + std::to_string(stream));
+  }
+  return 0;
+}
+
+int test_accuracy_tone_6k(Harness& h) { return run_accuracy(h, Input::kTone, 7, "accuracy_tone_6k"); }
+int test_accuracy_tone_12k(Harness& h) { return run_accuracy(h, Input::kTone, 17, "accuracy_tone_12k"); }
+int test_accuracy_tone_24k(Harness& h) { return run_accuracy(h, Input::kTone, 22, "accuracy_tone_24k"); }
+int test_accuracy_noise(Harness& h) { return run_accuracy(h, Input::kNoise, 0, "accuracy_noise"); }
+
+}  // namespace
+
+const std::vector<TestEntry>& accuracy_test_table() {
+  static const std::vector<TestEntry> table = {
+      {"accuracy_tone_6k", test_accuracy_tone_6k, 16000000},
+      {"accuracy_tone_12k", test_accuracy_tone_12k, 16000000},
+      {"accuracy_tone_24k", test_accuracy_tone_24k, 16000000},
+      {"accuracy_noise", test_accuracy_noise, 16000000},
+  };
+  return table;
+}
+
+}  // namespace blw
