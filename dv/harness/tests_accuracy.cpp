@@ -7,6 +7,8 @@
 #include <complex>
 #include <cstdio>
 #include <fstream>
+#include <functional>
+#include <map>
 #include <memory>
 #include <regex>
 #include <sstream>
@@ -391,6 +393,209 @@ int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
   return 0;
 }
 
+// Every mode of the beamformer, AGC and input select and every health flag, one map per segment. The
+// audio check compares the samples, and here the audio events in the log are held against the model's.
+struct AudioSegment {
+  const char* name;
+  std::function<void(MapDesc&)> configure;
+  std::function<void(Harness&)> stimulus;
+  std::function<void(Harness&)> midway;
+};
+
+int test_audio_modes(Harness& h) {
+  const ChainTables tables = load_tables();
+  if (!tables.problem.empty() || !h.audio) {
+    h.expect(false, "audio_modes: " + (tables.problem.empty() ? std::string("no audio half model") : tables.problem));
+    return 1;
+  }
+  MapSpec spec;
+  spec.strategy = kCis;
+  spec.channels = 8;
+  spec.frame_slots = 8;
+  const MapDesc base = make_map(spec);
+
+  std::vector<AudioEvent> model_events;
+  std::map<int, long> event_kinds;
+  std::array<long, 3> mode_samples{};
+  h.audio->on_event = [&](const AudioEvent& event) {
+    model_events.push_back(event);
+    ++event_kinds[(event.code << 8) | (event.code == kAudioBfReset || event.code == kAudioI2sSlip ? event.arg : 0)];
+  };
+  auto previous_sample = h.audio->on_sample;
+  h.audio->on_sample = [&](const AudioSample& sample) {
+    if (previous_sample) previous_sample(sample);
+    ++mode_samples[std::clamp(sample.bf_mode, 0, 2)];
+  };
+
+  h.pdm.source.set_tone(0.25, 900.0);
+  h.pdm.rear.delay_seconds = 30e-6;
+  h.i2s.source.set_tone(0.2, 1700.0);
+
+  const std::vector<AudioSegment> segments = {
+      {"AGC on the microphones",
+       [](MapDesc& m) {
+         m.agc_threshold = 13 * 4096;
+         m.agc_slope = 160;
+         m.agc_fast_attack = 1;
+         m.agc_fast_release = 4;
+         m.agc_slow_attack = 5;
+         m.agc_slow_release = 9;
+       },
+       [](Harness& harness) { harness.pdm.source.amplitude = 0.02; }},
+      {"AGC on aux",
+       [](MapDesc& m) {
+         m.input_src = 1;
+         m.agc_threshold = 12 * 4096 + 1000;
+         m.agc_slope = 255;
+         m.agc_fast_attack = 0;
+         m.agc_fast_release = 3;
+         m.agc_slow_attack = 7;
+         m.agc_slow_release = 12;
+       },
+       [](Harness& harness) { harness.pdm.source.amplitude = 0.3; }},
+      {"mix",
+       [](MapDesc& m) {
+         m.input_src = 2;
+         m.mix_aux_weight = 96;
+         m.agc_threshold = -4096;
+         m.agc_slope = 64;
+         m.agc_fast_attack = 2;
+         m.agc_fast_release = 2;
+         m.agc_slow_attack = 2;
+         m.agc_slow_release = 2;
+       },
+       nullptr},
+      {"fixed beamformer",
+       [](MapDesc& m) {
+         m.bf_mode = 1;
+         m.bf_fir = {20000, -6000, 3000, 0, -1000, 500, 0, 100};
+       },
+       nullptr},
+      {"adaptive beamformer",
+       [](MapDesc& m) {
+         m.bf_mode = 2;
+         m.bf_mu = 200;
+         m.bf_fir = {26000, 4000, -2000, 0, 0, 0, 0, 0};
+         m.bf_tap_bound = 0;
+         m.bf_div_margin = 0x0200;
+         m.bf_div_hold = 3;
+       },
+       [](Harness& harness) { harness.pdm.source.set_noise(0.1, 5); },
+       nullptr},
+      {"adaptive, front capsule dies",
+       [](MapDesc& m) {
+         m.bf_mode = 2;
+         m.bf_mu = 32;
+         m.bf_fir = {0, 0, 0, 0, 0, 0, 0, 0};
+         m.bf_tap_bound = 0;
+         m.bf_div_margin = 0x0100;
+         m.bf_div_hold = 2;
+       },
+       [](Harness& harness) { harness.pdm.source.set_tone(0.25, 900.0); },
+       [](Harness& harness) { harness.pdm.front.dead_capsule = true; }},
+      {"adaptive with a tap bound",
+       [](MapDesc& m) {
+         m.bf_mode = 2;
+         m.bf_mu = 255;
+         m.bf_fir = {16000, 0, 0, 0, 0, 0, 0, -3000};
+         m.bf_tap_bound = 0x0300;
+         m.bf_div_hold = 0;
+       },
+       nullptr},
+      {"front microphone stuck",
+       [](MapDesc& m) {
+         m.bf_mode = 2;
+         m.bf_mu = 64;
+         m.mic_stuck_clocks = 300;
+         m.mic_recovery_hold = 3;
+       },
+       [](Harness& harness) {
+         harness.pdm.source.set_tone(0.25, 900.0);
+         harness.pdm.front.dead_capsule = false;
+         harness.pdm.front.stuck = true;
+       }},
+      {"both microphones stuck",
+       [](MapDesc& m) {
+         m.mic_stuck_clocks = 300;
+         m.mic_recovery_hold = 2;
+       },
+       [](Harness& harness) { harness.pdm.rear.stuck = true; }},
+      {"rear microphone saturated",
+       [](MapDesc& m) {
+         m.bf_mode = 1;
+         m.bf_fir = {8000, 0, 0, 0, 0, 0, 0, 0};
+         m.mic_sat_level = 3000;
+         m.mic_sat_count = 2;
+         m.mic_recovery_hold = 4;
+       },
+       [](Harness& harness) {
+         harness.pdm.front.stuck = false;
+         harness.pdm.rear.stuck = false;
+         harness.pdm.front.gain = 0.05;
+       }},
+  };
+
+  h.boot();
+  h.load_coefficients(tables.words, tables.streams);
+  if (!h.commit(base)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+
+  long log_entries = 0;
+  size_t model_next = 0;
+  auto compare_log = [&]() {
+    const int count = static_cast<int>(h.read(kRegEventCount) & 0x3F);
+    for (int i = 0; i < count; ++i) {
+      const uint32_t time = h.read(kRegEventTime);
+      const uint32_t data = h.read(kRegEventData);
+      const int code = static_cast<int>(data >> 24);
+      if (code < kAudioMicFlags || code > kAudioBfReset) continue;
+      ++log_entries;
+      char text[200];
+      if (model_next >= model_events.size()) {
+        std::snprintf(text, sizeof text, "log entry 0x%02X arg 0x%X at slot %u not raised by the model", code,
+                      data & 0xFFFFFF, time);
+        h.expect(false, text);
+        continue;
+      }
+      const AudioEvent& event = model_events[model_next++];
+      std::snprintf(text, sizeof text, "log entry 0x%02X arg 0x%X at slot %u, model 0x%02X arg 0x%X at slot %ld", code,
+                    data & 0xFFFFFF, time, event.code, event.arg, event.slot);
+      // the control unit takes an event after the slot tick, when TIMESTAMP already counts that tick
+      h.expect(code == event.code && (data & 0xFFFFFF) == event.arg && static_cast<long>(time) == event.slot + 1, text);
+    }
+  };
+
+  for (const auto& segment : segments) {
+    MapDesc map = base;
+    segment.configure(map);
+    if (segment.stimulus) segment.stimulus(h);
+    if (!h.commit(map)) return 1;
+    for (int part = 0; part < 6; ++part) {
+      if (part == 3 && segment.midway) segment.midway(h);
+      h.run_slots(12);
+      compare_log();
+    }
+    std::printf("audio_modes: %s, %zu model events so far\n", segment.name, model_events.size());
+  }
+  h.pdm.front.gain = 1.0;
+  h.run_slots(4);
+  compare_log();
+  h.expect(model_next == model_events.size(), "every audio event of the model reached the log");
+
+  std::printf("audio_modes: %ld audio log entries compared; samples omni %ld, fixed %ld, adaptive %ld; events:",
+              log_entries, mode_samples[0], mode_samples[1], mode_samples[2]);
+  for (const auto& kind : event_kinds) std::printf(" 0x%02X/%d %ld", kind.first >> 8, kind.first & 0xFF, kind.second);
+  std::printf("\n");
+  h.expect(mode_samples[1] > 50 && mode_samples[2] > 50, "fixed and adaptive samples compared");
+  h.expect(event_kinds[kAudioMicFlags << 8] > 0 && event_kinds[kAudioMicsBothOut << 8] > 0 &&
+               event_kinds[(kAudioBfReset << 8) | 1] > 0 && event_kinds[(kAudioBfReset << 8) | 2] > 0,
+           "MicFlags, MicsBothOut and both kinds of BfReset raised");
+  h.audio->on_event = nullptr;
+  h.audio->on_sample = previous_sample;
+  return 0;
+}
+
 int test_accuracy_tone_6k(Harness& h) { return run_accuracy(h, Input::kTone, 7, "accuracy_tone_6k"); }
 int test_accuracy_tone_12k(Harness& h) { return run_accuracy(h, Input::kTone, 17, "accuracy_tone_12k"); }
 int test_accuracy_tone_24k(Harness& h) { return run_accuracy(h, Input::kTone, 22, "accuracy_tone_24k"); }
@@ -404,6 +609,7 @@ const std::vector<TestEntry>& accuracy_test_table() {
       {"accuracy_tone_12k", test_accuracy_tone_12k, 16000000},
       {"accuracy_tone_24k", test_accuracy_tone_24k, 16000000},
       {"accuracy_noise", test_accuracy_noise, 16000000},
+      {"audio_modes", test_audio_modes, 8000000},
   };
   return table;
 }
