@@ -4,11 +4,13 @@ Top-level verification
 The top-level environment drives ``blw_top`` through its ports only and judges it
 against models written from :doc:`interface`. A C++ harness runs the simulation cycle by
 cycle, plays the microphones, the codec and the implant, and checks every forward frame
-on ``link_tx_o`` twice: once with the implant's own safety rules, and once against a
-transaction-level model of the link stream. A NumPy model of the analysis chain scores
-the levels that a run records. Nothing in the environment reads an internal signal. The
-only ways into the design are the fault injection of the SRAM models and writes to the
-two map bank registers, both used only to plant faults.
+on ``link_tx_o`` three times: with the implant's own safety rules, with a scoreboard of
+rules that any correct stream obeys, and against a bit-true reference model that predicts
+every frame. A NumPy model of the analysis chain scores the levels that a run records. No
+prediction reads an internal signal. A bound testbench probe reports the values of the
+datapath stages, which the reference model compares with its own to name the stage that
+disagrees. The only ways into the design are the fault injection of the SRAM models and
+writes to the two map bank registers, both used only to plant faults.
 
 Environment
 -----------
@@ -117,10 +119,11 @@ result. It packs the 128-word image with the CRC-32 of :doc:`interface` and can 
 image back. ``check_map`` states the checker rules of :doc:`interface` in the model's own
 code and is used to keep the random maps legal.
 
-Transaction-level model and scoreboard
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rule scoreboard
+~~~~~~~~~~~~~~~
 
-The scoreboard groups the frames into playing frames at each ``first_slot`` flag and
+The rule scoreboard is kept beside the reference model below as an independent check of
+invariants that do not need a prediction. It groups the frames into playing frames at each ``first_slot`` flag and
 asks which committed map explains each group. For a map it predicts:
 
 * the frame length F, when no slot of the frame was muted,
@@ -150,6 +153,112 @@ then evaluated in double precision (window, 33-point table, T, C and the charge 
 and a level passes when it lies within one clinical step of that range. Levels are not
 predicted bit for bit. The fixed-point chain is specified to stay within a third of a
 step of this model, and the test asks for one step.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The reference model (``ReferenceModel`` in ``blw_tlm.cpp``) predicts the forward link
+frame by frame from the same port stimuli as the design. The harness hands it the pin
+levels of ``pdm_data_i`` and the I2S lines in every cycle, every APB write that completed
+without an error response (and every ``COEF_DATA`` read, for the auto increment), and
+every back frame that the implant model starts on ``bt_rx_i``. It compares each decoded
+frame with its prediction for that slot, and it follows ``mute_o`` cycle by cycle.
+
+The model is built from the unit documents, in three parts:
+
+=====================  ===============================================================
+Part                   Contents
+=====================  ===============================================================
+Audio half             ``blw_audio_model``: PDM and I2S receivers, decimators,
+                       microphone monitor, beamformer and AGC, up to the filterbank
+                       input (described with the accuracy tests)
+Frame half             ``blw_frame_model``: half-band tree and history, the 128-tap
+                       complex MAC with its rounding and saturation, envelope (energy,
+                       ``blw_log2``, smoothing), noise reduction (floor, target, slews),
+                       the level function, and CIS or n-of-m selection with dividers,
+                       ties and run-time disables
+Playout side           ``blw_link_model``: timebase and compute ticks, map banks, checker
+                       verdict and swap, the two pulse lists and their tags, the playout
+                       rules, the five issue checks, the framer's final check, mute and
+                       release, and the supervisor's command numbering
+=====================  ===============================================================
+
+The constant tables (tree half-band, log2 segment points, current codes) come from the
+project's own generators through ``dv/model/gen_model_tables.py``, which writes
+``blw_model_tables.h``. Everything else is written from the formulas of
+:doc:`units/filterbank`, :doc:`units/frame`, :doc:`units/link` and :doc:`interface`.
+The model does not read any signal of the design to make a prediction.
+
+The specification leaves some times open: how long the map check takes, when a relock
+ack or an impedance report takes effect, in which cycle after a run-time disable the
+selector marks its candidates, and whether a list is armed for release while the link
+state is not known. At each such point the model keeps one hypothesis per outcome, a full
+copy of its state, and drops a hypothesis as soon as a frame or an edge of ``mute_o``
+contradicts it. Hypotheses that reach the same state are merged once per slot. A
+mismatch is reported only when no hypothesis explains the link, and the model then goes
+on with the oldest one. The ``MODEL`` line of every test prints how many hypotheses were
+forked, and how many had to be dropped for the limit of 16 (none in the regular list).
+
+What is scored, and how exactly:
+
+=====================================  ======================================================
+Item                                   Scored
+=====================================  ======================================================
+STIM frame                             every field bit for bit in its slot: ``first_slot``,
+                                       electrode, level, phase width and gap, polarity,
+                                       reserved bits and the CRC-16
+IDLE frame                             kind, ``first_slot``, zero body and CRC-16 in its slot
+Frame-half stage values                every channel of every pass: filterbank result,
+                                       envelope, noise-reduction gain, electrode and level,
+                                       against the probe, bit for bit
+Selection                              the channels, their order and slots, for CIS and
+                                       n-of-m, through the STIM frames
+Issue checks and framer check          exact in the slot (a dropped pulse is an IDLE frame)
+Map swap                               compute side at the tick after the verdict, playout
+                                       side at that list's boundary; a verdict near a tick
+                                       keeps both outcomes
+Fall of ``mute_o``                     exactly in the cycle after the release boundary
+Rise of ``mute_o``                     within one slot of a cause the model knows (RUN or
+                                       ``HOST_MUTE`` written, soft reset, framer check)
+CMD frame                              transaction level: only in a slot without a pulse,
+                                       the next sequence number or a retry of the last one,
+                                       RELOCK only while the link may be lost, host commands
+                                       in push order with their arguments
+Link lock, command slot, retry time    not predicted (see the supervisor entries above)
+=====================================  ======================================================
+
+Four tests raise faults that the model cannot see coming (``faults``, ``coil_off``,
+``watchdog`` and ``event_log``). There the model accepts a rise of ``mute_o`` without a
+known cause and then treats the link and the release as unknown, and stage values that
+differ after a planted RAM error are printed as a note instead of an error. Each of these
+tests says so in its output. Every frame is still compared, and a STIM frame that no
+hypothesis explains is still an error.
+
+When a frame differs, the report gives the slot, the expected and the actual fields, the
+list, position and channel that the model played there, the model's stage values of that
+channel, and the first stage at which the probe's values for that list differ from the
+model's. If every probed stage of the list agrees, the report says that the difference
+lies after the selector (scheduler, framer, mute or supervisor). The filterbank input is
+compared sample by sample as well, so a difference that starts in the audio half is named
+as such.
+
+In ``make test-top`` (27 simulations of the regular list) the model compared 18,773
+frames, 13,145 of them STIM, and 1,997 passes of 24 channels, with no mismatch. The only
+stage differences were the 416 channel records of ``faults`` that follow its planted
+double-bit history errors. Every frame of ``cis_basic``, ``nofm_basic`` and ``random``
+(seeds 1 to 3) was scored bit for bit, levels included.
+
+The model has a self-test of its own in ``model_selftest``. It checks the library's log2
+example (12,345 gives 55,671), the loudness example of :doc:`units/frame` (level 120),
+the example STIM frame of :doc:`interface` (0x92BC0C8400 with CRC 0x6FDB) and the IDLE
+CRCs, and one pass worked out by hand: tap 0 at 0.5 on a constant input of 1,024 gives
+the result (16,384, 0), the energy 2^28, the envelopes 28,672 and 43,008 with
+``env_alpha`` at one half, and the levels 180 and 200 with a linear table. It then runs
+the whole model without the design on a hand-written link stream (a 4-channel CIS map at
+F = 6, released at slot 62, 13 STIM frames at level T) and expects no mismatch, and on
+four copies with one fault each (a level one step off, a pulse in an idle slot, the
+release one cycle late, two pulses swapped), each of which must give a mismatch. None of
+these values comes from the design.
 
 Chain model
 ~~~~~~~~~~~
@@ -439,12 +548,18 @@ Known issues
 Not yet checked
 ---------------
 
-* Levels are scored for stationary tones only, and only within one step. Bit-exact levels
-  and envelopes are not predicted, and envelopes are not scored directly.
+* The double-precision level scores above hold for stationary tones only, and only
+  within one step. The bit-exact levels, envelopes and filterbank results of every test
+  are scored by the reference model instead.
 * The level predictors assume a front end of unit gain, a flat decimator passband within
   0.25 dB, an AGC at unity with ``agc_slope`` = 0 and no noise reduction gain with
-  ``nr_slope`` = 0 and ``nr_floor`` = 0. Levels of channels on the 12 kHz and 6 kHz streams
-  are not scored, only their latency.
+  ``nr_slope`` = 0 and ``nr_floor`` = 0. Channels on the 12 kHz and 6 kHz streams are scored
+  bit for bit by the reference model only (``multirate_latency`` and the accuracy tests
+  load them).
+* The reference model predicts CMD frames at transaction level only, and takes the time
+  of the link lock, the map check and an impedance auto disable from the hypothesis that
+  the link confirms. It does not predict the event log, the interrupt or any register
+  read, and it does not model a late filterbank pass (the overrun rule).
 * The fixed and adaptive beamformer, the AGC, stuck and saturated microphones and the
   loudness comparator fault have no top-level test.
 * The latency tests sample the frame at a few onset phases, so the worst phase can be

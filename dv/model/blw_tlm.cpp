@@ -424,6 +424,10 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
       for (auto& hypothesis : hypotheses_) hypothesis.coefficient_read();
     return;
   }
+  if (address == 0x004 && ((data >> 2) & 1)) {
+    soft_reset_seen_ = true;
+    last_soft_reset_ = edge;
+  }
   forks_.clear();
   for (auto& hypothesis : hypotheses_) hypothesis.apb_write(edge, address, data, forks_);
   for (auto& fork : forks_) hypotheses_.push_back(fork);
@@ -436,8 +440,11 @@ void ReferenceModel::on_frame(const FwdFrame& frame) {
   if (std::getenv("BLW_MODEL_DEBUG") && frames_compared < 4)
     std::printf("MODEL DEBUG: frame at offset %lld in slot %ld\n",
                 static_cast<long long>(frame.start_cycle - first_cycle_) % kSlotCycles, slot);
-  if (last_frame_slot_ >= 0 && slot > last_frame_slot_ + 1 && !hypotheses_.front().in_datapath_reset(frame.start_cycle))
-    ++cover["model slots without a frame on the link"];
+  // the link carries a frame in every slot, except around a datapath reset
+  const bool reset_between =
+      soft_reset_seen_ && last_soft_reset_ + 2 * kSlotCycles >= hypotheses_.front().slot_cycle(last_frame_slot_ + 1);
+  if (last_frame_slot_ >= 0 && slot > last_frame_slot_ + 1 && !reset_between)
+    fail("slots " + std::to_string(last_frame_slot_ + 1) + " to " + std::to_string(slot - 1) + " carried no frame");
   last_frame_slot_ = slot;
   ++frames_compared;
   stim_compared += frame.kind() == kFrameStim;

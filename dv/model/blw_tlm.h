@@ -164,6 +164,8 @@ class ReferenceModel {
   int audio_map_id_ = -2;
   uint64_t first_cycle_ = 0;
   long last_frame_slot_ = -1;
+  uint64_t last_soft_reset_ = 0;
+  bool soft_reset_seen_ = false;
   std::vector<std::string> errors_;
 
   // the design's stage values of one pass, from the probe
