@@ -271,10 +271,54 @@ over the steady state, maps it through its own decode of the map and its own lou
 function, and scores every recorded STIM level. The model self-test writes a recording at
 the C++ model's levels, so the two models are checked against each other on every run.
 
-No documented observation point gives the internal envelopes, so envelopes are not
-scored directly. The 0.5 dB envelope target is covered through the levels only. In
-``cis_basic`` (120 steps over a 66 dB window) one step is about 0.55 dB of envelope, and in
-``accuracy_bound`` (16 steps per dB) it is about 0.06 dB.
+Audio half model
+~~~~~~~~~~~~~~~~
+
+``blw_audio_model`` follows :doc:`units/audio` bit for bit from the pins: the PDM synchronizer
+and take strobes, the fourth-order CIC with its 22-bit wrap, both half-band stages with their
+rounding and saturation, the microphone monitor with its runs and holds, the three beamformer
+modes with the NLMS step and both divergence checks, the two AGC detectors with the library's
+log2 and exp2, the input select, and the I2S receiver with its elastic buffer. The phases of the
+last CIC dump and of the delivery, and the beamformer and AGC latencies, are parameters of the
+model. Beside each decimator output it also carries the same filters evaluated in double
+precision, which the accuracy tests use.
+
+In every test ``audio_check`` compares the model with the probe at the front, rear, aux,
+beamformer and AGC outputs, value and cycle, and the ``AUDIO`` line gives the counts. Most tests
+run the beamformer in omni mode with the AGC at slope 0, so ``audio_modes`` commits one map per
+mode: AGC compression on the microphones and on aux, the mix, fixed and adaptive beamforming, a
+tap-bound reset, a power-divergence reset after the front capsule dies, a stuck front microphone,
+both microphones stuck, and a saturated rear microphone. It also reads every audio event
+(``MicFlags``, ``MicsBothOut``, ``I2sSlip``, ``BfReset``) from the log and compares code,
+argument and timestamp with the model's events.
+
+Accuracy
+~~~~~~~~
+
+The accuracy tests hold the design against a double-precision model of the chain: the same PDM
+bits through the CIC and both half-bands without rounding or saturation (from the audio model),
+the beamformer in omni mode and the AGC at slope 0 (both pass the sample unchanged), the tree
+with ``TreeHb``, the 128-tap filters of the committed coefficient set, and the envelope smoother
+with the map's ``env_alpha``. As in the design, the log domain ends at one result LSB. Each test
+runs a 24-channel CIS map at F = 24 with eight input levels 10 dB apart over 70 dB, 100 slots
+each. The envelopes come from the probe and are scored when the model's envelope lies within
+70 dB of a tone at the loudest input at its band centre; every STIM level on the link is scored
+against ``level_double`` of the model's envelope of the list's pass.
+
+=================  ======================  =====================  ======================
+Test               Input                   Envelopes (limit       Levels (limit 1 step)
+                                           0.5 dB)
+=================  ======================  =====================  ======================
+accuracy_tone_6k   740 Hz, -6 to -76 dBFS  623 scored, 0.25 dB    800 scored, 0.96 steps
+accuracy_tone_12k  3,137 Hz                667 scored, 0.38 dB    800 scored, 0.73 steps
+accuracy_tone_24k  6,459 Hz                583 scored, 0.17 dB    800 scored, 0.60 steps
+accuracy_noise     speech-shaped noise,    733 scored, 0.15 dB    800 scored, 0.72 steps
+                   -12 to -82 dBFS RMS
+=================  ======================  =====================  ======================
+
+Every test scores channels of all three streams (24, 12 and 6 kHz) and prints the split.
+The map's window (T = 20, C = 200 over 70 dB) gives 2.6 steps per dB, so 0.5 dB of envelope
+is already 1.3 steps.
 
 Tests
 -----

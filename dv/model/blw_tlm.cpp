@@ -275,7 +275,8 @@ void Scoreboard::note_pulses(const PlayingFrame& group) {
 void Scoreboard::on_frame(const FwdFrame& frame) {
   ++frames_seen;
   if (frame.first_slot()) {
-    if (in_group_) current_.complete = true;
+    // a group that lost its last frame to a cut or a gap is closed unchecked for length
+    if (in_group_) current_.complete = frame.slot == current_.start_slot + static_cast<long>(current_.frames.size());
     close_group();
     current_ = PlayingFrame();
     current_.start_slot = frame.slot;
