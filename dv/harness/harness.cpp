@@ -114,8 +114,10 @@ void Harness::step() {
   sampled_data_ = top->prdata_o;
   pdm.observe_clock(top->pdm_clk_o, cycle);
   if (!in_reset_) receiver.sample(top->link_tx_o, cycle);
-  if (!in_reset_)
+  if (!in_reset_) {
+    if (probe_hooks() & kHookFilterbankHold) reference.mac_hold(cycle);
     reference.clock(cycle, top->mute_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
+  }
   if (top->mute_o != last_mute_) {
     last_mute_ = top->mute_o;
     mute_edges.push_back({cycle, last_mute_});

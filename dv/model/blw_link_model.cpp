@@ -11,7 +11,6 @@ namespace blw {
 namespace {
 
 constexpr uint32_t kCommitKey = 0x434D4954;
-constexpr int kPassCycles = 3200;
 
 uint64_t mix(uint64_t hash, uint64_t value) {
   hash ^= value + 0x9E3779B97F4A7C15ull + (hash << 6) + (hash >> 2);
@@ -212,6 +211,13 @@ void PlayoutModel::impedance_report(uint64_t end_cycle, int electrode, int imped
   auto_pending_.push_back(pending);
 }
 
+void PlayoutModel::mac_hold(uint64_t cycle) {
+  if (cycle >= pass_busy_until_) return;
+  ++pass_busy_until_;
+  ++lists_[filling_].held_cycles;
+  ++cover["model cycles of a held pass"];
+}
+
 void PlayoutModel::audio_sample(int32_t value) {
   if (cycle_ < datapath_reset_until_ || cycle_ < init_busy_until_) return;
   frame_.push_sample(value);
@@ -248,6 +254,7 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
   if (link_ == LinkState::kLost && cycle >= link_unknown_from_) link_ = LinkState::kUnknown;
 
   // an auto disable lands somewhere in its window: one hypothesis takes it at the start
+  uint32_t early_bits = 0;
   for (auto it = auto_pending_.begin(); it != auto_pending_.end();) {
     if ((auto_mask_ & it->bit) || cycle >= it->until) {
       if (!(auto_mask_ & it->bit)) change_mask(cycle - 1, disable_mask_, auto_mask_ | it->bit, forks);
@@ -256,12 +263,7 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
     }
     if (cycle >= it->from && !it->forked) {
       it->forked = true;
-      PlayoutModel early = *this;
-      early.auto_pending_.clear();
-      early.change_mask(cycle - 1, disable_mask_, auto_mask_ | it->bit, forks);
-      ++early.forks_made;
-      ++early.cover["model fork on an impedance auto disable"];
-      forks.push_back(early);
+      early_bits |= it->bit;
     }
     ++it;
   }
@@ -272,7 +274,12 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
   const long slot = static_cast<long>(offset / kSlotCycles);
   if (cycle < datapath_reset_until_) return;
 
-  if (phase == 0) slot_tick(cycle, slot, mute_o, forks);
+  if (phase == 0) {
+    // a hypothesis forked inside the slot tick finishes the tick on its own
+    const size_t before = forks.size();
+    slot_tick(cycle, slot, forks);
+    for (size_t i = before; i < forks.size(); ++i) forks[i].finish_slot_tick(slot);
+  }
   if (phase == 1) {
     // framer's final check one cycle after the slot tick, against the playout view
     auto found = expected_.find(slot);
@@ -311,6 +318,16 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
     }
   }
   if (phase == timing_.compute_phase && slot == next_compute_slot_) compute_tick(cycle, slot, forks);
+
+  if (early_bits) {
+    PlayoutModel early = *this;
+    for (auto& pending : early.auto_pending_)
+      if (pending.bit & early_bits) pending.until = cycle;
+    early.change_mask(cycle, disable_mask_, auto_mask_ | early_bits, forks);
+    ++early.forks_made;
+    ++early.cover["model fork on an impedance auto disable"];
+    forks.push_back(early);
+  }
 }
 
 void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks) {
@@ -377,7 +394,7 @@ void PlayoutModel::compute_tick_after_fork(uint64_t cycle, long slot, std::vecto
     list.has_pass = true;
     list.complete = true;
     list.open = false;
-    pass_busy_until_ = cycle + kPassCycles;
+    pass_busy_until_ = cycle + static_cast<uint64_t>(timing_.pass_cycles);
     recent_passes.push_back(list.pass);
     if (recent_passes.size() > 8) recent_passes.pop_front();
   }
@@ -403,6 +420,23 @@ void PlayoutModel::compute_tick_after_fork(uint64_t cycle, long slot, std::vecto
   }
 }
 
+// a held pass ends later by the cycles it was held; near the boundary both outcomes are kept
+bool PlayoutModel::list_on_time(PulseList& list, uint64_t boundary_cycle, std::vector<PlayoutModel>& forks) {
+  const uint64_t done = list.tick_cycle + static_cast<uint64_t>(timing_.list_done_cycles) + list.held_cycles;
+  const uint64_t margin = static_cast<uint64_t>(timing_.list_done_margin);
+  if (done + margin <= boundary_cycle) return true;
+  if (done >= boundary_cycle + margin) return false;
+  PlayoutModel late = *this;
+  PulseList& other = late.lists_[static_cast<size_t>(&list - lists_.data())];
+  other.held_cycles = 0;
+  other.complete = false;
+  ++late.forks_made;
+  ++late.cover["model fork on a held pass near its boundary"];
+  late.boundary(boundary_cycle, late.slot_of_cycle(boundary_cycle), other, forks);
+  forks.push_back(late);
+  return true;
+}
+
 void PlayoutModel::boundary(uint64_t cycle, long slot, PulseList& list, std::vector<PlayoutModel>& forks) {
   const int list_number = boundaries_[slot];
   if (swap_pending_ && swap_compute_done_ && swap_list_ == list_number) {
@@ -422,6 +456,9 @@ void PlayoutModel::boundary(uint64_t cycle, long slot, PulseList& list, std::vec
   } else if (!list.complete || list.stale) {
     plays = false;
     ++cover["model list not complete or stale"];
+  } else if (list.held_cycles && !list_on_time(list, cycle, forks)) {
+    plays = false;
+    ++cover["model list late after a held pass"];
   } else if (!muted_) {
     plays = true;
   } else if (list.armed && release_armed_possible()) {
@@ -440,11 +477,9 @@ void PlayoutModel::boundary(uint64_t cycle, long slot, PulseList& list, std::vec
     }
   }
   if (plays) playing_ = static_cast<int>(&list - lists_.data());
-  (void)cycle;
 }
 
-void PlayoutModel::slot_tick(uint64_t cycle, long slot, int mute_o, std::vector<PlayoutModel>& forks) {
-  (void)mute_o;
+void PlayoutModel::slot_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks) {
   const bool at_boundary = boundaries_.count(slot) != 0;
   if (at_boundary) {
     const int list_number = boundaries_[slot];
@@ -457,13 +492,16 @@ void PlayoutModel::slot_tick(uint64_t cycle, long slot, int mute_o, std::vector<
       boundary(cycle, slot, list, forks);
     }
   }
-  issue(cycle, slot);
+  finish_slot_tick(slot);
+}
+
+void PlayoutModel::finish_slot_tick(long slot) {
+  issue(slot);
   for (auto it = boundaries_.begin(); it != boundaries_.end() && it->first <= slot;) it = boundaries_.erase(it);
   ++position_;
 }
 
-void PlayoutModel::issue(uint64_t cycle, long slot) {
-  (void)cycle;
+void PlayoutModel::issue(long slot) {
   ExpectedFrame frame;
   frame.slot = slot;
   const bool first = position_ == 0 && boundaries_.count(slot) != 0;
@@ -605,6 +643,7 @@ uint64_t PlayoutModel::signature() const {
     hash = mix(hash, (list.open << 0) | (list.complete << 1) | (list.stale << 2) | (list.poisoned << 3) |
                          (list.flushed << 4) | (list.armed << 5) | (list.map_valid << 6) | (list.has_pass << 7));
     hash = mix(hash, static_cast<uint64_t>(list.bank + 2));
+    hash = mix(hash, list.held_cycles);
     for (auto& entry : list.pass.list)
       hash = mix(hash, entry.valid ? static_cast<uint64_t>(entry.electrode * 256 + entry.level + 1) : 0);
   }

@@ -33,6 +33,11 @@ struct TimingSpec {
   int stored_taps = 128;
   // a list opened while the previous one still waits for its pass is stale and plays idle
   bool open_previous_makes_stale = true;
+  // filterbank pass and whole list after the compute tick, without backpressure or hold
+  int pass_cycles = 3077;
+  int list_done_cycles = 3200;
+  // a held list whose estimated end lies this close to its boundary may go either way
+  int list_done_margin = 300;
 };
 
 enum class LinkState { kLost, kUnknown, kLocked };
@@ -70,6 +75,7 @@ struct PulseList {
   long tick_slot = 0;
   uint64_t tick_cycle = 0;
   uint64_t mark_deadline = 0;
+  uint64_t held_cycles = 0;
   uint32_t mask_at_tick = 0;
   PassResult pass;
 };
@@ -89,6 +95,8 @@ class PlayoutModel {
   void clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& forks);
   void apb_write(uint64_t edge, uint32_t address, uint32_t data, std::vector<PlayoutModel>& forks);
   void audio_sample(int32_t value);
+  // the testbench hook that holds the filterbank MAC, for one cycle
+  void mac_hold(uint64_t cycle);
   // an impedance report whose last chip reaches bt_rx_i at the given cycle
   void impedance_report(uint64_t end_cycle, int electrode, int impedance);
   void coefficient_read() {
@@ -128,11 +136,13 @@ class PlayoutModel {
   bool running() const { return run_; }
   bool release_armed_possible() const;
   bool release_armed_certain() const;
-  void slot_tick(uint64_t cycle, long slot, int mute_o, std::vector<PlayoutModel>& forks);
+  void slot_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void compute_tick_after_fork(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void boundary(uint64_t cycle, long slot, PulseList& list, std::vector<PlayoutModel>& forks);
-  void issue(uint64_t cycle, long slot);
+  void issue(long slot);
+  void finish_slot_tick(long slot);
+  bool list_on_time(PulseList& list, uint64_t boundary_cycle, std::vector<PlayoutModel>& forks);
   void datapath_reset(uint64_t cycle);
   void flush_lists();
   void commit(uint64_t edge);

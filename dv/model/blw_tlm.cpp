@@ -346,7 +346,7 @@ void ReferenceModel::resolve(const std::string& context, long slot) {
   text += "; model state: " + keep.describe_state(slot);
   const int list_number = keep.list_of_slot(slot);
   const int chan = keep.chan_of_slot(slot);
-  if (list_number >= 0) text += "; " + explain(slot, chan, list_number);
+  if (list_number >= 0) text += "; " + explain(chan, list_number);
   fail(text);
   keep.error.clear();
   hypotheses_.resize(1);
@@ -552,8 +552,7 @@ void ReferenceModel::compare_pass(const DesignPass& design) {
   }
 }
 
-std::string ReferenceModel::explain(long slot, int chan, int list_number) const {
-  (void)slot;
+std::string ReferenceModel::explain(int chan, int list_number) const {
   if (!probe_seen) return "no probe in this build, stage not localized";
   for (auto& entry : stage_notes_)
     if (entry.first == list_number && (chan < 0 || entry.second.find("channel " + std::to_string(chan) + ":") != std::string::npos))

@@ -49,8 +49,6 @@ class Scoreboard {
   void set_disable(uint32_t mask, uint64_t cycle);
   void set_prediction(const EnvelopePrediction& prediction) { prediction_ = prediction; }
   void on_frame(const FwdFrame& frame);
-  // a back frame from the implant model, as it starts on bt_rx_i
-  void back_frame(uint32_t head, bool corrupted, uint64_t start_cycle);
   void finish();
   void forget_maps() {
     close_group();
@@ -127,6 +125,10 @@ class ReferenceModel {
   void clock(uint64_t cycle, int mute_o, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd);
   void apb(uint64_t edge, bool write, uint32_t address, uint32_t data, bool error);
   void on_frame(const FwdFrame& frame);
+  // the testbench holds the filterbank MAC in this cycle
+  void mac_hold(uint64_t cycle) {
+    for (auto& hypothesis : hypotheses_) hypothesis.mac_hold(cycle);
+  }
   // a back frame from the implant model, as it starts on bt_rx_i
   void back_frame(uint32_t head, bool corrupted, uint64_t start_cycle);
   void finish();
@@ -181,7 +183,7 @@ class ReferenceModel {
     std::array<int64_t, kNumChannels> level{};
   };
   void compare_pass(const DesignPass& design);
-  std::string explain(long slot, int chan, int list_number) const;
+  std::string explain(int chan, int list_number) const;
   DesignPass design_pass_;
   bool design_pass_open_ = false;
   std::deque<PassResult> model_passes_;
