@@ -2,7 +2,13 @@
 
 set clk_period 16.276
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 0.25 [get_clocks clk]
+
+# Setup keeps 0.25 ns for period jitter and the clock tree estimate before layout.
+# A hold check launches and captures on the same edge, so jitter drops out and only
+# 0.05 ns is kept for the skew and extraction error of the propagated tree. With the
+# setup figure on hold too, the layout took some 27,000 hold buffers.
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 set in_ports [all_inputs -no_clocks]
 
