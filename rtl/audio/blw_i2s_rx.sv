@@ -3,6 +3,8 @@
 // is read on every slot tick: an empty read repeats the last sample and a write into a
 // full buffer drops the new one, and both raise a slip. After two empty reads in a row
 // the codec counts as stopped and the output is zero until the next word.
+// An SCK that has not risen for IdleCycles counts as idle, and the next start
+// takes WS as high, so the first left word after a start is received.
 
 module blw_i2s_rx
   import blw_pkg::*;
@@ -23,6 +25,8 @@ module blw_i2s_rx
   localparam int unsigned RoundShift = WordW - SampleW;
   localparam int unsigned Depth = 2;
   localparam logic signed [WordW:0] RoundHalf = (WordW + 1)'(2 ** (RoundShift - 1));
+  localparam int unsigned IdleCycles = 256;
+  localparam int unsigned IdleCountW = $clog2(IdleCycles + 1);
 
   logic [2:0] pins_sync;
   logic sck;
@@ -31,6 +35,8 @@ module blw_i2s_rx
   logic sck_q;
   logic ws_q;
   logic sck_rise;
+  logic [IdleCountW-1:0] idle_count_q;
+  logic sck_idle;
 
   logic collecting_q;
   logic [BitCountW-1:0] bit_count_q;
@@ -77,6 +83,21 @@ module blw_i2s_rx
 
   assign sck_rise = sck && !sck_q;
 
+  // Idle clock
+  // The count starts at zero after reset, so a codec that is already running
+  // when reset ends is not taken as starting, and its partial word is skipped.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      idle_count_q <= '0;
+    end else if (sck_rise) begin
+      idle_count_q <= '0;
+    end else if (!sck_idle) begin
+      idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  assign sck_idle = (idle_count_q == IdleCountW'(IdleCycles));
+
   // Word assembly
   // The left word starts one SCK after WS falls, so the edge that first sees WS low
   // still carries the last bit of the right word.
@@ -98,6 +119,9 @@ module blw_i2s_rx
           collecting_q <= 1'b0;
         end
       end
+    end else if (sck_idle) begin
+      ws_q <= 1'b1;
+      collecting_q <= 1'b0;
     end
   end
 

@@ -47,6 +47,7 @@ module tb_i2s;
   int unsigned repeats;
   int unsigned drops;
   int unsigned words_sent;
+  int unsigned starts;
   logic in_stream;
 
   function automatic logic signed [SampleW-1:0] to_sample(input logic [23:0] word);
@@ -118,8 +119,18 @@ module tb_i2s;
     end
   end
 
-  // Codec: data and WS change after the falling edge, the MSB one bit after WS falls
+  // Codec: data and WS change after the falling edge, the MSB one bit after WS falls.
+  // A codec that starts from idle sends one bit with WS low ahead of its first frame.
   task automatic send_frames(input int unsigned frames, input int unsigned half_period);
+    if (!in_stream) begin
+      sck <= 1'b0;
+      ws  <= 1'b0;
+      sd  <= 1'b0;
+      repeat (half_period) @(posedge clk);
+      sck <= 1'b1;
+      repeat (half_period) @(posedge clk);
+      starts++;
+    end
     for (int unsigned f = 0; f < frames; f++) begin
       logic [23:0] left;
       logic [23:0] right;
@@ -140,8 +151,7 @@ module tb_i2s;
         sd  <= slot_word[31-position];
         repeat (half_period) @(posedge clk);
         sck <= 1'b1;
-        // The receiver frames a word only after it has seen WS high on a rising edge
-        if (b == 23 && in_stream) begin
+        if (b == 23) begin
           push_value[cycle+SyncDelay] = to_sample(left);
         end
         repeat (half_period) @(posedge clk);
@@ -166,6 +176,7 @@ module tb_i2s;
     repeats = 0;
     drops = 0;
     words_sent = 0;
+    starts = 0;
     in_stream = 1'b0;
     model_last = '0;
     model_running = 1'b0;
@@ -195,7 +206,8 @@ module tb_i2s;
       $error("slips not exercised: %0d drops, %0d repeats", drops, repeats);
     end
     if (errors == 0 && checks > 0 && reads > 100) begin
-      $display("%0d reads, %0d drops and %0d repeats match the model", reads, drops, repeats);
+      $display("%0d reads, %0d drops and %0d repeats match the model, first words of %0d starts included",
+               reads, drops, repeats, starts);
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d errors", errors);
