@@ -234,8 +234,12 @@ The log holds 32 records of timestamp, code and argument. In every cycle it take
 pending event, a fault event from the lowest source index if there is one, and
 otherwise any event from the lowest index. A taken event is always acknowledged. It is
 stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
-otherwise dropped and counted in EVENT_COUNT. Reading EVENT_DATA pops the oldest record
-and returns zero when the log is empty.
+otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
+the number of events that the unit dropped in that cycle because their place was still
+taken (up to 7), and our own sources each count one when a new event finds the last one
+still waiting. The log adds all of these to the dropped count in the same cycle,
+saturating at 65,535. Reading EVENT_DATA pops the oldest record and returns zero when
+the log is empty.
 
 ================  ================  =============================================
 Source index      Code              Argument
@@ -298,7 +302,8 @@ transfers that meet the block reset (a read started in reset, a refused write wh
 access phase the reset cuts and a write started in reset, each completing after the
 release), CMD_PUSH with every opcode, LINK_STATUS.VALID_FRAMES for several counts,
 fault muting and the release rule, link loss, a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
-arbitration, impedance auto disable and one full scrub sweep. The worst time from a
+arbitration, events dropped at three sources in one cycle and over two cycles (18 in
+all, added to ``DROPPED``), impedance auto disable and one full scrub sweep. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both

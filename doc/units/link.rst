@@ -188,8 +188,10 @@ Port            Direction Description
 =============== ========= ==========================================================
 
 Both units hold one event at a time. At most one event arises per slot and control takes
-it within a few cycles, but an event that arrives while the previous one is still
-waiting is dropped.
+it within a few cycles. An event that arrives while the previous one is still waiting,
+or a second scheduler event in the same cycle, is dropped and reported on the port's
+``lost`` count, so it adds to ``EVENT_COUNT.DROPPED``. An event raised in the cycle in
+which the previous one is taken takes its place.
 
 Checkers
 --------

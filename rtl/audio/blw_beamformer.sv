@@ -124,6 +124,7 @@ module blw_beamformer
   logic reset_pending_q;
   logic [EventArgW-1:0] reset_arg_q;
   logic both_pending_q;
+  logic both_raise;
   logic evt_valid_q;
   event_t evt_q;
 
@@ -480,10 +481,10 @@ module blw_beamformer
     end else begin
       if (op_q == OpFinish) begin
         both_out_q <= (excluded_q == 2'b11);
-        if (excluded_q == 2'b11 && !both_out_q) begin
+        if (both_raise) begin
           both_pending_q <= 1'b1;
         end
-        if (divergence) begin
+        if (divergence && !reset_pending_q) begin
           reset_pending_q <= 1'b1;
           reset_arg_q <= EventArgW'({power_diverged, tap_diverged});
         end
@@ -504,7 +505,12 @@ module blw_beamformer
     end
   end
 
+  // Pending events leave only outside OpFinish, so one that waits there is still
+  // pending when the next of its kind arrives.
+  assign both_raise  = (op_q == OpFinish) && (excluded_q == 2'b11) && !both_out_q;
   assign events.valid = evt_valid_q;
   assign events.evt   = evt_q;
+  assign events.lost  = EventLostW'(both_raise && both_pending_q) +
+      EventLostW'((op_q == OpFinish) && divergence && reset_pending_q);
 
 endmodule

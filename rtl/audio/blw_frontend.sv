@@ -216,8 +216,20 @@ module blw_frontend
   );
 
   // Events
-  // A newer event of the same source replaces one that has not reached the port,
-  // so the log always shows the latest flags.
+  // A new event that finds one of its kind still pending is dropped and
+  // counted, so the log keeps the first flags of a burst.
+  logic evt_free;
+  logic mic_move;
+  logic slip_move;
+  logic mic_lost;
+  logic slip_lost;
+
+  assign evt_free  = !evt_valid_q || events.ready;
+  assign mic_move  = evt_free && mic_pending_q;
+  assign slip_move = evt_free && !mic_pending_q && slip_pending_q;
+  assign mic_lost  = mic_event && mic_pending_q && !mic_move;
+  assign slip_lost = slip && slip_pending_q && !slip_move;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mic_pending_q <= 1'b0;
@@ -227,31 +239,32 @@ module blw_frontend
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvMicFlags, arg: '0};
     end else begin
-      if (mic_event) begin
+      if (mic_event && !mic_lost) begin
         mic_pending_q <= 1'b1;
         mic_arg_q <= mic_event_arg;
+      end else if (mic_move) begin
+        mic_pending_q <= 1'b0;
       end
-      if (slip) begin
+      if (slip && !slip_lost) begin
         slip_pending_q <= 1'b1;
         slip_arg_q <= EventArgW'(slip_drop);
+      end else if (slip_move) begin
+        slip_pending_q <= 1'b0;
       end
-      if (evt_valid_q && events.ready) begin
+      if (mic_move) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '{code: EvMicFlags, arg: mic_arg_q};
+      end else if (slip_move) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '{code: EvI2sSlip, arg: slip_arg_q};
+      end else if (evt_free) begin
         evt_valid_q <= 1'b0;
-      end else if (!evt_valid_q) begin
-        if (mic_pending_q && !mic_event) begin
-          evt_valid_q <= 1'b1;
-          evt_q <= '{code: EvMicFlags, arg: mic_arg_q};
-          mic_pending_q <= 1'b0;
-        end else if (slip_pending_q && !slip) begin
-          evt_valid_q <= 1'b1;
-          evt_q <= '{code: EvI2sSlip, arg: slip_arg_q};
-          slip_pending_q <= 1'b0;
-        end
       end
     end
   end
 
   assign events.valid = evt_valid_q;
   assign events.evt   = evt_q;
+  assign events.lost  = EventLostW'(mic_lost) + EventLostW'(slip_lost);
 
 endmodule

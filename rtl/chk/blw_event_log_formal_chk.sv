@@ -5,6 +5,7 @@ module blw_event_log_formal_chk
 #(
     parameter int unsigned NumSources = 16,
     parameter int unsigned Depth = 32,
+    parameter int unsigned LostW = 7,
     parameter int unsigned PtrW = $clog2(Depth)
 ) (
     input logic                         clk_i,
@@ -13,6 +14,7 @@ module blw_event_log_formal_chk
     input logic        [NumSources-1:0] src_valid_i,
     input event_t                       src_evt_i   [NumSources],
     input logic        [NumSources-1:0] src_ready_o,
+    input logic        [     LostW-1:0] lost_i,
     input logic                         pop_i,
     input logic                         empty_o,
     input logic        [        PtrW:0] level_o,
@@ -115,12 +117,16 @@ module blw_event_log_formal_chk
   else $error("%m: plain record stored in a reserved entry");
 
   log_no_silent_loss_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o |=> stored || dropped_o == $past(
-      dropped_o
-  ) + 16'd1 || $past(
-      dropped_o
-  ) == '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o |=> stored ||
+      17'(dropped_o) == 17'($past(dropped_o)) + 17'($past(lost_i)) + 17'd1 ||
+      dropped_o == '1)
   else $error("%m: event neither stored nor counted as dropped");
+
+  log_lost_counted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) |-> 17'(dropped_o) == 17'($past(dropped_o)) + 17'($past(lost_i)) +
+      17'($past(taken_o) && !stored) || dropped_o == '1)
+  else $error("%m: events lost at their sources not counted");
 
   log_level_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) level_o == shadow_count_q)
@@ -135,7 +141,8 @@ endmodule
 
 bind blw_event_log blw_event_log_formal_chk #(
     .NumSources(NumSources),
-    .Depth     (Depth)
+    .Depth     (Depth),
+    .LostW     (LostW)
 ) u_blw_event_log_formal_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -143,6 +150,7 @@ bind blw_event_log blw_event_log_formal_chk #(
     .src_valid_i (src_valid_i),
     .src_evt_i   (src_evt_i),
     .src_ready_o (src_ready_o),
+    .lost_i      (lost_i),
     .pop_i       (pop_i),
     .empty_o     (empty_o),
     .level_o     (level_o),

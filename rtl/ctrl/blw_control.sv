@@ -62,6 +62,7 @@ module blw_control
   localparam int unsigned NumSources = 17;
   localparam int unsigned EventDepth = 32;
   localparam int unsigned EventLevelW = $clog2(EventDepth) + 1;
+  localparam int unsigned EventLostSumW = 7;
 
   // Register file
   logic run;
@@ -137,6 +138,8 @@ module blw_control
   logic [NumSources-1:0] src_valid;
   event_t src_evt[NumSources];
   logic [NumSources-1:0] src_ready;
+  logic [NumSources-1:NumUnitSources] internal_lost;
+  logic [EventLostSumW-1:0] lost_sum;
   logic event_empty;
   logic [EventLevelW-1:0] event_level;
   logic [15:0] event_dropped;
@@ -418,6 +421,17 @@ module blw_control
   assign src_evt[SrcSupervisor]   = supervisor_event.evt;
   assign supervisor_event.ready   = src_ready[SrcSupervisor];
 
+  // Events the sources dropped because one of the same kind still waited
+  always_comb begin
+    lost_sum = EventLostSumW'(frontend_event.lost) + EventLostSumW'(beamformer_event.lost) +
+        EventLostSumW'(filterbank_event.lost) + EventLostSumW'(loudness_event.lost) +
+        EventLostSumW'(scheduler_event.lost) + EventLostSumW'(framer_event.lost) +
+        EventLostSumW'(supervisor_event.lost);
+    for (int s = NumUnitSources; s < NumSources; s++) begin
+      lost_sum = lost_sum + EventLostSumW'(internal_lost[s]);
+    end
+  end
+
   // Internal events, each held until the log takes it
   logic [NumSources-1:NumUnitSources] internal_set;
   event_t internal_evt[NumSources];
@@ -473,7 +487,7 @@ module blw_control
       if (!rst_ni) begin
         held_q     <= 1'b0;
         held_evt_q <= '0;
-      end else if (internal_set[s]) begin
+      end else if (internal_set[s] && (!held_q || src_ready[s])) begin
         held_q     <= 1'b1;
         held_evt_q <= internal_evt[s];
       end else if (src_ready[s]) begin
@@ -481,13 +495,15 @@ module blw_control
       end
     end
 
+    assign internal_lost[s] = internal_set[s] && held_q && !src_ready[s];
     assign src_valid[s] = held_q;
     assign src_evt[s]   = held_evt_q;
   end
 
   blw_event_log #(
       .NumSources(NumSources),
-      .Depth     (EventDepth)
+      .Depth     (EventDepth),
+      .LostW     (EventLostSumW)
   ) u_log (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -495,6 +511,7 @@ module blw_control
       .src_valid_i (src_valid),
       .src_evt_i   (src_evt),
       .src_ready_o (src_ready),
+      .lost_i      (lost_sum),
       .pop_i       (event_pop),
       .empty_o     (event_empty),
       .level_o     (event_level),

@@ -2,12 +2,15 @@
 // One source is taken per cycle, fault events ahead of all others and then the lowest
 // source index. A taken event is always acknowledged, and it is dropped and counted
 // when there is no room. The last FaultReserve entries only take fault records.
+// Sources report the events they had to drop themselves on lost_i, and those
+// are counted too.
 
 module blw_event_log
   import blw_pkg::*;
 #(
     parameter int unsigned NumSources = 16,
     parameter int unsigned Depth = 32,
+    parameter int unsigned LostW = 7,
     localparam int unsigned PtrW = $clog2(Depth)
 ) (
     input  logic                         clk_i,
@@ -16,6 +19,7 @@ module blw_event_log
     input  logic        [NumSources-1:0] src_valid_i,
     input  event_t                       src_evt_i   [NumSources],
     output logic        [NumSources-1:0] src_ready_o,
+    input  logic        [     LostW-1:0] lost_i,
     input  logic                         pop_i,
     output logic                         empty_o,
     output logic        [        PtrW:0] level_o,
@@ -67,11 +71,13 @@ module blw_event_log
   logic room;
   logic push;
   logic pop;
+  logic [16:0] dropped_sum;
 
   assign room = any_fault ? (count_q < (PtrW + 1)'(Depth)) :
       (count_q < (PtrW + 1)'(Depth - FaultReserve));
   assign push = granted && room;
   assign pop = pop_i && (count_q != '0);
+  assign dropped_sum = 17'(dropped_q) + 17'(lost_i) + 17'(granted && !room);
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -94,9 +100,7 @@ module blw_event_log
         read_ptr_q <= read_ptr_q + 1'b1;
       end
       count_q <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(pop);
-      if (granted && !room && (dropped_q != '1)) begin
-        dropped_q <= dropped_q + 1'b1;
-      end
+      dropped_q <= dropped_sum[16] ? '1 : dropped_sum[15:0];
     end
   end
 

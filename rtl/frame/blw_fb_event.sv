@@ -4,7 +4,9 @@
 // (EvFaultRamDed) naming the RAM and word, and a corrected error on a MAC or
 // tree read loads the one correction slot (EvRamCorrected) if it is free.
 // Faults always leave before a waiting correction, and the event on the port
-// is held unchanged until it is taken.
+// is held unchanged until it is taken. Errors that find the queue or the
+// correction slot full, or that meet another of their kind in one cycle, are
+// reported on event_lost_o.
 
 module blw_fb_event
   import blw_pkg::*;
@@ -28,7 +30,8 @@ module blw_fb_event
     input  logic                         hist_b_double_i,
     output logic                         event_valid_o,
     input  logic                         event_ready_i,
-    output event_t                       event_o
+    output event_t                       event_o,
+    output logic         [EventLostW-1:0] event_lost_o
 );
 
   localparam int unsigned FaultDepth = 4;
@@ -104,8 +107,8 @@ module blw_fb_event
     end
   end
 
-  // Fault queue. A burst of double errors beyond the queue is not logged word
-  // by word, since the first one has already set the sticky fault.
+  // Fault queue. A burst of double errors beyond the queue is counted, not
+  // logged word by word, since the first one has already set the sticky fault.
   blw_fifo #(
       .Width(EventArgW),
       .Depth(FaultDepth)
@@ -156,6 +159,19 @@ module blw_fb_event
 
   assign event_valid_o = out_valid_q;
   assign event_o       = out_q;
+
+  // Lost errors
+  logic [EventLostW-1:0] fault_count;
+  logic [EventLostW-1:0] fix_count;
+  logic                  fault_kept;
+  logic                  fix_kept;
+
+  assign fault_count = EventLostW'(coef_fault_q) + EventLostW'(hist_a_fault_q) +
+      EventLostW'(hist_b_fault_q);
+  assign fix_count = EventLostW'(coef_fix_q) + EventLostW'(hist_a_fix_q) + EventLostW'(hist_b_fix_q);
+  assign fault_kept = fault && (!queue_full || queue_pop);
+  assign fix_kept = fix && (!fix_valid_q || (out_free && queue_empty));
+  assign event_lost_o = fault_count - EventLostW'(fault_kept) + fix_count - EventLostW'(fix_kept);
 
   logic unused_level;
   assign unused_level = ^queue_level;

@@ -280,7 +280,8 @@ module blw_filterbank
       .hist_b_double_i(hist_b_double),
       .event_valid_o  (events.valid),
       .event_ready_i  (events.ready),
-      .event_o        (events.evt)
+      .event_o        (events.evt),
+      .event_lost_o   (events.lost)
   );
 
   // The host port reaches the coefficient RAM only, whatever host.ram says

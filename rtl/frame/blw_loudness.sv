@@ -195,5 +195,6 @@ module blw_loudness
 
   assign fault.valid = event_pending_q;
   assign fault.evt   = '{code: EvFaultLoudness, arg: event_arg_q};
+  assign fault.lost  = EventLostW'(raise && event_pending_q && !event_fire);
 
 endmodule

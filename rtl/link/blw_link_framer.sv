@@ -158,6 +158,7 @@ module blw_link_framer
   assign link_tx_o = link_tx_q;
   assign events.valid = event_pending_q;
   assign events.evt = event_q;
+  assign events.lost = EventLostW'(check_failed && event_pending_q && !events.ready);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -223,7 +224,7 @@ module blw_link_framer
         end
       end
 
-      if (check_failed && !event_pending_q) begin
+      if (check_failed && (!event_pending_q || events.ready)) begin
         event_pending_q <= 1'b1;
         event_q.code <= EvFaultFramer;
         event_q.arg <= '0;

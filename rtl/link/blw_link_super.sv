@@ -383,6 +383,28 @@ module blw_link_super
 
   assign event_take = events.valid && events.ready;
 
+  // Occurrences that find their kind still pending
+  logic lost_raise;
+  logic locked_raise;
+  logic lost_drop;
+  logic locked_drop;
+  logic failed_drop;
+  logic done_drop;
+  logic crc_drop;
+
+  assign lost_raise = (state_q == LinkLocked) && (state_d == LinkLost);
+  assign locked_raise = (state_q != LinkLocked) && (state_d == LinkLocked);
+  assign lost_drop = lost_raise && lost_pending_q && !(event_take && event_out.code == EvLinkLost);
+  assign locked_drop = locked_raise && locked_pending_q &&
+      !(event_take && event_out.code == EvLinkLocked);
+  assign failed_drop = cmd_failed && failed_pending_q &&
+      !(event_take && event_out.code == EvCmdFailed);
+  assign done_drop = cmd_done && done_pending_q && !(event_take && event_out.code == EvCmdDone);
+  assign crc_drop = rx_error && crc_pending_q && !(event_take && event_out.code == EvBtCrcError);
+
+  assign events.lost = EventLostW'(lost_drop) + EventLostW'(locked_drop) + EventLostW'(failed_drop) +
+      EventLostW'(done_drop) + EventLostW'(crc_drop);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lost_pending_q <= 1'b0;
@@ -403,22 +425,23 @@ module blw_link_super
         endcase
       end
 
-      // A new occurrence wins over the take of the previous one
-      if (state_q == LinkLocked && state_d == LinkLost) begin
+      // A new occurrence pends again when the previous one is taken in the same
+      // cycle, and is dropped and counted when that one still waits.
+      if (lost_raise && !lost_drop) begin
         lost_pending_q <= 1'b1;
       end
-      if (state_q != LinkLocked && state_d == LinkLocked) begin
+      if (locked_raise && !locked_drop) begin
         locked_pending_q <= 1'b1;
       end
-      if (cmd_failed) begin
+      if (cmd_failed && !failed_drop) begin
         failed_pending_q <= 1'b1;
         failed_arg_q <= {cmd_seq_q, head.opcode};
       end
-      if (cmd_done) begin
+      if (cmd_done && !done_drop) begin
         done_pending_q <= 1'b1;
         done_arg_q <= {cmd_seq_q, head.opcode};
       end
-      if (rx_error) begin
+      if (rx_error && !crc_drop) begin
         crc_pending_q <= 1'b1;
       end
     end

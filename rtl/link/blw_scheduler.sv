@@ -300,8 +300,16 @@ module blw_scheduler
     end
   end
 
+  // Events that meet in one cycle, or find the last one still waiting, are counted
+  logic [EventLostW-1:0] event_count;
+
+  assign event_count = EventLostW'(poisoned_event) + EventLostW'(overrun_event) +
+      EventLostW'(drop_event);
+
   assign events.valid = event_pending_q;
   assign events.evt   = event_q;
+  assign events.lost  = (!event_pending_q || events.ready) && new_event ?
+      event_count - EventLostW'(1) : event_count;
   assign list.ready   = running_q && !tick.compute_tick;
 
   // Control state
@@ -359,7 +367,6 @@ module blw_scheduler
         end
       end
 
-      // At most one event arises per slot, and control takes it long before the next one
       if (new_event && (!event_pending_q || events.ready)) begin
         event_pending_q <= 1'b1;
         event_q <= new_event_data;

@@ -331,6 +331,8 @@ package blw_pkg;
   } event_code_e;
 
   localparam int unsigned EventArgW = 24;
+  // Events one source can drop in a cycle, counted into EVENT_COUNT.DROPPED
+  localparam int unsigned EventLostW = 3;
 
   // Scheduler drop reasons, in EvPulseDropped arg[11:8]
   typedef enum logic [3:0] {

@@ -9,6 +9,7 @@ module blw_event_log_formal
     input logic   [TimestampW-1:0] timestamp_i,
     input logic   [NumSources-1:0] src_valid_i,
     input event_t                  src_evt_i  [NumSources],
+    input logic   [           2:0] lost_i,
     input logic                    pop_i,
     input logic                    track_i
 );
@@ -30,7 +31,8 @@ module blw_event_log_formal
 
   blw_event_log #(
       .NumSources(NumSources),
-      .Depth     (Depth)
+      .Depth     (Depth),
+      .LostW     (3)
   ) u_log (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -38,6 +40,7 @@ module blw_event_log_formal
       .src_valid_i (src_valid_i),
       .src_evt_i   (src_evt_i),
       .src_ready_o (src_ready),
+      .lost_i      (lost_i),
       .pop_i       (pop_i),
       .empty_o     (empty),
       .level_o     (level),
@@ -112,6 +115,7 @@ module blw_event_log_formal
   // Log model, with the last FaultReserve entries for fault records only
   logic [CountW-1:0] model_count_q;
   logic [      15:0] model_dropped_q;
+  logic [      16:0] model_dropped_sum;
   logic              model_pop;
   logic              model_push;
 
@@ -119,15 +123,16 @@ module blw_event_log_formal
   assign model_push = model_taken && (model_fault ? model_count_q < FullCount :
       model_count_q < PlainLimit);
 
+  assign model_dropped_sum = {1'b0, model_dropped_q} + 17'(lost_i) +
+      17'(model_taken && !model_push);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       model_count_q   <= '0;
       model_dropped_q <= '0;
     end else begin
       model_count_q <= model_count_q + CountW'(model_push) - CountW'(model_pop);
-      if (model_taken && !model_push && model_dropped_q != '1) begin
-        model_dropped_q <= model_dropped_q + 1'b1;
-      end
+      model_dropped_q <= model_dropped_sum[16] ? 16'hFFFF : model_dropped_sum[15:0];
     end
   end
 
@@ -137,6 +142,7 @@ module blw_event_log_formal
   logic [CountW-1:0] level_q;
   logic              pop_q;
   logic [      15:0] dropped_q;
+  logic [       2:0] lost_q;
 
   always_ff @(posedge clk_i) begin
     taken_q   <= taken;
@@ -144,13 +150,15 @@ module blw_event_log_formal
     level_q   <= level;
     pop_q     <= pop_i && !empty;
     dropped_q <= dropped;
+    lost_q    <= lost_i;
   end
 
   logic stored;
   logic drop_counted;
 
   assign stored = level == level_q + CountW'(1) - CountW'(pop_q);
-  assign drop_counted = dropped == dropped_q + 1'b1 || dropped_q == '1;
+  assign drop_counted = {1'b0, dropped} == {1'b0, dropped_q} + 17'(lost_q) + 17'd1 ||
+      {1'b0, dropped_q} + 17'(lost_q) + 17'd1 > 17'hFFFF;
 
   // Tracked record and the records ahead of it
   logic                    tracking_q;

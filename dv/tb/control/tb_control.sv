@@ -284,10 +284,22 @@ module tb_control;
   logic [NumUnitSources-1:0] ev_valid = '0;
   event_t ev_evt[NumUnitSources];
   logic [NumUnitSources-1:0] ev_ready;
-  initial for (int s = 0; s < NumUnitSources; s++) ev_evt[s] = '0;
+  logic [EventLostW-1:0] ev_lost[NumUnitSources];
+  initial
+    for (int s = 0; s < NumUnitSources; s++) begin
+      ev_evt[s]  = '0;
+      ev_lost[s] = '0;
+    end
 
   assign ev_frontend.valid = ev_valid[0];
   assign ev_frontend.evt = ev_evt[0];
+  assign ev_frontend.lost = ev_lost[0];
+  assign ev_beamformer.lost = ev_lost[1];
+  assign ev_filterbank.lost = ev_lost[2];
+  assign ev_loudness.lost = ev_lost[3];
+  assign ev_scheduler.lost = ev_lost[4];
+  assign ev_framer.lost = ev_lost[5];
+  assign ev_supervisor.lost = ev_lost[6];
   assign ev_ready[0] = ev_frontend.ready;
   assign ev_beamformer.valid = ev_valid[1];
   assign ev_beamformer.evt = ev_evt[1];
@@ -1089,6 +1101,19 @@ module tb_control;
     write_reg(RegFaultClear, 32'h3F, 1'b0);
     wait_mute_release();
     drain_log();
+
+    // Events that sources drop count in DROPPED, several in one cycle too
+    read_reg(RegEventCount, data);
+    @(negedge clk);
+    ev_lost[2] = 3'd3;
+    ev_lost[6] = 3'd1;
+    ev_lost[0] = 3'd7;
+    @(negedge clk);
+    ev_lost[2] = 3'd0;
+    ev_lost[6] = 3'd0;
+    @(negedge clk);
+    ev_lost[0] = 3'd0;
+    check_reg(RegEventCount, '1, {data[31:16] + 16'd18, 16'd0});
   endtask
 
   task automatic test_impedance();
