@@ -34,8 +34,9 @@ module blw_beamformer
   localparam int unsigned PowerW = 25;
   localparam int unsigned PowerShift = 6;
   localparam int unsigned PowerInShift = 16;
-  localparam int unsigned MarginOne = 4096;
   localparam int unsigned MarginFrac = 12;
+  localparam int unsigned MarginMantW = 16;
+  localparam int unsigned MarginMantFrac = 15;
   localparam int unsigned BoundShift = TapFrac - 15;
   localparam int unsigned CountW = 16;
   localparam int unsigned GuardW = ProdW + 16;
@@ -100,6 +101,9 @@ module blw_beamformer
   logic [PowerW-1:0] out_power_q;
   logic [PowerW-1:0] fwd_power_q;
   logic guard_hit_q;
+  logic [MarginMantW-1:0] margin_mant;
+  logic margin_valid;
+  logic signed [LogW-LogFrac-1:0] margin_shift;
   logic [CountW-1:0] div_run_q;
 
   logic issue_valid_q;
@@ -288,7 +292,7 @@ module blw_beamformer
       end
       OpGuard: begin
         issue_a = MulAW'(fwd_power_q >> PowerShift);
-        issue_b = MulBW'(MarginOne) + MulBW'(map.fields.bf_div_margin[MarginFrac-1:0]);
+        issue_b = MulBW'(margin_mant);
       end
       default: begin
         issue_a = '0;
@@ -296,6 +300,24 @@ module blw_beamformer
       end
     endcase
   end
+
+  // Margin as a power of two
+  // The fraction of bf_div_margin goes through the shared exp2 every cycle. The
+  // map view changes only at a compute tick, long after the guard step of the
+  // sample, so the three-cycle latency never mixes two maps.
+  blw_exp2 u_margin_exp2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .x_i    (LogW'(map.fields.bf_div_margin[MarginFrac-1:0])),
+      .valid_o(margin_valid),
+      .mant_o (margin_mant),
+      .shift_o(margin_shift)
+  );
+
+  // The fraction is never negative and below one, so the shift is always zero
+  logic unused_margin;
+  assign unused_margin = ^{margin_valid, margin_shift};
 
   // Issue and multiply
   always_ff @(posedge clk_i) begin
@@ -390,7 +412,7 @@ module blw_beamformer
                 + PowerW'(prod_q >>> PowerInShift);
           end
           OpGuard: begin
-            guard_hit_q <= (GuardW'(out_power_q >> PowerShift) << MarginFrac)
+            guard_hit_q <= (GuardW'(out_power_q >> PowerShift) << MarginMantFrac)
                 > (GuardW'(prod_q) << map.fields.bf_div_margin[CoefW-1:MarginFrac]);
           end
           default: begin

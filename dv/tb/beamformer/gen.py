@@ -15,7 +15,8 @@ ENERGY_EPS = 1 << 16
 GAIN_SHIFT = 16
 POWER_SHIFT = 6
 POWER_IN_SHIFT = 16
-MARGIN_ONE = 4096
+MANT_FRAC = 15
+EXP_BASE = [round(2**20 * 2 ** (k / 64)) - 2**20 for k in range(64)] + [2**20]
 BOUND_SHIFT = 7
 COUNT_MAX = 0xFFFF
 RECIP = [round(2**15 / (1 + (i + 0.5) / 16)) for i in range(16)]
@@ -25,6 +26,14 @@ EV_MICS_BOTH_OUT = 0x11
 EV_BF_RESET = 0x13
 FS = 24000.0
 DELAY = 0.8
+
+
+def exp2_fraction(fraction):
+    """blw_exp2 mantissa (Q1.15) of a Q6.12 value between 0 and 1."""
+    index, pos = fraction >> 6, fraction & 63
+    delta = EXP_BASE[index + 1] - EXP_BASE[index]
+    wide = 2**20 + EXP_BASE[index] + ((delta * pos) >> 6)
+    return (wide + 16) >> 5
 
 
 def rnd(value, shift):
@@ -68,8 +77,8 @@ class Beamformer:
             self.taps = [sat(w + rnd(gain * x, shift), TAP_W) for w, x in zip(self.taps, self.bwd)]
         self.out_power = self.out_power - (self.out_power >> POWER_SHIFT) + ((filtered * filtered) >> POWER_IN_SHIFT)
         self.fwd_power = self.fwd_power - (self.fwd_power >> POWER_SHIFT) + ((fwd * fwd) >> POWER_IN_SHIFT)
-        threshold = ((self.fwd_power >> POWER_SHIFT) * (MARGIN_ONE + (margin & 0xFFF))) << (margin >> 12)
-        hit = ((self.out_power >> POWER_SHIFT) << 12) > threshold
+        threshold = ((self.fwd_power >> POWER_SHIFT) * exp2_fraction(margin & 0xFFF)) << (margin >> 12)
+        hit = ((self.out_power >> POWER_SHIFT) << MANT_FRAC) > threshold
         limit = bound << BOUND_SHIFT
         tap_div = bound != 0 and any(w > limit or w < -limit for w in self.taps)
         power_div = adaptive and hit and hold != 0 and self.run + 1 >= hold

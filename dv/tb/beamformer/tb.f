@@ -3,6 +3,8 @@
 ../../../rtl/if/blw_map_if.sv
 ../../../rtl/if/blw_sample_if.sv
 ../../../rtl/if/blw_event_if.sv
+../../../rtl/lib/blw_exp2_rom.sv
+../../../rtl/lib/blw_exp2.sv
 ../../../rtl/audio/blw_beamformer.sv
 ../../../rtl/chk/blw_beamformer_chk.sv
 tb_beamformer.sv
