@@ -85,8 +85,11 @@ The model leaves out:
   mute and 20 ms resume targets are measured in the testbenches, not here.
 * more than one host command. The four-entry queue serves its head only, so later
   entries only wait and cannot change the protocol.
-* the opcode echo in acks, impedance reports and the implant's locked bit, which change
-  no state of the protocol.
+* the opcode echo in acks and impedance reports, which change no state of the protocol.
+* the implant's locked bit. A status frame with the bit clear moves the supervisor from
+  relocking or locked to lost, which the model does not yet have as a transition of its
+  own. It only adds a way into the lost state, and the model reaches the lost state from
+  both states through the link-loss timer, but not while a back frame is in the channel.
 * more than one retry, which adds transmissions of the same number and no new ordering.
 
 Map swap model
@@ -296,6 +299,10 @@ Case                        Checks
 ``command``                 a status poll sent once and done, ``LAST_SEQ``
 ``frame_errors``            two CRC errors and one Manchester violation, three events,
                             lock kept
+``implant_unlocked``        a status frame with the locked bit 0 drops the lock at once,
+                            ``LinkLost``, re-lock through a RELOCK
+``glitches``                a one-sample glitch at a random place in every chip of three
+                            frames, no error event, the valid-frame count goes on
 ``report``                  impedance reports reach the report port field by field
 ``retries_to_failure``      acks dropped, three transmissions at least ``cmd_timeout``
                             apart, one execution, ``CmdFailed``
@@ -311,7 +318,10 @@ Case                        Checks
                             again and late acks complete nothing
 ``random``                  400 slots with forward losses, back frame errors, pulses,
                             pushes and event backpressure
+``event_burst``             three bad back frames while the event port is stalled, one
+                            ``BtCrcError`` taken and two counted on ``lost``
 ==========================  ===========================================================
 
-The testbench passes on seeds 1 to 3 under the simulator and under Verilator
-(``make test-unit`` and ``make test-unit-verilator`` with ``TESTS=link_super``).
+The testbench passes on seeds 1 to 3 under the simulator (``make test-unit
+TESTS=link_super``). The ``glitches`` case fails with the receiver that took one sample
+in the middle of each chip, which loses the first glitched frame.

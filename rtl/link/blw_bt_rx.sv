@@ -1,10 +1,12 @@
 // Back-telemetry receiver
 //
-// We sample the synchronized line on every bt_sample_en (16 samples per chip) and
-// restart the chip phase on every edge, so the chip is taken in its middle even when
-// the implant's clock drifts. Chips are searched for the sync pattern, then 40 data
-// bits are Manchester decoded and the CRC-16 over the first 24 is compared with the
-// last 16. Every frame ends in one valid or one error strobe.
+// We sample the synchronized line on every bt_sample_en (16 samples per chip). The
+// chip phase restarts on every edge of the median of the last three samples, so it
+// follows the implant's clock, and a one-sample glitch never moves it. A chip is
+// the majority of the eight samples of its middle half, so the same glitch costs
+// at most one vote. Chips are searched for the sync pattern, then 40 data bits are
+// Manchester decoded and the CRC-16 over the first 24 is compared with the last 16.
+// Every frame ends in one valid or one error strobe.
 
 module blw_bt_rx
   import blw_pkg::*;
@@ -28,7 +30,12 @@ module blw_bt_rx
   localparam int unsigned ChipPhaseW = $clog2(SamplesPerChip);
   localparam int unsigned ChipCountW = 7;
   localparam int unsigned BitCountW = 6;
-  localparam logic [ChipPhaseW-1:0] MidSample = ChipPhaseW'(SamplesPerChip / 2);
+  // The median edge comes one sample after the line edge, so the window of
+  // samples 4 to 11 of the chip is phases 3 to 10.
+  localparam logic [ChipPhaseW-1:0] WindowFirst = ChipPhaseW'(SamplesPerChip / 4 - 1);
+  localparam logic [ChipPhaseW-1:0] WindowLast = ChipPhaseW'(3 * SamplesPerChip / 4 - 2);
+  localparam int unsigned VoteW = $clog2(SamplesPerChip / 2 + 1);
+  localparam logic [VoteW-1:0] VoteHalf = VoteW'(SamplesPerChip / 4);
   localparam logic [ChipCountW-1:0] LastChip = ChipCountW'(DataChips - 1);
 
   typedef enum logic {
@@ -41,6 +48,12 @@ module blw_bt_rx
   logic      [ChipPhaseW-1:0] chip_phase_q;
   logic      [ChipPhaseW-1:0] chip_phase_d;
   logic                       chip_take;
+  logic                       sample_old_q;
+  logic                       median;
+  logic                       median_q;
+  logic      [     VoteW-1:0] votes_q;
+  logic      [     VoteW-1:0] votes_d;
+  logic                       chip;
 
   rx_state_e                  state_q;
   logic      [   SyncLen-2:0] window_q;
@@ -72,14 +85,17 @@ module blw_bt_rx
   );
 
   // Chip recovery
-  assign chip_phase_d = (rx_sync != sample_q) ? '0 : chip_phase_q + 1'b1;
-  assign chip_take = sample_en_i && (chip_phase_d == MidSample);
+  assign median = (rx_sync && sample_q) || (rx_sync && sample_old_q) || (sample_q && sample_old_q);
+  assign chip_phase_d = (median != median_q) ? '0 : chip_phase_q + 1'b1;
+  assign votes_d = ((chip_phase_d == WindowFirst) ? '0 : votes_q) + VoteW'(rx_sync);
+  assign chip_take = sample_en_i && (chip_phase_d == WindowLast);
+  assign chip = (votes_d > VoteHalf);
 
   // Sync search and Manchester pairs
-  assign window_d = {window_q[SyncLen-2:0], rx_sync};
+  assign window_d = {window_q[SyncLen-2:0], chip};
   assign sync_found = chip_take && (state_q == RxSearch) && (window_d == SyncChips);
   assign pair_done = chip_take && (state_q == RxData) && chip_count_q[0];
-  assign pair_bad = pair_done && (rx_sync == first_chip_q);
+  assign pair_bad = pair_done && (chip == first_chip_q);
   assign bit_index = BitCountW'(chip_count_q >> 1);
   assign data_d = {data_q[DataBits-2:0], first_chip_q};
   assign frame_end = pair_done && !pair_bad && (chip_count_q == LastChip);
@@ -99,7 +115,10 @@ module blw_bt_rx
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sample_q <= 1'b0;
+      sample_old_q <= 1'b0;
+      median_q <= 1'b0;
       chip_phase_q <= '0;
+      votes_q <= '0;
       state_q <= RxSearch;
       window_q <= '0;
       chip_count_q <= '0;
@@ -114,7 +133,10 @@ module blw_bt_rx
 
       if (sample_en_i) begin
         sample_q <= rx_sync;
+        sample_old_q <= sample_q;
+        median_q <= median;
         chip_phase_q <= chip_phase_d;
+        votes_q <= votes_d;
       end
 
       if (chip_take) begin
@@ -129,7 +151,7 @@ module blw_bt_rx
           RxData: begin
             chip_count_q <= chip_count_q + 1'b1;
             if (!chip_count_q[0]) begin
-              first_chip_q <= rx_sync;
+              first_chip_q <= chip;
             end else if (pair_bad) begin
               state_q <= RxSearch;
               window_q <= '0;

@@ -57,6 +57,7 @@ module blw_link_super
   // Receiver
   logic                            rx_valid;
   logic                            rx_error;
+  logic                            implant_unlocked;
   bt_head_t                        rx_head;
 
   // Limits from the map
@@ -188,6 +189,10 @@ module blw_link_super
   assign fail_limit_hit = !ack_match && sent_q && cmd_expired && (tries_q >= retry_limit) &&
       (fails_q == FailLimit - 1'b1);
 
+  // A status frame whose locked bit is clear says the implant has missed our
+  // frames, so the link counts as lost at once.
+  assign implant_unlocked = rx_valid && (rx_head.kind == BtStatus) && !rx_head.payload[0];
+
   // Link state
   always_comb begin
     state_d = state_q;
@@ -199,7 +204,7 @@ module blw_link_super
         end
       end
       LinkRelocking: begin
-        if (rx_error || silence_expired) begin
+        if (rx_error || silence_expired || implant_unlocked) begin
           state_d = LinkLost;
           enter_lost = 1'b1;
         end else if (rx_valid && (good_q == FramesToLock - 1'b1)) begin
@@ -207,7 +212,7 @@ module blw_link_super
         end
       end
       LinkLocked: begin
-        if (silence_expired || fail_limit_hit) begin
+        if (silence_expired || fail_limit_hit || implant_unlocked) begin
           state_d = LinkLost;
           enter_lost = 1'b1;
         end

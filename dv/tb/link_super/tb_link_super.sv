@@ -26,13 +26,14 @@ module tb_link_super;
   blw_link_ctrl_if link_ctrl ();
   blw_event_if evt ();
   logic bt_rx;
+  logic bt_line;
 
   blw_link_super dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .tick     (tick),
       .map      (map),
-      .bt_rx_i  (bt_rx),
+      .bt_rx_i  (bt_line),
       .cmd      (cmd),
       .link_ctrl(link_ctrl),
       .events   (evt)
@@ -253,6 +254,8 @@ module tb_link_super;
   bit line_active = 1'b0;
   logic [23:0] frame_head;
   bit frame_corrupt;
+  // The next status frame says the implant is not locked
+  bit unlocked_next = 1'b0;
   int frames_valid = 0;
   int frames_corrupt = 0;
   int reports_sent = 0;
@@ -294,6 +297,9 @@ module tb_link_super;
     end else if (impedance_payload.size() > 0) begin
       frame_head = {BtImpedance, 4'd0, impedance_payload.pop_front()};
       reports_sent++;
+    end else if (unlocked_next) begin
+      frame_head = {BtStatus, 4'd0, 16'd0};
+      unlocked_next = 1'b0;
     end else begin
       frame_head = {BtStatus, 4'd0, 16'd1};
     end
@@ -363,6 +369,32 @@ module tb_link_super;
       end
     end else begin
       chip_timer <= chip_timer + 1;
+    end
+  end
+
+  // One-sample glitches, one at a random place in every chip of the next
+  // glitch_frames frames. The receiver samples every 10 cycles, so a 10-cycle
+  // pulse is seen by exactly one sample.
+  localparam int GlitchCycles = 10;
+  int glitch_frames = 0;
+  bit glitch_frame = 1'b0;
+  int glitch_at = 0;
+  int glitch_left = 0;
+  int glitches = 0;
+
+  assign bt_line = bt_rx ^ (glitch_left > 0);
+
+  always @(posedge clk) begin
+    if (glitch_left > 0) glitch_left <= glitch_left - 1;
+    if (rst_n && coil_on && line_active && chip_timer == 0) begin
+      if (chip_index == 0) begin
+        glitch_frame <= (glitch_frames > 0);
+        if (glitch_frames > 0) glitch_frames <= glitch_frames - 1;
+      end
+      glitch_at <= $urandom_range(chip_cycles - GlitchCycles - 1, 1);
+    end else if (rst_n && coil_on && line_active && glitch_frame && chip_timer == glitch_at) begin
+      glitch_left <= GlitchCycles;
+      glitches++;
     end
   end
 
@@ -451,9 +483,14 @@ module tb_link_super;
   int done_events = 0;
   int failed_events = 0;
   int ready_percent = 100;
+  int lost_total = 0;
 
   always @(posedge clk) begin
     evt.ready <= $urandom_range(99, 0) < ready_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) lost_total += int'(evt.lost);
   end
 
   always @(posedge clk) begin
@@ -604,6 +641,74 @@ module tb_link_super;
     check(link_ctrl.locked, "frame_errors: lock lost on isolated errors");
   endtask
 
+  // Three bad frames while the port is stalled: the first error waits, the
+  // next two are dropped and counted, and exactly one event is taken later
+  task automatic case_event_burst();
+    int crc_before;
+    int lost_before;
+    crc_before = crc_events;
+    lost_before = lost_total;
+    ready_percent = 0;
+    corrupt_chip = 1'b0;
+    // Two bad frames, one good one and a third bad one, so the timeout never runs out
+    corrupt_next = 2;
+    wait (corrupt_next == 0);
+    wait_slots(7);
+    corrupt_next = 1;
+    wait (corrupt_next == 0);
+    wait_slots(7);
+    check(lost_total - lost_before == 2, $sformatf(
+          "event_burst: %0d events counted as lost, 2 expected", lost_total - lost_before));
+    check(crc_events == crc_before, "event_burst: event taken while the port stalls");
+    ready_percent = 100;
+    wait_slots(2);
+    check(crc_events - crc_before == 1, $sformatf(
+          "event_burst: %0d error events taken after the stall, 1 expected", crc_events - crc_before));
+    check(link_ctrl.locked, "event_burst: lock lost on three bad frames");
+  endtask
+
+  // A valid status frame with the locked bit clear drops the lock at once, and
+  // the link locks again through a RELOCK
+  task automatic case_implant_unlocked();
+    int lost_before;
+    int waited;
+    lost_before = lost_events;
+    unlocked_next = 1'b1;
+    waited = 0;
+    while (link_ctrl.locked && waited < 8 * SlotCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!link_ctrl.locked, "implant_unlocked: still locked after the status frame");
+    check(!unlocked_next, "implant_unlocked: status frame not sent");
+    wait_slots(1);
+    check(lost_events == lost_before + 1, "implant_unlocked: no LinkLost event");
+    wait_locked(200, "implant_unlocked");
+  endtask
+
+  // A glitch in every chip of three frames costs no frame
+  task automatic case_glitches();
+    int crc_before;
+    int valid_before;
+    int glitches_before;
+    crc_before = crc_events;
+    valid_before = int'(link_ctrl.valid_frames);
+    glitches_before = glitches;
+    corrupt_next = 0;
+    glitch_frames = 3;
+    wait (glitch_frames == 0);
+    wait (!glitch_frame);
+    wait_slots(1);
+    check(glitches - glitches_before == 3 * BackChips, $sformatf(
+          "glitches: %0d glitches injected, %0d expected", glitches - glitches_before, 3 * BackChips));
+    check(crc_events == crc_before, $sformatf(
+          "glitches: %0d error events", crc_events - crc_before));
+    check(int'(link_ctrl.valid_frames) >= valid_before + 3 || link_ctrl.valid_frames == '1,
+          $sformatf("glitches: valid frames in a row went from %0d to %0d", valid_before,
+                    link_ctrl.valid_frames));
+    check(link_ctrl.locked, "glitches: lock lost");
+  endtask
+
   // A missing frame clears the count 8 slots after the last valid one, and not before
   task automatic case_missing_frame();
     int held;
@@ -692,6 +797,8 @@ module tb_link_super;
     int queued;
     longint off_cycle;
     longint drop_delay;
+    int lost_before;
+    lost_before = lost_events;
     drop_acks = 1'b1;
     cmd_timeout_now = 200;
     issue = issues;
@@ -711,7 +818,7 @@ module tb_link_super;
     check(lock_drop_cycle - off_cycle <= 2 * 61440 * 2, "coil_off: not muted within 2 ms");
     check(issue_end[issue] == 2, "coil_off: waiting command did not fail");
     check(issue_end[queued] == 0, "coil_off: queued command left the queue");
-    check(lost_events == 1, "coil_off: no LinkLost event");
+    check(lost_events == lost_before + 1, "coil_off: no LinkLost event");
     drop_acks = 1'b0;
     wait_slots(50);
     check(!link_ctrl.locked, "coil_off: locked with the coil off");
@@ -837,6 +944,10 @@ module tb_link_super;
     case_command();
     $display("%0t: frame_errors", $time);
     case_frame_errors();
+    $display("%0t: implant_unlocked", $time);
+    case_implant_unlocked();
+    $display("%0t: glitches", $time);
+    case_glitches();
     $display("%0t: missing_frame", $time);
     case_missing_frame();
     $display("%0t: report", $time);
@@ -857,15 +968,19 @@ module tb_link_super;
     case_random(400);
     $display("%0t: saturate", $time);
     case_saturate();
+    $display("%0t: event_burst", $time);
+    wait_locked(200, "event_burst");
+    case_event_burst();
 
     // Totals
     check(lost_events == lock_drops, $sformatf(
           "%0d LinkLost events for %0d lock drops", lost_events, lock_drops));
     check(locked_events == lock_rises, $sformatf(
           "%0d LinkLocked events for %0d lock rises", locked_events, lock_rises));
+    check(lost_total == 2, $sformatf("%0d events lost, only the 2 of the burst expected", lost_total));
     check(
-        crc_events >= frames_corrupt + frames_cut &&
-              crc_events <= frames_corrupt + frames_cut + frames_cut_maybe,
+        crc_events + lost_total >= frames_corrupt + frames_cut &&
+              crc_events + lost_total <= frames_corrupt + frames_cut + frames_cut_maybe,
         $sformatf(
         "%0d error events for %0d bad and %0d cut frames", crc_events, frames_corrupt, frames_cut));
     check(reports_seen == reports_sent, "reports lost");
