@@ -13,7 +13,7 @@ The stages are joined by channel streams (``blw_chan_if``). A record moves when
 ``valid`` and ``ready`` are both high. Records of a pass come in channel order 0 to 23,
 and ``last`` is high on channel 23. Every stage may hold its producer off with
 ``ready`` low and must keep working when records arrive back to back, although the
-filterbank sends one at most every 128 cycles. All stages read the compute-side map
+filterbank sends at most one every 64 cycles. All stages read the compute-side map
 view, which holds the map of the running pass for the whole pass.
 
 All log-domain values are Q6.12 log2 units (4,096 = 1.0 = 6.02 dB). In the formulas
@@ -111,7 +111,8 @@ Path B (``blw_loud_path_b``) runs the same function on one shift-and-add multipl
 with a 38-bit accumulator, one multiplier bit per cycle: 16 bits for the window
 product, 11 for the segment and 16 for the level. It reads the map view through its
 own multiplexers, fetches P[i] and P[i+1] one after the other, and raises ``done_o``
-51 cycles after ``start_i``.
+51 cycles after ``start_i``. It must answer within 64 cycles, the filterbank's pace,
+and the loudness checker asserts that for every start.
 
 The wrapper (``blw_loudness``) takes a record only when both paths are idle, starts
 both in the same cycle, and waits for both answers. The comparator then checks
@@ -119,9 +120,9 @@ electrode and level. The record it sends carries ``env``, path A's electrode, th
 lower of the two levels and the ``mismatch`` bit. We send the lower level so that a
 flipped bit in either path can never raise a level while the mute takes effect. On a
 mismatch the stage also raises ``EvFaultLoudness`` with the channel number as its
-argument. One event waits at the event port until control takes it, and a second
-mismatch in that time sets the record bit but raises no second event (the fault is
-sticky in control anyway).
+argument. One event waits at the event port until control takes it. A second
+mismatch in that time sets the record bit, and its event is dropped and counted in
+``EVENT_COUNT.DROPPED`` (the fault is sticky in control anyway).
 
 A record takes 54 cycles from acceptance to the next acceptance, so the stage keeps up
 with the filterbank and holds its producer off when records come faster.
@@ -224,7 +225,7 @@ Checker                    Rules besides handshakes and record order
                            passed on unchanged
 ``blw_loudness_chk``       path A equals path B unless a testbench allows a mismatch, the
                            mismatch bit and the event follow the comparison, event held
-                           until taken, path B done within 128 cycles, path A answer 9
+                           until taken, path B done within 64 cycles, path A answer 9
                            cycles after its input, output level at most C and the charge
                            level
 ``blw_chan_select_chk``    no electrode or channel twice in one list, no pulse on a

@@ -31,7 +31,9 @@ module blw_loudness_chk
     input logic                      b_done_i
 );
 
-  localparam int unsigned BudgetCycles = 128;
+  // The filterbank delivers a channel every 64 cycles, so path B must answer
+  // within that many to keep pace.
+  localparam int unsigned BudgetCycles = 64;
 
   // A testbench that forces one path sets this to expect a mismatch.
   bit   allow_mismatch = 1'b0;
@@ -107,7 +109,7 @@ module blw_loudness_chk
 
   a_path_b_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_start_i |-> ##[1:BudgetCycles-1] b_done_i)
+      b_start_i |-> ##[1:BudgetCycles] b_done_i)
   else $error("%m: path B took longer than %0d cycles", BudgetCycles);
 
   a_path_b_idle_start :
