@@ -366,7 +366,7 @@ Event log (0x050 to 0x058)
 Reg     Bits    Field         Meaning
 ======  ======  ============  ===============================================================
 COUNT   5:0     ``LEVEL``     entries in the log, 0 to 32
-COUNT   31:16   ``DROPPED``   events dropped because the log was full, saturating at 65,535
+COUNT   31:16   ``DROPPED``   events dropped by the log or at their source, saturating at 65,535
 TIME    31:0    ``TIME``      ``TIMESTAMP`` of the oldest entry (0 when empty)
 DATA    31:24   ``CODE``      event code of the oldest entry
 DATA    23:0    ``ARG``       argument of the oldest entry
@@ -803,7 +803,12 @@ The implant sends back frames back to back on ``bt_rx_i``, one every 250 us. A b
 frame is 48 bit times at 192 kbit/s Manchester, so a chip lasts 160 cycles and a frame
 96 chips (15,360 cycles). The receiver samples the synchronized line every 10 cycles,
 16 samples per chip, and follows the chip edges, so the implant's clock need not be
-locked to ours. The frame is:
+locked to ours. The chip phase restarts at every edge of the median of the last three
+samples, which comes one sample after an edge of the line and never follows a
+one-sample glitch. A chip is 1 when more than four of the eight samples of its middle
+half (samples 4 to 11 after the line edge) are 1, and 0 otherwise. A glitch of one
+sample anywhere in a chip therefore changes neither the chip nor the phase. The frame
+is:
 
 ===========  =====  ==========================================================================
 Field        Bits   Coding
@@ -818,7 +823,8 @@ CRC-16       16     over kind, seq and payload (24 bits), same CRC as the forwar
 ====  ================  ====================================================================
 Kind  Name              Payload
 ====  ================  ====================================================================
-0     status            bit 0 is 1 when the implant is locked, others 0 (heartbeat)
+0     status            bit 0 is 1 when the implant is locked (see `States`_), others 0
+                        (heartbeat)
 1     ack               acknowledges the command numbered ``seq``, bits 3:0 echo its opcode
 2     impedance report  bits 15:11 electrode, bit 10 compliance ok, bits 9:0 impedance in
                         100 ohm
@@ -850,13 +856,20 @@ The supervisor keeps the link state shown in ``LINK_STATUS.STATE``.
 ===========  ===================================================================================
 State        Behaviour
 ===========  ===================================================================================
-lost         After any reset, or when no valid back frame has arrived for the link loss timeout.
-             The link-loss fault is active. RELOCK commands are sent in idle slots.
+lost         After any reset, when no valid back frame has arrived for the link loss timeout,
+             or when a status frame says that the implant is not locked. The link-loss
+             fault is active. RELOCK commands are sent in idle slots.
 relocking    A relock ack with the sequence number of the last RELOCK has arrived. The
              supervisor counts consecutive valid back frames.
 locked       Four consecutive valid back frames have followed the relock ack. The link-loss
              fault clears and host commands may go out.
 ===========  ===================================================================================
+
+The implant reports itself locked (status bit 0) while it receives valid forward
+frames. A valid status frame with the locked bit 0 in the relocking or the locked state
+means the implant has missed our frames, and it returns the supervisor to lost at once,
+as a timeout would. In the lost state such a frame counts as a valid frame like any
+other. Every other kind carries no locked bit.
 
 The link loss timeout is ``bt_timeout`` slots. A value of 0 or above 36, or the absence
 of a map, gives 36 slots, so the timeout is at most 1.5 ms, and with the mute that
@@ -873,8 +886,8 @@ While the link is lost it sends a RELOCK frame in the next idle slot, with a new
 and repeats it every 36 slots until a relock ack carrying the number of the last RELOCK
 arrives while that RELOCK still waits for its answer. That ack moves the supervisor to
 relocking. A relock ack with another number, or one that arrives in another state,
-counts as a valid frame and is otherwise ignored. In the relocking state a CRC error or
-the timeout returns to lost. The relock ack itself is not one of the four valid frames
+counts as a valid frame and is otherwise ignored. In the relocking state a CRC error, the
+timeout or a status frame with the locked bit 0 returns to lost. The relock ack itself is not one of the four valid frames
 that lead to the locked state.
 
 Leaving the locked state raises the link-loss fault, sets ``IRQ_STATUS.FAULT`` and
@@ -1002,15 +1015,41 @@ Event log
 ---------
 
 The event log is a 32-entry FIFO. Each entry holds the slot timestamp, an 8-bit code
-and a 24-bit argument. Each unit that reports events holds one event until the control
-unit takes it. A unit raises at most a few events per slot and control takes each
-within a few cycles, but a second event that a unit raises while its first one still
-waits is lost without being counted. The control unit takes at most one event per
-cycle, fault events first and then the sources in a fixed order. The last four entries
-are kept for fault records. A non-fault event that arrives with 28 or more entries in the log is dropped,
-and a fault record is dropped only when the log holds 32. A dropped event is still
-taken from its source and adds one to ``EVENT_COUNT.DROPPED``. A dropped fault is still
-recorded in ``FAULT_STATUS`` and ``FAULT_TIME``.
+and a 24-bit argument. The control unit takes at most one event per cycle, fault
+events first and then the sources in a fixed order. The last four entries are kept for
+fault records. A non-fault event that arrives with 28 or more entries in the log is
+dropped, and a fault record is dropped only when the log holds 32. A dropped event is
+still taken from its source and adds one to ``EVENT_COUNT.DROPPED``. A dropped fault is
+still recorded in ``FAULT_STATUS`` and ``FAULT_TIME``.
+
+Each source holds its events until the control unit takes them, in the places the table
+gives. An event that finds its place taken is dropped at the source and adds one to
+``EVENT_COUNT.DROPPED``, and the held event keeps its argument. An event raised in the
+cycle in which its place is emptied takes the place. Events that arise in the same cycle
+for one place count the same way: one is kept and every other one is counted. A burst
+from one source therefore leaves its first events in the log and the number of the
+others in ``DROPPED``, and nothing is merged or lost without being counted. For example,
+three back frames with CRC errors while the control unit does not take the supervisor's
+events log one ``BtCrcError`` and add two to ``DROPPED``.
+
+==========  ========================================================================
+Source      Places
+==========  ========================================================================
+front end   one ``MicFlags``, one ``I2sSlip``, and the event on the port, which is
+            loaded from them (``MicFlags`` first) whenever the port is free
+beamformer  one ``MicsBothOut``, one ``BfReset``, and the event on the port, loaded
+            the same way (``MicsBothOut`` first) outside the last step of a sample
+filterbank  four ``FaultRamDed`` in a queue, one ``RamCorrected``, and the event on
+            the port (faults first)
+loudness    one ``FaultLoudness``
+scheduler   one event of any of its three codes
+framer      one ``FaultFramer``
+supervisor  one of each of its five codes
+control     one of each of its own events, as listed below
+==========  ========================================================================
+
+The control unit takes every event that a unit offers within a few cycles, so a source
+drops an event only when several arise within those cycles.
 
 ====  ==================  ===================  =============================================
 Code  Event               Source               Argument

@@ -111,7 +111,15 @@ I2S receiver
 SCK, WS and SD pass one three-bit ``blw_sync``, and we act on rising SCK edges seen on
 the synchronized clock. The first rising edge that sees WS low after an edge that saw
 it high starts a left word. The 24 rising edges after it shift in SD, MSB first, and
-the 24th completes the word w (signed). The sample is
+the 24th completes the word w (signed).
+
+SCK counts as idle once 256 cycles have passed without a rising edge (more than six
+bit clocks at the nominal rate). An idle SCK stands for WS high and drops a word that
+was cut off, so the first rising edge after the codec starts or restarts that sees WS
+low starts a left word. A codec that begins with WS low and sends the MSB of its left
+word one bit clock later is therefore received from its first word on. The idle count
+starts at zero after reset, so a codec that is already running when reset ends is not
+taken as starting, and its first left word is the one after a WS edge. The sample is
 ``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
 
 The sample is pushed into a two-entry FIFO, which is read on every slot tick.
@@ -165,8 +173,10 @@ without the mismatch condition.
 A microphone is excluded (``mic_excluded_o``, bit 0 front, bit 1 rear) while it is stuck
 or saturated, or while it is the quieter one of a mismatch. Every change of the six
 flags raises ``MicFlags`` with the flags in bits 5:0 and the exclusions in bits 7:6.
-The event register keeps only the newest pending ``MicFlags`` and ``I2sSlip`` argument,
-so a change that follows the previous one before the control unit takes it replaces it.
+The front end holds one pending ``MicFlags`` and one ``I2sSlip`` besides the event on its
+port. A change that finds its pending place taken is dropped and counted in
+``EVENT_COUNT.DROPPED``, so the log keeps the first flags of a burst (the interface
+specification, Event log).
 
 Beamformer
 ----------
@@ -218,11 +228,16 @@ and the sample is a power hit when
 
 .. code-block:: text
 
-   (P_y >> 6) << 12  >  ((P_f >> 6) * (4096 + bf_div_margin[11:0])) << bf_div_margin[15:12]
+   M = mantissa of blw_exp2(bf_div_margin[11:0])       Q1.15, 32,768 to 65,535
+   (P_y >> 6) << 15  >  ((P_f >> 6) * M) << bf_div_margin[15:12]
 
-which approximates "output power above forward-cardioid power by ``bf_div_margin`` log2
-units", with the fraction of 2^m taken as 1 + m linearly (at most 0.09 log2 units too
-low). In adaptive mode the taps are cleared, and ``BfReset`` is raised, when either
+which is "output power above forward-cardioid power by ``bf_div_margin`` log2 units".
+The margin is Q4.12, and its fraction goes through the library's ``blw_exp2`` (the
+library description gives the exact table and rounding), so 2^m is taken from the
+same table as everywhere else. For example a margin of 0x0800 (0.5) gives M = 46,341,
+and 0x1C00 (1.75) gives M = 55,109 and a shift of 1. The exp2 runs every cycle on the
+map field, and the map view changes only at a compute tick, long after the guard step
+of a sample. In adaptive mode the taps are cleared, and ``BfReset`` is raised, when either
 
 * ``bf_tap_bound`` is not zero and some abs(W[k]) exceeds ``bf_tap_bound`` read as Q1.15
   (``bf_tap_bound << 7`` in tap units), which sets bit 0 of the argument, or
@@ -270,7 +285,8 @@ beamformer        out                   67 cycles        ``MicsBothOut``, ``BfRe
 AGC               out                   12 cycles        none
 ================  ====================  ===============  =====================================
 
-Every event source holds one event until the control unit takes it. Every sample
+Every event source holds its events until the control unit takes them, and counts
+the ones it has to drop (the interface specification, Event log). Every sample
 stream carries at most one sample per slot, and its receiver takes every sample (the
 bound checkers assert both).
 
@@ -298,9 +314,10 @@ beamformer    3,640 samples through omni, fixed, adaptive, tap-bound and   every
 agc           2,000 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
               0), instant and slowest detectors, extreme threshold and
               slope with full-scale noise
-i2s           a codec model with locked, fast (19-cycle half bits) and     193 reads, 1 drop and 3 repeats match
-              slow (21) stretches, idle and stopped periods, saturating    on seeds 1 and 2
-              words, every read and slip against a behavioural model
+i2s           a codec model with locked, fast (19-cycle half bits) and     every read and slip matches on seeds 1
+              slow (21) stretches, idle and stopped periods, saturating    and 2, the first word after the start
+              words, every read and slip against a behavioural model,      and after the restart included
+              and a start and a restart with WS low from the first bit
 mic_health    stuck front, saturated rear, dead front capsule with a       5,800 slots and 10 flag events match
               toggling modulator, quiet rear, both stuck, map withdrawn,   on seeds 1 and 2
               exclusions and every event against a behavioural model
