@@ -54,6 +54,7 @@ module blw_tb_probe
   // Hook bits, the same as ProbeHook in probe.h
   localparam int HookLoudnessCorrupt = 0;
   localparam int HookFilterbankHold = 1;
+  localparam int HookEventStall = 2;
 
   import "DPI-C" function void blw_probe(
     input int     point,
@@ -128,6 +129,16 @@ module blw_tb_probe
       force u_filterbank.hold = 1'b1;
     end else begin
       release u_filterbank.hold;
+    end
+  end
+
+  // With no valid request the log takes nothing, so every source holds its
+  // events and drops and counts the ones that find their place taken.
+  always @(hook_q[HookEventStall]) begin
+    if (hook_q[HookEventStall]) begin
+      force u_control.src_valid = '0;
+    end else begin
+      release u_control.src_valid;
     end
   end
 

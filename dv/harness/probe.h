@@ -28,6 +28,9 @@ enum ProbePoint : int {
 enum ProbeHook : uint32_t {
   kHookLoudnessCorrupt = 1u << 0,
   kHookFilterbankHold = 1u << 1,
+  // the event log takes nothing, so the sources hold their events and count the
+  // ones that find their place taken (faults are not taken either, so no mute)
+  kHookEventStall = 1u << 2,
 };
 
 struct ProbeEvent {
