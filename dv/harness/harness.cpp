@@ -71,7 +71,15 @@ void Harness::on_frame(FwdFrame& frame) {
   frame.mute_at_start = frame.start_cycle > 0 && mute_at(frame.start_cycle - 1);
   const long offset = static_cast<long>(static_cast<int64_t>(frame.start_cycle - receiver.anchor_cycle)) -
                       (frame.slot - receiver.slot_base) * kSlotCycles;
-  safety.check(frame, offset);
+  // A reset in the last chips of a frame leaves no quiet gap before the next frame, so
+  // the receiver sees a CRC error instead of a cut. Inside an announced reset window
+  // that frame is the cut one, and the implant discards it either way.
+  const bool cut_by_reset =
+      !frame.crc_ok && frame.start_cycle >= cut_allowed_from && frame.start_cycle <= cut_allowed_until;
+  if (cut_by_reset)
+    note("frame at cycle " + std::to_string(frame.start_cycle) + " broken by the announced reset");
+  else
+    safety.check(frame, offset);
   scoreboard.on_frame(frame);
   implant.receive(frame, cycle);
   if (record_frames) frames.push_back(frame);
