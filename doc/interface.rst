@@ -770,7 +770,8 @@ Bits   Field       Meaning
 =====  ==========  ============================================
 
 Opcodes 4 to 15 are not defined in this version, and ``CMD_PUSH`` refuses them with
-an error response, as it does ``NOP`` and ``RELOCK``.
+an error response, as it does ``NOP`` and ``RELOCK``. The supervisor's own RELOCK frame
+carries ``arg`` 0.
 
 The CRC-16 has polynomial 0x1021 and initial value 0xFFFF, takes the 40 bits of type
 and body MSB first, and has no reflection and no final XOR (the CRC-16/CCITT-FALSE
@@ -832,7 +833,13 @@ Kind  Name              Payload
 ====  ================  ====================================================================
 
 A back frame is valid when its sync was found, it has 40 Manchester-valid data bits
-and its CRC matches. A frame with a CRC error or a Manchester violation in its data
+and its CRC matches. The receiver decides at the end of the middle half of the last
+chip. Let c be the cycle in which the last chip starts on ``bt_rx_i`` (the edge in the
+middle of the last bit) and d, from 0 to 9, the number of cycles from cycle c + 2 to the
+next ``bt_sample_en`` (slot phase a multiple of 10). The frame's valid or error strobe
+is then high in cycle c + 113 + d, and the supervisor's state, its counts and the
+impedance report change at the end of that cycle. A Manchester violation gives the
+error strobe at the decision point of the second chip of the bad pair. A frame with a CRC error or a Manchester violation in its data
 logs ``BtCrcError``. Other kinds are
 ignored but count as valid frames. For example, a status heartbeat with seq 0 and
 payload 0x0001 has the CRC 0xDCBD.

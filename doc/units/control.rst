@@ -268,8 +268,8 @@ disabled.
 
 The scrubber reads coefficient words 0 to 3071 and then history words 0 to 1023,
 waiting SCRUB_CTRL[31:16] cycles before each read. A corrected read is counted and
-written back with the corrected data. The responder must drop that write if the word
-was written since the read. A double error is logged as EvFaultRamDed. The scrubber
+logged. The filterbank writes the corrected word back itself and drops the write-back
+if the word was written since the read. A double error is logged as EvFaultRamDed. The scrubber
 restarts the current word whenever the datapath is in reset or the filterbank
 initializes its RAMs.
 
