@@ -904,7 +904,7 @@ Leaving the locked state raises the link-loss fault, sets ``IRQ_STATUS.FAULT`` a
 goes out just before the implant can hear it, and the next one follows 36 slots later
 (1.5 ms). The relock ack can take up to 31 slots when the implant's reply queue is full,
 the four back frames take 24 slots more, and the next compute tick and its playout
-boundary at most 50 slots, so stimulation resumes within about 141 slots (5.9 ms) of
+boundary at most 49 slots, so stimulation resumes within about 140 slots (5.8 ms) of
 the link coming back, inside the 20 ms target.
 
 Command frames

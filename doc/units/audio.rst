@@ -4,9 +4,10 @@ Audio half
 The audio half turns the two PDM microphones and the I2S input into one 24 kHz sample
 stream for the filterbank. Every stage runs once per slot of 2,560 cycles, so none of
 them needs more than one multiplier. The front end delivers the front, rear and
-auxiliary samples at phase 0 of each slot, the beamformer answers 67 cycles later
-and the AGC 12 cycles after that, so the sample reaches the filterbank's half-band tree
-long before the compute tick at phase 512.
+auxiliary samples at phase 364 of each slot (``SamplePhase``), the beamformer answers 67
+cycles later (phase 431) and the AGC 12 cycles after that (phase 443), so the sample
+reaches the filterbank's half-band tree before the compute tick at phase 600
+(``ComputePhase``). The interface specification (Timebase) gives these fixed points.
 
 All samples are 18-bit signed with full scale at +/-2^17. Rounding is always "round half
 up", that is ``(v + 2^(s-1)) >>> s`` for a right shift by s, and saturation clamps to the
@@ -29,15 +30,15 @@ Signal            High in the cycles where
 ``chip_en``       slot phase mod 20 is 8
 ``bit_en``        slot phase mod 40 is 8
 ``bt_sample_en``  slot phase mod 10 is 0
-``compute_tick``  slot phase is 512 and the frame's slot countdown has reached zero
-``playout_tick``  slot tick two slots after the slot of a compute tick
+``compute_tick``  slot phase is 600 and the frame's slot countdown has reached zero
+``playout_tick``  the first slot tick after a compute tick
 ================  ==================================================================
 
 The first cycle after reset is phase 0 of slot 0, and the first compute tick falls at
-phase 512 of slot 0. In the cycle after every compute tick we load the countdown with F,
+phase 600 of slot 0. In the cycle after every compute tick we load the countdown with F,
 which is ``frame_slots`` of the compute map view, or 6 while the view's ``valid`` is low.
 A value below 6 is taken as 6 (a committed map never has one). The countdown steps down
-on each slot tick, and the next compute tick comes at phase 512 of the slot where it is
+on each slot tick, and the next compute tick comes at phase 600 of the slot where it is
 zero, which is exactly F slots later. A change of the view at any other time only affects
 the frame after the next compute tick.
 
@@ -71,9 +72,11 @@ wraps. The integrators are registered: on every bit x,
    i3 <= i3 + i2      (old i2)
    i4 <= i4 + i3      (old i3)
 
-The front end dumps ``i4`` at slot phases 2, 642, 1,282 and 1,922 (dumps 0 to 3 of the
-slot). Dump i after reset therefore holds the state after the first 32 i bits of each
-microphone, and the very first dump (phase 2 of slot 0) reads the zero state. The comb
+The front end dumps ``i4`` at slot phases 902, 1,542, 2,182 and 262 (dumps 0 to 3 of the
+slot). Dump 3 falls three cycles after phase 259, whose line level is the slot's last
+rear bit, so it closes the sample of the slot. The very first dump after reset (phase
+262 of slot 0) sees the 13 bits of each microphone taken since reset, and dump j after
+reset, counted from 0 there, holds the state after the first 13 + 32 j bits. The comb
 stages run one per cycle after the dump, each ``c_out = c_in - c_in(previous dump)``, and
 the result c is ready 5 cycles after the dump. A constant input of all ones gives
 c = 2^20, so 2^20 is full scale here.
@@ -99,11 +102,11 @@ and shifts u into the second stage's history. After dump 3 the second stage comp
 The shift of 20 takes the CIC scale of 2^20 to the sample scale of 2^17. Both sums are
 exact in the 44-bit accumulator. Histories start at zero after reset.
 
-In model terms, with c[i] the CIC output of dump i counted from reset,
-u[m] = f1(c[2m+1], ..., c[2m+1-18]) and v[n] = f2(u[2n+1], ..., u[2n+1-62]). The second
-stage finishes near phase 2,020 of slot n, and v[n] goes out at phase 0 of slot n+1.
-The streams are not valid on the slot tick that coincides with the first cycle after
-reset, so after a block reset the first sample, v[0], appears on the tick of slot 1.
+In model terms, with c[j] the CIC output of dump j counted from 0 at the first dump after
+reset (c[j] = 0 for j < 0), u[m] = f1(c[2m], ..., c[2m-18]) and
+v[n] = f2(u[2n], ..., u[2n-62]). Dump j = 4n is dump 3 of slot n. The second stage
+finishes at phase 356 of slot n, and v[n] goes out at phase 364 of the same slot, so
+after a block reset the first sample, v[0], appears at phase 364 of slot 0.
 
 I2S receiver
 ~~~~~~~~~~~~
@@ -122,7 +125,8 @@ starts at zero after reset, so a codec that is already running when reset ends i
 taken as starting, and its first left word is the one after a WS edge. The sample is
 ``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
 
-The sample is pushed into a two-entry FIFO, which is read on every slot tick.
+The sample is pushed into a two-entry FIFO, which is read at phase 364 of every slot,
+when the front end delivers its samples.
 
 ===========================================  ==========================================
 Case                                         Result
@@ -142,7 +146,7 @@ Microphone health
 ~~~~~~~~~~~~~~~~~
 
 The monitor evaluates every check once per slot, on the samples the front end delivers
-at the slot tick. Every check is off while the map view is not valid, and each one is
+at phase 364. Every check is off while the map view is not valid, and each one is
 also off while its threshold field is zero.
 
 =====================  ==========================================================================
@@ -280,7 +284,7 @@ Events and timing summary
 ================  ====================  ===============  =====================================
 Unit              Output                Latency          Event codes
 ================  ====================  ===============  =====================================
-front end         front, rear, aux      phase 0          ``MicFlags``, ``I2sSlip``
+front end         front, rear, aux      phase 364        ``MicFlags``, ``I2sSlip``
 beamformer        out                   67 cycles        ``MicsBothOut``, ``BfReset``
 AGC               out                   12 cycles        none
 ================  ====================  ===============  =====================================

@@ -111,8 +111,8 @@ The swap then follows the ticks of the timebase:
 * At the next compute tick the compute side switches to the new bank. The compute view
   shows the new map from the cycle after the tick, which is when the timebase reads F
   for the next frame.
-* At the next playout boundary, two slots later, the playout side switches the same
-  way. The list that plays up to that boundary was computed with the old map and plays
+* At the next playout boundary, the first slot tick after that compute tick, the
+  playout side switches the same way. The list that plays up to that boundary was computed with the old map and plays
   out under it.
 * The swap stays pending, and both banks refuse writes, until the playout side has
   switched. The old bank then becomes the staging bank.
@@ -121,7 +121,7 @@ After reset no map is in use. The timebase makes a compute tick every 6 slots, a
 first map that passes switches both sides together at the next compute tick. For
 example, with an F = 6 map in use and an F = 10 map committed, the compute side switches
 at compute tick k, compute tick k+1 comes 10 slots later, and the playout side switches
-at the slot tick two slots after tick k.
+at the first slot tick after tick k.
 
 Map checker
 -----------
