@@ -57,6 +57,7 @@ module blw_link_super
   // Receiver
   logic                            rx_valid;
   logic                            rx_error;
+  logic                            implant_unlocked;
   bt_head_t                        rx_head;
 
   // Limits from the map
@@ -188,6 +189,10 @@ module blw_link_super
   assign fail_limit_hit = !ack_match && sent_q && cmd_expired && (tries_q >= retry_limit) &&
       (fails_q == FailLimit - 1'b1);
 
+  // A status frame whose locked bit is clear says the implant has missed our
+  // frames, so the link counts as lost at once.
+  assign implant_unlocked = rx_valid && (rx_head.kind == BtStatus) && !rx_head.payload[0];
+
   // Link state
   always_comb begin
     state_d = state_q;
@@ -199,7 +204,7 @@ module blw_link_super
         end
       end
       LinkRelocking: begin
-        if (rx_error || silence_expired) begin
+        if (rx_error || silence_expired || implant_unlocked) begin
           state_d = LinkLost;
           enter_lost = 1'b1;
         end else if (rx_valid && (good_q == FramesToLock - 1'b1)) begin
@@ -207,7 +212,7 @@ module blw_link_super
         end
       end
       LinkLocked: begin
-        if (silence_expired || fail_limit_hit) begin
+        if (silence_expired || fail_limit_hit || implant_unlocked) begin
           state_d = LinkLost;
           enter_lost = 1'b1;
         end
@@ -383,6 +388,28 @@ module blw_link_super
 
   assign event_take = events.valid && events.ready;
 
+  // Occurrences that find their kind still pending
+  logic lost_raise;
+  logic locked_raise;
+  logic lost_drop;
+  logic locked_drop;
+  logic failed_drop;
+  logic done_drop;
+  logic crc_drop;
+
+  assign lost_raise = (state_q == LinkLocked) && (state_d == LinkLost);
+  assign locked_raise = (state_q != LinkLocked) && (state_d == LinkLocked);
+  assign lost_drop = lost_raise && lost_pending_q && !(event_take && event_out.code == EvLinkLost);
+  assign locked_drop = locked_raise && locked_pending_q &&
+      !(event_take && event_out.code == EvLinkLocked);
+  assign failed_drop = cmd_failed && failed_pending_q &&
+      !(event_take && event_out.code == EvCmdFailed);
+  assign done_drop = cmd_done && done_pending_q && !(event_take && event_out.code == EvCmdDone);
+  assign crc_drop = rx_error && crc_pending_q && !(event_take && event_out.code == EvBtCrcError);
+
+  assign events.lost = EventLostW'(lost_drop) + EventLostW'(locked_drop) + EventLostW'(failed_drop) +
+      EventLostW'(done_drop) + EventLostW'(crc_drop);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lost_pending_q <= 1'b0;
@@ -403,22 +430,23 @@ module blw_link_super
         endcase
       end
 
-      // A new occurrence wins over the take of the previous one
-      if (state_q == LinkLocked && state_d == LinkLost) begin
+      // A new occurrence pends again when the previous one is taken in the same
+      // cycle, and is dropped and counted when that one still waits.
+      if (lost_raise && !lost_drop) begin
         lost_pending_q <= 1'b1;
       end
-      if (state_q != LinkLocked && state_d == LinkLocked) begin
+      if (locked_raise && !locked_drop) begin
         locked_pending_q <= 1'b1;
       end
-      if (cmd_failed) begin
+      if (cmd_failed && !failed_drop) begin
         failed_pending_q <= 1'b1;
         failed_arg_q <= {cmd_seq_q, head.opcode};
       end
-      if (cmd_done) begin
+      if (cmd_done && !done_drop) begin
         done_pending_q <= 1'b1;
         done_arg_q <= {cmd_seq_q, head.opcode};
       end
-      if (rx_error) begin
+      if (rx_error && !crc_drop) begin
         crc_pending_q <= 1'b1;
       end
     end
