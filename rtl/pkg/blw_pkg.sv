@@ -10,9 +10,20 @@ package blw_pkg;
   localparam int unsigned LinkChipsPerSlot = 128;
   localparam int unsigned BtBitCycles = 320;
   localparam int unsigned BtChipCycles = 160;
-  localparam int unsigned ComputePhase = 512;
   localparam int unsigned FrameStartPhase = 8;
   localparam int unsigned PlayoutDelaySlots = 2;
+
+  // Sample and compute phases
+  // LastBitPhase is the slot phase whose PDM line level is the last (rear) bit of
+  // a 24 kHz sample. The CIC takes it two cycles later and dumps one cycle after
+  // that. All three streams leave the front end at SamplePhase, and the compute
+  // tick follows once the sample is in the history RAM. The list must be complete
+  // before the next slot tick, and its first frame starts at FrameStartPhase.
+  localparam int unsigned LastBitPhase = 259;
+  localparam int unsigned SampleDumpPhase = LastBitPhase + 3;
+  localparam int unsigned SamplePhase = 364;
+  localparam int unsigned ComputePhase = 600;
+  localparam int unsigned BitToFrameCycles = SlotCycles - LastBitPhase + FrameStartPhase;
   localparam int unsigned NoMapFrameSlots = 6;
   localparam int unsigned FrameSlotsMin = 6;
   localparam int unsigned FrameSlotsMax = 48;
