@@ -2,8 +2,8 @@
 // The PDM clock, link chips and telemetry samples are decoded from two small
 // sub-counters that stay aligned to the slot because 2,560 is a multiple of 40.
 // The compute tick falls at ComputePhase every F slots, F taken from the
-// compute-side map view in the cycle after the tick, and the playout tick
-// follows at the slot tick PlayoutDelaySlots later.
+// compute-side map view in the cycle after the tick, and the playout tick is
+// the first slot tick after each compute tick.
 
 module blw_timebase
   import blw_pkg::*;
@@ -16,7 +16,6 @@ module blw_timebase
 
   localparam int unsigned BitPhaseW = $clog2(LinkBitCycles);
   localparam int unsigned PdmPhaseW = $clog2(PdmDiv);
-  localparam int unsigned PlayoutWaitW = $clog2(PlayoutDelaySlots + 1);
   localparam int unsigned PdmFallPhase = PdmDiv / 2 - 1;
   localparam int unsigned PdmRisePhase = PdmDiv - 1;
   localparam int unsigned ChipPhase = FrameStartPhase % LinkChipCycles;
@@ -27,7 +26,7 @@ module blw_timebase
   logic [PdmPhaseW-1:0] pdm_phase_q;
   logic [BitPhaseW-1:0] bit_phase_q;
   logic [FrameSlotsW-1:0] slots_left_q;
-  logic [PlayoutWaitW-1:0] playout_wait_q;
+  logic playout_wait_q;
   logic load_slots_q;
   logic [TimestampW-1:0] slot_count_q;
   logic [TimestampW-1:0] frame_count_q;
@@ -83,13 +82,13 @@ module blw_timebase
 
   // Compute and playout ticks
   assign compute_tick = (slot_phase_q == SlotPhaseW'(ComputePhase)) && (slots_left_q == '0);
-  assign playout_tick = slot_tick && (playout_wait_q == PlayoutWaitW'(1));
+  assign playout_tick = slot_tick && playout_wait_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       slots_left_q   <= '0;
       load_slots_q   <= 1'b0;
-      playout_wait_q <= '0;
+      playout_wait_q <= 1'b0;
     end else begin
       load_slots_q <= compute_tick;
       if (load_slots_q) begin
@@ -98,9 +97,9 @@ module blw_timebase
         slots_left_q <= slots_left_q - 1'b1;
       end
       if (compute_tick) begin
-        playout_wait_q <= PlayoutWaitW'(PlayoutDelaySlots);
-      end else if (slot_tick && playout_wait_q != '0) begin
-        playout_wait_q <= playout_wait_q - 1'b1;
+        playout_wait_q <= 1'b1;
+      end else if (slot_tick) begin
+        playout_wait_q <= 1'b0;
       end
     end
   end

@@ -97,12 +97,23 @@ module blw_timebase_chk
     seen_compute && !after_compute && (int'(slot_phase_i) == ComputePhase)
         && (slots_since_compute == expected_slots) |-> compute_tick_i);
 
-  // Playout tick two slots after the compute tick
+  // Playout tick at the first slot tick after the compute tick
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    playout_tick_i == (slot_tick_i && seen_compute
-        && (slots_since_compute == PlayoutDelaySlots - 1)));
+    playout_tick_i == (slot_tick_i && seen_compute && (slots_since_compute == 0)));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    compute_tick_i |-> ##(SlotCycles * PlayoutDelaySlots - ComputePhase) playout_tick_i);
+    compute_tick_i |-> ##(SlotCycles - ComputePhase) playout_tick_i);
+
+  // Phase order within the slot
+  if (!(LastBitPhase % PdmDiv == PdmDiv - 1)) begin : gen_last_bit_check
+    $error("the last bit of a sample must be a rear bit");
+  end
+  if (!(SamplePhase > SampleDumpPhase && ComputePhase > SamplePhase
+        && ComputePhase < SlotCycles)) begin : gen_order_check
+    $error("sample, compute and playout phases out of order");
+  end
+  if (BitToFrameCycles > 2400) begin : gen_latency_check
+    $error("last PDM bit to first frame exceeds 2,400 cycles");
+  end
 
   // Counters
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,7 +11,6 @@ package blw_pkg;
   localparam int unsigned BtBitCycles = 320;
   localparam int unsigned BtChipCycles = 160;
   localparam int unsigned FrameStartPhase = 8;
-  localparam int unsigned PlayoutDelaySlots = 2;
 
   // Sample and compute phases
   // LastBitPhase is the slot phase whose PDM line level is the last (rear) bit of

@@ -105,7 +105,7 @@ module tb_timebase;
       if (cycle == next_compute) begin
         last_compute = cycle;
         pending_read = cycle + 1;
-        next_playout = cycle - ComputePhase + PlayoutDelaySlots * SlotCycles;
+        next_playout = cycle - ComputePhase + SlotCycles;
         compute_seen++;
         ticks_checked++;
       end
