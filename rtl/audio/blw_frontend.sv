@@ -1,8 +1,9 @@
 // Audio front end: PDM receiver, one CIC and half-band chain per microphone, the
 // I2S receiver and the microphone health monitor. The CIC dumps at four fixed slot
-// phases, so the decimators stay aligned to the timebase and every stream delivers
-// the previous slot's sample at phase 0. Events from the health monitor and the
-// I2S buffer wait in one register each until the event port takes them.
+// phases, the last one just after the sample's last PDM bit, so the decimators stay
+// aligned to the timebase. All three streams deliver at SamplePhase, a fixed delay
+// after that bit. Events from the health monitor and the I2S buffer wait in one
+// register each until the event port takes them.
 
 module blw_frontend
   import blw_pkg::*;
@@ -26,7 +27,7 @@ module blw_frontend
   localparam int unsigned CicW = 22;
   localparam int unsigned CicOrder = 4;
   localparam int unsigned DumpCycles = 640;
-  localparam int unsigned DumpPhase = 2;
+  localparam int unsigned DumpsPerSample = SlotCycles / DumpCycles;
 
   logic running_q;
   logic front_bit_valid;
@@ -61,7 +62,7 @@ module blw_frontend
   logic evt_valid_q;
   event_t evt_q;
 
-  // Streams run from the first slot tick after reset
+  // Streams run from the first sample phase after reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
@@ -70,7 +71,7 @@ module blw_frontend
     end
   end
 
-  assign sample_tick = tick.slot_tick && running_q;
+  assign sample_tick = (tick.slot_phase == SlotPhaseW'(SamplePhase)) && running_q;
 
   // PDM pin
   blw_pdm_rx u_pdm_rx (
@@ -88,13 +89,13 @@ module blw_frontend
   );
 
   // CIC dump schedule
-  // The rear bit of every 32nd PDM period lands at phase 1 mod 640, so both
-  // integrators hold a complete block one cycle later.
+  // Dump 3 is the last of a sample and falls one cycle after its last rear bit
+  // reaches the integrators, the others follow at 640-cycle steps around the slot.
   always_comb begin
     dump = 1'b0;
     dump_index = '0;
-    for (int unsigned d = 0; d < 4; d++) begin
-      if (tick.slot_phase == SlotPhaseW'(DumpPhase + d * DumpCycles)) begin
+    for (int unsigned d = 0; d < DumpsPerSample; d++) begin
+      if (tick.slot_phase == SlotPhaseW'((SampleDumpPhase + (d + 1) * DumpCycles) % SlotCycles)) begin
         dump = 1'b1;
         dump_index = 2'(d);
       end
@@ -162,7 +163,7 @@ module blw_frontend
       .data_o   (rear_hb)
   );
 
-  // Hold until the slot tick
+  // Hold until the sample phase
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       front_q <= '0;

@@ -6,8 +6,9 @@ module blw_frontend_chk
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    running_i,
-    input logic                    slot_tick_i,
     input logic   [SlotPhaseW-1:0] slot_phase_i,
+    input logic                    front_hb_valid_i,
+    input logic                    rear_hb_valid_i,
     input logic                    front_valid_i,
     input logic                    rear_valid_i,
     input logic                    aux_valid_i,
@@ -16,12 +17,19 @@ module blw_frontend_chk
     input event_t                  evt_i
 );
 
-  // One sample per slot on every stream, at phase 0
+  // One sample per slot on every stream, at the sample phase
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (front_valid_i == rear_valid_i) && (front_valid_i == aux_valid_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) front_valid_i |-> slot_phase_i == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slot_tick_i && running_i |-> front_valid_i);
+    front_valid_i |-> int'(slot_phase_i) == SamplePhase);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (int'(slot_phase_i) == SamplePhase) && running_i |-> front_valid_i);
+
+  // Decimators finish between the last dump and the sample phase
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_hb_valid_i == rear_hb_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    front_hb_valid_i |-> (int'(slot_phase_i) > SampleDumpPhase)
+        && (int'(slot_phase_i) < SamplePhase));
 
   // Event held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -37,8 +45,9 @@ bind blw_frontend blw_frontend_chk u_blw_frontend_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .running_i    (running_q),
-    .slot_tick_i  (tick.slot_tick),
     .slot_phase_i (tick.slot_phase),
+    .front_hb_valid_i(front_hb_valid),
+    .rear_hb_valid_i(rear_hb_valid),
     .front_valid_i(front.valid),
     .rear_valid_i (rear.valid),
     .aux_valid_i  (aux.valid),

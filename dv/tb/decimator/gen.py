@@ -10,6 +10,7 @@ import numpy as np
 SLOTS = 720
 PERIODS_PER_SLOT = 128
 PDM_RATE = 3_072_000
+PDM_PERIOD_CYCLES = 20
 SAMPLE_RATE = 24_000
 CIC_WIDTH = 22
 CIC_ORDER = 4
@@ -58,14 +59,22 @@ def wrap(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def cic(bits, dumps):
-    """Registered integrators per bit, dump i sees bits 0 .. 32*i-1, combs per dump."""
+def read_last_bit_phase():
+    pkg = Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "blw_pkg.sv"
+    match = re.search(r"LastBitPhase\s*=\s*(\d+)\s*;", pkg.read_text())
+    if match is None:
+        raise SystemExit(f"gen.py: LastBitPhase not found in {pkg}")
+    return int(match.group(1))
+
+
+def cic(bits, dumps, first):
+    """Registered integrators per bit, dump i sees bits 0 .. first+32*i-1, combs per dump."""
     integ = [0] * CIC_ORDER
     states = {}
-    wanted = set(CIC_RATE * i for i in range(dumps))
+    wanted = set(first + CIC_RATE * i for i in range(dumps))
     if 0 in wanted:
         states[0] = 0
-    for n, b in enumerate(bits[: CIC_RATE * (dumps - 1)]):
+    for n, b in enumerate(bits[: first + CIC_RATE * (dumps - 1)]):
         x = 1 if b else -1
         new = [wrap(integ[0] + x, CIC_WIDTH)]
         for s in range(1, CIC_ORDER):
@@ -76,7 +85,7 @@ def cic(bits, dumps):
     delays = [0] * CIC_ORDER
     out = []
     for i in range(dumps):
-        v = states[CIC_RATE * i]
+        v = states[first + CIC_RATE * i]
         for s in range(CIC_ORDER):
             v, delays[s] = wrap(v - delays[s], CIC_WIDTH), v
         out.append(v)
@@ -92,22 +101,29 @@ def saturate(value, width):
     return max(-top - 1, min(top, value))
 
 
-def halfband(inputs, coef, shift, width):
-    """One output after every odd input index, history zero before the start."""
+def halfband(inputs, coef, shift, width, computes):
+    """One output after every input whose index is in computes, history zero before the start."""
     hist = [0] * len(coef)
     out = []
     for i, x in enumerate(inputs):
         hist = [x] + hist[:-1]
-        if i % 2 == 1:
+        if i in computes:
             acc = sum(int(c) * h for c, h in zip(coef, hist))
             out.append(saturate(round_shift(acc, shift), width))
     return out
 
 
 def decimate(bits, hb1, hb2, slots):
-    c = cic(bits, 4 * slots)
-    u = halfband(c, hb1, COEF_FRAC, CIC_WIDTH)
-    return halfband(u, hb2, HB2_SHIFT, SAMPLE_W)
+    """The first dump after reset is the last of a sample (dump 3), one cycle after
+    the CIC has taken the bit sampled at LastBitPhase, so it sees a partial block.
+    The first stage runs on dumps 1 and 3, the second on dump 3."""
+    first = (read_last_bit_phase() + 1) // PDM_PERIOD_CYCLES
+    dumps = 4 * slots
+    index = [(i + 3) % 4 for i in range(dumps)]
+    c = cic(bits, dumps, first)
+    u = halfband(c, hb1, COEF_FRAC, CIC_WIDTH, {i for i in range(dumps) if index[i] % 2 == 1})
+    stage2 = [index[i] == 3 for i in range(dumps) if index[i] % 2 == 1]
+    return halfband(u, hb2, HB2_SHIFT, SAMPLE_W, {j for j, last in enumerate(stage2) if last})
 
 
 def main():

@@ -101,7 +101,7 @@ module tb_decimator;
       end
       if (front.valid) begin
         checks++;
-        if (tick.slot_phase != 0) begin
+        if (int'(tick.slot_phase) != SamplePhase) begin
           errors++;
           $error("sample at slot phase %0d", tick.slot_phase);
         end
