@@ -2,8 +2,11 @@
 //
 // We keep two pulse lists: the selector fills one after each compute tick while the
 // other plays, one entry per slot, and the filled list takes over at its playout
-// boundary if it is complete, unpoisoned and allowed by the mute state. Every entry
-// is checked again as it issues (electrode enable, minimum interval, one pulse per
+// boundary, the next slot tick, if it is complete, unpoisoned and allowed by the mute
+// state. A list that is late (its pass still ran at the next compute tick, or it is
+// not complete at its boundary) plays idle and is logged as an overrun, but only when
+// its pass started after the last reset, flush and map-less state. Every entry is
+// checked again as it issues (electrode enable, minimum interval, one pulse per
 // electrode and frame, pulse count), and a failing entry becomes an idle slot.
 
 module blw_scheduler
@@ -13,6 +16,7 @@ module blw_scheduler
     input logic            rst_ni,
           blw_tick_if.dst  tick,
           blw_list_if.rx   list,
+    input logic            pass_busy_i,
           blw_map_if.unit  compute_map,
           blw_map_if.unit  playout_map,
           blw_mute_if.play mute,
@@ -35,7 +39,9 @@ module blw_scheduler
   typedef struct packed {
     logic                   open;
     logic                   complete;
-    logic                   stale;
+    logic                   late;
+    logic                   started;
+    logic                   watched;
     logic                   armed;
     logic                   poisoned;
     logic                   flushed;
@@ -84,6 +90,9 @@ module blw_scheduler
   logic                                              candidate_armed;
   logic                                              candidate_whole;
   logic                                              candidate_flushed;
+  logic                                              candidate_late;
+  logic                                              candidate_watched;
+  logic                                              fill_late;
   logic                                              play_now;
   logic                                              release_now;
   logic                                              poisoned_event;
@@ -143,18 +152,24 @@ module blw_scheduler
     end
   end
 
-  // The playout view switches one cycle after the boundary, so the boundary slot
-  // reads the compute view instead. It already holds the new list's map there,
-  // because the next compute tick is at least four slots away.
+  // The playout view switches at the end of the boundary cycle, so the boundary slot
+  // reads the compute view instead. It still holds the new list's map there, because
+  // that list's compute tick was in the slot before and the next one is F - 1 slots on.
   assign view = tick.playout_tick ? compute_view : playout_view;
 
   // Boundary decision
   assign candidate_poisoned = tag_q[fill_sel_q].poisoned;
   assign candidate_map_valid = tag_q[fill_sel_q].map_valid;
   assign candidate_armed = tag_q[fill_sel_q].armed;
-  assign candidate_whole = tag_q[fill_sel_q].complete && !tag_q[fill_sel_q].stale &&
+  assign candidate_whole = tag_q[fill_sel_q].complete &&
       (tag_q[fill_sel_q].count == tag_q[fill_sel_q].received);
   assign candidate_flushed = tag_q[fill_sel_q].flushed || mute_rise;
+  assign candidate_late = tag_q[fill_sel_q].late;
+  assign candidate_watched = tag_q[fill_sel_q].watched && !mute_rise;
+
+  // A pass still running at a compute tick, or the tail of a started list still
+  // arriving, would land in the new list, so that list never plays
+  assign fill_late = pass_busy_i || (tag_q[fill_sel_q].open && tag_q[fill_sel_q].started);
 
   always_comb begin
     play_now = 1'b0;
@@ -167,8 +182,8 @@ module blw_scheduler
       end else if (candidate_flushed || !candidate_map_valid) begin
         // flushed by a mute, or computed without a map: idle and silent
         play_now = 1'b0;
-      end else if (!candidate_whole) begin
-        overrun_event = !mute.mute || mute.release_armed;
+      end else if (candidate_late || !candidate_whole) begin
+        overrun_event = candidate_watched;
       end else if (!mute.mute) begin
         play_now = 1'b1;
       end else if (mute.release_armed && candidate_armed) begin
@@ -248,7 +263,12 @@ module blw_scheduler
       end
       if (mute_rise) begin
         tag_d[l].flushed = 1'b1;
+        tag_d[l].watched = 1'b0;
       end
+    end
+
+    if (overrun_event) begin
+      tag_d[fill_sel_q].poisoned = 1'b1;
     end
 
     if (list_accept) begin
@@ -262,18 +282,24 @@ module blw_scheduler
       end
     end
 
+    // The pass started with this tick if the MAC is busy one cycle later. Only a
+    // started pass with a map, not yet flushed, is watched for overrun.
     if (bank_capture_q) begin
       tag_d[fill_sel_q].bank = compute_map.bank;
       tag_d[fill_sel_q].map_valid = compute_map.valid;
+      if (!tag_q[fill_sel_q].late) begin
+        tag_d[fill_sel_q].started = pass_busy_i;
+        tag_d[fill_sel_q].watched = pass_busy_i && compute_map.valid &&
+            !tag_q[fill_sel_q].flushed && !mute_rise;
+      end
     end
 
-    // A list that is still open at the next tick belongs to a late pass, and its
-    // remaining entries would land in the new list. The new list is marked stale and
-    // never plays.
+    // A late list inherits the watch of the list whose pass overran
     if (tick.compute_tick) begin
       tag_d[new_fill] = '0;
       tag_d[new_fill].open = 1'b1;
-      tag_d[new_fill].stale = tag_q[fill_sel_q].open;
+      tag_d[new_fill].late = fill_late;
+      tag_d[new_fill].watched = fill_late && tag_q[fill_sel_q].watched && !mute_rise;
       tag_d[new_fill].armed = mute.release_armed;
       tag_d[new_fill].poisoned = mute.fault_pulse;
       tag_d[new_fill].flushed = mute_rise;

@@ -25,6 +25,7 @@ module blw_scheduler_formal
     input logic                             mute_i,
     input logic                             release_armed_i,
     input logic                             fault_pulse_i,
+    input logic                             pass_busy_i,
     input logic                             event_ready_i
 );
 
@@ -78,6 +79,7 @@ module blw_scheduler_formal
       .rst_ni     (rst_ni),
       .tick       (tick),
       .list       (list),
+      .pass_busy_i(pass_busy_i),
       .compute_map(compute_map),
       .playout_map(playout_map),
       .mute       (mute),
@@ -100,25 +102,23 @@ module blw_scheduler_formal
     end
   end
 
-  // The compute tick is at phase 512, away from every slot tick. The playout tick is
-  // the second slot tick after it, and compute ticks are at least six slots apart.
-  logic [           1:0] playout_due_q;
+  // The compute tick is away from every slot tick. The playout tick is the first
+  // slot tick after it, and compute ticks are at least six slots apart.
+  logic                  playout_due_q;
   logic [SlotCountW-1:0] slots_since_q;
   logic                  computed_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      playout_due_q <= '0;
+      playout_due_q <= 1'b0;
       slots_since_q <= '0;
       computed_q    <= 1'b0;
     end else if (compute_tick_i) begin
-      playout_due_q <= 2'd2;
+      playout_due_q <= 1'b1;
       slots_since_q <= '0;
       computed_q    <= 1'b1;
     end else if (slot_tick_i) begin
-      if (playout_due_q != '0) begin
-        playout_due_q <= playout_due_q - 1'b1;
-      end
+      playout_due_q <= 1'b0;
       if (slots_since_q != SlotCountW'(MinFrameSlots)) begin
         slots_since_q <= slots_since_q + 1'b1;
       end
@@ -127,7 +127,7 @@ module blw_scheduler_formal
 
   always_comb begin
     assume (!(compute_tick_i && slot_tick_i));
-    assume (playout_tick_i == (slot_tick_i && playout_due_q == 2'd1));
+    assume (playout_tick_i == (slot_tick_i && playout_due_q));
     if (computed_q) begin
       assume (!compute_tick_i || slots_since_q == SlotCountW'(MinFrameSlots));
     end
@@ -166,21 +166,27 @@ module blw_scheduler_formal
     end
   end
 
-  // Poison and map bank of the list being filled and of the list playing
+  // Poison, lateness and map bank of the list being filled and of the list playing.
+  // A list is late when its compute tick finds a pass still running.
   logic fill_poisoned_q;
+  logic fill_late_q;
   logic fill_bank_q;
   logic frame_poisoned_q;
+  logic frame_late_q;
   logic frame_bank_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fill_poisoned_q  <= 1'b0;
+      fill_late_q      <= 1'b0;
       fill_bank_q      <= 1'b0;
       frame_poisoned_q <= 1'b0;
+      frame_late_q     <= 1'b0;
       frame_bank_q     <= 1'b0;
     end else begin
       if (compute_tick_i) begin
         fill_poisoned_q <= fault_pulse_i;
+        fill_late_q     <= pass_busy_i;
       end else if (fault_pulse_i) begin
         fill_poisoned_q <= 1'b1;
       end
@@ -189,17 +195,20 @@ module blw_scheduler_formal
       end
       if (playout_tick_i) begin
         frame_poisoned_q <= fill_poisoned_q;
+        frame_late_q     <= fill_late_q;
         frame_bank_q     <= fill_bank_q;
       end
     end
   end
 
   logic stim_poisoned;
+  logic stim_late;
   logic stim_bank;
   logic view_valid;
   logic view_bank;
 
   assign stim_poisoned = playout_tick_i ? fill_poisoned_q : frame_poisoned_q;
+  assign stim_late = playout_tick_i ? fill_late_q : frame_late_q;
   assign stim_bank = playout_tick_i ? fill_bank_q : frame_bank_q;
   assign view_valid = playout_tick_i ? compute_valid_i : playout_valid_i;
   assign view_bank = playout_tick_i ? compute_bank_i : playout_bank_i;
@@ -232,6 +241,7 @@ module blw_scheduler_formal
       electrode_range_a : assert (!slot.stim || slot.electrode < ElecW'(NumElectrodes));
       electrode_once_a : assert (!(slot.stim && !playout_tick_i) || !used_q[slot.electrode]);
       poisoned_silent_a : assert (!(slot.stim && stim_poisoned));
+      late_silent_a : assert (!(slot.stim && stim_late));
       bank_view_a : assert (!slot.stim || (view_valid && view_bank == stim_bank));
     end
     if (rst_ni && live_q) begin

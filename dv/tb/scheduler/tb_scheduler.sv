@@ -3,8 +3,9 @@
 module tb_scheduler;
   import blw_pkg::*;
 
-  // The scheduler never reads the slot phase, so a short slot keeps the run fast
-  localparam int SlotLen = 64;
+  // The scheduler never reads the slot phase, so a short slot keeps the run fast. It is
+  // long enough for a prompt list to be complete before its boundary.
+  localparam int SlotLen = 128;
   localparam int ComputeAt = 16;
   localparam int NumSlots = 6000;
   localparam int ResetSlot = 2500;
@@ -27,12 +28,14 @@ module tb_scheduler;
   blw_mute_if mute ();
   blw_slot_if slot ();
   blw_event_if events ();
+  logic pass_busy;
 
   blw_scheduler dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .tick       (tick),
       .list       (list),
+      .pass_busy_i(pass_busy),
       .compute_map(compute_map),
       .playout_map(playout_map),
       .mute       (mute),
@@ -79,7 +82,9 @@ module tb_scheduler;
   class ModelList;
     bit   open;
     bit   done;
-    bit   stale;
+    bit   late;
+    bit   started;
+    bit   watched;
     bit   armed;
     bit   poisoned;
     bit   flushed;
@@ -122,6 +127,15 @@ module tb_scheduler;
   bit job_drive_valid;
   bit job_drive_done;
 
+  // Filterbank pass: busy from the cycle after the tick that started it. A pass is
+  // skipped now and then, as while the RAMs are cleared after a reset.
+  bit pass_busy_level;
+  bit skip_next_pass;
+  bit reset_done;
+  int reset_left;
+  bit after_reset_list;
+  bit capture_pending;
+
   // Control side
   bit mute_level;
   bit armed_level;
@@ -153,6 +167,10 @@ module tb_scheduler;
   int n_release;
   int n_swaps;
   int n_stale;
+  int n_incomplete;
+  int n_unwatched;
+  int n_reset_quiet;
+  int n_skipped;
   int n_flushed;
   int n_late;
 
@@ -173,6 +191,8 @@ module tb_scheduler;
     expected_events.delete();
     job_active = 1'b0;
     job_entries.delete();
+    pass_busy_level = 1'b0;
+    capture_pending = 1'b0;
   endfunction
 
   // Selector job for a new list
@@ -263,6 +283,7 @@ module tb_scheduler;
     end
     list.valid = job_drive_valid;
     list.done = job_drive_done;
+    pass_busy = pass_busy_level;
 
     mute.mute = mute_level;
     mute.release_armed = armed_level;
@@ -280,8 +301,9 @@ module tb_scheduler;
     release_now = 1'b0;
     mute_rise = mute_level && !mute_prev;
     if (latest == null) return;
+    if (after_reset_list) n_reset_quiet++;
     flushed = latest.flushed || mute_rise;
-    whole   = latest.done && !latest.stale && latest.count == latest.received;
+    whole   = latest.done && latest.count == latest.received;
     ev.arg  = EventArgW'(frame_count);
     if (latest.poisoned) begin
       ev.code = EvListPoisoned;
@@ -289,12 +311,16 @@ module tb_scheduler;
       n_poisoned++;
     end else if (flushed || latest.map == null) begin
       if (flushed) n_flushed++;
-    end else if (!whole) begin
-      if (latest.stale) n_stale++;
-      if (!mute_level || armed_level) begin
+    end else if (latest.late || !whole) begin
+      if (latest.watched && !mute_rise) begin
         ev.code = EvListOverrun;
         expected_events.push_back(ev);
         n_overrun++;
+        if (latest.late) n_stale++;
+        else n_incomplete++;
+        latest.poisoned = 1'b1;
+      end else begin
+        n_unwatched++;
       end
     end else if (!mute_level) begin
       play_now = 1'b1;
@@ -327,8 +353,9 @@ module tb_scheduler;
     if (tb_playout_tick) decide(play_now, release_now);
 
     checks++;
-    if (mute.release_ok !== release_now)
+    if (mute.release_ok !== release_now) begin
       fail($sformatf("release_ok %b, model %b", mute.release_ok, release_now));
+    end
     if (slot.valid !== tb_slot_tick) fail("slot valid not on the slot tick");
     if (list.ready !== (!tb_compute_tick && !first_after_reset)) begin
       fail("list ready not low exactly on the compute tick and the first cycle after reset");
@@ -423,9 +450,20 @@ module tb_scheduler;
       if (latest != null) latest.poisoned = 1'b1;
       if (playing != null) playing.poisoned = 1'b1;
     end
+    if (capture_pending && latest != null && !latest.late) begin
+      latest.started = pass_busy_level;
+      latest.watched = pass_busy_level && compute_now != null && !latest.flushed && !mute_rise;
+    end
+    capture_pending = 1'b0;
     if (mute_rise) begin
-      if (latest != null) latest.flushed = 1'b1;
-      if (playing != null) playing.flushed = 1'b1;
+      if (latest != null) begin
+        latest.flushed = 1'b1;
+        latest.watched = 1'b0;
+      end
+      if (playing != null) begin
+        playing.flushed = 1'b1;
+        playing.watched = 1'b0;
+      end
       play_active = 1'b0;
     end
     if (!tb_compute_tick && latest != null && latest.open) begin
@@ -443,9 +481,11 @@ module tb_scheduler;
     end
     if (tb_compute_tick) begin
       ModelList fresh;
+      capture_pending = 1'b1;
       fresh = new;
       fresh.open = 1'b1;
-      fresh.stale = latest != null && latest.open;
+      fresh.late = pass_busy_level || (latest != null && latest.open && latest.started);
+      fresh.watched = fresh.late && latest != null && latest.watched && !mute_rise;
       fresh.armed = armed_level;
       fresh.poisoned = fault_now;
       fresh.flushed = mute_rise;
@@ -459,6 +499,7 @@ module tb_scheduler;
     // Selector handshake
     if (job_active && job_delay > 0) begin
       job_delay--;
+      if (job_delay == 0) pass_busy_level = 1'b0;
     end else if (job_active && list.ready) begin
       if (job_drive_valid) begin
         void'(job_entries.pop_front());
@@ -492,8 +533,18 @@ module tb_scheduler;
       if (latest != null) latest.map = compute_now;
       playout_next = compute_now;
       next_compute_slot = slot_number + (compute_now != null ? compute_now.frame_slots : 6);
-      playout_slot = slot_number + 2;
-      if (compute_now != null && !job_active) start_job(compute_now);
+      playout_slot = slot_number + 1;
+      after_reset_list = 1'b0;
+      if (compute_now != null && !job_active && !pass_busy_level) begin
+        after_reset_list = skip_next_pass;
+        if (skip_next_pass || $urandom_range(29, 0) == 0) begin
+          n_skipped++;
+        end else begin
+          start_job(compute_now);
+          pass_busy_level = 1'b1;
+        end
+        skip_next_pass = 1'b0;
+      end
     end
     if (tb_playout_tick) playout_now = playout_next;
 
@@ -505,7 +556,7 @@ module tb_scheduler;
       mute_level  = 1'b1;
       armed_level = 1'b0;
       armed_hold  = $urandom_range(30 * SlotLen, 2 * SlotLen);
-    end else if (host_mute_hold == 0 && $urandom_range(4999, 0) == 0) begin
+    end else if (host_mute_hold == 0 && $urandom_range(job_active ? 999 : 4999, 0) == 0) begin
       mute_level = 1'b1;
       host_mute_hold = $urandom_range(20 * SlotLen, SlotLen);
     end
@@ -553,6 +604,10 @@ module tb_scheduler;
     armed_hold = 0;
     host_mute_hold = 0;
     fault_now = 1'b0;
+    pass_busy_level = 1'b0;
+    skip_next_pass = 1'b0;
+    reset_done = 1'b0;
+    reset_left = 0;
     disable_mask = '0;
     bank_glitch = 1'b0;
     checks = 0;
@@ -566,7 +621,14 @@ module tb_scheduler;
 
     while (slot_number < NumSlots) begin
       @(negedge clk);
-      rst_n = !(slot_number == ResetSlot && phase >= 20 && phase < 26);
+      // A soft reset in mid-pass, after which the first pass is skipped as while the
+      // history RAM is cleared. Neither that list nor the one cut short may overrun.
+      if (!reset_done && slot_number >= ResetSlot && pass_busy_level) begin
+        reset_left = 6;
+        reset_done = 1'b1;
+      end
+      rst_n = (reset_left == 0);
+      if (reset_left > 0) reset_left--;
       drive_inputs();
       #1;
       if (rst_n) begin
@@ -575,6 +637,7 @@ module tb_scheduler;
       end else begin
         reset_model();
         first_after_reset = 1'b1;
+        skip_next_pass = 1'b1;
       end
       advance();
     end
@@ -582,11 +645,15 @@ module tb_scheduler;
     $display("issued %0d, dropped bank %0d disabled %0d interval %0d repeat %0d count %0d",
              n_issued, n_drop[DropBank], n_drop[DropDisabled], n_drop[DropInterval],
              n_drop[DropRepeat], n_drop[DropCount]);
-    $display(
-        "overrun %0d (stale %0d, late jobs %0d), poisoned %0d, flushed %0d, releases %0d, swaps %0d",
-        n_overrun, n_stale, n_late, n_poisoned, n_flushed, n_release, n_swaps);
+    $display("overrun %0d (busy at the tick %0d, incomplete at the boundary %0d, late jobs %0d)",
+             n_overrun, n_stale, n_incomplete, n_late);
+    $display("late or incomplete but not watched %0d (after the reset %0d), skipped passes %0d",
+             n_unwatched, n_reset_quiet, n_skipped);
+    $display("poisoned %0d, flushed %0d, releases %0d, swaps %0d", n_poisoned, n_flushed,
+             n_release, n_swaps);
     if (n_issued == 0 || n_drop[DropBank] == 0 || n_drop[DropDisabled] == 0 || n_drop[DropInterval] == 0 ||
-        n_drop[DropRepeat] == 0 || n_drop[DropCount] == 0 || n_overrun == 0 || n_stale == 0 ||
+        n_drop[DropRepeat] == 0 || n_drop[DropCount] == 0 || n_stale == 0 || n_incomplete == 0 ||
+        n_unwatched == 0 || n_skipped == 0 || !reset_done || n_reset_quiet == 0 ||
         n_poisoned == 0 || n_release < 2 || n_swaps < 5 || n_flushed == 0) begin
       fail("a scenario of the test was never reached");
     end
