@@ -30,3 +30,4 @@ chk/blw_ram_2p_chk.sv
 chk/blw_scheduler_chk.sv
 chk/blw_scheduler_formal_chk.sv
 chk/blw_timebase_chk.sv
+chk/blw_top_timing_chk.sv

@@ -77,6 +77,7 @@ module blw_top
   logic [            1:0]      mic_excluded;
   logic                        running;
   logic                        fb_init_busy;
+  logic                        pass_busy;
   logic [NumChannels-1:0][1:0] stream_sel;
 
   // Timebase stays on the block reset, so timestamps run on through a soft reset
@@ -139,6 +140,7 @@ module blw_top
       .stream_sel_i(stream_sel),
       .running_i   (running),
       .init_busy_o (fb_init_busy),
+      .pass_busy_o (pass_busy),
       .events      (ev_filterbank)
   );
 
@@ -182,6 +184,7 @@ module blw_top
       .rst_ni     (dp_rst_n),
       .tick       (tick),
       .list       (pulse_list),
+      .pass_busy_i(pass_busy),
       .compute_map(compute_map),
       .playout_map(playout_map),
       .mute       (mute_path),
