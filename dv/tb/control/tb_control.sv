@@ -131,7 +131,7 @@ module tb_control;
       if (compute_tick_q) begin
         frame_count  <= frame_count + 1;
         read_period  <= 1'b1;
-        playout_left <= 3;
+        playout_left <= 1;
       end
       // The next period comes from the compute-side view one cycle after the tick
       if (read_period) begin
@@ -213,7 +213,7 @@ module tb_control;
   logic [11:0] last_writeback_addr = '0;
   ram_id_e last_writeback_ram = RamCoef;
   logic [31:0] last_writeback_data = '0;
-  localparam logic [11:0] CorrectedAddr = 12'd3000;
+  localparam logic [11:0] CorrectedAddr = 12'd1500;
   localparam logic [11:0] DoubleAddr = 12'd7;
   assign scrub_mem.gnt = scrub_gnt;
   assign scrub_mem.rvalid = scrub_rvalid;
@@ -913,7 +913,7 @@ module tb_control;
     end
     expect_equal("bank kept after the new rules", compute_map.bank, first_bank);
 
-    // Second map: compute side on the tick, playout side two slots later
+    // Second map: compute side on the tick, playout side on the next slot tick
     load_map(1);
     commit_and_wait(1);
     check_reg(RegStatus, 32'h2, 32'h2);
