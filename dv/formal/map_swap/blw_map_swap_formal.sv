@@ -56,7 +56,7 @@ module blw_map_swap_formal
     end
   end
 
-  // The compute tick is at phase 512 and the playout tick at phase 0. Control writes
+  // The compute tick is at ComputePhase and the playout tick at phase 0. Control writes
   // the staging bank and starts a check only while no swap is pending.
   logic [MapAddrW-1:0] word_q;
   logic                compute_seen_q;

@@ -2,7 +2,7 @@
 
 const
   NoMapSlots: 3;      -- the timebase uses 6
-  PlayoutDelay: 2;
+  PlayoutDelay: 1;
   MaxF: 3;
   MaxPulses: 2;
 
