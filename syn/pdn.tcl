@@ -21,7 +21,6 @@ add_pdn_connect -grid core -layers {TopMetal1 TopMetal2}
 # SRAM macros: their rails are Metal4 columns, which Metal5 stripes tie to TopMetal1
 define_pdn_grid -name sram -voltage_domains CORE -macro -cells {
   RM_IHPSG13_1P_2048x64_c2_bm_bist
-  RM_IHPSG13_1P_1024x64_c2_bm_bist
   RM_IHPSG13_2P_1024x32_c2_bm_bist
 }
 add_pdn_stripe -grid sram -layer Metal5 -width 2.2 -pitch 20.0 -offset 10.0

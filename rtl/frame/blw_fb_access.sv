@@ -63,7 +63,7 @@ module blw_fb_access
     input  logic                         hist_read_single_i,
     input  logic                         hist_read_double_i,
     // keeps the MAC off the write-back cycle
-    output logic                         hold_o
+    output logic                         writeback_hold_o
 );
 
   typedef enum logic [1:0] {
@@ -181,6 +181,6 @@ module blw_fb_access
   assign hist_writeback_o = writeback && (scrub_ram_q == RamHist) && rst_ni && !hist_clear_i;
   assign hist_writeback_addr_o = scrub_addr_q[HistAddrW-1:0];
   assign hist_writeback_data_o = scrub_data_q[SampleW-1:0];
-  assign hold_o = coef_writeback_o || hist_writeback_o;
+  assign writeback_hold_o = coef_writeback_o || hist_writeback_o;
 
 endmodule

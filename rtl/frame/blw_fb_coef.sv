@@ -10,38 +10,38 @@ module blw_fb_coef
   import blw_pkg::*;
   import blw_fb_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         blk_rst_ni,
+    input  logic                            clk_i,
+    input  logic                            blk_rst_ni,
     // zero sweep
-    input  logic                         clear_i,
-    input  logic         [CoefAddrW-1:0] clear_addr_i,
+    input  logic                            clear_i,
+    input  logic         [   CoefAddrW-1:0] clear_addr_i,
     // scrub write-back
-    input  logic                         writeback_i,
-    input  logic         [CoefAddrW-1:0] writeback_addr_i,
-    input  logic         [CoefDataW-1:0] writeback_data_i,
+    input  logic                            writeback_i,
+    input  logic         [   CoefAddrW-1:0] writeback_addr_i,
+    input  logic         [   CoefDataW-1:0] writeback_data_i,
     // MAC reads
-    input  logic                         mac_req_i,
-    input  logic         [CoefAddrW-1:0] mac_addr_i,
+    input  logic                            mac_req_i,
+    input  logic         [CoefRamAddrW-1:0] mac_addr_i,
     // host
-    input  logic                         host_req_i,
-    input  logic                         host_we_i,
-    input  logic         [CoefAddrW-1:0] host_addr_i,
-    input  logic         [CoefDataW-1:0] host_wdata_i,
-    output logic                         host_gnt_o,
+    input  logic                            host_req_i,
+    input  logic                            host_we_i,
+    input  logic         [   CoefAddrW-1:0] host_addr_i,
+    input  logic         [   CoefDataW-1:0] host_wdata_i,
+    output logic                            host_gnt_o,
     // scrub reads
-    input  logic                         scrub_req_i,
-    input  logic         [CoefAddrW-1:0] scrub_addr_i,
-    output logic                         scrub_gnt_o,
+    input  logic                            scrub_req_i,
+    input  logic         [   CoefAddrW-1:0] scrub_addr_i,
+    output logic                            scrub_gnt_o,
     // writes of this cycle, for the scrubber
-    output logic                         write_o,
-    output logic         [CoefAddrW-1:0] write_addr_o,
+    output logic                            write_o,
+    output logic         [   CoefAddrW-1:0] write_addr_o,
     // decoded read data, the cycle after the read
-    output logic                         read_valid_o,
-    output read_source_e                 read_source_o,
-    output logic         [CoefAddrW-1:0] read_addr_o,
-    output logic         [CoefDataW-1:0] read_data_o,
-    output logic                         read_single_o,
-    output logic                         read_double_o
+    output logic                            read_valid_o,
+    output read_source_e                    read_source_o,
+    output logic         [   CoefAddrW-1:0] read_addr_o,
+    output logic         [   CoefDataW-1:0] read_data_o,
+    output logic                            read_single_o,
+    output logic                            read_double_o
 );
 
   logic                         ram_req;
@@ -72,7 +72,7 @@ module blw_fb_coef
       ram_addr = writeback_addr_i;
       ram_data = writeback_data_i;
     end else if (mac_req_i) begin
-      ram_addr = mac_addr_i;
+      ram_addr = CoefAddrW'(mac_addr_i);
     end else if (host_req_i) begin
       host_gnt_o = 1'b1;
       ram_we     = host_we_i;
@@ -113,7 +113,7 @@ module blw_fb_coef
       .clk_i  (clk_i),
       .req_i  (ram_req),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (ram_addr[CoefRamAddrW-1:0]),
       .wdata_i(ram_wcode),
       .rdata_o(ram_rcode)
   );
@@ -142,6 +142,10 @@ module blw_fb_coef
       .single_o(read_single_o),
       .double_o(read_double_o)
   );
+
+  // Host and scrub addresses are range-checked by their sources
+  logic unused_addr;
+  assign unused_addr   = ^ram_addr[CoefAddrW-1:CoefRamAddrW];
 
   assign read_valid_o  = read_q;
   assign read_source_o = source_q;

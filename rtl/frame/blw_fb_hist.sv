@@ -1,9 +1,12 @@
 // History RAM ports: arbitration, SECDED and read tags
 //
-// Port a belongs to the zero sweep and the half-band tree, port b to the MAC
-// and the scrubber. A scrub write-back on port b takes the cycle from the tree
-// on port a, and a scrub read is refused in any cycle in which port a writes
-// the same word, so the two ports never meet on one address with a write.
+// During a pass the MAC reads both ports, the near tap on port a and the far
+// tap on port b. Port a otherwise serves the zero sweep and the half-band tree,
+// port b the scrubber. A scrub write-back on port b takes the cycle from the
+// tree on port a, and a scrub read is refused in any cycle in which port a
+// writes the same word, so the two ports never meet on one address with a
+// write, and no tree write can land between a scrub read and its write-back
+// unnoticed.
 
 module blw_fb_hist
   import blw_pkg::*;
@@ -24,9 +27,10 @@ module blw_fb_hist
     input  logic                         writeback_i,
     input  logic         [HistAddrW-1:0] writeback_addr_i,
     input  logic         [  SampleW-1:0] writeback_data_i,
-    // MAC reads, port b
+    // MAC reads, both ports
     input  logic                         mac_req_i,
-    input  logic         [HistAddrW-1:0] mac_addr_i,
+    input  logic         [HistAddrW-1:0] mac_near_addr_i,
+    input  logic         [HistAddrW-1:0] mac_far_addr_i,
     // scrub reads, port b
     input  logic                         scrub_req_i,
     input  logic         [HistAddrW-1:0] scrub_addr_i,
@@ -79,6 +83,9 @@ module blw_fb_hist
       a_we   = 1'b1;
       a_addr = clear_addr_i;
       a_data = '0;
+    end else if (mac_req_i) begin
+      a_req  = 1'b1;
+      a_addr = mac_near_addr_i;
     end else if (tree_req_i && !writeback_i) begin
       tree_gnt_o = 1'b1;
       a_req      = 1'b1;
@@ -100,13 +107,13 @@ module blw_fb_hist
     scrub_gnt_o = 1'b0;
     b_req       = 1'b1;
     b_we        = 1'b0;
-    b_addr      = mac_addr_i;
+    b_addr      = mac_far_addr_i;
     b_source    = ReadMac;
     if (writeback_i) begin
       b_we   = 1'b1;
       b_addr = writeback_addr_i;
     end else if (mac_req_i) begin
-      b_addr = mac_addr_i;
+      b_addr = mac_far_addr_i;
     end else if (scrub_req_i && !(write_o && write_addr_o == scrub_addr_i)) begin
       scrub_gnt_o = 1'b1;
       b_addr      = scrub_addr_i;
@@ -137,8 +144,9 @@ module blw_fb_hist
   );
 
   blw_ram_2p #(
-      .Depth(HistDepth),
-      .Width(HistCodeW)
+      .Depth     (HistDepth),
+      .Width     (HistCodeW),
+      .WritebackB(1'b1)
   ) u_ram (
       .clk_i    (clk_i),
       .a_req_i  (a_req),

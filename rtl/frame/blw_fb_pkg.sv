@@ -19,9 +19,10 @@ package blw_fb_pkg;
   localparam logic [1:0] Base12k = 2'b01;
   localparam logic Base6k = 1'b1;
 
-  // MAC output scaling
+  // MAC pre-add, products and output scaling
+  localparam int unsigned PreAddW = SampleW + 1;
+  localparam int unsigned ProductW = CoefW + PreAddW;
   localparam int unsigned MacShift = 10;
-  localparam int unsigned ProductW = CoefW + SampleW;
 
   // Tree scaling, Q1.17 taps
   localparam int unsigned TreeShift = 17;

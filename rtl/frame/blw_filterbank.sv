@@ -3,10 +3,11 @@
 //
 // The tree stores the 24k, 12k and 6k streams in the history RAM at every
 // 24 kHz sample. On each compute tick while running we latch the newest write
-// index and let the MAC walk all 24 channels, 128 taps each, sending one
-// rounded complex result per channel. After a reset both RAMs (the history RAM
-// alone after a soft datapath reset) are swept with zero codewords before any
-// pass, host or scrub access.
+// index and let the MAC walk all 24 channels, 64 conjugate tap pairs each on
+// both history ports, sending one rounded complex result per channel. Tree
+// writes and scrub accesses use the cycles the MAC leaves free. After a reset
+// both RAMs (the history RAM alone after a soft datapath reset) are swept with
+// zero codewords before any pass, host or scrub access.
 
 module blw_filterbank
   import blw_pkg::*;
@@ -23,72 +24,75 @@ module blw_filterbank
     input  logic               [NumChannels-1:0][1:0] stream_sel_i,
     input  logic                                      running_i,
     output logic                                      init_busy_o,
+    output logic                                      pass_busy_o,
            blw_event_if.src                           events
 );
 
   // Sweep
-  logic                           hist_clear;
-  logic         [  HistAddrW-1:0] hist_clear_addr;
-  logic                           coef_clear;
-  logic         [  CoefAddrW-1:0] coef_clear_addr;
-  logic                           init_busy;
+  logic                            hist_clear;
+  logic         [   HistAddrW-1:0] hist_clear_addr;
+  logic                            coef_clear;
+  logic         [   CoefAddrW-1:0] coef_clear_addr;
+  logic                            init_busy;
 
   // Tree
-  logic                           tree_req;
-  logic                           tree_we;
-  logic         [  HistAddrW-1:0] tree_addr;
-  logic         [    SampleW-1:0] tree_wdata;
-  logic                           tree_gnt;
-  logic         [  RingAddrW-1:0] write_index;
-  logic                           tree_busy;
+  logic                            tree_req;
+  logic                            tree_we;
+  logic         [   HistAddrW-1:0] tree_addr;
+  logic         [     SampleW-1:0] tree_wdata;
+  logic                            tree_gnt;
+  logic         [   RingAddrW-1:0] write_index;
+  logic                            tree_busy;
 
   // MAC
-  logic                           pass_start;
-  logic                           pass_busy;
-  stream_e      [NumChannels-1:0] streams;
-  logic                           mac_coef_req;
-  logic         [  CoefAddrW-1:0] mac_coef_addr;
-  logic                           mac_hist_req;
-  logic         [  HistAddrW-1:0] mac_hist_addr;
-  logic                           hold;
+  logic                            pass_start;
+  logic                            pass_busy;
+  stream_e      [ NumChannels-1:0] streams;
+  logic                            mac_coef_req;
+  logic         [CoefRamAddrW-1:0] mac_coef_addr;
+  logic                            mac_hist_req;
+  logic         [   HistAddrW-1:0] mac_hist_near_addr;
+  logic         [   HistAddrW-1:0] mac_hist_far_addr;
+  logic                            writeback_hold;
+  logic                            hold;
 
   // Coefficient RAM
-  logic                           coef_host_req;
-  logic                           coef_host_gnt;
-  logic                           coef_scrub_req;
-  logic                           coef_scrub_gnt;
-  logic                           coef_writeback;
-  logic         [  CoefAddrW-1:0] coef_writeback_addr;
-  logic         [  CoefDataW-1:0] coef_writeback_data;
-  logic                           coef_write;
-  logic         [  CoefAddrW-1:0] coef_write_addr;
-  logic                           coef_read_valid;
-  read_source_e                   coef_read_source;
-  logic         [  CoefAddrW-1:0] coef_read_addr;
-  logic         [  CoefDataW-1:0] coef_read_data;
-  logic                           coef_read_single;
-  logic                           coef_read_double;
+  logic                            coef_host_req;
+  logic                            coef_host_gnt;
+  logic                            coef_scrub_req;
+  logic                            coef_scrub_gnt;
+  logic                            coef_writeback;
+  logic         [   CoefAddrW-1:0] coef_writeback_addr;
+  logic         [   CoefDataW-1:0] coef_writeback_data;
+  logic                            coef_write;
+  logic         [   CoefAddrW-1:0] coef_write_addr;
+  logic                            coef_read_valid;
+  read_source_e                    coef_read_source;
+  logic         [   CoefAddrW-1:0] coef_read_addr;
+  logic         [   CoefDataW-1:0] coef_read_data;
+  logic                            coef_read_single;
+  logic                            coef_read_double;
 
   // History RAM
-  logic                           hist_scrub_req;
-  logic         [  HistAddrW-1:0] hist_scrub_addr;
-  logic                           hist_scrub_gnt;
-  logic                           hist_writeback;
-  logic         [  HistAddrW-1:0] hist_writeback_addr;
-  logic         [    SampleW-1:0] hist_writeback_data;
-  logic                           hist_write;
-  logic         [  HistAddrW-1:0] hist_write_addr;
-  logic                           hist_a_valid;
-  logic         [  HistAddrW-1:0] hist_a_addr;
-  logic         [    SampleW-1:0] hist_a_data;
-  logic                           hist_a_single;
-  logic                           hist_a_double;
-  logic                           hist_b_valid;
-  read_source_e                   hist_b_source;
-  logic         [  HistAddrW-1:0] hist_b_addr;
-  logic         [    SampleW-1:0] hist_b_data;
-  logic                           hist_b_single;
-  logic                           hist_b_double;
+  logic                            hist_scrub_req;
+  logic         [   HistAddrW-1:0] hist_scrub_addr;
+  logic                            hist_scrub_gnt;
+  logic                            hist_writeback;
+  logic         [   HistAddrW-1:0] hist_writeback_addr;
+  logic         [     SampleW-1:0] hist_writeback_data;
+  logic                            hist_write;
+  logic         [   HistAddrW-1:0] hist_write_addr;
+  logic                            hist_a_valid;
+  logic         [   HistAddrW-1:0] hist_a_addr;
+  logic         [     SampleW-1:0] hist_a_data;
+  logic                            hist_a_single;
+  logic                            hist_a_double;
+  logic                            hist_b_valid;
+  read_source_e                    hist_b_source;
+  logic         [   HistAddrW-1:0] hist_b_addr;
+  logic         [     SampleW-1:0] hist_b_data;
+  logic                            hist_b_single;
+  logic                            hist_b_double;
 
   blw_fb_init u_init (
       .clk_i       (clk_i),
@@ -128,26 +132,34 @@ module blw_filterbank
     end
   end
 
+  // The MAC stalls on hold, which is the scrub write-back cycle. Testbenches
+  // force it to make a pass run late.
+  assign hold = writeback_hold;
+
   blw_fb_mac u_mac (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (pass_start),
-      .newest_i    (write_index - 1'b1),
-      .stream_sel_i(streams),
-      .hold_i      (hold),
-      .coef_req_o  (mac_coef_req),
-      .coef_addr_o (mac_coef_addr),
-      .hist_req_o  (mac_hist_req),
-      .hist_addr_o (mac_hist_addr),
-      .coef_data_i (coef_read_data),
-      .hist_data_i (hist_b_data),
-      .out_valid_o (out.valid),
-      .out_ready_i (out.ready),
-      .out_chan_o  (out.chan),
-      .out_last_o  (out.last),
-      .out_data_o  (out.data),
-      .busy_o      (pass_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (pass_start),
+      .newest_i        (write_index - 1'b1),
+      .stream_sel_i    (streams),
+      .hold_i          (hold),
+      .coef_req_o      (mac_coef_req),
+      .coef_addr_o     (mac_coef_addr),
+      .hist_req_o      (mac_hist_req),
+      .hist_near_addr_o(mac_hist_near_addr),
+      .hist_far_addr_o (mac_hist_far_addr),
+      .coef_data_i     (coef_read_data),
+      .hist_near_data_i(hist_a_data),
+      .hist_far_data_i (hist_b_data),
+      .out_valid_o     (out.valid),
+      .out_ready_i     (out.ready),
+      .out_chan_o      (out.chan),
+      .out_last_o      (out.last),
+      .out_data_o      (out.data),
+      .busy_o          (pass_busy)
   );
+
+  assign pass_busy_o = pass_busy;
 
   blw_fb_coef u_coef (
       .clk_i           (clk_i),
@@ -191,7 +203,8 @@ module blw_filterbank
       .writeback_addr_i(hist_writeback_addr),
       .writeback_data_i(hist_writeback_data),
       .mac_req_i       (mac_hist_req),
-      .mac_addr_i      (mac_hist_addr),
+      .mac_near_addr_i (mac_hist_near_addr),
+      .mac_far_addr_i  (mac_hist_far_addr),
       .scrub_req_i     (hist_scrub_req),
       .scrub_addr_i    (hist_scrub_addr),
       .scrub_gnt_o     (hist_scrub_gnt),
@@ -258,7 +271,7 @@ module blw_filterbank
       .hist_read_data_i     (hist_b_data),
       .hist_read_single_i   (hist_b_single),
       .hist_read_double_i   (hist_b_double),
-      .hold_o               (hold)
+      .writeback_hold_o     (writeback_hold)
   );
 
   blw_fb_event u_event (

@@ -1,4 +1,4 @@
-// Single-port RAM, flops up to 4096 bits and SG13G2 macros above
+// Single-port RAM, flops up to 4096 bits and an SG13G2 macro above
 
 module blw_ram_1p #(
     parameter int unsigned Depth = 64,
@@ -14,9 +14,9 @@ module blw_ram_1p #(
 
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned FlopBitsMax = 4096;
+  localparam int unsigned MacroDepth = 2048;
   localparam int unsigned MacroW = 64;
-  localparam int unsigned LowDepth = 2048;
-  localparam int unsigned HighDepth = 1024;
+  localparam int unsigned MacroAddrW = 11;
 
   if (Depth * Width <= FlopBitsMax) begin : g_flops
 
@@ -34,81 +34,7 @@ module blw_ram_1p #(
 
     assign rdata_o = rdata_q;
 
-  end else if (Depth == 3072 && Width <= MacroW) begin : g_macro_3k
-
-    logic [MacroW-1:0] din;
-    logic [MacroW-1:0] low_dout;
-    logic [MacroW-1:0] high_dout;
-    logic              high_select;
-    logic              high_select_q;
-
-    always_comb begin
-      din = '0;
-      din[Width-1:0] = wdata_i;
-    end
-
-    assign high_select = addr_i[AddrW-1];
-
-    // Follows every read, so it is valid whenever rdata_o is
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        high_select_q <= high_select;
-      end
-    end
-
-    RM_IHPSG13_1P_2048x64_c2_bm_bist u_low (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i && !high_select),
-        .A_WEN      (we_i),
-        .A_REN      (!we_i),
-        .A_ADDR     (addr_i[10:0]),
-        .A_DIN      (din),
-        .A_DLY      (1'b1),
-        .A_DOUT     (low_dout),
-        .A_BM       ({MacroW{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR(11'd0),
-        .A_BIST_DIN ({MacroW{1'b0}}),
-        .A_BIST_BM  ({MacroW{1'b0}})
-    );
-
-    RM_IHPSG13_1P_1024x64_c2_bm_bist u_high (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i && high_select),
-        .A_WEN      (we_i),
-        .A_REN      (!we_i),
-        .A_ADDR     (addr_i[9:0]),
-        .A_DIN      (din),
-        .A_DLY      (1'b1),
-        .A_DOUT     (high_dout),
-        .A_BM       ({MacroW{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR(10'd0),
-        .A_BIST_DIN ({MacroW{1'b0}}),
-        .A_BIST_BM  ({MacroW{1'b0}})
-    );
-
-    assign rdata_o = high_select_q ? high_dout[Width-1:0] : low_dout[Width-1:0];
-
-    if (Width < MacroW) begin : g_unused
-      logic unused_dout;
-      assign unused_dout = ^{low_dout[MacroW-1:Width], high_dout[MacroW-1:Width], addr_i[10]};
-    end else begin : g_unused_addr
-      logic unused_addr;
-      assign unused_addr = addr_i[10];
-    end
-
-  end else if (Depth <= LowDepth && Width <= MacroW) begin : g_macro_single
-
-    localparam int unsigned MacroAddrW = (Depth <= HighDepth) ? 10 : 11;
+  end else if (Depth <= MacroDepth && Width <= MacroW) begin : g_macro_2k
 
     logic [    MacroW-1:0] din;
     logic [    MacroW-1:0] dout;
@@ -121,48 +47,25 @@ module blw_ram_1p #(
       macro_addr[AddrW-1:0] = addr_i;
     end
 
-    // The macro type is the only difference between the sizes
-    if (Depth <= HighDepth) begin : g_1k
-      RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-          .A_CLK      (clk_i),
-          .A_MEN      (req_i),
-          .A_WEN      (we_i),
-          .A_REN      (!we_i),
-          .A_ADDR     (macro_addr),
-          .A_DIN      (din),
-          .A_DLY      (1'b1),
-          .A_DOUT     (dout),
-          .A_BM       ({MacroW{1'b1}}),
-          .A_BIST_CLK (1'b0),
-          .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (1'b0),
-          .A_BIST_WEN (1'b0),
-          .A_BIST_REN (1'b0),
-          .A_BIST_ADDR({MacroAddrW{1'b0}}),
-          .A_BIST_DIN ({MacroW{1'b0}}),
-          .A_BIST_BM  ({MacroW{1'b0}})
-      );
-    end else begin : g_2k
-      RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-          .A_CLK      (clk_i),
-          .A_MEN      (req_i),
-          .A_WEN      (we_i),
-          .A_REN      (!we_i),
-          .A_ADDR     (macro_addr),
-          .A_DIN      (din),
-          .A_DLY      (1'b1),
-          .A_DOUT     (dout),
-          .A_BM       ({MacroW{1'b1}}),
-          .A_BIST_CLK (1'b0),
-          .A_BIST_EN  (1'b0),
-          .A_BIST_MEN (1'b0),
-          .A_BIST_WEN (1'b0),
-          .A_BIST_REN (1'b0),
-          .A_BIST_ADDR({MacroAddrW{1'b0}}),
-          .A_BIST_DIN ({MacroW{1'b0}}),
-          .A_BIST_BM  ({MacroW{1'b0}})
-      );
-    end
+    RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (we_i),
+        .A_REN      (!we_i),
+        .A_ADDR     (macro_addr),
+        .A_DIN      (din),
+        .A_DLY      (1'b1),
+        .A_DOUT     (dout),
+        .A_BM       ({MacroW{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR({MacroAddrW{1'b0}}),
+        .A_BIST_DIN ({MacroW{1'b0}}),
+        .A_BIST_BM  ({MacroW{1'b0}})
+    );
 
     assign rdata_o = dout[Width-1:0];
 

@@ -1,8 +1,10 @@
 // Two-port RAM, flops up to 4096 bits and an SG13G2 macro above
 
 module blw_ram_2p #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 32
+    parameter int unsigned Depth      = 64,
+    parameter int unsigned Width      = 32,
+    // Port b writes only scrub write-backs of words it read two cycles earlier
+    parameter bit          WritebackB = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     a_req_i,
@@ -18,6 +20,10 @@ module blw_ram_2p #(
 );
 
   localparam int unsigned AddrW = $clog2(Depth);
+
+  // WritebackB is read by the bound checker only
+  logic unused_writeback;
+  assign unused_writeback = WritebackB;
   localparam int unsigned FlopBitsMax = 4096;
   localparam int unsigned MacroDepth = 1024;
   localparam int unsigned MacroW = 32;

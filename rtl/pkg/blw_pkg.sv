@@ -64,9 +64,14 @@ package blw_pkg;
   localparam int unsigned HistCheckW = 6;
   localparam int unsigned HistCodeW = SampleW + HistCheckW;
 
-  // Coefficient RAM: channel * 128 + tap, {im, re}
-  localparam int unsigned CoefDepth = NumChannels * FirTaps;
+  // Coefficient RAM: channel * 64 + tap for taps 0 to 63, {im, re}. Tap 127 - j is
+  // the conjugate of tap j and is never stored. CoefAddrW is the width of the
+  // address in registers and event arguments, CoefRamAddrW that of the RAM.
+  localparam int unsigned CoefTaps = FirTaps / 2;
+  localparam int unsigned CoefTapW = TapW - 1;
+  localparam int unsigned CoefDepth = NumChannels * CoefTaps;
   localparam int unsigned CoefAddrW = 12;
+  localparam int unsigned CoefRamAddrW = ChanW + CoefTapW;
   localparam int unsigned CoefDataW = 2 * CoefW;
   localparam int unsigned CoefCheckW = 7;
   localparam int unsigned CoefCodeW = CoefDataW + CoefCheckW;

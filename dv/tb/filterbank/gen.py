@@ -12,7 +12,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 
 NUM_CHANNELS = 24
 TAPS = 128
-COEF_WORDS = NUM_CHANNELS * TAPS
+STORED_TAPS = TAPS // 2
+COEF_WORDS = NUM_CHANNELS * STORED_TAPS
 HIST_WORDS = 1024
 SAMPLE_MIN = -(1 << 17)
 SAMPLE_MAX = (1 << 17) - 1
@@ -53,7 +54,7 @@ class Model:
     def __init__(self, tree):
         self.tree = tree
         self.reset_history()
-        self.coefs = np.zeros((NUM_CHANNELS, TAPS, 2), dtype=np.int64)
+        self.coefs = np.zeros((NUM_CHANNELS, STORED_TAPS, 2), dtype=np.int64)
         self.streams = [0] * NUM_CHANNELS
 
     def reset_history(self):
@@ -76,6 +77,21 @@ class Model:
         acc = sum(int(h) * self.past(self.x12, n - 2 * k) for k, h in enumerate(self.tree))
         self.x6.append(round_shift(acc, 17, 18))
 
+    def full_taps(self, chan):
+        """All 128 taps of a channel: tap 127 - j is the conjugate of stored tap j.
+
+        The mirror of an imaginary part of -32768 is +32768, one more than a stored
+        tap can hold, and the sum uses that exact value.
+        """
+        taps = []
+        for tap in range(TAPS):
+            if tap < STORED_TAPS:
+                taps.append((int(self.coefs[chan, tap, 0]), int(self.coefs[chan, tap, 1])))
+            else:
+                mirror = TAPS - 1 - tap
+                taps.append((int(self.coefs[chan, mirror, 0]), -int(self.coefs[chan, mirror, 1])))
+        return taps
+
     def run_pass(self):
         newest = len(self.x24) - 1
         results = []
@@ -85,10 +101,10 @@ class Model:
             stride = STRIDE.get(stream, 1)
             acc_re = 0
             acc_im = 0
-            for tap in range(TAPS):
+            for tap, (coef_re, coef_im) in enumerate(self.full_taps(chan)):
                 x = self.past(seq, newest - stride * tap)
-                acc_re += int(self.coefs[chan, tap, 0]) * x
-                acc_im += int(self.coefs[chan, tap, 1]) * x
+                acc_re += coef_re * x
+                acc_im += coef_im * x
             results.append((round_shift(acc_re, MAC_SHIFT, OUT_BITS),
                             round_shift(acc_im, MAC_SHIFT, OUT_BITS)))
         return results
@@ -108,7 +124,7 @@ class Model:
         return seq[last] if last >= 0 else 0
 
     def coef_word(self, addr):
-        chan, tap = divmod(addr, TAPS)
+        chan, tap = divmod(addr, STORED_TAPS)
         re_part = int(self.coefs[chan, tap, 0]) & 0xFFFF
         im_part = int(self.coefs[chan, tap, 1]) & 0xFFFF
         return (im_part << 16) | re_part
@@ -138,7 +154,7 @@ class Schedule:
     def load(self, index):
         words, streams = self.sets[index]
         for addr, word in enumerate(words):
-            chan, tap = divmod(addr, TAPS)
+            chan, tap = divmod(addr, STORED_TAPS)
             re_part = word & 0xFFFF
             im_part = (word >> 16) & 0xFFFF
             self.model.coefs[chan, tap, 0] = re_part - (1 << 16) if re_part & 0x8000 else re_part
@@ -180,6 +196,17 @@ class Schedule:
             self.model.push(value)
         return results
 
+    def late_pass(self, hold_at, hold_cycles, kind="random"):
+        """A pass whose MAC is held past the deadline. One sample arrives and a
+        second compute tick comes while it is held."""
+        results = self.model.run_pass()
+        self.expected.append((True, results))
+        self.emit("T", hold_at, hold_cycles)
+        value = self.sample_values(1, kind)[0]
+        self.samples.append(value)
+        self.model.push(value)
+        return results
+
     def flip(self, ram, addr, bits):
         self.emit("I", ram, addr, len(bits), *bits)
 
@@ -208,10 +235,16 @@ class Schedule:
                     handle.write(f"{re_part} {im_part}\n")
 
 
+def read_hex(path):
+    """Words of a generated hex file, skipping its comment lines."""
+    return [int(line, 16) for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("//")]
+
+
 def designed_set():
     cases = ROOT / "dv" / "tests" / "cases"
-    words = [int(line, 16) for line in (cases / "fb_coefs.hex").read_text().split()]
-    streams = [int(line, 16) for line in (cases / "fb_streams.hex").read_text().split()]
+    words = read_hex(cases / "fb_coefs.hex")
+    streams = read_hex(cases / "fb_streams.hex")
     assert len(words) == COEF_WORDS and len(streams) == NUM_CHANNELS
     return words, streams
 
@@ -222,7 +255,7 @@ def random_set(rng):
     # channel 0 on the 24k stream with every tap at the most negative value, so a
     # sustained negative full-scale input drives the result into saturation
     streams[0] = 0
-    for tap in range(TAPS):
+    for tap in range(STORED_TAPS):
         words[tap] = 0x80008000
     return words, streams
 
@@ -293,6 +326,17 @@ def build(out, seed):
         sched.samples.append(value)
         sched.model.push(value)
         sched.emit("K", 0, ring_addr, f"{value & 0x3FFFF:x}", "0")
+    # a scrub read two cycles ahead of the tree write: its write-back takes the
+    # tree's cycle, and the tree writes the new sample right after it
+    for _ in range(2):
+        value = sched.sample_values(1)[0]
+        old = sched.model.hist_word(len(sched.model.x24) % 256)
+        while (value & 0x3FFFF) == (old & 0x3FFFF):
+            value = sched.sample_values(1)[0]
+        ring_addr = len(sched.model.x24) % 256
+        sched.samples.append(value)
+        sched.model.push(value)
+        sched.emit("K", 2, ring_addr, f"{value & 0x3FFFF:x}", f"{old & 0x3FFFF:x}")
     sched.sweep()
     sched.emit("N", 1)
     sched.feed(4)
@@ -301,12 +345,13 @@ def build(out, seed):
 
     # Double-bit errors in six coefficient words read back to back, more than
     # the fault queue holds, then repair by the host
-    coef_addr = int(rng.integers(0, NUM_CHANNELS)) * TAPS + int(rng.integers(0, TAPS - 6))
+    coef_addr = (int(rng.integers(0, NUM_CHANNELS)) * STORED_TAPS
+                 + int(rng.integers(0, STORED_TAPS - 6)))
     for addr in range(coef_addr, coef_addr + 6):
         bits = [int(b) for b in rng.choice(COEF_BITS, 2, replace=False)]
         sched.flip(RAM_COEF, addr, bits)
     sched.feed(4)
-    sched.emit("J", 4000)
+    sched.emit("J", 2000)
     sched.run_pass(0, check=False)
     sched.feed(12)
     sched.expect_event(EV_FAULT, RAM_COEF, coef_addr)
@@ -373,6 +418,16 @@ def build(out, seed):
     sched.emit("N", 1)
     sched.feed(300, "tone")
     sched.run_pass(1, kind="tone")
+    sched.emit("Z", 1)
+
+    # A pass held past its deadline by the hold hook, then a normal pass that
+    # sees the sample written while the MAC was held
+    sched.feed(6)
+    sched.late_pass(int(rng.integers(50, 1400)), 1900)
+    sched.feed(6)
+    sched.run_pass(0, mid_gap=0)
+    sched.late_pass(int(rng.integers(50, 1400)), 1900)
+    sched.run_pass(1, mid_gap=0)
     sched.emit("Z", 1)
 
     # Output stall long enough to use up the MAC's result credits

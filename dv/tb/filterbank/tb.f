@@ -13,7 +13,6 @@
 ../../../rtl/lib/blw_secded_dec.sv
 ../../../dv/sim/blw_sram_model.sv
 ../../../dv/sim/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
-../../../dv/sim/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
 ../../../dv/sim/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv
 ../../../rtl/frame/blw_fb_init.sv
 ../../../rtl/frame/blw_fb_tree.sv

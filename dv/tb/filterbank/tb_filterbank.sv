@@ -5,13 +5,17 @@ module tb_filterbank;
   import blw_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned PassCyclesMax = 3200;
+  // Pass budget: the 2,300 cycles from the last PDM bit to the first frame, less
+  // under 400 before the compute tick, under 300 after the MAC and 8 to the frame
+  localparam int unsigned PassCyclesMax = 1592;
+  localparam int unsigned DeadlineCycles = SlotCycles - ComputePhase;
   localparam int unsigned ResetCycles = 16;
   localparam int unsigned SettleCycles = 100;
-  localparam int unsigned LongStallCycles = 4 * FirTaps;
+  localparam int unsigned LongStallCycles = 8 * CoefTaps;
   localparam int unsigned PassCyclesStalled = 50_000;
   localparam int unsigned SampleMemDepth = 65536;
-  localparam int unsigned MacroLowWords = 2048;
+  localparam int unsigned LateSampleDelay = 100;
+  localparam int unsigned LateTickDelay = 300;
   localparam int unsigned HistSweepCycles = HistDepth;
   localparam int unsigned CoefSweepCycles = CoefDepth;
 
@@ -20,6 +24,7 @@ module tb_filterbank;
   logic blk_rst_n;
   logic running;
   logic init_busy;
+  logic pass_busy;
   logic [NumChannels-1:0][1:0] stream_sel;
 
   blw_tick_if tick ();
@@ -41,7 +46,8 @@ module tb_filterbank;
       .stream_sel_i(stream_sel),
       .running_i   (running),
       .init_busy_o (init_busy),
-      .events         (events)
+      .pass_busy_o (pass_busy),
+      .events      (events)
   );
 
   // Clock, cycle count, watchdog
@@ -153,6 +159,8 @@ module tb_filterbank;
   int unsigned pass_cycles_max;
   int unsigned passes_timed;
   int unsigned race_refusals;
+  int unsigned race_deferrals;
+  int unsigned late_passes;
 
   task automatic idle(input int unsigned count);
     repeat (count) @(negedge clk);
@@ -238,11 +246,7 @@ module tb_filterbank;
   // Bit flips in the macro models
   task automatic flip(input int ram, input int addr, input int bit_index);
     if (ram == RamCoef) begin
-      if (addr < MacroLowWords) begin
-        dut.u_coef.u_ram.g_macro_3k.u_low.flip_bit(addr, bit_index);
-      end else begin
-        dut.u_coef.u_ram.g_macro_3k.u_high.flip_bit(addr - MacroLowWords, bit_index);
-      end
+      dut.u_coef.u_ram.g_macro_2k.u_macro.flip_bit(addr, bit_index);
     end else begin
       dut.u_hist.u_ram.g_macro_1k.u_macro.flip_bit(addr, bit_index);
     end
@@ -382,15 +386,15 @@ module tb_filterbank;
       check(last_result_cycle - tick_cycle <= PassCyclesMax, $sformatf(
             "pass took %0d cycles", last_result_cycle - tick_cycle));
     end
-    // With ready held high and no sample to write, the MAC issues one tap per
-    // cycle, so results leave exactly one channel length apart
-    if (mode == 0 && mid_gap == 0) begin
+    // With ready held high the MAC issues one tap pair per cycle, so results
+    // leave exactly one channel length apart
+    if (mode == 0) begin
       for (int chan = 1; chan < NumChannels && chan < result_cycle.size(); chan++) begin
-        check(result_cycle[chan] - result_cycle[chan-1] == FirTaps, $sformatf(
+        check(result_cycle[chan] - result_cycle[chan-1] == CoefTaps, $sformatf(
               "channel %0d result came %0d cycles after the previous one, expected %0d",
               chan,
               result_cycle[chan] - result_cycle[chan-1],
-              FirTaps
+              CoefTaps
               ));
       end
     end
@@ -415,8 +419,106 @@ module tb_filterbank;
               ));
       end
     end
+    // The tree writes a sample that came during the pass only once the MAC
+    // has let go of the history ports, so settle from whichever ends later
     ready_mode = 0;
-    while (cycle - mid_cycle < SettleCycles) @(negedge clk);
+    while (cycle - mid_cycle < SettleCycles || cycle - last_result_cycle < SettleCycles) begin
+      @(negedge clk);
+    end
+    check(!pass_busy, "pass_busy_o still high after the last result was taken");
+  endtask
+
+  // A pass forced late by holding the MAC through the hold hook. A sample and a
+  // second compute tick arrive while it is held. The unit must keep pass_busy_o
+  // high past the deadline, start no pass on the second tick, write the sample
+  // in the cycles the held MAC leaves free, and still give the results of the
+  // pointer it latched.
+  task automatic late_pass(input int unsigned hold_at, input int unsigned hold_cycles);
+    int unsigned tick_cycle;
+    int unsigned hold_start;
+    int unsigned tree_writes;
+    int expected_re;
+    int expected_im;
+    int scanned;
+    bit busy_at_deadline;
+    bit sample_done;
+    bit tick_done;
+    ready_mode = 0;
+    stall_left = 0;
+    result_chan.delete();
+    result_re.delete();
+    result_im.delete();
+    result_cycle.delete();
+    result_count = 0;
+    tree_writes = 0;
+    busy_at_deadline = 1'b0;
+    sample_done = 1'b0;
+    tick_done = 1'b0;
+    tick.compute_tick = 1'b1;
+    @(negedge clk);
+    tick_cycle = cycle - 1;
+    tick.compute_tick = 1'b0;
+    idle(hold_at);
+    force dut.hold = 1'b1;
+    hold_start = cycle;
+    while (cycle - hold_start < hold_cycles) begin
+      if (!sample_done && cycle - hold_start >= LateSampleDelay) begin
+        sample.valid = 1'b1;
+        sample.data  = sample_mem[sample_index];
+        sample_index++;
+        sample_done  = 1'b1;
+      end else if (!tick_done && cycle - hold_start >= LateTickDelay) begin
+        tick.compute_tick = 1'b1;
+        tick_done = 1'b1;
+      end
+      @(negedge clk);
+      sample.valid = 1'b0;
+      tick.compute_tick = 1'b0;
+      if (dut.hist_write && pass_busy) begin
+        tree_writes++;
+      end
+      if (cycle - tick_cycle == DeadlineCycles) begin
+        busy_at_deadline = pass_busy;
+      end
+    end
+    release dut.hold;
+    while (result_count < NumChannels && cycle - tick_cycle < PassCyclesStalled) begin
+      @(negedge clk);
+    end
+    idle(SettleCycles);
+    check(busy_at_deadline, "pass_busy_o low at the deadline of a held pass");
+    check(tree_writes == 3, $sformatf(
+          "tree wrote %0d words while the held pass was busy, expected 3", tree_writes));
+    check(result_count == NumChannels, $sformatf(
+          "held pass gave %0d results, expected %0d (the second tick must start nothing)",
+          result_count,
+          NumChannels
+          ));
+    check(!pass_busy, "pass_busy_o still high after the held pass");
+    $display("late pass: hold from cycle %0d for %0d cycles, last result %0d cycles after the tick",
+             hold_at, hold_cycles, last_result_cycle - tick_cycle);
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      scanned = $fscanf(expected_fd, "%d %d\n", expected_re, expected_im);
+      if (scanned != 2) begin
+        fail("expected results file ended early");
+      end else if (chan < result_chan.size()) begin
+        check(result_chan[chan] == ChanW'(chan) && $signed(result_re[chan]) == expected_re
+              && $signed(result_im[chan]) == expected_im, $sformatf(
+              "held pass channel %0d: got chan %0d (%0d, %0d), expected (%0d, %0d)",
+              chan,
+              result_chan[chan],
+              $signed(
+                  result_re[chan]
+              ),
+              $signed(
+                  result_im[chan]
+              ),
+              expected_re,
+              expected_im
+              ));
+      end
+    end
+    late_passes++;
   endtask
 
   // Soft reset while a pass runs; its results are dropped
@@ -581,6 +683,48 @@ module tb_filterbank;
             corrected,
             new_word
             ));
+    end else if (mode == 2) begin
+      // read two cycles ahead: the write-back lands in the cycle the tree wants
+      @(negedge clk);
+      flip(RamHist, addr, 5);
+      scrub.req  = 1'b1;
+      scrub.we   = 1'b0;
+      scrub.ram  = RamHist;
+      scrub.addr = CoefAddrW'(addr);
+      #1;
+      check(scrub.gnt, "scrub read not granted two cycles before the tree write");
+      @(negedge clk);
+      scrub.req    = 1'b0;
+      sample.valid = 1'b1;
+      sample.data  = sample_mem[sample_index];
+      sample_index++;
+      @(negedge clk);
+      sample.valid = 1'b0;
+      #1;
+      check(scrub.rvalid && scrub.corrected && scrub.rdata == old_word && dut.hist_writeback
+            && !dut.hist_write, $sformatf(
+            "early scrub read gave %h c%0d with write-back %0d and tree write %0d",
+            scrub.rdata,
+            scrub.corrected,
+            dut.hist_writeback,
+            dut.hist_write
+            ));
+      @(negedge clk);
+      #1;
+      check(dut.hist_write && dut.hist_write_addr == HistAddrW'(addr),
+            "tree did not write the word right after the write-back");
+      if (dut.hist_write && dut.hist_write_addr == HistAddrW'(addr)) begin
+        race_deferrals++;
+      end
+      idle(SettleCycles);
+      scrub_read(RamHist, CoefAddrW'(addr), data, corrected, uncorrectable);
+      check(data == new_word && !corrected && !uncorrectable, $sformatf(
+            "word %0d after the write-back holds %h c%0d, expected the tree's %h",
+            addr,
+            data,
+            corrected,
+            new_word
+            ));
     end else begin
       drive_sample();
       scrub.req  = 1'b1;
@@ -652,6 +796,8 @@ module tb_filterbank;
     pass_cycles_max = 0;
     passes_timed = 0;
     race_refusals = 0;
+    race_deferrals = 0;
+    late_passes = 0;
     event_hold = 0;
     rst_n = 1'b0;
     blk_rst_n = 1'b0;
@@ -763,6 +909,10 @@ module tb_filterbank;
         "R": begin
           reset_and_probe(1'b0, 0);
         end
+        "T": begin
+          void'($fscanf(schedule_fd, "%d %d", arg0, arg1));
+          late_pass(arg0, arg1);
+        end
         "M": begin
           void'($fscanf(schedule_fd, "%d", arg0));
           reset_in_pass(arg0);
@@ -780,9 +930,13 @@ module tb_filterbank;
     end
 
     check(race_refusals >= 2, $sformatf("only %0d scrub reads met a tree write", race_refusals));
+    check(race_deferrals >= 2, $sformatf("only %0d tree writes followed a write-back",
+                                         race_deferrals));
+    check(late_passes >= 2, $sformatf("only %0d held passes ran", late_passes));
     check(passes_timed > 0, "no pass was timed");
     $display("passes timed: %0d, longest %0d cycles (limit %0d)", passes_timed, pass_cycles_max,
              PassCyclesMax);
+    $display("filterbank pass: %0d cycles from compute tick to last result", pass_cycles_max);
     $display("samples: %0d, checks: %0d, errors: %0d", sample_index, checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

@@ -5,7 +5,7 @@ module tb_lib_ram;
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned TrafficCycles = 20000;
   localparam int unsigned NumBenches = 5;
-  localparam int unsigned Depths[NumBenches] = '{48, 64, 3072, 1024, 32};
+  localparam int unsigned Depths[NumBenches] = '{48, 64, 1536, 1024, 32};
   localparam int unsigned Widths[NumBenches] = '{20, 16, 39, 24, 8};
   localparam bit TwoPorts[NumBenches] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
   localparam int unsigned MaxWidth = 64;
@@ -37,11 +37,7 @@ module tb_lib_ram;
   task automatic flip(input int unsigned bench, input int unsigned addr, input int unsigned index);
     case (bench)
       2: begin
-        if (addr >= 2048) begin
-          g_bench[2].g_single.u_ram.g_macro_3k.u_high.flip_bit(addr - 2048, index);
-        end else begin
-          g_bench[2].g_single.u_ram.g_macro_3k.u_low.flip_bit(addr, index);
-        end
+        g_bench[2].g_single.u_ram.g_macro_2k.u_macro.flip_bit(addr, index);
       end
       3: begin
         if (addr == 5) begin
@@ -108,14 +104,10 @@ module tb_lib_ram;
       assign b_rdata = '0;
     end
 
-    // Half the accesses go to a few hot addresses, among them the ends and the macro seam
+    // Half the accesses go to a few hot addresses, among them both ends
     function automatic logic [AddrW-1:0] pick_address();
       int unsigned hot[8];
       hot = '{0, 1, 2, Depth / 2 - 1, Depth / 2, Depth - 3, Depth - 2, Depth - 1};
-      if (Depth == 3072) begin
-        hot[3] = 2047;
-        hot[4] = 2048;
-      end
       if ($urandom_range(1)) begin
         return AddrW'(hot[$urandom_range(7)]);
       end
@@ -211,7 +203,7 @@ module tb_lib_ram;
         int unsigned index;
         logic [Width-1:0] stored;
         wait (flip_start);
-        addresses   = '{0, Depth - 1, Depth / 2, (Depth == 3072) ? 2048 : 5};
+        addresses   = '{0, Depth - 1, Depth / 2, 5};
         flip_active = 1'b1;
         foreach (addresses[i]) begin
           @(negedge clk);
