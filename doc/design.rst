@@ -12,8 +12,8 @@ beamformer and AGC) and writes one 24 kHz stream into the filterbank's history R
 frame half runs once per analysis frame of F slots. The filterbank evaluates 24 complex
 128-tap filters on one shared MAC, and the envelope, noise-reduction and loudness stages
 turn each result into a level while the MAC moves on to the next channel. The selector
-then builds the pulse list, the scheduler plays it from two slots after the analysis
-point, and the framer sends one frame per slot. Control holds the patient map, the fault
+then builds the pulse list, the scheduler plays it from the first slot after the
+analysis point, and the framer sends one frame per slot. Control holds the patient map, the fault
 state and the host registers. What is seen at the ports is specified in
 :doc:`interface`.
 
@@ -111,46 +111,96 @@ Timebase
 The timebase counts slot phases 0 to 2,559. Everything else is decoded from that
 counter:
 
-* The slot tick is phase 0. The front end aligns its decimators to it, so the front,
-  rear and aux samples of a slot arrive as one-cycle valids at phase 0.
+* The slot tick is phase 0. The scheduler hands the slot's entry to the framer there,
+  and every playout boundary falls on a slot tick.
 * The PDM clock has a period of 20 cycles, high in phases 0 to 9 modulo 20 (the pin
   follows one cycle later). The front microphone is sampled just before the falling
   edge and the rear one just before the rising edge.
+* The last PDM bit of each 24 kHz sample is the rear bit sampled at phase L = 259. The
+  CIC takes it two cycles later, through the synchronizer, and the last of its four
+  dumps falls at phase 262 (the others at 902, 1,542 and 2,182). The half-band stages
+  finish at phase 356. The front end holds the front, rear and aux samples until phase
+  364 and delivers all three there as one-cycle valids, so the decimators' length does
+  not set the phase of the streams.
+* The beamformer answers at phase 431 and the AGC at 443. The half-band tree then
+  writes the 24, 12 and 6 kHz streams into the history RAM, done by phase 505 in every
+  top-level test.
+* The compute tick falls at phase 600, by which time the slot's sample sits in the
+  history RAM for all three streams. With a map, compute tick k + 1 comes F slots after
+  tick k, with F read from the compute-side map view in the cycle after tick k. With no
+  map it comes every six slots.
+* The playout boundary of list k is the first slot tick after compute tick k. The list
+  must be complete before it.
 * The link chip enable is high at phases 8 + 20k and the bit enable at 8 + 40k. The
   frame of every slot starts at phase 8.
 * The back-telemetry sample enable is high every 10 cycles, 16 samples per chip.
-* The compute tick falls at phase 512, by which time the slot's sample has passed the
-  beamformer, the AGC and the half-band tree and sits in the history RAM. With a map,
-  compute tick k + 1 comes F slots after tick k, with F read from the compute-side map
-  view in the cycle after tick k. With no map it comes every six slots.
-* The playout boundary of list k is the slot tick two slots after the slot of compute
-  tick k.
 
 Because the compute side switches banks on the compute tick, every unit that needs list
 k's map reads the view at least one cycle after the tick. The playout side switches on
-the playout boundary in the same way.
+the clock edge that ends the boundary cycle. The scheduler checks the boundary slot's
+entry against the compute view, which holds list k's map from its compute tick until
+the next one, F - 1 slots after the boundary, and the framer checks it one cycle later
+against the new playout view. The first pulse of a list after a swap is therefore
+checked under the map it was computed with, on both sides.
 
 An example with F = 8 shows how the lists tile the time axis. Compute tick k falls at
-phase 512 of slot 100, and list k plays in slots 102 to 109. Compute tick k + 1 falls in
-slot 108, and list k + 1 plays from slot 110, right after list k. Each playing frame is
-therefore F slots of one map, even across a map swap, because F for the next
-tick is read from the map that the current list was computed with.
+phase 600 of slot 100, and list k plays in slots 101 to 108. Compute tick k + 1 falls at
+phase 600 of slot 108, and list k + 1 plays from slot 109, right after list k. Each
+playing frame is therefore F slots of one map, even across a map swap, because F for
+the next tick is read from the map that the current list was computed with.
+
+We chose L as late as the compute budget allows, because everything between the last
+PDM bit and the frame start adds to the latency. L must be a rear-bit phase (19 modulo
+20), so that a CIC block keeps its front and rear bits in the same order, and the steps
+from L to the list's boundary must fit in 2,560 - L cycles. Phase 259 leaves 2,301
+cycles for them (`Cycle budget of a slot`_).
 
 Latency
 -------
 
-We measure latency from the slot in which a decimated sample arrives to the start of
-each STIM frame computed from it. The filters' group delay comes on top and is not
-counted, as the requirements allow.
+We measure latency from the microphone ports, from the PDM bit in which a sound begins
+to the start of each STIM frame computed from it. The group delays of the decimators
+and of the band-pass filters come on top and are not counted, as the requirements
+allow. Counting from the slot in which a decimated sample arrives would hide up to one
+slot, so we do not use it.
 
-A pass includes every sample that arrived up to the slot of its compute tick. The worst
-case is a sample that arrives in the slot just after a compute tick. It waits F - 1 slots
-for the next tick, its list starts playing two slots after that tick, and the last of
-its P pulses goes out P - 1 slots later. Counting from the arrival slot, that is
-(F - 1) + 2 + (P - 1) = F + P slots. P is at most F, so the latency is at most 2F slots,
-the two analysis frames of the target, and the bound is met exactly when P equals F. As
-an example, with F = 8 and 8-channel CIS a sample arriving in slot 101 is first used by
-compute tick 108, and its last pulse starts at phase 8 of slot 117, 16 slots later.
+Call D the time from the last PDM bit of the newest sample of a pass to the start of
+the first frame of its list. That bit is sampled at the edge that ends phase 259, the
+list's first frame starts at the edge that ends phase 8 of the next slot, so
+
+    D = 2,560 - 259 + 8 = 2,309 cycles (37.6 us, 0.90 slot),
+
+within the 2,400 cycles that the specification allows. A sound that begins just after
+that bit is first seen by the next pass, whose newest sample ends F slots later. Its list
+starts D after that, and the last of the list's P pulses starts P - 1 slots after the
+first. The worst case is therefore
+
+    (F + P - 1) slots + D.
+
+P is at most F and D is less than one slot, so the latency stays below 2F slots, the two
+analysis frames of the target, with 251 cycles (4.1 us) to spare when P equals F. A
+sound that begins just before the bit is in the current pass and reaches its first pulse
+after D alone.
+
+==================  =====  ==============================  =========
+Map                 F, P   Worst case                      Target 2F
+==================  =====  ==============================  =========
+6-channel CIS       6, 6   11 slots + D = 11.90 slots      12
+24-channel CIS      24,24  47 slots + D = 47.90 slots      48
+8-of-20             8, 8   15 slots + D = 15.90 slots      16
+==================  =====  ==============================  =========
+
+As an example, take 6-channel CIS at F = 6 with compute ticks in slots 100, 106 and so
+on. A sound that begins at phase 260 of slot 100 misses pass k, whose newest bit was at
+phase 259, and first enters the sample whose last bit is at phase 259 of slot 106. List
+k + 1 plays in slots 107 to 112, and its sixth pulse starts at phase 8 of slot 112, which
+is 11 slots and 2,308 cycles after the onset, 11.90 slots.
+
+A channel with rate divider d pulses only in every d-th frame, so a sound cannot reach it
+sooner than that channel's next pulse. Its worst case is (d·F + P - 1) slots + D. For
+CIS at F = 6 whose last channel has divider 2, that is 17 slots + D = 17.90 slots against
+the channel's own bound of 18, and the two-frame target applies to channels with divider
+1.
 
 The multirate filterbank needed care to keep this bound. In the first architecture the
 half-band tree decimated, so the newest 12 kHz or 6 kHz sample could be one or three
@@ -164,28 +214,44 @@ same slot, and its longer impulse response (256 or 512 input samples for 128 tap
 adds group delay.
 
 The history RAM holds 256 entries of stream 24k, 256 of stream 12k and 512 of stream 6k.
-A 12k channel spans 255 entries and a 6k channel 509. The MAC finishes about 3,080
-cycles after its compute tick, so only one new sample (that of the next slot) is written
-while it runs. That sample lands on the entry just past the oldest tap of every stream,
-so the latched window stays intact. Note that the 12k buffer has no entry to spare, so a
-pass that ran past the sample of the slot after next would overwrite its oldest tap.
+A 12k channel spans 255 entries and a 6k channel 509. A pass ends inside the slot of its
+compute tick, so no new sample is written while it runs and the latched window stays
+intact.
 
-Cycle budget of a pass
+Cycle budget of a slot
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A list must be complete at its playout boundary, 4,608 cycles after its compute tick.
+Every step from the last PDM bit of a sample to the completed list fits between phase L
+and the next slot tick. The figures in the last column are the latest phases seen over
+the top-level list (``make test-top``), printed by the top-level timing checker, or
+the unit test named.
 
-==========================================================  =======  =====================
-Step                                                        Cycles   Source
-==========================================================  =======  =====================
-MAC, 24 channels by 128 complex taps, last result taken     3,077    filterbank unit test
-Envelope, noise reduction, loudness and selection after     119      pipeline depths, not
-the last result                                                      measured
-Total                                                       3,196
-==========================================================  =======  =====================
+=====================================================  ===========  =====================
+Step                                                   Budget       Reached by phase
+=====================================================  ===========  =====================
+Last rear PDM bit sampled                              L = 259      259
+Decimators (CIC, two half-band stages)                              356 (decimator unit
+                                                                    test), delivered 364
+Beamformer and AGC                                                  443
+Half-band tree, three history writes                                505
+Sum of the audio steps, from L                         under 400    246 cycles
+Compute tick                                                        600
+Filterbank pass, 24 channels by 64 coefficient pairs   1,536 plus
+with pre-add                                           fill
+Envelope, noise reduction and both loudness paths of   under 300
+the last channel, selection, list complete
+List complete, from the compute tick                                2,261 (1,661 cycles)
+Playout boundary (slot tick)                                        2,560
+First frame starts                                                  2,568, D = 2,309
+=====================================================  ===========  =====================
 
-That leaves about 1,400 cycles of margin for backpressure and scrub cycles. The top-level
-figure has not been measured yet.
+The list is complete 299 cycles before its boundary in the worst top-level case, and the
+tree is done 95 cycles before the compute tick. Both margins absorb scrub write-backs,
+which hold the MAC for a cycle each, and backpressure from the scheduler. The top-level
+timing checker asserts that the tree is idle at every compute tick and that every list
+whose pass started on time is complete at its boundary. A pass that the testbench holds
+on purpose is exempt from the second assertion, and the scheduler's overrun rule
+reports it instead (:doc:`interface`, Scheduling and pulse checks).
 
 Fixed-point chain
 -----------------

@@ -621,12 +621,17 @@ changes nothing else. An accepted map makes the swap pending:
 1. At the next compute tick the compute side switches to the new bank. Units that work
    on list k read the new map from the cycle after that tick. The old bank now only
    serves the playout side. ``SwapCompute`` is logged.
-2. At the playout boundary of that list, two slots later, the playout side switches as
-   well, ``SwapPlayout`` is logged and the swap is no longer pending. The old bank
+2. At the playout boundary of that list, the next slot tick, the playout side switches
+   as well, ``SwapPlayout`` is logged and the swap is no longer pending. The old bank
    becomes the staging bank and keeps the old map.
 
 The list that is playing while the compute side switches was computed with the old map
-and plays out under it, so each playing frame is F slots of a single map.
+and plays out under it, so each playing frame is F slots of a single map. The playout
+side switches on the clock edge that ends the boundary cycle. The first entry of the
+new list leaves the scheduler in that cycle and is checked there against the compute
+side, which already holds the new map, and the framer checks it from the next cycle on
+against the new playout side. A swap that raises a C level or enables an electrode
+therefore applies from the first pulse of the new list.
 With no map, the first accepted commit switches both sides at the next compute tick.
 
 Both banks in use are read continuously by a CRC-32 sweep. A sweep that does not match
@@ -675,7 +680,8 @@ left slot and takes its first 24 bits as a signed sample, which is rounded half 
 cycles per bit), frequency-locked to the block's clock source. Every SCK level must
 last at least four system cycles.
 
-The samples pass a two-entry elastic buffer that is read at the slot tick. A buffer that
+The samples pass a two-entry elastic buffer that is read at phase 364 of every slot,
+together with the microphone samples (`Timebase`_). A buffer that
 runs empty repeats the last sample, and one that runs full drops a sample. Both log
 ``I2sSlip``. The details are in :doc:`units/audio`.
 
@@ -683,23 +689,44 @@ Timebase
 --------
 
 All timing is counted in slot phases 0 to 2,559 of ``clk_i`` (one slot, one 24 kHz
-sample). The table gives the fixed points of a slot.
+sample). The PDM clock is an enable of the timebase, so the decimation is aligned to the
+slot as well. The last PDM bit of each 24 kHz sample is taken at a fixed phase L = 259,
+as late in the slot as the compute budget allows, and the list computed from that sample
+starts playing at phase 8 of the next slot. The table gives the fixed points of a slot.
 
-===================  ==========================================================================
-Phase                Event
-===================  ==========================================================================
-0                    slot tick, decimated front, rear and aux samples delivered, scheduler
-                     presents the slot's content to the framer, playout boundary when due
-8                    forward frame of the slot starts (first chip on ``link_tx_o`` from phase 9)
-512                  compute tick when due
-===================  ==========================================================================
+=====  ===================================================================================
+Phase  Event
+=====  ===================================================================================
+0      slot tick, the scheduler presents the slot's content to the framer, playout
+       boundary when due
+8      forward frame of the slot starts (first chip on ``link_tx_o`` from phase 9)
+249    last front PDM bit of the slot's sample taken from ``pdm_data_i``
+259    last rear PDM bit of the slot's sample taken from ``pdm_data_i`` (L)
+364    decimated front and rear samples and the I2S sample delivered
+600    compute tick when due
+=====  ===================================================================================
 
-The first cycle after the block reset is phase 0 of slot 0, and the first compute tick
-falls at phase 512 of slot 0. The compute tick then comes every F slots, with F from the
-compute-side map (six slots with no map). The playout boundary of list k is the slot
-tick two slots after the slot of compute tick k. ``TIMESTAMP`` and ``FRAME_COUNT``
-increment on the clock edge that ends the slot tick or compute tick. The first
-decimated samples after the block reset arrive at the slot tick of slot 1.
+The first cycle after the block reset is phase 0 of slot 0. The first decimated samples
+arrive at phase 364 of slot 0, from the PDM bits taken since the reset, and one sample
+follows at phase 364 of every slot. The first compute tick falls at phase 600 of slot 0.
+The compute tick then comes every F slots, with F read from the compute-side map in the
+cycle after the tick (six slots with no map).
+
+The pass of compute tick k starts from the sample delivered at phase 364 of the same
+slot, which is already in the history RAM of all three streams. The playout boundary of
+list k is the first slot tick after compute tick k, and the first frame of list k starts
+at phase 8 of that slot. The list must be complete before that slot tick
+(`Scheduling and pulse checks`_). The time from the last PDM bit of a list's newest sample
+to the start of the list's first frame is
+
+    D = 2,560 - 259 + 8 = 2,309 cycles (37.6 us),
+
+counted from the clock edge that ends phase 259 to the clock edge that ends phase 8 of
+the next slot. The specification allows at most 2,400 cycles.
+
+``TIMESTAMP`` and ``FRAME_COUNT`` increment on the clock edge that ends the slot tick or
+compute tick. Both run on through a soft datapath reset, and so do the compute ticks and
+playout boundaries.
 
 Forward link
 ------------
@@ -956,7 +983,8 @@ Mute and release
 
 The block is muted (``mute_o`` = 1) after reset and whenever any of these holds: a
 sticky fault is set, the link is not locked, ``HOST_MUTE`` is 1, ``RUN`` is 0, or no map
-is in use. Mute releases only at a playout boundary, when all of the following hold:
+is in use. Mute releases only at a playout boundary (the first slot tick after a compute
+tick), when all of the following hold:
 
 * every sticky fault has been cleared by the host,
 * the link is locked,
@@ -965,8 +993,8 @@ is in use. Mute releases only at a playout boundary, when all of the following h
 * a full CRC sweep of the banks in use has completed without error since the last
   fault clear,
 * the list about to play is clean, which means that the conditions above already held
-  at its compute tick and no fault occurred between that tick and its playout
-  boundary.
+  at its compute tick, no fault occurred between that tick and its playout boundary,
+  and it was complete at that boundary.
 
 The clean sweep also restarts at every bank switch of a swap. ``STATUS.RELEASE_ARMED``
 shows the first five conditions. At the boundary where the last one is met, that list
@@ -985,10 +1013,30 @@ the frame must not exceed P pulses. An entry that fails becomes an idle slot and
 ``PulseDropped`` with the number of the failed check. With a valid map, only a map swap
 or a run-time disable can make an entry fail.
 
-A list that is not complete at its playout boundary (or whose pass ran past the next
-compute tick) is replaced by an idle frame, and ``ListOverrun`` is logged unless the
-block is muted and not armed for release. A poisoned list plays idle and logs
-``ListPoisoned``.
+Each list must be complete before its playout boundary. A list is late when its compute
+tick arrives while the filterbank pass of the previous list is still running (its own
+pass is then skipped), or when it is not complete at its boundary. A late list is
+poisoned and never plays. Its whole frame is idle, the list before it stops at that
+boundary too, and ``ListOverrun`` is logged once, at the late list's boundary, with
+``FRAME_COUNT`` bits 23:0 as read at that boundary (the count already includes the list's
+own compute tick). An overrun is an event and not a fault class. It sets no
+``FAULT_STATUS`` bit and does not mute. Within the budgets of :doc:`design` it cannot
+happen, so it marks a hardware fault. A pass that overruns by more than F slots makes
+the next list late as well, and each late list logs its own ``ListOverrun``.
+
+The overrun rule is armed only for a list whose pass started after the last soft
+datapath reset, mute flush and map-less state, and after the RAM clearing that follows a
+reset (a pass started means the filterbank accepted the compute tick). A list whose pass
+was skipped, or that was flushed by a mute, or computed without a map, plays idle
+without an event. A late list whose own pass was skipped is armed if the pass that ran
+into its compute tick was. A soft reset or a mute in mid-pass therefore logs its own
+events and no ``ListOverrun``.
+
+A poisoned list (one that saw a fault) plays idle and logs ``ListPoisoned``. The rules
+at a boundary apply in this order: a list poisoned by a fault logs ``ListPoisoned``, a
+flushed list or one without a map plays idle silently, a late list plays idle and logs
+``ListOverrun`` if armed, and a complete list plays if the mute state allows it
+(`Mute and release`_).
 
 The framer checks each pulse once more against the playing map before its STIM frame
 starts (electrode enabled in the map, level at most C, current code times
