@@ -7,6 +7,7 @@ module blw_control_chk
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
+          blw_tick_if.dst           tick,
     input logic                     staging_write,
     input logic                     staging_bank,
     input logic                     compute_bank,
@@ -48,6 +49,13 @@ module blw_control_chk
   ) |-> $past(
       playout_switch
   ));
+
+  // The playout side follows a compute switch at the next slot tick, its playout boundary
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      playout_switch |-> tick.playout_tick || compute_switch);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      compute_switch && compute_valid |-> ##(SlotCycles - ComputePhase) playout_switch);
 
   // Mute rises within one slot of any fault event offered to the log
   logic fault_offered;
