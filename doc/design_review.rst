@@ -1,12 +1,14 @@
 Design review
 =============
 
-The architecture was reviewed twice by reviewers who had no part in it and were given
-only the requirements and the plan. They worked concrete cases through it and reported
-faults they could show. The first review covered the whole plan. The second covered
-the changes that followed it (the soft datapath reset, the scrubber, the multirate
-history and the command numbering) and the error budget. Every finding is listed below
-with the test or run that covers it. A test marked "planned" is not written yet.
+The architecture was reviewed three times by reviewers who had no part in it and were
+given only the requirements and the plan. They worked concrete cases through it and
+reported faults they could show. The first review covered the whole plan. The second
+covered the changes that followed it (the soft datapath reset, the scrubber, the
+multirate history and the command numbering) and the error budget. The third covered the
+revised timing: the one-slot compute budget, the pre-added filterbank and the playout
+from the next slot tick. Every finding is listed below with the test or run that covers
+it. A test marked "planned" is not written yet.
 
 First review
 ------------
@@ -36,8 +38,9 @@ First review
        against 16.
      - high
      - Loudness runs per channel in the filterbank's shadow and selection follows.
-       Playout starts two slots after the compute tick, and the worst case is F + P,
-       at most 2F slots.
+       Playout started two slots after the compute tick. Measured from the
+       microphones that still missed 2F, and the third review replaced it (findings
+       13 to 17).
      - ``latency`` top-level test. It takes the two-slot playout delay from the
        specification, because the compute tick cannot be seen at the ports.
    * - 3
@@ -186,3 +189,75 @@ Second review
        budget includes it.
      - Error budget script (:doc:`design`) and the map checker unit test
        (``nr_slope_256``, ``nr_slope_257``).
+
+Review of the revised timing
+----------------------------
+
+Measured from the microphones, the first timing gave 13.3 slots at F = 6 against 12,
+because the decimated sample waited for the slot tick and the list played two slots
+after its compute tick. The revision takes the last PDM bit of each sample at phase
+L = 259, halves the pass by pre-adding conjugate-symmetric taps, and plays each list
+from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 cycles
+(:doc:`design`, Latency). The findings keep the plan's numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 13
+     - With the pre-add a channel leaves the MAC every 64 cycles, so a loudness path
+       B of 128 cycles per channel would finish channel 23 near phase 3,700 and every
+       boundary would overrun.
+     - high
+     - Path B finishes each channel within 64 cycles, with an assertion.
+     - The path B assertion in every top-level test, and the top-level timing
+       checker, which asserts that every list of an unheld pass is complete at its
+       boundary (latest list done at phase 2,261 over ``make test-top``).
+   * - 14
+     - A 40-cycle framer lead before the phase 8 frame start meant the first entry
+       left the scheduler under the old map, so a swap that raises a C level would
+       fail the framer's check and mute.
+     - high
+     - The list must be complete before its playout boundary. The scheduler hands the
+       first entry over at that slot tick and checks it against the compute view,
+       which holds the new list's map, the playout view switches at the end of the
+       same cycle, and the framer checks the entry one cycle later against it. The
+       frame starts at phase 8.
+     - Scheduler formal proof (``make formal``, pulse bank equal to the list's bank
+       at the boundary slot), the control checker (playout switch at the slot tick
+       after the compute switch), and a top-level swap that raises C and enables an
+       electrode at P = F (planned).
+   * - 15
+     - CIS at F = 6 with the last channel at divider 2 pulses that channel every 12
+       slots, so a sound can wait 17 slots plus D for it.
+     - medium
+     - No change to the dividers. A channel with divider d cannot pulse sooner than
+       its next pulse, so its bound is (d·F + P - 1) slots plus D, and the two-frame
+       target is measured on channels with divider 1.
+     - Top-level latency test with a channel at divider 8 checked against its own
+       bound (planned).
+   * - 16
+     - A scrub read in the cycle of a tree write to the same history word could
+       write back the old sample, or see a false double error.
+     - medium
+     - The scrubber never touches a word that the tree writes in the same cycle, and
+       any tree write between its read and its write-back cancels the write-back.
+     - An assertion at the history RAM wrapper, and a filterbank unit case with the
+       scrubber forced onto the tree's address.
+   * - 17
+     - The timebase runs on through a soft datapath reset, so the next boundary found
+       no list and logged an overrun, a hardware fault, in every reset test.
+     - medium
+     - A late list (its compute tick found the pass still running, or it was not
+       complete at its boundary) plays idle, is poisoned and logs ``ListOverrun``.
+       The rule is armed only for a list whose pass started after the last soft
+       datapath reset, RAM clear, mute flush and map-less state.
+     - Scheduler unit test (both kinds of late list, skipped passes, a soft reset in
+       mid-pass followed by a skipped pass, none of which may log an overrun).
+       Top-level tests of a soft reset and a fault mute in mid-pass, and of a pass
+       held late by the testbench hook (planned).
