@@ -70,7 +70,7 @@ The first setup phase may also fall in the first cycle after the release and is 
 normally. After the release the filterbank writes zero codewords into every word of
 both SECDED RAMs (the coefficient RAM and the history RAM). While it does so,
 ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with an error response. The
-clearing ends 3,072 cycles after the reset is released, and a coefficient access in the
+clearing ends 1,536 cycles after the reset is released, and a coefficient access in the
 next cycle is served.
 
 After the block reset there is no map, ``RUN`` is 0, the link state is lost and the
@@ -137,7 +137,7 @@ wide and word aligned. Every access completes in its first access cycle
 ``COEF_DATA`` access holds ``pready_o`` low until the coefficient RAM has been read or
 written through the filterbank's host port. When the RAM is free this takes a few cycles. The
 scrubber can add a cycle, and a pass that was still running when ``RUN`` was cleared
-holds the access until the pass ends (about 3,100 cycles).
+holds the access until the pass ends (about 1,540 cycles).
 ``pprot_i`` is ignored. A read returns the value the register had in the setup cycle.
 ``prdata_o`` is 0 on a read that ends with an error.
 
@@ -162,7 +162,7 @@ particular it does not pop the event log).
 7   A ``COEF_DATA`` read or write while ``CTRL.RUN`` is 1.
 8   A ``COEF_DATA`` read or write while the RAMs are being cleared or the datapath is
     in reset.
-9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 3,072 or
+9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 1,536 or
     more.
 10  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` while ``CTRL.RUN`` is 1.
 11  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` with any two-bit field equal to 3.
@@ -339,12 +339,22 @@ Coefficient access (0x040, 0x044)
 ===========  =====  ======================  ==============================================
 Register     Bits   Field                   Function
 ===========  =====  ======================  ==============================================
-COEF_ADDR    11:0   ``ADDRESS``             coefficient word, channel * 128 + tap
+COEF_ADDR    11:0   ``ADDRESS``             coefficient word, channel * 64 + tap, 0 to
+                                            1,535
 COEF_ADDR    31     ``AUTO_INCREMENT``      adds 1 to ``ADDRESS`` after every successful
                                             ``COEF_DATA`` access
 COEF_DATA    15:0   ``RE``                  real part, signed Q1.15
 COEF_DATA    31:16  ``IM``                  imaginary part, signed Q1.15
 ===========  =====  ======================  ==============================================
+
+Every channel's filter has 128 taps and is linear phase: tap 127 - j is the complex
+conjugate of tap j. The host loads taps 0 to 63 of each channel, 1,536 words in all, and
+the filterbank takes taps 64 to 127 as the conjugates (real part kept, imaginary part
+negated). For example, channel 3 tap 10 is word 202, and it also gives tap 117 of
+channel 3. A whole set is loaded by writing ``COEF_ADDR`` with ``AUTO_INCREMENT`` set
+and address 0, and then 1,536 words to ``COEF_DATA``. ``ADDRESS`` holds any value from 0
+to 4,095, but an access at 1,536 or above ends with an error (case 9 of
+`Error responses`_).
 
 An access that ends with an error does not increment the address. Reading a word whose
 stored codeword has a single-bit error returns the corrected value. Reading a word with
@@ -357,7 +367,9 @@ Channel c uses bits 2c+1:2c of ``STREAM_SEL0`` for c below 16, and bits 2(c-16)+
 of ``STREAM_SEL1`` otherwise. The value is the stream of the half-band tree that feeds
 its filter: 0 for 24 kHz, 1 for 12 kHz and 2 for 6 kHz. A channel on the 12 kHz stream
 reads every second history sample and one on the 6 kHz stream every fourth, so its
-128 taps span 256 or 512 samples at 24 kHz.
+128 taps span 256 or 512 samples at 24 kHz. Because the filters are linear phase, every
+filter delays its band by 63.5 samples of its stream, which is 63.5, 127 or 254 samples
+at 24 kHz.
 
 Event log (0x050 to 0x058)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -411,7 +423,7 @@ STATUS  15:0    ``CORRECTED``     words found with a single-bit error, saturatin
 STATUS  31:16   ``SWEEPS``        completed sweeps over both RAMs, wrapping
 ======  ======  ================  ===========================================================
 
-The scrubber reads coefficient words 0 to 3,071 and then history words 0 to 1,023,
+The scrubber reads coefficient words 0 to 1,535 and then history words 0 to 1,023,
 waiting ``INTERVAL`` cycles before each read, in cycles that the MAC leaves free. A word with a single-bit error
 is written back corrected and logged (``ScrubCorrected``). A double-bit error raises
 the RAM fault.
@@ -1138,8 +1150,13 @@ Scrub read against a tree write on one history word
     and granted in the next cycle, so it cannot return a mix of old and new data or
     raise a false double-bit fault. A scrub read granted one cycle before the tree
     writes the word returns the older word, and its write-back is dropped because the
-    word has changed. The RAM wrapper's checker asserts that the two ports never access
-    one address in one cycle when either of them writes.
+    word has changed. A write-back takes the cycle from the tree, which writes one cycle
+    later, so the tree never writes a word in the cycle of its write-back either. The
+    RAM wrapper's checker asserts that the two ports never access one address in one
+    cycle when either of them writes, and that no write-back lands on a word that the
+    tree wrote after the scrub read it. During a pass the MAC reads both ports of the
+    history RAM, so scrub accesses wait for the end of the pass and the tree for a
+    cycle in which the MAC does not read.
 
 Several event sources in one cycle
     Fault events are taken before other events, then the sources in a fixed order. The

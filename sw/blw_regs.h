@@ -123,8 +123,12 @@
 /* WDOG_LOAD */
 #define BLW_WDOG_LOAD_MASK          0x0000FFFFu
 
-/* COEF_ADDR and COEF_DATA */
+/* COEF_ADDR and COEF_DATA: taps 0 to 63 of each channel, word channel * 64 + tap;
+   tap 127 - j is the conjugate of tap j and is not loaded */
 #define BLW_COEF_ADDR_ADDRESS_MASK  0x00000FFFu
+#define BLW_COEF_TAPS_STORED        64u
+#define BLW_COEF_WORDS              1536u
+#define BLW_COEF_WORD(c, j)         ((unsigned)(c) * BLW_COEF_TAPS_STORED + (unsigned)(j))
 #define BLW_COEF_ADDR_AUTO_INCREMENT (1u << 31)
 #define BLW_COEF_DATA_RE_SHIFT      0u
 #define BLW_COEF_DATA_RE_MASK       0x0000FFFFu

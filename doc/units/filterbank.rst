@@ -8,13 +8,20 @@ MAC evaluates a 128-tap filter per channel from a SECDED-protected coefficient R
 channels read the 6 kHz stream at stride 4, so their 128 taps span 21 ms, while high
 channels read the full-band stream at stride 1.
 
+The filters are linear phase. Tap 127 - j of every channel is the complex conjugate of
+tap j, so the RAM holds taps 0 to 63 only, and the MAC handles the two taps of a
+conjugate pair in one cycle. It reads both history samples that share the stored tap,
+one on each port of the history RAM, adds them for the real part and subtracts them for
+the imaginary part, and multiplies each by its half of the tap. A channel takes 64
+cycles and a whole pass about 1,540.
+
 The block is split into one module per job:
 
 =====================  ===============================================================
 Module                 Job
 =====================  ===============================================================
 ``blw_fb_tree``        half-band tree, writes all three streams at every sample
-``blw_fb_mac``         pass sequencer, complex MAC, rounding and the output FIFO
+``blw_fb_mac``         pass sequencer, pre-add, complex MAC, rounding and output FIFO
 ``blw_fb_hist``        history RAM ports, arbitration, SECDED encode and decode
 ``blw_fb_coef``        coefficient RAM port, arbitration, SECDED encode and decode
 ``blw_fb_access``      host and scrub ports, scrub write-back
@@ -40,8 +47,13 @@ Port                Type                                       Use
 ``stream_sel_i``    in, ``[NumChannels-1:0][1:0]``             stream of each channel
 ``running_i``       in                                         passes allowed, host refused
 ``init_busy_o``     out                                        RAM sweep in progress
-``evt``             ``blw_event_if.src``                       RAM events and faults
+``pass_busy_o``     out                                        a pass is running
+``events``          ``blw_event_if.src``                       RAM events and faults
 ==================  =========================================  ==========================
+
+``pass_busy_o`` rises in the cycle after the accepted ``compute_tick`` and falls in the
+cycle after the record of channel 23 has been taken. The control unit uses it for the
+overrun rule (see Scheduling and pulse checks in :doc:`../interface`).
 
 Number formats
 --------------
@@ -51,7 +63,9 @@ Quantity                          Format
 ================================  ===========================================================
 Samples, all three streams        18-bit signed, full scale +/-2^17
 Tree taps (``TreeHb``)            18-bit signed Q1.17, 47 taps, 25 of them nonzero
-Band-pass taps                    16-bit signed Q1.15 each for re and im, word ``{im, re}``
+Band-pass taps, stored            16-bit signed Q1.15 each for re and im, word ``{im, re}``
+Pre-added samples                 19-bit signed sum and difference
+Products                          35-bit signed, one real and one imaginary per cycle
 Tree accumulator                  42 bits, cannot overflow
 MAC accumulators                  42 bits each for re and im, cannot overflow
 Results                           30-bit signed re and im (``fb_result_t``)
@@ -76,9 +90,12 @@ filter with its taps dilated by two, so x12 is band-limited below 6 kHz and x6 b
 3 kHz, and both stay at the 24 kHz rate. The tree writes x24[n] in the cycle after the
 sample's ``valid``, then reads the 25 nonzero taps' samples one per cycle for x12, writes
 x12[n], does the same for x6 and writes x6[n] in the 61st cycle after the sample's
-``valid``, when the write index moves on. A sample that arrives during the sweep or while the tree
-still works on the previous one is dropped, which the timing contract never allows (one
-sample per 2,560 cycles).
+``valid``, when the write index moves on. The tree uses port a of the history RAM only
+in cycles in which the MAC does not read, so a sample that arrives during a pass waits
+and is written in the cycles the MAC leaves free (in normal operation none arrives,
+because a pass ends within the slot of its compute tick). A sample that arrives during
+the sweep or while the tree still works on the previous one is dropped, which the timing
+contract never allows (one sample per 2,560 cycles).
 
 The history RAM holds the streams as circular buffers:
 
@@ -94,11 +111,12 @@ Pass
 ----
 
 A pass starts on a ``compute_tick`` while ``running_i`` is high, the sweep has finished
-and no pass is busy. A tick at any other time is ignored, and the checker flags a tick
-that meets a busy pass, because that frame's results are lost. At the start we latch p,
-the index of the newest sample whose three words are all written, and ``stream_sel_i``.
-For channel c = 0 to 23 in order, with s its stream and stride 1, 2 or 4 for 24k, 12k and
-6k (code 3 is read as 24k), the MAC computes:
+and no pass is busy. A tick at any other time starts nothing. A tick that meets a busy
+pass means that pass runs late, and the overrun rule outside the filterbank reports it.
+At the start we latch p, the index of the newest sample whose three words are all
+written, and ``stream_sel_i``. For channel c = 0 to 23 in order, with s its stream and
+stride 1, 2 or 4 for 24k, 12k and 6k (code 3 is read as 24k), the result is the full
+128-tap sum:
 
 .. code-block:: text
 
@@ -107,33 +125,66 @@ For channel c = 0 to 23 in order, with s its stream and stride 1, 2 or 4 for 24k
    re     = sat((acc_re + 2^9) >> 10, 30)
    im     = sat((acc_im + 2^9) >> 10, 30)
 
-where re[c][j] and im[c][j] come from coefficient word c * 128 + j. The record of channel
-c carries ``chan = c``, ``last`` on channel 23 and ``data = {re, im}``. A pass reads the
-newest 128, 255 or 509 samples of a stream, and the one sample that arrives during a
-pass goes to the word after p, which no tap of that pass reads.
+For j from 0 to 63, re[c][j] and im[c][j] come from coefficient word c * 64 + j. For j
+from 64 to 127 the taps are the conjugates of the stored ones, re[c][j] = re[c][127 - j]
+and im[c][j] = -im[c][127 - j]. Note that a stored imaginary part of -32,768 mirrors to
++32,768, one more than a stored tap can hold, and the sum uses that exact value. The
+record of channel c carries ``chan = c``, ``last`` on channel 23 and ``data = {re, im}``.
+A pass reads the newest 128, 255 or 509 samples of a stream, and a sample written during
+a pass goes to the word after p, which no tap of that pass reads.
 
-The MAC issues one coefficient and one history read per cycle, so a pass takes 3,072
-issue cycles plus the pipeline (read, decode, multiply, accumulate, round). The results
-go through a two-entry FIFO, and a channel's first tap is issued only when a FIFO entry
-is reserved for its result. Backpressure on ``ready`` therefore stops the MAC between
-channels and never inside one. With ``ready`` always high the last record is taken
-3,077 cycles after the tick, against the limit of 3,200 (``make test``, unit test
-``filterbank``, which prints the longest pass). A scrub write-back can take one issue cycle
-from the MAC (see below).
+The MAC computes the same sums with the taps paired. Tap j and tap 127 - j meet the
+samples a = x_s[p - stride * j] and b = x_s[p - stride * (127 - j)], and
+
+.. code-block:: text
+
+   re[c][j] * a + re[c][j] * b     = re[c][j] * (a + b)
+   im[c][j] * a - im[c][j] * b     = im[c][j] * (a - b)
+
+so for j = 0 to 63 the MAC adds re[c][j] * (a + b) to ``acc_re`` and im[c][j] * (a - b)
+to ``acc_im``. The sum and the difference take 19 bits, and no step rounds, so the
+accumulators hold exactly the 128-tap sums above and the results are bit for bit the
+same. For example, for a 24k channel with p = 300 the first cycle pairs samples 300
+and 173 with stored tap 0, and the last pairs 237 and 236 with stored tap 63.
+
+Each cycle the MAC reads one coefficient word and two history words, the near tap
+(p - stride * j) on port a and the far tap (p - stride * (127 - j)) on port b. The two
+addresses are never equal. The pipeline has one register stage after each step: RAM
+read, decode, pre-add, multiply, accumulate, and the rounding feeds the output FIFO.
+A pass therefore takes 1,536 issue cycles plus the fill. The results go through a
+two-entry FIFO, and a channel's first tap is issued only when a FIFO entry is reserved
+for its result. Backpressure on ``ready`` therefore stops the MAC between channels and
+never inside one. With ``ready`` always high a record leaves every 64 cycles and the
+last one is taken 1,542 cycles after the tick (``make test-unit``, unit test
+``filterbank``, which prints the longest pass and checks it against 1,592 cycles, the
+share of the latency budget left to the pass in :doc:`../design`). A scrub write-back
+can take one issue cycle from the MAC (see below).
+
+The MAC stalls in any cycle in which the signal ``hold`` inside ``blw_filterbank`` is
+high. In the design that is only the cycle of a scrub write-back. Testbenches force it
+high to make a pass run past its deadline. The pass then simply takes longer, keeps
+``pass_busy_o`` high, ignores compute ticks, and lets the tree write a waiting sample in
+the stalled cycles. Its results still belong to the pointer p it latched, as long as at
+most one sample is written while it runs. That is the case unless the pass is held for
+more than a slot.
 
 Coefficients
 ------------
 
-The committed set (``dv/tests/cases/fb_coefs.hex`` and ``fb_streams.hex``) is designed by
-``scripts/blw_coeffs.py``, which also writes the half-band tables of ``blw_coef_pkg``. The
-24 bands are log-spaced from 250 Hz to 8 kHz. Each filter is a Kaiser-windowed low-pass
-of half the band width, shifted to the band centre. The taps carry a gain of 4, and the
-analytic filter passes half of a real tone. The shift by 10 drops only 10 of the taps' 15
-fraction bits, a further gain of 32, so a real tone of amplitude A at a band centre gives
-a result of magnitude 64 A. A full-scale tone therefore gives about 2^23 (an envelope of
-about 23.0), which leaves 6 bits of headroom in the 30-bit result. We keep these low
-bits because rounding re and im to integers is the largest error of the level chain at
-small outputs. With 30 bits that error stays within the budget down to 73 dB below a
+The committed set (``dv/tests/cases/fb_coefs.hex``, word c * 64 + j for taps 0 to 63,
+and ``fb_streams.hex``) is designed by ``scripts/blw_coeffs.py``, which also writes the
+half-band tables of ``blw_coef_pkg``. The 24 bands are log-spaced from 250 Hz to 8 kHz.
+Each filter is a symmetric Kaiser-windowed low-pass of half the band width, modulated to
+the band centre about n - 63.5, the middle of the filter. That makes tap 127 - j the
+conjugate of tap j. It changes only the phase of the response, by a constant, so every
+filter has a group delay of 63.5 samples of its stream. The script quantizes taps 0 to
+63 and mirrors them for its report. The taps carry a gain of 4, and the analytic filter
+passes half of a real tone. The shift by 10 drops only 10 of the taps' 15 fraction bits,
+a further gain of 32, so a real tone of amplitude A at a band centre gives a result of
+magnitude 64 A. A full-scale tone therefore gives about 2^23 (an envelope of about
+23.0), which leaves 6 bits of headroom in the 30-bit result. We keep these low bits
+because rounding re and im to integers is the largest error of the level chain at small
+outputs. With 30 bits that error stays within the budget down to 73 dB below a
 full-scale tone (see Error budget in :doc:`../design`). Each channel uses the slowest
 stream whose passband holds its band:
 
@@ -168,19 +219,20 @@ Event               When                    Argument
 Faults go into a four-entry queue and always leave before a waiting correction. A
 correction waits in a single slot and is dropped while that slot is full. The event on
 the port stays unchanged until it is taken. A double error on a host or scrub read also
-raises the fault, besides the ``uncorrectable`` flag on that port. If two RAMs report a
-double error in the same cycle, only the coefficient RAM's is queued, and a burst that
-finds the queue full is not logged word by word. The first fault of a burst always gets
-through, so the sticky fault is always set.
+raises the fault, besides the ``uncorrectable`` flag on that port. If two reads report a
+double error in the same cycle, only one is queued (the coefficient RAM first, then port
+b, then port a of the history RAM), and a burst that finds the queue full is not logged
+word by word. The first fault of a burst always gets through, so the sticky fault is
+always set.
 
 Reset and sweep
 ---------------
 
 After the block reset both RAMs are swept with zero codewords, which are valid
 codewords of zero data: the history RAM in 1,024 cycles and, in parallel, the
-coefficient RAM in 3,072 cycles. After a soft datapath reset alone only the history RAM
+coefficient RAM in 1,536 cycles. After a soft datapath reset alone only the history RAM
 is swept and the coefficients stay. ``init_busy_o`` is high during the reset and until
-the sweep has finished, which is 3,072 cycles after the block reset is released and
+the sweep has finished, which is 1,536 cycles after the block reset is released and
 1,024 cycles after a soft reset, counting the cycle of the release. While it is high no
 pass starts, samples are dropped, and host and scrub requests get no grant. A host
 request held across the sweep is granted in the first cycle after it.
@@ -192,33 +244,46 @@ tree, the MAC and the sweep of the history RAM sit on the datapath reset.
 Host port
 ---------
 
-The host port reaches the coefficient RAM only (``host.ram`` is ignored). A request is
-granted in the same cycle (``gnt`` depends on ``req``) unless ``running_i`` is high, a pass
-is busy, the sweep runs, the datapath is in reset, or a scrub write-back takes the RAM.
-A write is done at the grant and has no response. A read returns ``rvalid`` for one cycle,
-two cycles after its grant, with ``rdata`` (the corrected word, ``{im, re}``) and the
-``corrected`` and ``uncorrectable`` flags. Back-to-back requests are granted every cycle.
+The host port reaches the coefficient RAM only (``host.ram`` is ignored), at word
+addresses 0 to 1,535. The control unit refuses higher addresses before they reach the
+port. A request is granted in the same cycle (``gnt`` depends on ``req``) unless
+``running_i`` is high, a pass is busy, the sweep runs, the datapath is in reset, or a
+scrub write-back takes the RAM. A write is done at the grant and has no response. A read
+returns ``rvalid`` for one cycle, two cycles after its grant, with ``rdata`` (the
+corrected word, ``{im, re}``) and the ``corrected`` and ``uncorrectable`` flags.
+Back-to-back requests are granted every cycle.
 
 Scrub port
 ----------
 
 The scrub port takes reads only, of either RAM, one at a time. A read is granted under
 the same conditions as a host read except ``running_i``, so the scrubber runs between
-passes while the block is running. The host wins when both ask for the coefficient RAM
-in one cycle. A history read is also refused in any cycle in which the tree writes the
-same word, and it is granted as soon as that cycle has passed. The answer comes two
-cycles after the grant, with ``rdata`` (the corrected data, a history word
-zero-extended from 18 bits), ``corrected`` and ``uncorrectable``. The next read can be
-granted one cycle after the answer.
+passes while the block is running and never during a pass. The host wins when both ask
+for the coefficient RAM in one cycle. A history read is also refused in any cycle in
+which the tree writes the same word, and it is granted as soon as that cycle has passed.
+The answer comes two cycles after the grant, with ``rdata`` (the corrected data, a
+history word zero-extended from 18 bits), ``corrected`` and ``uncorrectable``. The next
+read can be granted one cycle after the answer.
 
 When the answer reports a single error, we write the corrected word back in the answer
-cycle. The write-back is dropped if another writer (host, sweep or tree) stored to that
-word in the cycle between the read and the write-back, because that word is newer than
-the corrected one. For example, when a read of history word 75 is granted in the cycle
-in which sample n = 331 arrives, the tree writes x24[331] to word 75 in the next cycle,
-and the answer returns the old corrected word without writing it back. A history
-write-back takes port a from the tree for that cycle, and any write-back holds the MAC
-for that cycle, so no other access meets it on the same word.
+cycle, on port b for the history RAM. The write-back is dropped if another writer (host,
+sweep or tree) stored to that word in the cycle between the read and the write-back,
+because that word is newer than the corrected one. A history write-back also takes port
+a from the tree for that cycle, and any write-back holds the MAC for that cycle. Taken
+together, the tree never writes a word in the cycle in which the scrubber reads or
+writes it back, and a tree write between the read and the write-back always cancels
+the write-back. Two examples:
+
+* A read of history word 75 is granted in the cycle in which sample n = 331 arrives.
+  The tree writes x24[331] to word 75 in the next cycle, and the answer returns the old
+  corrected word without writing it back.
+* A read of word 75 is granted one cycle before sample 331 arrives. Its write-back falls
+  in the cycle in which the tree would write x24[331], so the tree waits one cycle and
+  its write lands after the write-back.
+
+The checker of the RAM wrapper (``blw_ram_2p_chk``, with ``WritebackB`` set for the
+history RAM) asserts that no port b write lands on a word that port a wrote in either
+of the two cycles before.
 
 Verification
 ------------
@@ -226,26 +291,34 @@ Verification
 The unit testbench (``dv/tb/filterbank``) runs a schedule written by ``gen.py``, which
 also holds a NumPy bit-true model of the tree and the MAC written from this page. The
 model keeps each stream as a plain array indexed by sample number, independent of the
-RAM layout, and the testbench compares every result of every checked pass bit for
-bit. The schedule covers:
+RAM layout, mirrors the stored taps to 128 and evaluates the full 128-tap sums of the
+Pass section without any pairing, and the testbench compares every result of every
+checked pass bit for bit. The schedule covers:
 
 * power-up from the random contents of the RAM models with no event at all, and a host
   read held across every sweep that must be granted in the first cycle after it
 * the designed coefficients with two tones, random coefficients with random input, and
-  a channel at saturation (all taps -32,768 against a -2^17 input)
-* passes with ``ready`` always high, whose length is checked against 3,200 cycles, and
-  passes with random backpressure including stalls of up to 400 cycles
-* a sample arriving during every pass
+  a channel at saturation (all stored taps -32,768 for re and im against a -2^17 input)
+* passes with ``ready`` always high, whose length is checked against 1,592 cycles and
+  whose records must leave exactly 64 cycles apart, and passes with random backpressure
+  including stalls of up to 400 cycles
+* a sample arriving during most passes
+* two passes held late by forcing ``hold`` for 1,900 cycles: ``pass_busy_o`` must still
+  be high at the deadline (the next slot tick, 1,960 cycles after the compute tick), a
+  second compute tick during the hold must start nothing, the sample that arrives during
+  the hold must be written while the pass is busy, and the 24 results must be exact
 * single-bit flips in each RAM (results unchanged, a correction event naming the word)
   and double-bit flips in each RAM (a fault event naming the word)
 * scrub reads that correct and write back in both RAMs, a host write between a scrub
-  read and its write-back, a scrub read granted one cycle before the tree writes the
-  word (write-back dropped), a scrub read asked for in the tree's write cycle (delayed),
-  and a scrub sweep of every word of both RAMs checked against the model
+  read and its write-back, the scrubber forced onto the tree's address one cycle ahead
+  (write-back dropped), in the tree's write cycle (read delayed) and two cycles ahead
+  (tree write deferred behind the write-back), and a scrub sweep of every word of both
+  RAMs checked against the model
 * a soft datapath reset after a history double error (history cleared, coefficients
   kept), a soft reset in the middle of a pass, and a block reset in mid-traffic (both
   RAMs cleared)
 
 The bound checker ``blw_filterbank_chk`` checks the channel stream handshake, the channel
-order and ``last``, pass starts, the grant conditions and answer timing of both ports,
-the scrub rule against tree writes, and the event handshake.
+order and ``last``, pass starts, that the tree and the write-backs never meet a MAC read,
+the grant conditions and answer timing of both ports, the scrub rule against tree
+writes, and the event handshake. It covers a compute tick that meets a busy pass.

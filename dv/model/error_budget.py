@@ -35,6 +35,12 @@ TAP_GAIN_LOG2 = 2
 MAC_SHIFT = 10
 FB_OUT_BITS = 30
 FB_OUT_FRAC = 0
+COEF_BITS = 16
+TAPS = 128
+STORED_TAPS = TAPS // 2
+PRE_ADD_BITS = SAMPLE_BITS + 1
+PRODUCT_BITS = COEF_BITS + PRE_ADD_BITS
+MAC_ACC_BITS = 42
 FULL_SCALE_ENV = (SAMPLE_BITS - 1) + COEF_FRAC + TAP_GAIN_LOG2 - 1 - MAC_SHIFT
 
 # Checker bounds and targets
@@ -143,6 +149,52 @@ def mac_rounding_db(magnitude):
     return 20.0 * math.log10(magnitude / (magnitude - offset))
 
 
+def mac_headroom():
+    """Largest accumulator magnitude of a channel against the accumulator range.
+
+    Each of the 64 cycles adds a stored tap of at most 2^15 in magnitude times a
+    pre-added pair of at most 2^18 (the sum of two -2^17 samples).
+    """
+    largest = STORED_TAPS * 2**(COEF_BITS - 1) * 2**(SAMPLE_BITS)
+    return largest, 2**(MAC_ACC_BITS - 1) - 1
+
+
+def pre_add_mismatches(trials=4000):
+    """Channels whose paired sum differs from the full 128-tap sum of the mirrored taps.
+
+    Integer arithmetic throughout, on random taps and samples with the extreme values
+    mixed in, among them an imaginary tap of -2^15 whose mirror is +2^15.
+    """
+    rng = np.random.default_rng(3)
+    lo, hi = -(1 << (COEF_BITS - 1)), (1 << (COEF_BITS - 1)) - 1
+    s_lo, s_hi = -(1 << (SAMPLE_BITS - 1)), (1 << (SAMPLE_BITS - 1)) - 1
+    mismatches = 0
+    for trial in range(trials):
+        re = [int(v) for v in rng.integers(lo, hi + 1, STORED_TAPS)]
+        im = [int(v) for v in rng.integers(lo, hi + 1, STORED_TAPS)]
+        x = [int(v) for v in rng.integers(s_lo, s_hi + 1, TAPS)]
+        if trial % 4 == 0:
+            re = [lo] * STORED_TAPS
+            im = [lo] * STORED_TAPS
+            x = [s_lo if n % 2 else s_hi for n in range(TAPS)] if trial % 8 else [s_lo] * TAPS
+        full_re = full_im = 0
+        for n in range(TAPS):
+            j = n if n < STORED_TAPS else TAPS - 1 - n
+            sign = 1 if n < STORED_TAPS else -1
+            full_re += re[j] * x[n]
+            full_im += sign * im[j] * x[n]
+        pair_re = pair_im = 0
+        for j in range(STORED_TAPS):
+            near, far = x[j], x[TAPS - 1 - j]
+            total, diff = near + far, near - far
+            assert -(1 << (PRE_ADD_BITS - 1)) <= total < (1 << (PRE_ADD_BITS - 1))
+            assert -(1 << (PRE_ADD_BITS - 1)) <= diff < (1 << (PRE_ADD_BITS - 1))
+            pair_re += re[j] * total
+            pair_im += im[j] * diff
+        mismatches += (pair_re != full_re) or (pair_im != full_im)
+    return mismatches, trials
+
+
 def main():
     amplification = 1.0 + 2.0 * NR_SLOPE_BOUND
     steps_per_log2 = SLOPE_BOUND * DB_PER_LOG2
@@ -225,7 +277,22 @@ def main():
         print("so a %.0f dB input range needs a full-scale tone at envelope %.2f or more (have %.1f)"
               % (INPUT_RANGE_DB, needed, FULL_SCALE_ENV))
 
-    passed = log_total <= budget and range_ok and envelope_ok
+    # Filterbank MAC: conjugate taps paired by a pre-add, which must not round
+    largest, acc_max = mac_headroom()
+    headroom_ok = largest <= acc_max
+    mismatches, trials = pre_add_mismatches()
+    print()
+    print("filterbank MAC: %d stored taps per channel, pre-add %d bits, products %d bits"
+          % (STORED_TAPS, PRE_ADD_BITS, PRODUCT_BITS))
+    print("largest channel sum 2^%.0f against the %d-bit accumulator's 2^%d (%s)"
+          % (math.log2(largest), MAC_ACC_BITS, MAC_ACC_BITS - 1,
+             "fits" if headroom_ok else "overflows"))
+    print("paired sums against the full 128-tap sums of the mirrored taps: %d of %d channels"
+          " differ, so the pre-add adds no error to the budget" % (mismatches, trials)
+          if mismatches == 0 else
+          "paired sums against the full 128-tap sums: %d of %d channels differ" % (mismatches, trials))
+
+    passed = log_total <= budget and range_ok and envelope_ok and headroom_ok and mismatches == 0
     print()
     print("RESULT: PASS" if passed else "RESULT: FAIL")
     return 0 if passed else 1
