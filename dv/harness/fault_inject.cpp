@@ -11,8 +11,7 @@ extern "C" void flip_bit(int addr, int bit) __attribute__((weak));
 
 namespace blw {
 
-const RamScope kCoefRamLow = {"coefficient RAM, words 0..2047", "TOP.blw_top.u_filterbank.u_coef.u_ram.g_macro_3k.u_low", 2048, 64};
-const RamScope kCoefRamHigh = {"coefficient RAM, words 2048..3071", "TOP.blw_top.u_filterbank.u_coef.u_ram.g_macro_3k.u_high", 1024, 64};
+const RamScope kCoefRam = {"coefficient RAM", "TOP.blw_top.u_filterbank.u_coef.u_ram.g_macro_2k.u_macro", 1536, 64};
 const RamScope kHistRam = {"history RAM", "TOP.blw_top.u_filterbank.u_hist.u_ram.g_macro_1k.u_macro", 1024, 32};
 
 namespace {

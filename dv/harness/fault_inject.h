@@ -14,8 +14,7 @@ struct RamScope {
   int bits;
 };
 
-extern const RamScope kCoefRamLow;
-extern const RamScope kCoefRamHigh;
+extern const RamScope kCoefRam;
 extern const RamScope kHistRam;
 
 // Returns false with a reason when the scope, the export or the register is missing

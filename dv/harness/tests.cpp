@@ -699,9 +699,9 @@ int test_faults(Harness& h) {
   bool injected = true;
   for (int word = 0; word < 1024 && injected; word += 3) {
     injected = flip_ram_bit(kHistRam, word, word % 24, reason);
-    if (injected && word < 1024) injected = flip_ram_bit(kCoefRamLow, word, word % 39, reason);
+    if (injected) injected = flip_ram_bit(kCoefRam, word, word % 39, reason);
   }
-  if (injected) injected = flip_ram_bit(kCoefRamHigh, 17, 3, reason);
+  if (injected) injected = flip_ram_bit(kCoefRam, 1535, 3, reason);
   h.expect(injected, "single-bit injection: " + (injected ? std::string("done") : reason));
   if (!injected) return 1;
   h.run_slots(200);

@@ -8,6 +8,7 @@ import sys
 import numpy as np
 
 TAPS = 128
+STORED_TAPS = TAPS // 2
 # samples at 2^17 per full scale, taps at 2^15, the MAC shifts right by 10
 RESULT_SCALE = 2.0 ** 22
 SETTLE_SAMPLES = 2048
@@ -97,7 +98,9 @@ def main():
         return 1
 
     mapping = decode_map(words)
-    taps = (coefs[:, 0] + 1j * coefs[:, 1]) / 32768.0
+    # taps 0 to 63 of each channel were recorded; tap 127 - j is the conjugate of tap j
+    stored = ((coefs[:, 0] + 1j * coefs[:, 1]) / 32768.0).reshape(24, STORED_TAPS)
+    taps = np.concatenate([stored, np.conj(stored[:, ::-1])], axis=1).reshape(-1)
     by_electrode = {}
     for chan, ch in enumerate(mapping["channels"]):
         if ch["enable"]:
