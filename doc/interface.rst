@@ -627,8 +627,11 @@ Map commit and swap
 
 The host writes the staging bank through ``MAP_STAGING`` and then writes ``0x434D4954``
 to ``MAP_COMMIT``. The checker runs (``CHECK_BUSY`` reads 1) and ends by setting
-``IRQ_STATUS.MAP_DONE`` and logging ``MapAccepted`` or ``MapRejected``. A rejected map
-changes nothing else. An accepted map makes the swap pending:
+``IRQ_STATUS.MAP_DONE`` and logging ``MapAccepted`` or ``MapRejected``. The check
+takes the same time for every map: its verdict comes in the 649th cycle after the cycle
+in which the ``MAP_COMMIT`` write completes (``pready_o`` high). A rejected map changes
+nothing else. An accepted map makes the swap pending from the next cycle, so the swap
+takes the first compute tick that comes 650 or more cycles after the write:
 
 1. At the next compute tick the compute side switches to the new bank. Units that work
    on list k read the new map from the cycle after that tick. The old bank now only
