@@ -233,6 +233,27 @@ module blw_scheduler_formal
     stim_bank_q <= stim_bank;
   end
 
+  // A pass has started with a map since the last reset and mute rise
+  logic mute_q;
+  logic watch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mute_q  <= 1'b0;
+      watch_q <= 1'b0;
+    end else begin
+      mute_q <= mute_i;
+      if (mute_i && !mute_q) begin
+        watch_q <= 1'b0;
+      end else if (compute_tick_q && pass_busy_i && compute_valid_i) begin
+        watch_q <= 1'b1;
+      end
+    end
+  end
+
+  logic overrun;
+  assign overrun = u_scheduler.overrun_event;
+
   // Properties
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
@@ -242,6 +263,7 @@ module blw_scheduler_formal
       electrode_once_a : assert (!(slot.stim && !playout_tick_i) || !used_q[slot.electrode]);
       poisoned_silent_a : assert (!(slot.stim && stim_poisoned));
       late_silent_a : assert (!(slot.stim && stim_late));
+      overrun_watched_a : assert (!overrun || watch_q);
       bank_view_a : assert (!slot.stim || (view_valid && view_bank == stim_bank));
     end
     if (rst_ni && live_q) begin
@@ -252,6 +274,7 @@ module blw_scheduler_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
       stim_c : cover (slot.stim && !slot.first_slot && used_q != '0);
+      overrun_c : cover (overrun);
       swap_stim_c :
       cover (slot.stim && playout_tick_i && frame_bank_q != fill_bank_q && frame_poisoned_q);
     end
