@@ -1,7 +1,8 @@
 // RAM scrubber: walks the coefficient RAM and then the history RAM through the scrub port.
-// Each word is read after a programmable gap. A corrected read is written back with
-// the corrected data, and the responder drops that write if the word changed since the
-// read. A double error is reported as a fault with its RAM and address.
+// Each word is read after a programmable gap. The responder writes a corrected word
+// back by itself in the answer cycle, unless the word changed since the read, so the
+// scrubber only counts the correction and moves on. A double error is reported as a
+// fault with its RAM and address.
 
 module blw_scrubber
   import blw_pkg::*;
@@ -35,7 +36,6 @@ module blw_scrubber
     StGap,
     StRead,
     StWait,
-    StWrite,
     StNext
   } state_e;
 
@@ -43,7 +43,6 @@ module blw_scrubber
   logic [15:0] gap_q;
   ram_id_e ram_q;
   logic [CoefAddrW-1:0] addr_q;
-  logic [CoefDataW-1:0] data_q;
   logic [15:0] corrected_count_q;
   logic [15:0] sweep_count_q;
   logic corrected_q;
@@ -55,7 +54,6 @@ module blw_scrubber
       gap_q             <= '0;
       ram_q             <= RamCoef;
       addr_q            <= '0;
-      data_q            <= '0;
       corrected_count_q <= '0;
       sweep_count_q     <= '0;
       corrected_q       <= 1'b0;
@@ -87,25 +85,15 @@ module blw_scrubber
 
           StWait: begin
             if (rvalid_i) begin
-              data_q <= rdata_i;
+              state_q <= StNext;
               if (uncorrectable_i) begin
                 double_q <= 1'b1;
-                state_q  <= StNext;
               end else if (corrected_i) begin
                 corrected_q <= 1'b1;
                 if (corrected_count_q != '1) begin
                   corrected_count_q <= corrected_count_q + 1'b1;
                 end
-                state_q <= StWrite;
-              end else begin
-                state_q <= StNext;
               end
-            end
-          end
-
-          StWrite: begin
-            if (gnt_i) begin
-              state_q <= StNext;
             end
           end
 
@@ -130,15 +118,19 @@ module blw_scrubber
     end
   end
 
-  assign req_o             = (state_q == StRead) || (state_q == StWrite);
-  assign we_o              = (state_q == StWrite);
+  // Reads only; the write-back belongs to the responder
+  assign req_o             = (state_q == StRead);
+  assign we_o              = 1'b0;
   assign ram_o             = ram_q;
   assign addr_o            = addr_q;
-  assign wdata_o           = data_q;
+  assign wdata_o           = '0;
   assign corrected_count_o = corrected_count_q;
   assign sweep_count_o     = sweep_count_q;
   assign corrected_o       = corrected_q;
   assign double_o          = double_q;
   assign location_o        = {ram_q, {(EventArgW - CoefAddrW - 2) {1'b0}}, addr_q};
+
+  logic unused_rdata;
+  assign unused_rdata = ^rdata_i;
 
 endmodule
