@@ -232,15 +232,15 @@ Step                                                   Budget       Reached by p
 Last rear PDM bit sampled                              L = 259      259
 Decimators (CIC, two half-band stages)                              356 (decimator unit
                                                                     test), delivered 364
-Beamformer and AGC                                                  443
+Beamformer and AGC                                                  443 (fixed latencies
+                                                                    of 67 and 12 cycles)
 Half-band tree, three history writes                                505
 Sum of the audio steps, from L                         under 400    246 cycles
 Compute tick                                                        600
-Filterbank pass, 24 channels by 64 coefficient pairs   1,536 plus
-with pre-add                                           fill
-Envelope, noise reduction and both loudness paths of   under 300
-the last channel, selection, list complete
-List complete, from the compute tick                                2,261 (1,661 cycles)
+Filterbank pass, 24 channels by 64 coefficient pairs   1,536 plus   2,142 (1,542 cycles,
+with pre-add, last result taken                        fill         filterbank unit test)
+Envelope, noise reduction and both loudness paths of   under 300    2,261 (119 cycles
+the last channel, selection, list complete                          after the last result)
 Playout boundary (slot tick)                                        2,560
 First frame starts                                                  2,568, D = 2,309
 =====================================================  ===========  =====================
