@@ -737,7 +737,7 @@ to the start of the list's first frame is
     D = 2,560 - 259 + 8 = 2,309 cycles (37.6 us),
 
 counted from the clock edge that ends phase 259 to the clock edge that ends phase 8 of
-the next slot. The specification allows at most 2,400 cycles.
+the next slot. D must not exceed 2,400 cycles.
 
 ``TIMESTAMP`` and ``FRAME_COUNT`` increment on the clock edge that ends the slot tick or
 compute tick. Both run on through a soft datapath reset, and so do the compute ticks and
