@@ -10,6 +10,7 @@
 #include "blw_chain.h"
 #include "blw_crc.h"
 #include "fault_inject.h"
+#include "probe.h"
 
 namespace blw {
 
@@ -399,133 +400,561 @@ int test_rate_24k(Harness& h) {
   return 0;
 }
 
-// The compute tick is not visible at the ports, so latency is taken from the slot grid and the
-// specified playout delay of two slots: a sample that arrives just after compute tick k waits F - 1 slots
-int test_latency(Harness& h) {
-  struct Case {
-    const char* name;
-    MapSpec spec;
-  };
-  std::vector<Case> cases = {{"6-channel CIS, F = 6", cis_spec(6, 6)},
-                             {"24-channel CIS, F = 24", cis_spec(24, 24)},
-                             {"8-of-20, F = 8", nofm_spec(8, 20, 8)}};
-  int index = 0;
-  for (auto& entry : cases) {
-    const MapDesc map = make_map(entry.spec);
-    if (index > 0) {
-      h.scoreboard.forget_maps();
-      h.safety.maps.clear();
-      h.safety.map_cycles.clear();
+namespace {
+
+// Timebase figures: the slot phase whose PDM line level is the last bit of a 24 kHz sample, the
+// compute tick, and the limit on D, from that bit to the start of the list's first frame
+constexpr int kLastBitPhase = 259;
+constexpr int kComputePhase = 600;
+constexpr double kBitToFrameLimit = 2400.0;
+
+// Decimators and band-pass filters as the specification gives them
+constexpr int kPdmPeriod = 20;
+constexpr int kCicOrder = 4;
+constexpr int kCicRate = 32;
+constexpr int kBandTaps = 128;
+constexpr int kStoredTaps = 64;
+constexpr double kStepAmplitude = 0.3;
+
+// The testbench's second-order modulator passes a step with a group delay of one PDM period
+// (signal transfer 0.25 / (1 - 1.25 z^-1 + 0.5 z^-2)). It lies before the port, so it is taken off too.
+constexpr double kMicDelayCycles = kPdmPeriod;
+
+// A table of the generated coefficient package, which the specification names as the decimators' taps
+bool read_tap_table(const std::string& name, std::vector<long>& taps, std::string& reason) {
+  std::string path = __FILE__;
+  const size_t cut = path.rfind("dv/harness/");
+  if (cut == std::string::npos) {
+    reason = "source tree not found from " + path;
+    return false;
+  }
+  path = path.substr(0, cut) + "rtl/pkg/blw_coef_pkg.sv";
+  std::ifstream file(path);
+  if (!file) {
+    reason = "cannot read " + path;
+    return false;
+  }
+  taps.clear();
+  std::string line;
+  bool inside = false;
+  while (std::getline(file, line)) {
+    if (!inside) {
+      inside = line.find(" " + name + "[") != std::string::npos && line.find("'{") != std::string::npos;
+      continue;
     }
-    const size_t first_group = h.scoreboard.history().size();
-    if (!bring_up(h, map)) return 1;
-    h.run_slots(20L * map.frame_slots);
-    int worst = 0;
-    long groups = 0;
-    const auto& history = h.scoreboard.history();
-    for (size_t g = first_group; g < history.size(); ++g) {
-      int last = -1;
-      for (size_t i = 0; i < history[g].frames.size(); ++i)
-        if (history[g].frames[i].kind() == kFrameStim) last = static_cast<int>(i);
-      if (last < 0) continue;
-      ++groups;
-      worst = std::max(worst, last + map.frame_slots + 1);
+    if (line.find("};") != std::string::npos) break;
+    const size_t mark = line.find("'sd");
+    if (mark == std::string::npos) {
+      reason = "unparsed line in " + name + ": " + line;
+      return false;
     }
-    std::printf("latency: %s, worst case %d slots against 2F = %d, over %ld frames\n", entry.name, worst,
-                2 * map.frame_slots, groups);
-    h.expect(groups >= 10, std::string(entry.name) + ": at least 10 frames measured");
-    h.expect(worst <= 2 * map.frame_slots, std::string(entry.name) + ": worst case within two frames");
-    ++index;
+    const long magnitude = std::stol(line.substr(mark + 3));
+    taps.push_back(line.find('-') < mark ? -magnitude : magnitude);
+  }
+  if (taps.empty()) reason = "table " + name + " not found in " + path;
+  return !taps.empty();
+}
+
+bool symmetric(const std::vector<long>& taps) {
+  for (size_t k = 0; k < taps.size(); ++k)
+    if (taps[k] != taps[taps.size() - 1 - k]) return false;
+  return true;
+}
+
+// group delay of a symmetric filter in samples, its centre of mass
+double centroid(const std::vector<long>& taps) {
+  double moment = 0.0;
+  double sum = 0.0;
+  for (size_t k = 0; k < taps.size(); ++k) {
+    moment += static_cast<double>(k) * static_cast<double>(taps[k]);
+    sum += static_cast<double>(taps[k]);
+  }
+  return moment / sum;
+}
+
+struct SpecDelays {
+  double decimator_cycles = 0.0;
+  double decimator_span_cycles = 0.0;
+  std::array<double, 3> tree_samples{};
+  double band_samples = 0.0;
+};
+
+// The two middle taps at one half: a linear-phase low-pass that passes the step at unit gain
+std::vector<long> step_taps() {
+  std::vector<long> taps(kBandTaps, 0);
+  taps[kBandTaps / 2 - 1] = 16384;
+  taps[kBandTaps / 2] = 16384;
+  return taps;
+}
+
+// Coefficient words of every channel, channel * 64 + tap with taps 0 to 63 stored
+std::vector<uint32_t> step_coefficients() {
+  const std::vector<long> taps = step_taps();
+  std::vector<uint32_t> words;
+  for (int c = 0; c < kNumChannels; ++c)
+    for (int j = 0; j < kStoredTaps; ++j) words.push_back(static_cast<uint32_t>(taps[j]) & 0xFFFFu);
+  return words;
+}
+
+bool spec_delays(Harness& h, SpecDelays& delays) {
+  std::vector<long> first;
+  std::vector<long> second;
+  std::vector<long> tree;
+  std::string reason;
+  const bool read = read_tap_table("DecHb1", first, reason) && read_tap_table("DecHb2", second, reason) &&
+                    read_tap_table("TreeHb", tree, reason);
+  h.expect(read, "decimator and tree taps read from the coefficient package" + (read ? std::string() : ": " + reason));
+  if (!read) return false;
+  const std::vector<long> band = step_taps();
+  const bool linear = symmetric(first) && symmetric(second) && symmetric(tree) && symmetric(band);
+  h.expect(linear, "every filter in the chain is symmetric, so its group delay is constant");
+
+  // CIC at the PDM rate, the first half-band at 96 kHz and the second at 48 kHz
+  const double cic_bits = kCicOrder * (kCicRate - 1) / 2.0;
+  delays.decimator_cycles = kMicDelayCycles + cic_bits * kPdmPeriod + centroid(first) * kSlotCycles / 4.0 +
+                            centroid(second) * kSlotCycles / 2.0;
+  delays.decimator_span_cycles = delays.decimator_cycles;
+  // the 6 kHz stream runs the same filter again with its taps dilated by two
+  delays.tree_samples = {0.0, centroid(tree), 3.0 * centroid(tree)};
+  delays.band_samples = centroid(band);
+  std::printf("group delays from the specification's taps: microphone model %.0f cycles, decimator %.0f cycles (%.4f slots "
+              "with the microphone), tree %.1f and %.1f samples, band-pass %.1f samples times the stride\n",
+              kMicDelayCycles, delays.decimator_cycles - kMicDelayCycles, delays.decimator_cycles / kSlotCycles,
+              delays.tree_samples[1], delays.tree_samples[2], delays.band_samples);
+  return linear;
+}
+
+struct LatencyChannel {
+  int chan = 0;
+  int electrode = 0;
+  int position = -1;
+  int stream = 0;
+  int divider = 1;
+  double delay_cycles = 0.0;
+  double span_cycles = 0.0;
+  double threshold = 0.0;
+  double settled = 0.0;
+  double bound_cycles = 0.0;
+  uint64_t quiet_from = 0;
+  double worst_cycles = -1.0e18;
+  long responses = 0;
+};
+
+struct LatencySetup {
+  std::string test;
+  std::string name;
+  MapDesc map;
+  int pulses = 0;
+  bool nofm = false;
+  std::vector<LatencyChannel> channels;
+  int onsets = 0;
+  double d_upper = -1.0;
+  double d_lower = -1.0;
+  int resolution = 0;
+  double offset_low = 0.0;
+  double offset_high = 0.0;
+  uint64_t silent_since = 0;
+};
+
+int high_level(const LatencyChannel& channel) { return static_cast<int>(std::floor(channel.threshold)) + 1; }
+
+// Every enabled channel with its delays, thresholds and bound. The window runs from about a quarter
+// to 1.25 times the step, a level step is 0.07 dB, and the window is moved by a fraction of a step so
+// that half the step falls exactly halfway between two levels. The level rounds half up, so the first
+// level above that point is reached exactly when the envelope passes half the step.
+LatencySetup latency_setup(const std::string& test, const std::string& name, MapSpec spec, const SpecDelays& delays,
+                           const std::vector<int>& streams) {
+  spec.env_alpha = 65535;
+  spec.t_level = 20;
+  spec.c_level = 220;
+  spec.win_base_dbfs = 20.0 * std::log10(kStepAmplitude / 4.0);
+  spec.win_width_db = 20.0 * std::log10(5.0);
+  const double half_log2 = kFullScaleLog2 + std::log2(kStepAmplitude / 2.0);
+  MapDesc trial = make_map(spec);
+  const double level = level_double(trial, derive(trial), 0, half_log2);
+  spec.win_base_dbfs += (level - std::floor(level) - 0.5) / (spec.c_level - spec.t_level) * spec.win_width_db;
+  LatencySetup setup;
+  setup.test = test;
+  setup.name = name;
+  setup.map = make_map(spec);
+  const MapDerived derived = derive(setup.map);
+  setup.pulses = derived.pulses_per_frame;
+  setup.nofm = setup.map.strategy == kNofM;
+  const int frame_slots = setup.map.frame_slots;
+  for (int c = 0; c < kNumChannels; ++c) {
+    const ChanDesc& desc = setup.map.chan[c];
+    if (!desc.enable) continue;
+    LatencyChannel channel;
+    channel.chan = c;
+    channel.electrode = desc.electrode;
+    channel.stream = streams.empty() ? 0 : streams[c];
+    channel.divider = divider(desc);
+    if (!setup.nofm)
+      for (size_t i = 0; i < derived.order_chan.size(); ++i)
+        if (derived.order_chan[i] == c) channel.position = static_cast<int>(i);
+    const double stride = static_cast<double>(1 << channel.stream);
+    channel.delay_cycles = delays.decimator_cycles +
+                           (delays.tree_samples[channel.stream] + delays.band_samples * stride) * kSlotCycles;
+    channel.span_cycles = delays.decimator_span_cycles + (delays.tree_samples[channel.stream] + 0.5 * stride) * kSlotCycles;
+    channel.threshold = level_double(setup.map, derived, c, half_log2);
+    channel.settled = level_double(setup.map, derived, c, kFullScaleLog2 + std::log2(kStepAmplitude));
+    // the two-frame target holds for divider 1, a slower channel has its own bound
+    channel.bound_cycles = channel.divider == 1
+                               ? 2.0 * frame_slots * kSlotCycles
+                               : static_cast<double>(channel.divider * frame_slots + setup.pulses - 1) * kSlotCycles +
+                                     kBitToFrameLimit;
+    setup.channels.push_back(channel);
+  }
+  return setup;
+}
+
+// Start of the list that a frame belongs to: the last frame with first_slot at or before it
+uint64_t list_start(const Harness& h, uint64_t frame_cycle) {
+  for (auto it = h.frames.rbegin(); it != h.frames.rend(); ++it)
+    if (it->start_cycle <= frame_cycle && it->first_slot()) return it->start_cycle;
+  return 0;
+}
+
+// Start of a recent list that carries the channel: any list for divider 1, else one where it pulsed
+uint64_t reference_list(const Harness& h, const LatencyChannel& channel) {
+  for (auto it = h.frames.rbegin(); it != h.frames.rend(); ++it) {
+    if (channel.divider == 1 && it->first_slot()) return it->start_cycle;
+    if (channel.divider > 1 && it->kind() == kFrameStim && it->electrode() == channel.electrode)
+      return list_start(h, it->start_cycle);
   }
   return 0;
 }
 
-// Latency from the ports: a step on both microphones at a random phase of the frame, every filter tap but
-// tap 0 zero, so the only group delay left is the decimator's, which the front-end specification fixes
-int test_latency_onset(Harness& h) {
-  // fourth-order CIC at rate 32, then half-bands of 19 taps at 96 kHz and 63 taps at 48 kHz
-  const double decimator_delay_slots = (4.0 * 31.0 / 2.0) / 128.0 + 9.0 / 4.0 + 31.0 / 2.0;
-  std::vector<uint32_t> words(24 * 128, 0);
-  for (int c = 0; c < 24; ++c) words[c * 128] = 32767;
+struct OnsetResult {
+  bool complete = false;
+  std::map<int, uint64_t> first_high;
+  std::map<int, uint64_t> list;
+};
 
-  struct Case {
-    const char* name;
-    MapSpec spec;
-  };
-  std::vector<Case> cases = {{"6-channel CIS, F = 6", cis_spec(6, 6)},
-                             {"24-channel CIS, F = 24", cis_spec(24, 24)},
-                             {"8-of-20, F = 8", nofm_spec(8, 20, 8)}};
-  h.boot();
-  h.load_coefficients(words, {});
-  h.start_run();
-  std::mt19937 random(h.options.seed + 11u);
-  bool first = true;
-  for (auto& entry : cases) {
-    entry.spec.env_alpha = 65535;
-    // the level threshold sits at half the step, where the decimator's linear-phase rise crosses it
-    entry.spec.win_base_dbfs = 20.0 * std::log10(0.15) - 10.0;
-    entry.spec.win_width_db = 20.0;
-    const MapDesc map = make_map(entry.spec);
-    h.pdm.source.kind = Source::kSilence;
-    h.commit(map);
-    if (first) h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
-    first = false;
-    h.run_slots(4L * map.frame_slots + 40);
+// The earliest onset at which every channel still sees silence before its own delayed onset
+uint64_t ready_cycle(const Harness& h, const LatencySetup& setup) {
+  uint64_t ready = h.cycle + kSlotCycles;
+  for (auto& channel : setup.channels) {
+    const double lead = static_cast<double>((channel.divider * setup.map.frame_slots + 2) * kSlotCycles);
+    const double earliest = static_cast<double>(channel.quiet_from) - channel.delay_cycles + lead;
+    if (earliest > static_cast<double>(ready)) ready = static_cast<uint64_t>(std::ceil(earliest));
+  }
+  return ready;
+}
 
-    // eight onsets across the frame, then four around the worst of them
-    const int middle = (map.elec[map.chan[0].electrode].t_level + map.elec[map.chan[0].electrode].c_level) / 2;
-    double worst = 0.0;
-    double worst_offset = 0.0;
-    int measured = 0;
-    int onsets = 0;
-    auto measure = [&](double offset) {
-      ++onsets;
-      h.pdm.source.kind = Source::kSilence;
-      h.pdm.source.onset_seconds = -1.0;
-      h.run_slots(map.frame_slots + 24);
-      // start each onset from the same point of the frame grid, the last boundary seen
-      uint64_t boundary = 0;
-      for (auto it = h.frames.rbegin(); it != h.frames.rend(); ++it)
-        if (it->first_slot()) {
-          boundary = it->start_cycle;
-          break;
-        }
-      const uint64_t onset = boundary + static_cast<uint64_t>((map.frame_slots + offset) * kSlotCycles);
-      h.run_until([&] { return h.cycle >= onset; }, 2ull * map.frame_slots * kSlotCycles);
-      h.pdm.source.kind = Source::kDc;
-      h.pdm.source.amplitude = 0.3;
-      h.pdm.source.onset_seconds = static_cast<double>(onset) / kClockHz;
-      h.run_slots(2L * map.frame_slots + 24);
-      std::map<int, uint64_t> first_high;
-      for (auto& frame : h.frames)
-        if (frame.start_cycle >= onset && frame.kind() == kFrameStim && frame.level() > middle &&
-            !first_high.count(frame.electrode()))
-          first_high[frame.electrode()] = frame.start_cycle;
-      if (static_cast<int>(first_high.size()) < derive(map).pulses_per_frame) return;
-      ++measured;
-      for (auto& entry_high : first_high) {
-        const double latency = static_cast<double>(entry_high.second - onset) / kSlotCycles - decimator_delay_slots;
-        if (latency > worst) {
-          worst = latency;
-          worst_offset = offset;
-        }
+// One step on both microphones at cycle onset, held until every channel has answered within its bound
+// and has settled, then silence. Each channel is timed from onset plus its own group delays.
+OnsetResult run_onset(Harness& h, LatencySetup& setup, uint64_t onset) {
+  OnsetResult result;
+  double hold = 0.0;
+  double collect = 0.0;
+  for (auto& channel : setup.channels) {
+    const double settle = static_cast<double>((channel.divider * setup.map.frame_slots + 2) * kSlotCycles);
+    hold = std::max(hold, channel.bound_cycles + 2.0 * kSlotCycles + channel.span_cycles + settle);
+  }
+  const uint64_t off = onset + static_cast<uint64_t>(hold);
+  for (auto& channel : setup.channels)
+    collect = std::max(collect, static_cast<double>(off) + channel.delay_cycles - channel.span_cycles);
+
+  h.pdm.source.kind = Source::kDc;
+  h.pdm.source.amplitude = kStepAmplitude;
+  h.pdm.source.onset_seconds = static_cast<double>(onset) / kClockHz;
+  h.run_until([&] { return h.cycle >= off; }, off - h.cycle + 1);
+  h.pdm.source.kind = Source::kSilence;
+  h.pdm.source.onset_seconds = -1.0;
+  setup.silent_since = h.cycle;
+  const uint64_t collect_cycle = static_cast<uint64_t>(collect) + 1;
+  h.run_until([&] { return h.cycle >= collect_cycle; }, collect_cycle - h.cycle + 1);
+  ++setup.onsets;
+
+  int answered = 0;
+  bool problem = false;
+  for (auto& channel : setup.channels) {
+    const double arrival = static_cast<double>(onset) + channel.delay_cycles;
+    const double settled_until = static_cast<double>(off) + channel.delay_cycles - channel.span_cycles;
+    const int high = high_level(channel);
+    long quiet_pulses = 0;
+    bool early_high = false;
+    uint64_t first_high = 0;
+    int settled_level = -1;
+    for (auto& frame : h.frames) {
+      if (frame.kind() != kFrameStim || frame.electrode() != channel.electrode || frame.start_cycle < channel.quiet_from) continue;
+      const double start = static_cast<double>(frame.start_cycle);
+      if (start < arrival) {
+        ++quiet_pulses;
+        early_high |= frame.level() >= high;
+      } else if (start < settled_until) {
+        if (!first_high && frame.level() >= high) first_high = frame.start_cycle;
+        settled_level = frame.level();
       }
-    };
-    for (int k = 0; k < 8; ++k) measure((k + std::uniform_real_distribution<double>(0.0, 1.0)(random)) * map.frame_slots / 8.0);
-    const double coarse = worst_offset;
-    for (int k = 0; k < 4; ++k) {
-      double offset = coarse + (k - 1.5) * map.frame_slots / 32.0;
-      if (offset < 0.0) offset += map.frame_slots;
-      measure(offset);
     }
-    std::printf("latency_onset: %s, worst case %.1f slots beyond the decimator delay against 2F = %d, %d onsets\n",
-                entry.name, worst, 2 * map.frame_slots, measured);
-    h.expect(measured == onsets, std::string(entry.name) + ": every onset reached every electrode");
-    h.pdm.source.onset_seconds = -1.0;
-    h.expect(worst <= 2.0 * map.frame_slots, std::string(entry.name) + ": worst case within two frames");
+    // a list plays up to the channel's bound after its samples, so the silence shows that much later
+    channel.quiet_from =
+        static_cast<uint64_t>(static_cast<double>(off) + channel.delay_cycles + channel.span_cycles + channel.bound_cycles) + 1;
+    if (setup.nofm && !first_high && !early_high) continue;
+
+    const std::string label = setup.test + ": " + setup.name + ", electrode " + std::to_string(channel.electrode);
+    if (early_high || (!setup.nofm && quiet_pulses == 0)) {
+      h.expect(false, label + ": quiet before its onset (" + std::to_string(quiet_pulses) + " pulses, one at or above " +
+                          std::to_string(high) + ")");
+      problem = true;
+      continue;
+    }
+    if (!first_high) {
+      h.expect(false, label + ": a pulse at or above level " + std::to_string(high) + " within " +
+                          std::to_string(channel.bound_cycles / kSlotCycles) + " slots of its onset");
+      problem = true;
+      continue;
+    }
+    if (std::abs(settled_level - channel.settled) > 2.0) {
+      char text[160];
+      std::snprintf(text, sizeof text, ": the whole step settles at level %d against %.1f from the chain, so the "
+                    "threshold does not sit at half the step", settled_level, channel.settled);
+      h.expect(false, label + text);
+      problem = true;
+      continue;
+    }
+    const double latency = static_cast<double>(first_high) - arrival;
+    channel.worst_cycles = std::max(channel.worst_cycles, latency);
+    ++channel.responses;
+    ++answered;
+    result.first_high[channel.chan] = first_high;
+    result.list[channel.chan] = list_start(h, first_high);
+  }
+  if (setup.nofm && !problem && answered != setup.pulses) {
+    h.expect(false, setup.test + ": " + setup.name + ": " + std::to_string(answered) + " electrodes answered the step, P = " +
+                        std::to_string(setup.pulses));
+    problem = true;
+  }
+  result.complete = !problem;
+  return result;
+}
+
+struct AimResult {
+  int landed = -1;
+  double arrival = 0.0;
+  uint64_t target = 0;
+  uint64_t list = 0;
+};
+
+// An onset placed so that the aimed channel's delayed onset falls offset cycles after the last PDM bit
+// of the newest sample of a list that carries it. landed is 0 when that list answered, 1 when the next
+// one that carries the channel did.
+AimResult aim_onset(Harness& h, LatencySetup& setup, const LatencyChannel& aim, double offset) {
+  AimResult aimed;
+  const uint64_t period = static_cast<uint64_t>(aim.divider * setup.map.frame_slots) * kSlotCycles;
+  uint64_t target = reference_list(h, aim);
+  if (!target) {
+    h.expect(false, setup.test + ": " + setup.name + ": a list that carries electrode " + std::to_string(aim.electrode));
+    return aimed;
+  }
+  const uint64_t ready = ready_cycle(h, setup);
+  const double last_bit_to_list = static_cast<double>(kSlotCycles + kFrameStartPhase - kLastBitPhase);
+  auto onset_for = [&](uint64_t list) {
+    return static_cast<double>(list) - last_bit_to_list + offset - aim.delay_cycles;
+  };
+  while (onset_for(target) < static_cast<double>(ready)) target += period;
+  const uint64_t onset = static_cast<uint64_t>(std::llround(onset_for(target)));
+  const OnsetResult result = run_onset(h, setup, onset);
+  aimed.arrival = static_cast<double>(onset) + aim.delay_cycles;
+  aimed.target = target;
+  if (!result.complete) return aimed;
+  // n-of-m picks among tied channels, so any electrode of the list tells where the step landed
+  auto list = result.list.find(aim.chan);
+  if (list != result.list.end()) aimed.list = list->second;
+  else if (setup.nofm && !result.list.empty()) aimed.list = result.list.begin()->second;
+  else return aimed;
+  for (auto& entry : result.list)
+    if (setup.nofm && entry.second < aimed.list) aimed.list = entry.second;
+  if (aimed.list == target) aimed.landed = 0;
+  else if (aimed.list == target + period) aimed.landed = 1;
+  return aimed;
+}
+
+// Onsets at random phases of the aimed channel's period, then a bisection on the phase at which its
+// answer moves to the next list: an onset just after that phase is the worst case. D lies between
+// the list start less the last onset that still made the list, and the same for the first that missed.
+void latency_sweep(Harness& h, LatencySetup& setup, int aim_index, int random_onsets, std::mt19937& random) {
+  const LatencyChannel aim = setup.channels[aim_index];
+  const double period = static_cast<double>(aim.divider * setup.map.frame_slots * kSlotCycles);
+  for (int k = 0; k < random_onsets; ++k)
+    aim_onset(h, setup, aim, (std::uniform_real_distribution<double>(0.0, 1.0)(random) - 0.5) * period);
+
+  double low = -320.0;
+  double high = 320.0;
+  AimResult before = aim_onset(h, setup, aim, low);
+  if (before.landed != 0) {
+    low = -1280.0;
+    before = aim_onset(h, setup, aim, low);
+  }
+  AimResult after = aim_onset(h, setup, aim, high);
+  if (after.landed != 1) {
+    high = 1280.0;
+    after = aim_onset(h, setup, aim, high);
+  }
+  const bool bracketed = before.landed == 0 && after.landed == 1;
+  h.expect(bracketed, setup.test + ": " + setup.name + ": the answer of electrode " + std::to_string(aim.electrode) +
+                          " moves to the next list between onsets " + std::to_string(static_cast<int>(low)) + " and " +
+                          std::to_string(static_cast<int>(high)) + " cycles around the last PDM bit of a list's newest sample");
+  if (!bracketed) return;
+  while (high - low > 24.0) {
+    const double middle = std::floor((low + high) / 2.0);
+    const AimResult probe = aim_onset(h, setup, aim, middle);
+    if (probe.landed == 0) {
+      low = middle;
+      before = probe;
+    } else if (probe.landed == 1) {
+      high = middle;
+      after = probe;
+    } else {
+      h.expect(false, setup.test + ": " + setup.name + ": onset at " + std::to_string(static_cast<int>(middle)) +
+                          " cycles answered in the list it aimed at or the next");
+      return;
+    }
+  }
+  setup.d_upper = static_cast<double>(before.list) - before.arrival;
+  setup.d_lower = static_cast<double>(after.list) - period - after.arrival;
+  setup.resolution = static_cast<int>(high - low);
+  setup.offset_low = low;
+  setup.offset_high = high;
+}
+
+// Worst case per channel against its bound, and D against its limit
+void latency_report(Harness& h, const LatencySetup& setup) {
+  const int frame_slots = setup.map.frame_slots;
+  double worst_fast = -1.0e18;
+  for (auto& channel : setup.channels) {
+    if (setup.nofm && channel.responses == 0) continue;
+    const double worst = channel.worst_cycles / kSlotCycles;
+    const std::string label = setup.test + ": " + setup.name + ", electrode " + std::to_string(channel.electrode);
+    if (channel.divider == 1) {
+      worst_fast = std::max(worst_fast, worst);
+      h.expect(channel.worst_cycles <= channel.bound_cycles, label + ": worst case within two frames");
+    } else {
+      std::printf("%s: %s, electrode %d with divider %d, worst %.3f slots against its own bound of (%d x %d + %d - 1) "
+                  "slots plus %.0f cycles = %.3f slots\n",
+                  setup.test.c_str(), setup.name.c_str(), channel.electrode, channel.divider, worst, channel.divider,
+                  frame_slots, setup.pulses, kBitToFrameLimit, channel.bound_cycles / kSlotCycles);
+      h.expect(channel.worst_cycles <= channel.bound_cycles, label + ": worst case within its divider's bound");
+    }
+  }
+  std::printf("%s: %s, worst %.3f slots beyond the group delays against 2F = %d, D %.0f cycles (the list changes between "
+              "%.0f and %.0f cycles before its first frame) against %.0f, %d onsets\n",
+              setup.test.c_str(), setup.name.c_str(), worst_fast, 2 * frame_slots, setup.d_upper, setup.d_lower,
+              setup.d_upper, kBitToFrameLimit, setup.onsets);
+  h.expect(setup.d_upper > 0.0, setup.test + ": " + setup.name + ": D measured");
+  h.expect(setup.d_upper <= kBitToFrameLimit, setup.test + ": " + setup.name + ": D within 2,400 cycles");
+}
+
+// Commit a case while the previous one plays, wait for its lists, and carry the silence over
+void latency_commit(Harness& h, LatencySetup& setup, bool first, uint64_t silent_since) {
+  h.pdm.source.kind = Source::kSilence;
+  h.pdm.source.onset_seconds = -1.0;
+  h.commit(setup.map);
+  if (first) {
+    h.start_run();
+    h.expect(h.wait_for_stim(40 * kMs), setup.test + ": stimulation starts");
+  }
+  h.run_until([&] { return !(h.read(kRegMapStatus) & (1u << 18)); }, 100ull * kSlotCycles);
+  h.run_slots(2L * setup.map.frame_slots);
+  setup.silent_since = silent_since;
+  for (auto& channel : setup.channels)
+    channel.quiet_from = std::max(h.cycle, static_cast<uint64_t>(static_cast<double>(silent_since) + channel.delay_cycles +
+                                                                  channel.span_cycles + channel.bound_cycles) + 1);
+}
+
+}  // namespace
+
+// Latency from the ports: a step on both microphones timed to the first pulse above half the step on
+// every electrode, less the decimator and band-pass group delays of the specification's taps
+int test_latency_onset(Harness& h) {
+  SpecDelays delays;
+  if (!spec_delays(h, delays)) return 1;
+  std::mt19937 random(h.options.seed + 11u);
+  const int random_onsets = std::stoi(h.arg("onsets", "2"));
+
+  // the slow channel takes the last slot of the frame, where its bound is reached
+  MapSpec divided = cis_spec(6, 6);
+  divided.order = {0, 1, 2, 3, 4, 5};
+  divided.div_code = {0, 0, 0, 0, 0, 3};
+  divided.div_phase = {0, 0, 0, 0, 0, 5};
+  std::vector<LatencySetup> setups = {
+      latency_setup("latency_onset", "6-channel CIS, F = 6", cis_spec(6, 6), delays, {}),
+      latency_setup("latency_onset", "24-channel CIS, F = 24", cis_spec(24, 24), delays, {}),
+      latency_setup("latency_onset", "8-of-20, F = 8", nofm_spec(8, 20, 8), delays, {}),
+      latency_setup("latency_onset", "6-channel CIS, F = 6, divider 8 in the last slot", divided, delays, {})};
+
+  h.boot();
+  h.load_coefficients(step_coefficients(), {});
+  uint64_t silent_since = h.cycle;
+  bool first = true;
+  for (auto& setup : setups) {
+    latency_commit(h, setup, first, silent_since);
+    first = false;
+    int aim = 0;
+    for (size_t i = 0; i < setup.channels.size(); ++i)
+      if (setup.channels[i].divider > setup.channels[aim].divider ||
+          (setup.channels[i].divider == setup.channels[aim].divider && setup.channels[i].position > setup.channels[aim].position))
+        aim = static_cast<int>(i);
+    latency_sweep(h, setup, aim, random_onsets, random);
+    latency_report(h, setup);
+    silent_since = setup.silent_since;
   }
   return 0;
 }
+
+namespace {
+
+constexpr int kEvMapAccepted = 0x01;
+constexpr int kEvMapRejected = 0x02;
+constexpr int kEvSwapCompute = 0x03;
+constexpr int kEvSwapPlayout = 0x04;
+constexpr int kEvPulseDropped = 0x20;
+constexpr int kEvListOverrun = 0x21;
+constexpr int kEvListPoisoned = 0x22;
+constexpr int kEvCmdDone = 0x32;
+constexpr int kRejBusy = 17;
+
+long count_events(const std::vector<uint32_t>& events, int code) {
+  long count = 0;
+  for (uint32_t entry : events) count += static_cast<int>(entry >> 24) == code;
+  return count;
+}
+
+// Worst distance of a frame start from the slot grid of the first frame at or after from
+long worst_grid_offset(const Harness& h, uint64_t from) {
+  long worst = 0;
+  bool anchored = false;
+  uint64_t anchor = 0;
+  for (auto& frame : h.frames) {
+    if (frame.start_cycle < from) continue;
+    if (!anchored) {
+      anchor = frame.start_cycle;
+      anchored = true;
+    }
+    const long phase = static_cast<long>((frame.start_cycle - anchor) % kSlotCycles);
+    worst = std::max(worst, std::min(phase, kSlotCycles - phase));
+  }
+  return worst;
+}
+
+// The next compute tick at least lead cycles ahead, from the start of the last list seen on the link
+uint64_t next_compute_tick(const Harness& h, int frame_slots, uint64_t lead) {
+  uint64_t list = 0;
+  for (auto it = h.frames.rbegin(); it != h.frames.rend() && !list; ++it)
+    if (it->first_slot()) list = it->start_cycle;
+  if (!list) return 0;
+  uint64_t tick = list - kFrameStartPhase - kSlotCycles + kComputePhase;
+  while (tick < h.cycle + lead) tick += static_cast<uint64_t>(frame_slots) * kSlotCycles;
+  return tick;
+}
+
+// Runs until the access phase of a zero-gap APB write falls in cycle at
+void run_to_access(Harness& h, uint64_t at) {
+  h.run_until([&] { return h.cycle + 2 >= at; }, at > h.cycle ? at - h.cycle : 1);
+}
+
+}  // namespace
 
 int test_map_swap(Harness& h) {
   MapSpec first_spec = cis_spec(8, 8);
@@ -533,6 +962,7 @@ int test_map_swap(Harness& h) {
   const MapDesc first = make_map(first_spec);
   if (!bring_up(h, first)) return 1;
   h.run_slots(100);
+  drain_events(h);
 
   // a different map, written while the first plays
   MapSpec second_spec = cis_spec(10, 10);
@@ -547,6 +977,10 @@ int test_map_swap(Harness& h) {
   h.write(kRegMapCommit, kCommitKey);
   const uint64_t commit_cycle = h.cycle;
   h.scoreboard.add_map(second, commit_cycle);
+
+  // a second commit at once meets the check or the pending swap: refused with RejBusy, the first goes on
+  const ApbResult busy_commit = h.apb(true, kRegMapCommit, kCommitKey, 0xF, 0);
+  h.expect(!busy_commit.error, "commit while the check runs or the swap is pending completes without PSLVERR");
   const ApbResult refused = h.apb(true, kRegMapStaging + 20, 0x12345678, 0xF, 0);
   h.expect(refused.error, "staging write refused while the check runs or the swap is pending");
   const ApbResult active = h.apb(true, kRegMapActive, 0, 0xF, 0);
@@ -561,8 +995,30 @@ int test_map_swap(Harness& h) {
     h.safety.maps.push_back(second);
     h.safety.map_cycles.push_back(commit_cycle);
   }
+
+  // once more while the swap is pending: MAP_STATUS now shows the busy rejection
+  const bool pending = h.read(kRegMapStatus) & (1u << 18);
+  h.expect(pending, "swap still pending after the check");
+  if (pending) {
+    const ApbResult pending_commit = h.apb(true, kRegMapCommit, kCommitKey, 0xF, 0);
+    const uint32_t busy_status = h.read(kRegMapStatus);
+    std::printf("map_swap: MAP_STATUS 0x%08X after a commit while the swap is pending\n", busy_status);
+    h.expect(!pending_commit.error, "commit while the swap is pending completes without PSLVERR");
+    h.expect(!(busy_status & kMapStatusAccepted) && static_cast<int>((busy_status >> 2) & 0x1F) == kRejBusy &&
+                 ((busy_status >> 8) & 0xFF) == 0,
+             "MAP_STATUS shows LAST_ACCEPTED 0, LAST_REASON 17 (RejBusy) and REASON_INDEX 0");
+    h.expect(busy_status & (1u << 18), "the pending swap goes on after the refused commit");
+  }
   const bool swapped = h.run_until([&] { return !(h.read(kRegMapStatus) & (1u << 18)); }, 200 * kSlotCycles);
   h.expect(swapped, "swap completes");
+  const std::vector<uint32_t> events = drain_events(h);
+  long busy_rejections = 0;
+  for (uint32_t entry : events)
+    busy_rejections += static_cast<int>(entry >> 24) == kEvMapRejected && (entry & 0x1FFF) == (kRejBusy << 8);
+  h.expect(busy_rejections == (pending ? 2 : 1), "each busy commit logs MapRejected with reason 17 and index 0");
+  h.expect(count_events(events, kEvMapAccepted) == 1, "the checked map logs MapAccepted once");
+  h.expect(count_events(events, kEvSwapCompute) == 1 && count_events(events, kEvSwapPlayout) == 1,
+           "one SwapCompute and one SwapPlayout");
   h.run_slots(200);
   h.expect(h.scoreboard.last_map_played == 1, "frames of the second map play");
   const ApbResult free_bank = h.apb(true, kRegMapStaging, 0, 0xF, 0);
@@ -591,6 +1047,235 @@ int test_map_swap(Harness& h) {
   h.expect(electrode_five == 0, "disabled electrode 5 gets no pulse one slot after the write");
   h.set_disable(0);
   h.run_slots(100);
+  return 0;
+}
+
+// Review finding 14: at P = F the first entry of a new list issues under the map that switches at the
+// same slot tick, so a swap that raises a C level and enables an electrode plays with no fault
+int test_swap_raise_c(Harness& h) {
+  const int raised = 2;
+  const int added = 6;
+  const int raised_c = 200;
+  // the raised C takes the first slot and the new electrode the second, which issue at the swap's own
+  // boundary, and no electrode moves to an earlier slot, so no pulse meets min_interval
+  MapSpec low_spec = cis_spec(6, 6);
+  low_spec.electrodes = {raised, 1, 0, 3, 4, 5};
+  low_spec.t_level = 20;
+  low_spec.c_level = 140;
+  low_spec.win_base_dbfs = -60.0;
+  low_spec.win_width_db = 20.0;
+  const MapDesc low = make_map(low_spec);
+  MapSpec high_spec = low_spec;
+  high_spec.electrodes = {raised, added, 0, 3, 4, 1};
+  MapDesc high = make_map(high_spec);
+  high.elec[raised].c_level = raised_c;
+  high.elec[raised].charge_limit = 0xFFFFFF;
+  MapSpec back_spec = low_spec;
+  back_spec.electrodes = {raised, 5, 0, 3, 4, 1};
+  const MapDesc back = make_map(back_spec);
+  h.expect(!low.elec[added].enable && high.elec[added].enable && !back.elec[added].enable,
+           "the raising map enables an electrode that the others leave disabled");
+
+  // a loud step sits above every window, so each pulse is at its electrode's C
+  h.pdm.source.kind = Source::kDc;
+  h.pdm.source.amplitude = kStepAmplitude;
+  h.boot();
+  h.load_coefficients(step_coefficients(), {});
+  if (!h.commit(low)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.run_slots(60);
+  drain_events(h);
+  const uint64_t from = h.cycle;
+  const size_t mute_edges = h.mute_edges.size();
+
+  const MapDesc* maps[3] = {&high, &back, &high};
+  for (const MapDesc* map : maps) {
+    if (!h.commit(*map)) return 1;
+    h.expect(h.run_until([&] { return !(h.read(kRegMapStatus) & (1u << 18)); }, 20ull * kSlotCycles), "swap completes");
+    h.run_slots(30);
+  }
+  const uint64_t until = h.cycle;
+
+  // every slot carries its pulse, at the C of a map that enables its electrode
+  long stim = 0;
+  long other = 0;
+  long wrong_level = 0;
+  long raised_at_new_c = 0;
+  long new_lists = 0;
+  long new_lists_right = 0;
+  int last_raised_level = -1;
+  for (size_t i = 0; i < h.frames.size(); ++i) {
+    const FwdFrame& frame = h.frames[i];
+    if (frame.start_cycle < from + kSlotCycles) continue;
+    if (frame.kind() != kFrameStim) {
+      ++other;
+      continue;
+    }
+    ++stim;
+    bool allowed = false;
+    for (const MapDesc* map : std::initializer_list<const MapDesc*>{&low, &high, &back})
+      allowed |= map->elec[frame.electrode()].enable && map->elec[frame.electrode()].c_level == frame.level();
+    wrong_level += !allowed;
+    if (frame.electrode() != raised) continue;
+    const int previous_level = last_raised_level;
+    last_raised_level = frame.level();
+    if (frame.level() != raised_c) continue;
+    ++raised_at_new_c;
+    // the first list of the raising map: its first two frames carry the raised C and the new electrode
+    if (previous_level == raised_c) continue;
+    ++new_lists;
+    new_lists_right += frame.first_slot() && i + 1 < h.frames.size() && h.frames[i + 1].kind() == kFrameStim &&
+                       h.frames[i + 1].electrode() == added;
+  }
+  const long slots = static_cast<long>((until - from) / kSlotCycles);
+  const long offset = worst_grid_offset(h, from);
+  const uint32_t faults = h.read(kRegFaultStatus);
+  const std::vector<uint32_t> events = drain_events(h);
+  std::printf("swap_raise_c: %ld STIM and %ld other frames in %ld slots over three swaps at P = F, %ld pulses at the "
+              "raised C, %ld of %ld first lists right, worst frame start %ld cycles off the slot grid, FAULT_STATUS 0x%X\n",
+              stim, other, slots, raised_at_new_c, new_lists_right, new_lists, offset, faults);
+  h.expect(other == 0 && stim >= slots - 2, "every slot carries a pulse across the swaps");
+  h.expect(wrong_level == 0, "every pulse at the C of a map that enables its electrode");
+  h.expect(new_lists == 2 && new_lists_right == 2,
+           "both swaps to the raising map play the raised C and the new electrode in the first two slots of its first list");
+  h.expect(!(faults & 0x1F), "no sticky fault");
+  h.expect(h.mute_edges.size() == mute_edges, "mute_o stays low across the swaps");
+  h.expect(count_events(events, kEvPulseDropped) == 0, "no pulse dropped at issue");
+  h.expect(count_events(events, kEvSwapPlayout) == 3, "three playout switches logged");
+  h.expect(offset <= kBitCycles, "every frame start within one link bit of the slot grid");
+  return 0;
+}
+
+// Review finding 17: a soft reset and a fault mute in mid-pass log no overrun, because the rule is armed
+// only for a list whose pass started after the last soft reset or flush
+int test_midpass_no_overrun(Harness& h) {
+  const MapDesc map = make_map(cis_spec(8, 8));
+  if (!bring_up(h, map)) return 1;
+  h.run_slots(40);
+  drain_events(h);
+
+  // soft datapath reset 700 cycles into a pass
+  uint64_t tick = next_compute_tick(h, map.frame_slots, 2 * kSlotCycles);
+  h.expect(tick != 0, "a list seen on the link before the soft reset");
+  if (!tick) return 1;
+  run_to_access(h, tick + 700);
+  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
+  const ApbResult soft = h.apb(true, kRegCtrl, kCtrlRun | kCtrlSoftReset, 0xF, 0);
+  const uint64_t soft_cycle = soft.done_cycle;
+  h.expect(!soft.error, "SOFT_RESET written");
+  std::printf("midpass_no_overrun: soft reset %lld cycles after the compute tick\n",
+              static_cast<long long>(soft_cycle) - static_cast<long long>(tick));
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation resumes after the soft reset");
+  h.run_slots(4L * map.frame_slots);
+  std::vector<uint32_t> events = drain_events(h);
+  h.expect(count_events(events, kEvListOverrun) == 0, "no ListOverrun after a soft reset in mid-pass");
+  h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no sticky fault after the soft reset");
+
+  // map CRC fault from a bank bit flip, so the mute lands in mid-pass
+  const std::string model = h.options.model_name;
+  std::string reason;
+  const int compute_bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  tick = next_compute_tick(h, map.frame_slots, 2 * kSlotCycles);
+  h.run_until([&] { return h.cycle >= tick + 200; }, tick + 201 - h.cycle);
+  const uint64_t flip_cycle = h.cycle;
+  const bool flipped = flip_map_bit(model, compute_bank, 25, 3, reason);
+  h.expect(flipped, "map bank injection: " + (flipped ? std::string("done") : reason));
+  if (!flipped) return 1;
+  h.run_slots(2);
+  const uint64_t muted = mute_rise_after(h, flip_cycle);
+  std::printf("midpass_no_overrun: fault mute %lld cycles after the compute tick\n",
+              static_cast<long long>(muted) - static_cast<long long>(tick));
+  h.expect(muted > tick && muted < tick + 1500, "the fault mute falls in mid-pass");
+  flip_map_bit(model, compute_bank, 25, 3, reason);
+  h.write(kRegFaultClear, 0x1F);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes once the word is restored and the fault cleared");
+  h.run_slots(4L * map.frame_slots);
+  events = drain_events(h);
+  for (uint32_t event : events)
+    if (static_cast<int>(event >> 24) >= kEvPulseDropped) std::printf("midpass_no_overrun: event 0x%08X\n", event);
+  h.expect(count_events(events, kEvListOverrun) == 0, "no ListOverrun after a fault mute in mid-pass");
+  h.expect(has_event(events, kEvFaultMapCrc), "the map CRC fault is logged");
+  return 0;
+}
+
+// Review finding 17: a pass held past its list's playout boundary logs one ListOverrun and its list plays idle
+int test_late_pass(Harness& h) {
+  const MapDesc map = make_map(cis_spec(8, 8));
+  if (!bring_up(h, map)) return 1;
+  h.run_slots(40);
+  drain_events(h);
+
+  const uint64_t tick = next_compute_tick(h, map.frame_slots, 2 * kSlotCycles);
+  h.expect(tick != 0, "a list seen on the link before the late pass");
+  if (!tick) return 1;
+  const uint64_t boundary = tick - kComputePhase + kSlotCycles + kFrameStartPhase;
+  // held from 100 to 1,300 cycles into the pass, so it ends after the boundary and before the next tick
+  h.run_until([&] { return h.cycle >= tick + 100; }, tick + 101 - h.cycle);
+  set_probe_hooks(kHookFilterbankHold);
+  const uint32_t list_number = h.read(kRegFrameCount);
+  h.run_until([&] { return h.cycle >= tick + 1300; }, tick + 1301 - h.cycle);
+  set_probe_hooks(0);
+  h.run_slots(3L * map.frame_slots);
+
+  long idle = 0;
+  long stim = 0;
+  bool first_flag = false;
+  for (auto& frame : h.frames) {
+    if (frame.start_cycle < boundary || frame.start_cycle >= boundary + static_cast<uint64_t>(map.frame_slots) * kSlotCycles)
+      continue;
+    if (frame.start_cycle == boundary) first_flag = frame.first_slot();
+    idle += frame.kind() == kFrameIdle;
+    stim += frame.kind() == kFrameStim;
+  }
+  const std::vector<uint32_t> events = drain_events(h);
+  long overruns = 0;
+  long named = 0;
+  for (uint32_t event : events) {
+    if (static_cast<int>(event >> 24) >= kEvPulseDropped) std::printf("late_pass: event 0x%08X\n", event);
+    if (static_cast<int>(event >> 24) != kEvListOverrun) continue;
+    ++overruns;
+    named += (event & 0xFFFFFF) == (list_number & 0xFFFFFF);
+  }
+  std::printf("late_pass: list %u held 1,200 cycles, %ld IDLE and %ld STIM frames in its slots, %ld ListOverrun\n",
+              list_number, idle, stim, overruns);
+  h.expect(overruns == 1 && named == 1, "one ListOverrun, naming the late list");
+  h.expect(idle == map.frame_slots && stim == 0 && first_flag, "the late list's slots play idle, first_slot still marked");
+  h.expect(first_stim_after(h, boundary + static_cast<uint64_t>(map.frame_slots) * kSlotCycles) != 0,
+           "the next list plays");
+  return 0;
+}
+
+// A command whose first acknowledgement is lost is sent again with its number and then acknowledged
+int test_cmd_retry_ack(Harness& h) {
+  const MapDesc map = make_map(cis_spec(6, 8));
+  if (!bring_up(h, map)) return 1;
+  h.run_slots(30);
+  drain_events(h);
+  const long received = h.implant.commands_received;
+  const long executed = h.implant.commands_executed;
+  const long duplicates = h.implant.duplicates;
+  h.implant.options.drop_acks = true;
+  const uint64_t push = h.cycle;
+  h.write(kRegCmdPush, (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x3C);
+  const bool sent = h.run_until([&] { return h.implant.commands_received > received; }, 20 * kMs);
+  h.expect(sent, "the command goes out in an idle slot");
+  h.implant.options.drop_acks = false;
+  const bool done = h.run_until([&] { return (h.read(kRegCmdStatus) & 0x60) != 0; }, 40 * kMs);
+  const uint32_t status = h.read(kRegCmdStatus);
+  std::vector<FwdFrame> polls;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= push && frame.kind() == kFrameCmd && frame.cmd_opcode() == kCmdStatusPoll) polls.push_back(frame);
+  std::printf("cmd_retry_ack: %zu transmissions, CMD_STATUS 0x%X, %ld executed, %ld repeats seen by the implant\n",
+              polls.size(), status, h.implant.commands_executed - executed, h.implant.duplicates - duplicates);
+  h.expect(done && (status & (1u << 5)) && !(status & (1u << 6)), "the retried command is acknowledged (LAST_DONE)");
+  h.expect(polls.size() == 2 && polls[0].cmd_seq() == polls[1].cmd_seq(), "sent twice with the same number");
+  if (polls.size() == 2)
+    h.expect(polls[1].slot - polls[0].slot >= map.cmd_timeout, "the retry comes cmd_timeout slots after the transmission");
+  h.expect(h.implant.commands_executed == executed + 1 && h.implant.duplicates == duplicates + 1,
+           "the implant executes it once and acknowledges the repeat");
+  const std::vector<uint32_t> events = drain_events(h);
+  h.expect(count_events(events, kEvCmdDone) == 1, "CmdDone logged once");
   return 0;
 }
 
@@ -1369,82 +2054,50 @@ int test_impedance(Harness& h) {
   return 0;
 }
 
-// Second review, case 3: channels on the 12 kHz and 6 kHz streams keep the two-frame latency
+// Channels on the 12 kHz and 6 kHz streams in the last two slots of the frame, where their worst case
+// lies, each timed less the decimator, tree and band-pass group delays of its own stream
 int test_multirate_latency(Harness& h) {
-  const double decimator_delay_slots = (4.0 * 31.0 / 2.0) / 128.0 + 9.0 / 4.0 + 31.0 / 2.0;
-  // 47-tap half-band, and the same taps dilated by two for the 6 kHz stream
-  const double tree_delay[3] = {0.0, 23.0, 69.0};
-  std::vector<uint32_t> words(24 * 128, 0);
-  for (int c = 0; c < 24; ++c) words[c * 128] = 32767;
-  std::vector<int> streams(24, 0);
+  SpecDelays delays;
+  if (!spec_delays(h, delays)) return 1;
+  std::vector<int> streams(kNumChannels, 0);
   streams[0] = 2;
   streams[1] = 1;
   MapSpec spec = cis_spec(6, 6);
-  // the worst case belongs to the last slots of the frame, so the slow channels take them
   spec.order = {5, 4, 0, 1, 2, 3};
-  spec.env_alpha = 65535;
-  spec.win_base_dbfs = 20.0 * std::log10(0.15) - 10.0;
-  spec.win_width_db = 20.0;
-  const MapDesc map = make_map(spec);
-  const int onsets = std::stoi(h.arg("onsets", "4"));
+  LatencySetup setup = latency_setup("multirate_latency", "6-channel CIS, F = 6, 6 and 12 kHz in the last two slots",
+                                     spec, delays, streams);
+  const int random_onsets = std::stoi(h.arg("onsets", "2"));
+  std::mt19937 random(h.options.seed + 23u);
 
   h.boot();
-  h.load_coefficients(words, streams);
-  if (!h.commit(map)) return 1;
-  h.start_run();
-  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
-  h.run_slots(100);
-  const int middle = (spec.t_level + spec.c_level) / 2;
-  double worst[3] = {0.0, 0.0, 0.0};
-  int measured = 0;
-  std::mt19937 random(h.options.seed + 23u);
-  for (int k = 0; k < onsets; ++k) {
-    h.pdm.source.kind = Source::kSilence;
-    h.pdm.source.onset_seconds = -1.0;
-    // the 6 kHz stream remembers about 175 slots of input through the decimator and both half-bands
-    h.run_slots(180);
-    uint64_t boundary = 0;
-    for (auto it = h.frames.rbegin(); it != h.frames.rend(); ++it)
-      if (it->first_slot()) {
-        boundary = it->start_cycle;
-        break;
-      }
-    const double offset = (k + std::uniform_real_distribution<double>(0.0, 1.0)(random)) * map.frame_slots / onsets;
-    const uint64_t onset = boundary + static_cast<uint64_t>((map.frame_slots + offset) * kSlotCycles);
-    h.run_until([&] { return h.cycle >= onset; }, 3ull * map.frame_slots * kSlotCycles);
-    h.pdm.source.kind = Source::kDc;
-    h.pdm.source.amplitude = 0.3;
-    h.pdm.source.onset_seconds = static_cast<double>(onset) / kClockHz;
-    h.run_slots(2L * map.frame_slots + 110);
-    bool all = true;
-    for (int c = 0; c < 6; ++c) {
-      const int stream = streams[c];
-      uint64_t first_high = 0;
-      for (auto& frame : h.frames)
-        if (frame.start_cycle >= onset && frame.kind() == kFrameStim && frame.electrode() == map.chan[c].electrode &&
-            frame.level() > middle) {
-          first_high = frame.start_cycle;
-          break;
-        }
-      if (!first_high) {
-        all = false;
-        continue;
-      }
-      const double latency = static_cast<double>(first_high - onset) / kSlotCycles - decimator_delay_slots - tree_delay[stream];
-      worst[stream] = std::max(worst[stream], latency);
-    }
-    measured += all;
+  h.load_coefficients(step_coefficients(), streams);
+  latency_commit(h, setup, true, h.cycle);
+  int slow = -1;
+  int middle = -1;
+  for (size_t i = 0; i < setup.channels.size(); ++i) {
+    if (setup.channels[i].stream == 2) slow = static_cast<int>(i);
+    if (setup.channels[i].stream == 1) middle = static_cast<int>(i);
   }
+  latency_sweep(h, setup, slow, random_onsets, random);
+
+  // every stream's samples join a pass at the same phase, so the bracket found on the 6 kHz channel holds
+  // for the 12 kHz one too
+  if (setup.resolution > 0) {
+    const AimResult late = aim_onset(h, setup, setup.channels[middle], setup.offset_high);
+    const AimResult early = aim_onset(h, setup, setup.channels[middle], setup.offset_low);
+    h.expect(late.landed == 1 && early.landed == 0,
+             "multirate_latency: the 12 kHz channel changes lists within the bracket found on the 6 kHz channel");
+  }
+
   const char* names[3] = {"24 kHz", "12 kHz", "6 kHz"};
   for (int s = 0; s < 3; ++s) {
-    std::printf("multirate_latency: %s stream, worst case %.1f slots beyond the decimator and tree delay against 2F = %d\n",
-                names[s], worst[s], 2 * map.frame_slots);
-    // the 24 kHz stream is judged by latency_onset, this test adds the two slower streams
-    if (s > 0)
-      h.expect(worst[s] <= 2.0 * map.frame_slots, std::string(names[s]) + " stream: worst case within two frames");
+    double worst = -1.0e18;
+    for (auto& channel : setup.channels)
+      if (channel.stream == s) worst = std::max(worst, channel.worst_cycles);
+    std::printf("multirate_latency: %s stream, worst %.3f slots beyond its group delays against 2F = %d\n", names[s],
+                worst / kSlotCycles, 2 * setup.map.frame_slots);
   }
-  h.expect(measured == onsets, "every onset reached every electrode");
-  h.pdm.source.onset_seconds = -1.0;
+  latency_report(h, setup);
   return 0;
 }
 
@@ -1588,9 +2241,12 @@ const std::vector<TestEntry>& test_table() {
       {"aux_tone", test_aux_tone, 12000000},
       {"accuracy_bound", test_accuracy_bound, 12000000},
       {"rate_24k", test_rate_24k, 14000000},
-      {"latency", test_latency, 30000000},
-      {"latency_onset", test_latency_onset, 40000000},
+      {"latency_onset", test_latency_onset, 80000000},
       {"map_swap", test_map_swap, 16000000},
+      {"swap_raise_c", test_swap_raise_c, 8000000},
+      {"midpass_no_overrun", test_midpass_no_overrun, 16000000},
+      {"late_pass", test_late_pass, 8000000},
+      {"cmd_retry_ack", test_cmd_retry_ack, 12000000},
       {"resets", test_resets, 30000000},
       {"faults", test_faults, 30000000},
       {"coil_off", test_coil_off, 16000000},
@@ -1601,7 +2257,7 @@ const std::vector<TestEntry>& test_table() {
       {"watchdog", test_watchdog, 6000000},
       {"event_log", test_event_log, 16000000},
       {"impedance", test_impedance, 8000000},
-      {"multirate_latency", test_multirate_latency, 30000000},
+      {"multirate_latency", test_multirate_latency, 80000000},
       {"cmd_after_soft_reset", test_cmd_after_soft_reset, 12000000},
       {"p_equals_f_commands", test_p_equals_f_commands, 16000000},
       {"checker_rules", test_checker_rules, 4000000},
