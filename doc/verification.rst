@@ -205,16 +205,35 @@ rate_24k              6-channel CIS at F = 6, pulses counted over 50 ms (must be
                       24,000 per second) and overlaps counted (must be zero)
 accuracy_bound        review finding 3: a map at the loudness slope bound (15.9 steps per dB), a
                       tone on a channel centre, levels scored with a margin of only 0.03 dB
-latency               6-channel CIS at F = 6, 24-channel CIS at F = 24 and 8-of-20 at F = 8, worst
-                      case in slots from the slot grid, printed against 2F
-latency_onset         the same three maps, measured from the ports: a step on both microphones
-                      at eight phases across the frame and four more around the worst of
-                      them, filters reduced to tap 0, the first high pulse of every electrode
-                      timed, less the decimator delay
-map_swap              swap to a different map while one plays, a staging write refused while the
+latency_onset         latency from the microphones (see below) for 6-channel CIS at F = 6,
+                      24-channel CIS at F = 24, 8-of-20 at F = 8, and 6-channel CIS at F = 6
+                      whose last channel has divider 8. Worst case per map against 2F, the
+                      divider-8 channel against its own bound of (8F + P - 1) slots + 2,400
+                      cycles, and D against 2,400 cycles
+map_swap              swap to a different map while one plays, a second commit while the check
+                      runs and a third while the swap is pending (each completes without an
+                      error, MAP_STATUS shows LAST_REASON 17 and ``MapRejected`` is logged with
+                      reason 17, and the swap goes on), a staging write refused while the
                       check runs or the swap is pending, a write to MAP_ACTIVE and a wrong commit
                       key refused, the staging bank writable again after the swap, then a swap in
                       the same frame as a run-time disable of one of its electrodes
+swap_raise_c          review finding 14: 6-channel CIS at F = 6 (P = F) under a loud step, so
+                      every pulse is at C. Three swaps, twice to a map that raises C on the
+                      electrode of the first slot and enables a new electrode in the second.
+                      Every slot carries a pulse at the C of a map that enables its electrode,
+                      the first new list plays the raised C and the new electrode in its first
+                      two slots, and there is no fault, no mute edge, no ``PulseDropped`` and
+                      no frame start more than one link bit off the slot grid
+midpass_no_overrun    review finding 17: a soft datapath reset 700 cycles after a compute tick,
+                      then a map bank bit flip whose fault mute lands in the same pass. After
+                      each, stimulation resumes and no ``ListOverrun`` is logged
+late_pass             review finding 17: the testbench hook holds the filterbank MAC from 100 to
+                      1,300 cycles after a compute tick, so the pass ends after its boundary.
+                      Exactly one ``ListOverrun`` naming that list (``FRAME_COUNT``), its F
+                      slots idle with ``first_slot`` on the first, and the next list plays
+cmd_retry_ack         a status poll whose first acknowledgement the implant drops is sent again
+                      with its number at least ``cmd_timeout`` slots later, executed once and
+                      acknowledged (``LAST_DONE``, one ``CmdDone``)
 resets                block reset in mid-traffic with an access in the first cycle after it, no
                       map and no pulse until a new commit, then a soft datapath reset in
                       mid-traffic with accesses right after it ends (map kept, stimulation back
@@ -265,11 +284,9 @@ impedance             an out-of-range report with IMP_AUTO_DISABLE clear only up
                       on. A write of 1 clears the bit and the electrode is stimulated again
 multirate_latency     second review, case 3: 6-channel CIS at F = 6 with channel 0 on the 6 kHz
                       stream and channel 1 on the 12 kHz stream, placed in the last two slots of
-                      the frame where the worst case lies, filters reduced to tap 0, a step
-                      at random phases of the frame, the first high pulse of each channel timed
-                      less the decimator delay and the half-band delay of its stream (23 slots
-                      for 12 kHz, 69 for 6 kHz), checked against 2F. The 24 kHz
-                      channel is printed but judged by ``latency_onset``
+                      the frame where the worst case lies, measured like ``latency_onset`` with
+                      the onset aimed at the 6 kHz channel and then at the 12 kHz one, each less
+                      the group delays of its own stream, all channels against 2F
 cmd_after_soft_reset  second review, case 4: a command, a soft datapath reset, relock with a
                       new RELOCK, then the same command. It must carry the number of the first
                       one (so the hazard is met), and the implant must execute it
@@ -286,20 +303,46 @@ chain_model           ``chain_model.py`` on the recording of ``model_selftest`` 
                       ``cis_basic``
 ====================  ===========================================================================
 
-Latency is measured in two ways. The compute tick cannot be seen at the ports, so
-``latency`` takes the specified playout delay of two slots: a sample that arrives just
-after compute tick k waits F - 1 slots, and the pulse in slot i of the frame starts i
-slots after the boundary, which gives i + F + 1 slots. ``latency_onset`` needs no such
-rule. Every filter is reduced to tap 0 (so the filterbank adds no group delay), the
-envelope smoother is nearly open (``env_alpha`` = 65,535), and a step of 0.3 of full
-scale is applied to both microphones at a random point of the frame. The time from the
-step to the first pulse of each electrode above the middle of its range, less the
-decimator's group delay of 18.23 slots (fourth-order CIC at rate 32, half-bands of 19
-and 63 taps, from the front-end specification), is the latency. The level threshold is
-set at half the step, so it is crossed at the decimator's group delay, and the test
-allows one slot on top of 2F for the rise. Eight onsets sample the frame every F/8
-slots and four more sample the worst of them every F/32 slots, so the worst phase can
-still be missed by up to F/64 slots.
+Latency is measured from the microphones, as the requirements define it. The filters
+of every channel are reduced to one linear-phase pair, taps 63 and 64 at one half (only
+taps 0 to 63 are loaded), a low-pass with unit gain at DC and exactly the band-pass group
+delay of 63.5 samples of its stream. The envelope smoother is nearly open
+(``env_alpha`` = 65,535) and the AGC and noise reduction are at unity. A step of 0.3 of full
+scale is applied to both microphones, and each electrode's first pulse at or above the
+level of half the step is timed. The window is placed so that half the step falls exactly
+halfway between two levels, and the level rounds half up, so that pulse is the first one
+computed from samples past half the step. The latency of a channel is the time from the
+onset to that pulse less the group delays, which are computed from the specified taps, not
+from the RTL:
+
+========================================  ===================================================
+Filter                                    Group delay
+========================================  ===================================================
+Testbench microphone (second-order        one PDM period, 20 cycles (signal transfer
+modulator)                                0.25 / (1 - 1.25 z^-1 + 0.5 z^-2))
+CIC, fourth order, rate 32                4 x 31 / 2 = 62 bits, 1,240 cycles
+``DecHb1``, 19 taps at 96 kHz             9 samples, 5,760 cycles
+``DecHb2``, 63 taps at 48 kHz             31 samples, 39,680 cycles
+``TreeHb``, 47 taps (12 kHz stream)       23 samples, and 69 for the 6 kHz stream
+Band-pass, 128 taps                       63.5 samples times the stride (1, 2 or 4)
+========================================  ===================================================
+
+The half-band tables are read from ``blw_coef_pkg`` when the test starts, checked for
+symmetry, and their delay is taken as their centre of mass. The CIC's registered
+integrators delay its output by three more bits. That is a pipeline delay, not part of
+the filter's symmetric response, so it is counted as latency.
+
+The worst onset is just after the last PDM bit of the newest sample of a pass, because
+the step then waits for the next pass. The test finds it from the ports. It aims two
+onsets at random phases of the frame, then two at 320 cycles either side of phase L of the
+slot before a list's first frame, and bisects between them until the onset at which the
+answer moves to the next list is known within 20 cycles. The latest onset that still made
+the list gives D, the time from the effective onset to the list's first frame, and the
+earliest one that missed it gives the worst case. For the divider-8 channel the onsets are
+aimed at a list in which that channel is a candidate. Before each onset every electrode
+must have pulsed below the threshold since the previous step faded, and after it each
+level must settle within two steps of the chain model's level for the whole step, so that
+the threshold really sits at half the step.
 
 Cover points
 ------------
@@ -317,13 +360,14 @@ APB access in the first cycle after the block reset         boot_commit_run, res
 APB access right after the soft reset ends                  resets
 Coefficient access right after the RAM clearing             every test (boot)
 CIS and n-of-m, n = m with tied envelopes, n below m        cis_basic, nofm_basic, random
-F = 6 with P = F, F = 24 with P = F, F up to 48             rate_24k, latency, random
-Dividers 2, 4 and 8 with phases                             random
+F = 6 with P = F, F = 24 with P = F, F up to 48             rate_24k, latency_onset, random
+Dividers 2, 4 and 8 with phases                             random, latency_onset (8)
 Map swap while playing, and with a disable in one frame     map_swap, random
 Staging write and commit refused while busy                 map_swap
 Mute and release after a fault and an early clear           faults
 Coil-off with pulses queued, relock and resume              coil_off
-Command waiting at P = F, retry, duplicate, failure         commands
+Command waiting at P = F, retry, failure                    commands
+Retried command then acknowledged                           cmd_retry_ack
 Back-telemetry CRC errors                                   random (odd seeds), event_log
 Single-bit and double-bit RAM errors                        faults, event_log
 Map bank bit flip, raised C, framer check failure alone     faults
@@ -333,6 +377,8 @@ Watchdog first expiry and watchdog fault                    watchdog
 Full event log, fault record in the reserved entries        event_log
 Impedance auto-disable and its clear                        impedance
 Channels on the 12 kHz and 6 kHz streams                    multirate_latency
+Swap raising C and enabling an electrode at P = F           swap_raise_c
+Late pass, soft reset and fault mute in mid-pass            late_pass, midpass_no_overrun
 Command after a soft reset with a reused number             cmd_after_soft_reset
 Retry timed from transmission after a long wait             p_equals_f_commands
 Checker rules 17 and 18 at their edges                      checker_rules
@@ -354,8 +400,8 @@ goes to ``BUILD_DIR`` (``build/harness`` by default), never into the source tree
     build/harness/verilator/blw_harness cis_basic +seed=1 +outdir=DIR
 
 ``tests.list`` holds the regular run and ``tests_long.list`` the longer one (more random
-seeds, ``latency_onset``, which alone simulates about 13 million cycles, and
-``multirate_latency`` with eight onsets instead of four). The run prints one line per test
+seeds, and ``latency_onset`` and ``multirate_latency`` with six and eight onsets at random
+phases instead of two). The run prints one line per test
 and ends with ``N passed, N failed``. A test named with its seed in
 ``dv/tests/known_failures_top.txt`` that fails is printed as ``KNOWN FAILURE`` with the
 reason from that file and is not counted in that line, and a listed test that passes is
@@ -373,8 +419,10 @@ Results
 The figures below were measured with Verilator 5.052, bound checkers included, on seed 1
 (and seeds 1 to 3 for ``random``), by ``make test-top``. That run passed all 29 entries of
 the regular list, simulated 48 million cycles and took 315 s on 8 cores, 27 s of which
-were the build. The ``latency_onset`` figures and the eight-onset figures of
-``multirate_latency`` come from ``make test-top-long``.
+were the build. The rows of ``latency_onset``, ``multirate_latency``, ``map_swap``,
+``swap_raise_c``, ``late_pass``, ``midpass_no_overrun`` and ``cmd_retry_ack`` were measured
+after the timing rework by those entries of the regular list, run one at a time on seed 1
+with the list's arguments, not by a full run of the list.
 
 =======================================  ==========================  ==============================
 Quantity                                 Target                      Measured
@@ -388,13 +436,23 @@ Aux levels at -20 and -40 dBFS (i2s)     within one step             474 scored,
                                                                      mean 120 and 80
 Aggregate rate, 6-channel CIS, F = 6     24,000 pulses per second    24,000 (1,200 in 50 ms)
 Overlaps and rate violations             zero                        zero in every test
-Latency from the slot grid, F = 6, 24,   2F = 12, 48, 16 slots       12, 48, 16 slots
-and 8-of-20 at F = 8
-Latency from the ports, same maps        2F = 12, 48, 16 slots       13.3, 49.0, 16.6 slots
-(latency_onset)                                                      (fails at every map)
-Latency from the ports, 12 kHz and       2F = 12                     10.8 and 12.2 slots with
-6 kHz channels in the last two slots,                                four onsets, 11.8 and 13.2
-F = 6 (multirate_latency)                                            with eight on seed 2 (fails)
+Latency from the microphones, 6-channel  2F = 12, 48, 16 slots       11.925, 47.925, 15.925 slots
+CIS at F = 6, 24-channel CIS at F = 24,
+8-of-20 at F = 8 (latency_onset)
+Divider-8 channel in the last slot,      (8F + P - 1) slots + 2,400
+F = 6 (latency_onset)                    cycles = 53.94 slots        53.925 slots
+D, last PDM bit to the list's first      2,400 cycles                2,369 to 2,389 cycles, every
+frame (latency_onset)                                                map
+Latency from the microphones, 12 kHz     2F = 12                     10.925 and 11.925 slots
+and 6 kHz channels in the last two
+slots, F = 6 (multirate_latency)
+Swap raising C and enabling an           no fault, frame starts      no fault, no pulse dropped,
+electrode at P = F (swap_raise_c)        within one link bit         0 cycles off the grid
+Pass held 1,200 cycles (late_pass)       one ``ListOverrun``, list   one, its 8 slots idle
+                                         idle
+Soft reset 700 cycles into a pass,       no ``ListOverrun``          none (the test is a known
+fault mute 313 cycles into a pass                                     failure, see below)
+(midpass_no_overrun)
 Coil-off to mute                         2 ms                        1.42 ms
 Link back to stimulation                 20 ms                       2.13 ms
 Single-bit RAM errors                    no change on the link       200 frames equal to the
@@ -424,17 +482,18 @@ passed ``faults``, map bank injection included. The rest of the list was not run
 Known issues
 ~~~~~~~~~~~~
 
-* ``latency_onset`` fails at every map: 13.3, 49.0 and 16.6 slots against 2F = 12, 48
-  and 16. Measured from the microphone with the decimator's group delay removed, the
-  decimated sample leaves the front end at the slot tick after its last input bit and then
-  waits for the next compute tick, while the specification counts latency from the slot
-  in which the sample arrives, where the design meets 2F exactly. The test runs in the
-  long list only.
-* ``multirate_latency`` fails for the same reason: the 6 kHz channel in the last slot
-  reaches 12.2 slots with four onsets (regular list) and 13.2 with eight (long list,
-  seed 2), against 2F = 12.
-* All three entries are listed in ``dv/tests/known_failures_top.txt``, so they are
-  reported as known failures and do not fail ``make test-top``.
+* ``midpass_no_overrun`` fails because the scoreboard checks the length of a list whose
+  last frame the soft reset cut, although it means to close such a list unchecked. The
+  compute tick falls in the last slot of the playing list, so a soft reset in mid-pass
+  always cuts that frame. The test's own checks (no ``ListOverrun``
+  after either event, stimulation back, the map CRC fault logged) pass. It is listed in
+  ``dv/tests/known_failures_top.txt``.
+* D measured from the ports is 2,369 to 2,389 cycles, against 2,309 from the Timebase
+  section of the specification. About 8 cycles are the testbench microphone, which
+  computes a bit at the PDM clock edge that the front end takes 8 cycles later, and
+  about 60 cycles are the CIC's three registered integrator stages, which leave the last
+  three bits of each microphone for the next sample. D still meets 2,400 cycles, with
+  11 cycles of margin on the upper figure.
 
 Not yet checked
 ---------------
@@ -447,11 +506,10 @@ Not yet checked
   are not scored, only their latency.
 * The fixed and adaptive beamformer, the AGC, stuck and saturated microphones and the
   loudness comparator fault have no top-level test.
-* The latency tests sample the frame at a few onset phases, so the worst phase can be
-  missed (by up to F/64 slots in ``latency_onset`` and F/4 slots in ``multirate_latency``
-  with four onsets). ``multirate_latency`` subtracts the nominal half-band delays of 23
-  and 69 slots. Per onset, the 12 kHz and 6 kHz channels rose 17 to 23 and 64 to 70
-  slots after a 24 kHz channel, which agrees with those delays within one frame.
+* The latency tests locate the worst onset phase within 20 cycles, so the worst case can
+  be under-read by up to 20 cycles (0.008 slot). They time a step on the microphones, not
+  a tone, and use one linear-phase pair instead of the band-pass filters of
+  ``fb_coefs.hex``, whose group delay is the same 63.5 samples by the linear-phase rule.
 * The scrubber registers and ``SCRUB_STATUS`` are not checked at the top level, and
   ``irq_o`` only for the watchdog and fault causes.
 * Only the cover points that show on the link are counted, and no run merges the counts
