@@ -70,7 +70,7 @@ The first setup phase may also fall in the first cycle after the release and is 
 normally. After the release the filterbank writes zero codewords into every word of
 both SECDED RAMs (the coefficient RAM and the history RAM). While it does so,
 ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with an error response. The
-clearing ends 3,072 cycles after the reset is released, and a coefficient access in the
+clearing ends 1,536 cycles after the reset is released, and a coefficient access in the
 next cycle is served.
 
 After the block reset there is no map, ``RUN`` is 0, the link state is lost and the
@@ -137,7 +137,7 @@ wide and word aligned. Every access completes in its first access cycle
 ``COEF_DATA`` access holds ``pready_o`` low until the coefficient RAM has been read or
 written through the filterbank's host port. When the RAM is free this takes a few cycles. The
 scrubber can add a cycle, and a pass that was still running when ``RUN`` was cleared
-holds the access until the pass ends (about 3,100 cycles).
+holds the access until the pass ends (about 1,540 cycles).
 ``pprot_i`` is ignored. A read returns the value the register had in the setup cycle.
 ``prdata_o`` is 0 on a read that ends with an error.
 
@@ -162,7 +162,7 @@ particular it does not pop the event log).
 7   A ``COEF_DATA`` read or write while ``CTRL.RUN`` is 1.
 8   A ``COEF_DATA`` read or write while the RAMs are being cleared or the datapath is
     in reset.
-9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 3,072 or
+9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 1,536 or
     more.
 10  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` while ``CTRL.RUN`` is 1.
 11  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` with any two-bit field equal to 3.
@@ -339,12 +339,22 @@ Coefficient access (0x040, 0x044)
 ===========  =====  ======================  ==============================================
 Register     Bits   Field                   Function
 ===========  =====  ======================  ==============================================
-COEF_ADDR    11:0   ``ADDRESS``             coefficient word, channel * 128 + tap
+COEF_ADDR    11:0   ``ADDRESS``             coefficient word, channel * 64 + tap, 0 to
+                                            1,535
 COEF_ADDR    31     ``AUTO_INCREMENT``      adds 1 to ``ADDRESS`` after every successful
                                             ``COEF_DATA`` access
 COEF_DATA    15:0   ``RE``                  real part, signed Q1.15
 COEF_DATA    31:16  ``IM``                  imaginary part, signed Q1.15
 ===========  =====  ======================  ==============================================
+
+Every channel's filter has 128 taps and is linear phase: tap 127 - j is the complex
+conjugate of tap j. The host loads taps 0 to 63 of each channel, 1,536 words in all, and
+the filterbank takes taps 64 to 127 as the conjugates (real part kept, imaginary part
+negated). For example, channel 3 tap 10 is word 202, and it also gives tap 117 of
+channel 3. A whole set is loaded by writing ``COEF_ADDR`` with ``AUTO_INCREMENT`` set
+and address 0, and then 1,536 words to ``COEF_DATA``. ``ADDRESS`` holds any value from 0
+to 4,095, but an access at 1,536 or above ends with an error (case 9 of
+`Error responses`_).
 
 An access that ends with an error does not increment the address. Reading a word whose
 stored codeword has a single-bit error returns the corrected value. Reading a word with
@@ -357,7 +367,9 @@ Channel c uses bits 2c+1:2c of ``STREAM_SEL0`` for c below 16, and bits 2(c-16)+
 of ``STREAM_SEL1`` otherwise. The value is the stream of the half-band tree that feeds
 its filter: 0 for 24 kHz, 1 for 12 kHz and 2 for 6 kHz. A channel on the 12 kHz stream
 reads every second history sample and one on the 6 kHz stream every fourth, so its
-128 taps span 256 or 512 samples at 24 kHz.
+128 taps span 256 or 512 samples at 24 kHz. Because the filters are linear phase, every
+filter delays its band by 63.5 samples of its stream, which is 63.5, 127 or 254 samples
+at 24 kHz.
 
 Event log (0x050 to 0x058)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -411,7 +423,7 @@ STATUS  15:0    ``CORRECTED``     words found with a single-bit error, saturatin
 STATUS  31:16   ``SWEEPS``        completed sweeps over both RAMs, wrapping
 ======  ======  ================  ===========================================================
 
-The scrubber reads coefficient words 0 to 3,071 and then history words 0 to 1,023,
+The scrubber reads coefficient words 0 to 1,535 and then history words 0 to 1,023,
 waiting ``INTERVAL`` cycles before each read, in cycles that the MAC leaves free. A word with a single-bit error
 is written back corrected and logged (``ScrubCorrected``). A double-bit error raises
 the RAM fault.
@@ -615,18 +627,26 @@ Map commit and swap
 
 The host writes the staging bank through ``MAP_STAGING`` and then writes ``0x434D4954``
 to ``MAP_COMMIT``. The checker runs (``CHECK_BUSY`` reads 1) and ends by setting
-``IRQ_STATUS.MAP_DONE`` and logging ``MapAccepted`` or ``MapRejected``. A rejected map
-changes nothing else. An accepted map makes the swap pending:
+``IRQ_STATUS.MAP_DONE`` and logging ``MapAccepted`` or ``MapRejected``. The check
+takes the same time for every map: its verdict comes in the 649th cycle after the cycle
+in which the ``MAP_COMMIT`` write completes (``pready_o`` high). A rejected map changes
+nothing else. An accepted map makes the swap pending from the next cycle, so the swap
+takes the first compute tick that comes 650 or more cycles after the write:
 
 1. At the next compute tick the compute side switches to the new bank. Units that work
    on list k read the new map from the cycle after that tick. The old bank now only
    serves the playout side. ``SwapCompute`` is logged.
-2. At the playout boundary of that list, two slots later, the playout side switches as
-   well, ``SwapPlayout`` is logged and the swap is no longer pending. The old bank
+2. At the playout boundary of that list, the next slot tick, the playout side switches
+   as well, ``SwapPlayout`` is logged and the swap is no longer pending. The old bank
    becomes the staging bank and keeps the old map.
 
 The list that is playing while the compute side switches was computed with the old map
-and plays out under it, so each playing frame is F slots of a single map.
+and plays out under it, so each playing frame is F slots of a single map. The playout
+side switches on the clock edge that ends the boundary cycle. The first entry of the
+new list leaves the scheduler in that cycle and is checked there against the compute
+side, which already holds the new map, and the framer checks it from the next cycle on
+against the new playout side. A swap that raises a C level or enables an electrode
+therefore applies from the first pulse of the new list.
 With no map, the first accepted commit switches both sides at the next compute tick.
 
 Both banks in use are read continuously by a CRC-32 sweep. A sweep that does not match
@@ -675,7 +695,8 @@ left slot and takes its first 24 bits as a signed sample, which is rounded half 
 cycles per bit), frequency-locked to the block's clock source. Every SCK level must
 last at least four system cycles.
 
-The samples pass a two-entry elastic buffer that is read at the slot tick. A buffer that
+The samples pass a two-entry elastic buffer that is read at phase 364 of every slot,
+together with the microphone samples (`Timebase`_). A buffer that
 runs empty repeats the last sample, and one that runs full drops a sample. Both log
 ``I2sSlip``. The details are in :doc:`units/audio`.
 
@@ -683,23 +704,44 @@ Timebase
 --------
 
 All timing is counted in slot phases 0 to 2,559 of ``clk_i`` (one slot, one 24 kHz
-sample). The table gives the fixed points of a slot.
+sample). The PDM clock is an enable of the timebase, so the decimation is aligned to the
+slot as well. The last PDM bit of each 24 kHz sample is taken at a fixed phase L = 259,
+as late in the slot as the compute budget allows, and the list computed from that sample
+starts playing at phase 8 of the next slot. The table gives the fixed points of a slot.
 
-===================  ==========================================================================
-Phase                Event
-===================  ==========================================================================
-0                    slot tick, decimated front, rear and aux samples delivered, scheduler
-                     presents the slot's content to the framer, playout boundary when due
-8                    forward frame of the slot starts (first chip on ``link_tx_o`` from phase 9)
-512                  compute tick when due
-===================  ==========================================================================
+=====  ===================================================================================
+Phase  Event
+=====  ===================================================================================
+0      slot tick, the scheduler presents the slot's content to the framer, playout
+       boundary when due
+8      forward frame of the slot starts (first chip on ``link_tx_o`` from phase 9)
+249    last front PDM bit of the slot's sample taken from ``pdm_data_i``
+259    last rear PDM bit of the slot's sample taken from ``pdm_data_i`` (L)
+364    decimated front and rear samples and the I2S sample delivered
+600    compute tick when due
+=====  ===================================================================================
 
-The first cycle after the block reset is phase 0 of slot 0, and the first compute tick
-falls at phase 512 of slot 0. The compute tick then comes every F slots, with F from the
-compute-side map (six slots with no map). The playout boundary of list k is the slot
-tick two slots after the slot of compute tick k. ``TIMESTAMP`` and ``FRAME_COUNT``
-increment on the clock edge that ends the slot tick or compute tick. The first
-decimated samples after the block reset arrive at the slot tick of slot 1.
+The first cycle after the block reset is phase 0 of slot 0. The first decimated samples
+arrive at phase 364 of slot 0, from the PDM bits taken since the reset, and one sample
+follows at phase 364 of every slot. The first compute tick falls at phase 600 of slot 0.
+The compute tick then comes every F slots, with F read from the compute-side map in the
+cycle after the tick (six slots with no map).
+
+The pass of compute tick k starts from the sample delivered at phase 364 of the same
+slot, which is already in the history RAM of all three streams. The playout boundary of
+list k is the first slot tick after compute tick k, and the first frame of list k starts
+at phase 8 of that slot. The list must be complete before that slot tick
+(`Scheduling and pulse checks`_). The time from the last PDM bit of a list's newest sample
+to the start of the list's first frame is
+
+    D = 2,560 - 259 + 8 = 2,309 cycles (37.6 us),
+
+counted from the clock edge that ends phase 259 to the clock edge that ends phase 8 of
+the next slot. D must not exceed 2,400 cycles.
+
+``TIMESTAMP`` and ``FRAME_COUNT`` increment on the clock edge that ends the slot tick or
+compute tick. Both run on through a soft datapath reset, and so do the compute ticks and
+playout boundaries.
 
 Forward link
 ------------
@@ -976,7 +1018,8 @@ Mute and release
 
 The block is muted (``mute_o`` = 1) after reset and whenever any of these holds: a
 sticky fault is set, the link is not locked, ``HOST_MUTE`` is 1, ``RUN`` is 0, or no map
-is in use. Mute releases only at a playout boundary, when all of the following hold:
+is in use. Mute releases only at a playout boundary (the first slot tick after a compute
+tick), when all of the following hold:
 
 * every sticky fault has been cleared by the host,
 * the link is locked,
@@ -985,8 +1028,8 @@ is in use. Mute releases only at a playout boundary, when all of the following h
 * a full CRC sweep of the banks in use has completed without error since the last
   fault clear,
 * the list about to play is clean, which means that the conditions above already held
-  at its compute tick and no fault occurred between that tick and its playout
-  boundary.
+  at its compute tick, no fault occurred between that tick and its playout boundary,
+  and it was complete at that boundary.
 
 The clean sweep also restarts at every bank switch of a swap. ``STATUS.RELEASE_ARMED``
 shows the first five conditions. At the boundary where the last one is met, that list
@@ -1005,10 +1048,30 @@ the frame must not exceed P pulses. An entry that fails becomes an idle slot and
 ``PulseDropped`` with the number of the failed check. With a valid map, only a map swap
 or a run-time disable can make an entry fail.
 
-A list that is not complete at its playout boundary (or whose pass ran past the next
-compute tick) is replaced by an idle frame, and ``ListOverrun`` is logged unless the
-block is muted and not armed for release. A poisoned list plays idle and logs
-``ListPoisoned``.
+Each list must be complete before its playout boundary. A list is late when its compute
+tick arrives while the filterbank pass of the previous list is still running (its own
+pass is then skipped), or when it is not complete at its boundary. A late list is
+poisoned and never plays. Its whole frame is idle, the list before it stops at that
+boundary too, and ``ListOverrun`` is logged once, at the late list's boundary, with
+``FRAME_COUNT`` bits 23:0 as read at that boundary (the count already includes the list's
+own compute tick). An overrun is an event and not a fault class. It sets no
+``FAULT_STATUS`` bit and does not mute. Within the budgets of :doc:`design` it cannot
+happen, so it marks a hardware fault. A pass that overruns by more than F slots makes
+the next list late as well, and each late list logs its own ``ListOverrun``.
+
+The overrun rule is armed only for a list whose pass started after the last soft
+datapath reset, mute flush and map-less state, and after the RAM clearing that follows a
+reset (a pass started means the filterbank accepted the compute tick). A list whose pass
+was skipped, or that was flushed by a mute, or computed without a map, plays idle
+without an event. A late list whose own pass was skipped is armed if the pass that ran
+into its compute tick was. A soft reset or a mute in mid-pass therefore logs its own
+events and no ``ListOverrun``.
+
+A poisoned list (one that saw a fault) plays idle and logs ``ListPoisoned``. The rules
+at a boundary apply in this order: a list poisoned by a fault logs ``ListPoisoned``, a
+flushed list or one without a map plays idle silently, a late list plays idle and logs
+``ListOverrun`` if armed, and a complete list plays if the mute state allows it
+(`Mute and release`_).
 
 The framer checks each pulse once more against the playing map before its STIM frame
 starts (electrode enabled in the map, level at most C, current code times
@@ -1136,8 +1199,13 @@ Scrub read against a tree write on one history word
     and granted in the next cycle, so it cannot return a mix of old and new data or
     raise a false double-bit fault. A scrub read granted one cycle before the tree
     writes the word returns the older word, and its write-back is dropped because the
-    word has changed. The RAM wrapper's checker asserts that the two ports never access
-    one address in one cycle when either of them writes.
+    word has changed. A write-back takes the cycle from the tree, which writes one cycle
+    later, so the tree never writes a word in the cycle of its write-back either. The
+    RAM wrapper's checker asserts that the two ports never access one address in one
+    cycle when either of them writes, and that no write-back lands on a word that the
+    tree wrote after the scrub read it. During a pass the MAC reads both ports of the
+    history RAM, so scrub accesses wait for the end of the pass and the tree for a
+    cycle in which the MAC does not read.
 
 Several event sources in one cycle
     Fault events are taken before other events, then the sources in a fixed order. The
