@@ -15,15 +15,16 @@ VLT_WAIVERS := rtl/lint/waivers.vlt
 
 all: lint test elab
 
-# What continuous integration runs
-ci: lint test elab formal mutants
+# What continuous integration runs. The unit and top-level lists run once, on the
+# coverage builds, so make coverage stands in for make test here.
+ci: lint coverage budget elab formal mutants
 
 help:
 	@echo "lint      Verilator -Wall and slang on the shipped build"
 	@echo "test      unit testbenches and top-level tests"
 	@echo "budget    error budget of the fixed-point chain"
 	@echo "elab      synthesis front end: no latch, loop, undriven or multiply driven net"
-	@echo "coverage  line, branch and cover-point coverage of the RTL under Verilator"
+	@echo "coverage  unit and top-level lists under Verilator, with line, branch and cover-point coverage"
 	@echo "formal    SymbiYosys proofs of the FIFO, event log, map swap and scheduler"
 	@echo "mutants   one-line RTL faults against their catching tests"
 	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"

@@ -23,6 +23,8 @@ def parse_args():
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.csv")
     parser.add_argument("--file-list", default="rtl/blw.f")
     parser.add_argument("--uncovered", help="write every unhit point to this file")
+    parser.add_argument("--status", action="append", default=[], metavar="NAME=FILE",
+                        help="exit status of a test runner, which must be 0")
     return parser.parse_args()
 
 
@@ -175,6 +177,16 @@ def main():
     root = os.path.abspath(args.root)
     failures = []
 
+    # Test runners: a failed test fails coverage too, because CI runs the lists only here
+    for item in args.status:
+        name, _, path = item.partition("=")
+        if not os.path.isfile(path):
+            failures.append(f"{name} tests: no exit status, the runner did not finish")
+            continue
+        status = open(path).read().strip()
+        if status != "0":
+            failures.append(f"{name} tests: runner exited with {status or 'nothing'}")
+
     # Runs that count
     runs = []
     for label, folder, finder in (("unit", args.unit, unit_runs), ("top", args.top, top_runs)):
@@ -287,7 +299,7 @@ def main():
     for key, count in points.items():
         if key[0] == "v_user":
             user_hits[key[4]] += count
-    # Points that no test reaches yet, each with its reason, are reported but do not fail
+    # Points that no test reaches yet are listed with a reason, and they still fail
     known = {}
     known_path = os.path.join(root, "dv", "coverage", "known_unhit.csv")
     if os.path.exists(known_path):
@@ -309,6 +321,7 @@ def main():
             print(f"cover {row['id']:28} {name:32} {hits}")
             if hits == 0 and row["id"] in known:
                 print(f"KNOWN UNHIT {row['id']}: {known[row['id']]}")
+                failures.append(f"cover point {row['id']} ({row['point']}) never hit, listed as known")
             elif hits == 0:
                 failures.append(f"cover point {row['id']} ({row['point']}) never hit")
             elif row["id"] in known:

@@ -2,16 +2,20 @@
 # Runs one unit testbench under Verilator with line and user coverage: sim_unit_cov.sh FILELIST TOP SEED
 set -uo pipefail
 
-# One model per testbench, shared by its seeds, because the runner takes seeds one at a time
+# One model per testbench, built by its first seed and shared by the others. The runner
+# takes the seeds of a testbench one after another, so no two builds meet in one folder.
 obj="${COV_OBJ_DIR:-$PWD/obj_dir}/$2"
 mkdir -p "$obj"
 
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line --coverage-user \
-  -F "$1" --top-module "$2" -Mdir "$obj" -o "sim_$2" -j "${COV_BUILD_JOBS:-2}" \
-  > verilator_build.log 2>&1; then
-  cat verilator_build.log
-  exit 1
+if [ ! -f "$obj/built" ]; then
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --coverage-line --coverage-user \
+    -F "$1" --top-module "$2" -Mdir "$obj" -o "sim_$2" -j "${COV_BUILD_JOBS:-2}" \
+    > verilator_build.log 2>&1; then
+    cat verilator_build.log
+    exit 1
+  fi
+  touch "$obj/built"
 fi
 
 # The status file lets the report count only runs that passed
