@@ -4,9 +4,10 @@ Audio half
 The audio half turns the two PDM microphones and the I2S input into one 24 kHz sample
 stream for the filterbank. Every stage runs once per slot of 2,560 cycles, so none of
 them needs more than one multiplier. The front end delivers the front, rear and
-auxiliary samples at phase 0 of each slot, the beamformer answers 67 cycles later
-and the AGC 12 cycles after that, so the sample reaches the filterbank's half-band tree
-long before the compute tick at phase 512.
+auxiliary samples at phase 364 of each slot (``SamplePhase``), the beamformer answers 67
+cycles later (phase 431) and the AGC 12 cycles after that (phase 443), so the sample
+reaches the filterbank's half-band tree before the compute tick at phase 600
+(``ComputePhase``). The interface specification (Timebase) gives these fixed points.
 
 All samples are 18-bit signed with full scale at +/-2^17. Rounding is always "round half
 up", that is ``(v + 2^(s-1)) >>> s`` for a right shift by s, and saturation clamps to the
@@ -29,15 +30,15 @@ Signal            High in the cycles where
 ``chip_en``       slot phase mod 20 is 8
 ``bit_en``        slot phase mod 40 is 8
 ``bt_sample_en``  slot phase mod 10 is 0
-``compute_tick``  slot phase is 512 and the frame's slot countdown has reached zero
-``playout_tick``  slot tick two slots after the slot of a compute tick
+``compute_tick``  slot phase is 600 and the frame's slot countdown has reached zero
+``playout_tick``  the first slot tick after a compute tick
 ================  ==================================================================
 
 The first cycle after reset is phase 0 of slot 0, and the first compute tick falls at
-phase 512 of slot 0. In the cycle after every compute tick we load the countdown with F,
+phase 600 of slot 0. In the cycle after every compute tick we load the countdown with F,
 which is ``frame_slots`` of the compute map view, or 6 while the view's ``valid`` is low.
 A value below 6 is taken as 6 (a committed map never has one). The countdown steps down
-on each slot tick, and the next compute tick comes at phase 512 of the slot where it is
+on each slot tick, and the next compute tick comes at phase 600 of the slot where it is
 zero, which is exactly F slots later. A change of the view at any other time only affects
 the frame after the next compute tick.
 
@@ -71,9 +72,11 @@ wraps. The integrators are registered: on every bit x,
    i3 <= i3 + i2      (old i2)
    i4 <= i4 + i3      (old i3)
 
-The front end dumps ``i4`` at slot phases 2, 642, 1,282 and 1,922 (dumps 0 to 3 of the
-slot). Dump i after reset therefore holds the state after the first 32 i bits of each
-microphone, and the very first dump (phase 2 of slot 0) reads the zero state. The comb
+The front end dumps ``i4`` at slot phases 902, 1,542, 2,182 and 262 (dumps 0 to 3 of the
+slot). Dump 3 falls three cycles after phase 259, whose line level is the slot's last
+rear bit, so it closes the sample of the slot. The very first dump after reset (phase
+262 of slot 0) sees the 13 bits of each microphone taken since reset, and dump j after
+reset, counted from 0 there, holds the state after the first 13 + 32 j bits. The comb
 stages run one per cycle after the dump, each ``c_out = c_in - c_in(previous dump)``, and
 the result c is ready 5 cycles after the dump. A constant input of all ones gives
 c = 2^20, so 2^20 is full scale here.
@@ -99,11 +102,11 @@ and shifts u into the second stage's history. After dump 3 the second stage comp
 The shift of 20 takes the CIC scale of 2^20 to the sample scale of 2^17. Both sums are
 exact in the 44-bit accumulator. Histories start at zero after reset.
 
-In model terms, with c[i] the CIC output of dump i counted from reset,
-u[m] = f1(c[2m+1], ..., c[2m+1-18]) and v[n] = f2(u[2n+1], ..., u[2n+1-62]). The second
-stage finishes near phase 2,020 of slot n, and v[n] goes out at phase 0 of slot n+1.
-The streams are not valid on the slot tick that coincides with the first cycle after
-reset, so after a block reset the first sample, v[0], appears on the tick of slot 1.
+In model terms, with c[j] the CIC output of dump j counted from 0 at the first dump after
+reset (c[j] = 0 for j < 0), u[m] = f1(c[2m], ..., c[2m-18]) and
+v[n] = f2(u[2n], ..., u[2n-62]). Dump j = 4n is dump 3 of slot n. The second stage
+finishes at phase 356 of slot n, and v[n] goes out at phase 364 of the same slot, so
+after a block reset the first sample, v[0], appears at phase 364 of slot 0.
 
 I2S receiver
 ~~~~~~~~~~~~
@@ -111,10 +114,19 @@ I2S receiver
 SCK, WS and SD pass one three-bit ``blw_sync``, and we act on rising SCK edges seen on
 the synchronized clock. The first rising edge that sees WS low after an edge that saw
 it high starts a left word. The 24 rising edges after it shift in SD, MSB first, and
-the 24th completes the word w (signed). The sample is
+the 24th completes the word w (signed).
+
+SCK counts as idle once 256 cycles have passed without a rising edge (more than six
+bit clocks at the nominal rate). An idle SCK stands for WS high and drops a word that
+was cut off, so the first rising edge after the codec starts or restarts that sees WS
+low starts a left word. A codec that begins with WS low and sends the MSB of its left
+word one bit clock later is therefore received from its first word on. The idle count
+starts at zero after reset, so a codec that is already running when reset ends is not
+taken as starting, and its first left word is the one after a WS edge. The sample is
 ``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
 
-The sample is pushed into a two-entry FIFO, which is read on every slot tick.
+The sample is pushed into a two-entry FIFO, which is read at phase 364 of every slot,
+when the front end delivers its samples.
 
 ===========================================  ==========================================
 Case                                         Result
@@ -134,7 +146,7 @@ Microphone health
 ~~~~~~~~~~~~~~~~~
 
 The monitor evaluates every check once per slot, on the samples the front end delivers
-at the slot tick. Every check is off while the map view is not valid, and each one is
+at phase 364. Every check is off while the map view is not valid, and each one is
 also off while its threshold field is zero.
 
 =====================  ==========================================================================
@@ -165,8 +177,10 @@ without the mismatch condition.
 A microphone is excluded (``mic_excluded_o``, bit 0 front, bit 1 rear) while it is stuck
 or saturated, or while it is the quieter one of a mismatch. Every change of the six
 flags raises ``MicFlags`` with the flags in bits 5:0 and the exclusions in bits 7:6.
-The event register keeps only the newest pending ``MicFlags`` and ``I2sSlip`` argument,
-so a change that follows the previous one before the control unit takes it replaces it.
+The front end holds one pending ``MicFlags`` and one ``I2sSlip`` besides the event on its
+port. A change that finds its pending place taken is dropped and counted in
+``EVENT_COUNT.DROPPED``, so the log keeps the first flags of a burst (the interface
+specification, Event log).
 
 Beamformer
 ----------
@@ -218,11 +232,16 @@ and the sample is a power hit when
 
 .. code-block:: text
 
-   (P_y >> 6) << 12  >  ((P_f >> 6) * (4096 + bf_div_margin[11:0])) << bf_div_margin[15:12]
+   M = mantissa of blw_exp2(bf_div_margin[11:0])       Q1.15, 32,768 to 65,535
+   (P_y >> 6) << 15  >  ((P_f >> 6) * M) << bf_div_margin[15:12]
 
-which approximates "output power above forward-cardioid power by ``bf_div_margin`` log2
-units", with the fraction of 2^m taken as 1 + m linearly (at most 0.09 log2 units too
-low). In adaptive mode the taps are cleared, and ``BfReset`` is raised, when either
+which is "output power above forward-cardioid power by ``bf_div_margin`` log2 units".
+The margin is Q4.12, and its fraction goes through the library's ``blw_exp2`` (the
+library description gives the exact table and rounding), so 2^m is taken from the
+same table as everywhere else. For example a margin of 0x0800 (0.5) gives M = 46,341,
+and 0x1C00 (1.75) gives M = 55,109 and a shift of 1. The exp2 runs every cycle on the
+map field, and the map view changes only at a compute tick, long after the guard step
+of a sample. In adaptive mode the taps are cleared, and ``BfReset`` is raised, when either
 
 * ``bf_tap_bound`` is not zero and some abs(W[k]) exceeds ``bf_tap_bound`` read as Q1.15
   (``bf_tap_bound << 7`` in tap units), which sets bit 0 of the argument, or
@@ -265,12 +284,13 @@ Events and timing summary
 ================  ====================  ===============  =====================================
 Unit              Output                Latency          Event codes
 ================  ====================  ===============  =====================================
-front end         front, rear, aux      phase 0          ``MicFlags``, ``I2sSlip``
+front end         front, rear, aux      phase 364        ``MicFlags``, ``I2sSlip``
 beamformer        out                   67 cycles        ``MicsBothOut``, ``BfReset``
 AGC               out                   12 cycles        none
 ================  ====================  ===============  =====================================
 
-Every event source holds one event until the control unit takes it. Every sample
+Every event source holds its events until the control unit takes them, and counts
+the ones it has to drop (the interface specification, Event log). Every sample
 stream carries at most one sample per slot, and its receiver takes every sample (the
 bound checkers assert both).
 
@@ -298,9 +318,10 @@ beamformer    3,640 samples through omni, fixed, adaptive, tap-bound and   every
 agc           2,000 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
               0), instant and slowest detectors, extreme threshold and
               slope with full-scale noise
-i2s           a codec model with locked, fast (19-cycle half bits) and     193 reads, 1 drop and 3 repeats match
-              slow (21) stretches, idle and stopped periods, saturating    on seeds 1 and 2
-              words, every read and slip against a behavioural model
+i2s           a codec model with locked, fast (19-cycle half bits) and     every read and slip matches on seeds 1
+              slow (21) stretches, idle and stopped periods, saturating    and 2, the first word after the start
+              words, every read and slip against a behavioural model,      and after the restart included
+              and a start and a restart with WS low from the first bit
 mic_health    stuck front, saturated rear, dead front capsule with a       5,800 slots and 10 flag events match
               toggling modulator, quiet rear, both stuck, map withdrawn,   on seeds 1 and 2
               exclusions and every event against a behavioural model

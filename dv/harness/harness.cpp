@@ -91,7 +91,15 @@ void Harness::on_frame(FwdFrame& frame) {
   frame.mute_at_start = frame.start_cycle > 0 && mute_at(frame.start_cycle - 1);
   const long offset = static_cast<long>(static_cast<int64_t>(frame.start_cycle - receiver.anchor_cycle)) -
                       (frame.slot - receiver.slot_base) * kSlotCycles;
-  safety.check(frame, offset);
+  // A reset in the last chips of a frame leaves no quiet gap before the next frame, so
+  // the receiver sees a CRC error instead of a cut. Inside an announced reset window
+  // that frame is the cut one, and the implant discards it either way.
+  const bool cut_by_reset =
+      !frame.crc_ok && frame.start_cycle >= cut_allowed_from && frame.start_cycle <= cut_allowed_until;
+  if (cut_by_reset)
+    note("frame at cycle " + std::to_string(frame.start_cycle) + " broken by the announced reset");
+  else
+    safety.check(frame, offset);
   scoreboard.on_frame(frame);
   reference.on_frame(frame);
   implant.receive(frame, cycle);
@@ -295,6 +303,9 @@ bool Harness::load_coefficients(const std::vector<uint32_t>& words, const std::v
   }
   write(kRegStreamSel0, select0);
   write(kRegStreamSel1, select1);
+  // taps 0 to 63 of each channel, channel * 64 + tap; the other 64 are their conjugates
+  constexpr size_t kCoefWords = 24 * 64;
+  expect(words.size() == kCoefWords, "coefficient set has 24 x 64 words");
   write(kRegCoefAddr, 0x80000000u);
   long refused = 0;
   for (size_t i = 0; i < words.size(); ++i) refused += apb(true, kRegCoefData, words[i]).error;
@@ -302,7 +313,7 @@ bool Harness::load_coefficients(const std::vector<uint32_t>& words, const std::v
 
   // spot check by reading back a few words
   bool match = true;
-  for (uint32_t address : {0u, 127u, 1000u, 3071u}) {
+  for (uint32_t address : {0u, 63u, 1000u, 1535u}) {
     if (address >= words.size()) continue;
     write(kRegCoefAddr, address);
     match = match && read(kRegCoefData) == words[address];

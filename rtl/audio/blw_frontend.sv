@@ -1,8 +1,9 @@
 // Audio front end: PDM receiver, one CIC and half-band chain per microphone, the
 // I2S receiver and the microphone health monitor. The CIC dumps at four fixed slot
-// phases, so the decimators stay aligned to the timebase and every stream delivers
-// the previous slot's sample at phase 0. Events from the health monitor and the
-// I2S buffer wait in one register each until the event port takes them.
+// phases, the last one just after the sample's last PDM bit, so the decimators stay
+// aligned to the timebase. All three streams deliver at SamplePhase, a fixed delay
+// after that bit. Events from the health monitor and the I2S buffer wait in one
+// register each until the event port takes them.
 
 module blw_frontend
   import blw_pkg::*;
@@ -26,7 +27,7 @@ module blw_frontend
   localparam int unsigned CicW = 22;
   localparam int unsigned CicOrder = 4;
   localparam int unsigned DumpCycles = 640;
-  localparam int unsigned DumpPhase = 2;
+  localparam int unsigned DumpsPerSample = SlotCycles / DumpCycles;
 
   logic running_q;
   logic front_bit_valid;
@@ -61,7 +62,7 @@ module blw_frontend
   logic evt_valid_q;
   event_t evt_q;
 
-  // Streams run from the first slot tick after reset
+  // Streams run from the first sample phase after reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
@@ -70,7 +71,7 @@ module blw_frontend
     end
   end
 
-  assign sample_tick = tick.slot_tick && running_q;
+  assign sample_tick = (tick.slot_phase == SlotPhaseW'(SamplePhase)) && running_q;
 
   // PDM pin
   blw_pdm_rx u_pdm_rx (
@@ -88,13 +89,13 @@ module blw_frontend
   );
 
   // CIC dump schedule
-  // The rear bit of every 32nd PDM period lands at phase 1 mod 640, so both
-  // integrators hold a complete block one cycle later.
+  // Dump 3 is the last of a sample and falls one cycle after its last rear bit
+  // reaches the integrators, the others follow at 640-cycle steps around the slot.
   always_comb begin
     dump = 1'b0;
     dump_index = '0;
-    for (int unsigned d = 0; d < 4; d++) begin
-      if (tick.slot_phase == SlotPhaseW'(DumpPhase + d * DumpCycles)) begin
+    for (int unsigned d = 0; d < DumpsPerSample; d++) begin
+      if (tick.slot_phase == SlotPhaseW'((SampleDumpPhase + (d + 1) * DumpCycles) % SlotCycles)) begin
         dump = 1'b1;
         dump_index = 2'(d);
       end
@@ -162,7 +163,7 @@ module blw_frontend
       .data_o   (rear_hb)
   );
 
-  // Hold until the slot tick
+  // Hold until the sample phase
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       front_q <= '0;
@@ -216,8 +217,20 @@ module blw_frontend
   );
 
   // Events
-  // A newer event of the same source replaces one that has not reached the port,
-  // so the log always shows the latest flags.
+  // A new event that finds one of its kind still pending is dropped and
+  // counted, so the log keeps the first flags of a burst.
+  logic evt_free;
+  logic mic_move;
+  logic slip_move;
+  logic mic_lost;
+  logic slip_lost;
+
+  assign evt_free  = !evt_valid_q || events.ready;
+  assign mic_move  = evt_free && mic_pending_q;
+  assign slip_move = evt_free && !mic_pending_q && slip_pending_q;
+  assign mic_lost  = mic_event && mic_pending_q && !mic_move;
+  assign slip_lost = slip && slip_pending_q && !slip_move;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mic_pending_q <= 1'b0;
@@ -227,31 +240,32 @@ module blw_frontend
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvMicFlags, arg: '0};
     end else begin
-      if (mic_event) begin
+      if (mic_event && !mic_lost) begin
         mic_pending_q <= 1'b1;
         mic_arg_q <= mic_event_arg;
+      end else if (mic_move) begin
+        mic_pending_q <= 1'b0;
       end
-      if (slip) begin
+      if (slip && !slip_lost) begin
         slip_pending_q <= 1'b1;
         slip_arg_q <= EventArgW'(slip_drop);
+      end else if (slip_move) begin
+        slip_pending_q <= 1'b0;
       end
-      if (evt_valid_q && events.ready) begin
+      if (mic_move) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '{code: EvMicFlags, arg: mic_arg_q};
+      end else if (slip_move) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '{code: EvI2sSlip, arg: slip_arg_q};
+      end else if (evt_free) begin
         evt_valid_q <= 1'b0;
-      end else if (!evt_valid_q) begin
-        if (mic_pending_q && !mic_event) begin
-          evt_valid_q <= 1'b1;
-          evt_q <= '{code: EvMicFlags, arg: mic_arg_q};
-          mic_pending_q <= 1'b0;
-        end else if (slip_pending_q && !slip) begin
-          evt_valid_q <= 1'b1;
-          evt_q <= '{code: EvI2sSlip, arg: slip_arg_q};
-          slip_pending_q <= 1'b0;
-        end
       end
     end
   end
 
   assign events.valid = evt_valid_q;
   assign events.evt   = evt_q;
+  assign events.lost  = EventLostW'(mic_lost) + EventLostW'(slip_lost);
 
 endmodule

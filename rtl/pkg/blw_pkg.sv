@@ -10,9 +10,19 @@ package blw_pkg;
   localparam int unsigned LinkChipsPerSlot = 128;
   localparam int unsigned BtBitCycles = 320;
   localparam int unsigned BtChipCycles = 160;
-  localparam int unsigned ComputePhase = 512;
   localparam int unsigned FrameStartPhase = 8;
-  localparam int unsigned PlayoutDelaySlots = 2;
+
+  // Sample and compute phases
+  // LastBitPhase is the slot phase whose PDM line level is the last (rear) bit of
+  // a 24 kHz sample. The CIC takes it two cycles later and dumps one cycle after
+  // that. All three streams leave the front end at SamplePhase, and the compute
+  // tick follows once the sample is in the history RAM. The list must be complete
+  // before the next slot tick, and its first frame starts at FrameStartPhase.
+  localparam int unsigned LastBitPhase = 259;
+  localparam int unsigned SampleDumpPhase = LastBitPhase + 3;
+  localparam int unsigned SamplePhase = 364;
+  localparam int unsigned ComputePhase = 600;
+  localparam int unsigned BitToFrameCycles = SlotCycles - LastBitPhase + FrameStartPhase;
   localparam int unsigned NoMapFrameSlots = 6;
   localparam int unsigned FrameSlotsMin = 6;
   localparam int unsigned FrameSlotsMax = 48;
@@ -54,9 +64,14 @@ package blw_pkg;
   localparam int unsigned HistCheckW = 6;
   localparam int unsigned HistCodeW = SampleW + HistCheckW;
 
-  // Coefficient RAM: channel * 128 + tap, {im, re}
-  localparam int unsigned CoefDepth = NumChannels * FirTaps;
+  // Coefficient RAM: channel * 64 + tap for taps 0 to 63, {im, re}. Tap 127 - j is
+  // the conjugate of tap j and is never stored. CoefAddrW is the width of the
+  // address in registers and event arguments, CoefRamAddrW that of the RAM.
+  localparam int unsigned CoefTaps = FirTaps / 2;
+  localparam int unsigned CoefTapW = TapW - 1;
+  localparam int unsigned CoefDepth = NumChannels * CoefTaps;
   localparam int unsigned CoefAddrW = 12;
+  localparam int unsigned CoefRamAddrW = ChanW + CoefTapW;
   localparam int unsigned CoefDataW = 2 * CoefW;
   localparam int unsigned CoefCheckW = 7;
   localparam int unsigned CoefCodeW = CoefDataW + CoefCheckW;
@@ -331,6 +346,8 @@ package blw_pkg;
   } event_code_e;
 
   localparam int unsigned EventArgW = 24;
+  // Events one source can drop in a cycle, counted into EVENT_COUNT.DROPPED
+  localparam int unsigned EventLostW = 3;
 
   // Scheduler drop reasons, in EvPulseDropped arg[11:8]
   typedef enum logic [3:0] {
