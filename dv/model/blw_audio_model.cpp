@@ -21,6 +21,7 @@ constexpr int kTapWidth = 24;
 constexpr int kPowerWidth = 25;
 constexpr int kMagnitudeWidth = 26;
 constexpr int kRunLimit = 0xFFFF;
+constexpr int kSckIdleCycles = 256;
 
 // Decimator half-bands as scripts/blw_coeffs.py writes them into blw_coef_pkg (Q1.17)
 constexpr std::array<int64_t, 19> kDecHb1 = {12, 0, -411, 0, 2444, 0, -9149, 0, 39870, 65536,
@@ -213,7 +214,16 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   if (static_cast<int>(i2s_pipe_.size()) > timing_.i2s_push_delay) {
     const auto pins = i2s_pipe_.front();
     i2s_pipe_.pop_front();
-    if (pins[0] && !i2s_last_sck_) {
+    const bool rising = pins[0] && !i2s_last_sck_;
+
+    // an idle SCK stands for WS high and drops a word that was cut off
+    sck_idle_ = rising ? 0 : std::min(sck_idle_ + 1, kSckIdleCycles);
+    if (sck_idle_ >= kSckIdleCycles) {
+      ws_seen_high_ = true;
+      word_bits_ = -1;
+    }
+
+    if (rising) {
       i2s_edge(pins[1], pins[2]);
       if (word_bits_ == 24) {
         const int64_t w = wrap(word_, 24);
@@ -226,6 +236,7 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   } else {
     // synchronizer flops still hold their reset value
     i2s_last_sck_ = 0;
+    sck_idle_ = std::min(sck_idle_ + 1, kSckIdleCycles);
   }
 
   // every sample phase delivers, except in the first cycle out of reset, and reads the elastic
@@ -495,8 +506,11 @@ int32_t AudioModel::beamform(int32_t front, int32_t rear, int& mode) {
   power_out_ = static_cast<uint32_t>((power_out_ - (power_out_ >> 6) + static_cast<uint64_t>(y * y >> 16)) & power_mask);
   power_fwd_ =
       static_cast<uint32_t>((power_fwd_ - (power_fwd_ >> 6) + static_cast<uint64_t>(forward * forward >> 16)) & power_mask);
-  const uint64_t lhs = static_cast<uint64_t>(power_out_ >> 6) << 12;
-  const uint64_t rhs = (static_cast<uint64_t>(power_fwd_ >> 6) * (4096u + (c.bf_div_margin & 0xFFF)))
+  int32_t margin_mantissa = 0;
+  int32_t margin_shift = 0;
+  exp2_q12(c.bf_div_margin & 0xFFF, margin_mantissa, margin_shift);
+  const uint64_t lhs = static_cast<uint64_t>(power_out_ >> 6) << 15;
+  const uint64_t rhs = (static_cast<uint64_t>(power_fwd_ >> 6) * static_cast<uint64_t>(margin_mantissa))
                        << ((c.bf_div_margin >> 12) & 0xF);
   const bool hit = lhs > rhs;
 

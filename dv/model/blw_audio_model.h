@@ -13,9 +13,9 @@ namespace blw {
 // Slot phases and pipeline delays of the audio half. The arithmetic does not depend on them.
 struct AudioTiming {
   // phase of the CIC dump that completes a decimated sample (dumps every 640 cycles before it)
-  int dump_phase = 1922;
+  int dump_phase = 262;
   // phase at which front, rear and aux leave the front end, in every slot
-  int sample_phase = 0;
+  int sample_phase = 364;
   int beam_latency = 67;
   int agc_latency = 12;
   // cycles from the SCK edge at the pins to the push of a completed word (3 sync stages, edge, push)
@@ -169,6 +169,7 @@ class AudioModel {
 
   // I2S receiver and elastic buffer
   bool ws_seen_high_ = false;
+  int sck_idle_ = 0;
   int word_bits_ = -1;
   int32_t word_ = 0;
   std::deque<int32_t> fifo_;
