@@ -55,7 +55,7 @@ std::vector<std::string> read_lines(const std::string& file) {
   std::ifstream input(file);
   std::string line;
   while (std::getline(input, line))
-    if (!line.empty()) lines.push_back(line);
+    if (!line.empty() && line.rfind("//", 0) != 0) lines.push_back(line);
   return lines;
 }
 
@@ -400,6 +400,9 @@ struct AudioSegment {
   std::function<void(MapDesc&)> configure;
   std::function<void(Harness&)> stimulus;
   std::function<void(Harness&)> midway;
+  int parts = 6;
+  // applies midway as soon as this holds instead of halfway through
+  std::function<bool(Harness&)> switch_when;
 };
 
 int test_audio_modes(Harness& h) {
@@ -417,8 +420,12 @@ int test_audio_modes(Harness& h) {
   std::vector<AudioEvent> model_events;
   std::map<int, long> event_kinds;
   std::array<long, 3> mode_samples{};
+  uint32_t flags_seen = 0;
+  const bool trace = h.arg("audio_trace", "0") != "0";
   h.audio->on_event = [&](const AudioEvent& event) {
+    if (trace) std::printf("model event 0x%02X arg 0x%X slot %ld\n", event.code, event.arg, event.slot);
     model_events.push_back(event);
+    if (event.code == kAudioMicFlags) flags_seen |= event.arg;
     ++event_kinds[(event.code << 8) | (event.code == kAudioBfReset || event.code == kAudioI2sSlip ? event.arg : 0)];
   };
   auto previous_sample = h.audio->on_sample;
@@ -431,7 +438,19 @@ int test_audio_modes(Harness& h) {
   h.pdm.rear.delay_seconds = 30e-6;
   h.i2s.source.set_tone(0.2, 1700.0);
 
+  // the coarse levels move by 1/256 per slot and still rise after the boot, so the mismatch comes
+  // first, and the rear gain comes back as soon as the flag sets
   const std::vector<AudioSegment> segments = {
+      {"rear microphone quieter, then level again",
+       [](MapDesc& m) {
+         m.mic_mismatch = 4;
+         m.mic_mismatch_hold = 0;
+         m.mic_recovery_hold = 3;
+       },
+       [](Harness& harness) { harness.pdm.rear.gain = 0.01; },
+       [](Harness& harness) { harness.pdm.rear.gain = 1.0; },
+       12,
+       [](Harness& harness) { return (harness.audio->mic_flags() >> kMicMismatch) & 1; }},
       {"AGC on the microphones",
        [](MapDesc& m) {
          m.agc_threshold = 13 * 4096;
@@ -520,6 +539,21 @@ int test_audio_modes(Harness& h) {
          m.mic_recovery_hold = 2;
        },
        [](Harness& harness) { harness.pdm.rear.stuck = true; }},
+      {"codec stops, then runs fast",
+       [](MapDesc& m) {
+         m.input_src = 2;
+         m.mix_aux_weight = 200;
+         m.mic_recovery_hold = 2;
+       },
+       [](Harness& harness) {
+         harness.pdm.front.stuck = false;
+         harness.pdm.rear.stuck = false;
+         harness.i2s.enabled = false;
+       },
+       [](Harness& harness) {
+         harness.i2s.enabled = true;
+         harness.i2s.sck_half = 19;
+       }},
       {"rear microphone saturated",
        [](MapDesc& m) {
          m.bf_mode = 1;
@@ -529,8 +563,7 @@ int test_audio_modes(Harness& h) {
          m.mic_recovery_hold = 4;
        },
        [](Harness& harness) {
-         harness.pdm.front.stuck = false;
-         harness.pdm.rear.stuck = false;
+         harness.i2s.sck_half = 20;
          harness.pdm.front.gain = 0.05;
        }},
   };
@@ -571,10 +604,16 @@ int test_audio_modes(Harness& h) {
     segment.configure(map);
     if (segment.stimulus) segment.stimulus(h);
     if (!h.commit(map)) return 1;
-    for (int part = 0; part < 6; ++part) {
-      if (part == 3 && segment.midway) segment.midway(h);
-      h.run_slots(12);
-      compare_log();
+    bool switched = !segment.midway;
+    for (int slot = 0; slot < 12 * segment.parts; ++slot) {
+      const bool due = segment.switch_when ? segment.switch_when(h) : slot == 6 * segment.parts;
+      if (!switched && due) {
+        if (trace) std::printf("%s: switch after %d slots\n", segment.name, slot);
+        segment.midway(h);
+        switched = true;
+      }
+      h.run_slots(1);
+      if (slot % 12 == 11) compare_log();
     }
     std::printf("audio_modes: %s, %zu model events so far\n", segment.name, model_events.size());
   }
@@ -588,6 +627,9 @@ int test_audio_modes(Harness& h) {
   for (const auto& kind : event_kinds) std::printf(" 0x%02X/%d %ld", kind.first >> 8, kind.first & 0xFF, kind.second);
   std::printf("\n");
   h.expect(mode_samples[1] > 50 && mode_samples[2] > 50, "fixed and adaptive samples compared");
+  h.expect((flags_seen & 0xFF) == 0xFF, "every microphone flag and both exclusions raised");
+  h.expect(event_kinds[(kAudioI2sSlip << 8) | 0] > 0 && event_kinds[(kAudioI2sSlip << 8) | 1] > 0,
+           "both kinds of I2sSlip raised");
   h.expect(event_kinds[kAudioMicFlags << 8] > 0 && event_kinds[kAudioMicsBothOut << 8] > 0 &&
                event_kinds[(kAudioBfReset << 8) | 1] > 0 && event_kinds[(kAudioBfReset << 8) | 2] > 0,
            "MicFlags, MicsBothOut and both kinds of BfReset raised");
