@@ -60,7 +60,7 @@ Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed),
     reference.back_frame(head, corrupted, start);
   };
   // these tests raise faults, lose the link or fire the watchdog, which the model does not predict
-  for (const char* name : {"faults", "coil_off", "watchdog", "event_log"})
+  for (const char* name : {"faults", "coil_off", "watchdog", "event_log", "midpass_no_overrun"})
     if (options.test == name) reference.external_causes = true;
 #ifdef BLW_AUDIO_CHECK
   audio_check_attach(*this);
@@ -206,6 +206,7 @@ ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int s
   result.error = sampled_error_;
   result.done_cycle = cycle;
   reference.apb(cycle - 1, write_access, address, data, result.error);
+  if (!write_access) reference.apb_read(cycle - 2 - static_cast<uint64_t>(result.waits), address, result.data, result.error);
   top->psel_i = 0;
   top->penable_i = 0;
   return result;

@@ -22,8 +22,9 @@ FwdFrame make_frame(long slot, int nibble, uint64_t body) {
 }
 
 // The hand-worked stream: a 4-channel CIS map at F = 6 committed after the first compute tick,
-// RUN set, and the link assumed locked from the list whose boundary is slot 62. With zero
-// coefficients every envelope is 0, the window puts u at 0, so every level is T = 40.
+// RUN set, and the link assumed locked from the list of the compute tick in slot 60, when the
+// supervisor may first be locked. With zero coefficients every envelope is 0, the window puts u
+// at 0, so every level is T = 40.
 enum class Fault { kNone, kLevel, kExtraPulse, kLateRelease, kWrongOrder };
 
 int run_stream(Fault fault, long* stim_scored = nullptr) {
@@ -31,6 +32,7 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
   model.quiet = true;
   model.use_audio = false;
   model.block_reset(0);
+  const TimingSpec timing;
 
   MapSpec spec;
   spec.strategy = kCis;
@@ -39,27 +41,30 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
   const MapDesc map = make_map(spec);
   const MapImage image = build_image(map);
 
-  const long release_slot = 62;
+  // compute ticks fall in slots 0, 6, 12 and so on, each list playing from the slot after its tick
+  const long first_boundary = timing.playout_delay_slots;
+  const long release_slot = 60 + first_boundary;
   const uint64_t release_cycle = static_cast<uint64_t>(release_slot) * kSlotCycles + 1 + (fault == Fault::kLateRelease);
   const long last_slot = 80;
+  const uint64_t commit_cycle = static_cast<uint64_t>(timing.compute_phase) + 300;
   int word = 0;
   for (uint64_t cycle = 0; cycle < static_cast<uint64_t>(last_slot + 1) * kSlotCycles + 20; ++cycle) {
     model.clock(cycle, cycle < release_cycle ? 1 : 0, 0, 0, 0, 0);
     // staging words and the commit land between the first and the second compute tick
-    if (cycle >= 600 && cycle < 600 + kMapWords && word < kMapWords) {
+    if (cycle >= commit_cycle - 200 && word < kMapWords) {
       model.apb(cycle, true, 0x200u + 4u * static_cast<uint32_t>(word), image[word], false);
       ++word;
     }
-    if (cycle == 800) model.apb(cycle, true, 0x01C, 0x434D4954, false);
-    if (cycle == 2500) model.apb(cycle, true, 0x004, 1, false);
+    if (cycle == commit_cycle) model.apb(cycle, true, 0x01C, 0x434D4954, false);
+    if (cycle == commit_cycle + 1700) model.apb(cycle, true, 0x004, 1, false);
 
     // the frame of slot s is complete on the line just after phase 8 of slot s + 1
     if (cycle % kSlotCycles != kFrameStartPhase + 2 || cycle < kSlotCycles) continue;
     const long slot = static_cast<long>(cycle / kSlotCycles) - 1;
-    const bool first = slot % 6 == 2;
+    const bool first = slot % 6 == first_boundary;
     int nibble = first ? 0x8 : 0x0;
     uint64_t body = 0;
-    const int position = static_cast<int>((slot - 2) % 6);
+    const int position = static_cast<int>((slot - first_boundary) % 6);
     if (slot >= release_slot && position < 4) {
       // CIS order 0..3 on electrodes 23, 22, 21 and 20, phase width 20 and gap 4
       int electrode = 23 - position;
@@ -105,14 +110,21 @@ int test_reference_selftest(Harness& h) {
   h.expect(crc16_bits(head, 40) == 0x6FDB, "example STIM frame CRC is 0x6FDB");
   h.expect(crc16_bits(0, 40) == 0x110C && crc16_bits(uint64_t{0x8} << 36, 40) == 0x33DC, "IDLE frame CRCs");
 
-  // a 24 kHz channel with tap 0 at 0.5 on a DC input of 1024: re = 2^14, E = 2^28, half log2 = 14 * 4096;
-  // with env_alpha = 0.5 the state goes 0, 7,340,032, 11,010,048, so the envelope reads 28,672 then 43,008,
-  // and with win_base 0 and win_width 8.0 (recip 8,192) w = 2 x env, so u is 57,344 then clamps at 65,536:
-  // L = P[28] = 28,672 gives 40 + (160 x 28,672 + 16,384) >> 15 = 180, and L = P[32] gives 200
+  // a 24 kHz channel with stored tap 0 at 0.25, so taps 0 and 127 both 0.25, on a constant input of
+  // 1,024: re = 2^14, E = 2^28, half log2 = 14 x 4,096; with env_alpha = 0.5 the state goes 0,
+  // 7,340,032, 11,010,048, so the envelope reads 28,672 then 43,008, and with win_base 0 and
+  // win_width 8.0 (recip 8,192) w = 2 x env, so u is 57,344 then clamps at 65,536: L = P[28] = 28,672
+  // gives 40 + (160 x 28,672 + 16,384) >> 15 = 180, and L = P[32] gives 200
   FrameModel frame;
   for (int n = 0; n < 200; ++n) frame.push_sample(1024);
   CoefficientRam coefs;
-  coefs.words[0] = 16384;
+  coefs.stored_taps = 64;
+  coefs.words[0] = 8192;
+  // a stored imaginary part of -32,768 mirrors to +32,768 at tap 127
+  CoefficientRam edge;
+  edge.stored_taps = 64;
+  edge.words[64] = 0x80000000u;
+  h.expect(edge.im(1, 0) == -32768 && edge.im(1, 127) == 32768 && edge.re(1, 127) == 0, "tap 127 is the conjugate of tap 0");
   MapDesc map{};
   map.strategy = kCis;
   map.env_alpha = 32768;
@@ -135,10 +147,11 @@ int test_reference_selftest(Harness& h) {
   // the whole model on a hand-worked stream, and the same stream with one fault each
   long stim_scored = 0;
   const int clean = run_stream(Fault::kNone, &stim_scored);
+  // slots 61 to 80 hold the frames from the release on, four pulses in every six slots
   std::printf("reference_selftest: %d mismatches on the hand-worked stream, %ld STIM frames scored\n", clean,
               stim_scored);
   h.expect(clean == 0, "reference model accepts the hand-worked stream");
-  h.expect(stim_scored == 13, "the hand-worked stream has 13 STIM frames from slot 62 to 80");
+  h.expect(stim_scored == 14, "the hand-worked stream has 14 STIM frames from the release to slot 80");
   h.expect(run_stream(Fault::kLevel) > 0, "a level one step off is a mismatch");
   h.expect(run_stream(Fault::kExtraPulse) > 0, "a pulse in an idle CIS slot is a mismatch");
   h.expect(run_stream(Fault::kLateRelease) > 0, "mute_o falling one cycle late is a mismatch");

@@ -11,6 +11,7 @@
 namespace blw {
 
 constexpr int kFirTaps = 128;
+// room for a full 128-tap set, of which a linear-phase set uses half
 constexpr int kCoefWords = kNumChannels * kFirTaps;
 constexpr int kHistoryRing = 1024;
 constexpr int kSampleBits = 18;
@@ -27,7 +28,7 @@ int loudness_level(const MapDesc& map, const MapDerived& derived, int chan, int 
 // channel's tap 127 - j is the conjugate of its stored tap j
 struct CoefficientRam {
   std::array<uint32_t, kCoefWords> words{};
-  int stored_taps = kFirTaps;
+  int stored_taps = kFirTaps / 2;
   int words_in_use() const { return kNumChannels * stored_taps; }
   int re(int chan, int tap) const;
   int im(int chan, int tap) const;

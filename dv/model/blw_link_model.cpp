@@ -116,6 +116,7 @@ void PlayoutModel::datapath_reset(uint64_t at) {
 
 void PlayoutModel::finish_check() {
   check_running_ = false;
+  check_end_ = cycle_;
   if (!check_accepts_) return;
   const int staging = 1 - compute_bank_;
   bank_[staging].id = next_map_id_++;
@@ -134,6 +135,7 @@ void PlayoutModel::commit(uint64_t edge) {
   const int staging = 1 - compute_bank_;
   check_running_ = true;
   check_start_ = edge + 1;
+  check_min_end_ = edge + 1;
   const MapDesc desc = decode_image(image_[staging]);
   check_accepts_ = image_crc_ok(image_[staging]) && check_map(desc).empty();
 }
@@ -209,6 +211,23 @@ void PlayoutModel::impedance_report(uint64_t end_cycle, int electrode, int imped
   pending.until = end_cycle + kSlotCycles;
   pending.bit = 1u << electrode;
   auto_pending_.push_back(pending);
+}
+
+void PlayoutModel::observe_check_busy(uint64_t setup_cycle, bool busy) {
+  if (busy) {
+    if (check_running_) check_min_end_ = std::max(check_min_end_, setup_cycle + 1);
+    else if (check_end_ && check_end_ <= setup_cycle && check_start_ <= setup_cycle && error.empty())
+      error = "CHECK_BUSY still reads 1 after the check has ended in this hypothesis";
+    return;
+  }
+  if (!check_running_ || setup_cycle < check_start_) return;
+  // the check ended by the setup cycle, so a later tick that did not switch contradicts this hypothesis
+  if (last_tick_cycle_ > setup_cycle && error.empty()) {
+    error = "the map check ended before a compute tick that did not switch the map";
+    return;
+  }
+  finish_check();
+  ++cover["model check end taken from CHECK_BUSY"];
 }
 
 void PlayoutModel::mac_hold(uint64_t cycle) {
@@ -332,7 +351,8 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
 
 void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks) {
   // a check that may end before this tick: one hypothesis switches now, the other later
-  if (check_running_ && check_accepts_ && cycle > check_start_) {
+  last_tick_cycle_ = cycle;
+  if (check_running_ && check_accepts_ && cycle > check_min_end_) {
     PlayoutModel later = *this;
     ++later.forks_made;
     later.cover["model fork on a check ending near a compute tick"] += 1;

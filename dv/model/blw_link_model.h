@@ -18,24 +18,24 @@ namespace blw {
 
 // Slot phases and delays of the timebase section
 struct TimingSpec {
-  int compute_phase = 512;
-  int playout_delay_slots = 2;
+  int compute_phase = 600;
+  int playout_delay_slots = 1;
   int frame_start_phase = 8;
   int no_map_frame_slots = 6;
   int soft_reset_cycles = 16;
   int history_clear_cycles = 1024;
-  int block_clear_cycles = 3072;
+  int block_clear_cycles = 1536;
   // the checker reads the bank in a few hundred cycles; the model allows this many
   int check_max_cycles = 1500;
   // the supervisor is quiet for 36 slots after a reset, then needs a relock ack and four back frames
   int lock_min_slots = 60;
-  // taps of each channel that the host loads (128, or 64 for linear-phase filters)
-  int stored_taps = 128;
+  // taps of each channel that the host loads, the others being their conjugates
+  int stored_taps = 64;
   // a list opened while the previous one still waits for its pass is stale and plays idle
-  bool open_previous_makes_stale = true;
+  bool open_previous_makes_stale = false;
   // filterbank pass and whole list after the compute tick, without backpressure or hold
-  int pass_cycles = 3077;
-  int list_done_cycles = 3200;
+  int pass_cycles = 1542;
+  int list_done_cycles = 1661;
   // a held list whose estimated end lies this close to its boundary may go either way
   int list_done_margin = 300;
 };
@@ -95,6 +95,8 @@ class PlayoutModel {
   void clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& forks);
   void apb_write(uint64_t edge, uint32_t address, uint32_t data, std::vector<PlayoutModel>& forks);
   void audio_sample(int32_t value);
+  // CHECK_BUSY as a register read returned it, sampled in the read's setup cycle
+  void observe_check_busy(uint64_t setup_cycle, bool busy);
   // the testbench hook that holds the filterbank MAC, for one cycle
   void mac_hold(uint64_t cycle);
   // an impedance report whose last chip reaches bt_rx_i at the given cycle
@@ -182,6 +184,9 @@ class PlayoutModel {
   bool check_running_ = false;
   uint64_t check_start_ = 0;
   bool check_accepts_ = false;
+  uint64_t check_min_end_ = 0;
+  uint64_t check_end_ = 0;
+  uint64_t last_tick_cycle_ = 0;
   bool swap_pending_ = false;
   bool swap_compute_done_ = false;
   int swap_list_ = -1;

@@ -435,6 +435,16 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
   forks += static_cast<long>(forks_.size());
 }
 
+void ReferenceModel::apb_read(uint64_t setup_cycle, uint32_t address, uint32_t data, bool error) {
+  if (hypotheses_.empty() || error) return;
+  int busy = -1;
+  if (address == 0x020) busy = static_cast<int>(data & 1);
+  if (address == 0x008) busy = static_cast<int>((data >> 9) & 1);
+  if (busy < 0) return;
+  for (auto& hypothesis : hypotheses_) hypothesis.observe_check_busy(setup_cycle, busy != 0);
+  resolve("", hypotheses_.front().slot_of_cycle(setup_cycle));
+}
+
 void ReferenceModel::on_frame(const FwdFrame& frame) {
   if (hypotheses_.empty()) return;
   const long slot = slot_of_frame(frame);

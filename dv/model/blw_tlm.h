@@ -124,6 +124,8 @@ class ReferenceModel {
   void block_reset(uint64_t first_cycle);
   void clock(uint64_t cycle, int mute_o, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd);
   void apb(uint64_t edge, bool write, uint32_t address, uint32_t data, bool error);
+  // a register read that completed, with the setup cycle in which its value was sampled
+  void apb_read(uint64_t setup_cycle, uint32_t address, uint32_t data, bool error);
   void on_frame(const FwdFrame& frame);
   // the testbench holds the filterbank MAC in this cycle
   void mac_hold(uint64_t cycle) {
