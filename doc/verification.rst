@@ -160,8 +160,9 @@ Reference model
 The reference model (``ReferenceModel`` in ``blw_tlm.cpp``) predicts the forward link
 frame by frame from the same port stimuli as the design. The harness hands it the pin
 levels of ``pdm_data_i`` and the I2S lines in every cycle, every APB write that completed
-without an error response (and every ``COEF_DATA`` read, for the auto increment), and
-every back frame that the implant model starts on ``bt_rx_i``. It compares each decoded
+without an error response (and every ``COEF_DATA`` read, for the auto increment), the
+``CHECK_BUSY`` bit of every ``STATUS`` and ``MAP_STATUS`` read, every back frame that the
+implant model starts on ``bt_rx_i``, and the testbench hook that holds the filterbank MAC. It compares each decoded
 frame with its prediction for that slot, and it follows ``mute_o`` cycle by cycle.
 
 The model is built from the unit documents, in three parts:
@@ -173,7 +174,8 @@ Audio half             ``blw_audio_model``: PDM and I2S receivers, decimators,
                        microphone monitor, beamformer and AGC, up to the filterbank
                        input (described with the accuracy tests)
 Frame half             ``blw_frame_model``: half-band tree and history, the 128-tap
-                       complex MAC with its rounding and saturation, envelope (energy,
+                       complex MAC (64 stored taps and their conjugates) with its
+                       rounding and saturation, envelope (energy,
                        ``blw_log2``, smoothing), noise reduction (floor, target, slews),
                        the level function, and CIS or n-of-m selection with dividers,
                        ties and run-time disables
@@ -191,13 +193,19 @@ The model does not read any signal of the design to make a prediction.
 
 The specification leaves some times open: how long the map check takes, when a relock
 ack or an impedance report takes effect, in which cycle after a run-time disable the
-selector marks its candidates, and whether a list is armed for release while the link
-state is not known. At each such point the model keeps one hypothesis per outcome, a full
+selector marks its candidates, whether a list is armed for release while the link
+state is not known, and when a pass that the testbench held ends. The map check is
+bounded by the ``CHECK_BUSY`` reads that the tests make while they wait for the verdict,
+and a held pass is taken to end 1,661 cycles after its tick plus the cycles it was held,
+the list's end measured in :doc:`design`, with 300 cycles either way kept open. At each such point the model keeps one hypothesis per outcome, a full
 copy of its state, and drops a hypothesis as soon as a frame or an edge of ``mute_o``
 contradicts it. Hypotheses that reach the same state are merged once per slot. A
 mismatch is reported only when no hypothesis explains the link, and the model then goes
 on with the oldest one. The ``MODEL`` line of every test prints how many hypotheses were
 forked, and how many had to be dropped for the limit of 16 (none in the regular list).
+The audio half is a single instance that follows the oldest hypothesis, so while two
+hypotheses disagree on the map that the audio half reads, its samples follow the oldest
+one. That happens only when a map check may end on either side of a compute tick.
 
 What is scored, and how exactly:
 
@@ -227,8 +235,8 @@ CMD frame                              transaction level: only in a slot without
 Link lock, command slot, retry time    not predicted (see the supervisor entries above)
 =====================================  ======================================================
 
-Four tests raise faults that the model cannot see coming (``faults``, ``coil_off``,
-``watchdog`` and ``event_log``). There the model accepts a rise of ``mute_o`` without a
+Five tests raise faults that the model cannot see coming (``faults``, ``coil_off``,
+``watchdog``, ``event_log`` and ``midpass_no_overrun``). There the model accepts a rise of ``mute_o`` without a
 known cause and then treats the link and the release as unknown, and stage values that
 differ after a planted RAM error are printed as a note instead of an error. Each of these
 tests says so in its output. Every frame is still compared, and a STIM frame that no
@@ -251,11 +259,13 @@ double-bit history errors. Every frame of ``cis_basic``, ``nofm_basic`` and ``ra
 The model has a self-test of its own in ``model_selftest``. It checks the library's log2
 example (12,345 gives 55,671), the loudness example of :doc:`units/frame` (level 120),
 the example STIM frame of :doc:`interface` (0x92BC0C8400 with CRC 0x6FDB) and the IDLE
-CRCs, and one pass worked out by hand: tap 0 at 0.5 on a constant input of 1,024 gives
+CRCs, and one pass worked out by hand: a tap of 0.5 on a constant input of 1,024 gives
 the result (16,384, 0), the energy 2^28, the envelopes 28,672 and 43,008 with
-``env_alpha`` at one half, and the levels 180 and 200 with a linear table. It then runs
-the whole model without the design on a hand-written link stream (a 4-channel CIS map at
-F = 6, released at slot 62, 13 STIM frames at level T) and expects no mismatch, and on
+``env_alpha`` at one half, and the levels 180 and 200 with a linear table (stored tap 0
+at 0.25, so that taps 0 and 127 together give 0.5), and that a stored imaginary part of
+-32,768 mirrors to +32,768. It then runs the whole model without the design on a
+hand-written link stream (a 4-channel CIS map at F = 6, released at slot 61, 14 STIM
+frames at level T) and expects no mismatch, and on
 four copies with one fault each (a level one step off, a pulse in an idle slot, the
 release one cycle late, two pulses swapped), each of which must give a mismatch. None of
 these values comes from the design.
@@ -662,7 +672,8 @@ Not yet checked
 * The reference model predicts CMD frames at transaction level only, and takes the time
   of the link lock, the map check and an impedance auto disable from the hypothesis that
   the link confirms. It does not predict the event log, the interrupt or any register
-  read, and it does not model a late filterbank pass (the overrun rule).
+  read, and it takes a held filterbank pass to end after a nominal pass length that the
+  specification does not fix.
 * The fixed and adaptive beamformer, the AGC, stuck and saturated microphones and the
   loudness comparator fault have no top-level test.
 * The latency tests locate the worst onset phase within 20 cycles, so the worst case can
