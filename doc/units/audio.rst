@@ -120,7 +120,10 @@ SCK counts as idle once 256 cycles have passed without a rising edge (more than 
 bit clocks at the nominal rate). An idle SCK stands for WS high and drops a word that
 was cut off, so the first rising edge after the codec starts or restarts that sees WS
 low starts a left word. A codec that begins with WS low and sends the MSB of its left
-word one bit clock later is therefore received from its first word on. The idle count
+word one bit clock later is therefore received from its first word on. After an idle
+SCK, rising edges count only from the first falling edge on, because the codec drives
+WS and SD on falling edges, so a codec whose SCK idles low and starts with a rising edge
+loses nothing by it. The idle count
 starts at zero after reset, so a codec that is already running when reset ends is not
 taken as starting, and its first left word is the one after a WS edge. The sample is
 ``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.

@@ -4,7 +4,9 @@
 // full buffer drops the new one, and both raise a slip. After two empty reads in a row
 // the codec counts as stopped and the output is zero until the next word.
 // An SCK that has not risen for IdleCycles counts as idle, and the next start
-// takes WS as high, so the first left word after a start is received.
+// takes WS as high, so the first left word after a start is received. Rising
+// edges after an idle SCK count only from its first falling edge on, because the
+// codec drives WS and SD on falling edges.
 
 module blw_i2s_rx
   import blw_pkg::*;
@@ -35,6 +37,8 @@ module blw_i2s_rx
   logic sck_q;
   logic ws_q;
   logic sck_rise;
+  logic sck_fall;
+  logic wait_fall_q;
   logic [IdleCountW-1:0] idle_count_q;
   logic sck_idle;
 
@@ -82,6 +86,7 @@ module blw_i2s_rx
   end
 
   assign sck_rise = sck && !sck_q;
+  assign sck_fall = !sck && sck_q;
 
   // Idle clock
   // The count starts at zero after reset, so a codec that is already running
@@ -98,6 +103,16 @@ module blw_i2s_rx
 
   assign sck_idle = (idle_count_q == IdleCountW'(IdleCycles));
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wait_fall_q <= 1'b0;
+    end else if (sck_fall) begin
+      wait_fall_q <= 1'b0;
+    end else if (sck_idle) begin
+      wait_fall_q <= 1'b1;
+    end
+  end
+
   // Word assembly
   // The left word starts one SCK after WS falls, so the edge that first sees WS low
   // still carries the last bit of the right word.
@@ -107,7 +122,7 @@ module blw_i2s_rx
       collecting_q <= 1'b0;
       bit_count_q <= '0;
       shift_q <= '0;
-    end else if (sck_rise) begin
+    end else if (sck_rise && !wait_fall_q) begin
       ws_q <= ws;
       if (ws_q && !ws) begin
         collecting_q <= 1'b1;
@@ -125,7 +140,7 @@ module blw_i2s_rx
     end
   end
 
-  assign word_valid = sck_rise && collecting_q && !(ws_q && !ws)
+  assign word_valid = sck_rise && !wait_fall_q && collecting_q && !(ws_q && !ws)
       && (bit_count_q == BitCountW'(WordW - 1));
   assign word = {shift_q, sd};
   assign word_rounded = ($signed({word[WordW-1], word}) + RoundHalf) >>> RoundShift;

@@ -120,9 +120,12 @@ module tb_i2s;
   end
 
   // Codec: data and WS change after the falling edge, the MSB one bit after WS falls.
-  // A codec that starts from idle sends one bit with WS low ahead of its first frame.
+  // A codec that starts from idle raises SCK once before it drives anything, then
+  // sends one bit with WS low ahead of its first frame.
   task automatic send_frames(input int unsigned frames, input int unsigned half_period);
     if (!in_stream) begin
+      sck <= 1'b1;
+      repeat (half_period) @(posedge clk);
       sck <= 1'b0;
       ws  <= 1'b0;
       sd  <= 1'b0;
