@@ -911,7 +911,6 @@ constexpr int kEvSwapCompute = 0x03;
 constexpr int kEvSwapPlayout = 0x04;
 constexpr int kEvPulseDropped = 0x20;
 constexpr int kEvListOverrun = 0x21;
-constexpr int kEvListPoisoned = 0x22;
 constexpr int kEvCmdDone = 0x32;
 constexpr int kRejBusy = 17;
 
