@@ -135,7 +135,6 @@ void PlayoutModel::commit(uint64_t edge) {
   const int staging = 1 - compute_bank_;
   check_running_ = true;
   check_start_ = edge + 1;
-  check_min_end_ = edge + 1;
   const MapDesc desc = decode_image(image_[staging]);
   check_accepts_ = image_crc_ok(image_[staging]) && check_map(desc).empty();
 }
@@ -202,32 +201,26 @@ void PlayoutModel::change_mask(uint64_t edge, uint32_t host_mask, uint32_t auto_
   auto_mask_ = auto_mask;
 }
 
-void PlayoutModel::impedance_report(uint64_t end_cycle, int electrode, int impedance) {
+void PlayoutModel::impedance_report(uint64_t last_chip_cycle, int electrode, int impedance) {
   const MapSlot* map = compute_map();
   if (!imp_auto_disable_ || !map_in_use_ || !map || electrode >= kNumElectrodes) return;
   if (impedance >= map->desc.imp_low && impedance <= map->desc.imp_high) return;
   AutoDisable pending;
-  pending.from = end_cycle;
-  pending.until = end_cycle + kSlotCycles;
+  pending.from = last_chip_cycle + static_cast<uint64_t>(timing_.back_frame_delay);
+  pending.until = pending.from + static_cast<uint64_t>(timing_.back_frame_spread);
   pending.bit = 1u << electrode;
   auto_pending_.push_back(pending);
 }
 
+// the register read is a check of the verdict time, with a cycle of slack for the read's sampling
 void PlayoutModel::observe_check_busy(uint64_t setup_cycle, bool busy) {
-  if (busy) {
-    if (check_running_) check_min_end_ = std::max(check_min_end_, setup_cycle + 1);
-    else if (check_end_ && check_end_ <= setup_cycle && check_start_ <= setup_cycle && error.empty())
-      error = "CHECK_BUSY still reads 1 after the check has ended in this hypothesis";
-    return;
-  }
-  if (!check_running_ || setup_cycle < check_start_) return;
-  // the check ended by the setup cycle, so a later tick that did not switch contradicts this hypothesis
-  if (last_tick_cycle_ > setup_cycle && error.empty()) {
-    error = "the map check ended before a compute tick that did not switch the map";
-    return;
-  }
-  finish_check();
-  ++cover["model check end taken from CHECK_BUSY"];
+  const uint64_t end = check_start_ + static_cast<uint64_t>(timing_.check_cycles);
+  if (check_start_ == 0 || setup_cycle < check_start_ + 1 || (setup_cycle + 1 >= end && setup_cycle <= end + 1)) return;
+  const bool expected = setup_cycle < end;
+  if (busy != expected && error.empty())
+    error = std::string("CHECK_BUSY reads ") + (busy ? "1" : "0") + " " + std::to_string(setup_cycle - check_start_) +
+            " cycles after the MAP_COMMIT write";
+  ++cover["model CHECK_BUSY read compared"];
 }
 
 void PlayoutModel::mac_hold(uint64_t cycle) {
@@ -286,7 +279,7 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
     }
     ++it;
   }
-  if (check_running_ && cycle >= check_start_ + static_cast<uint64_t>(timing_.check_max_cycles)) finish_check();
+  if (check_running_ && cycle >= check_start_ + static_cast<uint64_t>(timing_.check_cycles)) finish_check();
 
   const uint64_t offset = cycle - first_cycle_;
   const int phase = static_cast<int>(offset % kSlotCycles);
@@ -350,20 +343,6 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
 }
 
 void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks) {
-  // a check that may end before this tick: one hypothesis switches now, the other later
-  last_tick_cycle_ = cycle;
-  if (check_running_ && check_accepts_ && cycle > check_min_end_) {
-    PlayoutModel later = *this;
-    ++later.forks_made;
-    later.cover["model fork on a check ending near a compute tick"] += 1;
-    later.compute_tick_after_fork(cycle, slot, forks);
-    forks.push_back(later);
-    finish_check();
-  }
-  compute_tick_after_fork(cycle, slot, forks);
-}
-
-void PlayoutModel::compute_tick_after_fork(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks) {
   ++frame_count_;
   const int list_number = static_cast<int>(frame_count_);
 

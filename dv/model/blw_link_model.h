@@ -25,8 +25,12 @@ struct TimingSpec {
   int soft_reset_cycles = 16;
   int history_clear_cycles = 1024;
   int block_clear_cycles = 1536;
-  // the checker reads the bank in a few hundred cycles; the model allows this many
-  int check_max_cycles = 1500;
+  // the verdict comes in this cycle after the MAP_COMMIT write
+  int check_cycles = 649;
+  // a back frame takes effect this many cycles after its last chip starts, plus up to 9
+  // to the next back-telemetry sample and one more for the register
+  int back_frame_delay = 113;
+  int back_frame_spread = 11;
   // the supervisor is quiet for 36 slots after a reset, then needs a relock ack and four back frames
   int lock_min_slots = 60;
   // taps of each channel that the host loads, the others being their conjugates
@@ -99,8 +103,8 @@ class PlayoutModel {
   void observe_check_busy(uint64_t setup_cycle, bool busy);
   // the testbench hook that holds the filterbank MAC, for one cycle
   void mac_hold(uint64_t cycle);
-  // an impedance report whose last chip reaches bt_rx_i at the given cycle
-  void impedance_report(uint64_t end_cycle, int electrode, int impedance);
+  // an impedance report whose last chip starts on bt_rx_i in the given cycle
+  void impedance_report(uint64_t last_chip_cycle, int electrode, int impedance);
   void coefficient_read() {
     if (coef_addr_ >> 31) coef_addr_ = 0x80000000u | ((coef_addr_ + 1) & 0xFFF);
   }
@@ -140,7 +144,6 @@ class PlayoutModel {
   bool release_armed_certain() const;
   void slot_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
-  void compute_tick_after_fork(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void boundary(uint64_t cycle, long slot, PulseList& list, std::vector<PlayoutModel>& forks);
   void issue(long slot);
   void finish_slot_tick(long slot);
@@ -184,9 +187,7 @@ class PlayoutModel {
   bool check_running_ = false;
   uint64_t check_start_ = 0;
   bool check_accepts_ = false;
-  uint64_t check_min_end_ = 0;
   uint64_t check_end_ = 0;
-  uint64_t last_tick_cycle_ = 0;
   bool swap_pending_ = false;
   bool swap_compute_done_ = false;
   int swap_list_ = -1;

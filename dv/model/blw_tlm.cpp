@@ -473,8 +473,8 @@ void ReferenceModel::on_frame(const FwdFrame& frame) {
 void ReferenceModel::back_frame(uint32_t head, bool corrupted, uint64_t start_cycle) {
   if (corrupted || ((head >> 20) & 0xF) != kBtImpedance) return;
   const int payload = static_cast<int>(head & 0xFFFF);
-  const uint64_t end = start_cycle + static_cast<uint64_t>(kBtFrameChips) * kBtChipCycles;
-  for (auto& hypothesis : hypotheses_) hypothesis.impedance_report(end, payload >> 11, payload & 0x3FF);
+  const uint64_t last_chip = start_cycle + static_cast<uint64_t>(kBtFrameChips - 1) * kBtChipCycles;
+  for (auto& hypothesis : hypotheses_) hypothesis.impedance_report(last_chip, payload >> 11, payload & 0x3FF);
 }
 
 void ReferenceModel::probe(int point, int chan, int64_t a, int64_t b, uint64_t cycle) {
