@@ -191,21 +191,21 @@ project's own generators through ``dv/model/gen_model_tables.py``, which writes
 :doc:`units/filterbank`, :doc:`units/frame`, :doc:`units/link` and :doc:`interface`.
 The model does not read any signal of the design to make a prediction.
 
-The specification leaves some times open: how long the map check takes, when a relock
-ack or an impedance report takes effect, in which cycle after a run-time disable the
-selector marks its candidates, whether a list is armed for release while the link
-state is not known, and when a pass that the testbench held ends. The map check is
-bounded by the ``CHECK_BUSY`` reads that the tests make while they wait for the verdict,
-and a held pass is taken to end 1,661 cycles after its tick plus the cycles it was held,
-the list's end measured in :doc:`design`, with 300 cycles either way kept open. At each such point the model keeps one hypothesis per outcome, a full
+The specification leaves some times open: in which cycle after a run-time disable the
+selector marks its candidates, when the link locks, whether a list is armed for release
+while the link state is not known, and when a pass that the testbench held ends. An
+impedance report takes effect 113 to 124 cycles after its last chip starts (the
+receiver's decision point of :doc:`interface` and one cycle for the register), and the map
+verdict comes 649 cycles after the commit, which every ``CHECK_BUSY`` read is compared
+with. A held pass is taken to end 1,661 cycles after its tick plus the cycles it was
+held, the list's end measured in :doc:`design`, with 300 cycles either way kept open. At each such point the model keeps one hypothesis per outcome, a full
 copy of its state, and drops a hypothesis as soon as a frame or an edge of ``mute_o``
 contradicts it. Hypotheses that reach the same state are merged once per slot. A
 mismatch is reported only when no hypothesis explains the link, and the model then goes
 on with the oldest one. The ``MODEL`` line of every test prints how many hypotheses were
 forked, and how many had to be dropped for the limit of 16 (none in the regular list).
-The audio half is a single instance that follows the oldest hypothesis, so while two
-hypotheses disagree on the map that the audio half reads, its samples follow the oldest
-one. That happens only when a map check may end on either side of a compute tick.
+The audio half is a single instance that follows the oldest hypothesis. No hypothesis
+point changes the map that the audio half reads, so its samples are the same in all.
 
 What is scored, and how exactly:
 
@@ -670,10 +670,11 @@ Not yet checked
   bit for bit by the reference model only (``multirate_latency`` and the accuracy tests
   load them).
 * The reference model predicts CMD frames at transaction level only, and takes the time
-  of the link lock, the map check and an impedance auto disable from the hypothesis that
-  the link confirms. It does not predict the event log, the interrupt or any register
+  of the link lock and an impedance auto disable from the hypothesis that the link
+  confirms. It does not predict the event log, the interrupt or any register
   read, and it takes a held filterbank pass to end after a nominal pass length that the
-  specification does not fix.
+  specification does not fix. Link lock is not predicted from the back frames, although
+  the specification now gives their decision cycle.
 * The fixed and adaptive beamformer, the AGC, stuck and saturated microphones and the
   loudness comparator fault have no top-level test.
 * The latency tests locate the worst onset phase within 20 cycles, so the worst case can
