@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 
 #include "blw_crc.h"
 
@@ -91,6 +92,9 @@ void PlayoutModel::flush_lists() {
 }
 
 void PlayoutModel::datapath_reset(uint64_t at) {
+  if (std::getenv("BLW_MODEL_DEBUG"))
+    std::printf("MODEL DEBUG: datapath reset at slot %ld phase %ld\n", slot_of_cycle(at),
+                static_cast<long>((at - first_cycle_) % kSlotCycles));
   frame_.reset();
   lists_ = {};
   playing_ = -1;
@@ -109,9 +113,16 @@ void PlayoutModel::datapath_reset(uint64_t at) {
   mute_cause_from_ = at;
   mute_cause_until_ = at + kSlotCycles;
   release_pending_ = false;
-  // the frame of this slot is cut, and no frame starts before the next slot tick
-  for (auto it = expected_.begin(); it != expected_.end();)
-    it = slot_cycle(it->first) + kSlotCycles > at ? expected_.erase(it) : std::next(it);
+  // no frame starts before the next slot tick, and the frame on the line is cut short
+  for (auto it = expected_.begin(); it != expected_.end();) {
+    const uint64_t start = slot_cycle(it->first) + static_cast<uint64_t>(timing_.frame_start_phase);
+    if (start >= at) {
+      it = expected_.erase(it);
+      continue;
+    }
+    if (start + kSlotCycles > at) it->second.cut = true;
+    ++it;
+  }
 }
 
 void PlayoutModel::finish_check() {
@@ -554,12 +565,13 @@ void PlayoutModel::issue(long slot) {
 
 std::string PlayoutModel::check_frame(const FwdFrame& observed, long slot, bool audio_known) {
   auto found = expected_.find(slot);
-  if (found == expected_.end()) {
-    ++cover["model frame without a prediction"];
-    return "";
-  }
+  if (found == expected_.end()) return "slot " + std::to_string(slot) + ": a frame where the model has no slot tick";
   ++cover["model frame with a prediction"];
   const ExpectedFrame& expected = found->second;
+  if (expected.cut) {
+    ++cover["model frame cut by a datapath reset"];
+    return "";
+  }
   const int kind = observed.kind();
   const int expected_kind = expected.nibble & 3;
   const std::string seen = frame_text(observed.nibble, observed.body);

@@ -51,6 +51,7 @@ struct ExpectedFrame {
   int nibble = 0;
   uint64_t body = 0;
   bool cmd_allowed = false;
+  bool cut = false;
   bool level_known = true;
   bool electrode_known = true;
   int list_number = -1;

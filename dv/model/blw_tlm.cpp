@@ -448,9 +448,10 @@ void ReferenceModel::apb_read(uint64_t setup_cycle, uint32_t address, uint32_t d
 void ReferenceModel::on_frame(const FwdFrame& frame) {
   if (hypotheses_.empty()) return;
   const long slot = slot_of_frame(frame);
-  if (std::getenv("BLW_MODEL_DEBUG") && frames_compared < 4)
-    std::printf("MODEL DEBUG: frame at offset %lld in slot %ld\n",
-                static_cast<long long>(frame.start_cycle - first_cycle_) % kSlotCycles, slot);
+  if (std::getenv("BLW_MODEL_DEBUG") && (frames_compared < 4 || !frame.crc_ok))
+    std::printf("MODEL DEBUG: frame at offset %lld in slot %ld, CRC %s\n",
+                static_cast<long long>(frame.start_cycle - first_cycle_) % kSlotCycles, slot,
+                frame.crc_ok ? "good" : "bad");
   // the link carries a frame in every slot, except around a datapath reset
   const bool reset_between =
       soft_reset_seen_ && last_soft_reset_ + 2 * kSlotCycles >= hypotheses_.front().slot_cycle(last_frame_slot_ + 1);
