@@ -232,6 +232,9 @@ CMD frame                              transaction level: only in a slot without
                                        the next sequence number or a retry of the last one,
                                        RELOCK only while the link may be lost, host commands
                                        in push order with their arguments
+Frames around a reset                  a frame in every slot, none before the first slot
+                                       tick after a datapath reset, and the frame that a
+                                       reset cuts is not scored
 Link lock, command slot, retry time    not predicted (see the supervisor entries above)
 =====================================  ======================================================
 
