@@ -13,9 +13,9 @@ namespace blw {
 // Slot phases and pipeline delays of the audio half. The arithmetic does not depend on them.
 struct AudioTiming {
   // phase of the CIC dump that completes a decimated sample (dumps every 640 cycles before it)
-  int dump_phase = 262;
+  int dump_phase = 322;
   // phase at which front, rear and aux leave the front end, in every slot
-  int sample_phase = 364;
+  int sample_phase = 424;
   int beam_latency = 67;
   int agc_latency = 12;
   // cycles from the SCK edge at the pins to the push of a completed word (3 sync stages, edge, push)
@@ -37,6 +37,7 @@ struct AudioSample {
   int32_t out = 0;        // AGC output, the filterbank input
   int bf_mode = 0;        // 0 omni, 1 fixed, 2 adaptive, as the beamformer ran it
   uint8_t excluded = 0;   // mic_excluded after this evaluation, bit 0 front, bit 1 rear
+  uint8_t beam_excluded = 0;  // mic_excluded that the beamformer ran this sample with
   // the decimator outputs in double precision (no rounding or saturation), same bits and scale
   double front_exact = 0.0;
   double rear_exact = 0.0;
