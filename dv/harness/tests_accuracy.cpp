@@ -155,6 +155,9 @@ class DoubleChain {
   long envelopes_scored = 0;
   std::array<long, 3> scored_by_stream{};
   double envelope_worst_db = 0.0;
+  std::string envelope_worst_at = "none";
+  double scored_low = 1e9;
+  double scored_high = -1e9;
   long envelope_outside = 0;
   double floor_log2 = 0.0;
   double result_worst_db = 0.0;
@@ -192,8 +195,19 @@ class DoubleChain {
       pass.envelope[c] = smooth_[c];
       pass.design[c] = static_cast<double>(event.a) / 4096.0;
       pass.seen[c] = true;
-      if (smooth_[c] < floor_log2) return;
+
+      // scored while every input that still weighs in the smoothed value lies within the range
+      in_range_run_[c] = half >= floor_log2 ? in_range_run_[c] + 1 : 0;
+      if (in_range_run_[c] < memory_passes()) return;
       const double error_db = std::fabs(pass.design[c] - smooth_[c]) * kDbPerLog2;
+      scored_low = std::min(scored_low, smooth_[c]);
+      scored_high = std::max(scored_high, smooth_[c]);
+      if (error_db > envelope_worst_db) {
+        char text[160];
+        std::snprintf(text, sizeof text, "pass %zu channel %d, design %.4f, model %.4f", passes.size() - 1, c,
+                      pass.design[c], smooth_[c]);
+        envelope_worst_at = text;
+      }
       envelope_worst_db = std::max(envelope_worst_db, error_db);
       ++envelopes_scored;
       const int code = tables_.streams[c] & 3;
@@ -241,6 +255,20 @@ class DoubleChain {
 
   static double at(const std::vector<double>& stream, long n) { return n >= 0 ? stream[n] : 0.0; }
 
+  // passes after which an input weighs less than 2^-12 in the smoothed envelope
+  int memory_passes() const {
+    const double keep = 1.0 - map_.env_alpha / 65536.0;
+    if (keep <= 0.0) return 1;
+    return std::max(1, static_cast<int>(std::ceil(-12.0 / std::log2(keep))));
+  }
+
+ public:
+  // the first passes after RUN start the smoother from zero on a partly filled history
+  bool settled(const Pass& pass) const { return &pass - passes.data() >= memory_passes(); }
+  int memory() const { return memory_passes(); }
+
+ private:
+
   std::complex<double> result(int c) const {
     const long p = passes.back().newest;
     const int code = tables_.streams[c] & 3;
@@ -268,10 +296,12 @@ class DoubleChain {
   std::vector<double> x6_;
   std::array<std::complex<double>, 24> last_result_{};
   std::array<double, 24> smooth_{};
+  std::array<int, 24> in_range_run_{};
 };
 
 struct LevelScore {
   long scored = 0;
+  long startup = 0;
   std::array<long, 3> by_stream{};
   long outside = 0;
   double worst = 0.0;
@@ -302,6 +332,10 @@ LevelScore score_levels(Harness& h, const DoubleChain& chain, const MapDesc& map
     }
     const int c = chan_of[electrode];
     if (!pass->seen[c]) continue;
+    if (!chain.settled(*pass)) {
+      ++score.startup;
+      continue;
+    }
     const double expected = level_double(map, derived, c, pass->envelope[c]);
     const double error = std::fabs(frame.level() - expected);
     score.worst = std::max(score.worst, error);
@@ -320,6 +354,35 @@ LevelScore score_levels(Harness& h, const DoubleChain& chain, const MapDesc& map
 
 enum class Input { kTone, kNoise };
 
+// CIS on the odd channels (7 on the 6 kHz stream, 3 on 12 kHz, 2 on 24 kHz) at F = 12, so that a pass
+// comes every 12 slots. The filterbank computes the envelope of every channel, enabled or not.
+MapDesc accuracy_map() {
+  MapSpec spec;
+  spec.strategy = kCis;
+  spec.channels = 24;
+  spec.frame_slots = 24;
+  spec.t_level = 20;
+  spec.c_level = 200;
+  spec.win_base_dbfs = -76.0;
+  spec.win_width_db = 70.0;
+  MapDesc map = make_map(spec);
+  int order = 0;
+  for (int c = 0; c < 24; ++c) {
+    ChanDesc& chan = map.chan[c];
+    chan.enable = c % 2 == 1;
+    if (chan.enable) chan.order = order++;
+    map.elec[chan.electrode].enable = chan.enable;
+    map.elec[chan.electrode].rate_limit = 2000;
+  }
+  map.frame_slots = 12;
+  map.agg_rate_limit = 24000;
+  map.min_interval = 1;
+  map.bf_mode = 0;
+  map.input_src = 0;
+  map.agc_slope = 0;
+  return map;
+}
+
 // Eight input levels 10 dB apart, from -6 dBFS down over the 70 dB range, on all 24 channels
 int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
   const ChainTables tables = load_tables();
@@ -332,18 +395,12 @@ int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
     return 1;
   }
 
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = 24;
-  spec.frame_slots = 24;
-  spec.t_level = 20;
-  spec.c_level = 200;
-  spec.win_base_dbfs = -76.0;
-  spec.win_width_db = 70.0;
-  MapDesc map = make_map(spec);
-  map.bf_mode = 0;
-  map.input_src = 0;
-  map.agc_slope = 0;
+  MapDesc map = accuracy_map();
+  const std::string verdict = check_map(map);
+  if (!verdict.empty()) {
+    h.expect(false, std::string(name) + ": test map fails the checker rule " + verdict);
+    return 1;
+  }
 
   const double hz = band_centre(tone_chan);
   const double loudest = input == Input::kTone ? kLoudestToneDbfs : kLoudestNoiseDbfs;
@@ -375,20 +432,27 @@ int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
   std::printf("%s: %.0f Hz input, %d levels from %.0f to %.0f dBFS, %zu passes\n", name,
               input == Input::kTone ? hz : 0.0, kInputSteps, loudest, loudest - kInputRangeDb,
               chain.passes.size());
-  std::printf("ACCURACY %s envelopes: %ld scored (24k %ld, 12k %ld, 6k %ld) above %.2f, worst %.3f dB (limit %.1f), "
+  std::printf("ACCURACY %s envelopes: %ld scored (24k %ld, 12k %ld, 6k %ld) with %d passes above %.2f, worst %.3f dB (limit %.1f), "
               "%ld beyond; filterbank results worst %.3f dB\n",
               name, chain.envelopes_scored, chain.scored_by_stream[0], chain.scored_by_stream[1],
-              chain.scored_by_stream[2], chain.floor_log2, chain.envelope_worst_db, kLimitDb, chain.envelope_outside,
+              chain.scored_by_stream[2], chain.memory(), chain.floor_log2, chain.envelope_worst_db, kLimitDb, chain.envelope_outside,
               chain.result_worst_db);
-  std::printf("ACCURACY %s levels: %ld scored (24k %ld, 12k %ld, 6k %ld), worst %.2f steps (limit %.0f), %ld beyond\n",
+  std::printf("%s: worst envelope at %s; scored envelopes span %.2f to %.2f (%.1f dB)\n", name,
+              chain.envelope_worst_at.c_str(), chain.scored_low, chain.scored_high,
+              (chain.scored_high - chain.scored_low) * kDbPerLog2);
+  std::printf("ACCURACY %s levels: %ld scored (24k %ld, 12k %ld, 6k %ld), worst %.2f steps (limit %.0f), %ld beyond; "
+              "%ld from the first passes not scored\n",
               name, levels.scored, levels.by_stream[0], levels.by_stream[1], levels.by_stream[2], levels.worst,
-              kLimitSteps, levels.outside);
+              kLimitSteps, levels.outside, levels.startup);
 
   h.expect(chain.envelope_outside == 0, "every envelope within 0.5 dB of the double-precision chain");
   h.expect(levels.outside == 0, "every level on the link within one step of the double-precision chain");
+  // a tone reaches the range on its own stream's channels, the noise on all three
+  const int tone_code = tables.streams[tone_chan] & 3;
   for (int stream = 0; stream < 3; ++stream) {
-    h.expect(levels.by_stream[stream] >= 100, "levels scored on channels of stream " + std::to_string(stream));
-    h.expect(chain.scored_by_stream[stream] >= 20, "envelopes scored on channels of stream " + std::to_string(stream));
+    h.expect(levels.by_stream[stream] >= 50, "levels scored on channels of stream " + std::to_string(stream));
+    if (input == Input::kNoise || stream == (tone_code == 3 ? 0 : tone_code))
+      h.expect(chain.scored_by_stream[stream] >= 20, "envelopes scored on channels of stream " + std::to_string(stream));
   }
   return 0;
 }
