@@ -299,7 +299,17 @@ int Implant::drive(uint64_t cycle) {
     chip_start_ += kBtChipCycles;
     if (++chip_index_ >= chips_.size()) next_back_frame();
   }
-  return chips_[chip_index_];
+  int level = chips_[chip_index_];
+  if (options.glitch_cycles > 0 && options.glitch_cycles < kBtChipCycles) {
+    const uint64_t span = static_cast<uint64_t>(kBtChipCycles - options.glitch_cycles + 1);
+    const uint64_t at = (static_cast<uint64_t>(chip_index_) * 37 + static_cast<uint64_t>(back_frames) * 11) % span;
+    const uint64_t into = cycle - chip_start_;
+    if (into >= at && into < at + static_cast<uint64_t>(options.glitch_cycles)) {
+      level ^= 1;
+      if (into == at) ++glitches_injected;
+    }
+  }
+  return level;
 }
 
 }  // namespace blw

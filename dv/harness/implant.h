@@ -90,6 +90,8 @@ struct ImplantOptions {
   bool drop_acks = false;
   double forward_error_rate = 0.0;
   double back_error_rate = 0.0;
+  // inverts bt_rx_i for this many cycles inside every chip, at a position that moves from chip to chip
+  int glitch_cycles = 0;
   int impedance[24];
   bool compliance[24];
   ImplantOptions() {
@@ -116,6 +118,7 @@ class Implant {
   long back_frames = 0;
   long forward_errors_injected = 0;
   long back_errors_injected = 0;
+  long glitches_injected = 0;
   long stim_received = 0;
   std::vector<std::pair<int, int>> executed;
   uint64_t last_valid_cycle = 0;

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <string>
+#include <vector>
 
 #include "harness.h"
 #include "svdpi.h"
@@ -19,7 +20,9 @@ int main(int argc, char** argv) {
     else if (text == "+verbose") options.verbose = true;
     else if (text[0] != '+' && text[0] != '-' && options.test.empty()) options.test = text;
   }
-  for (auto& entry : blw::test_table()) {
+  std::vector<blw::TestEntry> entries = blw::test_table();
+  entries.insert(entries.end(), blw::feature_test_table().begin(), blw::feature_test_table().end());
+  for (auto& entry : entries) {
     if (options.test != entry.name) continue;
     options.max_cycles = entry.watchdog_cycles;
     for (auto& text : options.args)

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <functional>
 #include <random>
 #include <vector>
 
@@ -75,13 +76,16 @@ struct PdmMic {
   bool stuck = false;
   int stuck_level = 1;
   bool dead_capsule = false;
+  // when set, the capsule hears this signal instead of the pair's source, for scenes with several sources
+  std::function<double(double)> signal;
   double first = 0.0;
   double second = 0.0;
   int output = 0;
 
   int next(const Source& source, double seconds) {
     if (stuck) return stuck_level;
-    const double input = dead_capsule ? 0.0 : std::clamp(gain * source.value(seconds - delay_seconds), -0.7, 0.7);
+    const double heard = signal ? signal(seconds) : source.value(seconds - delay_seconds);
+    const double input = dead_capsule ? 0.0 : std::clamp(gain * heard, -0.7, 0.7);
     const double feedback = output ? 1.0 : -1.0;
     first += 0.5 * (input - feedback);
     second += 0.5 * (first - feedback);

@@ -15,5 +15,6 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry>& test_table();
+const std::vector<TestEntry>& feature_test_table();
 
 }  // namespace blw

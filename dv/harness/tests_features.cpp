@@ -1,0 +1,1633 @@
+// Top-level tests of the beamformer, microphone faults, RAM errors, the scrubber and the event fixes
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "blw_chain.h"
+#include "fault_inject.h"
+#include "tests.h"
+
+#if __has_include("probe.h")
+#include "probe.h"
+#define BLW_HAVE_PROBE 1
+#else
+#define BLW_HAVE_PROBE 0
+#endif
+
+namespace blw {
+
+namespace {
+
+using Complex = std::complex<double>;
+
+constexpr uint64_t kMs = 61440;
+constexpr double kSampleHz = 24000.0;
+constexpr double kSampleFullScale = 131072.0;
+constexpr double kFilterFullScale = 4194304.0;
+
+// Timebase: phase of the compute tick and slots from it to the playout boundary of its list
+constexpr int kComputePhase = 512;
+constexpr int kPlayoutDelaySlots = 2;
+
+// The rear capsule is sampled half a PDM period after the front one
+constexpr double kRearSampleOffset = 10.0 / kClockHz;
+
+constexpr int kEvSwapCompute = 0x03;
+constexpr int kEvSwapPlayout = 0x04;
+constexpr int kEvMicFlags = 0x10;
+constexpr int kEvMicsBothOut = 0x11;
+constexpr int kEvBfReset = 0x13;
+constexpr int kEvListPoisoned = 0x22;
+constexpr int kEvBtCrcError = 0x34;
+constexpr int kEvRamCorrected = 0x40;
+constexpr int kEvScrubCorrected = 0x41;
+constexpr int kEvFaultRamDedCode = 0x80;
+constexpr int kEvFaultLoudnessCode = 0x82;
+
+constexpr uint32_t kStatusActiveBank = 1u << 7;
+constexpr uint32_t kStatusPlayoutBank = 1u << 8;
+constexpr uint32_t kMapStatusSwapPending = 1u << 18;
+
+constexpr int kFlagFrontStuck = 1 << 0;
+constexpr int kFlagFrontSaturated = 1 << 1;
+constexpr int kFlagRearStuck = 1 << 2;
+constexpr int kFlagRearSaturated = 1 << 3;
+constexpr int kFlagFrontOut = 1 << 6;
+constexpr int kFlagRearOut = 1 << 7;
+
+// ---------------------------------------------------------------------------------------------
+// Small helpers
+
+struct LogEntry {
+  uint32_t time = 0;
+  int code = 0;
+  uint32_t arg = 0;
+};
+
+void collect_log(Harness& h, std::vector<LogEntry>& log) {
+  const int count = static_cast<int>(h.read(kRegEventCount) & 0x3F);
+  for (int i = 0; i < count; ++i) {
+    LogEntry entry;
+    entry.time = h.read(kRegEventTime);
+    const uint32_t data = h.read(kRegEventData);
+    entry.code = static_cast<int>(data >> 24);
+    entry.arg = data & 0xFFFFFF;
+    log.push_back(entry);
+  }
+}
+
+std::vector<LogEntry> entries_of(const std::vector<LogEntry>& log, int code) {
+  std::vector<LogEntry> found;
+  for (auto& entry : log)
+    if (entry.code == code) found.push_back(entry);
+  return found;
+}
+
+void print_log(const char* test, const std::vector<LogEntry>& log) {
+  for (auto& entry : log) std::printf("%s: event 0x%02X arg 0x%06X at slot %u\n", test, entry.code, entry.arg, entry.time);
+}
+
+uint64_t mute_rise_after(const Harness& h, uint64_t from) {
+  for (auto& edge : h.mute_edges)
+    if (edge.first >= from && edge.second) return edge.first;
+  return 0;
+}
+
+long stim_between(const Harness& h, uint64_t from, uint64_t to, int electrode = -1) {
+  long count = 0;
+  for (auto& frame : h.frames)
+    count += frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim &&
+             (electrode < 0 || frame.electrode() == electrode);
+  return count;
+}
+
+const FwdFrame* first_stim_after(const Harness& h, uint64_t from) {
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= from && frame.kind() == kFrameStim) return &frame;
+  return nullptr;
+}
+
+double mean_level_of(const Harness& h, int electrode, uint64_t from, uint64_t to) {
+  double sum = 0.0;
+  long count = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim && frame.electrode() == electrode) {
+      sum += frame.level();
+      ++count;
+    }
+  return count ? sum / count : -1.0;
+}
+
+// Runs until the next frame with first_slot and returns its start cycle (0 on time-out)
+uint64_t next_boundary(Harness& h, uint64_t timeout) {
+  const size_t seen = h.frames.size();
+  uint64_t found = 0;
+  h.run_until(
+      [&] {
+        for (size_t i = seen; i < h.frames.size(); ++i)
+          if (h.frames[i].first_slot()) found = h.frames[i].start_cycle;
+        return found != 0;
+      },
+      timeout);
+  return found;
+}
+
+// Compute tick of the list that starts playing with the boundary frame at this cycle
+uint64_t list_tick_of(uint64_t boundary_frame_start) {
+  return boundary_frame_start - kFrameStartPhase - static_cast<uint64_t>(kPlayoutDelaySlots) * kSlotCycles + kComputePhase;
+}
+
+// The list that a STIM frame belongs to started at the compute tick before the last boundary
+uint64_t list_tick_before_frame(const Harness& h, uint64_t stim_cycle) {
+  uint64_t boundary = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
+  return boundary ? list_tick_of(boundary) : 0;
+}
+
+MapSpec cis_map_spec(int channels, int frame_slots) {
+  MapSpec spec;
+  spec.strategy = kCis;
+  spec.channels = channels;
+  spec.frame_slots = frame_slots;
+  return spec;
+}
+
+bool start_stimulation(Harness& h, const FilterBank& bank, const MapDesc& map) {
+  h.boot();
+  h.load_coefficients(bank.words(), std::vector<int>(bank.stream.begin(), bank.stream.end()));
+  if (!h.commit(map)) return false;
+  h.start_run();
+  const bool stim = h.wait_for_stim(40 * kMs);
+  h.expect(stim, "stimulation starts within 40 ms of RUN");
+  return stim;
+}
+
+bool wait_swap_done(Harness& h, uint64_t timeout) {
+  return h.run_until([&] { return !(h.read(kRegMapStatus) & kMapStatusSwapPending); }, timeout);
+}
+
+int64_t sign_extend(int64_t value, int bits) {
+  const int64_t mask = (int64_t{1} << bits) - 1;
+  value &= mask;
+  return (value & (int64_t{1} << (bits - 1))) ? value - (mask + 1) : value;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Acoustic scene: a target from the front and an interferer from an angle behind the array,
+// each a tone, on two capsules one sample period apart along the axis
+
+struct Tone {
+  double amplitude = 0.0;
+  double hz = 1000.0;
+  double phase = 0.0;
+  double at(double seconds) const { return amplitude * std::sin(2.0 * kPi * hz * seconds + phase); }
+};
+
+struct Scene {
+  Tone target;
+  Tone interferer;
+  double spacing_seconds = 1.0 / kSampleHz;
+  double interferer_degrees = 135.0;
+  double front_offset = 0.0;
+  double rear_offset = 0.0;
+
+  // plane wave: the front capsule sits half a spacing ahead of the centre
+  double front_delay(double degrees) const { return -0.5 * spacing_seconds * std::cos(degrees * kPi / 180.0); }
+  double rear_delay(double degrees) const { return 0.5 * spacing_seconds * std::cos(degrees * kPi / 180.0); }
+
+  double front(double t) const {
+    return target.at(t - front_delay(0.0)) + interferer.at(t - front_delay(interferer_degrees)) + front_offset;
+  }
+  double rear(double t) const {
+    return target.at(t - rear_delay(0.0)) + interferer.at(t - rear_delay(interferer_degrees)) + rear_offset;
+  }
+
+  // complex amplitude of one tone on the decimated front and rear streams
+  Complex front_phasor(double hz, double degrees) const { return std::polar(1.0, -2.0 * kPi * hz * front_delay(degrees)); }
+  Complex rear_phasor(double hz, double degrees) const {
+    return std::polar(1.0, -2.0 * kPi * hz * (rear_delay(degrees) - kRearSampleOffset));
+  }
+};
+
+void attach_scene(Harness& h, const std::shared_ptr<Scene>& scene) {
+  h.pdm.front.signal = [scene](double t) { return scene->front(t); };
+  h.pdm.rear.signal = [scene](double t) { return scene->rear(t); };
+}
+
+enum BeamMode { kOmniFront = 0, kOmniRear, kBeamZero, kBeamFixed, kBeamAdaptive, kBeamModes };
+const char* const kBeamModeNames[kBeamModes] = {"omni front", "omni rear", "zero", "fixed", "adaptive"};
+
+BeamMode map_mode(const MapDesc& map) {
+  if (map.bf_mode == 1) return kBeamFixed;
+  if (map.bf_mode == 2) return kBeamAdaptive;
+  return kOmniFront;
+}
+
+// Double-precision response of the beamformer to one tone, with the taps W given in tap units
+Complex beam_gain(BeamMode mode, Complex front, Complex rear, const MapDesc& map, const std::array<double, 8>& taps,
+                  double hz) {
+  const double omega = 2.0 * kPi * hz / kSampleHz;
+  Complex fir = 0.0;
+  Complex adaptive = 0.0;
+  for (int k = 0; k < 8; ++k) {
+    fir += map.bf_fir[k] / 32768.0 * std::polar(1.0, -omega * k);
+    adaptive += taps[k] * std::polar(1.0, -omega * k);
+  }
+  const Complex forward = front - fir * rear;
+  const Complex backward = rear - fir * front;
+  switch (mode) {
+    case kOmniFront:
+      return front;
+    case kOmniRear:
+      return rear;
+    case kBeamZero:
+      return 0.0;
+    case kBeamFixed:
+      return forward;
+    default:
+      return forward - adaptive * backward;
+  }
+}
+
+struct ToneAtBeam {
+  double amplitude = 0.0;
+  double hz = 0.0;
+};
+
+// Amplitudes of the target and the interferer at the beamformer output
+std::array<ToneAtBeam, 2> beam_tones(const Scene& scene, BeamMode mode, const MapDesc& map, const std::array<double, 8>& taps) {
+  std::array<ToneAtBeam, 2> tones;
+  const Tone* sources[2] = {&scene.target, &scene.interferer};
+  const double angles[2] = {0.0, scene.interferer_degrees};
+  for (int i = 0; i < 2; ++i) {
+    const double hz = sources[i]->hz;
+    const Complex gain = beam_gain(mode, scene.front_phasor(hz, angles[i]), scene.rear_phasor(hz, angles[i]), map, taps, hz);
+    tones[i].amplitude = sources[i]->amplitude * std::abs(gain);
+    tones[i].hz = hz;
+  }
+  return tones;
+}
+
+// Envelope range of every channel for the sum of the tones, the way tone_prediction does it for one
+EnvelopePrediction tones_prediction(const FilterBank& bank, const std::array<ToneAtBeam, 2>& tones, double tolerance_db) {
+  EnvelopePrediction prediction;
+  prediction.active = true;
+  const double margin = std::pow(10.0, tolerance_db / 20.0);
+  for (int c = 0; c < 24; ++c) {
+    double high = 0.0;
+    std::array<double, 2> low_part{};
+    std::array<double, 2> high_part{};
+    for (int i = 0; i < 2; ++i) {
+      const double positive = std::abs(filter_response(bank, c, tones[i].hz));
+      const double negative = std::abs(filter_response(bank, c, -tones[i].hz));
+      high_part[i] = kFilterFullScale * tones[i].amplitude / 2.0 * (positive + negative);
+      low_part[i] = kFilterFullScale * tones[i].amplitude / 2.0 * std::fabs(positive - negative);
+      high += high_part[i];
+    }
+    const double low = std::max({0.0, low_part[0] - high_part[1], low_part[1] - high_part[0]});
+    prediction.valid[c] = true;
+    prediction.low[c] = low / margin >= 1.0 ? std::log2(low / margin) : 0.0;
+    prediction.high[c] = high * margin >= 1.0 ? std::log2(high * margin) : 0.0;
+  }
+  return prediction;
+}
+
+// NLMS of the beamformer in double precision, on the ideal 24 kHz streams of a scene
+struct NlmsRun {
+  std::array<double, 8> taps{};
+  std::vector<long> resets;
+  std::vector<int> reset_reasons;
+  long samples = 0;
+  double power_y = 0.0;
+  double power_f = 0.0;
+  int run = 0;
+  std::array<double, 8> front{};
+  std::array<double, 8> rear{};
+  std::array<double, 8> backward{};
+
+  void advance(const Scene& scene, const MapDesc& map, long count, bool adaptive) {
+    const double margin = std::ldexp(1.0 + (map.bf_div_margin & 0xFFF) / 4096.0, map.bf_div_margin >> 12);
+    for (long n = 0; n < count; ++n, ++samples) {
+      const double t = static_cast<double>(samples) / kSampleHz;
+      for (int k = 7; k > 0; --k) {
+        front[k] = front[k - 1];
+        rear[k] = rear[k - 1];
+        backward[k] = backward[k - 1];
+      }
+      front[0] = scene.front(t) * kSampleFullScale;
+      rear[0] = scene.rear(t + kRearSampleOffset) * kSampleFullScale;
+      double forward = front[0];
+      double back = rear[0];
+      for (int k = 0; k < 8; ++k) {
+        forward -= map.bf_fir[k] / 32768.0 * rear[k];
+        back -= map.bf_fir[k] / 32768.0 * front[k];
+      }
+      backward[0] = back;
+      double y = forward;
+      double energy = 65536.0;
+      for (int k = 0; k < 8; ++k) {
+        y -= taps[k] * backward[k];
+        energy += backward[k] * backward[k];
+      }
+      if (adaptive)
+        for (int k = 0; k < 8; ++k) taps[k] += map.bf_mu / 256.0 * y * backward[k] / energy;
+      power_y += y * y / 65536.0 - power_y / 64.0;
+      power_f += forward * forward / 65536.0 - power_f / 64.0;
+      if (!adaptive) {
+        taps.fill(0.0);
+        run = 0;
+        continue;
+      }
+      int reason = 0;
+      for (int k = 0; k < 8; ++k)
+        if (map.bf_tap_bound != 0 && std::fabs(taps[k]) > map.bf_tap_bound / 32768.0) reason |= 1;
+      run = power_y > power_f * margin ? run + 1 : 0;
+      if (map.bf_div_hold != 0 && run >= map.bf_div_hold) reason |= 2;
+      if (reason) {
+        taps.fill(0.0);
+        run = 0;
+        resets.push_back(samples);
+        reset_reasons.push_back(reason);
+      }
+    }
+  }
+};
+
+// ---------------------------------------------------------------------------------------------
+// Bit-true beamformer of the audio-half specification, fed with the decimated samples from the probe
+
+const std::array<int64_t, 16> kRecipTable = [] {
+  std::array<int64_t, 16> table{};
+  for (int i = 0; i < 16; ++i) table[i] = std::llround(32768.0 / (1.0 + (i + 0.5) / 16.0));
+  return table;
+}();
+
+int64_t saturate(int64_t value, int bits) {
+  const int64_t high = (int64_t{1} << (bits - 1)) - 1;
+  return std::clamp(value, -high - 1, high);
+}
+
+int64_t round_shift(int64_t value, int shift) { return (value + (int64_t{1} << (shift - 1))) >> shift; }
+
+struct BeamParams {
+  std::array<int64_t, 8> fir{};
+  int64_t mu = 0;
+  int64_t tap_bound = 0;
+  int64_t div_margin = 0;
+  int64_t div_hold = 0;
+  BeamMode mode = kOmniFront;
+};
+
+BeamParams beam_params(const MapDesc* map) {
+  BeamParams params;
+  if (!map) return params;
+  for (int k = 0; k < 8; ++k) params.fir[k] = map->bf_fir[k];
+  params.mu = map->bf_mu;
+  params.tap_bound = map->bf_tap_bound;
+  params.div_margin = map->bf_div_margin;
+  params.div_hold = map->bf_div_hold;
+  params.mode = map_mode(*map);
+  return params;
+}
+
+struct BeamState {
+  std::array<int64_t, 8> front{};
+  std::array<int64_t, 8> rear{};
+  std::array<int64_t, 8> backward{};
+  std::array<int64_t, 8> taps{};
+  int64_t power_y = 0;
+  int64_t power_f = 0;
+  int64_t run = 0;
+  int reset_reason = 0;
+  int64_t forward = 0;
+  int64_t output_adaptive = 0;
+
+  void step(int64_t front_sample, int64_t rear_sample, const BeamParams& params, bool adaptive) {
+    for (int k = 7; k > 0; --k) {
+      front[k] = front[k - 1];
+      rear[k] = rear[k - 1];
+      backward[k] = backward[k - 1];
+    }
+    front[0] = front_sample;
+    rear[0] = rear_sample;
+    int64_t acc_forward = front_sample << 15;
+    int64_t acc_backward = rear_sample << 15;
+    for (int k = 0; k < 8; ++k) {
+      acc_forward -= params.fir[k] * rear[k];
+      acc_backward -= params.fir[k] * front[k];
+    }
+    forward = saturate(round_shift(acc_forward, 15), 18);
+    backward[0] = saturate(round_shift(acc_backward, 15), 18);
+    int64_t acc_y = forward << 22;
+    int64_t energy = 65536;
+    for (int k = 0; k < 8; ++k) {
+      acc_y -= taps[k] * backward[k];
+      energy += backward[k] * backward[k];
+    }
+    const int64_t y = saturate(round_shift(acc_y, 22), 18);
+    output_adaptive = y;
+    int lead = 63;
+    while (!((energy >> lead) & 1)) --lead;
+    const int64_t recip = kRecipTable[(energy >> (lead - 4)) & 15];
+    const int64_t gain = round_shift(recip * params.mu * y, 16);
+    if (adaptive)
+      for (int k = 0; k < 8; ++k) taps[k] = saturate(taps[k] + round_shift(gain * backward[k], lead - 15), 24);
+    power_y = power_y - (power_y >> 6) + ((y * y) >> 16);
+    power_f = power_f - (power_f >> 6) + ((forward * forward) >> 16);
+    const bool hit = ((power_y >> 6) << 12) >
+                     (((power_f >> 6) * (4096 + (params.div_margin & 0xFFF))) << (params.div_margin >> 12));
+    reset_reason = 0;
+    if (!adaptive) {
+      taps.fill(0);
+      run = 0;
+      return;
+    }
+    for (int k = 0; k < 8; ++k)
+      if (params.tap_bound != 0 && std::llabs(taps[k]) > (params.tap_bound << 7)) reset_reason |= 1;
+    run = hit ? run + 1 : 0;
+    if (params.div_hold != 0 && run == params.div_hold) reset_reason |= 2;
+    if (reset_reason) {
+      taps.fill(0);
+      run = 0;
+    }
+  }
+};
+
+// Follows every beamformer sample of the design with the bit-true model. Each sample must equal one of
+// the outputs the specification allows at that point (the map's mode or a fallback), and the model then
+// takes the state update of that mode, so cleared taps and guard resets are checked bit for bit.
+struct BeamSample {
+  uint64_t cycle = 0;
+  BeamMode mode = kOmniFront;
+  int64_t front = 0;
+  int64_t rear = 0;
+  int64_t out = 0;
+  int reset_reason = 0;
+};
+
+class BeamChecker {
+ public:
+  explicit BeamChecker(Harness& harness) : h_(harness) {}
+
+  // The map becomes the compute view at a compute tick that the ports do not show, so the model takes it
+  // at the first sample that only the new map explains
+  void commit(const MapDesc& map) {
+    pending_ = beam_params(&map);
+    has_pending_ = true;
+  }
+
+  void on_front(int64_t value) { front_ = value; }
+  void on_rear(int64_t value) { rear_ = value; }
+
+  void on_beam(int64_t out) {
+    BeamSample sample;
+    sample.cycle = h_.cycle;
+    sample.front = front_;
+    sample.rear = rear_;
+    sample.out = out;
+    bool matched = false;
+    if (has_pending_) matched = try_params(pending_, sample, true);
+    if (!matched) matched = try_params(params_, sample, false);
+    if (!matched) {
+      ++mismatches;
+      BeamState next = state_;
+      next.step(front_, rear_, params_, params_.mode == kBeamAdaptive);
+      if (mismatches <= 8)
+        std::printf("BEAM MISMATCH at cycle %llu: front %lld rear %lld out %lld, model %s %lld, fixed %lld\n",
+                    static_cast<unsigned long long>(h_.cycle), static_cast<long long>(front_),
+                    static_cast<long long>(rear_), static_cast<long long>(out), kBeamModeNames[params_.mode],
+                    static_cast<long long>(params_.mode == kBeamAdaptive ? next.output_adaptive : next.forward),
+                    static_cast<long long>(next.forward));
+      // carry on from cleared taps, so one slip is reported once
+      state_.step(front_, rear_, params_, false);
+      sample.mode = params_.mode;
+    }
+    trace.push_back(sample);
+  }
+
+  // first sample at or after the cycle in the given mode, 0 when none
+  uint64_t first_in_mode(BeamMode mode, uint64_t from) const {
+    for (auto& sample : trace)
+      if (sample.cycle >= from && sample.mode == mode) return sample.cycle;
+    return 0;
+  }
+  long count_mode(BeamMode mode, uint64_t from, uint64_t to) const {
+    long count = 0;
+    for (auto& sample : trace) count += sample.cycle >= from && sample.cycle < to && sample.mode == mode;
+    return count;
+  }
+  long count(uint64_t from, uint64_t to) const {
+    long total = 0;
+    for (auto& sample : trace) total += sample.cycle >= from && sample.cycle < to;
+    return total;
+  }
+
+  std::vector<BeamSample> trace;
+  long mismatches = 0;
+
+ private:
+  static int64_t output_of(BeamMode mode, const BeamState& next, int64_t front, int64_t rear) {
+    switch (mode) {
+      case kOmniFront:
+        return front;
+      case kOmniRear:
+        return rear;
+      case kBeamZero:
+        return 0;
+      case kBeamFixed:
+        return next.forward;
+      default:
+        return next.output_adaptive;
+    }
+  }
+
+  bool try_params(const BeamParams& params, BeamSample& sample, bool is_pending) {
+    // the map's own mode first, then the fallbacks of the microphone monitor
+    const BeamMode order[4] = {params.mode, kOmniRear, kOmniFront, kBeamZero};
+    for (BeamMode mode : order) {
+      // a pending map is taken only at a sample in its own mode that the current map cannot explain
+      if (is_pending && mode != params.mode) continue;
+      BeamState next = state_;
+      next.step(front_, rear_, params, mode == kBeamAdaptive);
+      if (output_of(mode, next, front_, rear_) != sample.out) continue;
+      if (is_pending && params.mode != params_.mode) {
+        BeamState old_next = state_;
+        old_next.step(front_, rear_, params_, params_.mode == kBeamAdaptive);
+        if (output_of(params_.mode, old_next, front_, rear_) == sample.out) continue;
+      }
+      if (is_pending) {
+        params_ = params;
+        has_pending_ = false;
+      }
+      state_ = next;
+      sample.mode = mode;
+      sample.reset_reason = next.reset_reason;
+      return true;
+    }
+    return false;
+  }
+
+  Harness& h_;
+  BeamParams params_;
+  BeamParams pending_;
+  bool has_pending_ = false;
+  BeamState state_;
+  int64_t front_ = 0;
+  int64_t rear_ = 0;
+};
+
+#if BLW_HAVE_PROBE
+struct BeamProbe {
+  explicit BeamProbe(Harness& h)
+      : checker(h), subscription([this](const ProbeEvent& event) {
+          if (event.point == kProbeFront) checker.on_front(sign_extend(event.a, 18));
+          else if (event.point == kProbeRear) checker.on_rear(sign_extend(event.a, 18));
+          else if (event.point == kProbeBeam) checker.on_beam(sign_extend(event.a, 18));
+        }) {}
+  BeamChecker checker;
+  ProbeSubscription subscription;
+};
+#else
+struct BeamProbe {
+  explicit BeamProbe(Harness& h) : checker(h) {}
+  BeamChecker checker;
+};
+#endif
+
+bool probe_available(Harness& h, const std::string& what) {
+  h.expect(BLW_HAVE_PROBE, what + " needs the testbench probe, which this build does not have");
+  return BLW_HAVE_PROBE;
+}
+
+// Amplitudes of two known tones in a stretch of the beamformer output, by least squares
+std::array<double, 2> fit_tones(const std::vector<BeamSample>& trace, uint64_t from, uint64_t to, double hz0, double hz1) {
+  double normal[5][6] = {};
+  long n = 0;
+  for (auto& sample : trace) {
+    if (sample.cycle < from || sample.cycle >= to) continue;
+    const double t = static_cast<double>(sample.cycle) / kClockHz;
+    const double basis[5] = {std::cos(2 * kPi * hz0 * t), std::sin(2 * kPi * hz0 * t), std::cos(2 * kPi * hz1 * t),
+                             std::sin(2 * kPi * hz1 * t), 1.0};
+    for (int i = 0; i < 5; ++i) {
+      for (int j = 0; j < 5; ++j) normal[i][j] += basis[i] * basis[j];
+      normal[i][5] += basis[i] * static_cast<double>(sample.out) / kSampleFullScale;
+    }
+    ++n;
+  }
+  if (n < 10) return {0.0, 0.0};
+  for (int i = 0; i < 5; ++i) {
+    int pivot = i;
+    for (int r = i + 1; r < 5; ++r)
+      if (std::fabs(normal[r][i]) > std::fabs(normal[pivot][i])) pivot = r;
+    for (int c = 0; c < 6; ++c) std::swap(normal[i][c], normal[pivot][c]);
+    for (int r = 0; r < 5; ++r) {
+      if (r == i || normal[i][i] == 0.0) continue;
+      const double factor = normal[r][i] / normal[i][i];
+      for (int c = 0; c < 6; ++c) normal[r][c] -= factor * normal[i][c];
+    }
+  }
+  double x[5];
+  for (int i = 0; i < 5; ++i) x[i] = normal[i][i] != 0.0 ? normal[i][5] / normal[i][i] : 0.0;
+  return {std::hypot(x[0], x[1]), std::hypot(x[2], x[3])};
+}
+
+double db(double ratio) { return 20.0 * std::log10(std::max(ratio, 1e-12)); }
+
+// Envelope in dB that a level stands for, on a map with a linear loudness table
+double level_to_db(const MapDesc& map, int electrode, double level) {
+  const ElecDesc& el = map.elec[electrode];
+  const double base = static_cast<double>(map.win_base) / (1 << kLogFrac);
+  const double width = static_cast<double>(map.win_width) / (1 << kLogFrac);
+  return (base + width * (level - el.t_level) / (el.c_level - el.t_level)) * kDbPerLog2;
+}
+
+// Map of the beamformer tests: 12 CIS channels on a filterbank from 500 Hz up, quick smoother,
+// microphone monitor checks off unless a test sets them, guard off
+constexpr int kTargetChan = 10;
+constexpr int kInterfererChan = 3;
+
+MapDesc beam_map(int mode) {
+  MapSpec spec = cis_map_spec(12, 12);
+  spec.win_base_dbfs = -70.0;
+  spec.win_width_db = 70.0;
+  spec.env_alpha = 49152;
+  MapDesc map = make_map(spec);
+  map.bf_mode = mode;
+  map.bf_fir = {0, 32767, 0, 0, 0, 0, 0, 0};
+  map.bf_mu = 32;
+  map.bf_tap_bound = 0;
+  map.bf_div_margin = 0xFFFF;
+  map.bf_div_hold = 0;
+  map.mic_stuck_clocks = 0;
+  map.mic_sat_level = 0;
+  map.mic_sat_count = 0;
+  map.mic_mismatch = 0;
+  map.mic_mismatch_hold = 0;
+  map.mic_recovery_hold = 16;
+  return map;
+}
+
+FilterBank beam_bank() { return design_filterbank(500.0, 11000.0, 2.0); }
+
+std::shared_ptr<Scene> beam_scene(const FilterBank& bank) {
+  auto scene = std::make_shared<Scene>();
+  scene->target.amplitude = 0.1;
+  scene->target.hz = bank.center_hz[kTargetChan];
+  scene->interferer.amplitude = 0.1;
+  scene->interferer.hz = bank.center_hz[kInterfererChan];
+  scene->interferer.phase = 0.7;
+  scene->interferer_degrees = 135.0;
+  return scene;
+}
+
+// Scores every level of a stretch against the beam model and returns the measured target-to-interferer
+// ratio in dB from the mean levels of the two electrodes
+struct ModeScore {
+  double target_db = 0.0;
+  double interferer_db = 0.0;
+  bool interferer_at_floor = false;
+  long levels = 0;
+  long outside = 0;
+  uint64_t from = 0;
+  uint64_t to = 0;
+};
+
+ModeScore score_stretch(Harness& h, const FilterBank& bank, const MapDesc& map, const std::array<ToneAtBeam, 2>& tones,
+                        long slots, const std::string& what) {
+  ModeScore score;
+  EnvelopePrediction prediction = tones_prediction(bank, tones, 0.25);
+  prediction.from_cycle = h.cycle;
+  prediction.until_cycle = h.cycle + static_cast<uint64_t>(slots) * kSlotCycles;
+  h.scoreboard.set_prediction(prediction);
+  const long scored = h.scoreboard.levels_scored;
+  const long outside = h.scoreboard.level_outside;
+  score.from = h.cycle;
+  h.run_slots(slots + 2L * map.frame_slots);
+  score.to = prediction.until_cycle;
+  h.scoreboard.set_prediction(EnvelopePrediction());
+  score.levels = h.scoreboard.levels_scored - scored;
+  score.outside = h.scoreboard.level_outside - outside;
+  const int target_electrode = map.chan[kTargetChan].electrode;
+  const int interferer_electrode = map.chan[kInterfererChan].electrode;
+  const double target_level = mean_level_of(h, target_electrode, score.from, score.to);
+  const double interferer_level = mean_level_of(h, interferer_electrode, score.from, score.to);
+  score.target_db = level_to_db(map, target_electrode, target_level);
+  score.interferer_db = level_to_db(map, interferer_electrode, interferer_level);
+  score.interferer_at_floor = interferer_level <= map.elec[interferer_electrode].t_level + 0.5;
+  std::printf("%s: %ld levels scored, %ld outside one step, target electrode %d level %.1f, interferer electrode %d "
+              "level %.1f\n",
+              what.c_str(), score.levels, score.outside, target_electrode, target_level, interferer_electrode,
+              interferer_level);
+  h.expect(score.levels >= 10L * slots / map.frame_slots, what + ": levels scored against the beam model");
+  h.expect(score.outside == 0, what + ": every level within one step of the beam model");
+  return score;
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------------------------------------
+// Omni, fixed and adaptive modes with a target from the front and an interferer at 135 degrees
+
+int test_bf_modes(Harness& h) {
+  const FilterBank bank = beam_bank();
+  auto scene = beam_scene(bank);
+  attach_scene(h, scene);
+  BeamProbe probe(h);
+  const std::array<double, 8> no_taps{};
+
+  std::array<MapDesc, 3> maps = {beam_map(0), beam_map(1), beam_map(2)};
+  probe.checker.commit(maps[0]);
+  if (!start_stimulation(h, bank, maps[0])) return 1;
+
+  std::array<ModeScore, 3> scores;
+  std::array<std::array<ToneAtBeam, 2>, 3> expected;
+  std::array<std::array<double, 2>, 3> fitted{};
+  NlmsRun nlms;
+  for (int mode = 0; mode < 3; ++mode) {
+    if (mode > 0) {
+      probe.checker.commit(maps[mode]);
+      h.expect(h.commit(maps[mode]), std::string(kBeamModeNames[map_mode(maps[mode])]) + " map accepted");
+      h.expect(wait_swap_done(h, 40L * kSlotCycles), "swap completes");
+    }
+    // the filterbank holds 128 samples, so a mode is scored once they all come from it
+    const uint64_t switched = h.cycle;
+    h.run_slots(140);
+    std::array<double, 8> taps = no_taps;
+    if (mode == 2) {
+      nlms.advance(*scene, maps[mode], static_cast<long>((h.cycle - switched) / kSlotCycles), true);
+      taps = nlms.taps;
+    }
+    expected[mode] = beam_tones(*scene, map_mode(maps[mode]), maps[mode], taps);
+    scores[mode] = score_stretch(h, bank, maps[mode], expected[mode], 72,
+                                 std::string("bf_modes ") + kBeamModeNames[map_mode(maps[mode])]);
+    if (BLW_HAVE_PROBE)
+      fitted[mode] = fit_tones(probe.checker.trace, scores[mode].from, scores[mode].to, scene->target.hz, scene->interferer.hz);
+  }
+
+  // rejection of the interferer relative to the target, against omni
+  const double omni_model = db(expected[0][0].amplitude / expected[0][1].amplitude);
+  const double omni_ports = scores[0].target_db - scores[0].interferer_db;
+  for (int mode = 1; mode < 3; ++mode) {
+    const double model = db(expected[mode][0].amplitude / expected[mode][1].amplitude) - omni_model;
+    const double ports = scores[mode].target_db - scores[mode].interferer_db - omni_ports;
+    const char* name = kBeamModeNames[map_mode(maps[mode])];
+    std::printf("bf_modes: %s rejection %s%.1f dB at the ports (levels), model %.1f dB\n", name,
+                scores[mode].interferer_at_floor ? ">= " : "", ports, std::min(model, 200.0));
+    const double step_db = 70.0 / 120.0;
+    if (!scores[mode].interferer_at_floor)
+      h.expect(std::fabs(ports - model) <= 2.0 * step_db + 0.5, std::string(name) + ": rejection at the ports within two steps of the model");
+    else
+      h.expect(model >= ports - 2.0 * step_db, std::string(name) + ": interferer below the window only where the model puts it there");
+    if (BLW_HAVE_PROBE) {
+      const double measured = db(fitted[mode][0] / fitted[mode][1]) - db(fitted[0][0] / fitted[0][1]);
+      std::printf("bf_modes: %s rejection %.1f dB at the beamformer output, model %.1f dB\n", name, measured,
+                  std::min(model, 200.0));
+      if (mode == 1) h.expect(std::fabs(measured - model) <= 1.0, "fixed: rejection at the beamformer within 1 dB of the model");
+      if (mode == 2)
+        h.expect(measured >= std::min(model, 60.0) - 3.0, "adaptive: rejection at the beamformer reaches the model's");
+    }
+  }
+  h.expect(scores[1].interferer_db < scores[0].interferer_db - 10.0, "fixed mode lowers the interferer's channel by 10 dB");
+  h.expect(scores[2].interferer_db <= scores[1].interferer_db, "adaptive mode lowers the interferer's channel below fixed");
+
+  if (probe_available(h, "the bit-true beamformer check")) {
+    std::printf("bf_modes: %zu beamformer samples checked bit for bit, %ld mismatches\n", probe.checker.trace.size(),
+                probe.checker.mismatches);
+    h.expect(probe.checker.trace.size() > 600, "beamformer samples seen by the probe");
+    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model");
+    for (int mode = 0; mode < 3; ++mode)
+      h.expect(probe.checker.count_mode(map_mode(maps[mode]), scores[mode].from, scores[mode].to) ==
+                   probe.checker.count(scores[mode].from, scores[mode].to),
+               std::string("every sample of the stretch in ") + kBeamModeNames[map_mode(maps[mode])] + " mode");
+  }
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// A microphone sticks in the middle of NLMS adaptation: stuck high on the front, later stuck low on the rear
+
+namespace {
+
+struct StuckPhase {
+  uint64_t stuck_at = 0;
+  uint32_t stuck_slot = 0;
+  uint64_t released_at = 0;
+  uint32_t released_slot = 0;
+};
+
+}  // namespace
+
+int test_mic_stuck_adaptive(Harness& h) {
+  const FilterBank bank = beam_bank();
+  auto scene = beam_scene(bank);
+  attach_scene(h, scene);
+  BeamProbe probe(h);
+  MapDesc map = beam_map(2);
+  map.mic_stuck_clocks = 1024;
+  map.mic_recovery_hold = 16;
+  probe.checker.commit(map);
+  if (!start_stimulation(h, bank, map)) return 1;
+
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+  NlmsRun nlms;
+  const uint64_t adapt_from = h.cycle;
+  h.run_slots(140);
+  nlms.advance(*scene, map, static_cast<long>((h.cycle - adapt_from) / kSlotCycles) + 60, true);
+  score_stretch(h, bank, map, beam_tones(*scene, kBeamAdaptive, map, nlms.taps), 48, "mic_stuck adaptive before the fault");
+
+  const double stuck_ms = map.mic_stuck_clocks * 20.0 / kMs;
+  const long hold_slots = map.mic_recovery_hold;
+  struct Case {
+    const char* name;
+    PdmMic* mic;
+    int level;
+    int stuck_flag;
+    int out_flag;
+    BeamMode fallback;
+  };
+  const Case cases[2] = {{"front stuck high", &h.pdm.front, 1, kFlagFrontStuck, kFlagFrontOut, kOmniRear},
+                         {"rear stuck low", &h.pdm.rear, 0, kFlagRearStuck, kFlagRearOut, kOmniFront}};
+  for (const Case& item : cases) {
+    // the taps are still adapting to the scene when the capsule sticks
+    collect_log(h, log);
+    log.clear();
+    StuckPhase phase;
+    phase.stuck_slot = h.read(kRegTimestamp);
+    phase.stuck_at = h.cycle;
+    item.mic->stuck_level = item.level;
+    item.mic->stuck = true;
+    h.run_slots(static_cast<long>(std::ceil(map.mic_stuck_clocks * 20.0 / kSlotCycles)) + 6);
+    collect_log(h, log);
+    const std::vector<LogEntry> flags = entries_of(log, kEvMicFlags);
+    const LogEntry* detected = nullptr;
+    for (auto& entry : flags)
+      if ((entry.arg & item.stuck_flag) && (entry.arg & item.out_flag)) {
+        detected = &entry;
+        break;
+      }
+    h.expect(detected != nullptr, std::string(item.name) + ": MicFlags names the stuck microphone excluded");
+    if (detected) {
+      const long slots = static_cast<long>(detected->time) - static_cast<long>(phase.stuck_slot);
+      const double spec_slots = map.mic_stuck_clocks * 20.0 / kSlotCycles;
+      std::printf("mic_stuck_adaptive: %s flagged after %ld slots (%.2f ms), MicFlags 0x%02X, limit %.2f ms plus one "
+                  "evaluation\n",
+                  item.name, slots, slots * kSlotCycles / static_cast<double>(kMs), detected->arg, stuck_ms);
+      h.expect(slots >= static_cast<long>(spec_slots) - 1 && slots <= static_cast<long>(std::ceil(spec_slots)) + 2,
+               std::string(item.name) + ": flagged within mic_stuck_clocks periods and one evaluation");
+      const int other = item.stuck_flag == kFlagFrontStuck ? (kFlagRearStuck | kFlagRearOut) : (kFlagFrontStuck | kFlagFrontOut);
+      h.expect(!(detected->arg & other), std::string(item.name) + ": the good microphone is not flagged");
+    }
+    h.expect(entries_of(log, kEvMicsBothOut).empty(), std::string(item.name) + ": MicsBothOut not logged");
+
+    // omni on the good microphone, scored against the model, while the stuck one stays stuck
+    h.run_slots(130);
+    score_stretch(h, bank, map, beam_tones(*scene, item.fallback, map, {}), 48, std::string("mic_stuck ") + item.name + " fallback");
+
+    // recovery: the flags clear after mic_recovery_hold evaluations and adaptation restarts from zero taps
+    collect_log(h, log);
+    log.clear();
+    phase.released_slot = h.read(kRegTimestamp);
+    phase.released_at = h.cycle;
+    item.mic->stuck = false;
+    h.run_slots(hold_slots + 6);
+    collect_log(h, log);
+    const LogEntry* cleared = nullptr;
+    for (auto& entry : entries_of(log, kEvMicFlags))
+      if (!(entry.arg & (item.stuck_flag | item.out_flag))) {
+        cleared = &entry;
+        break;
+      }
+    h.expect(cleared != nullptr, std::string(item.name) + ": MicFlags logs the recovery");
+    if (cleared) {
+      const long slots = static_cast<long>(cleared->time) - static_cast<long>(phase.released_slot);
+      std::printf("mic_stuck_adaptive: %s recovered after %ld slots, mic_recovery_hold %ld\n", item.name, slots, hold_slots);
+      h.expect(slots >= hold_slots - 1 && slots <= hold_slots + 3, std::string(item.name) + ": recovery after mic_recovery_hold evaluations");
+    }
+    NlmsRun again;
+    const uint64_t back_from = h.cycle;
+    h.run_slots(130);
+    again.advance(*scene, map, static_cast<long>((h.cycle - back_from) / kSlotCycles) + 60, true);
+    score_stretch(h, bank, map, beam_tones(*scene, kBeamAdaptive, map, again.taps), 48,
+                  std::string("mic_stuck ") + item.name + " adaptive again");
+
+    if (BLW_HAVE_PROBE) {
+      const uint64_t fallback = probe.checker.first_in_mode(item.fallback, phase.stuck_at);
+      const uint64_t back = probe.checker.first_in_mode(kBeamAdaptive, phase.released_at);
+      h.expect(fallback != 0 && fallback < phase.released_at, std::string(item.name) + ": beamformer falls back to omni on the good microphone");
+      h.expect(back != 0, std::string(item.name) + ": beamformer returns to adaptive mode");
+      if (fallback && back) {
+        std::printf("mic_stuck_adaptive: %s, beamformer on the good microphone %.3f ms after the stuck started, adaptive "
+                    "again %.3f ms after the release\n",
+                    item.name, (fallback - phase.stuck_at) / static_cast<double>(kMs),
+                    (back - phase.released_at) / static_cast<double>(kMs));
+        h.expect(fallback - phase.stuck_at <= static_cast<uint64_t>(map.mic_stuck_clocks) * 20 + 2 * kSlotCycles,
+                 std::string(item.name) + ": fallback within mic_stuck_clocks periods and one evaluation");
+        h.expect(probe.checker.count_mode(item.fallback, fallback, phase.released_at) ==
+                     probe.checker.count(fallback, phase.released_at),
+                 std::string(item.name) + ": every sample on the good microphone until the release");
+        h.expect(probe.checker.count_mode(kBeamAdaptive, back, h.cycle) == probe.checker.count(back, h.cycle),
+                 std::string(item.name) + ": every sample adaptive after the recovery");
+      }
+    }
+  }
+  if (probe_available(h, "the bit-true beamformer check")) {
+    std::printf("mic_stuck_adaptive: %zu beamformer samples checked bit for bit, %ld mismatches\n",
+                probe.checker.trace.size(), probe.checker.mismatches);
+    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model (taps cleared on the fallback)");
+  }
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// A saturated rear microphone, then both microphones excluded
+
+int test_mic_saturated(Harness& h) {
+  const FilterBank bank = beam_bank();
+  auto scene = beam_scene(bank);
+  attach_scene(h, scene);
+  BeamProbe probe(h);
+  MapDesc map = beam_map(1);
+  map.mic_stuck_clocks = 1024;
+  map.mic_sat_level = 20000;
+  map.mic_sat_count = 8;
+  map.mic_recovery_hold = 16;
+  probe.checker.commit(map);
+  if (!start_stimulation(h, bank, map)) return 1;
+  h.run_slots(100);
+  score_stretch(h, bank, map, beam_tones(*scene, kBeamFixed, map, {}), 48, "mic_saturated fixed");
+
+  // an overload holds the rear capsule near full scale: every sample at least 2 * mic_sat_level
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+  const uint32_t onset_slot = h.read(kRegTimestamp);
+  const uint64_t onset = h.cycle;
+  scene->rear_offset = 0.55;
+  h.run_slots(40);
+  collect_log(h, log);
+  const LogEntry* saturated = nullptr;
+  for (auto& entry : entries_of(log, kEvMicFlags))
+    if ((entry.arg & kFlagRearSaturated) && (entry.arg & kFlagRearOut)) {
+      saturated = &entry;
+      break;
+    }
+  h.expect(saturated != nullptr, "MicFlags names the rear microphone saturated and excluded");
+  if (saturated) {
+    std::printf("mic_saturated: rear flagged %ld slots after the overload began (decimator delay and mic_sat_count = %d), "
+                "MicFlags 0x%02X\n",
+                static_cast<long>(saturated->time) - static_cast<long>(onset_slot), map.mic_sat_count, saturated->arg);
+    h.expect(!(saturated->arg & (kFlagFrontStuck | kFlagFrontSaturated | kFlagFrontOut)), "front microphone not flagged");
+    h.expect(static_cast<long>(saturated->time - onset_slot) >= map.mic_sat_count,
+             "saturation flagged no earlier than mic_sat_count samples");
+  }
+  h.expect(entries_of(log, kEvMicsBothOut).empty(), "MicsBothOut not logged while the front is good");
+  h.run_slots(110);
+  score_stretch(h, bank, map, beam_tones(*scene, kOmniFront, map, {}), 48, "mic_saturated omni front");
+
+  // the front sticks as well: both excluded, the beamformer sends zero and every level falls to T
+  log.clear();
+  const uint64_t both_from = h.cycle;
+  h.pdm.front.stuck_level = 0;
+  h.pdm.front.stuck = true;
+  h.run_slots(static_cast<long>(std::ceil(map.mic_stuck_clocks * 20.0 / kSlotCycles)) + 4);
+  collect_log(h, log);
+  bool both_flags = false;
+  for (auto& entry : entries_of(log, kEvMicFlags)) both_flags |= (entry.arg & kFlagFrontOut) && (entry.arg & kFlagRearOut);
+  h.expect(both_flags, "MicFlags shows both microphones excluded");
+  const auto both_out = entries_of(log, kEvMicsBothOut);
+  h.expect(both_out.size() == 1, "MicsBothOut logged once when both are excluded (logged " + std::to_string(both_out.size()) + ")");
+  h.run_slots(140);
+  const uint64_t zero_from = h.cycle;
+  std::array<ToneAtBeam, 2> silence{};
+  score_stretch(h, bank, map, silence, 48, "mic_saturated both out");
+  long above_t = 0;
+  long zero_levels = 0;
+  for (auto& frame : h.frames) {
+    if (frame.start_cycle < zero_from || frame.kind() != kFrameStim) continue;
+    ++zero_levels;
+    above_t += frame.level() != map.elec[frame.electrode()].t_level;
+  }
+  std::printf("mic_saturated: both out, %ld levels, %ld not at T\n", zero_levels, above_t);
+  h.expect(zero_levels > 30 && above_t == 0, "zero input: every level at T");
+  if (BLW_HAVE_PROBE) {
+    const uint64_t first_zero = probe.checker.first_in_mode(kBeamZero, both_from);
+    h.expect(first_zero != 0, "the beamformer sends zero with both microphones excluded");
+    h.expect(probe.checker.count_mode(kBeamZero, zero_from, h.cycle) == probe.checker.count(zero_from, h.cycle),
+             "every sample zero while both are excluded");
+  }
+
+  // both recover and the fixed beam comes back
+  log.clear();
+  h.pdm.front.stuck = false;
+  scene->rear_offset = 0.0;
+  h.run_slots(map.mic_recovery_hold + 140);
+  collect_log(h, log);
+  bool recovered = false;
+  for (auto& entry : entries_of(log, kEvMicFlags)) recovered |= (entry.arg & 0xFF) == 0;
+  h.expect(recovered, "MicFlags logs both microphones good again");
+  score_stretch(h, bank, map, beam_tones(*scene, kBeamFixed, map, {}), 48, "mic_saturated fixed again");
+  if (probe_available(h, "the bit-true beamformer check")) {
+    std::printf("mic_saturated: %zu beamformer samples checked bit for bit, %ld mismatches\n", probe.checker.trace.size(),
+                probe.checker.mismatches);
+    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model");
+  }
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Divergence guard: taps trained on an interferer near the front, which the backward cardioid barely
+// hears, then the interferer jumps behind the array. The output then far exceeds the forward cardioid.
+
+int test_bf_divergence(Harness& h) {
+  const FilterBank bank = beam_bank();
+  auto scene = beam_scene(bank);
+  scene->target.amplitude = 0.02;
+  scene->interferer_degrees = 45.0;
+  attach_scene(h, scene);
+  BeamProbe probe(h);
+  MapDesc map = beam_map(2);
+  map.bf_mu = 8;
+  map.bf_div_margin = 4096;
+  map.bf_div_hold = 24;
+  probe.checker.commit(map);
+  if (!start_stimulation(h, bank, map)) return 1;
+
+  // the double-precision model, run from the first sample of adaptation, must see exactly the jump fire
+  std::vector<LogEntry> log;
+  h.run_slots(200);
+  collect_log(h, log);
+  const auto early = entries_of(log, kEvBfReset);
+  h.expect(early.empty(), "no BfReset while the taps converge on the first interferer (logged " + std::to_string(early.size()) + ")");
+  log.clear();
+
+  NlmsRun model;
+  model.advance(*scene, map, 400, true);
+  const size_t resets_before = model.resets.size();
+  Scene moved = *scene;
+  moved.interferer_degrees = 180.0;
+  model.advance(moved, map, 400, true);
+  std::printf("bf_divergence: double-precision model resets %zu times before the jump and %zu after, first %ld samples "
+              "after it\n",
+              resets_before, model.resets.size() - resets_before,
+              model.resets.size() > resets_before ? model.resets[resets_before] - 400 : -1L);
+  h.expect(resets_before == 0 && model.resets.size() > resets_before, "the model predicts a power divergence after the jump");
+
+  const uint32_t jump_slot = h.read(kRegTimestamp);
+  const uint64_t jump = h.cycle;
+  scene->interferer_degrees = 180.0;
+  h.run_slots(160);
+  collect_log(h, log);
+  const auto resets = entries_of(log, kEvBfReset);
+  h.expect(!resets.empty(), "BfReset logged after the forced divergence");
+  if (!resets.empty()) {
+    std::printf("bf_divergence: BfReset arg 0x%X %ld slots after the jump, %zu in all\n", resets[0].arg,
+                static_cast<long>(resets[0].time) - static_cast<long>(jump_slot), resets.size());
+    h.expect(resets[0].arg == 2, "the first reset names the power divergence (bit 1) alone");
+    if (model.resets.size() > resets_before) {
+      const long predicted = model.resets[resets_before] - 400;
+      const long measured = static_cast<long>(resets[0].time) - static_cast<long>(jump_slot);
+      h.expect(std::labs(measured - predicted) <= 8, "first reset within 8 samples of the double-precision model");
+    }
+  }
+  // cleared taps put the rear interferer back into the forward cardioid's null
+  score_stretch(h, bank, map, beam_tones(moved, kBeamAdaptive, map, {}), 48, "bf_divergence after the reset");
+  collect_log(h, log);
+  const long logged_resets = static_cast<long>(entries_of(log, kEvBfReset).size());
+
+  if (probe_available(h, "the bit-true beamformer check")) {
+    long model_resets = 0;
+    uint64_t first_reset = 0;
+    for (auto& sample : probe.checker.trace)
+      if (sample.reset_reason) {
+        ++model_resets;
+        if (!first_reset && sample.cycle > jump) first_reset = sample.cycle;
+      }
+    std::printf("bf_divergence: %zu beamformer samples checked bit for bit, %ld mismatches, %ld resets in the bit-true "
+                "model, first %.2f ms after the jump\n",
+                probe.checker.trace.size(), probe.checker.mismatches, model_resets,
+                first_reset ? (first_reset - jump) / static_cast<double>(kMs) : -1.0);
+    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model, the guard's reset included");
+    h.expect(model_resets == logged_resets, "one BfReset per reset of the bit-true model (" + std::to_string(logged_resets) + " logged)");
+  }
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Loudness comparator mismatch forced through the testbench hook
+
+int test_loudness_mismatch(Harness& h) {
+  if (!probe_available(h, "the loudness mismatch")) return 1;
+#if BLW_HAVE_PROBE
+  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  h.pdm.source.set_tone(0.1, bank.center_hz[4]);
+  const MapDesc map = make_map(cis_map_spec(8, 8));
+  if (!start_stimulation(h, bank, map)) return 1;
+  h.run_slots(60);
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+
+  uint64_t corrupted = 0;
+  int corrupted_chan = -1;
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    if (event.point == kProbeLoudness && !corrupted && (probe_hooks() & kHookLoudnessCorrupt)) {
+      corrupted = h.cycle;
+      corrupted_chan = event.chan;
+      set_probe_hooks(0);
+    }
+  });
+  const uint64_t hooked = h.cycle;
+  set_probe_hooks(kHookLoudnessCorrupt);
+  h.run_until([&] { return corrupted != 0; }, 2L * map.frame_slots * kSlotCycles);
+  set_probe_hooks(0);
+  h.expect(corrupted != 0, "a loudness record passed while the hook was set");
+  h.run_slots(2);
+  const uint64_t muted = mute_rise_after(h, hooked);
+  h.expect(muted != 0, "loudness mismatch mutes");
+  if (corrupted && muted) {
+    std::printf("loudness_mismatch: mute_o %lld cycles after the corrupted record of channel %d (limit 2560)\n",
+                static_cast<long long>(muted) - static_cast<long long>(corrupted), corrupted_chan);
+    h.expect(muted >= corrupted && muted - corrupted <= kSlotCycles, "mute within one slot of the mismatch");
+  }
+  const uint32_t faults = h.read(kRegFaultStatus);
+  h.expect(faults & (1u << kFaultLoudness), "FAULT_STATUS shows the loudness fault");
+  const uint32_t fault_time = h.read(kRegFaultTime + 4 * kFaultLoudness);
+  collect_log(h, log);
+  const auto records = entries_of(log, kEvFaultLoudnessCode);
+  h.expect(records.size() == 1, "one FaultLoudness record");
+  if (!records.empty()) {
+    std::printf("loudness_mismatch: FaultLoudness arg %u at slot %u, FAULT_TIME %u\n", records[0].arg, records[0].time, fault_time);
+    h.expect(static_cast<int>(records[0].arg) == corrupted_chan, "the record names the corrupted channel");
+    h.expect(records[0].time >= fault_time && records[0].time <= fault_time + 1, "the record carries the fault's timestamp");
+  }
+  h.run_slots(3L * map.frame_slots);
+  h.expect(stim_between(h, muted, h.cycle) == 0, "no STIM frame while the loudness fault is set");
+  const uint64_t cleared = h.cycle;
+  h.write(kRegFaultClear, 1u << kFaultLoudness);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
+  const FwdFrame* resumed = first_stim_after(h, cleared);
+  h.expect(resumed && list_tick_before_frame(h, resumed->start_cycle) > cleared, "the first list after the clear was computed after it");
+  h.run_slots(2L * map.frame_slots);
+  h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault once the hook is released");
+#endif
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Double-bit RAM errors while a map swap is pending and while it is half done
+
+int test_ded_swap(Harness& h) {
+  std::string reason;
+  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  h.pdm.source.set_tone(0.1, 1000.0);
+  // long frames, so a pending swap waits long enough for a scrub sweep
+  const MapDesc first = make_map(cis_map_spec(8, 24));
+  MapDesc second = first;
+  second.phase_gap = first.phase_gap + 2;
+  if (!start_stimulation(h, bank, first)) return 1;
+  h.run_slots(60);
+
+  struct Case {
+    const char* name;
+    bool coefficient;
+    bool half;
+  };
+  const Case cases[4] = {{"coefficient RAM, swap pending", true, false},
+                         {"coefficient RAM, swap half done", true, true},
+                         {"history RAM, swap pending", false, false},
+                         {"history RAM, swap half done", false, true}};
+  const MapDesc* targets[2] = {&second, &first};
+  int next = 0;
+  for (const Case& item : cases) {
+    const std::string name = item.name;
+    const MapDesc& target = *targets[next];
+    next ^= 1;
+    if (item.coefficient && !item.half) h.write(kRegScrubCtrl, 1);
+    std::vector<LogEntry> log;
+    collect_log(h, log);
+    log.clear();
+    if (!next_boundary(h, 30L * kSlotCycles)) h.abort_test(name + ": no frame boundary");
+    h.commit(target);
+    uint32_t status = h.read(kRegStatus);
+    const int old_bank = (status & kStatusActiveBank) ? 1 : 0;
+    h.expect((status & kStatusSwapPending) && ((status & kStatusPlayoutBank) != 0) == (old_bank != 0),
+             name + ": swap pending and not yet switched after the commit");
+    if (item.half) {
+      const bool switched = h.run_until(
+          [&] {
+            status = h.read(kRegStatus);
+            return ((status & kStatusActiveBank) != 0) != (old_bank != 0);
+          },
+          static_cast<uint64_t>(target.frame_slots + 4) * kSlotCycles);
+      h.expect(switched && ((status & kStatusPlayoutBank) != 0) == (old_bank != 0) && (status & kStatusSwapPending),
+               name + ": compute side switched and playout side not yet");
+    }
+
+    // the injected words, found by the pass, the tree or the scrubber
+    std::vector<std::pair<const RamScope*, int>> words;
+    if (item.coefficient) {
+      words.push_back({item.half ? &kCoefRamHigh : &kCoefRamLow, item.half ? 3000 - 2048 : 1500});
+    } else {
+      const uint32_t newest = h.read(kRegTimestamp) - 1;
+      for (int back = 6; back <= 9; ++back) words.push_back({&kHistRam, static_cast<int>((newest - back) & 255)});
+    }
+    const uint64_t injected = h.cycle;
+    bool done = true;
+    for (auto& word : words) {
+      done = done && flip_ram_bit(*word.first, word.second, 3, reason);
+      done = done && flip_ram_bit(*word.first, word.second, 17, reason);
+    }
+    h.expect(done, name + ": injection " + (done ? std::string("done") : reason));
+    if (!done) return 1;
+    h.run_until([&] { return h.mute_at(h.cycle); }, 40000);
+    const uint64_t muted = mute_rise_after(h, injected);
+    const uint32_t at_mute = h.read(kRegStatus);
+    for (auto& word : words) {
+      flip_ram_bit(*word.first, word.second, 3, reason);
+      flip_ram_bit(*word.first, word.second, 17, reason);
+    }
+    if (item.coefficient && !item.half) h.write(kRegScrubCtrl, 0);
+    h.expect(muted != 0, name + ": double-bit error mutes");
+    // the bound is one slot after the read that finds the word: the next sample's tree reads for the history,
+    // the late part of the running pass for a word of channel 23, one scrub sweep for the scrubber
+    const uint64_t read_within = item.coefficient ? (item.half ? 3200 : 40000) : kSlotCycles;
+    std::printf("ded_swap: %s, mute_o %llu cycles after the injection\n", item.name,
+                static_cast<unsigned long long>(muted ? muted - injected : 0));
+    h.expect(muted && muted - injected <= read_within + kSlotCycles, name + ": mute within one slot of the read that finds the error");
+    const bool still = ((at_mute & kStatusActiveBank) != 0) == (old_bank != 0);
+    h.expect(item.half ? (at_mute & kStatusSwapPending) != 0 : still,
+             name + ": the error was found in the intended swap state (STATUS 0x" + std::to_string(at_mute) + ")");
+    h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), name + ": FAULT_STATUS shows the double-bit error");
+
+    // the swap goes on to the end, as the map swap section states
+    const bool completed = wait_swap_done(h, static_cast<uint64_t>(target.frame_slots + 6) * kSlotCycles);
+    h.expect(completed, name + ": the swap completes");
+    status = h.read(kRegStatus);
+    const int new_bank = old_bank ^ 1;
+    h.expect(((status & kStatusActiveBank) != 0) == (new_bank != 0) && ((status & kStatusPlayoutBank) != 0) == (new_bank != 0),
+             name + ": both sides on the new bank");
+    h.expect(h.read(kRegMapActive) == build_image(target)[0], name + ": MAP_ACTIVE holds the new map");
+    h.run_slots(3);
+    collect_log(h, log);
+    bool named = false;
+    for (auto& entry : entries_of(log, kEvFaultRamDedCode)) {
+      const int ram = static_cast<int>((entry.arg >> 22) & 3);
+      const int address = static_cast<int>(entry.arg & 0xFFF);
+      for (auto& word : words) {
+        const int expected_address = word.first == &kCoefRamHigh ? word.second + 2048 : word.second;
+        named |= ram == (item.coefficient ? 0 : 1) && address == expected_address;
+      }
+    }
+    h.expect(named, name + ": FaultRamDed logged with the RAM and the word");
+    const auto computes = entries_of(log, kEvSwapCompute);
+    const auto playouts = entries_of(log, kEvSwapPlayout);
+    h.expect(computes.size() == 1 && (computes[0].arg & 1) == static_cast<uint32_t>(new_bank), name + ": SwapCompute logged once with the new bank");
+    h.expect(playouts.size() == 1 && (playouts[0].arg & 1) == static_cast<uint32_t>(new_bank), name + ": SwapPlayout logged once with the new bank");
+    if (item.half) {
+      const auto poisoned = entries_of(log, kEvListPoisoned);
+      h.expect(!poisoned.empty() && !computes.empty() &&
+                   poisoned[0].time == computes[0].time + static_cast<uint32_t>(kPlayoutDelaySlots),
+               name + ": the list of the faulty pass is poisoned at its boundary");
+    }
+    if (h.options.verbose) print_log("ded_swap", log);
+
+    // nothing plays until the host clears the fault, and the first list after it comes from a later pass
+    h.run_slots(4);
+    const uint64_t cleared = h.cycle;
+    h.expect(stim_between(h, muted, cleared) == 0, name + ": no STIM frame between the mute and the clear");
+    h.write(kRegFaultClear, 1u << kFaultRamDed);
+    h.expect(h.wait_for_stim(20 * kMs), name + ": stimulation resumes after the clear");
+    const FwdFrame* resumed = first_stim_after(h, cleared);
+    if (resumed) {
+      h.expect(resumed->phase_gap() == target.phase_gap, name + ": the new map plays after the clear");
+      h.expect(list_tick_before_frame(h, resumed->start_cycle) > cleared, name + ": the first list after the clear was computed after it");
+      std::printf("ded_swap: %s, stimulation back %.2f ms after the clear\n", item.name,
+                  (resumed->start_cycle - cleared) / static_cast<double>(kMs));
+    }
+    h.run_slots(2L * target.frame_slots);
+    h.expect(!(h.read(kRegFaultStatus) & 0x1F), name + ": no fault after the words were restored");
+  }
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Scrubber registers: enable, interval, progress, a corrected word written back, a double error alone
+
+namespace {
+
+// cycles between two SWEEPS increments, measured over whole sweeps
+double sweep_cycles(Harness& h, int sweeps) {
+  uint32_t last = h.read(kRegScrubStatus) >> 16;
+  auto wait_change = [&] {
+    const bool changed = h.run_until(
+        [&] {
+          const uint32_t now = h.read(kRegScrubStatus) >> 16;
+          if (now == last) return false;
+          last = now;
+          return true;
+        },
+        400000);
+    return changed;
+  };
+  if (!wait_change()) return 0.0;
+  const uint64_t start = h.cycle;
+  for (int i = 0; i < sweeps; ++i)
+    if (!wait_change()) return 0.0;
+  return static_cast<double>(h.cycle - start) / sweeps;
+}
+
+}  // namespace
+
+int test_scrubber(Harness& h) {
+  std::string reason;
+  h.boot();
+  h.expect(h.read(kRegScrubCtrl) == 0 && h.read(kRegScrubStatus) == 0, "SCRUB_CTRL and SCRUB_STATUS reset to 0");
+
+  // disabled: no progress
+  h.run_slots(20);
+  h.expect(h.read(kRegScrubStatus) == 0, "no sweep while the scrubber is disabled");
+
+  // the interval adds exactly INTERVAL cycles before each of the 4,096 reads of a sweep
+  const uint32_t short_gap = 4;
+  const uint32_t long_gap = 20;
+  h.write(kRegScrubCtrl, (short_gap << 16) | 1);
+  h.expect(h.read(kRegScrubCtrl) == ((short_gap << 16) | 1), "SCRUB_CTRL reads back");
+  const double short_sweep = sweep_cycles(h, 2);
+  h.write(kRegScrubCtrl, (long_gap << 16) | 1);
+  const double long_sweep = sweep_cycles(h, 2);
+  const double per_read = (long_sweep - short_sweep) / 4096.0;
+  std::printf("scrubber: sweep %.0f cycles at INTERVAL %u and %.0f at %u, %.3f cycles per read per interval step of %u, "
+              "%.2f cycles per read besides the interval\n",
+              short_sweep, short_gap, long_sweep, long_gap, per_read, long_gap - short_gap, short_sweep / 4096.0 - short_gap);
+  h.expect(short_sweep > 0 && long_sweep > 0, "SWEEPS advances while enabled");
+  h.expect(std::fabs(per_read - (long_gap - short_gap)) <= 0.5, "INTERVAL adds its cycles before every read");
+  h.expect(short_sweep / 4096.0 - short_gap >= 1.0 && short_sweep / 4096.0 - short_gap <= 8.0, "a few cycles per read besides the interval");
+
+  h.write(kRegScrubCtrl, 0);
+  const uint32_t frozen = h.read(kRegScrubStatus);
+  h.run_slots(30);
+  h.expect(h.read(kRegScrubStatus) == frozen, "clearing ENABLE stops the sweeps");
+
+  // single-bit errors in both RAMs: each word counted once and written back corrected
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+  h.write(kRegCoefAddr, 1234);
+  const uint32_t original = h.read(kRegCoefData);
+  const uint32_t newest = h.read(kRegTimestamp) - 1;
+  const int history_word = 512 + static_cast<int>((newest + 256) & 511);
+  bool done = flip_ram_bit(kCoefRamLow, 1234, 5, reason) && flip_ram_bit(kHistRam, history_word, 3, reason);
+  h.expect(done, "single-bit injection " + (done ? std::string("done") : reason));
+  const uint32_t before = h.read(kRegScrubStatus);
+  h.write(kRegScrubCtrl, (short_gap << 16) | 1);
+  h.run_until([&] { return (h.read(kRegScrubStatus) >> 16) >= (before >> 16) + 2; }, 200000);
+  const uint32_t after = h.read(kRegScrubStatus);
+  collect_log(h, log);
+  bool coef_logged = false;
+  bool hist_logged = false;
+  for (auto& entry : entries_of(log, kEvScrubCorrected)) {
+    coef_logged |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 1234;
+    hist_logged |= ((entry.arg >> 22) & 3) == 1 && static_cast<int>(entry.arg & 0xFFF) == history_word;
+  }
+  std::printf("scrubber: CORRECTED %u -> %u over two sweeps after two single-bit errors\n", before & 0xFFFF, after & 0xFFFF);
+  h.expect((after & 0xFFFF) - (before & 0xFFFF) == 2, "CORRECTED counts each corrupted word once over two sweeps");
+  h.expect(coef_logged, "ScrubCorrected names coefficient word 1234");
+  h.expect(hist_logged, "ScrubCorrected names the history word");
+  h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault from single-bit errors");
+
+  // a second bit in the same word is a single error again only if the first was written back
+  log.clear();
+  done = flip_ram_bit(kCoefRamLow, 1234, 9, reason);
+  h.run_until([&] { return (h.read(kRegScrubStatus) >> 16) >= (after >> 16) + 2; }, 200000);
+  const uint32_t again = h.read(kRegScrubStatus);
+  h.expect(done && (again & 0xFFFF) - (after & 0xFFFF) == 1, "the corrected word was written back (a second flip is one error)");
+  h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no double-bit fault after the second flip");
+  h.write(kRegScrubCtrl, 0);
+  h.write(kRegCoefAddr, 1234);
+  h.expect(h.read(kRegCoefData) == original, "the host reads the original coefficient");
+  collect_log(h, log);
+
+  // a double error that only the scrubber can find: long frames, injected right after a pass
+  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  const MapDesc map = make_map(cis_map_spec(8, 48));
+  h.load_coefficients(bank.words(), {});
+  if (!h.commit(map)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.write(kRegScrubCtrl, (short_gap << 16) | 1);
+  const uint64_t boundary = next_boundary(h, 60L * kSlotCycles);
+  h.run_slots(2);
+  log.clear();
+  collect_log(h, log);
+  log.clear();
+  const uint64_t next_tick = list_tick_of(boundary) + static_cast<uint64_t>(map.frame_slots) * kSlotCycles;
+  const uint64_t injected = h.cycle;
+  done = flip_ram_bit(kCoefRamLow, 2000, 1, reason) && flip_ram_bit(kCoefRamLow, 2000, 30, reason);
+  h.expect(done, "double-bit injection " + (done ? std::string("done") : reason));
+  h.run_until([&] { return h.mute_at(h.cycle); }, next_tick - h.cycle + 4000);
+  const uint64_t muted = mute_rise_after(h, injected);
+  flip_ram_bit(kCoefRamLow, 2000, 1, reason);
+  flip_ram_bit(kCoefRamLow, 2000, 30, reason);
+  h.write(kRegScrubCtrl, 0);
+  std::printf("scrubber: double-bit error found by the scrubber, mute_o %llu cycles after the injection, %lld cycles "
+              "before the next compute tick\n",
+              static_cast<unsigned long long>(muted ? muted - injected : 0),
+              static_cast<long long>(next_tick) - static_cast<long long>(muted));
+  h.expect(muted != 0, "the scrubber's double-bit error mutes");
+  h.expect(muted && muted < next_tick, "muted before any pass read the word");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), "FAULT_STATUS shows the double-bit error");
+  collect_log(h, log);
+  bool named = false;
+  for (auto& entry : entries_of(log, kEvFaultRamDedCode)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 2000;
+  h.expect(named, "FaultRamDed names coefficient word 2000");
+  h.write(kRegFaultClear, 1u << kFaultRamDed);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Event burst from one source: corrections of consecutive coefficient words read in consecutive cycles
+
+int test_event_burst(Harness& h) {
+  std::string reason;
+  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  const MapDesc map = make_map(cis_map_spec(8, 8));
+  if (!start_stimulation(h, bank, map)) return 1;
+  h.run_slots(20);
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+
+  // right after a boundary the pass of this list is over and the next one is F slots away
+  const int first_word = 600;
+  const int burst = 12;
+  if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
+  const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+  bool done = true;
+  for (int i = 0; i < burst; ++i) done = done && flip_ram_bit(kCoefRamLow, first_word + i, i % 30, reason);
+  h.expect(done, "single-bit injection " + (done ? std::string("done") : reason));
+  // exactly one pass reads the words before the log is read
+  if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
+  h.run_slots(1);
+  for (int i = 0; i < burst; ++i) flip_ram_bit(kCoefRamLow, first_word + i, i % 30, reason);
+  const uint32_t count = h.read(kRegEventCount);
+  collect_log(h, log);
+  long logged = 0;
+  for (auto& entry : entries_of(log, kEvRamCorrected)) {
+    const int address = static_cast<int>(entry.arg & 0xFFF);
+    logged += ((entry.arg >> 22) & 3) == 0 && address >= first_word && address < first_word + burst;
+  }
+  const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
+  std::printf("event_burst: %d corrected reads in %d cycles, %ld logged, %ld counted as dropped, log level %u\n", burst,
+              burst, logged, dropped, count & 0x3F);
+  h.expect(logged >= 1, "the burst is logged");
+  h.expect(logged + dropped == burst, "every correction of the burst is logged or counted in EVENT_COUNT.DROPPED");
+  h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault from the single-bit errors");
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// The first left I2S word after the codec starts, and after it restarts
+
+namespace {
+
+int64_t i2s_sample_of(double value) {
+  const int64_t word = std::lround(std::clamp(value, -1.0, 0.9999999) * 8388607.0);
+  return saturate((word + 32) >> 6, 18);
+}
+
+}  // namespace
+
+int test_i2s_first_word(Harness& h) {
+  if (!probe_available(h, "the first I2S word")) return 1;
+#if BLW_HAVE_PROBE
+  h.i2s.enabled = false;
+  std::vector<std::pair<uint64_t, int64_t>> aux;
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 18)});
+  });
+  h.boot();
+  h.run_slots(20);
+
+  struct Start {
+    const char* name;
+    double first;
+    double later;
+  };
+  const Start starts[2] = {{"start", 0.25, -0.125}, {"restart", -0.375, 0.0625}};
+  for (const Start& start : starts) {
+    h.i2s.source.kind = Source::kDc;
+    h.i2s.source.amplitude = start.first;
+    h.i2s.sck = 0;
+    h.i2s.ws = 0;
+    h.i2s.sd = 0;
+    h.i2s.bit_index = 0;
+    const uint64_t started = h.cycle;
+    h.i2s.enabled = true;
+    // the first left word is taken at the second falling edge, the later ones from the next frame on
+    h.run_until([&] { return h.i2s.bit_index >= 3; }, 400);
+    h.i2s.source.amplitude = start.later;
+    h.run_slots(12);
+    int64_t first_seen = 0;
+    uint64_t first_cycle = 0;
+    for (auto& sample : aux)
+      if (sample.first >= started && sample.second != 0) {
+        first_seen = sample.second;
+        first_cycle = sample.first;
+        break;
+      }
+    const int64_t expected = i2s_sample_of(start.first);
+    std::printf("i2s_first_word: %s, first aux sample %lld at %.3f ms after the codec started, first word %lld, next %lld\n",
+                start.name, static_cast<long long>(first_seen),
+                first_cycle ? (first_cycle - started) / static_cast<double>(kMs) : -1.0, static_cast<long long>(expected),
+                static_cast<long long>(i2s_sample_of(start.later)));
+    h.expect(first_seen == expected, std::string(start.name) + ": the first left word reaches the aux stream");
+    long later = 0;
+    for (auto& sample : aux) later += sample.first > first_cycle && sample.second == i2s_sample_of(start.later);
+    h.expect(later >= 8, std::string(start.name) + ": the following words follow");
+
+    // stop after the data bits of a left word, so the next start sees word select low throughout
+    h.run_until([&] { return h.i2s.bit_index % 64 == 28; }, 4000);
+    h.i2s.enabled = false;
+    h.run_slots(8);
+    const size_t stopped_from = aux.size();
+    h.run_slots(4);
+    long nonzero = 0;
+    for (size_t i = stopped_from; i < aux.size(); ++i) nonzero += aux[i].second != 0;
+    h.expect(nonzero == 0, std::string(start.name) + ": aux output is 0 while the codec is stopped");
+  }
+#endif
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// A one-sample glitch in every chip of the back-telemetry frames
+
+int test_bt_glitch(Harness& h) {
+  h.boot();
+  if (!h.commit(make_map(cis_map_spec(8, 8)))) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.run_slots(24);
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+
+  const uint32_t valid_before = (h.read(kRegLinkStatus) >> 8) & 0xFF;
+  const long frames_before = h.implant.back_frames;
+  const size_t mutes_before = h.mute_edges.size();
+  h.implant.options.glitch_cycles = 10;
+  long lowest = 255;
+  uint32_t last_valid = valid_before;
+  long drops = 0;
+  for (int round = 0; round < 40; ++round) {
+    h.run_slots(6);
+    const uint32_t link = h.read(kRegLinkStatus);
+    const uint32_t valid = (link >> 8) & 0xFF;
+    drops += valid < last_valid;
+    last_valid = valid;
+    lowest = std::min<long>(lowest, link & 3);
+  }
+  h.implant.options.glitch_cycles = 0;
+  const long frames = h.implant.back_frames - frames_before;
+  collect_log(h, log);
+  const auto errors = entries_of(log, kEvBtCrcError);
+  std::printf("bt_glitch: %ld back frames with %ld one-sample glitches, VALID_FRAMES %u -> %u, %ld resets of the count, "
+              "%zu BtCrcError\n",
+              frames, h.implant.glitches_injected, valid_before, last_valid, drops, errors.size());
+  h.expect(h.implant.glitches_injected >= 90L * (frames - 1), "a glitch in every chip");
+  h.expect(errors.empty(), "no back frame lost to a glitch (no BtCrcError)");
+  h.expect(drops == 0, "VALID_FRAMES never restarts");
+  h.expect(static_cast<long>(last_valid) >= std::min<long>(255, valid_before + frames - 2), "VALID_FRAMES counts every glitched frame");
+  h.expect(lowest == 2, "the link stays locked");
+  h.expect(h.mute_edges.size() == mutes_before, "no mute while the glitches last");
+  return 0;
+}
+
+const std::vector<TestEntry>& feature_test_table() {
+  static const std::vector<TestEntry> table = {
+      {"bf_modes", test_bf_modes, 6000000},
+      {"mic_stuck_adaptive", test_mic_stuck_adaptive, 6000000},
+      {"mic_saturated", test_mic_saturated, 6000000},
+      {"bf_divergence", test_bf_divergence, 4000000},
+      {"loudness_mismatch", test_loudness_mismatch, 3000000},
+      {"ded_swap", test_ded_swap, 8000000},
+      {"scrubber", test_scrubber, 6000000},
+      {"event_burst", test_event_burst, 3000000},
+      {"i2s_first_word", test_i2s_first_word, 2000000},
+      {"bt_glitch", test_bt_glitch, 3000000},
+  };
+  return table;
+}
+
+}  // namespace blw
