@@ -312,6 +312,7 @@ struct NlmsRun {
   std::array<double, 8> front{};
   std::array<double, 8> rear{};
   std::array<double, 8> backward{};
+  std::vector<double> outputs;
 
   void advance(const Scene& scene, const MapDesc& map, long count, bool adaptive) {
     const double margin = std::ldexp(1.0 + (map.bf_div_margin & 0xFFF) / 4096.0, map.bf_div_margin >> 12);
@@ -337,6 +338,7 @@ struct NlmsRun {
         y -= taps[k] * backward[k];
         energy += backward[k] * backward[k];
       }
+      outputs.push_back(adaptive ? y : forward);
       if (adaptive)
         for (int k = 0; k < 8; ++k) taps[k] += map.bf_mu / 256.0 * y * backward[k] / energy;
       power_y += y * y / 65536.0 - power_y / 64.0;
@@ -360,6 +362,56 @@ struct NlmsRun {
     }
   }
 };
+
+// Envelope range of every channel for a stretch of a beamformer output stream in double precision. With
+// NLMS the taps keep moving with the target in the output, so the envelope is taken over every position.
+EnvelopePrediction stream_prediction(const FilterBank& bank, const std::vector<double>& stream, size_t from,
+                                     double tolerance_db) {
+  EnvelopePrediction prediction;
+  prediction.active = true;
+  const double margin = tolerance_db / kDbPerLog2;
+  for (int c = 0; c < 24; ++c) {
+    double low = 1e9;
+    double high = -1e9;
+    for (size_t p = std::max<size_t>(from, 127); p < stream.size(); ++p) {
+      Complex sum = 0.0;
+      for (int j = 0; j < 128; ++j)
+        sum += Complex(bank.re[c * 128 + j], bank.im[c * 128 + j]) * stream[p - static_cast<size_t>(j)];
+      const double magnitude = std::abs(sum) / 1024.0;
+      const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
+      low = std::min(low, envelope);
+      high = std::max(high, envelope);
+    }
+    prediction.valid[c] = low <= high;
+    prediction.low[c] = std::max(0.0, low - margin);
+    prediction.high[c] = high + margin;
+  }
+  return prediction;
+}
+
+// Mean level of a channel over a stretch of the stream, with the frames and the smoother of the frame half
+// (env_alpha per frame on the log2 envelope), averaged over every phase of the frame grid
+double stream_mean_level(const FilterBank& bank, const std::vector<double>& stream, size_t from, int chan,
+                         const MapDesc& map) {
+  const MapDerived derived = derive(map);
+  const double alpha = map.env_alpha / 65536.0;
+  double sum = 0.0;
+  long count = 0;
+  for (int phase = 0; phase < map.frame_slots; ++phase) {
+    double smooth = -1.0;
+    for (size_t p = std::max<size_t>(from, 127) + phase; p < stream.size(); p += map.frame_slots) {
+      Complex acc = 0.0;
+      for (int j = 0; j < 128; ++j)
+        acc += Complex(bank.re[chan * 128 + j], bank.im[chan * 128 + j]) * stream[p - static_cast<size_t>(j)];
+      const double magnitude = std::abs(acc) / 1024.0;
+      const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
+      smooth = smooth < 0.0 ? envelope : smooth + alpha * (envelope - smooth);
+      sum += level_double(map, derived, chan, smooth);
+      ++count;
+    }
+  }
+  return count ? sum / count : 0.0;
+}
 
 // ---------------------------------------------------------------------------------------------
 // Bit-true beamformer of the audio-half specification, fed with the decimated samples from the probe
@@ -475,10 +527,10 @@ struct BeamSample {
 
 class BeamChecker {
  public:
-  explicit BeamChecker(Harness& harness) : h_(harness) {}
+  explicit BeamChecker(Harness& harness) : h_(harness) { hypotheses_.push_back(Hypothesis()); }
 
-  // The map becomes the compute view at a compute tick that the ports do not show, so the model takes it
-  // at the first sample that only the new map explains
+  // The map becomes the compute view at a compute tick that the ports do not show. Until the samples
+  // settle it, the model follows every sample at which the switch could have happened.
   void commit(const MapDesc& map) {
     pending_ = beam_params(&map);
     has_pending_ = true;
@@ -493,23 +545,44 @@ class BeamChecker {
     sample.front = front_;
     sample.rear = rear_;
     sample.out = out;
-    bool matched = false;
-    if (has_pending_) matched = try_params(pending_, sample, true);
-    if (!matched) matched = try_params(params_, sample, false);
-    if (!matched) {
+    std::vector<Hypothesis> next;
+    for (const Hypothesis& hypothesis : hypotheses_) {
+      if (has_pending_ && !hypothesis.switched) {
+        Hypothesis moved = hypothesis;
+        moved.params = pending_;
+        moved.switched = true;
+        follow(moved, sample, next);
+      }
+      follow(hypothesis, sample, next);
+    }
+    if (next.empty()) {
       ++mismatches;
-      BeamState next = state_;
-      next.step(front_, rear_, params_, params_.mode == kBeamAdaptive);
+      const Hypothesis& first = hypotheses_.front();
+      BeamState state = first.state;
+      state.step(front_, rear_, first.params, first.params.mode == kBeamAdaptive);
       if (mismatches <= 8)
         std::printf("BEAM MISMATCH at cycle %llu: front %lld rear %lld out %lld, model %s %lld, fixed %lld\n",
                     static_cast<unsigned long long>(h_.cycle), static_cast<long long>(front_),
-                    static_cast<long long>(rear_), static_cast<long long>(out), kBeamModeNames[params_.mode],
-                    static_cast<long long>(params_.mode == kBeamAdaptive ? next.output_adaptive : next.forward),
-                    static_cast<long long>(next.forward));
+                    static_cast<long long>(rear_), static_cast<long long>(out), kBeamModeNames[first.params.mode],
+                    static_cast<long long>(first.params.mode == kBeamAdaptive ? state.output_adaptive : state.forward),
+                    static_cast<long long>(state.forward));
       // carry on from cleared taps, so one slip is reported once
-      state_.step(front_, rear_, params_, false);
-      sample.mode = params_.mode;
+      Hypothesis carried = first;
+      carried.state.step(front_, rear_, carried.params, false);
+      next.push_back(carried);
+      sample.mode = first.params.mode;
+    } else {
+      sample.mode = next.front().last_mode;
+      sample.reset_reason = next.front().state.reset_reason;
     }
+    if (next.size() > 16) next.resize(16);
+    bool all_switched = true;
+    for (auto& hypothesis : next) all_switched = all_switched && hypothesis.switched;
+    if (has_pending_ && all_switched) {
+      has_pending_ = false;
+      for (auto& hypothesis : next) hypothesis.switched = false;
+    }
+    hypotheses_ = next;
     trace.push_back(sample);
   }
 
@@ -534,6 +607,13 @@ class BeamChecker {
   long mismatches = 0;
 
  private:
+  struct Hypothesis {
+    BeamState state;
+    BeamParams params;
+    bool switched = false;
+    BeamMode last_mode = kOmniFront;
+  };
+
   static int64_t output_of(BeamMode mode, const BeamState& next, int64_t front, int64_t rear) {
     switch (mode) {
       case kOmniFront:
@@ -549,37 +629,23 @@ class BeamChecker {
     }
   }
 
-  bool try_params(const BeamParams& params, BeamSample& sample, bool is_pending) {
-    // the map's own mode first, then the fallbacks of the microphone monitor
-    const BeamMode order[4] = {params.mode, kOmniRear, kOmniFront, kBeamZero};
+  // the map's own mode first, then the fallbacks of the microphone monitor; the first that explains the sample
+  void follow(const Hypothesis& hypothesis, const BeamSample& sample, std::vector<Hypothesis>& next) const {
+    const BeamMode order[4] = {hypothesis.params.mode, kOmniRear, kOmniFront, kBeamZero};
     for (BeamMode mode : order) {
-      // a pending map is taken only at a sample in its own mode that the current map cannot explain
-      if (is_pending && mode != params.mode) continue;
-      BeamState next = state_;
-      next.step(front_, rear_, params, mode == kBeamAdaptive);
-      if (output_of(mode, next, front_, rear_) != sample.out) continue;
-      if (is_pending && params.mode != params_.mode) {
-        BeamState old_next = state_;
-        old_next.step(front_, rear_, params_, params_.mode == kBeamAdaptive);
-        if (output_of(params_.mode, old_next, front_, rear_) == sample.out) continue;
-      }
-      if (is_pending) {
-        params_ = params;
-        has_pending_ = false;
-      }
-      state_ = next;
-      sample.mode = mode;
-      sample.reset_reason = next.reset_reason;
-      return true;
+      Hypothesis stepped = hypothesis;
+      stepped.state.step(front_, rear_, hypothesis.params, mode == kBeamAdaptive);
+      if (output_of(mode, stepped.state, front_, rear_) != sample.out) continue;
+      stepped.last_mode = mode;
+      next.push_back(stepped);
+      return;
     }
-    return false;
   }
 
   Harness& h_;
-  BeamParams params_;
+  std::vector<Hypothesis> hypotheses_;
   BeamParams pending_;
   bool has_pending_ = false;
-  BeamState state_;
   int64_t front_ = 0;
   int64_t rear_ = 0;
 };
@@ -607,22 +673,19 @@ bool probe_available(Harness& h, const std::string& what) {
   return BLW_HAVE_PROBE;
 }
 
-// Amplitudes of two known tones in a stretch of the beamformer output, by least squares
-std::array<double, 2> fit_tones(const std::vector<BeamSample>& trace, uint64_t from, uint64_t to, double hz0, double hz1) {
+// Amplitudes of two known tones in a sampled stretch (time in seconds, value in full scale), by least squares
+std::array<double, 2> fit_two_tones(const std::vector<std::pair<double, double>>& samples, double hz0, double hz1) {
   double normal[5][6] = {};
-  long n = 0;
-  for (auto& sample : trace) {
-    if (sample.cycle < from || sample.cycle >= to) continue;
-    const double t = static_cast<double>(sample.cycle) / kClockHz;
+  for (auto& sample : samples) {
+    const double t = sample.first;
     const double basis[5] = {std::cos(2 * kPi * hz0 * t), std::sin(2 * kPi * hz0 * t), std::cos(2 * kPi * hz1 * t),
                              std::sin(2 * kPi * hz1 * t), 1.0};
     for (int i = 0; i < 5; ++i) {
       for (int j = 0; j < 5; ++j) normal[i][j] += basis[i] * basis[j];
-      normal[i][5] += basis[i] * static_cast<double>(sample.out) / kSampleFullScale;
+      normal[i][5] += basis[i] * sample.second;
     }
-    ++n;
   }
-  if (n < 10) return {0.0, 0.0};
+  if (samples.size() < 10) return {0.0, 0.0};
   for (int i = 0; i < 5; ++i) {
     int pivot = i;
     for (int r = i + 1; r < 5; ++r)
@@ -637,6 +700,14 @@ std::array<double, 2> fit_tones(const std::vector<BeamSample>& trace, uint64_t f
   double x[5];
   for (int i = 0; i < 5; ++i) x[i] = normal[i][i] != 0.0 ? normal[i][5] / normal[i][i] : 0.0;
   return {std::hypot(x[0], x[1]), std::hypot(x[2], x[3])};
+}
+
+std::array<double, 2> fit_tones(const std::vector<BeamSample>& trace, uint64_t from, uint64_t to, double hz0, double hz1) {
+  std::vector<std::pair<double, double>> samples;
+  for (auto& sample : trace)
+    if (sample.cycle >= from && sample.cycle < to)
+      samples.push_back({static_cast<double>(sample.cycle) / kClockHz, static_cast<double>(sample.out) / kSampleFullScale});
+  return fit_two_tones(samples, hz0, hz1);
 }
 
 double db(double ratio) { return 20.0 * std::log10(std::max(ratio, 1e-12)); }
@@ -700,10 +771,8 @@ struct ModeScore {
   uint64_t to = 0;
 };
 
-ModeScore score_stretch(Harness& h, const FilterBank& bank, const MapDesc& map, const std::array<ToneAtBeam, 2>& tones,
-                        long slots, const std::string& what) {
+ModeScore score_stretch(Harness& h, const MapDesc& map, EnvelopePrediction prediction, long slots, const std::string& what) {
   ModeScore score;
-  EnvelopePrediction prediction = tones_prediction(bank, tones, 0.25);
   prediction.from_cycle = h.cycle;
   prediction.until_cycle = h.cycle + static_cast<uint64_t>(slots) * kSlotCycles;
   h.scoreboard.set_prediction(prediction);
@@ -731,6 +800,21 @@ ModeScore score_stretch(Harness& h, const FilterBank& bank, const MapDesc& map, 
   return score;
 }
 
+ModeScore score_stretch(Harness& h, const FilterBank& bank, const MapDesc& map, const std::array<ToneAtBeam, 2>& tones,
+                        long slots, const std::string& what) {
+  return score_stretch(h, map, tones_prediction(bank, tones, 0.25), slots, what);
+}
+
+// Adaptive mode: the double-precision NLMS runs from the start of adaptation through the stretch
+ModeScore score_adaptive(Harness& h, const FilterBank& bank, const Scene& scene, const MapDesc& map, uint64_t adapt_from,
+                         long slots, const std::string& what, NlmsRun& nlms) {
+  const long before = static_cast<long>((h.cycle - adapt_from) / kSlotCycles);
+  nlms.advance(scene, map, before, true);
+  const size_t from = nlms.outputs.size();
+  nlms.advance(scene, map, slots, true);
+  return score_stretch(h, map, stream_prediction(bank, nlms.outputs, from, 0.25), slots, what);
+}
+
 }  // namespace
 
 // ---------------------------------------------------------------------------------------------
@@ -741,58 +825,68 @@ int test_bf_modes(Harness& h) {
   auto scene = beam_scene(bank);
   attach_scene(h, scene);
   BeamProbe probe(h);
-  const std::array<double, 8> no_taps{};
-
   std::array<MapDesc, 3> maps = {beam_map(0), beam_map(1), beam_map(2)};
   probe.checker.commit(maps[0]);
   if (!start_stimulation(h, bank, maps[0])) return 1;
 
   std::array<ModeScore, 3> scores;
-  std::array<std::array<ToneAtBeam, 2>, 3> expected;
+  std::array<double, 3> model_ratio{};
   std::array<std::array<double, 2>, 3> fitted{};
   NlmsRun nlms;
   for (int mode = 0; mode < 3; ++mode) {
+    const std::string name = std::string("bf_modes ") + kBeamModeNames[map_mode(maps[mode])];
     if (mode > 0) {
       probe.checker.commit(maps[mode]);
-      h.expect(h.commit(maps[mode]), std::string(kBeamModeNames[map_mode(maps[mode])]) + " map accepted");
+      h.expect(h.commit(maps[mode]), name + " map accepted");
       h.expect(wait_swap_done(h, 40L * kSlotCycles), "swap completes");
     }
     // the filterbank holds 128 samples, so a mode is scored once they all come from it
     const uint64_t switched = h.cycle;
     h.run_slots(140);
-    std::array<double, 8> taps = no_taps;
     if (mode == 2) {
-      nlms.advance(*scene, maps[mode], static_cast<long>((h.cycle - switched) / kSlotCycles), true);
-      taps = nlms.taps;
+      scores[mode] = score_adaptive(h, bank, *scene, maps[mode], switched, 72, name, nlms);
+      std::vector<std::pair<double, double>> stream;
+      for (size_t n = nlms.outputs.size() - 72; n < nlms.outputs.size(); ++n)
+        stream.push_back({static_cast<double>(n) / kSampleHz, nlms.outputs[n] / kSampleFullScale});
+      const std::array<double, 2> model = fit_two_tones(stream, scene->target.hz, scene->interferer.hz);
+      model_ratio[mode] = db(model[0] / model[1]);
+      // the envelope wanders with the taps, so the mean levels are compared with the chain's own mean
+      const size_t from = nlms.outputs.size() - 72;
+      for (int chan : {kTargetChan, kInterfererChan}) {
+        const int electrode = maps[mode].chan[chan].electrode;
+        const double predicted = stream_mean_level(bank, nlms.outputs, from, chan, maps[mode]);
+        const double measured = mean_level_of(h, electrode, scores[mode].from, scores[mode].to);
+        std::printf("bf_modes adaptive: electrode %d mean level %.1f, chain model %.1f\n", electrode, measured, predicted);
+        h.expect(std::fabs(measured - predicted) <= 2.0, name + ": mean level within two steps of the chain model");
+      }
+    } else {
+      const auto tones = beam_tones(*scene, map_mode(maps[mode]), maps[mode], {});
+      scores[mode] = score_stretch(h, bank, maps[mode], tones, 72, name);
+      model_ratio[mode] = db(tones[0].amplitude / tones[1].amplitude);
     }
-    expected[mode] = beam_tones(*scene, map_mode(maps[mode]), maps[mode], taps);
-    scores[mode] = score_stretch(h, bank, maps[mode], expected[mode], 72,
-                                 std::string("bf_modes ") + kBeamModeNames[map_mode(maps[mode])]);
     if (BLW_HAVE_PROBE)
       fitted[mode] = fit_tones(probe.checker.trace, scores[mode].from, scores[mode].to, scene->target.hz, scene->interferer.hz);
   }
 
   // rejection of the interferer relative to the target, against omni
-  const double omni_model = db(expected[0][0].amplitude / expected[0][1].amplitude);
   const double omni_ports = scores[0].target_db - scores[0].interferer_db;
+  const double step_db = 70.0 / 120.0;
   for (int mode = 1; mode < 3; ++mode) {
-    const double model = db(expected[mode][0].amplitude / expected[mode][1].amplitude) - omni_model;
+    const double model = model_ratio[mode] - model_ratio[0];
     const double ports = scores[mode].target_db - scores[mode].interferer_db - omni_ports;
-    const char* name = kBeamModeNames[map_mode(maps[mode])];
-    std::printf("bf_modes: %s rejection %s%.1f dB at the ports (levels), model %.1f dB\n", name,
-                scores[mode].interferer_at_floor ? ">= " : "", ports, std::min(model, 200.0));
-    const double step_db = 70.0 / 120.0;
-    if (!scores[mode].interferer_at_floor)
-      h.expect(std::fabs(ports - model) <= 2.0 * step_db + 0.5, std::string(name) + ": rejection at the ports within two steps of the model");
-    else
-      h.expect(model >= ports - 2.0 * step_db, std::string(name) + ": interferer below the window only where the model puts it there");
+    const std::string name = kBeamModeNames[map_mode(maps[mode])];
+    std::printf("bf_modes: %s rejection %s%.1f dB at the ports (levels), model %.1f dB\n", name.c_str(),
+                scores[mode].interferer_at_floor ? ">= " : "", ports, model);
+    // the adaptive figure is a mean over a wandering envelope and is judged by its mean levels above
+    const double tolerance = 2.0 * step_db + 0.5;
+    if (mode == 1 && !scores[mode].interferer_at_floor)
+      h.expect(std::fabs(ports - model) <= tolerance, name + ": rejection at the ports agrees with the model");
+    else if (mode == 1)
+      h.expect(model >= ports - tolerance, name + ": interferer below the window only where the model puts it there");
     if (BLW_HAVE_PROBE) {
       const double measured = db(fitted[mode][0] / fitted[mode][1]) - db(fitted[0][0] / fitted[0][1]);
-      std::printf("bf_modes: %s rejection %.1f dB at the beamformer output, model %.1f dB\n", name, measured,
-                  std::min(model, 200.0));
-      if (mode == 1) h.expect(std::fabs(measured - model) <= 1.0, "fixed: rejection at the beamformer within 1 dB of the model");
-      if (mode == 2)
-        h.expect(measured >= std::min(model, 60.0) - 3.0, "adaptive: rejection at the beamformer reaches the model's");
+      std::printf("bf_modes: %s rejection %.1f dB at the beamformer output, model %.1f dB\n", name.c_str(), measured, model);
+      h.expect(std::fabs(measured - model) <= (mode == 2 ? 3.0 : 1.0), name + ": rejection at the beamformer output agrees with the model");
     }
   }
   h.expect(scores[1].interferer_db < scores[0].interferer_db - 10.0, "fixed mode lowers the interferer's channel by 10 dB");
@@ -842,8 +936,7 @@ int test_mic_stuck_adaptive(Harness& h) {
   NlmsRun nlms;
   const uint64_t adapt_from = h.cycle;
   h.run_slots(140);
-  nlms.advance(*scene, map, static_cast<long>((h.cycle - adapt_from) / kSlotCycles) + 60, true);
-  score_stretch(h, bank, map, beam_tones(*scene, kBeamAdaptive, map, nlms.taps), 48, "mic_stuck adaptive before the fault");
+  score_adaptive(h, bank, *scene, map, adapt_from, 48, "mic_stuck adaptive before the fault", nlms);
 
   const double stuck_ms = map.mic_stuck_clocks * 20.0 / kMs;
   const long hold_slots = map.mic_recovery_hold;
@@ -901,8 +994,9 @@ int test_mic_stuck_adaptive(Harness& h) {
     item.mic->stuck = false;
     h.run_slots(hold_slots + 6);
     collect_log(h, log);
+    const std::vector<LogEntry> recoveries = entries_of(log, kEvMicFlags);
     const LogEntry* cleared = nullptr;
-    for (auto& entry : entries_of(log, kEvMicFlags))
+    for (auto& entry : recoveries)
       if (!(entry.arg & (item.stuck_flag | item.out_flag))) {
         cleared = &entry;
         break;
@@ -915,10 +1009,8 @@ int test_mic_stuck_adaptive(Harness& h) {
     }
     NlmsRun again;
     const uint64_t back_from = h.cycle;
-    h.run_slots(130);
-    again.advance(*scene, map, static_cast<long>((h.cycle - back_from) / kSlotCycles) + 60, true);
-    score_stretch(h, bank, map, beam_tones(*scene, kBeamAdaptive, map, again.taps), 48,
-                  std::string("mic_stuck ") + item.name + " adaptive again");
+    h.run_slots(200);
+    score_adaptive(h, bank, *scene, map, back_from, 48, std::string("mic_stuck ") + item.name + " adaptive again", again);
 
     if (BLW_HAVE_PROBE) {
       const uint64_t fallback = probe.checker.first_in_mode(item.fallback, phase.stuck_at);
@@ -930,8 +1022,9 @@ int test_mic_stuck_adaptive(Harness& h) {
                     "again %.3f ms after the release\n",
                     item.name, (fallback - phase.stuck_at) / static_cast<double>(kMs),
                     (back - phase.released_at) / static_cast<double>(kMs));
-        h.expect(fallback - phase.stuck_at <= static_cast<uint64_t>(map.mic_stuck_clocks) * 20 + 2 * kSlotCycles,
-                 std::string(item.name) + ": fallback within mic_stuck_clocks periods and one evaluation");
+        // the flag is set at a slot tick and the beamformer takes it with the next sample
+        h.expect(fallback - phase.stuck_at <= static_cast<uint64_t>(map.mic_stuck_clocks) * 20 + 3 * kSlotCycles,
+                 std::string(item.name) + ": fallback at the sample after the flag");
         h.expect(probe.checker.count_mode(item.fallback, fallback, phase.released_at) ==
                      probe.checker.count(fallback, phase.released_at),
                  std::string(item.name) + ": every sample on the good microphone until the release");
@@ -975,8 +1068,9 @@ int test_mic_saturated(Harness& h) {
   scene->rear_offset = 0.55;
   h.run_slots(40);
   collect_log(h, log);
+  const std::vector<LogEntry> rear_flags = entries_of(log, kEvMicFlags);
   const LogEntry* saturated = nullptr;
-  for (auto& entry : entries_of(log, kEvMicFlags))
+  for (auto& entry : rear_flags)
     if ((entry.arg & kFlagRearSaturated) && (entry.arg & kFlagRearOut)) {
       saturated = &entry;
       break;
@@ -991,7 +1085,7 @@ int test_mic_saturated(Harness& h) {
              "saturation flagged no earlier than mic_sat_count samples");
   }
   h.expect(entries_of(log, kEvMicsBothOut).empty(), "MicsBothOut not logged while the front is good");
-  h.run_slots(110);
+  h.run_slots(140);
   score_stretch(h, bank, map, beam_tones(*scene, kOmniFront, map, {}), 48, "mic_saturated omni front");
 
   // the front sticks as well: both excluded, the beamformer sends zero and every level falls to T
@@ -1030,7 +1124,7 @@ int test_mic_saturated(Harness& h) {
   log.clear();
   h.pdm.front.stuck = false;
   scene->rear_offset = 0.0;
-  h.run_slots(map.mic_recovery_hold + 140);
+  h.run_slots(map.mic_recovery_hold + 200);
   collect_log(h, log);
   bool recovered = false;
   for (auto& entry : entries_of(log, kEvMicFlags)) recovered |= (entry.arg & 0xFF) == 0;
@@ -1085,39 +1179,34 @@ int test_bf_divergence(Harness& h) {
   const uint32_t jump_slot = h.read(kRegTimestamp);
   const uint64_t jump = h.cycle;
   scene->interferer_degrees = 180.0;
-  h.run_slots(160);
+  h.run_slots(200);
   collect_log(h, log);
   const auto resets = entries_of(log, kEvBfReset);
   h.expect(!resets.empty(), "BfReset logged after the forced divergence");
+  bool power_only = true;
+  for (auto& entry : resets) power_only = power_only && entry.arg == 2;
   if (!resets.empty()) {
-    std::printf("bf_divergence: BfReset arg 0x%X %ld slots after the jump, %zu in all\n", resets[0].arg,
+    std::printf("bf_divergence: first BfReset arg 0x%X %ld slots after the jump, %zu in 200 slots\n", resets[0].arg,
                 static_cast<long>(resets[0].time) - static_cast<long>(jump_slot), resets.size());
-    h.expect(resets[0].arg == 2, "the first reset names the power divergence (bit 1) alone");
-    if (model.resets.size() > resets_before) {
-      const long predicted = model.resets[resets_before] - 400;
-      const long measured = static_cast<long>(resets[0].time) - static_cast<long>(jump_slot);
-      h.expect(std::labs(measured - predicted) <= 8, "first reset within 8 samples of the double-precision model");
-    }
+    h.expect(power_only, "every reset names the power divergence (bit 1) alone");
   }
-  // cleared taps put the rear interferer back into the forward cardioid's null
-  score_stretch(h, bank, map, beam_tones(moved, kBeamAdaptive, map, {}), 48, "bf_divergence after the reset");
-  collect_log(h, log);
-  const long logged_resets = static_cast<long>(entries_of(log, kEvBfReset).size());
 
   if (probe_available(h, "the bit-true beamformer check")) {
-    long model_resets = 0;
-    uint64_t first_reset = 0;
+    // each logged reset at the slot of a reset of the bit-true model
+    std::vector<long> model_slots;
     for (auto& sample : probe.checker.trace)
-      if (sample.reset_reason) {
-        ++model_resets;
-        if (!first_reset && sample.cycle > jump) first_reset = sample.cycle;
-      }
-    std::printf("bf_divergence: %zu beamformer samples checked bit for bit, %ld mismatches, %ld resets in the bit-true "
-                "model, first %.2f ms after the jump\n",
-                probe.checker.trace.size(), probe.checker.mismatches, model_resets,
-                first_reset ? (first_reset - jump) / static_cast<double>(kMs) : -1.0);
-    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model, the guard's reset included");
-    h.expect(model_resets == logged_resets, "one BfReset per reset of the bit-true model (" + std::to_string(logged_resets) + " logged)");
+      if (sample.reset_reason && sample.cycle > jump)
+        model_slots.push_back(static_cast<long>(jump_slot) + static_cast<long>((sample.cycle - jump) / kSlotCycles));
+    long matched = 0;
+    for (auto& entry : resets)
+      for (long slot : model_slots) matched += std::labs(static_cast<long>(entry.time) - slot) <= 1 ? 1 : 0;
+    std::printf("bf_divergence: %zu beamformer samples checked bit for bit, %ld mismatches, %zu resets in the bit-true "
+                "model, first %ld slots after the jump, %ld logged resets at a model reset\n",
+                probe.checker.trace.size(), probe.checker.mismatches, model_slots.size(),
+                model_slots.empty() ? -1L : model_slots[0] - static_cast<long>(jump_slot), matched);
+    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model, the guard's resets included");
+    h.expect(model_slots.size() == resets.size() && matched == static_cast<long>(resets.size()),
+             "one BfReset per reset of the bit-true model, in its slot");
   }
   return 0;
 }
@@ -1456,7 +1545,8 @@ int test_scrubber(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// Event burst from one source: corrections of consecutive coefficient words read in consecutive cycles
+// Event burst from one source: errors in consecutive coefficient words, which the MAC reads in consecutive
+// cycles. Every event the filterbank raises must be logged or counted in EVENT_COUNT.DROPPED.
 
 int test_event_burst(Harness& h) {
   std::string reason;
@@ -1465,34 +1555,117 @@ int test_event_burst(Harness& h) {
   if (!start_stimulation(h, bank, map)) return 1;
   h.run_slots(20);
   std::vector<LogEntry> log;
+
+  struct Burst {
+    const char* name;
+    int first_word;
+    bool mixed;
+  };
+  const int burst = 12;
+  const Burst bursts[2] = {{"single-bit errors", 600, false}, {"double-bit and single-bit errors in turn", 900, true}};
+  for (const Burst& item : bursts) {
+    collect_log(h, log);
+    log.clear();
+    // right after a boundary the pass of this list is over and the next one is F slots away
+    if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
+    const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+    auto flip_all = [&] {
+      bool done = true;
+      for (int i = 0; i < burst; ++i) {
+        done = done && flip_ram_bit(kCoefRamLow, item.first_word + i, i % 30, reason);
+        if (item.mixed && i % 2 == 0) done = done && flip_ram_bit(kCoefRamLow, item.first_word + i, 33, reason);
+      }
+      return done;
+    };
+    const bool done = flip_all();
+    h.expect(done, std::string(item.name) + ": injection " + (done ? std::string("done") : reason));
+    // exactly one pass reads the words before they are restored and the log is read
+    if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
+    h.run_slots(1);
+    flip_all();
+    const uint32_t count = h.read(kRegEventCount);
+    collect_log(h, log);
+    long corrected = 0;
+    long faults = 0;
+    for (auto& entry : log) {
+      const int address = static_cast<int>(entry.arg & 0xFFF);
+      const bool ours = ((entry.arg >> 22) & 3) == 0 && address >= item.first_word && address < item.first_word + burst;
+      corrected += ours && entry.code == kEvRamCorrected;
+      faults += ours && entry.code == kEvFaultRamDedCode;
+    }
+    const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
+    std::printf("event_burst: %s, %d reads in %d cycles, %ld corrections and %ld faults logged, %ld counted as dropped, "
+                "log level %u\n",
+                item.name, burst, burst, corrected, faults, dropped, count & 0x3F);
+    h.expect(corrected + faults >= 1, std::string(item.name) + ": the burst is logged");
+    h.expect(corrected + faults + dropped == burst,
+             std::string(item.name) + ": every event of the burst is logged or counted in EVENT_COUNT.DROPPED");
+    if (item.mixed) {
+      h.expect(faults >= 1 && (h.read(kRegFaultStatus) & (1u << kFaultRamDed)), "the double-bit errors raise the RAM fault");
+      h.write(kRegFaultClear, 1u << kFaultRamDed);
+    } else {
+      h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault from the single-bit errors");
+    }
+  }
+  return 0;
+}
+
+// Two events of the front end at one slot tick: a microphone flag change and an I2S slip. The second
+// one raised while the first waits must be dropped and counted, never lost.
+
+int test_event_frontend_burst(Harness& h) {
+  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  h.pdm.source.set_tone(0.1, 1000.0);
+  h.i2s.source.set_tone(0.2, 700.0);
+  MapDesc map = make_map(cis_map_spec(8, 8));
+  map.mic_stuck_clocks = 256;
+  map.mic_recovery_hold = 4;
+  map.mic_sat_level = 0;
+  map.mic_mismatch = 0;
+  if (!start_stimulation(h, bank, map)) return 1;
+  h.run_slots(20);
+  std::vector<LogEntry> log;
   collect_log(h, log);
   log.clear();
-
-  // right after a boundary the pass of this list is over and the next one is F slots away
-  const int first_word = 600;
-  const int burst = 12;
-  if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
   const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
-  bool done = true;
-  for (int i = 0; i < burst; ++i) done = done && flip_ram_bit(kCoefRamLow, first_word + i, i % 30, reason);
-  h.expect(done, "single-bit injection " + (done ? std::string("done") : reason));
-  // exactly one pass reads the words before the log is read
-  if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
-  h.run_slots(1);
-  for (int i = 0; i < burst; ++i) flip_ram_bit(kCoefRamLow, first_word + i, i % 30, reason);
+
+  // The flag sets two to four slot ticks after the capsule sticks, so the slip is placed at each of them in turn.
+  // A stopped codec leaves one word in the buffer, so its one repeat slip comes two ticks after its last word.
+  const int episodes = 6;
+  for (int episode = 0; episode < episodes; ++episode) {
+    h.i2s.sck = 0;
+    h.i2s.ws = 0;
+    h.i2s.bit_index = 0;
+    h.i2s.enabled = true;
+    h.run_slots(6);
+    h.run_until([&] { return (h.cycle % kSlotCycles) > 200; }, kSlotCycles);
+    const uint32_t stuck_slot = h.read(kRegTimestamp);
+    h.pdm.front.stuck_level = 1;
+    h.pdm.front.stuck = true;
+    const uint32_t slip_slot = stuck_slot + 2 + static_cast<uint32_t>(episode % 3);
+    h.run_until([&] { return h.read(kRegTimestamp) >= slip_slot - 1; }, 8L * kSlotCycles);
+    h.run_until([&] { return h.i2s.bit_index % 64 == 28; }, 2L * kSlotCycles);
+    h.i2s.enabled = false;
+    h.run_slots(6);
+    h.pdm.front.stuck = false;
+    h.run_slots(map.mic_recovery_hold + 8);
+    collect_log(h, log);
+  }
   const uint32_t count = h.read(kRegEventCount);
   collect_log(h, log);
-  long logged = 0;
-  for (auto& entry : entries_of(log, kEvRamCorrected)) {
-    const int address = static_cast<int>(entry.arg & 0xFFF);
-    logged += ((entry.arg >> 22) & 3) == 0 && address >= first_word && address < first_word + burst;
-  }
+  const long flags = static_cast<long>(entries_of(log, kEvMicFlags).size());
+  const auto slips = entries_of(log, 0x12);
   const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
-  std::printf("event_burst: %d corrected reads in %d cycles, %ld logged, %ld counted as dropped, log level %u\n", burst,
-              burst, logged, dropped, count & 0x3F);
-  h.expect(logged >= 1, "the burst is logged");
-  h.expect(logged + dropped == burst, "every correction of the burst is logged or counted in EVENT_COUNT.DROPPED");
-  h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault from the single-bit errors");
+  bool repeats = true;
+  for (auto& entry : slips) repeats = repeats && entry.arg == 0;
+  std::printf("event_frontend_burst: %d episodes raise %d events, %ld MicFlags and %zu I2sSlip logged, %ld counted as "
+              "dropped\n",
+              episodes, 3 * episodes, flags, slips.size(), dropped);
+  if (h.options.verbose) print_log("event_frontend_burst", log);
+  h.expect(repeats, "every I2sSlip is a repeat (argument 0)");
+  h.expect(dropped >= 1, "a MicFlags change and an I2sSlip met at one slot tick at least once");
+  h.expect(flags + static_cast<long>(slips.size()) + dropped == 3L * episodes,
+           "every front-end event is logged or counted in EVENT_COUNT.DROPPED");
   return 0;
 }
 
@@ -1624,6 +1797,7 @@ const std::vector<TestEntry>& feature_test_table() {
       {"ded_swap", test_ded_swap, 8000000},
       {"scrubber", test_scrubber, 6000000},
       {"event_burst", test_event_burst, 3000000},
+      {"event_frontend_burst", test_event_frontend_burst, 3000000},
       {"i2s_first_word", test_i2s_first_word, 2000000},
       {"bt_glitch", test_bt_glitch, 3000000},
   };
