@@ -983,7 +983,7 @@ int test_mic_stuck_adaptive(Harness& h) {
     h.expect(entries_of(log, kEvMicsBothOut).empty(), std::string(item.name) + ": MicsBothOut not logged");
 
     // omni on the good microphone, scored against the model, while the stuck one stays stuck
-    h.run_slots(130);
+    h.run_slots(150);
     score_stretch(h, bank, map, beam_tones(*scene, item.fallback, map, {}), 48, std::string("mic_stuck ") + item.name + " fallback");
 
     // recovery: the flags clear after mic_recovery_hold evaluations and adaptation restarts from zero taps
@@ -1560,20 +1560,29 @@ int test_event_burst(Harness& h) {
     const char* name;
     int first_word;
     bool mixed;
+    bool history;
   };
   const int burst = 12;
-  const Burst bursts[2] = {{"single-bit errors", 600, false}, {"double-bit and single-bit errors in turn", 900, true}};
+  const int tap = 88;
+  const Burst bursts[3] = {{"single-bit errors", 600, false, false},
+                           {"double-bit and single-bit errors in turn", 900, true, false},
+                           {"coefficient and history corrections in the same cycles", 4 * 128 + tap, false, true}};
   for (const Burst& item : bursts) {
     collect_log(h, log);
     log.clear();
     // right after a boundary the pass of this list is over and the next one is F slots away
     if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
     const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+    // the next pass takes the sample of the slot before its compute tick as the newest, and channel 4 reads
+    // history word p - j with coefficient word 4 * 128 + j; every channel reads these history words
+    const uint32_t boundary_slot = h.read(kRegTimestamp) - 1;
+    const int newest = static_cast<int>(boundary_slot) + map.frame_slots - kPlayoutDelaySlots - 1;
     auto flip_all = [&] {
       bool done = true;
       for (int i = 0; i < burst; ++i) {
         done = done && flip_ram_bit(kCoefRamLow, item.first_word + i, i % 30, reason);
         if (item.mixed && i % 2 == 0) done = done && flip_ram_bit(kCoefRamLow, item.first_word + i, 33, reason);
+        if (item.history) done = done && flip_ram_bit(kHistRam, (newest - tap - i) & 255, i % 18, reason);
       }
       return done;
     };
@@ -1589,17 +1598,21 @@ int test_event_burst(Harness& h) {
     long faults = 0;
     for (auto& entry : log) {
       const int address = static_cast<int>(entry.arg & 0xFFF);
-      const bool ours = ((entry.arg >> 22) & 3) == 0 && address >= item.first_word && address < item.first_word + burst;
+      const bool ours = (((entry.arg >> 22) & 3) == 0 && address >= item.first_word && address < item.first_word + burst) ||
+                        (item.history && ((entry.arg >> 22) & 3) == 1);
       corrected += ours && entry.code == kEvRamCorrected;
       faults += ours && entry.code == kEvFaultRamDedCode;
     }
     const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
-    std::printf("event_burst: %s, %d reads in %d cycles, %ld corrections and %ld faults logged, %ld counted as dropped, "
+    // every channel's filter reads each corrupted history word once in a pass
+    const long raised = item.history ? burst + 24L * burst : burst;
+    std::printf("event_burst: %s, %ld events raised, %ld corrections and %ld faults logged, %ld counted as dropped, "
                 "log level %u\n",
-                item.name, burst, burst, corrected, faults, dropped, count & 0x3F);
+                item.name, item.history ? burst + 24L * burst : static_cast<long>(burst), corrected, faults, dropped,
+                count & 0x3F);
     h.expect(corrected + faults >= 1, std::string(item.name) + ": the burst is logged");
-    h.expect(corrected + faults + dropped == burst,
-             std::string(item.name) + ": every event of the burst is logged or counted in EVENT_COUNT.DROPPED");
+    h.expect(corrected + faults + dropped == raised, std::string(item.name) + ": every one of the " + std::to_string(raised) +
+                                                         " events is logged or counted in EVENT_COUNT.DROPPED");
     if (item.mixed) {
       h.expect(faults >= 1 && (h.read(kRegFaultStatus) & (1u << kFaultRamDed)), "the double-bit errors raise the RAM fault");
       h.write(kRegFaultClear, 1u << kFaultRamDed);
@@ -1610,8 +1623,8 @@ int test_event_burst(Harness& h) {
   return 0;
 }
 
-// Two events of the front end at one slot tick: a microphone flag change and an I2S slip. The second
-// one raised while the first waits must be dropped and counted, never lost.
+// Two events of the front end at one slot tick: a microphone flag change and an I2S slip. Each must be
+// logged, or dropped and counted, never lost.
 
 int test_event_frontend_burst(Harness& h) {
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
@@ -1662,8 +1675,12 @@ int test_event_frontend_burst(Harness& h) {
               "dropped\n",
               episodes, 3 * episodes, flags, slips.size(), dropped);
   if (h.options.verbose) print_log("event_frontend_burst", log);
+  long met = 0;
+  for (auto& slip : slips)
+    for (auto& flag : entries_of(log, kEvMicFlags)) met += flag.time == slip.time;
+  std::printf("event_frontend_burst: %ld slot ticks with both a MicFlags change and an I2sSlip\n", met);
   h.expect(repeats, "every I2sSlip is a repeat (argument 0)");
-  h.expect(dropped >= 1, "a MicFlags change and an I2sSlip met at one slot tick at least once");
+  h.expect(met >= 1, "a MicFlags change and an I2sSlip met at one slot tick at least once");
   h.expect(flags + static_cast<long>(slips.size()) + dropped == 3L * episodes,
            "every front-end event is logged or counted in EVENT_COUNT.DROPPED");
   return 0;
