@@ -36,6 +36,11 @@ constexpr double kFilterFullScale = 4194304.0;
 constexpr int kComputePhase = 512;
 constexpr int kPlayoutDelaySlots = 2;
 
+// Coefficient RAM as the host addresses it, and the taps of one channel that it stores
+constexpr int kCoefWords = 3072;
+constexpr int kStoredTaps = kCoefWords / 24;
+constexpr int kHistoryWords = 1024;
+
 // The rear capsule is sampled half a PDM period after the front one
 constexpr double kRearSampleOffset = 10.0 / kClockHz;
 
@@ -172,6 +177,11 @@ bool start_stimulation(Harness& h, const FilterBank& bank, const MapDesc& map) {
 
 bool wait_swap_done(Harness& h, uint64_t timeout) {
   return h.run_until([&] { return !(h.read(kRegMapStatus) & kMapStatusSwapPending); }, timeout);
+}
+
+bool flip_coef_bit(int word, int bit, std::string& reason) {
+  if (word < kCoefRamLow.words) return flip_ram_bit(kCoefRamLow, word, bit, reason);
+  return flip_ram_bit(kCoefRamHigh, word - kCoefRamLow.words, bit, reason);
 }
 
 int64_t sign_extend(int64_t value, int bits) {
@@ -363,6 +373,14 @@ struct NlmsRun {
   }
 };
 
+// Tap j of a channel; a bank that stores half the taps is linear phase, tap 127 - j the conjugate of tap j
+Complex bank_tap(const FilterBank& bank, int chan, int j) {
+  const int stored = static_cast<int>(bank.re.size()) / 24;
+  if (stored == 128) return Complex(bank.re[chan * 128 + j], bank.im[chan * 128 + j]);
+  if (j < stored) return Complex(bank.re[chan * stored + j], bank.im[chan * stored + j]);
+  return Complex(bank.re[chan * stored + 127 - j], -bank.im[chan * stored + 127 - j]);
+}
+
 // Envelope range of every channel for a stretch of a beamformer output stream in double precision. With
 // NLMS the taps keep moving with the target in the output, so the envelope is taken over every position.
 EnvelopePrediction stream_prediction(const FilterBank& bank, const std::vector<double>& stream, size_t from,
@@ -376,7 +394,7 @@ EnvelopePrediction stream_prediction(const FilterBank& bank, const std::vector<d
     for (size_t p = std::max<size_t>(from, 127); p < stream.size(); ++p) {
       Complex sum = 0.0;
       for (int j = 0; j < 128; ++j)
-        sum += Complex(bank.re[c * 128 + j], bank.im[c * 128 + j]) * stream[p - static_cast<size_t>(j)];
+        sum += bank_tap(bank, c, j) * stream[p - static_cast<size_t>(j)];
       const double magnitude = std::abs(sum) / 1024.0;
       const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
       low = std::min(low, envelope);
@@ -402,7 +420,7 @@ double stream_mean_level(const FilterBank& bank, const std::vector<double>& stre
     for (size_t p = std::max<size_t>(from, 127) + phase; p < stream.size(); p += map.frame_slots) {
       Complex acc = 0.0;
       for (int j = 0; j < 128; ++j)
-        acc += Complex(bank.re[chan * 128 + j], bank.im[chan * 128 + j]) * stream[p - static_cast<size_t>(j)];
+        acc += bank_tap(bank, chan, j) * stream[p - static_cast<size_t>(j)];
       const double magnitude = std::abs(acc) / 1024.0;
       const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
       smooth = smooth < 0.0 ? envelope : smooth + alpha * (envelope - smooth);
@@ -1323,27 +1341,28 @@ int test_ded_swap(Harness& h) {
     }
 
     // the injected words, found by the pass, the tree or the scrubber
-    std::vector<std::pair<const RamScope*, int>> words;
+    // a word of channel 23 is read late in the running pass
+    std::vector<int> words;
     if (item.coefficient) {
-      words.push_back({item.half ? &kCoefRamHigh : &kCoefRamLow, item.half ? 3000 - 2048 : 1500});
+      words.push_back(item.half ? 23 * kStoredTaps + kStoredTaps / 2 : 1500);
     } else {
       const uint32_t newest = h.read(kRegTimestamp) - 1;
-      for (int back = 6; back <= 9; ++back) words.push_back({&kHistRam, static_cast<int>((newest - back) & 255)});
+      for (int back = 6; back <= 9; ++back) words.push_back(static_cast<int>((newest - back) & 255));
     }
+    auto flip_word = [&](int word, int bit) {
+      return item.coefficient ? flip_coef_bit(word, bit, reason) : flip_ram_bit(kHistRam, word, bit, reason);
+    };
     const uint64_t injected = h.cycle;
     bool done = true;
-    for (auto& word : words) {
-      done = done && flip_ram_bit(*word.first, word.second, 3, reason);
-      done = done && flip_ram_bit(*word.first, word.second, 17, reason);
-    }
+    for (int word : words) done = done && flip_word(word, 3) && flip_word(word, 17);
     h.expect(done, name + ": injection " + (done ? std::string("done") : reason));
     if (!done) return 1;
     h.run_until([&] { return h.mute_at(h.cycle); }, 40000);
     const uint64_t muted = mute_rise_after(h, injected);
     const uint32_t at_mute = h.read(kRegStatus);
-    for (auto& word : words) {
-      flip_ram_bit(*word.first, word.second, 3, reason);
-      flip_ram_bit(*word.first, word.second, 17, reason);
+    for (int word : words) {
+      flip_word(word, 3);
+      flip_word(word, 17);
     }
     if (item.coefficient && !item.half) h.write(kRegScrubCtrl, 0);
     h.expect(muted != 0, name + ": double-bit error mutes");
@@ -1372,10 +1391,7 @@ int test_ded_swap(Harness& h) {
     for (auto& entry : entries_of(log, kEvFaultRamDedCode)) {
       const int ram = static_cast<int>((entry.arg >> 22) & 3);
       const int address = static_cast<int>(entry.arg & 0xFFF);
-      for (auto& word : words) {
-        const int expected_address = word.first == &kCoefRamHigh ? word.second + 2048 : word.second;
-        named |= ram == (item.coefficient ? 0 : 1) && address == expected_address;
-      }
+      for (int word : words) named |= ram == (item.coefficient ? 0 : 1) && address == word;
     }
     h.expect(named, name + ": FaultRamDed logged with the RAM and the word");
     const auto computes = entries_of(log, kEvSwapCompute);
@@ -1454,13 +1470,14 @@ int test_scrubber(Harness& h) {
   const double short_sweep = sweep_cycles(h, 2);
   h.write(kRegScrubCtrl, (long_gap << 16) | 1);
   const double long_sweep = sweep_cycles(h, 2);
-  const double per_read = (long_sweep - short_sweep) / 4096.0;
+  const double reads = kCoefWords + kHistoryWords;
+  const double per_read = (long_sweep - short_sweep) / reads;
   std::printf("scrubber: sweep %.0f cycles at INTERVAL %u and %.0f at %u, %.3f cycles per read per interval step of %u, "
               "%.2f cycles per read besides the interval\n",
-              short_sweep, short_gap, long_sweep, long_gap, per_read, long_gap - short_gap, short_sweep / 4096.0 - short_gap);
+              short_sweep, short_gap, long_sweep, long_gap, per_read, long_gap - short_gap, short_sweep / reads - short_gap);
   h.expect(short_sweep > 0 && long_sweep > 0, "SWEEPS advances while enabled");
   h.expect(std::fabs(per_read - (long_gap - short_gap)) <= 0.5, "INTERVAL adds its cycles before every read");
-  h.expect(short_sweep / 4096.0 - short_gap >= 1.0 && short_sweep / 4096.0 - short_gap <= 8.0, "a few cycles per read besides the interval");
+  h.expect(short_sweep / reads - short_gap >= 1.0 && short_sweep / reads - short_gap <= 8.0, "a few cycles per read besides the interval");
 
   h.write(kRegScrubCtrl, 0);
   const uint32_t frozen = h.read(kRegScrubStatus);
@@ -1475,7 +1492,7 @@ int test_scrubber(Harness& h) {
   const uint32_t original = h.read(kRegCoefData);
   const uint32_t newest = h.read(kRegTimestamp) - 1;
   const int history_word = 512 + static_cast<int>((newest + 256) & 511);
-  bool done = flip_ram_bit(kCoefRamLow, 1234, 5, reason) && flip_ram_bit(kHistRam, history_word, 3, reason);
+  bool done = flip_coef_bit(1234, 5, reason) && flip_ram_bit(kHistRam, history_word, 3, reason);
   h.expect(done, "single-bit injection " + (done ? std::string("done") : reason));
   const uint32_t before = h.read(kRegScrubStatus);
   h.write(kRegScrubCtrl, (short_gap << 16) | 1);
@@ -1496,7 +1513,7 @@ int test_scrubber(Harness& h) {
 
   // a second bit in the same word is a single error again only if the first was written back
   log.clear();
-  done = flip_ram_bit(kCoefRamLow, 1234, 9, reason);
+  done = flip_coef_bit(1234, 9, reason);
   h.run_until([&] { return (h.read(kRegScrubStatus) >> 16) >= (after >> 16) + 2; }, 200000);
   const uint32_t again = h.read(kRegScrubStatus);
   h.expect(done && (again & 0xFFFF) - (after & 0xFFFF) == 1, "the corrected word was written back (a second flip is one error)");
@@ -1521,12 +1538,12 @@ int test_scrubber(Harness& h) {
   log.clear();
   const uint64_t next_tick = list_tick_of(boundary) + static_cast<uint64_t>(map.frame_slots) * kSlotCycles;
   const uint64_t injected = h.cycle;
-  done = flip_ram_bit(kCoefRamLow, 2000, 1, reason) && flip_ram_bit(kCoefRamLow, 2000, 30, reason);
+  done = flip_coef_bit(1400, 1, reason) && flip_coef_bit(1400, 30, reason);
   h.expect(done, "double-bit injection " + (done ? std::string("done") : reason));
   h.run_until([&] { return h.mute_at(h.cycle); }, next_tick - h.cycle + 4000);
   const uint64_t muted = mute_rise_after(h, injected);
-  flip_ram_bit(kCoefRamLow, 2000, 1, reason);
-  flip_ram_bit(kCoefRamLow, 2000, 30, reason);
+  flip_coef_bit(1400, 1, reason);
+  flip_coef_bit(1400, 30, reason);
   h.write(kRegScrubCtrl, 0);
   std::printf("scrubber: double-bit error found by the scrubber, mute_o %llu cycles after the injection, %lld cycles "
               "before the next compute tick\n",
@@ -1537,8 +1554,8 @@ int test_scrubber(Harness& h) {
   h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), "FAULT_STATUS shows the double-bit error");
   collect_log(h, log);
   bool named = false;
-  for (auto& entry : entries_of(log, kEvFaultRamDedCode)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 2000;
-  h.expect(named, "FaultRamDed names coefficient word 2000");
+  for (auto& entry : entries_of(log, kEvFaultRamDedCode)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 1400;
+  h.expect(named, "FaultRamDed names coefficient word 1400");
   h.write(kRegFaultClear, 1u << kFaultRamDed);
   h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
   return 0;
@@ -1561,27 +1578,29 @@ int test_event_burst(Harness& h) {
     int first_word;
     bool mixed;
     bool history;
+    int words;
   };
-  const int burst = 12;
-  const int tap = 88;
-  const Burst bursts[3] = {{"single-bit errors", 600, false, false},
-                           {"double-bit and single-bit errors in turn", 900, true, false},
-                           {"coefficient and history corrections in the same cycles", 4 * 128 + tap, false, true}};
+  // the history words lie beyond the 47 taps of the half-band tree, so only the pass reads them
+  const int tap = 55;
+  const Burst bursts[3] = {{"single-bit errors", 600, false, false, 12},
+                           {"double-bit and single-bit errors in turn", 900, true, false, 12},
+                           {"coefficient and history corrections in the same cycles", 4 * kStoredTaps + tap, false, true, 8}};
   for (const Burst& item : bursts) {
+    const int burst = item.words;
     collect_log(h, log);
     log.clear();
     // right after a boundary the pass of this list is over and the next one is F slots away
     if (!next_boundary(h, 20L * kSlotCycles)) h.abort_test("no frame boundary");
     const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
     // the next pass takes the sample of the slot before its compute tick as the newest, and channel 4 reads
-    // history word p - j with coefficient word 4 * 128 + j; every channel reads these history words
+    // history word p - j with its coefficient word; every channel reads these history words once
     const uint32_t boundary_slot = h.read(kRegTimestamp) - 1;
     const int newest = static_cast<int>(boundary_slot) + map.frame_slots - kPlayoutDelaySlots - 1;
     auto flip_all = [&] {
       bool done = true;
       for (int i = 0; i < burst; ++i) {
-        done = done && flip_ram_bit(kCoefRamLow, item.first_word + i, i % 30, reason);
-        if (item.mixed && i % 2 == 0) done = done && flip_ram_bit(kCoefRamLow, item.first_word + i, 33, reason);
+        done = done && flip_coef_bit(item.first_word + i, i % 30, reason);
+        if (item.mixed && i % 2 == 0) done = done && flip_coef_bit(item.first_word + i, 33, reason);
         if (item.history) done = done && flip_ram_bit(kHistRam, (newest - tap - i) & 255, i % 18, reason);
       }
       return done;
