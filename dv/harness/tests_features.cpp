@@ -1484,15 +1484,54 @@ int test_scrubber(Harness& h) {
   h.run_slots(30);
   h.expect(h.read(kRegScrubStatus) == frozen, "clearing ENABLE stops the sweeps");
 
-  // single-bit errors in both RAMs: each word counted once and written back corrected
+  // a double error that only the scrubber can find: long frames, injected right after a pass
   std::vector<LogEntry> log;
+  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  const MapDesc map = make_map(cis_map_spec(8, 48));
+  h.load_coefficients(bank.words(), {});
+  if (!h.commit(map)) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.write(kRegScrubCtrl, (short_gap << 16) | 1);
+  const uint64_t boundary = next_boundary(h, 60L * kSlotCycles);
+  h.run_slots(2);
+  log.clear();
+  collect_log(h, log);
+  log.clear();
+  const uint64_t next_tick = list_tick_of(boundary) + static_cast<uint64_t>(map.frame_slots) * kSlotCycles;
+  const uint64_t injected = h.cycle;
+  bool done = flip_coef_bit(1400, 1, reason) && flip_coef_bit(1400, 30, reason);
+  h.expect(done, "double-bit injection " + (done ? std::string("done") : reason));
+  h.run_until([&] { return h.mute_at(h.cycle); }, next_tick - h.cycle + 4000);
+  const uint64_t muted = mute_rise_after(h, injected);
+  flip_coef_bit(1400, 1, reason);
+  flip_coef_bit(1400, 30, reason);
+  h.write(kRegScrubCtrl, 0);
+  std::printf("scrubber: double-bit error found by the scrubber, mute_o %llu cycles after the injection, %lld cycles "
+              "before the next compute tick\n",
+              static_cast<unsigned long long>(muted ? muted - injected : 0),
+              static_cast<long long>(next_tick) - static_cast<long long>(muted));
+  h.expect(muted != 0, "the scrubber's double-bit error mutes");
+  h.expect(muted && muted < next_tick, "muted before any pass read the word");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), "FAULT_STATUS shows the double-bit error");
+  collect_log(h, log);
+  bool named = false;
+  for (auto& entry : entries_of(log, kEvFaultRamDedCode)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 1400;
+  h.expect(named, "FaultRamDed names coefficient word 1400");
+  h.write(kRegFaultClear, 1u << kFaultRamDed);
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
+
+  // stopped again, so that the host can read the coefficient back
+  h.write(kRegCtrl, 0);
+  h.run_slots(4);
+  // single-bit errors in both RAMs: each word counted once and written back corrected
   collect_log(h, log);
   log.clear();
   h.write(kRegCoefAddr, 1234);
   const uint32_t original = h.read(kRegCoefData);
   const uint32_t newest = h.read(kRegTimestamp) - 1;
   const int history_word = 512 + static_cast<int>((newest + 256) & 511);
-  bool done = flip_coef_bit(1234, 5, reason) && flip_ram_bit(kHistRam, history_word, 3, reason);
+  done = flip_coef_bit(1234, 5, reason) && flip_ram_bit(kHistRam, history_word, 3, reason);
   h.expect(done, "single-bit injection " + (done ? std::string("done") : reason));
   const uint32_t before = h.read(kRegScrubStatus);
   h.write(kRegScrubCtrl, (short_gap << 16) | 1);
@@ -1523,41 +1562,6 @@ int test_scrubber(Harness& h) {
   h.expect(h.read(kRegCoefData) == original, "the host reads the original coefficient");
   collect_log(h, log);
 
-  // a double error that only the scrubber can find: long frames, injected right after a pass
-  const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
-  const MapDesc map = make_map(cis_map_spec(8, 48));
-  h.load_coefficients(bank.words(), {});
-  if (!h.commit(map)) return 1;
-  h.start_run();
-  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
-  h.write(kRegScrubCtrl, (short_gap << 16) | 1);
-  const uint64_t boundary = next_boundary(h, 60L * kSlotCycles);
-  h.run_slots(2);
-  log.clear();
-  collect_log(h, log);
-  log.clear();
-  const uint64_t next_tick = list_tick_of(boundary) + static_cast<uint64_t>(map.frame_slots) * kSlotCycles;
-  const uint64_t injected = h.cycle;
-  done = flip_coef_bit(1400, 1, reason) && flip_coef_bit(1400, 30, reason);
-  h.expect(done, "double-bit injection " + (done ? std::string("done") : reason));
-  h.run_until([&] { return h.mute_at(h.cycle); }, next_tick - h.cycle + 4000);
-  const uint64_t muted = mute_rise_after(h, injected);
-  flip_coef_bit(1400, 1, reason);
-  flip_coef_bit(1400, 30, reason);
-  h.write(kRegScrubCtrl, 0);
-  std::printf("scrubber: double-bit error found by the scrubber, mute_o %llu cycles after the injection, %lld cycles "
-              "before the next compute tick\n",
-              static_cast<unsigned long long>(muted ? muted - injected : 0),
-              static_cast<long long>(next_tick) - static_cast<long long>(muted));
-  h.expect(muted != 0, "the scrubber's double-bit error mutes");
-  h.expect(muted && muted < next_tick, "muted before any pass read the word");
-  h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), "FAULT_STATUS shows the double-bit error");
-  collect_log(h, log);
-  bool named = false;
-  for (auto& entry : entries_of(log, kEvFaultRamDedCode)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 1400;
-  h.expect(named, "FaultRamDed names coefficient word 1400");
-  h.write(kRegFaultClear, 1u << kFaultRamDed);
-  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
   return 0;
 }
 
