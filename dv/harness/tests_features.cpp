@@ -325,7 +325,7 @@ struct NlmsRun {
   std::vector<double> outputs;
 
   void advance(const Scene& scene, const MapDesc& map, long count, bool adaptive) {
-    const double margin = std::ldexp(1.0 + (map.bf_div_margin & 0xFFF) / 4096.0, map.bf_div_margin >> 12);
+    const double margin = std::pow(2.0, map.bf_div_margin / 4096.0);
     for (long n = 0; n < count; ++n, ++samples) {
       const double t = static_cast<double>(samples) / kSampleHz;
       for (int k = 7; k > 0; --k) {
@@ -440,6 +440,15 @@ const std::array<int64_t, 16> kRecipTable = [] {
   return table;
 }();
 
+// Mantissa of the library's exp2 for a Q6.12 fraction, Q1.15
+int64_t exp2_mantissa(int fraction) {
+  auto point = [](int k) { return static_cast<int64_t>(std::floor(1048576.0 * std::pow(2.0, k / 64.0) + 0.5)); };
+  const int segment = (fraction & 0xFFF) >> 6;
+  const int position = fraction & 0x3F;
+  const int64_t value = point(segment) + (((point(segment + 1) - point(segment)) * position) >> 6);
+  return (value + 16) >> 5;
+}
+
 int64_t saturate(int64_t value, int bits) {
   const int64_t high = (int64_t{1} << (bits - 1)) - 1;
   return std::clamp(value, -high - 1, high);
@@ -512,8 +521,8 @@ struct BeamState {
       for (int k = 0; k < 8; ++k) taps[k] = saturate(taps[k] + round_shift(gain * backward[k], lead - 15), 24);
     power_y = power_y - (power_y >> 6) + ((y * y) >> 16);
     power_f = power_f - (power_f >> 6) + ((forward * forward) >> 16);
-    const bool hit = ((power_y >> 6) << 12) >
-                     (((power_f >> 6) * (4096 + (params.div_margin & 0xFFF))) << (params.div_margin >> 12));
+    const bool hit = ((power_y >> 6) << 15) >
+                     (((power_f >> 6) * exp2_mantissa(static_cast<int>(params.div_margin & 0xFFF))) << (params.div_margin >> 12));
     reset_reason = 0;
     if (!adaptive) {
       taps.fill(0);
@@ -540,6 +549,7 @@ struct BeamSample {
   int64_t front = 0;
   int64_t rear = 0;
   int64_t out = 0;
+  int64_t model = 0;
   int reset_reason = 0;
 };
 
@@ -591,6 +601,7 @@ class BeamChecker {
       sample.mode = first.params.mode;
     } else {
       sample.mode = next.front().last_mode;
+      sample.model = next.front().last_output;
       sample.reset_reason = next.front().state.reset_reason;
     }
     if (next.size() > 16) next.resize(16);
@@ -630,6 +641,7 @@ class BeamChecker {
     BeamParams params;
     bool switched = false;
     BeamMode last_mode = kOmniFront;
+    int64_t last_output = 0;
   };
 
   static int64_t output_of(BeamMode mode, const BeamState& next, int64_t front, int64_t rear) {
@@ -653,8 +665,10 @@ class BeamChecker {
     for (BeamMode mode : order) {
       Hypothesis stepped = hypothesis;
       stepped.state.step(front_, rear_, hypothesis.params, mode == kBeamAdaptive);
-      if (output_of(mode, stepped.state, front_, rear_) != sample.out) continue;
+      const int64_t output = output_of(mode, stepped.state, front_, rear_);
+      if (output != sample.out) continue;
       stepped.last_mode = mode;
+      stepped.last_output = output;
       next.push_back(stepped);
       return;
     }
@@ -823,9 +837,97 @@ ModeScore score_stretch(Harness& h, const FilterBank& bank, const MapDesc& map, 
   return score_stretch(h, map, tones_prediction(bank, tones, 0.25), slots, what);
 }
 
-// Adaptive mode: the double-precision NLMS runs from the start of adaptation through the stretch
+// Every level of a stretch against the double-precision chain run on the bit-true beamformer output: for
+// each frame the filter of its channel at the pass's newest sample, the smoother over the frames before it,
+// and the loudness function. Returns the mean predicted level of the two electrodes of the scene.
+struct FrameScore {
+  long levels = 0;
+  long outside = 0;
+  double worst = 0.0;
+  std::array<double, 2> predicted_mean{};
+};
+
+FrameScore score_frames(const Harness& h, const FilterBank& bank, const MapDesc& map, const std::vector<BeamSample>& trace,
+                        uint64_t from, uint64_t to) {
+  FrameScore score;
+  const MapDerived derived = derive(map);
+  const double alpha = map.env_alpha / 65536.0;
+  const double margin = 0.25 / kDbPerLog2;
+  const int electrodes[2] = {map.chan[kTargetChan].electrode, map.chan[kInterfererChan].electrode};
+  std::array<double, 2> sum{};
+  std::array<long, 2> count{};
+  for (auto& frame : h.frames) {
+    if (frame.start_cycle < from || frame.start_cycle >= to || frame.kind() != kFrameStim) continue;
+    const int electrode = frame.electrode();
+    const int chan = electrode < 24 ? derived.elec_chan[electrode] : -1;
+    if (chan < 0) continue;
+    const uint64_t tick = list_tick_before_frame(h, frame.start_cycle);
+    long newest = -1;
+    for (size_t i = 0; i < trace.size() && trace[i].cycle < tick; ++i) newest = static_cast<long>(i);
+    const int history = 6;
+    if (newest < 127 + history * map.frame_slots) continue;
+    double smooth = 0.0;
+    for (int back = history; back >= 0; --back) {
+      const long p = newest - static_cast<long>(back) * map.frame_slots;
+      Complex acc = 0.0;
+      for (int j = 0; j < 128; ++j) acc += bank_tap(bank, chan, j) * static_cast<double>(trace[p - j].model);
+      const double magnitude = std::abs(acc) / 1024.0;
+      const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
+      smooth = back == history ? envelope : smooth + alpha * (envelope - smooth);
+    }
+    const double low = level_double(map, derived, chan, smooth - margin);
+    const double high = level_double(map, derived, chan, smooth + margin);
+    const double error = frame.level() < low ? low - frame.level() : frame.level() > high ? frame.level() - high : 0.0;
+    ++score.levels;
+    score.worst = std::max(score.worst, error);
+    if (error > 1.0) {
+      ++score.outside;
+      if (score.outside <= 8)
+        std::printf("LEVEL: cycle %llu electrode %d level %d, chain on the beamformer output %.2f .. %.2f\n",
+                    static_cast<unsigned long long>(frame.start_cycle), electrode, frame.level(), low, high);
+    }
+    for (int i = 0; i < 2; ++i)
+      if (electrode == electrodes[i]) {
+        sum[i] += level_double(map, derived, chan, smooth);
+        ++count[i];
+      }
+  }
+  for (int i = 0; i < 2; ++i) score.predicted_mean[i] = count[i] ? sum[i] / count[i] : -1.0;
+  return score;
+}
+
+// Adaptive mode: with the probe, every level is scored against the chain run on the beamformer output that the
+// bit-true model predicts (the NLMS path depends on the exact samples, so the double-precision NLMS only gives a
+// range); without it, against the double-precision NLMS run from the start of adaptation
 ModeScore score_adaptive(Harness& h, const FilterBank& bank, const Scene& scene, const MapDesc& map, uint64_t adapt_from,
-                         long slots, const std::string& what, NlmsRun& nlms) {
+                         long slots, const std::string& what, NlmsRun& nlms, const BeamChecker& checker) {
+  if (BLW_HAVE_PROBE) {
+    ModeScore score;
+    score.from = h.cycle;
+    score.to = h.cycle + static_cast<uint64_t>(slots) * kSlotCycles;
+    h.run_slots(slots + 2L * map.frame_slots);
+    const FrameScore frames = score_frames(h, bank, map, checker.trace, score.from, score.to);
+    score.levels = frames.levels;
+    score.outside = frames.outside;
+    const int target_electrode = map.chan[kTargetChan].electrode;
+    const int interferer_electrode = map.chan[kInterfererChan].electrode;
+    const double target_level = mean_level_of(h, target_electrode, score.from, score.to);
+    const double interferer_level = mean_level_of(h, interferer_electrode, score.from, score.to);
+    score.target_db = level_to_db(map, target_electrode, target_level);
+    score.interferer_db = level_to_db(map, interferer_electrode, interferer_level);
+    score.interferer_at_floor = interferer_level <= map.elec[interferer_electrode].t_level + 0.5;
+    std::printf("%s: %ld levels scored on the beamformer output, %ld outside one step (worst %.2f), target electrode %d "
+                "level %.1f (chain %.1f), interferer electrode %d level %.1f (chain %.1f)\n",
+                what.c_str(), frames.levels, frames.outside, frames.worst, target_electrode, target_level,
+                frames.predicted_mean[0], interferer_electrode, interferer_level, frames.predicted_mean[1]);
+    h.expect(frames.levels >= 10L * slots / map.frame_slots, what + ": levels scored against the chain");
+    h.expect(frames.outside == 0, what + ": every level within one step of the chain on the beamformer output");
+    h.expect(std::fabs(target_level - frames.predicted_mean[0]) <= 1.0 &&
+                 std::fabs(interferer_level - frames.predicted_mean[1]) <= 1.0,
+             what + ": mean levels within one step of the chain");
+    nlms.advance(scene, map, static_cast<long>((score.from - adapt_from) / kSlotCycles) + slots, true);
+    return score;
+  }
   const long before = static_cast<long>((h.cycle - adapt_from) / kSlotCycles);
   nlms.advance(scene, map, before, true);
   const size_t from = nlms.outputs.size();
@@ -862,20 +964,22 @@ int test_bf_modes(Harness& h) {
     const uint64_t switched = h.cycle;
     h.run_slots(140);
     if (mode == 2) {
-      scores[mode] = score_adaptive(h, bank, *scene, maps[mode], switched, 72, name, nlms);
+      scores[mode] = score_adaptive(h, bank, *scene, maps[mode], switched, 72, name, nlms, probe.checker);
       std::vector<std::pair<double, double>> stream;
       for (size_t n = nlms.outputs.size() - 72; n < nlms.outputs.size(); ++n)
         stream.push_back({static_cast<double>(n) / kSampleHz, nlms.outputs[n] / kSampleFullScale});
       const std::array<double, 2> model = fit_two_tones(stream, scene->target.hz, scene->interferer.hz);
       model_ratio[mode] = db(model[0] / model[1]);
-      // the envelope wanders with the taps, so the mean levels are compared with the chain's own mean
-      const size_t from = nlms.outputs.size() - 72;
-      for (int chan : {kTargetChan, kInterfererChan}) {
-        const int electrode = maps[mode].chan[chan].electrode;
-        const double predicted = stream_mean_level(bank, nlms.outputs, from, chan, maps[mode]);
-        const double measured = mean_level_of(h, electrode, scores[mode].from, scores[mode].to);
-        std::printf("bf_modes adaptive: electrode %d mean level %.1f, chain model %.1f\n", electrode, measured, predicted);
-        h.expect(std::fabs(measured - predicted) <= 2.0, name + ": mean level within two steps of the chain model");
+      // without the probe the envelope wanders with the taps, so the means are compared with the chain's own
+      if (!BLW_HAVE_PROBE) {
+        const size_t from = nlms.outputs.size() - 72;
+        for (int chan : {kTargetChan, kInterfererChan}) {
+          const int electrode = maps[mode].chan[chan].electrode;
+          const double predicted = stream_mean_level(bank, nlms.outputs, from, chan, maps[mode]);
+          const double measured = mean_level_of(h, electrode, scores[mode].from, scores[mode].to);
+          std::printf("bf_modes adaptive: electrode %d mean level %.1f, chain model %.1f\n", electrode, measured, predicted);
+          h.expect(std::fabs(measured - predicted) <= 2.0, name + ": mean level within two steps of the chain model");
+        }
       }
     } else {
       const auto tones = beam_tones(*scene, map_mode(maps[mode]), maps[mode], {});
@@ -954,7 +1058,7 @@ int test_mic_stuck_adaptive(Harness& h) {
   NlmsRun nlms;
   const uint64_t adapt_from = h.cycle;
   h.run_slots(140);
-  score_adaptive(h, bank, *scene, map, adapt_from, 48, "mic_stuck adaptive before the fault", nlms);
+  score_adaptive(h, bank, *scene, map, adapt_from, 48, "mic_stuck adaptive before the fault", nlms, probe.checker);
 
   const double stuck_ms = map.mic_stuck_clocks * 20.0 / kMs;
   const long hold_slots = map.mic_recovery_hold;
@@ -1028,7 +1132,8 @@ int test_mic_stuck_adaptive(Harness& h) {
     NlmsRun again;
     const uint64_t back_from = h.cycle;
     h.run_slots(200);
-    score_adaptive(h, bank, *scene, map, back_from, 48, std::string("mic_stuck ") + item.name + " adaptive again", again);
+    score_adaptive(h, bank, *scene, map, back_from, 48, std::string("mic_stuck ") + item.name + " adaptive again", again,
+                   probe.checker);
 
     if (BLW_HAVE_PROBE) {
       const uint64_t fallback = probe.checker.first_in_mode(item.fallback, phase.stuck_at);
@@ -1744,7 +1849,8 @@ int test_i2s_first_word(Harness& h) {
     h.i2s.sck = 0;
     h.i2s.ws = 0;
     h.i2s.sd = 0;
-    h.i2s.bit_index = 0;
+    // the first bit clock carries WS low and the MSB follows one bit clock later
+    h.i2s.bit_index = 1;
     const uint64_t started = h.cycle;
     h.i2s.enabled = true;
     // the first left word is taken at the second falling edge, the later ones from the next frame on
