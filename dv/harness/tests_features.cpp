@@ -33,11 +33,11 @@ constexpr double kSampleFullScale = 131072.0;
 constexpr double kFilterFullScale = 4194304.0;
 
 // Timebase: phase of the compute tick and slots from it to the playout boundary of its list
-constexpr int kComputePhase = 512;
-constexpr int kPlayoutDelaySlots = 2;
+constexpr int kComputePhase = 600;
+constexpr int kPlayoutDelaySlots = 1;
 
 // Coefficient RAM as the host addresses it, and the taps of one channel that it stores
-constexpr int kCoefWords = 3072;
+constexpr int kCoefWords = 1536;
 constexpr int kStoredTaps = kCoefWords / 24;
 constexpr int kHistoryWords = 1024;
 
@@ -180,8 +180,7 @@ bool wait_swap_done(Harness& h, uint64_t timeout) {
 }
 
 bool flip_coef_bit(int word, int bit, std::string& reason) {
-  if (word < kCoefRamLow.words) return flip_ram_bit(kCoefRamLow, word, bit, reason);
-  return flip_ram_bit(kCoefRamHigh, word - kCoefRamLow.words, bit, reason);
+  return flip_ram_bit(kCoefRam, word, bit, reason);
 }
 
 int64_t sign_extend(int64_t value, int bits) {
@@ -1814,6 +1813,49 @@ int test_event_frontend_burst(Harness& h) {
   return 0;
 }
 
+// A burst from one source while the log takes nothing (testbench stall hook): three back frames with CRC
+// errors leave the first BtCrcError in the log and add the other two to EVENT_COUNT.DROPPED
+
+int test_event_stall(Harness& h) {
+  if (!probe_available(h, "the event stall")) return 1;
+#if BLW_HAVE_PROBE
+  h.boot();
+  if (!h.commit(make_map(cis_map_spec(8, 8)))) return 1;
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
+  h.run_slots(12);
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  log.clear();
+  const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+
+  // three corrupted back frames, 18 slots in all, inside the 36-slot link timeout
+  set_probe_hooks(kHookEventStall);
+  const long errors_before = h.implant.back_errors_injected;
+  h.implant.options.back_error_rate = 1.0;
+  h.run_until([&] { return h.implant.back_errors_injected >= errors_before + 3; }, 40L * kSlotCycles);
+  h.implant.options.back_error_rate = 0.0;
+  const long injected = h.implant.back_errors_injected - errors_before;
+  // the third one is sent in full before the stall ends
+  h.run_slots(7);
+  set_probe_hooks(0);
+  h.run_slots(2);
+  const uint32_t count = h.read(kRegEventCount);
+  collect_log(h, log);
+  const long crc_errors = static_cast<long>(entries_of(log, kEvBtCrcError).size());
+  const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
+  std::printf("event_stall: %ld corrupted back frames while the log was stalled, %ld BtCrcError logged, %ld counted as "
+              "dropped\n",
+              injected, crc_errors, dropped);
+  if (h.options.verbose) print_log("event_stall", log);
+  h.expect(injected == 3, "three corrupted back frames");
+  h.expect(crc_errors == 1, "the first BtCrcError of the burst is logged");
+  h.expect(dropped == 2, "the other two are counted in EVENT_COUNT.DROPPED");
+  h.expect((h.read(kRegLinkStatus) & 3) == 2, "the link stays locked");
+#endif
+  return 0;
+}
+
 // ---------------------------------------------------------------------------------------------
 // The first left I2S word after the codec starts, and after it restarts
 
@@ -1944,6 +1986,7 @@ const std::vector<TestEntry>& feature_test_table() {
       {"scrubber", test_scrubber, 6000000},
       {"event_burst", test_event_burst, 3000000},
       {"event_frontend_burst", test_event_frontend_burst, 3000000},
+      {"event_stall", test_event_stall, 2000000},
       {"i2s_first_word", test_i2s_first_word, 2000000},
       {"bt_glitch", test_bt_glitch, 3000000},
   };
