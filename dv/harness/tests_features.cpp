@@ -1207,6 +1207,8 @@ int test_mic_saturated(Harness& h) {
              "saturation flagged no earlier than mic_sat_count samples");
   }
   h.expect(entries_of(log, kEvMicsBothOut).empty(), "MicsBothOut not logged while the front is good");
+  if (BLW_HAVE_PROBE)
+    h.expect(probe.checker.first_in_mode(kOmniFront, onset) != 0, "the beamformer falls back to the front microphone");
   h.run_slots(140);
   score_stretch(h, bank, map, beam_tones(*scene, kOmniFront, map, {}), 48, "mic_saturated omni front");
 
