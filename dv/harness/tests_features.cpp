@@ -1893,8 +1893,8 @@ int test_i2s_first_word(Harness& h) {
     h.i2s.sck = 0;
     h.i2s.ws = 0;
     h.i2s.sd = 0;
-    // the first bit clock carries WS low and the MSB follows one bit clock later
-    h.i2s.bit_index = 1;
+    // SCK idles low and starts with a rising edge; the first bit clock carries WS low and the MSB follows it
+    h.i2s.bit_index = 0;
     const uint64_t started = h.cycle;
     h.i2s.enabled = true;
     // the first left word is taken at the second falling edge, the later ones from the next frame on
