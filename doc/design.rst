@@ -117,13 +117,16 @@ counter:
   follows one cycle later). The front microphone is sampled just before the falling
   edge and the rear one just before the rising edge.
 * The last PDM bit of each 24 kHz sample is the rear bit sampled at phase L = 259. The
-  CIC takes it two cycles later, through the synchronizer, and the last of its four
-  dumps falls at phase 262 (the others at 902, 1,542 and 2,182). The half-band stages
-  finish at phase 356. The front end holds the front, rear and aux samples until phase
-  364 and delivers all three there as one-cycle valids, so the decimators' length does
-  not set the phase of the streams.
-* The beamformer answers at phase 431 and the AGC at 443. The half-band tree then
-  writes the 24, 12 and 6 kHz streams into the history RAM, done by phase 505 in every
+  CIC takes it two cycles later, through the synchronizer. Its integrators are
+  registered, so a bit reaches the fourth one three bits (60 cycles) after it enters the
+  first, and the last of the four dumps therefore falls at phase 322 (the others at
+  962, 1,602 and 2,242). A dump at 262 would look natural but would leave the last three
+  bits of each microphone for the next sample and add 60 cycles to D. The half-band
+  stages finish at phase 416. The front end holds the front, rear and aux samples until
+  phase 424 and delivers all three there as one-cycle valids, so the decimators' length
+  does not set the phase of the streams.
+* The beamformer answers at phase 491 and the AGC at 503. The half-band tree then
+  writes the 24, 12 and 6 kHz streams into the history RAM, done by phase 565 in every
   top-level test.
 * The compute tick falls at phase 600, by which time the slot's sample sits in the
   history RAM for all three streams. With a map, compute tick k + 1 comes F slots after
@@ -230,12 +233,12 @@ the unit test named.
 Step                                                   Budget       Reached by phase
 =====================================================  ===========  =====================
 Last rear PDM bit sampled                              L = 259      259
-Decimators (CIC, two half-band stages)                              356 (decimator unit
-                                                                    test), delivered 364
-Beamformer and AGC                                                  443 (fixed latencies
+Decimators (CIC, two half-band stages)                              416 (decimator unit
+                                                                    test), delivered 424
+Beamformer and AGC                                                  503 (fixed latencies
                                                                     of 67 and 12 cycles)
-Half-band tree, three history writes                                505
-Sum of the audio steps, from L                         under 400    246 cycles
+Half-band tree, three history writes                                565
+Sum of the audio steps, from L                         under 400    306 cycles
 Compute tick                                                        600
 Filterbank pass, 24 channels by 64 coefficient pairs   1,536 plus   2,142 (1,542 cycles,
 with pre-add, last result taken                        fill         filterbank unit test)
@@ -245,9 +248,11 @@ Playout boundary (slot tick)                                        2,560
 First frame starts                                                  2,568, D = 2,309
 =====================================================  ===========  =====================
 
-The list is complete 299 cycles before its boundary in the worst top-level case, and the
-tree is done 95 cycles before the compute tick. Both margins absorb scrub write-backs,
-which hold the MAC for a cycle each, and backpressure from the scheduler. The top-level
+The list is complete 299 cycles before its boundary in the worst top-level case, a
+margin that absorbs scrub write-backs, which hold the MAC for a cycle each, and
+backpressure from the scheduler. The tree is done 35 cycles before the compute tick,
+at the same phase in every test without a held pass, because it runs outside the pass
+and nothing else delays it then. The top-level
 timing checker asserts that the tree is idle at every compute tick and that every list
 whose pass started on time is complete at its boundary. A pass that the testbench holds
 on purpose is exempt from the second assertion, and the scheduler's overrun rule

@@ -695,7 +695,7 @@ left slot and takes its first 24 bits as a signed sample, which is rounded half 
 cycles per bit), frequency-locked to the block's clock source. Every SCK level must
 last at least four system cycles.
 
-The samples pass a two-entry elastic buffer that is read at phase 364 of every slot,
+The samples pass a two-entry elastic buffer that is read at phase 424 of every slot,
 together with the microphone samples (`Timebase`_). A buffer that
 runs empty repeats the last sample, and one that runs full drops a sample. Both log
 ``I2sSlip``. The details are in :doc:`units/audio`.
@@ -717,17 +717,17 @@ Phase  Event
 8      forward frame of the slot starts (first chip on ``link_tx_o`` from phase 9)
 249    last front PDM bit of the slot's sample taken from ``pdm_data_i``
 259    last rear PDM bit of the slot's sample taken from ``pdm_data_i`` (L)
-364    decimated front and rear samples and the I2S sample delivered
+424    decimated front and rear samples and the I2S sample delivered
 600    compute tick when due
 =====  ===================================================================================
 
 The first cycle after the block reset is phase 0 of slot 0. The first decimated samples
-arrive at phase 364 of slot 0, from the PDM bits taken since the reset, and one sample
-follows at phase 364 of every slot. The first compute tick falls at phase 600 of slot 0.
+arrive at phase 424 of slot 0, from the PDM bits taken since the reset, and one sample
+follows at phase 424 of every slot. The first compute tick falls at phase 600 of slot 0.
 The compute tick then comes every F slots, with F read from the compute-side map in the
 cycle after the tick (six slots with no map).
 
-The pass of compute tick k starts from the sample delivered at phase 364 of the same
+The pass of compute tick k starts from the sample delivered at phase 424 of the same
 slot, which is already in the history RAM of all three streams. The playout boundary of
 list k is the first slot tick after compute tick k, and the first frame of list k starts
 at phase 8 of that slot. The list must be complete before that slot tick

@@ -89,8 +89,9 @@ module blw_frontend
   );
 
   // CIC dump schedule
-  // Dump 3 is the last of a sample and falls one cycle after its last rear bit
-  // reaches the integrators, the others follow at 640-cycle steps around the slot.
+  // Dump 3 is the last of a sample. It falls one cycle after the sample's last rear
+  // bit has passed all four registered integrators, three bits after it entered the
+  // first, and the others follow at 640-cycle steps around the slot.
   always_comb begin
     dump = 1'b0;
     dump_index = '0;

@@ -14,13 +14,15 @@ package blw_pkg;
 
   // Sample and compute phases
   // LastBitPhase is the slot phase whose PDM line level is the last (rear) bit of
-  // a 24 kHz sample. The CIC takes it two cycles later and dumps one cycle after
-  // that. All three streams leave the front end at SamplePhase, and the compute
-  // tick follows once the sample is in the history RAM. The list must be complete
-  // before the next slot tick, and its first frame starts at FrameStartPhase.
+  // a 24 kHz sample. The CIC takes it two cycles later, but its registered
+  // integrators pass a bit to the last stage only three bits (60 cycles) after that,
+  // so the last dump of the sample falls 63 cycles after LastBitPhase. All three
+  // streams leave the front end at SamplePhase, and the compute tick follows once
+  // the sample is in the history RAM. The list must be complete before the next
+  // slot tick, and its first frame starts at FrameStartPhase.
   localparam int unsigned LastBitPhase = 259;
-  localparam int unsigned SampleDumpPhase = LastBitPhase + 3;
-  localparam int unsigned SamplePhase = 364;
+  localparam int unsigned SampleDumpPhase = LastBitPhase + 63;
+  localparam int unsigned SamplePhase = 424;
   localparam int unsigned ComputePhase = 600;
   localparam int unsigned BitToFrameCycles = SlotCycles - LastBitPhase + FrameStartPhase;
   localparam int unsigned NoMapFrameSlots = 6;

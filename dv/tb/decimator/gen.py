@@ -115,9 +115,10 @@ def halfband(inputs, coef, shift, width, computes):
 
 def decimate(bits, hb1, hb2, slots):
     """The first dump after reset is the last of a sample (dump 3), one cycle after
-    the CIC has taken the bit sampled at LastBitPhase, so it sees a partial block.
-    The first stage runs on dumps 1 and 3, the second on dump 3."""
-    first = (read_last_bit_phase() + 1) // PDM_PERIOD_CYCLES
+    the bit sampled at LastBitPhase has reached the last integrator, so it sees a
+    partial block. The first stage runs on dumps 1 and 3, the second on dump 3."""
+    dump_phase = read_last_bit_phase() + 3 + (CIC_ORDER - 1) * PDM_PERIOD_CYCLES
+    first = (dump_phase - 2) // PDM_PERIOD_CYCLES
     dumps = 4 * slots
     index = [(i + 3) % 4 for i in range(dumps)]
     c = cic(bits, dumps, first)
