@@ -100,6 +100,11 @@ module blw_top_timing_chk
       playout_tick_i |-> !in_pass_q || held_q > HoldAllowance)
   else $error("%m: list not complete at its playout boundary, %0d cycles into the pass", pass_cycles_q);
 
+
+  // A boundary that meets a pass still running, as a held pass gives
+  late_list_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) playout_tick_i && in_pass_q);
+
 endmodule
 
 bind blw_top blw_top_timing_chk u_top_timing_chk (
