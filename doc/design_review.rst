@@ -215,9 +215,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        boundary would overrun.
      - high
      - Path B finishes each channel within 64 cycles, with an assertion.
-     - The path B assertion in every top-level test, and the top-level timing
-       checker, which asserts that every list of an unheld pass is complete at its
-       boundary (latest list done at phase 2,261 over ``make test-top``).
+     - The loudness checker's ``a_path_b_budget`` (64 cycles per channel) in every
+       top-level test, and the top-level timing checker's ``list_deadline_a``, which
+       asserts that every list of an unheld pass is complete at its boundary (latest
+       list done at phase 2,261 over ``make test-top``).
    * - 14
      - A 40-cycle framer lead before the phase 8 frame start meant the first entry
        left the scheduler under the old map, so a swap that raises a C level would
@@ -228,10 +229,11 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        which holds the new list's map, the playout view switches at the end of the
        same cycle, and the framer checks the entry one cycle later against it. The
        frame starts at phase 8.
-     - Scheduler formal proof (``make formal``, pulse bank equal to the list's bank
-       at the boundary slot), the control checker (playout switch at the slot tick
-       after the compute switch), and a top-level swap that raises C and enables an
-       electrode at P = F (planned).
+     - ``swap_raise_c`` top-level test (three swaps at P = F that raise C and enable
+       an electrode, no fault, no dropped pulse, every frame start on the slot grid),
+       the scheduler formal proof (``make formal``, pulse bank equal to the list's
+       bank at the boundary slot), and the control checker (playout switch at the slot
+       tick after the compute switch).
    * - 15
      - CIS at F = 6 with the last channel at divider 2 pulses that channel every 12
        slots, so a sound can wait 17 slots plus D for it.
@@ -239,16 +241,16 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
      - No change to the dividers. A channel with divider d cannot pulse sooner than
        its next pulse, so its bound is (d·F + P - 1) slots plus D, and the two-frame
        target is measured on channels with divider 1.
-     - Top-level latency test with a channel at divider 8 checked against its own
-       bound (planned).
+     - ``latency_onset`` top-level test, which adds a channel at divider 8 and checks
+       it against its own bound.
    * - 16
      - A scrub read in the cycle of a tree write to the same history word could
        write back the old sample, or see a false double error.
      - medium
      - The scrubber never touches a word that the tree writes in the same cycle, and
        any tree write between its read and its write-back cancels the write-back.
-     - An assertion at the history RAM wrapper, and a filterbank unit case with the
-       scrubber forced onto the tree's address.
+     - ``a_no_stale_writeback`` at the history RAM wrapper, and the filterbank unit
+       case ``scrub_tree_race`` with the scrubber forced onto the tree's address.
    * - 17
      - The timebase runs on through a soft datapath reset, so the next boundary found
        no list and logged an overrun, a hardware fault, in every reset test.
@@ -257,7 +259,11 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        complete at its boundary) plays idle, is poisoned and logs ``ListOverrun``.
        The rule is armed only for a list whose pass started after the last soft
        datapath reset, RAM clear, mute flush and map-less state.
-     - Scheduler unit test (both kinds of late list, skipped passes, a soft reset in
-       mid-pass followed by a skipped pass, none of which may log an overrun).
-       Top-level tests of a soft reset and a fault mute in mid-pass, and of a pass
-       held late by the testbench hook (planned).
+     - ``late_pass`` top-level test (a pass held late by the testbench hook logs one
+       ``ListOverrun`` naming its list and plays idle) and ``midpass_no_overrun`` (a
+       soft reset and a fault mute in mid-pass log no ``ListOverrun``). The latter
+       fails on a scoreboard error unrelated to the overrun rule and is listed as a
+       known failure. Also the scheduler unit test (both kinds of late list, skipped
+       passes, and a soft reset in mid-pass followed by a skipped pass) and the
+       scheduler formal proof (an overrun only after a pass started since the last
+       reset and mute).
