@@ -129,7 +129,10 @@ taken as starting, and its first left word is the one after a WS edge. The sampl
 ``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
 
 The sample is pushed into a two-entry FIFO, which is read at phase 364 of every slot,
-when the front end delivers its samples.
+when the front end delivers its samples. A word whose 24th rising SCK edge is first
+sampled high on ``i2s_sck_i`` in phase c is pushed in phase c + 2 (two synchronizer
+stages, the edge itself is found without a further register), so the read at phase 364
+takes it when c + 2 is 363 or earlier. A push in phase 364 meets the read as below.
 
 ===========================================  ==========================================
 Case                                         Result
@@ -164,6 +167,12 @@ mismatch (pair)        neither microphone carried a stuck or saturated flag befo
                        ``mic_mismatch`` for ``mic_mismatch_hold`` evaluations in a row
 =====================  ==========================================================================
 
+The stuck count of a microphone is 16 bits and 0 after reset. Every PDM bit of that
+microphone adds one to it (saturating at 65,535) when it equals the bit before, and
+clears it otherwise. The bit before the first one after reset counts as 0. An
+evaluation uses the count of the bits taken before the cycle in which the samples are
+delivered, and the condition is a count of at least ``mic_stuck_clocks``.
+
 The coarse level of a microphone is taken from a smoothed magnitude
 ``a <= a - (a >> 8) + abs(x)`` (26 bits unsigned, starting at zero). With p the index of
 the leading one of a, the coarse level is ``16 p`` plus the 4 bits below the leading
@@ -178,7 +187,10 @@ one). The mismatch flag clears the same way after ``mic_recovery_hold`` evaluati
 without the mismatch condition.
 
 A microphone is excluded (``mic_excluded_o``, bit 0 front, bit 1 rear) while it is stuck
-or saturated, or while it is the quieter one of a mismatch. Every change of the six
+or saturated, or while it is the quieter one of a mismatch. The flags change two cycles
+after the samples are delivered, and the beamformer takes the exclusions in the cycle the
+samples arrive, so a flag set by the samples of one slot acts from the next slot's
+sample on. Every change of the six
 flags raises ``MicFlags`` with the flags in bits 5:0 and the exclusions in bits 7:6.
 The front end holds one pending ``MicFlags`` and one ``I2sSlip`` besides the event on its
 port. A change that finds its pending place taken is dropped and counted in
@@ -259,7 +271,9 @@ AGC
 ---
 
 ``blw_agc`` takes the beamformer output (``mic``) and the last auxiliary sample, and
-starts on every ``mic`` sample.
+starts on every ``mic`` sample. The auxiliary sample arrives with the front and rear
+samples, 67 cycles before the ``mic`` sample of the same slot, so the AGC always mixes
+the two samples of one slot. The auxiliary register is 0 after reset.
 
 .. code-block:: text
 
