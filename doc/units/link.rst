@@ -4,7 +4,7 @@ Scheduler and forward link framer
 The playout side turns each pulse list from the selector into one forward frame per
 slot. The scheduler (``blw_scheduler``) holds two pulse lists. The selector fills one
 after every compute tick while the other plays, one entry per slot, and at the playout
-boundary the filled list takes over. Every entry is checked again as it issues, because
+boundary, the first slot tick after the compute tick, the filled list takes over. Every entry is checked again as it issues, because
 a map swap or a run-time disable can arrive after the list was computed. The framer
 (``blw_link_framer``) takes the slot content on the slot tick, checks a pulse once more
 against the playout map, and sends a 64-bit frame starting at phase 8 of the slot.
@@ -26,9 +26,15 @@ complete   ``done`` arrived, with the entry count in ``count``
 bank       compute map bank, read in the cycle after the compute tick
 map valid  the compute map view was valid in that cycle
 armed      ``release_armed`` was high on the compute tick
-poisoned   a ``fault_pulse`` came between the compute tick and the playout boundary
+poisoned   a ``fault_pulse`` came between the compute tick and the playout boundary, or
+           the list was found late at its boundary
 flushed    ``mute`` rose after the compute tick
-stale      the previous list was still open at this list's compute tick
+late       at this list's compute tick the filterbank pass was still busy, or the
+           previous list was open and its pass had started
+started    the filterbank was busy in the cycle after the compute tick, so the pass of
+           this list started (not set for a late list)
+watched    started with a valid map and not flushed, so an overrun of this list is
+           logged (a late list inherits it from the list whose pass overran)
 ========== ===============================================================================
 
 A list is clean when it is armed and not poisoned. The compute tick always opens the
@@ -38,11 +44,11 @@ alone or with the last entry. ``ready`` is low on the compute tick, so an entry 
 ``done`` offered in that cycle is held by the selector and lands in the new list.
 Entries and ``done`` that arrive while no list is open are accepted and dropped.
 
-A pass that is still running at the next compute tick sends its remaining entries into
-the new list. We cannot tell them apart from the new pass, so the new list is marked
-stale and never plays. Its own pass is expected to be skipped by the selector. Note that
-a pass that runs late across two compute ticks would still mix two lists, and the
-scheduler does not detect that case.
+A pass that is still running at the next compute tick would send its remaining entries
+into the new list, and we cannot tell them apart from a new pass. The new list is
+therefore marked late and never plays, and its own pass is skipped. A pass still busy
+at the compute tick after that marks the next list late too, so a list that plays never
+holds entries of two passes.
 
 At the playout boundary the scheduler looks at the list filled since the last compute
 tick and takes the first rule that applies:
@@ -50,9 +56,9 @@ tick and takes the first rule that applies:
 #. Poisoned: the frame plays idle and ``EvListPoisoned`` is raised.
 #. Flushed (also by a mute that rises in the boundary cycle) or computed without a map:
    the frame plays idle and no event is raised.
-#. Not complete, stale, or a ``count`` that differs from the number of entries received:
-   the frame plays idle and ``EvListOverrun`` is raised, unless the block is muted and
-   ``release_armed`` is low.
+#. Late, not complete, or a ``count`` that differs from the number of entries received:
+   the frame plays idle, the list is marked poisoned, and ``EvListOverrun`` is raised
+   when the list is watched and no mute rises in the boundary cycle.
 #. Not muted: the list plays.
 #. Muted, ``release_armed`` high and the list armed: ``release_ok`` is asserted in the
    boundary cycle and the list plays. Control clears ``mute`` on the same edge.
