@@ -11,7 +11,7 @@ SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top test-top-long test-top-sim budget elab \
-        coverage formal mutants model synth pnr signoff clean help
+        coverage formal mutants model synth pnr signoff signoff-direct clean help
 
 all: lint test elab
 
@@ -31,6 +31,7 @@ help:
 	@echo "synth     full-size synthesis and timing (outside CI)"
 	@echo "pnr       layout of the whole block at both corners, then sign-off (outside CI)"
 	@echo "signoff   equivalence, reset from X and a top-level test on the netlists (outside CI)"
+	@echo "signoff-direct  routed netlist against the RTL in one proof (outside CI and the pass of pnr)"
 
 lint: lint-verilator lint-slang
 
@@ -87,6 +88,10 @@ pnr:
 # Sign-off steps alone, on the netlists of an earlier make pnr
 signoff:
 	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr-signoff
+
+# Direct proof of the routed netlist against the RTL, outside the pass of make pnr
+signoff-direct:
+	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr-signoff-direct
 
 clean:
 	rm -rf $(BUILD)
