@@ -12,7 +12,7 @@ THREADS ?= $(shell nproc)
 
 STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
+MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist \
           RM_IHPSG13_2P_1024x32_c2_bm_bist
 TECH_LEF := $(STDCELL_DIR)/lef/sg13g2_tech.lef
 
