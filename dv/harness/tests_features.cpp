@@ -37,8 +37,8 @@ constexpr int kComputePhase = 600;
 constexpr int kPlayoutDelaySlots = 1;
 
 // Coefficient RAM as the host addresses it, and the taps of one channel that it stores
-constexpr int kCoefWords = 1536;
-constexpr int kStoredTaps = kCoefWords / 24;
+constexpr int kCoefRamWords = 1536;
+constexpr int kStoredTaps = kCoefRamWords / 24;
 constexpr int kHistoryWords = 1024;
 
 // The rear capsule is sampled half a PDM period after the front one
@@ -1576,7 +1576,7 @@ int test_scrubber(Harness& h) {
   const double short_sweep = sweep_cycles(h, 2);
   h.write(kRegScrubCtrl, (long_gap << 16) | 1);
   const double long_sweep = sweep_cycles(h, 2);
-  const double reads = kCoefWords + kHistoryWords;
+  const double reads = kCoefRamWords + kHistoryWords;
   const double per_read = (long_sweep - short_sweep) / reads;
   std::printf("scrubber: sweep %.0f cycles at INTERVAL %u and %.0f at %u, %.3f cycles per read per interval step of %u, "
               "%.2f cycles per read besides the interval\n",
