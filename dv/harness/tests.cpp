@@ -18,6 +18,12 @@ namespace {
 
 constexpr uint64_t kMs = 61440;
 
+// Timebase figures: the slot phase whose PDM line level is the last bit of a 24 kHz sample, the
+// compute tick, and the limit on D, from that bit to the start of the list's first frame
+constexpr int kLastBitPhase = 259;
+constexpr int kComputePhase = 600;
+constexpr double kBitToFrameLimit = 2400.0;
+
 MapSpec cis_spec(int channels, int frame_slots) {
   MapSpec spec;
   spec.strategy = kCis;
@@ -72,13 +78,13 @@ uint64_t first_stim_after(const Harness& h, uint64_t from) {
 
 double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to);
 
-// The list playing at a boundary was computed at phase 512 two slots before it
+// The list playing from a boundary was computed at the compute phase of the slot before it
 uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
   uint64_t boundary = 0;
   for (auto& frame : h.frames)
     if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
   const uint64_t slot_start = boundary - kFrameStartPhase;
-  return slot_start - 2 * kSlotCycles + 512;
+  return slot_start - kSlotCycles + kComputePhase;
 }
 
 uint64_t mute_rise_after(const Harness& h, uint64_t from) {
@@ -401,12 +407,6 @@ int test_rate_24k(Harness& h) {
 }
 
 namespace {
-
-// Timebase figures: the slot phase whose PDM line level is the last bit of a 24 kHz sample, the
-// compute tick, and the limit on D, from that bit to the start of the list's first frame
-constexpr int kLastBitPhase = 259;
-constexpr int kComputePhase = 600;
-constexpr double kBitToFrameLimit = 2400.0;
 
 // Decimators and band-pass filters as the specification gives them
 constexpr int kPdmPeriod = 20;
