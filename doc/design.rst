@@ -185,13 +185,18 @@ analysis frames of the target, with 251 cycles (4.1 us) to spare when P equals F
 sound that begins just before the bit is in the current pass and reaches its first pulse
 after D alone.
 
-==================  =====  ==============================  =========
-Map                 F, P   Worst case                      Target 2F
-==================  =====  ==============================  =========
-6-channel CIS       6, 6   11 slots + D = 11.90 slots      12
-24-channel CIS      24,24  47 slots + D = 47.90 slots      48
-8-of-20             8, 8   15 slots + D = 15.90 slots      16
-==================  =====  ==============================  =========
+The ``latency_onset`` top-level test (``make test-top``) measures this from the ports. It
+bisects the onset phase to 20 cycles around the point where the answer moves to the next
+list, and it finds that point between 2,309 and 2,329 cycles before the list's first
+frame on every map, which is D within the step of the search.
+
+==================  =====  ==============================  ============  =========
+Map                 F, P   Worst case                      Measured      Target 2F
+==================  =====  ==============================  ============  =========
+6-channel CIS       6, 6   11 slots + D = 11.90 slots      11.902 slots  12
+24-channel CIS      24,24  47 slots + D = 47.90 slots      47.902 slots  48
+8-of-20             8, 8   15 slots + D = 15.90 slots      15.902 slots  16
+==================  =====  ==============================  ============  =========
 
 As an example, take 6-channel CIS at F = 6 with compute ticks in slots 100, 106 and so
 on. A sound that begins at phase 260 of slot 100 misses pass k, whose newest bit was at
@@ -201,9 +206,10 @@ is 11 slots and 2,308 cycles after the onset, 11.90 slots.
 
 A channel with rate divider d pulses only in every d-th frame, so a sound cannot reach it
 sooner than that channel's next pulse. Its worst case is (d·F + P - 1) slots + D. For
-CIS at F = 6 whose last channel has divider 2, that is 17 slots + D = 17.90 slots against
-the channel's own bound of 18, and the two-frame target applies to channels with divider
-1.
+CIS at F = 6 whose last channel has divider 2, that is 17 slots + D = 17.90 slots, and
+the two-frame target applies to channels with divider 1. ``latency_onset`` measures a
+channel at divider 8 in the last slot of a 6-channel CIS frame at 53.902 slots, within
+its bound of 53 slots + D.
 
 The multirate filterbank needed care to keep this bound. In the first architecture the
 half-band tree decimated, so the newest 12 kHz or 6 kHz sample could be one or three

@@ -41,8 +41,8 @@ First review
        Playout started two slots after the compute tick. Measured from the
        microphones that still missed 2F, and the third review replaced it (findings
        13 to 17).
-     - ``latency`` top-level test. It takes the two-slot playout delay from the
-       specification, because the compute tick cannot be seen at the ports.
+     - ``latency_onset`` top-level test, measured from the microphones at the worst
+       onset phase, for the same three maps and more.
    * - 3
      - With C - T = 100 steps, a 30 dB window and a compressive table (26.7 steps
        per dB), a third of the 0.5 dB envelope target moves the level by 4.4 steps.
