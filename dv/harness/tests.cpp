@@ -780,16 +780,19 @@ void latency_sweep(Harness& h, LatencySetup& setup, int aim_index, int random_on
   for (int k = 0; k < random_onsets; ++k)
     aim_onset(h, setup, aim, (std::uniform_real_distribution<double>(0.0, 1.0)(random) - 0.5) * period);
 
-  double low = -320.0;
-  double high = 320.0;
+  // a narrow bracket first, since the answer should move within a few PDM bits of phase L, and each
+  // side widened on its own if it did not land where it should
+  const double widths[3] = {80.0, 320.0, 1280.0};
+  double low = -widths[0];
+  double high = widths[0];
   AimResult before = aim_onset(h, setup, aim, low);
-  if (before.landed != 0) {
-    low = -1280.0;
+  for (int w = 1; w < 3 && before.landed != 0; ++w) {
+    low = -widths[w];
     before = aim_onset(h, setup, aim, low);
   }
   AimResult after = aim_onset(h, setup, aim, high);
-  if (after.landed != 1) {
-    high = 1280.0;
+  for (int w = 1; w < 3 && after.landed != 1; ++w) {
+    high = widths[w];
     after = aim_onset(h, setup, aim, high);
   }
   const bool bracketed = before.landed == 0 && after.landed == 1;
@@ -846,6 +849,14 @@ void latency_report(Harness& h, const LatencySetup& setup) {
   h.expect(setup.d_upper <= kBitToFrameLimit, setup.test + ": " + setup.name + ": D within 2,400 cycles");
 }
 
+// Every channel must hear the silence since silent_since before its next onset
+void carry_silence(const Harness& h, LatencySetup& setup, uint64_t silent_since) {
+  setup.silent_since = silent_since;
+  for (auto& channel : setup.channels)
+    channel.quiet_from = std::max(h.cycle, static_cast<uint64_t>(static_cast<double>(silent_since) + channel.delay_cycles +
+                                                                  channel.span_cycles + channel.bound_cycles) + 1);
+}
+
 // Commit a case while the previous one plays, wait for its lists, and carry the silence over
 void latency_commit(Harness& h, LatencySetup& setup, bool first, uint64_t silent_since) {
   h.pdm.source.kind = Source::kSilence;
@@ -857,32 +868,53 @@ void latency_commit(Harness& h, LatencySetup& setup, bool first, uint64_t silent
   }
   h.run_until([&] { return !(h.read(kRegMapStatus) & (1u << 18)); }, 100ull * kSlotCycles);
   h.run_slots(2L * setup.map.frame_slots);
-  setup.silent_since = silent_since;
-  for (auto& channel : setup.channels)
-    channel.quiet_from = std::max(h.cycle, static_cast<uint64_t>(static_cast<double>(silent_since) + channel.delay_cycles +
-                                                                  channel.span_cycles + channel.bound_cycles) + 1);
+  carry_silence(h, setup, silent_since);
+}
+
+// The aimed channel: the slowest divider, and of those the one latest in the frame
+int latency_aim(const LatencySetup& setup) {
+  int aim = 0;
+  for (size_t i = 0; i < setup.channels.size(); ++i)
+    if (setup.channels[i].divider > setup.channels[aim].divider ||
+        (setup.channels[i].divider == setup.channels[aim].divider && setup.channels[i].position > setup.channels[aim].position))
+      aim = static_cast<int>(i);
+  return aim;
 }
 
 }  // namespace
 
 // Latency from the ports: a step on both microphones timed to the first pulse above half the step on
-// every electrode, less the decimator and band-pass group delays of the specification's taps
+// every electrode, less the decimator and band-pass group delays of the specification's taps. The
+// plusarg +map picks one map (cis6, cis24, nofm8 or divider8), and without it all four run in turn.
 int test_latency_onset(Harness& h) {
   SpecDelays delays;
   if (!spec_delays(h, delays)) return 1;
   std::mt19937 random(h.options.seed + 11u);
   const int random_onsets = std::stoi(h.arg("onsets", "2"));
+  const std::string selected = h.arg("map", "");
 
   // the slow channel takes the last slot of the frame, where its bound is reached
   MapSpec divided = cis_spec(6, 6);
   divided.order = {0, 1, 2, 3, 4, 5};
   divided.div_code = {0, 0, 0, 0, 0, 3};
   divided.div_phase = {0, 0, 0, 0, 0, 5};
-  std::vector<LatencySetup> setups = {
-      latency_setup("latency_onset", "6-channel CIS, F = 6", cis_spec(6, 6), delays, {}),
-      latency_setup("latency_onset", "24-channel CIS, F = 24", cis_spec(24, 24), delays, {}),
-      latency_setup("latency_onset", "8-of-20, F = 8", nofm_spec(8, 20, 8), delays, {}),
-      latency_setup("latency_onset", "6-channel CIS, F = 6, divider 8 in the last slot", divided, delays, {})};
+  struct LatencyMap {
+    std::string key;
+    std::string name;
+    MapSpec spec;
+  };
+  const std::vector<LatencyMap> maps = {{"cis6", "6-channel CIS, F = 6", cis_spec(6, 6)},
+                                        {"cis24", "24-channel CIS, F = 24", cis_spec(24, 24)},
+                                        {"nofm8", "8-of-20, F = 8", nofm_spec(8, 20, 8)},
+                                        {"divider8", "6-channel CIS, F = 6, divider 8 in the last slot", divided}};
+  std::vector<LatencySetup> setups;
+  for (auto& map : maps)
+    if (selected.empty() || selected == map.key)
+      setups.push_back(latency_setup("latency_onset", map.name, map.spec, delays, {}));
+  if (setups.empty()) {
+    h.expect(false, "latency_onset: +map=" + selected + " names one of cis6, cis24, nofm8 and divider8");
+    return 1;
+  }
 
   h.boot();
   h.load_coefficients(step_coefficients(), {});
@@ -891,12 +923,7 @@ int test_latency_onset(Harness& h) {
   for (auto& setup : setups) {
     latency_commit(h, setup, first, silent_since);
     first = false;
-    int aim = 0;
-    for (size_t i = 0; i < setup.channels.size(); ++i)
-      if (setup.channels[i].divider > setup.channels[aim].divider ||
-          (setup.channels[i].divider == setup.channels[aim].divider && setup.channels[i].position > setup.channels[aim].position))
-        aim = static_cast<int>(i);
-    latency_sweep(h, setup, aim, random_onsets, random);
+    latency_sweep(h, setup, latency_aim(setup), random_onsets, random);
     latency_report(h, setup);
     silent_since = setup.silent_since;
   }
@@ -2054,7 +2081,9 @@ int test_impedance(Harness& h) {
 }
 
 // Channels on the 12 kHz and 6 kHz streams in the last two slots of the frame, where their worst case
-// lies, each timed less the decimator, tree and band-pass group delays of its own stream
+// lies, each timed less the decimator, tree and band-pass group delays of its own stream. The plusarg
+// +stream (24, 12 or 6) times the channels of one stream with the onsets aimed at them, so that an onset
+// waits only for that stream's delay. Without it the three streams run in turn.
 int test_multirate_latency(Harness& h) {
   SpecDelays delays;
   if (!spec_delays(h, delays)) return 1;
@@ -2063,40 +2092,43 @@ int test_multirate_latency(Harness& h) {
   streams[1] = 1;
   MapSpec spec = cis_spec(6, 6);
   spec.order = {5, 4, 0, 1, 2, 3};
-  LatencySetup setup = latency_setup("multirate_latency", "6-channel CIS, F = 6, 6 and 12 kHz in the last two slots",
-                                     spec, delays, streams);
+  const LatencySetup whole = latency_setup("multirate_latency", "6-channel CIS, F = 6, 6 and 12 kHz in the last two slots",
+                                           spec, delays, streams);
   const int random_onsets = std::stoi(h.arg("onsets", "2"));
   std::mt19937 random(h.options.seed + 23u);
+  const std::string selected = h.arg("stream", "");
+  const char* keys[3] = {"24", "12", "6"};
+  const char* names[3] = {"24 kHz", "12 kHz", "6 kHz"};
+
+  std::vector<LatencySetup> setups;
+  for (int s = 2; s >= 0; --s) {
+    if (!selected.empty() && selected != keys[s]) continue;
+    LatencySetup setup = whole;
+    setup.name += ", " + std::string(names[s]) + " stream";
+    setup.channels.clear();
+    for (auto& channel : whole.channels)
+      if (channel.stream == s) setup.channels.push_back(channel);
+    setups.push_back(setup);
+  }
+  if (setups.empty()) {
+    h.expect(false, "multirate_latency: +stream=" + selected + " names one of 24, 12 and 6");
+    return 1;
+  }
 
   h.boot();
   h.load_coefficients(step_coefficients(), streams);
-  latency_commit(h, setup, true, h.cycle);
-  int slow = -1;
-  int middle = -1;
-  for (size_t i = 0; i < setup.channels.size(); ++i) {
-    if (setup.channels[i].stream == 2) slow = static_cast<int>(i);
-    if (setup.channels[i].stream == 1) middle = static_cast<int>(i);
-  }
-  latency_sweep(h, setup, slow, random_onsets, random);
-
-  // every stream's samples join a pass at the same phase, so the bracket found on the 6 kHz channel holds
-  // for the 12 kHz one too
-  if (setup.resolution > 0) {
-    const AimResult late = aim_onset(h, setup, setup.channels[middle], setup.offset_high);
-    const AimResult early = aim_onset(h, setup, setup.channels[middle], setup.offset_low);
-    h.expect(late.landed == 1 && early.landed == 0,
-             "multirate_latency: the 12 kHz channel changes lists within the bracket found on the 6 kHz channel");
-  }
-
-  const char* names[3] = {"24 kHz", "12 kHz", "6 kHz"};
-  for (int s = 0; s < 3; ++s) {
+  latency_commit(h, setups[0], true, h.cycle);
+  uint64_t silent_since = setups[0].silent_since;
+  for (auto& setup : setups) {
+    carry_silence(h, setup, silent_since);
+    latency_sweep(h, setup, latency_aim(setup), random_onsets, random);
     double worst = -1.0e18;
-    for (auto& channel : setup.channels)
-      if (channel.stream == s) worst = std::max(worst, channel.worst_cycles);
-    std::printf("multirate_latency: %s stream, worst %.3f slots beyond its group delays against 2F = %d\n", names[s],
-                worst / kSlotCycles, 2 * setup.map.frame_slots);
+    for (auto& channel : setup.channels) worst = std::max(worst, channel.worst_cycles);
+    std::printf("multirate_latency: %s stream, worst %.3f slots beyond its group delays against 2F = %d\n",
+                names[setup.channels[0].stream], worst / kSlotCycles, 2 * setup.map.frame_slots);
+    latency_report(h, setup);
+    silent_since = setup.silent_since;
   }
-  latency_report(h, setup);
   return 0;
 }
 
