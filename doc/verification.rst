@@ -207,9 +207,10 @@ accuracy_bound        review finding 3: a map at the loudness slope bound (15.9 
                       tone on a channel centre, levels scored with a margin of only 0.03 dB
 latency_onset         latency from the microphones (see below) for 6-channel CIS at F = 6,
                       24-channel CIS at F = 24, 8-of-20 at F = 8, and 6-channel CIS at F = 6
-                      whose last channel has divider 8. Worst case per map against 2F, the
-                      divider-8 channel against its own bound of (8F + P - 1) slots + 2,400
-                      cycles, and D against 2,400 cycles
+                      whose last channel has divider 8, one map per list entry (``+map`` =
+                      ``cis6``, ``cis24``, ``nofm8`` or ``divider8``). Worst case per map
+                      against 2F, the divider-8 channel against its own bound of
+                      (8F + P - 1) slots + 2,400 cycles, and D against 2,400 cycles
 map_swap              swap to a different map while one plays, a second commit while the check
                       runs and a third while the swap is pending (each completes without an
                       error, MAP_STATUS shows LAST_REASON 17 and ``MapRejected`` is logged with
@@ -284,9 +285,11 @@ impedance             an out-of-range report with IMP_AUTO_DISABLE clear only up
                       on. A write of 1 clears the bit and the electrode is stimulated again
 multirate_latency     second review, case 3: 6-channel CIS at F = 6 with channel 0 on the 6 kHz
                       stream and channel 1 on the 12 kHz stream, placed in the last two slots of
-                      the frame where the worst case lies, measured like ``latency_onset`` with
-                      the onset aimed at the 6 kHz channel and then at the 12 kHz one, each less
-                      the group delays of its own stream, all channels against 2F
+                      the frame where the worst case lies, measured like ``latency_onset``. Each
+                      stream is a list entry of its own (``+stream`` = 24, 12 or 6) that times
+                      the channels of that stream less its own group delays, aims the onsets
+                      at its latest channel and finds D from its own bisection. Every channel
+                      against 2F and D against 2,400 cycles
 cmd_after_soft_reset  second review, case 4: a command, a soft datapath reset, relock with a
                       new RELOCK, then the same command. It must carry the number of the first
                       one (so the hazard is met), and the implant must execute it
@@ -329,20 +332,29 @@ Band-pass, 128 taps                       63.5 samples times the stride (1, 2 or
 
 The half-band tables are read from ``blw_coef_pkg`` when the test starts, checked for
 symmetry, and their delay is taken as their centre of mass. The CIC's registered
-integrators delay its output by three more bits. That is a pipeline delay, not part of
-the filter's symmetric response, so it is counted as latency.
+integrators pass a bit to the last stage three bits later, and the sample's last dump
+waits for it. That is a pipeline delay, not part of the filter's symmetric response, so
+it is counted in D.
 
 The worst onset is just after the last PDM bit of the newest sample of a pass, because
 the step then waits for the next pass. The test finds it from the ports. It aims two
-onsets at random phases of the frame, then two at 320 cycles either side of phase L of the
+onsets at random phases of the frame, then two at 80 cycles either side of phase L of the
 slot before a list's first frame, and bisects between them until the onset at which the
-answer moves to the next list is known within 20 cycles. The latest onset that still made
-the list gives D, the time from the effective onset to the list's first frame, and the
-earliest one that missed it gives the worst case. For the divider-8 channel the onsets are
-aimed at a list in which that channel is a candidate. Before each onset every electrode
-must have pulsed below the threshold since the previous step faded, and after it each
-level must settle within two steps of the chain model's level for the whole step, so that
-the threshold really sits at half the step.
+answer moves to the next list is known within 20 cycles. A side on which the answer does
+not land in the list expected is moved out to 320 and then 1,280 cycles before the
+bisection starts. The latest onset that still made the list gives D, the time from the
+effective onset to the list's first frame, and the earliest one that missed it gives the
+worst case. For the divider-8 channel the onsets are aimed at a list in which that
+channel is a candidate. The testbench microphone computes a bit at the PDM clock edge,
+and the front end takes it 8 cycles later, so D measured this way is about 8 cycles above
+the 2,309 cycles of the Timebase section of the specification.
+
+Before each onset every electrode that the entry times must have pulsed below the
+threshold since the previous step faded, and after it each level must settle within two
+steps of the chain model's level for the whole step, so that the threshold really sits
+at half the step. An onset is held until the slowest of those channels has settled, so
+each stream of ``multirate_latency`` times only its own channels and waits for no longer
+delay than its own.
 
 Cover points
 ------------
@@ -400,9 +412,11 @@ goes to ``BUILD_DIR`` (``build/harness`` by default), never into the source tree
     build/harness/verilator/blw_harness cis_basic +seed=1 +outdir=DIR
 
 ``tests.list`` holds the regular run and ``tests_long.list`` the longer one (more random
-seeds, and ``latency_onset`` and ``multirate_latency`` with six and eight onsets at random
-phases instead of two). The run prints one line per test
-and ends with ``N passed, N failed``. A test named with its seed in
+seeds, and the entries of ``latency_onset`` and ``multirate_latency`` with six and eight
+onsets at random phases instead of two, ``+onsets=N``). The latency maps and streams are
+entries of their own, so that the list runs them side by side. The runner names a test's
+folder by test and seed, so the entries of one test take different seeds. The run prints
+one line per test and ends with ``N passed, N failed``. A test named with its seed in
 ``dv/tests/known_failures_top.txt`` that fails is printed as ``KNOWN FAILURE`` with the
 reason from that file and is not counted in that line, and a listed test that passes is
 marked so that it can be taken off the list. From the top of the tree,
@@ -418,11 +432,28 @@ Results
 
 The figures below were measured with Verilator 5.052, bound checkers included, on seed 1
 (and seeds 1 to 3 for ``random``), by ``make test-top``. That run passed all 29 entries of
-the regular list, simulated 48 million cycles and took 315 s on 8 cores, 27 s of which
-were the build. The rows of ``latency_onset``, ``multirate_latency``, ``map_swap``,
-``swap_raise_c``, ``late_pass``, ``midpass_no_overrun`` and ``cmd_retry_ack`` were measured
-after the timing rework by those entries of the regular list, run one at a time on seed 1
-with the list's arguments, not by a full run of the list.
+the regular list as it then stood, simulated 48 million cycles and took 315 s on 8 cores,
+27 s of which were the build. The rows of ``map_swap``, ``swap_raise_c``, ``late_pass``,
+``midpass_no_overrun`` and ``cmd_retry_ack`` were measured after the timing rework, and
+the rows of ``latency_onset``, ``multirate_latency`` and ``faults`` after the CIC dump was
+moved past the registered integrators. Each came from its entries of the regular list,
+run on their own with the list's seeds and arguments, not from a full run of the list.
+
+The latency entries simulate the following. The times were taken on a machine shared with
+many other jobs and are several times those of an idle core. The harness ran about
+73,000 cycles per second on an idle core before the split.
+
+=====================================  ==========  ================  ===============
+Entry                                  Cycles      Onsets            Time, loaded
+=====================================  ==========  ================  ===============
+``multirate_latency 3 +stream=6``      6,861,059   7                 351 s
+``latency_onset 4 +map=divider8``      5,248,099   7                 321 s
+``latency_onset 2 +map=cis24``         3,773,699   7                 273 s
+``multirate_latency 2 +stream=12``     3,681,539   7                 277 s
+``latency_onset 3 +map=nofm8``         2,299,139   7                 185 s
+``latency_onset 1 +map=cis6``          2,160,899   7                 174 s
+``multirate_latency 1 +stream=24``     2,160,899   7                 188 s
+=====================================  ==========  ================  ===============
 
 =======================================  ==========================  ==============================
 Quantity                                 Target                      Measured
@@ -436,16 +467,18 @@ Aux levels at -20 and -40 dBFS (i2s)     within one step             474 scored,
                                                                      mean 120 and 80
 Aggregate rate, 6-channel CIS, F = 6     24,000 pulses per second    24,000 (1,200 in 50 ms)
 Overlaps and rate violations             zero                        zero in every test
-Latency from the microphones, 6-channel  2F = 12, 48, 16 slots       11.925, 47.925, 15.925 slots
+Latency from the microphones, 6-channel  2F = 12, 48, 16 slots       11.902, 47.902, 15.902 slots
 CIS at F = 6, 24-channel CIS at F = 24,
 8-of-20 at F = 8 (latency_onset)
 Divider-8 channel in the last slot,      (8F + P - 1) slots + 2,400
-F = 6 (latency_onset)                    cycles = 53.94 slots        53.925 slots
-D, last PDM bit to the list's first      2,400 cycles                2,369 to 2,389 cycles, every
-frame (latency_onset)                                                map
-Latency from the microphones, 12 kHz     2F = 12                     10.925 and 11.925 slots
-and 6 kHz channels in the last two
-slots, F = 6 (multirate_latency)
+F = 6 (latency_onset)                    cycles = 53.938 slots       53.902 slots
+D, last PDM bit to the list's first      2,400 cycles                2,309 to 2,329 cycles, every
+frame (latency_onset,                                                map and stream
+multirate_latency)
+Latency from the microphones, 24, 12     2F = 12                     9.902, 10.902 and 11.902
+and 6 kHz channels, the 12 and 6 kHz                                 slots
+ones in the last two slots, F = 6
+(multirate_latency)
 Swap raising C and enabling an           no fault, frame starts      no fault, no pulse dropped,
 electrode at P = F (swap_raise_c)        within one link bit         0 cycles off the grid
 Pass held 1,200 cycles (late_pass)       one ``ListOverrun``, list   one, its 8 slots idle
@@ -457,10 +490,10 @@ Coil-off to mute                         2 ms                        1.42 ms
 Link back to stimulation                 20 ms                       2.13 ms
 Single-bit RAM errors                    no change on the link       200 frames equal to the
                                                                      reference run
-Double-bit error to mute                 one slot                    5 cycles after injection,
+Double-bit error to mute                 one slot                    397 cycles after injection,
                                                                      logged in the same slot
-Bank bit flip to mute                    one slot                    112 cycles after injection
-Raised C bit to mute                     one slot                    102 cycles after injection
+Bank bit flip to mute                    one slot                    116 cycles after injection
+Raised C bit to mute                     one slot                    162 cycles after injection
 Framer check failure to mute             one slot                    4 cycles after the slot tick
                                                                      of the failing pulse
 Watchdog expiries, period 20 slots       first at one period, fault  19.98 and 20.00 slots
@@ -488,12 +521,6 @@ Known issues
   always cuts that frame. The test's own checks (no ``ListOverrun``
   after either event, stimulation back, the map CRC fault logged) pass. It is listed in
   ``dv/tests/known_failures_top.txt``.
-* D measured from the ports is 2,369 to 2,389 cycles, against 2,309 from the Timebase
-  section of the specification. About 8 cycles are the testbench microphone, which
-  computes a bit at the PDM clock edge that the front end takes 8 cycles later, and
-  about 60 cycles are the CIC's three registered integrator stages, which leave the last
-  three bits of each microphone for the next sample. D still meets 2,400 cycles, with
-  11 cycles of margin on the upper figure.
 
 Not yet checked
 ---------------
