@@ -11,25 +11,27 @@ SIM_F := dv/sim/sram_models.f
 VLT_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all ci lint lint-verilator lint-slang test test-unit test-unit-verilator test-top test-top-long test-top-sim budget elab \
-        coverage formal mutants model synth pnr signoff clean help
+        coverage formal mutants model synth pnr signoff signoff-direct clean help
 
 all: lint test elab
 
-# What continuous integration runs
-ci: lint test elab formal mutants
+# What continuous integration runs. The unit and top-level lists run once, on the
+# coverage builds, so make coverage stands in for make test here.
+ci: lint coverage budget elab formal mutants
 
 help:
 	@echo "lint      Verilator -Wall and slang on the shipped build"
 	@echo "test      unit testbenches and top-level tests"
 	@echo "budget    error budget of the fixed-point chain"
 	@echo "elab      synthesis front end: no latch, loop, undriven or multiply driven net"
-	@echo "coverage  line, branch and cover-point coverage of the RTL under Verilator"
+	@echo "coverage  unit and top-level lists under Verilator, with line, branch and cover-point coverage"
 	@echo "formal    SymbiYosys proofs of the FIFO, event log, map swap and scheduler"
 	@echo "mutants   one-line RTL faults against their catching tests"
 	@echo "model     Murphi models of the link protocol and the map swap (outside CI)"
 	@echo "synth     full-size synthesis and timing (outside CI)"
 	@echo "pnr       layout of the whole block at both corners, then sign-off (outside CI)"
 	@echo "signoff   equivalence, reset from X and a top-level test on the netlists (outside CI)"
+	@echo "signoff-direct  routed netlist against the RTL in one proof (outside CI and the pass of pnr)"
 
 lint: lint-verilator lint-slang
 
@@ -86,6 +88,10 @@ pnr:
 # Sign-off steps alone, on the netlists of an earlier make pnr
 signoff:
 	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr-signoff
+
+# Direct proof of the routed netlist against the RTL, outside the pass of make pnr
+signoff-direct:
+	$(MAKE) -f tools/pnr.mk BUILD=$(abspath $(BUILD))/pnr pnr-signoff-direct
 
 clean:
 	rm -rf $(BUILD)

@@ -4,11 +4,13 @@ Top-level verification
 The top-level environment drives ``blw_top`` through its ports only and judges it
 against models written from :doc:`interface`. A C++ harness runs the simulation cycle by
 cycle, plays the microphones, the codec and the implant, and checks every forward frame
-on ``link_tx_o`` twice: once with the implant's own safety rules, and once against a
-transaction-level model of the link stream. A NumPy model of the analysis chain scores
-the levels that a run records. Nothing in the environment reads an internal signal. The
-only ways into the design are the fault injection of the SRAM models and writes to the
-two map bank registers, both used only to plant faults.
+on ``link_tx_o`` three times: with the implant's own safety rules, with a scoreboard of
+rules that any correct stream obeys, and against a bit-true reference model that predicts
+every frame. A NumPy model of the analysis chain scores the levels that a run records. No
+prediction reads an internal signal. A bound testbench probe reports the values of the
+datapath stages, which the reference model compares with its own to name the stage that
+disagrees. The only ways into the design are the fault injection of the SRAM models and
+writes to the two map bank registers, both used only to plant faults.
 
 Environment
 -----------
@@ -117,10 +119,11 @@ result. It packs the 128-word image with the CRC-32 of :doc:`interface` and can 
 image back. ``check_map`` states the checker rules of :doc:`interface` in the model's own
 code and is used to keep the random maps legal.
 
-Transaction-level model and scoreboard
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rule scoreboard
+~~~~~~~~~~~~~~~
 
-The scoreboard groups the frames into playing frames at each ``first_slot`` flag and
+The rule scoreboard is kept beside the reference model below as an independent check of
+invariants that do not need a prediction. It groups the frames into playing frames at each ``first_slot`` flag and
 asks which committed map explains each group. For a map it predicts:
 
 * the frame length F, when no slot of the frame was muted,
@@ -151,6 +154,122 @@ and a level passes when it lies within one clinical step of that range. Levels a
 predicted bit for bit. The fixed-point chain is specified to stay within a third of a
 step of this model, and the test asks for one step.
 
+Reference model
+~~~~~~~~~~~~~~~
+
+The reference model (``ReferenceModel`` in ``blw_tlm.cpp``) predicts the forward link
+frame by frame from the same port stimuli as the design. The harness hands it the pin
+levels of ``pdm_data_i`` and the I2S lines in every cycle, every APB write that completed
+without an error response (and every ``COEF_DATA`` read, for the auto increment), the
+``CHECK_BUSY`` bit of every ``STATUS`` and ``MAP_STATUS`` read, every back frame that the
+implant model starts on ``bt_rx_i``, and the testbench hook that holds the filterbank MAC. It compares each decoded
+frame with its prediction for that slot, and it follows ``mute_o`` cycle by cycle.
+
+The model is built from the unit documents, in three parts:
+
+=====================  ===============================================================
+Part                   Contents
+=====================  ===============================================================
+Audio half             ``blw_audio_model``: PDM and I2S receivers, decimators,
+                       microphone monitor, beamformer and AGC, up to the filterbank
+                       input (described with the accuracy tests)
+Frame half             ``blw_frame_model``: half-band tree and history, the 128-tap
+                       complex MAC (64 stored taps and their conjugates) with its
+                       rounding and saturation, envelope (energy,
+                       ``blw_log2``, smoothing), noise reduction (floor, target, slews),
+                       the level function, and CIS or n-of-m selection with dividers,
+                       ties and run-time disables
+Playout side           ``blw_link_model``: timebase and compute ticks, map banks, checker
+                       verdict and swap, the two pulse lists and their tags, the playout
+                       rules, the five issue checks, the framer's final check, mute and
+                       release, and the supervisor's command numbering
+=====================  ===============================================================
+
+The constant tables (tree half-band, log2 segment points, current codes) come from the
+project's own generators through ``dv/model/gen_model_tables.py``, which writes
+``blw_model_tables.h``. Everything else is written from the formulas of
+:doc:`units/filterbank`, :doc:`units/frame`, :doc:`units/link` and :doc:`interface`.
+The model does not read any signal of the design to make a prediction.
+
+The specification leaves some times open: in which cycle after a run-time disable the
+selector marks its candidates, when the link locks, whether a list is armed for release
+while the link state is not known, and when a pass that the testbench held ends. An
+impedance report takes effect 113 to 124 cycles after its last chip starts (the
+receiver's decision point of :doc:`interface` and one cycle for the register), and the map
+verdict comes 649 cycles after the commit, which every ``CHECK_BUSY`` read is compared
+with. A held pass is taken to end 1,661 cycles after its tick plus the cycles it was
+held, the list's end measured in :doc:`design`, with 300 cycles either way kept open. At each such point the model keeps one hypothesis per outcome, a full
+copy of its state, and drops a hypothesis as soon as a frame or an edge of ``mute_o``
+contradicts it. Hypotheses that reach the same state are merged once per slot. A
+mismatch is reported only when no hypothesis explains the link, and the model then goes
+on with the oldest one. The ``MODEL`` line of every test prints how many hypotheses were
+forked, and how many had to be dropped for the limit of 16 (none in the regular list).
+The audio half is a single instance that follows the oldest hypothesis. No hypothesis
+point changes the map that the audio half reads, so its samples are the same in all.
+
+What is scored, and how exactly:
+
+=====================================  ======================================================
+Item                                   Scored
+=====================================  ======================================================
+STIM frame                             every field bit for bit in its slot: ``first_slot``,
+                                       electrode, level, phase width and gap, polarity,
+                                       reserved bits and the CRC-16
+IDLE frame                             kind, ``first_slot``, zero body and CRC-16 in its slot
+Frame-half stage values                every channel of every pass: filterbank result,
+                                       envelope, noise-reduction gain, electrode and level,
+                                       against the probe, bit for bit
+Selection                              the channels, their order and slots, for CIS and
+                                       n-of-m, through the STIM frames
+Issue checks and framer check          exact in the slot (a dropped pulse is an IDLE frame)
+Map swap                               compute side at the tick after the verdict, playout
+                                       side at that list's boundary; a verdict near a tick
+                                       keeps both outcomes
+Fall of ``mute_o``                     exactly in the cycle after the release boundary
+Rise of ``mute_o``                     within one slot of a cause the model knows (RUN or
+                                       ``HOST_MUTE`` written, soft reset, framer check)
+CMD frame                              transaction level: only in a slot without a pulse,
+                                       the next sequence number or a retry of the last one,
+                                       RELOCK only while the link may be lost, host commands
+                                       in push order with their arguments
+Link lock, command slot, retry time    not predicted (see the supervisor entries above)
+=====================================  ======================================================
+
+Five tests raise faults that the model cannot see coming (``faults``, ``coil_off``,
+``watchdog``, ``event_log`` and ``midpass_no_overrun``). There the model accepts a rise of ``mute_o`` without a
+known cause and then treats the link and the release as unknown, and stage values that
+differ after a planted RAM error are printed as a note instead of an error. Each of these
+tests says so in its output. Every frame is still compared, and a STIM frame that no
+hypothesis explains is still an error.
+
+When a frame differs, the report gives the slot, the expected and the actual fields, the
+list, position and channel that the model played there, the model's stage values of that
+channel, and the first stage at which the probe's values for that list differ from the
+model's. If every probed stage of the list agrees, the report says that the difference
+lies after the selector (scheduler, framer, mute or supervisor). The filterbank input is
+compared sample by sample as well, so a difference that starts in the audio half is named
+as such.
+
+In ``make test-top`` (27 simulations of the regular list) the model compared 18,773
+frames, 13,145 of them STIM, and 1,997 passes of 24 channels, with no mismatch. The only
+stage differences were the 416 channel records of ``faults`` that follow its planted
+double-bit history errors. Every frame of ``cis_basic``, ``nofm_basic`` and ``random``
+(seeds 1 to 3) was scored bit for bit, levels included.
+
+The model has a self-test of its own in ``model_selftest``. It checks the library's log2
+example (12,345 gives 55,671), the loudness example of :doc:`units/frame` (level 120),
+the example STIM frame of :doc:`interface` (0x92BC0C8400 with CRC 0x6FDB) and the IDLE
+CRCs, and one pass worked out by hand: a tap of 0.5 on a constant input of 1,024 gives
+the result (16,384, 0), the energy 2^28, the envelopes 28,672 and 43,008 with
+``env_alpha`` at one half, and the levels 180 and 200 with a linear table (stored tap 0
+at 0.25, so that taps 0 and 127 together give 0.5), and that a stored imaginary part of
+-32,768 mirrors to +32,768. It then runs the whole model without the design on a
+hand-written link stream (a 4-channel CIS map at F = 6, released at slot 61, 14 STIM
+frames at level T) and expects no mismatch, and on
+four copies with one fault each (a level one step off, a pulse in an idle slot, the
+release one cycle late, two pulses swapped), each of which must give a mismatch. None of
+these values comes from the design.
+
 Chain model
 ~~~~~~~~~~~
 
@@ -162,10 +281,54 @@ over the steady state, maps it through its own decode of the map and its own lou
 function, and scores every recorded STIM level. The model self-test writes a recording at
 the C++ model's levels, so the two models are checked against each other on every run.
 
-No documented observation point gives the internal envelopes, so envelopes are not
-scored directly. The 0.5 dB envelope target is covered through the levels only. In
-``cis_basic`` (120 steps over a 66 dB window) one step is about 0.55 dB of envelope, and in
-``accuracy_bound`` (16 steps per dB) it is about 0.06 dB.
+Audio half model
+~~~~~~~~~~~~~~~~
+
+``blw_audio_model`` follows :doc:`units/audio` bit for bit from the pins: the PDM synchronizer
+and take strobes, the fourth-order CIC with its 22-bit wrap, both half-band stages with their
+rounding and saturation, the microphone monitor with its runs and holds, the three beamformer
+modes with the NLMS step and both divergence checks, the two AGC detectors with the library's
+log2 and exp2, the input select, and the I2S receiver with its elastic buffer. The phases of the
+last CIC dump and of the delivery, and the beamformer and AGC latencies, are parameters of the
+model. Beside each decimator output it also carries the same filters evaluated in double
+precision, which the accuracy tests use.
+
+In every test ``audio_check`` compares the model with the probe at the front, rear, aux,
+beamformer and AGC outputs, value and cycle, and the ``AUDIO`` line gives the counts. Most tests
+run the beamformer in omni mode with the AGC at slope 0, so ``audio_modes`` commits one map per
+mode: AGC compression on the microphones and on aux, the mix, fixed and adaptive beamforming, a
+tap-bound reset, a power-divergence reset after the front capsule dies, a stuck front microphone,
+both microphones stuck, and a saturated rear microphone. It also reads every audio event
+(``MicFlags``, ``MicsBothOut``, ``I2sSlip``, ``BfReset``) from the log and compares code,
+argument and timestamp with the model's events.
+
+Accuracy
+~~~~~~~~
+
+The accuracy tests hold the design against a double-precision model of the chain: the same PDM
+bits through the CIC and both half-bands without rounding or saturation (from the audio model),
+the beamformer in omni mode and the AGC at slope 0 (both pass the sample unchanged), the tree
+with ``TreeHb``, the 128-tap filters of the committed coefficient set, and the envelope smoother
+with the map's ``env_alpha``. As in the design, the log domain ends at one result LSB. Each test
+runs a 24-channel CIS map at F = 24 with eight input levels 10 dB apart over 70 dB, 100 slots
+each. The envelopes come from the probe and are scored when the model's envelope lies within
+70 dB of a tone at the loudest input at its band centre; every STIM level on the link is scored
+against ``level_double`` of the model's envelope of the list's pass.
+
+=================  ======================  =====================  ======================
+Test               Input                   Envelopes (limit       Levels (limit 1 step)
+                                           0.5 dB)
+=================  ======================  =====================  ======================
+accuracy_tone_6k   740 Hz, -6 to -76 dBFS  623 scored, 0.25 dB    800 scored, 0.96 steps
+accuracy_tone_12k  3,137 Hz                667 scored, 0.38 dB    800 scored, 0.73 steps
+accuracy_tone_24k  6,459 Hz                583 scored, 0.17 dB    800 scored, 0.60 steps
+accuracy_noise     speech-shaped noise,    733 scored, 0.15 dB    800 scored, 0.72 steps
+                   -12 to -82 dBFS RMS
+=================  ======================  =====================  ======================
+
+Every test scores channels of all three streams (24, 12 and 6 kHz) and prints the split.
+The map's window (T = 20, C = 200 over 70 dB) gives 2.6 steps per dB, so 0.5 dB of envelope
+is already 1.3 steps.
 
 Tests
 -----
@@ -525,12 +688,20 @@ Known issues
 Not yet checked
 ---------------
 
-* Levels are scored for stationary tones only, and only within one step. Bit-exact levels
-  and envelopes are not predicted, and envelopes are not scored directly.
+* The double-precision level scores above hold for stationary tones only, and only
+  within one step. The bit-exact levels, envelopes and filterbank results of every test
+  are scored by the reference model instead.
 * The level predictors assume a front end of unit gain, a flat decimator passband within
   0.25 dB, an AGC at unity with ``agc_slope`` = 0 and no noise reduction gain with
-  ``nr_slope`` = 0 and ``nr_floor`` = 0. Levels of channels on the 12 kHz and 6 kHz streams
-  are not scored, only their latency.
+  ``nr_slope`` = 0 and ``nr_floor`` = 0. Channels on the 12 kHz and 6 kHz streams are scored
+  bit for bit by the reference model only (``multirate_latency`` and the accuracy tests
+  load them).
+* The reference model predicts CMD frames at transaction level only, and takes the time
+  of the link lock and an impedance auto disable from the hypothesis that the link
+  confirms. It does not predict the event log, the interrupt or any register
+  read, and it takes a held filterbank pass to end after a nominal pass length that the
+  specification does not fix. Link lock is not predicted from the back frames, although
+  the specification now gives their decision cycle.
 * The fixed and adaptive beamformer, the AGC, stuck and saturated microphones and the
   loudness comparator fault have no top-level test.
 * The latency tests locate the worst onset phase within 20 cycles, so the worst case can

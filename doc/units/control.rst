@@ -111,8 +111,8 @@ The swap then follows the ticks of the timebase:
 * At the next compute tick the compute side switches to the new bank. The compute view
   shows the new map from the cycle after the tick, which is when the timebase reads F
   for the next frame.
-* At the next playout boundary, two slots later, the playout side switches the same
-  way. The list that plays up to that boundary was computed with the old map and plays
+* At the next playout boundary, the first slot tick after that compute tick, the
+  playout side switches the same way. The list that plays up to that boundary was computed with the old map and plays
   out under it.
 * The swap stays pending, and both banks refuse writes, until the playout side has
   switched. The old bank then becomes the staging bank.
@@ -121,7 +121,7 @@ After reset no map is in use. The timebase makes a compute tick every 6 slots, a
 first map that passes switches both sides together at the next compute tick. For
 example, with an F = 6 map in use and an F = 10 map committed, the compute side switches
 at compute tick k, compute tick k+1 comes 10 slots later, and the playout side switches
-at the slot tick two slots after tick k.
+at the first slot tick after tick k.
 
 Map checker
 -----------
@@ -234,8 +234,12 @@ The log holds 32 records of timestamp, code and argument. In every cycle it take
 pending event, a fault event from the lowest source index if there is one, and
 otherwise any event from the lowest index. A taken event is always acknowledged. It is
 stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
-otherwise dropped and counted in EVENT_COUNT. Reading EVENT_DATA pops the oldest record
-and returns zero when the log is empty.
+otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
+the number of events that the unit dropped in that cycle because their place was still
+taken (up to 7), and our own sources each count one when a new event finds the last one
+still waiting. The log adds all of these to the dropped count in the same cycle,
+saturating at 65,535. Reading EVENT_DATA pops the oldest record and returns zero when
+the log is empty.
 
 ================  ================  =============================================
 Source index      Code              Argument
@@ -264,8 +268,8 @@ disabled.
 
 The scrubber reads coefficient words 0 to 3071 and then history words 0 to 1023,
 waiting SCRUB_CTRL[31:16] cycles before each read. A corrected read is counted and
-written back with the corrected data. The responder must drop that write if the word
-was written since the read. A double error is logged as EvFaultRamDed. The scrubber
+logged. The filterbank writes the corrected word back itself and drops the write-back
+if the word was written since the read. A double error is logged as EvFaultRamDed. The scrubber
 restarts the current word whenever the datapath is in reset or the filterbank
 initializes its RAMs.
 
@@ -298,7 +302,8 @@ transfers that meet the block reset (a read started in reset, a refused write wh
 access phase the reset cuts and a write started in reset, each completing after the
 release), CMD_PUSH with every opcode, LINK_STATUS.VALID_FRAMES for several counts,
 fault muting and the release rule, link loss, a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
-arbitration, impedance auto disable and one full scrub sweep. The worst time from a
+arbitration, events dropped at three sources in one cycle and over two cycles (18 in
+all, added to ``DROPPED``), impedance auto disable and one full scrub sweep. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both

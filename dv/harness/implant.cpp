@@ -282,6 +282,9 @@ void Implant::next_back_frame() {
     chips_[kSyncLength + 2 * bit + 1] ^= 1;
     ++back_errors_injected;
   }
+  const bool corrupted = chips_ != encode_back(static_cast<int>(head >> 20), static_cast<int>((head >> 16) & 0xF),
+                                              static_cast<int>(head & 0xFFFF));
+  if (on_back_frame) on_back_frame(head, corrupted, chip_start_);
   chip_index_ = 0;
   ++back_frames;
 }
@@ -299,7 +302,17 @@ int Implant::drive(uint64_t cycle) {
     chip_start_ += kBtChipCycles;
     if (++chip_index_ >= chips_.size()) next_back_frame();
   }
-  return chips_[chip_index_];
+  int level = chips_[chip_index_];
+  if (options.glitch_cycles > 0 && options.glitch_cycles < kBtChipCycles) {
+    const uint64_t span = static_cast<uint64_t>(kBtChipCycles - options.glitch_cycles + 1);
+    const uint64_t at = (static_cast<uint64_t>(chip_index_) * 37 + static_cast<uint64_t>(back_frames) * 11) % span;
+    const uint64_t into = cycle - chip_start_;
+    if (into >= at && into < at + static_cast<uint64_t>(options.glitch_cycles)) {
+      level ^= 1;
+      if (into == at) ++glitches_injected;
+    }
+  }
+  return level;
 }
 
 }  // namespace blw

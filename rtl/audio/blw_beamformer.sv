@@ -34,8 +34,9 @@ module blw_beamformer
   localparam int unsigned PowerW = 25;
   localparam int unsigned PowerShift = 6;
   localparam int unsigned PowerInShift = 16;
-  localparam int unsigned MarginOne = 4096;
   localparam int unsigned MarginFrac = 12;
+  localparam int unsigned MarginMantW = 16;
+  localparam int unsigned MarginMantFrac = 15;
   localparam int unsigned BoundShift = TapFrac - 15;
   localparam int unsigned CountW = 16;
   localparam int unsigned GuardW = ProdW + 16;
@@ -100,6 +101,9 @@ module blw_beamformer
   logic [PowerW-1:0] out_power_q;
   logic [PowerW-1:0] fwd_power_q;
   logic guard_hit_q;
+  logic [MarginMantW-1:0] margin_mant;
+  logic margin_valid;
+  logic signed [LogW-LogFrac-1:0] margin_shift;
   logic [CountW-1:0] div_run_q;
 
   logic issue_valid_q;
@@ -124,6 +128,7 @@ module blw_beamformer
   logic reset_pending_q;
   logic [EventArgW-1:0] reset_arg_q;
   logic both_pending_q;
+  logic both_raise;
   logic evt_valid_q;
   event_t evt_q;
 
@@ -287,7 +292,7 @@ module blw_beamformer
       end
       OpGuard: begin
         issue_a = MulAW'(fwd_power_q >> PowerShift);
-        issue_b = MulBW'(MarginOne) + MulBW'(map.fields.bf_div_margin[MarginFrac-1:0]);
+        issue_b = MulBW'(margin_mant);
       end
       default: begin
         issue_a = '0;
@@ -295,6 +300,24 @@ module blw_beamformer
       end
     endcase
   end
+
+  // Margin as a power of two
+  // The fraction of bf_div_margin goes through the shared exp2 every cycle. The
+  // map view changes only at a compute tick, long after the guard step of the
+  // sample, so the three-cycle latency never mixes two maps.
+  blw_exp2 u_margin_exp2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .x_i    (LogW'(map.fields.bf_div_margin[MarginFrac-1:0])),
+      .valid_o(margin_valid),
+      .mant_o (margin_mant),
+      .shift_o(margin_shift)
+  );
+
+  // The fraction is never negative and below one, so the shift is always zero
+  logic unused_margin;
+  assign unused_margin = ^{margin_valid, margin_shift};
 
   // Issue and multiply
   always_ff @(posedge clk_i) begin
@@ -389,7 +412,7 @@ module blw_beamformer
                 + PowerW'(prod_q >>> PowerInShift);
           end
           OpGuard: begin
-            guard_hit_q <= (GuardW'(out_power_q >> PowerShift) << MarginFrac)
+            guard_hit_q <= (GuardW'(out_power_q >> PowerShift) << MarginMantFrac)
                 > (GuardW'(prod_q) << map.fields.bf_div_margin[CoefW-1:MarginFrac]);
           end
           default: begin
@@ -480,10 +503,10 @@ module blw_beamformer
     end else begin
       if (op_q == OpFinish) begin
         both_out_q <= (excluded_q == 2'b11);
-        if (excluded_q == 2'b11 && !both_out_q) begin
+        if (both_raise) begin
           both_pending_q <= 1'b1;
         end
-        if (divergence) begin
+        if (divergence && !reset_pending_q) begin
           reset_pending_q <= 1'b1;
           reset_arg_q <= EventArgW'({power_diverged, tap_diverged});
         end
@@ -504,7 +527,12 @@ module blw_beamformer
     end
   end
 
+  // Pending events leave only outside OpFinish, so one that waits there is still
+  // pending when the next of its kind arrives.
+  assign both_raise  = (op_q == OpFinish) && (excluded_q == 2'b11) && !both_out_q;
   assign events.valid = evt_valid_q;
   assign events.evt   = evt_q;
+  assign events.lost  = EventLostW'(both_raise && both_pending_q) +
+      EventLostW'((op_q == OpFinish) && divergence && reset_pending_q);
 
 endmodule
