@@ -217,13 +217,16 @@ Event               When                    Argument
 ==================  ======================  ===============================================
 
 Faults go into a four-entry queue and always leave before a waiting correction. A
-correction waits in a single slot and is dropped while that slot is full. The event on
-the port stays unchanged until it is taken. A double error on a host or scrub read also
-raises the fault, besides the ``uncorrectable`` flag on that port. If two reads report a
-double error in the same cycle, only one is queued (the coefficient RAM first, then port
-b, then port a of the history RAM), and a burst that finds the queue full is not logged
-word by word. The first fault of a burst always gets through, so the sticky fault is
-always set.
+correction waits in a single slot. The event on the port stays unchanged until it is
+taken. A double error on a host or scrub read also raises the fault, besides the
+``uncorrectable`` flag on that port. Up to three reads are decoded in one cycle (the
+coefficient word and both history ports during a pass), and only one fault and one
+correction of them can be kept, the coefficient RAM first, then port b, then port a of
+the history RAM. Every error that is not kept, because it met another of its kind in
+that cycle or found the queue or the correction slot full, is counted on ``events.lost``
+in that cycle, so it reaches ``EVENT_COUNT.DROPPED``. A burst that finds the queue full
+is therefore counted rather than logged word by word. The first fault of a burst always
+gets through, so the sticky fault is always set.
 
 Reset and sweep
 ---------------
