@@ -1108,7 +1108,8 @@ Source      Places
 front end   one ``MicFlags``, one ``I2sSlip``, and the event on the port, which is
             loaded from them (``MicFlags`` first) whenever the port is free
 beamformer  one ``MicsBothOut``, one ``BfReset``, and the event on the port, loaded
-            the same way (``MicsBothOut`` first) outside the last step of a sample
+            (``MicsBothOut`` first) in a cycle in which the port is empty, outside the
+            last step of a sample
 filterbank  four ``FaultRamDed`` in a queue, one ``RamCorrected``, and the event on
             the port (faults first)
 loudness    one ``FaultLoudness``
