@@ -322,6 +322,6 @@ Case                        Checks
                             ``BtCrcError`` taken and two counted on ``lost``
 ==========================  ===========================================================
 
-The testbench passes on seeds 1 to 3 under the simulator (``make test-unit
-TESTS=link_super``). The ``glitches`` case fails with the receiver that took one sample
+The testbench passes on seeds 1 to 3 under the simulator and under Verilator
+(``make test-unit`` and ``make test-unit-verilator`` with ``TESTS=link_super``). The ``glitches`` case fails with the receiver that took one sample
 in the middle of each chip, which loses the first glitched frame.
