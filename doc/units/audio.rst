@@ -4,8 +4,8 @@ Audio half
 The audio half turns the two PDM microphones and the I2S input into one 24 kHz sample
 stream for the filterbank. Every stage runs once per slot of 2,560 cycles, so none of
 them needs more than one multiplier. The front end delivers the front, rear and
-auxiliary samples at phase 364 of each slot (``SamplePhase``), the beamformer answers 67
-cycles later (phase 431) and the AGC 12 cycles after that (phase 443), so the sample
+auxiliary samples at phase 424 of each slot (``SamplePhase``), the beamformer answers 67
+cycles later (phase 491) and the AGC 12 cycles after that (phase 503), so the sample
 reaches the filterbank's half-band tree before the compute tick at phase 600
 (``ComputePhase``). The interface specification (Timebase) gives these fixed points.
 
@@ -72,11 +72,12 @@ wraps. The integrators are registered: on every bit x,
    i3 <= i3 + i2      (old i2)
    i4 <= i4 + i3      (old i3)
 
-The front end dumps ``i4`` at slot phases 902, 1,542, 2,182 and 262 (dumps 0 to 3 of the
-slot). Dump 3 falls three cycles after phase 259, whose line level is the slot's last
-rear bit, so it closes the sample of the slot. The very first dump after reset (phase
-262 of slot 0) sees the 13 bits of each microphone taken since reset, and dump j after
-reset, counted from 0 there, holds the state after the first 13 + 32 j bits. The comb
+The front end dumps ``i4`` at slot phases 962, 1,602, 2,242 and 322 (dumps 0 to 3 of the
+slot). The slot's last rear bit is the line level of phase 259, and the registered
+integrators pass a bit on to ``i4`` three bits after it enters, so dump 3 at phase 322 is
+the first that holds it and closes the sample of the slot. The very first dump after
+reset (phase 322 of slot 0) sees the 16 bits of each microphone taken since reset, and
+dump j after reset, counted from 0 there, holds ``i4`` after the first 16 + 32 j bits. The comb
 stages run one per cycle after the dump, each ``c_out = c_in - c_in(previous dump)``, and
 the result c is ready 5 cycles after the dump. A constant input of all ones gives
 c = 2^20, so 2^20 is full scale here.
@@ -105,8 +106,8 @@ exact in the 44-bit accumulator. Histories start at zero after reset.
 In model terms, with c[j] the CIC output of dump j counted from 0 at the first dump after
 reset (c[j] = 0 for j < 0), u[m] = f1(c[2m], ..., c[2m-18]) and
 v[n] = f2(u[2n], ..., u[2n-62]). Dump j = 4n is dump 3 of slot n. The second stage
-finishes at phase 356 of slot n, and v[n] goes out at phase 364 of the same slot, so
-after a block reset the first sample, v[0], appears at phase 364 of slot 0.
+finishes at phase 416 of slot n, and v[n] goes out at phase 424 of the same slot, so
+after a block reset the first sample, v[0], appears at phase 424 of slot 0.
 
 I2S receiver
 ~~~~~~~~~~~~
@@ -128,11 +129,11 @@ starts at zero after reset, so a codec that is already running when reset ends i
 taken as starting, and its first left word is the one after a WS edge. The sample is
 ``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
 
-The sample is pushed into a two-entry FIFO, which is read at phase 364 of every slot,
+The sample is pushed into a two-entry FIFO, which is read at phase 424 of every slot,
 when the front end delivers its samples. A word whose 24th rising SCK edge is first
 sampled high on ``i2s_sck_i`` in phase c is pushed in phase c + 2 (two synchronizer
-stages, the edge itself is found without a further register), so the read at phase 364
-takes it when c + 2 is 363 or earlier. A push in phase 364 meets the read as below.
+stages, the edge itself is found without a further register), so the read at phase 424
+takes it when c + 2 is 423 or earlier. A push in phase 424 meets the read as below.
 
 ===========================================  ==========================================
 Case                                         Result
@@ -152,7 +153,7 @@ Microphone health
 ~~~~~~~~~~~~~~~~~
 
 The monitor evaluates every check once per slot, on the samples the front end delivers
-at phase 364. Every check is off while the map view is not valid, and each one is
+at phase 424. Every check is off while the map view is not valid, and each one is
 also off while its threshold field is zero.
 
 =====================  ==========================================================================
@@ -301,7 +302,7 @@ Events and timing summary
 ================  ====================  ===============  =====================================
 Unit              Output                Latency          Event codes
 ================  ====================  ===============  =====================================
-front end         front, rear, aux      phase 364        ``MicFlags``, ``I2sSlip``
+front end         front, rear, aux      phase 424        ``MicFlags``, ``I2sSlip``
 beamformer        out                   67 cycles        ``MicsBothOut``, ``BfReset``
 AGC               out                   12 cycles        none
 ================  ====================  ===============  =====================================
