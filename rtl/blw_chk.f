@@ -10,11 +10,13 @@ chk/blw_envelope_chk.sv
 chk/blw_event_log_chk.sv
 chk/blw_event_log_formal_chk.sv
 chk/blw_fault_ctrl_chk.sv
+chk/blw_fb_mac_formal_chk.sv
 chk/blw_fifo_chk.sv
 chk/blw_fifo_formal_chk.sv
 chk/blw_filterbank_chk.sv
 chk/blw_frontend_chk.sv
 chk/blw_halfband_dec_chk.sv
+chk/blw_handover_formal_chk.sv
 chk/blw_i2s_rx_chk.sv
 chk/blw_link_framer_chk.sv
 chk/blw_link_super_chk.sv

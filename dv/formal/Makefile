@@ -14,7 +14,12 @@ PROOFS := \
   map_swap:banks \
   map_swap:cover \
   scheduler:prove \
-  scheduler:cover
+  scheduler:cover \
+  mac_reads:prove \
+  mac_reads:cover \
+  handover:prove_first \
+  handover:prove_later \
+  handover:cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 
