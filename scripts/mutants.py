@@ -13,10 +13,13 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
+REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.csv")
+TABLE_SIZE = 30
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.csv")
 MAX_WAIVERS = 2
 PROOF_SECONDS = 1800
 FIELDS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+REMOVED_FIELDS = FIELDS + ["reason"]
 
 # Fixed operator list, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -91,9 +94,17 @@ def shuffled(lines, seed):
     return [line for line in result.stdout.split("\n") if line]
 
 
+def read_removed():
+    if not os.path.exists(REMOVED):
+        return []
+    with open(REMOVED, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
 def draw(args):
+    """Adds rows until each kind holds half of the table; rows already drawn stay."""
     rows = read_table()
-    taken = {(row["file"], row["old"]) for row in rows}
+    taken = {(row["file"], row["old"]) for row in rows + read_removed()}
     candidates = {"control": [], "datapath": []}
     tests = {}
     for unit in read_units():
@@ -106,18 +117,68 @@ def draw(args):
                 text = text.rstrip("\n")
                 if logic_line(text) and mutate(text) and (unit["file"], text) not in taken:
                     candidates[unit["kind"]].append("%s|%s|%d" % (unit["unit"], unit["file"], number))
-    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    ids = [int(row["id"]) for row in rows + read_removed()]
+    next_id = 1 + max(ids or [0])
     for kind in ("control", "datapath"):
-        for pick in shuffled(candidates[kind], args.seed + kind)[: args.count // 2]:
+        wanted = args.count // 2 - sum(1 for row in rows if row["kind"] == kind)
+        picked = set()
+        for pick in shuffled(candidates[kind], args.seed + kind):
+            if wanted <= 0:
+                break
             unit, path, number = pick.split("|")
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.read().split("\n")[int(number) - 1]
+            # A line that occurs twice in its file cannot be found again after an edit
+            if (path, text) in picked or len(locate(path, text)) != 1:
+                continue
+            picked.add((path, text))
             operator, new = mutate(text)
             rows.append({"id": next_id, "unit": unit, "kind": kind, "file": path, "line": number,
                          "operator": operator, "old": text, "new": new, "test": tests[unit]})
             next_id += 1
+            wanted -= 1
     write_table(rows)
     print("table holds %d mutants" % len(rows))
+
+
+def locate(path, text):
+    """Line numbers (from 1) at which the exact text stands in a file of the tree."""
+    full = os.path.join(ROOT, path)
+    if not os.path.exists(full):
+        return []
+    with open(full) as handle:
+        return [number for number, line in enumerate(handle.read().split("\n"), start=1)
+                if line == text]
+
+
+def prune(args):
+    """Moves rows whose line is gone to the removed table, and follows lines that moved."""
+    rows = read_table()
+    removed = read_removed()
+    kept = []
+    for row in rows:
+        found = locate(row["file"], row["old"])
+        if int(row["line"]) in found:
+            kept.append(row)
+            continue
+        if len(found) == 1:
+            if str(found[0]) != row["line"]:
+                print("mutant %s: line moved from %s to %d" % (row["id"], row["line"], found[0]))
+                row["line"] = str(found[0])
+            kept.append(row)
+            continue
+        if not found:
+            reason = args.reason or "the line is no longer in %s" % row["file"]
+        else:
+            reason = "the line now occurs %d times in %s and cannot be placed" % (len(found), row["file"])
+        print("mutant %s leaves the table: %s" % (row["id"], reason))
+        removed.append(dict(row, reason=reason))
+    write_table(kept)
+    with open(REMOVED, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=REMOVED_FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(removed)
+    print("table holds %d mutants, %d removed in all" % (len(kept), len(removed)))
 
 
 def copy_tree(dest):
@@ -182,6 +243,9 @@ def run(args):
     if len(waived) > MAX_WAIVERS:
         print("mutants: %d waivers, at most %d are allowed" % (len(waived), MAX_WAIVERS))
         return 1
+    if len(rows) != TABLE_SIZE and not args.only:
+        print("mutants: the table holds %d rows, not %d; run prune and draw" % (len(rows), TABLE_SIZE))
+        return 1
     build = os.path.abspath(args.build)
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
@@ -242,8 +306,10 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", default="billow")
-    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--count", type=int, default=TABLE_SIZE)
     draw_parser.add_argument("units", nargs="+")
+    prune_parser = sub.add_parser("prune")
+    prune_parser.add_argument("--reason", help="reason written for every row that leaves")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--sim", required=True)
@@ -252,6 +318,9 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "prune":
+        prune(args)
         return 0
     return run(args)
 
