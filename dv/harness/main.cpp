@@ -2,10 +2,12 @@
 #include <cstdio>
 #include <cstdlib>
 #include <string>
+#include <vector>
 
 #include "harness.h"
 #include "svdpi.h"
 #include "tests.h"
+#include "tests_accuracy.h"
 
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
@@ -19,7 +21,10 @@ int main(int argc, char** argv) {
     else if (text == "+verbose") options.verbose = true;
     else if (text[0] != '+' && text[0] != '-' && options.test.empty()) options.test = text;
   }
-  for (auto& entry : blw::test_table()) {
+  std::vector<blw::TestEntry> entries = blw::test_table();
+  entries.insert(entries.end(), blw::feature_test_table().begin(), blw::feature_test_table().end());
+  entries.insert(entries.end(), blw::accuracy_test_table().begin(), blw::accuracy_test_table().end());
+  for (auto& entry : entries) {
     if (options.test != entry.name) continue;
     options.max_cycles = entry.watchdog_cycles;
     for (auto& text : options.args)

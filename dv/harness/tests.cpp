@@ -216,7 +216,7 @@ int test_model_selftest(Harness& h) {
   h.expect(inside == 240, "model levels fall inside the model range");
   write_recording(h, "model_selftest", bank, tone_map, 0.1, 1000.0, 0);
   h.frames.clear();
-  return 0;
+  return test_reference_selftest(h);
 }
 
 int test_boot_commit_run(Harness& h) {
@@ -911,7 +911,6 @@ constexpr int kEvSwapCompute = 0x03;
 constexpr int kEvSwapPlayout = 0x04;
 constexpr int kEvPulseDropped = 0x20;
 constexpr int kEvListOverrun = 0x21;
-constexpr int kEvListPoisoned = 0x22;
 constexpr int kEvCmdDone = 0x32;
 constexpr int kRejBusy = 17;
 
