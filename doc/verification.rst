@@ -618,6 +618,11 @@ Entry                                  Cycles      Onsets            Time, loade
 ``multirate_latency 1 +stream=24``     2,160,899   7                 188 s
 =====================================  ==========  ================  ===============
 
+The two largest entries were run again side by side with the harness built as
+``make coverage`` builds it (line and user coverage). The coverage build took 325 s for
+``+stream=6`` and 283 s for ``+map=divider8``, against 197 s and 165 s for the plain
+build at the same time, so counting costs about 1.7 times the plain run.
+
 =======================================  ==========================  ==============================
 Quantity                                 Target                      Measured
 =======================================  ==========================  ==============================
