@@ -311,7 +311,9 @@ checked pass bit for bit. The schedule covers:
   second compute tick during the hold must start nothing, the sample that arrives during
   the hold must be written while the pass is busy, and the 24 results must be exact
 * single-bit flips in each RAM (results unchanged, a correction event naming the word)
-  and double-bit flips in each RAM (a fault event naming the word)
+  and double-bit flips in each RAM (a fault event naming the word), among them six
+  coefficient words read back to back while the event port is held, of which every
+  fault must be either logged or counted on ``events.lost`` (5 and 1 in every seed)
 * scrub reads that correct and write back in both RAMs, a host write between a scrub
   read and its write-back, the scrubber forced onto the tree's address one cycle ahead
   (write-back dropped), in the tree's write cycle (read delayed) and two cycles ahead

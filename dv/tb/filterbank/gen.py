@@ -347,6 +347,7 @@ def build(out, seed):
     # the fault queue holds, then repair by the host
     coef_addr = (int(rng.integers(0, NUM_CHANNELS)) * STORED_TAPS
                  + int(rng.integers(0, STORED_TAPS - 6)))
+    sched.emit("O")
     for addr in range(coef_addr, coef_addr + 6):
         bits = [int(b) for b in rng.choice(COEF_BITS, 2, replace=False)]
         sched.flip(RAM_COEF, addr, bits)
@@ -355,6 +356,8 @@ def build(out, seed):
     sched.run_pass(0, check=False)
     sched.feed(12)
     sched.expect_event(EV_FAULT, RAM_COEF, coef_addr)
+    # every one of the six faults is logged or counted as lost
+    sched.emit("U", 6)
     sched.emit("N", 0)
     sched.emit("A", coef_addr, 0, 1, "0")
     sched.emit("D", RAM_COEF, coef_addr + 1)

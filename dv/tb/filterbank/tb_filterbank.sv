@@ -128,8 +128,18 @@ module tb_filterbank;
     end
   end
 
-  // Event sink, taking events at a random pace
+  // Event sink, taking events at a random pace, and the count of events the
+  // unit had to drop
   int unsigned event_hold;
+  int unsigned faults_taken;
+  int unsigned events_lost;
+
+  always @(posedge clk) begin
+    if (blk_rst_n && !$isunknown(events.lost)) begin
+      events_lost += int'(events.lost);
+    end
+  end
+
   logic [7:0] event_code[$];
   logic [EventArgW-1:0] event_arg[$];
 
@@ -145,6 +155,9 @@ module tb_filterbank;
     if (events.valid && ready) begin
       event_code.push_back(events.evt.code);
       event_arg.push_back(events.evt.arg);
+      if (events.evt.code == EvFaultRamDed) begin
+        faults_taken++;
+      end
     end
   end
 
@@ -799,6 +812,8 @@ module tb_filterbank;
     race_deferrals = 0;
     late_passes = 0;
     event_hold = 0;
+    faults_taken = 0;
+    events_lost = 0;
     rst_n = 1'b0;
     blk_rst_n = 1'b0;
     running = 1'b0;
@@ -908,6 +923,20 @@ module tb_filterbank;
         end
         "R": begin
           reset_and_probe(1'b0, 0);
+        end
+        "O": begin
+          faults_taken = 0;
+          events_lost  = 0;
+        end
+        "U": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          check(faults_taken + events_lost == arg0, $sformatf(
+                "%0d faults logged and %0d events counted as lost, expected %0d in all",
+                faults_taken,
+                events_lost,
+                arg0
+                ));
+          $display("fault burst: %0d logged, %0d counted as lost", faults_taken, events_lost);
         end
         "T": begin
           void'($fscanf(schedule_fd, "%d %d", arg0, arg1));
