@@ -600,7 +600,8 @@ the regular list as it then stood, simulated 48 million cycles and took 315 s on
 ``midpass_no_overrun`` and ``cmd_retry_ack`` were measured after the timing rework, and
 the rows of ``latency_onset``, ``multirate_latency`` and ``faults`` after the CIC dump was
 moved past the registered integrators. Each came from its entries of the regular list,
-run on their own with the list's seeds and arguments, not from a full run of the list.
+run with the list's seeds and arguments by the list runner on a list of those entries
+only, not from a full run of the list.
 
 The latency entries simulate the following. The times were taken on a machine shared with
 many other jobs and are several times those of an idle core. The harness ran about
