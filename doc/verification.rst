@@ -603,7 +603,8 @@ the regular list as it then stood, simulated 48 million cycles and took 315 s on
 ``midpass_no_overrun`` and ``cmd_retry_ack`` were measured after the timing rework, and
 the rows of ``latency_onset``, ``multirate_latency`` and ``faults`` after the CIC dump was
 moved past the registered integrators. Each came from its entries of the regular list,
-run on their own with the list's seeds and arguments, not from a full run of the list.
+run with the list's seeds and arguments by the list runner on a list of those entries
+only, not from a full run of the list.
 
 The latency entries simulate the following. The times were taken on a machine shared with
 many other jobs and are several times those of an idle core. The harness ran about
@@ -620,6 +621,11 @@ Entry                                  Cycles      Onsets            Time, loade
 ``latency_onset 1 +map=cis6``          2,160,899   7                 174 s
 ``multirate_latency 1 +stream=24``     2,160,899   7                 188 s
 =====================================  ==========  ================  ===============
+
+The two largest entries were run again side by side with the harness built as
+``make coverage`` builds it (line and user coverage). The coverage build took 325 s for
+``+stream=6`` and 283 s for ``+map=divider8``, against 197 s and 165 s for the plain
+build at the same time, so counting costs about 1.7 times the plain run.
 
 =======================================  ==========================  ==============================
 Quantity                                 Target                      Measured
