@@ -10,11 +10,11 @@ assumptions taken from :doc:`interface` and the unit descriptions, and states ev
 property as an immediate assertion in a clocked block. Yosys reads the sources with its
 built-in SystemVerilog front end, which takes assertions only in that form.
 
-Every property except two (marked in the tables) also exists as a concurrent SVA
-assertion in a bound checker under ``rtl/chk``, so that the unit testbenches check it in
-simulation at full size. Where the
-unit's own checker already held the property, the tables below name that assertion.
-The new ones are in the ``blw_<unit>_formal_chk`` checkers.
+Most properties also exist as a concurrent SVA assertion in a bound checker under
+``rtl/chk``, so that the testbenches check them in simulation at full size. The tables
+name that assertion, or say "none" where a property is proved only. Where the unit's own
+checker already held the property, the tables name that assertion. The new ones are in
+the ``blw_<unit>_formal_chk`` checkers.
 
 Running the proofs
 ------------------
@@ -28,23 +28,29 @@ given with it is only the induction length. Each proof has a cover task next to 
 must reach a few interesting states, so that an assumption that rules out all useful
 behaviour shows up as a failure.
 
-The run times below were measured by ``make -C dv/formal run -j4`` on the project's
-build machine, where all tasks together took 25 s of wall time. They vary by a factor of
-about two with the machine's load.
+The run times below were measured by ``make formal -j4`` on the project's build
+machine while it ran other jobs (a load of about 50 on 8 cores). On an idle machine the
+first ten tasks together took 25 s of wall time, so the figures scale strongly with the
+load. Every proof is unbounded. None of them is a bounded model check.
 
 ==========================  ============================  ==========
 Task                        Engine                        Run time
 ==========================  ============================  ==========
-fifo prove                  abc pdr                       3 s
-fifo cover                  smtbmc yices, depth 16        2 s
-event_log prove             smtbmc yices, k-induction 10  8 s
-event_log cover             smtbmc yices, depth 24        2 s
-map_swap order_alternate    abc pdr                       1 s
-map_swap order_free         abc pdr                       1 s
-map_swap banks              smtbmc yices, k-induction 3   22 s
-map_swap cover              smtbmc yices, depth 20        12 s
-scheduler prove             abc pdr                       8 s
-scheduler cover             smtbmc yices, depth 24        6 s
+fifo prove                  abc pdr                       15 s
+fifo cover                  smtbmc yices, depth 16        5 s
+event_log prove             smtbmc yices, k-induction 10  51 s
+event_log cover             smtbmc yices, depth 24        8 s
+map_swap order_alternate    abc pdr                       8 s
+map_swap order_free         abc pdr                       5 s
+map_swap banks              smtbmc yices, k-induction 3   181 s
+map_swap cover              smtbmc yices, depth 20        45 s
+scheduler prove             abc pdr                       31 s
+scheduler cover             smtbmc yices, depth 24        47 s
+mac_reads prove             smtbmc yices, k-induction 4   6 s
+mac_reads cover             smtbmc yices, depth 80        110 s
+handover prove_first        abc pdr                       123 s
+handover prove_later        abc pdr                       152 s
+handover cover              smtbmc yices, depth 30        34 s
 ==========================  ============================  ==========
 
 FIFO
@@ -174,15 +180,17 @@ views follow :doc:`interface` and :doc:`units/link`:
 * in the cycle after a playout tick the playout view equals the compute view.
 
 The map swap proof shows that control keeps these rules. The ticks are free too, except
-that a compute tick never falls on a slot tick, the playout tick is the second slot tick
+that a compute tick never falls on a slot tick, the playout tick is the first slot tick
 after a compute tick, and compute ticks are at least six slots apart (the smallest F).
+The filterbank's ``pass_busy`` is a free input.
 Slot ticks may follow each other in consecutive cycles, because the scheduler never
 reads the slot phase.
 
 The harness keeps its own model of the lists. A list starts at a compute tick and is
 poisoned by a ``fault_pulse`` from that tick up to the cycle before its playout tick. Its
-bank is the compute view's bank in the cycle after the tick. From its playout tick to
-the next one it is the list that may play.
+bank is the compute view's bank in the cycle after the tick. It is late when its compute
+tick finds ``pass_busy`` high. From its playout tick to the next one it is the list that
+may play.
 
 =================================================  =========  =======================  ================================
 Property                                           Kind       Formal assertion         SVA assertion
@@ -197,6 +205,10 @@ A pulse issues only under the bank its list was    unbounded  ``bank_view_a``   
 computed with, as seen by the scheduler's checks
 The playout view the framer checks next cycle      unbounded  ``bank_owned_a``         none (formal only)
 shows the list's own bank
+A late list never plays                            unbounded  ``late_silent_a``        none (formal only)
+An overrun is logged only after a pass has         unbounded  ``overrun_watched_a``    none (formal only)
+started with a map since the last reset and the
+last rise of mute
 =================================================  =========  =======================  ================================
 
 ``bank_owned_a`` is the stronger form of ownership and depends on the view rules above.
@@ -207,6 +219,87 @@ Note that a ``fault_pulse`` in the very cycle of a playout tick does not poison 
 that starts playing in that cycle. Its first pulse goes out in the same cycle as the
 fault, and the mute that control raises within one slot stops the rest of the frame.
 
+MAC history reads
+-----------------
+
+The MAC pairs tap j with tap 127 - j and reads both history samples in one cycle, one on
+each port of the history RAM. If both ports ever addressed one word, or a read left the
+channel's own stream buffer, the result would still look plausible in most tests, so we
+prove both rules. The harness drives ``blw_fb_mac`` with a free start, a free newest
+pointer, free stream selects, a free hold and free read data. Control refuses the stream
+code 3, so the harness assumes the three real streams only. Each channel may use any
+of them, so every stride (1, 2 and 4) is checked on every channel.
+
+The harness keeps its own count of the reads of a pass (64 per channel, channels in
+order) and its own copy of the stream selects latched at the start. Four helper
+assertions tie the count and the copy to the MAC's sequencer, which keeps the induction
+in reachable states. The MAC has no size parameters, and its control state is small, so
+the proof runs at full size.
+
+=================================================  =========  =======================  ================================
+Property                                           Kind       Formal assertion         SVA assertion
+=================================================  =========  =======================  ================================
+History reads happen only during a pass            unbounded  ``read_in_pass_a``       ``mac_read_in_pass_a``
+The two reads of a cycle never address the same    unbounded  ``pair_distinct_a``      ``mac_pair_distinct_a``
+word
+Both reads stay inside the buffer of the           unbounded  ``near_in_buffer_a``,    ``mac_pair_in_buffer_a``
+channel's stream (24 kHz words 0 to 255, 12 kHz               ``far_in_buffer_a``
+256 to 511, 6 kHz 512 to 1023)
+=================================================  =========  =======================  ================================
+
+The cover task reaches reads of a 6 kHz and of a 12 kHz channel and a hold in mid-pass.
+
+List handover and overrun
+-------------------------
+
+This harness checks the scheduler against the lists the selector sent, not against its
+own flags. It drives ``blw_scheduler`` with the same free inputs and view rules as the
+scheduler proof, and adds what the selector and the filterbank guarantee: a pass starts
+only in the cycle after a compute tick, no entry follows the end of a list, the list of a
+pass ends before the next compute tick unless that pass is still running then, and
+control takes a pending event before the next slot tick. Compute ticks are at least six
+slots apart and each playout tick is the first slot tick after its compute tick.
+
+A parameter picks the slot position that the model follows. For each of the two lists
+the harness records the entry that the selector sent for that position after the list's
+compute tick. The task ``prove_first`` follows position 0, which the scheduler reads at
+the boundary through a path of its own, and ``prove_later`` follows position 1. The
+scheduler reads positions 1 to 23 through one index into the playing list, so position 1
+stands for the others. A free position made the proof take about 9 minutes on an idle
+machine, and position 23 alone took 465 s under load, so we keep these two. The SVA
+checker follows every position. It counts the slot ticks since the last playout tick, so it knows which
+list a frame belongs to and where in the frame a slot stands. It also decides on its own
+whether a list is armed for the overrun rule: a pass started with it (``pass_busy`` was
+low at the compute tick and high in the next cycle), the compute view held a map then,
+and mute has not risen from the compute tick to the boundary. An armed list overruns
+when it is not whole at its boundary, that is when the end of the list has not arrived
+or its count differs from the entries received.
+
+=================================================  =========  ===========================  ===================================
+Property                                           Kind       Formal assertion             SVA assertion
+=================================================  =========  ===========================  ===================================
+No pulse before the first handover                 unbounded  ``no_list_silent_a``         ``handover_framed_a``
+A pulse at a position is the entry the selector    unbounded  ``own_entry_a``              ``handover_own_entry_a``
+sent for that position of the list computed at
+the frame's own compute tick, so no list plays
+twice and no two lists mix
+An armed overrun plays no pulse in its frame       unbounded  ``overrun_silent_a``         ``handover_overrun_silent_a``
+An armed overrun never releases mute               unbounded  ``overrun_no_release_a``     ``handover_overrun_no_release_a``
+An armed overrun is logged in the next cycle, as   unbounded  ``overrun_logged_a``         ``handover_overrun_logged_a``
+an overrun or, for a list a fault already
+poisoned, as a poisoned list
+=================================================  =========  ===========================  ===================================
+
+In simulation the checker records every position of both lists, not one. It also turns
+the harness's assumptions into assertions (``handover_boundary_a``,
+``handover_pass_start_a``, ``handover_list_ends_a``, ``handover_event_taken_a``), so
+that every top-level test checks that the surroundings keep them. The cover task reaches
+a pulse from position 2, a logged overrun, and a second frame that hands over
+the other list.
+
+Note that this proof says "armed implies poisoned", and the scheduler proof's
+``overrun_watched_a`` says the converse, that nothing else is logged as an overrun.
+
 Simulation of the SVA assertions
 --------------------------------
 
@@ -214,14 +307,17 @@ The new checkers are bound in the unit testbenches: ``blw_fifo_formal_chk`` in
 ``lib_fifo``, ``blw_event_log_formal_chk``, ``blw_map_swap_formal_chk`` and
 ``blw_map_banks_formal_chk`` in ``control``, and ``blw_scheduler_formal_chk`` in
 ``scheduler``. Every one of these testbenches passes with them on all its seeds under the
-simulator and under Verilator.
+simulator and under Verilator. ``blw_fb_mac_formal_chk`` and ``blw_handover_formal_chk``
+are bound through ``rtl/blw_chk.f`` and run in every top-level test, but in no unit
+testbench.
 
 Deliberate test bugs
 --------------------
 
 To see that the proofs can fail, we applied one-line bugs by hand to copies of the RTL
-and ran the matching task once on each. These are deliberate test bugs, not part of the
-design, and no script in the project repeats them.
+and ran the matching task once on each, and both handover tasks on each of the new
+scheduler bugs. These are deliberate test bugs, not part of the design, and no script in
+the project repeats them.
 
 ==============  ==================================================  ===========================
 Unit            Deliberate bug                                      Result
@@ -239,6 +335,21 @@ blw_scheduler   repeat check removed                                ``electrode_
 blw_map_swap    compute side switches while the playout side waits  ``roles_a`` fails
 blw_map_swap    playout side switches on a pending swap             ``playout_at_tick_a`` fails
 blw_map_banks   bank 1 written when the playout side uses it        ``compute_word_a`` unproven
+blw_fb_mac      far tap equal to the near tap                       ``pair_distinct_a`` fails
+blw_fb_mac      6 kHz addresses placed in the 12 kHz buffer         ``near_in_buffer_a``,
+                                                                    ``far_in_buffer_a`` fail
+blw_fb_mac      stream read from the live select, not the latched   ``near_in_buffer_a``,
+                one                                                 ``far_in_buffer_a`` fail
+blw_scheduler   boundary slot read from the list that played        ``prove_first``:
+                before                                              ``own_entry_a`` fails;
+                                                                    ``prove_later`` passes
+blw_scheduler   a list that is not whole plays                      ``overrun_silent_a``,
+                                                                    ``overrun_no_release_a``
+                                                                    fail
+blw_scheduler   entries written into the playing list               ``own_entry_a`` fails
+blw_scheduler   mute release decided before the overrun check       ``overrun_logged_a``,
+                                                                    ``overrun_no_release_a``
+                                                                    fail
 ==============  ==================================================  ===========================
 
 "Unproven" means the induction step failed while the base case, which is only as deep
@@ -257,4 +368,9 @@ Limits
 * The map banks are proven against control's write rule as an assumption (no staging
   write and no passing check while a swap is pending). The APB decode that enforces the
   rule is checked only by simulation.
+* The handover proof takes the selector's and the filterbank's behaviour as
+  assumptions (see its section). The top-level tests check them as assertions, but no
+  proof covers them.
+* The deliberate test bugs of the MAC and the handover were run against the proofs only,
+  not against the SVA checkers in simulation.
 * The rest of control, the framer and the selector have no formal proof.
