@@ -11,12 +11,26 @@ Draw and table
 
 ``scripts/mutants.py draw`` lists every logic line of the files named in
 ``dv/mutants/units.csv``, shuffles the control and the datapath lines separately with
-``shuf`` from a fixed seed, and takes half of the count from each. The first operator
-of a fixed list that changes a line gives its fault (for example ``==`` to ``!=``,
-``<`` to ``<=``, ``1'b0`` to ``1'b1``, or a dropped ``!``). The rows go into
-``dv/mutants/mutants.csv`` with the old text, the new text and the test, and the
-table is committed before any run. A row leaves the table only if it does not build
-or its line is gone, and a later draw only adds rows.
+``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 30
+rows. The first operator of a fixed list that changes a line gives its fault (for
+example ``==`` to ``!=``, ``<`` to ``<=``, ``1'b0`` to ``1'b1``, or a dropped ``!``).
+A line whose text stands more than once in its file is skipped, because it could not
+be found again after an edit. The rows go into ``dv/mutants/mutants.csv`` with the
+old text, the new text and the test, and the table is committed before any run. A
+draw never changes or drops a row that is already there.
+
+The RTL changes under the table, so ``scripts/mutants.py prune`` runs before a draw.
+A row whose text has moved gets its new line number. A row whose line is gone moves
+to ``dv/mutants/removed.csv`` with the reason, and the next draw brings the table
+back to 30. ``make mutants`` refuses a table of any other size.
+
+=====  =============  ===========================================================
+Id     File           Why it left the table
+=====  =============  ===========================================================
+1      blw_bt_rx.sv   The chip phase now restarts on an edge of the
+                      majority-voted line instead of the raw sample, so the
+                      line is gone. Row 31 was drawn in its place.
+=====  =============  ===========================================================
 
 Run
 ---
@@ -57,7 +71,6 @@ The table below gives the state of every row in ``make mutants``.
 ====  =============  ==============================================================
 Id    Test           Outcome
 ====  =============  ==============================================================
-1     link_super     killed
 2     link_super     killed
 3     map_checker    waived (see below)
 4     scheduler      killed
@@ -87,6 +100,7 @@ Id    Test           Outcome
 28    beamformer     killed
 29    filterbank     killed
 30    envelope_nr    proved equivalent by ``equiv/30.eqy``
+31    scheduler      killed
 ====  =============  ==============================================================
 
 Rows 5, 22 and 30 turn a loop bound ``<`` into ``<=``. The extra step only reads
@@ -103,7 +117,7 @@ Row 25 lets a channel start its first tap without a reserved output slot. Result
 stay correct, because the channel then waits for a credit at its second tap, but
 every channel loses a few cycles. The filterbank testbench now checks that an
 always-ready pass with no sample written during it delivers results exactly one
-channel length (128 cycles) apart. The testbench also runs two passes with the
+channel length (64 cycles) apart. The testbench also runs two passes with the
 output ready held low for 512 cycles from the tick, which use up the MAC's credits.
 
 Row 3 is waived. It sets the reset value of ``elec_enable_q`` in the map checker to
