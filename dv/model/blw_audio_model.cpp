@@ -354,6 +354,7 @@ void AudioModel::deliver(long slot, int phase) {
 
   // the beamformer latches its mode with the exclusions of the previous evaluation
   const uint8_t excluded_before = excluded_;
+  sample.beam_excluded = excluded_before;
   health(sample.front, sample.rear);
   sample.excluded = excluded_;
 

@@ -37,6 +37,7 @@ struct AudioSample {
   int32_t out = 0;        // AGC output, the filterbank input
   int bf_mode = 0;        // 0 omni, 1 fixed, 2 adaptive, as the beamformer ran it
   uint8_t excluded = 0;   // mic_excluded after this evaluation, bit 0 front, bit 1 rear
+  uint8_t beam_excluded = 0;  // mic_excluded that the beamformer ran this sample with
   // the decimator outputs in double precision (no rounding or saturation), same bits and scale
   double front_exact = 0.0;
   double rear_exact = 0.0;
