@@ -11,20 +11,13 @@
 #include "blw_crc.h"
 #include "fault_inject.h"
 #include "probe.h"
+#include "tests_common.h"
 
 namespace blw {
 
 namespace {
 
 constexpr uint64_t kMs = 61440;
-
-MapSpec cis_spec(int channels, int frame_slots) {
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = channels;
-  spec.frame_slots = frame_slots;
-  return spec;
-}
 
 MapSpec nofm_spec(int n, int m, int frame_slots) {
   MapSpec spec;
@@ -58,20 +51,6 @@ bool has_event(const std::vector<uint32_t>& events, int code) {
   return false;
 }
 
-long stim_after(const Harness& h, uint64_t from) {
-  long count = 0;
-  for (auto& frame : h.frames) count += frame.start_cycle >= from && frame.kind() == kFrameStim;
-  return count;
-}
-
-uint64_t first_stim_after(const Harness& h, uint64_t from) {
-  for (auto& frame : h.frames)
-    if (frame.start_cycle >= from && frame.kind() == kFrameStim) return frame.start_cycle;
-  return 0;
-}
-
-double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to);
-
 // The list playing at a boundary was computed at phase 512 two slots before it
 uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
   uint64_t boundary = 0;
@@ -79,12 +58,6 @@ uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
     if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
   const uint64_t slot_start = boundary - kFrameStartPhase;
   return slot_start - 2 * kSlotCycles + 512;
-}
-
-uint64_t mute_rise_after(const Harness& h, uint64_t from) {
-  for (auto& edge : h.mute_edges)
-    if (edge.first >= from && edge.second) return edge.first;
-  return 0;
 }
 
 void write_recording(Harness& h, const std::string& name, const FilterBank& bank, const MapDesc& map,
@@ -907,8 +880,6 @@ namespace {
 
 constexpr int kEvMapAccepted = 0x01;
 constexpr int kEvMapRejected = 0x02;
-constexpr int kEvSwapCompute = 0x03;
-constexpr int kEvSwapPlayout = 0x04;
 constexpr int kEvPulseDropped = 0x20;
 constexpr int kEvListOverrun = 0x21;
 constexpr int kEvCmdDone = 0x32;
@@ -1711,45 +1682,6 @@ int test_random(Harness& h) {
 
 namespace {
 
-struct LogEntry {
-  uint32_t time = 0;
-  int code = 0;
-  uint32_t arg = 0;
-};
-
-std::vector<LogEntry> drain_log(Harness& h) {
-  std::vector<LogEntry> entries;
-  const int count = static_cast<int>(h.read(kRegEventCount) & 0x3F);
-  for (int i = 0; i < count; ++i) {
-    LogEntry entry;
-    entry.time = h.read(kRegEventTime);
-    const uint32_t data = h.read(kRegEventData);
-    entry.code = static_cast<int>(data >> 24);
-    entry.arg = data & 0xFFFFFF;
-    entries.push_back(entry);
-  }
-  return entries;
-}
-
-long stim_to(const Harness& h, int electrode, uint64_t from, uint64_t to = UINT64_MAX) {
-  long count = 0;
-  for (auto& frame : h.frames)
-    count += frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim &&
-             frame.electrode() == electrode;
-  return count;
-}
-
-double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to) {
-  double sum = 0.0;
-  long count = 0;
-  for (auto& frame : h.frames)
-    if (frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim && frame.electrode() == electrode) {
-      sum += frame.level();
-      ++count;
-    }
-  return count ? sum / count : -1.0;
-}
-
 void score_tone(Harness& h, const FilterBank& bank, double amplitude, double hz, long settle, long slots, long minimum,
                 const std::string& what) {
   h.run_slots(settle);
@@ -1778,8 +1710,6 @@ void expect_driven(Harness& h, const MapDesc& map, int chan, long slots, const s
 constexpr uint32_t kCtrlImpAutoDisable = 1u << 3;
 constexpr uint32_t kCtrlWdogEnable = 1u << 4;
 constexpr uint32_t kKickKey = 0x4B49434B;
-constexpr int kEvMicFlags = 0x10;
-constexpr int kEvMicsBothOut = 0x11;
 constexpr int kEvI2sSlip = 0x12;
 constexpr int kEvImpDisable = 0x35;
 constexpr int kEvWatchdogFirst = 0x50;

@@ -17,6 +17,7 @@
 
 #include "blw_audio_model.h"
 #include "probe.h"
+#include "tests_common.h"
 
 namespace blw {
 
@@ -332,10 +333,7 @@ int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
     return 1;
   }
 
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = 24;
-  spec.frame_slots = 24;
+  MapSpec spec = cis_spec(24, 24);
   spec.t_level = 20;
   spec.c_level = 200;
   spec.win_base_dbfs = -76.0;
@@ -411,10 +409,7 @@ int test_audio_modes(Harness& h) {
     h.expect(false, "audio_modes: " + (tables.problem.empty() ? std::string("no audio half model") : tables.problem));
     return 1;
   }
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = 8;
-  spec.frame_slots = 8;
+  MapSpec spec = cis_spec(8, 8);
   const MapDesc base = make_map(spec);
 
   std::vector<AudioEvent> model_events;

@@ -13,6 +13,7 @@
 #include "blw_chain.h"
 #include "fault_inject.h"
 #include "tests.h"
+#include "tests_common.h"
 
 #if __has_include("probe.h")
 #include "probe.h"
@@ -44,17 +45,11 @@ constexpr int kHistoryWords = 1024;
 // The rear capsule is sampled half a PDM period after the front one
 constexpr double kRearSampleOffset = 10.0 / kClockHz;
 
-constexpr int kEvSwapCompute = 0x03;
-constexpr int kEvSwapPlayout = 0x04;
-constexpr int kEvMicFlags = 0x10;
-constexpr int kEvMicsBothOut = 0x11;
 constexpr int kEvBfReset = 0x13;
 constexpr int kEvListPoisoned = 0x22;
 constexpr int kEvBtCrcError = 0x34;
 constexpr int kEvRamCorrected = 0x40;
 constexpr int kEvScrubCorrected = 0x41;
-constexpr int kEvFaultRamDedCode = 0x80;
-constexpr int kEvFaultLoudnessCode = 0x82;
 
 constexpr uint32_t kStatusActiveBank = 1u << 7;
 constexpr uint32_t kStatusPlayoutBank = 1u << 8;
@@ -70,24 +65,6 @@ constexpr int kFlagRearOut = 1 << 7;
 // ---------------------------------------------------------------------------------------------
 // Small helpers
 
-struct LogEntry {
-  uint32_t time = 0;
-  int code = 0;
-  uint32_t arg = 0;
-};
-
-void collect_log(Harness& h, std::vector<LogEntry>& log) {
-  const int count = static_cast<int>(h.read(kRegEventCount) & 0x3F);
-  for (int i = 0; i < count; ++i) {
-    LogEntry entry;
-    entry.time = h.read(kRegEventTime);
-    const uint32_t data = h.read(kRegEventData);
-    entry.code = static_cast<int>(data >> 24);
-    entry.arg = data & 0xFFFFFF;
-    log.push_back(entry);
-  }
-}
-
 std::vector<LogEntry> entries_of(const std::vector<LogEntry>& log, int code) {
   std::vector<LogEntry> found;
   for (auto& entry : log)
@@ -97,37 +74,6 @@ std::vector<LogEntry> entries_of(const std::vector<LogEntry>& log, int code) {
 
 void print_log(const char* test, const std::vector<LogEntry>& log) {
   for (auto& entry : log) std::printf("%s: event 0x%02X arg 0x%06X at slot %u\n", test, entry.code, entry.arg, entry.time);
-}
-
-uint64_t mute_rise_after(const Harness& h, uint64_t from) {
-  for (auto& edge : h.mute_edges)
-    if (edge.first >= from && edge.second) return edge.first;
-  return 0;
-}
-
-long stim_between(const Harness& h, uint64_t from, uint64_t to, int electrode = -1) {
-  long count = 0;
-  for (auto& frame : h.frames)
-    count += frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim &&
-             (electrode < 0 || frame.electrode() == electrode);
-  return count;
-}
-
-const FwdFrame* first_stim_after(const Harness& h, uint64_t from) {
-  for (auto& frame : h.frames)
-    if (frame.start_cycle >= from && frame.kind() == kFrameStim) return &frame;
-  return nullptr;
-}
-
-double mean_level_of(const Harness& h, int electrode, uint64_t from, uint64_t to) {
-  double sum = 0.0;
-  long count = 0;
-  for (auto& frame : h.frames)
-    if (frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim && frame.electrode() == electrode) {
-      sum += frame.level();
-      ++count;
-    }
-  return count ? sum / count : -1.0;
 }
 
 // Runs until the next frame with first_slot and returns its start cycle (0 on time-out)
@@ -155,14 +101,6 @@ uint64_t list_tick_before_frame(const Harness& h, uint64_t stim_cycle) {
   for (auto& frame : h.frames)
     if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
   return boundary ? list_tick_of(boundary) : 0;
-}
-
-MapSpec cis_map_spec(int channels, int frame_slots) {
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = channels;
-  spec.frame_slots = frame_slots;
-  return spec;
 }
 
 bool start_stimulation(Harness& h, const FilterBank& bank, const MapDesc& map) {
@@ -757,7 +695,7 @@ constexpr int kTargetChan = 10;
 constexpr int kInterfererChan = 3;
 
 MapDesc beam_map(int mode) {
-  MapSpec spec = cis_map_spec(12, 12);
+  MapSpec spec = cis_spec(12, 12);
   spec.win_base_dbfs = -70.0;
   spec.win_width_db = 70.0;
   spec.env_alpha = 49152;
@@ -817,8 +755,8 @@ ModeScore score_stretch(Harness& h, const MapDesc& map, EnvelopePrediction predi
   score.outside = h.scoreboard.level_outside - outside;
   const int target_electrode = map.chan[kTargetChan].electrode;
   const int interferer_electrode = map.chan[kInterfererChan].electrode;
-  const double target_level = mean_level_of(h, target_electrode, score.from, score.to);
-  const double interferer_level = mean_level_of(h, interferer_electrode, score.from, score.to);
+  const double target_level = mean_level(h, target_electrode, score.from, score.to);
+  const double interferer_level = mean_level(h, interferer_electrode, score.from, score.to);
   score.target_db = level_to_db(map, target_electrode, target_level);
   score.interferer_db = level_to_db(map, interferer_electrode, interferer_level);
   score.interferer_at_floor = interferer_level <= map.elec[interferer_electrode].t_level + 0.5;
@@ -910,8 +848,8 @@ ModeScore score_adaptive(Harness& h, const FilterBank& bank, const Scene& scene,
     score.outside = frames.outside;
     const int target_electrode = map.chan[kTargetChan].electrode;
     const int interferer_electrode = map.chan[kInterfererChan].electrode;
-    const double target_level = mean_level_of(h, target_electrode, score.from, score.to);
-    const double interferer_level = mean_level_of(h, interferer_electrode, score.from, score.to);
+    const double target_level = mean_level(h, target_electrode, score.from, score.to);
+    const double interferer_level = mean_level(h, interferer_electrode, score.from, score.to);
     score.target_db = level_to_db(map, target_electrode, target_level);
     score.interferer_db = level_to_db(map, interferer_electrode, interferer_level);
     score.interferer_at_floor = interferer_level <= map.elec[interferer_electrode].t_level + 0.5;
@@ -975,7 +913,7 @@ int test_bf_modes(Harness& h) {
         for (int chan : {kTargetChan, kInterfererChan}) {
           const int electrode = maps[mode].chan[chan].electrode;
           const double predicted = stream_mean_level(bank, nlms.outputs, from, chan, maps[mode]);
-          const double measured = mean_level_of(h, electrode, scores[mode].from, scores[mode].to);
+          const double measured = mean_level(h, electrode, scores[mode].from, scores[mode].to);
           std::printf("bf_modes adaptive: electrode %d mean level %.1f, chain model %.1f\n", electrode, measured, predicted);
           h.expect(std::fabs(measured - predicted) <= 2.0, name + ": mean level within two steps of the chain model");
         }
@@ -1343,7 +1281,7 @@ int test_loudness_mismatch(Harness& h) {
 #if BLW_HAVE_PROBE
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   h.pdm.source.set_tone(0.1, bank.center_hz[4]);
-  const MapDesc map = make_map(cis_map_spec(8, 8));
+  const MapDesc map = make_map(cis_spec(8, 8));
   if (!start_stimulation(h, bank, map)) return 1;
   h.run_slots(60);
   std::vector<LogEntry> log;
@@ -1376,7 +1314,7 @@ int test_loudness_mismatch(Harness& h) {
   h.expect(faults & (1u << kFaultLoudness), "FAULT_STATUS shows the loudness fault");
   const uint32_t fault_time = h.read(kRegFaultTime + 4 * kFaultLoudness);
   collect_log(h, log);
-  const auto records = entries_of(log, kEvFaultLoudnessCode);
+  const auto records = entries_of(log, kEvFaultLoudness);
   h.expect(records.size() == 1, "one FaultLoudness record");
   if (!records.empty()) {
     std::printf("loudness_mismatch: FaultLoudness arg %u at slot %u, FAULT_TIME %u\n", records[0].arg, records[0].time, fault_time);
@@ -1384,11 +1322,11 @@ int test_loudness_mismatch(Harness& h) {
     h.expect(records[0].time >= fault_time && records[0].time <= fault_time + 1, "the record carries the fault's timestamp");
   }
   h.run_slots(3L * map.frame_slots);
-  h.expect(stim_between(h, muted, h.cycle) == 0, "no STIM frame while the loudness fault is set");
+  h.expect(stim_to(h, -1, muted, h.cycle) == 0, "no STIM frame while the loudness fault is set");
   const uint64_t cleared = h.cycle;
   h.write(kRegFaultClear, 1u << kFaultLoudness);
   h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
-  const FwdFrame* resumed = first_stim_after(h, cleared);
+  const FwdFrame* resumed = first_stim_frame(h, cleared);
   h.expect(resumed && list_tick_before_frame(h, resumed->start_cycle) > cleared, "the first list after the clear was computed after it");
   h.run_slots(2L * map.frame_slots);
   h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault once the hook is released");
@@ -1404,7 +1342,7 @@ int test_ded_swap(Harness& h) {
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   h.pdm.source.set_tone(0.1, 1000.0);
   // long frames, so a pending swap waits long enough for a scrub sweep
-  const MapDesc first = make_map(cis_map_spec(8, 24));
+  const MapDesc first = make_map(cis_spec(8, 24));
   MapDesc second = first;
   second.phase_gap = first.phase_gap + 2;
   if (!start_stimulation(h, bank, first)) return 1;
@@ -1494,7 +1432,7 @@ int test_ded_swap(Harness& h) {
     h.run_slots(3);
     collect_log(h, log);
     bool named = false;
-    for (auto& entry : entries_of(log, kEvFaultRamDedCode)) {
+    for (auto& entry : entries_of(log, kEvFaultRamDed)) {
       const int ram = static_cast<int>((entry.arg >> 22) & 3);
       const int address = static_cast<int>(entry.arg & 0xFFF);
       for (int word : words) named |= ram == (item.coefficient ? 0 : 1) && address == word;
@@ -1515,10 +1453,10 @@ int test_ded_swap(Harness& h) {
     // nothing plays until the host clears the fault, and the first list after it comes from a later pass
     h.run_slots(4);
     const uint64_t cleared = h.cycle;
-    h.expect(stim_between(h, muted, cleared) == 0, name + ": no STIM frame between the mute and the clear");
+    h.expect(stim_to(h, -1, muted, cleared) == 0, name + ": no STIM frame between the mute and the clear");
     h.write(kRegFaultClear, 1u << kFaultRamDed);
     h.expect(h.wait_for_stim(20 * kMs), name + ": stimulation resumes after the clear");
-    const FwdFrame* resumed = first_stim_after(h, cleared);
+    const FwdFrame* resumed = first_stim_frame(h, cleared);
     if (resumed) {
       h.expect(resumed->phase_gap() == target.phase_gap, name + ": the new map plays after the clear");
       h.expect(list_tick_before_frame(h, resumed->start_cycle) > cleared, name + ": the first list after the clear was computed after it");
@@ -1593,7 +1531,7 @@ int test_scrubber(Harness& h) {
   // a double error that only the scrubber can find: long frames, injected right after a pass
   std::vector<LogEntry> log;
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
-  const MapDesc map = make_map(cis_map_spec(8, 48));
+  const MapDesc map = make_map(cis_spec(8, 48));
   h.load_coefficients(bank.words(), {});
   if (!h.commit(map)) return 1;
   h.start_run();
@@ -1622,7 +1560,7 @@ int test_scrubber(Harness& h) {
   h.expect(h.read(kRegFaultStatus) & (1u << kFaultRamDed), "FAULT_STATUS shows the double-bit error");
   collect_log(h, log);
   bool named = false;
-  for (auto& entry : entries_of(log, kEvFaultRamDedCode)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 1400;
+  for (auto& entry : entries_of(log, kEvFaultRamDed)) named |= ((entry.arg >> 22) & 3) == 0 && (entry.arg & 0xFFF) == 1400;
   h.expect(named, "FaultRamDed names coefficient word 1400");
   h.write(kRegFaultClear, 1u << kFaultRamDed);
   h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
@@ -1678,7 +1616,7 @@ int test_scrubber(Harness& h) {
 int test_event_burst(Harness& h) {
   std::string reason;
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
-  const MapDesc map = make_map(cis_map_spec(8, 8));
+  const MapDesc map = make_map(cis_spec(8, 8));
   if (!start_stimulation(h, bank, map)) return 1;
   h.run_slots(20);
   std::vector<LogEntry> log;
@@ -1730,7 +1668,7 @@ int test_event_burst(Harness& h) {
       const bool ours = (((entry.arg >> 22) & 3) == 0 && address >= item.first_word && address < item.first_word + burst) ||
                         (item.history && ((entry.arg >> 22) & 3) == 1);
       corrected += ours && entry.code == kEvRamCorrected;
-      faults += ours && entry.code == kEvFaultRamDedCode;
+      faults += ours && entry.code == kEvFaultRamDed;
     }
     const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
     // every channel's filter reads each corrupted history word once in a pass
@@ -1759,7 +1697,7 @@ int test_event_frontend_burst(Harness& h) {
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   h.pdm.source.set_tone(0.1, 1000.0);
   h.i2s.source.set_tone(0.2, 700.0);
-  MapDesc map = make_map(cis_map_spec(8, 8));
+  MapDesc map = make_map(cis_spec(8, 8));
   map.mic_stuck_clocks = 256;
   map.mic_recovery_hold = 4;
   map.mic_sat_level = 0;
@@ -1822,7 +1760,7 @@ int test_event_stall(Harness& h) {
   if (!probe_available(h, "the event stall")) return 1;
 #if BLW_HAVE_PROBE
   h.boot();
-  if (!h.commit(make_map(cis_map_spec(8, 8)))) return 1;
+  if (!h.commit(make_map(cis_spec(8, 8)))) return 1;
   h.start_run();
   h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
   h.run_slots(12);
@@ -1938,7 +1876,7 @@ int test_i2s_first_word(Harness& h) {
 
 int test_bt_glitch(Harness& h) {
   h.boot();
-  if (!h.commit(make_map(cis_map_spec(8, 8)))) return 1;
+  if (!h.commit(make_map(cis_spec(8, 8)))) return 1;
   h.start_run();
   h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
   h.run_slots(24);

@@ -5,6 +5,7 @@
 #include "blw_crc.h"
 #include "blw_frame_model.h"
 #include "tests.h"
+#include "tests_common.h"
 
 namespace blw {
 
@@ -34,10 +35,7 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
   model.block_reset(0);
   const TimingSpec timing;
 
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = 4;
-  spec.frame_slots = 6;
+  const MapSpec spec = cis_spec(4, 6);
   const MapDesc map = make_map(spec);
   const MapImage image = build_image(map);
 

@@ -1,0 +1,70 @@
+// Helpers shared by the top-level tests
+#include "tests_common.h"
+
+namespace blw {
+
+std::vector<LogEntry> drain_log(Harness& h) {
+  std::vector<LogEntry> entries;
+  collect_log(h, entries);
+  return entries;
+}
+
+void collect_log(Harness& h, std::vector<LogEntry>& log) {
+  const int count = static_cast<int>(h.read(kRegEventCount) & 0x3F);
+  for (int i = 0; i < count; ++i) {
+    LogEntry entry;
+    entry.time = h.read(kRegEventTime);
+    const uint32_t data = h.read(kRegEventData);
+    entry.code = static_cast<int>(data >> 24);
+    entry.arg = data & 0xFFFFFF;
+    log.push_back(entry);
+  }
+}
+
+MapSpec cis_spec(int channels, int frame_slots) {
+  MapSpec spec;
+  spec.strategy = kCis;
+  spec.channels = channels;
+  spec.frame_slots = frame_slots;
+  return spec;
+}
+
+long stim_to(const Harness& h, int electrode, uint64_t from, uint64_t to) {
+  long count = 0;
+  for (auto& frame : h.frames)
+    count += frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim &&
+             (electrode < 0 || frame.electrode() == electrode);
+  return count;
+}
+
+long stim_after(const Harness& h, uint64_t from) { return stim_to(h, -1, from); }
+
+const FwdFrame* first_stim_frame(const Harness& h, uint64_t from) {
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= from && frame.kind() == kFrameStim) return &frame;
+  return nullptr;
+}
+
+uint64_t first_stim_after(const Harness& h, uint64_t from) {
+  const FwdFrame* frame = first_stim_frame(h, from);
+  return frame ? frame->start_cycle : 0;
+}
+
+double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to) {
+  double sum = 0.0;
+  long count = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle >= from && frame.start_cycle < to && frame.kind() == kFrameStim && frame.electrode() == electrode) {
+      sum += frame.level();
+      ++count;
+    }
+  return count ? sum / count : -1.0;
+}
+
+uint64_t mute_rise_after(const Harness& h, uint64_t from) {
+  for (auto& edge : h.mute_edges)
+    if (edge.first >= from && edge.second) return edge.first;
+  return 0;
+}
+
+}  // namespace blw
