@@ -4,12 +4,14 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <set>
 #include <string>
 #include <vector>
 
+#include "blw_audio_model.h"
 #include "blw_chain.h"
 #include "fault_inject.h"
 #include "tests.h"
@@ -369,188 +371,71 @@ double stream_mean_level(const FilterBank& bank, const std::vector<double>& stre
 }
 
 // ---------------------------------------------------------------------------------------------
-// Bit-true beamformer of the audio-half specification, fed with the decimated samples from the probe
-
-const std::array<int64_t, 16> kRecipTable = [] {
-  std::array<int64_t, 16> table{};
-  for (int i = 0; i < 16; ++i) table[i] = std::llround(32768.0 / (1.0 + (i + 0.5) / 16.0));
-  return table;
-}();
-
-// Mantissa of the library's exp2 for a Q6.12 fraction, Q1.15
-int64_t exp2_mantissa(int fraction) {
-  auto point = [](int k) { return static_cast<int64_t>(std::floor(1048576.0 * std::pow(2.0, k / 64.0) + 0.5)); };
-  const int segment = (fraction & 0xFFF) >> 6;
-  const int position = fraction & 0x3F;
-  const int64_t value = point(segment) + (((point(segment + 1) - point(segment)) * position) >> 6);
-  return (value + 16) >> 5;
-}
+// The beamformer's samples from the probe, each beside the reference model's sample
 
 int64_t saturate(int64_t value, int bits) {
   const int64_t high = (int64_t{1} << (bits - 1)) - 1;
   return std::clamp(value, -high - 1, high);
 }
 
-int64_t round_shift(int64_t value, int shift) { return (value + (int64_t{1} << (shift - 1))) >> shift; }
-
-struct BeamParams {
-  std::array<int64_t, 8> fir{};
-  int64_t mu = 0;
-  int64_t tap_bound = 0;
-  int64_t div_margin = 0;
-  int64_t div_hold = 0;
-  BeamMode mode = kOmniFront;
-};
-
-BeamParams beam_params(const MapDesc* map) {
-  BeamParams params;
-  if (!map) return params;
-  for (int k = 0; k < 8; ++k) params.fir[k] = map->bf_fir[k];
-  params.mu = map->bf_mu;
-  params.tap_bound = map->bf_tap_bound;
-  params.div_margin = map->bf_div_margin;
-  params.div_hold = map->bf_div_hold;
-  params.mode = map_mode(*map);
-  return params;
+// mode as the model's beamformer ran it, the microphone monitor's fallbacks first
+BeamMode mode_of(const AudioSample& sample) {
+  const bool front_out = sample.beam_excluded & 1;
+  const bool rear_out = sample.beam_excluded & 2;
+  if (front_out && rear_out) return kBeamZero;
+  if (front_out) return kOmniRear;
+  if (rear_out) return kOmniFront;
+  if (sample.bf_mode == 1) return kBeamFixed;
+  if (sample.bf_mode == 2) return kBeamAdaptive;
+  return kOmniFront;
 }
 
-struct BeamState {
-  std::array<int64_t, 8> front{};
-  std::array<int64_t, 8> rear{};
-  std::array<int64_t, 8> backward{};
-  std::array<int64_t, 8> taps{};
-  int64_t power_y = 0;
-  int64_t power_f = 0;
-  int64_t run = 0;
-  int reset_reason = 0;
-  int64_t forward = 0;
-  int64_t output_adaptive = 0;
-
-  void step(int64_t front_sample, int64_t rear_sample, const BeamParams& params, bool adaptive) {
-    for (int k = 7; k > 0; --k) {
-      front[k] = front[k - 1];
-      rear[k] = rear[k - 1];
-      backward[k] = backward[k - 1];
-    }
-    front[0] = front_sample;
-    rear[0] = rear_sample;
-    int64_t acc_forward = front_sample << 15;
-    int64_t acc_backward = rear_sample << 15;
-    for (int k = 0; k < 8; ++k) {
-      acc_forward -= params.fir[k] * rear[k];
-      acc_backward -= params.fir[k] * front[k];
-    }
-    forward = saturate(round_shift(acc_forward, 15), 18);
-    backward[0] = saturate(round_shift(acc_backward, 15), 18);
-    int64_t acc_y = forward << 22;
-    int64_t energy = 65536;
-    for (int k = 0; k < 8; ++k) {
-      acc_y -= taps[k] * backward[k];
-      energy += backward[k] * backward[k];
-    }
-    const int64_t y = saturate(round_shift(acc_y, 22), 18);
-    output_adaptive = y;
-    int lead = 63;
-    while (!((energy >> lead) & 1)) --lead;
-    const int64_t recip = kRecipTable[(energy >> (lead - 4)) & 15];
-    const int64_t gain = round_shift(recip * params.mu * y, 16);
-    if (adaptive)
-      for (int k = 0; k < 8; ++k) taps[k] = saturate(taps[k] + round_shift(gain * backward[k], lead - 15), 24);
-    power_y = power_y - (power_y >> 6) + ((y * y) >> 16);
-    power_f = power_f - (power_f >> 6) + ((forward * forward) >> 16);
-    const bool hit = ((power_y >> 6) << 15) >
-                     (((power_f >> 6) * exp2_mantissa(static_cast<int>(params.div_margin & 0xFFF))) << (params.div_margin >> 12));
-    reset_reason = 0;
-    if (!adaptive) {
-      taps.fill(0);
-      run = 0;
-      return;
-    }
-    for (int k = 0; k < 8; ++k)
-      if (params.tap_bound != 0 && std::llabs(taps[k]) > (params.tap_bound << 7)) reset_reason |= 1;
-    run = hit ? run + 1 : 0;
-    if (params.div_hold != 0 && run == params.div_hold) reset_reason |= 2;
-    if (reset_reason) {
-      taps.fill(0);
-      run = 0;
-    }
-  }
-};
-
-// Follows every beamformer sample of the design with the bit-true model. Each sample must equal one of
-// the outputs the specification allows at that point (the map's mode or a fallback), and the model then
-// takes the state update of that mode, so cleared taps and guard resets are checked bit for bit.
 struct BeamSample {
   uint64_t cycle = 0;
   BeamMode mode = kOmniFront;
-  int64_t front = 0;
-  int64_t rear = 0;
   int64_t out = 0;
   int64_t model = 0;
   int reset_reason = 0;
 };
 
-class BeamChecker {
+// Pairs every beamformer sample of the design with the audio model's, in order, and keeps the model's
+// mode and guard reset next to both. The model's observers are chained and restored afterwards.
+class BeamTrace {
  public:
-  explicit BeamChecker(Harness& harness) : h_(harness) { hypotheses_.push_back(Hypothesis()); }
-
-  // The map becomes the compute view at a compute tick that the ports do not show. Until the samples
-  // settle it, the model follows every sample at which the switch could have happened.
-  void commit(const MapDesc& map) {
-    pending_ = beam_params(&map);
-    has_pending_ = true;
+  explicit BeamTrace(Harness& harness)
+      : h_(harness), subscription_([this](const ProbeEvent& event) {
+          if (event.point == kProbeBeam) on_design(sign_extend(event.a, 18));
+        }) {
+    h_.expect(h_.audio != nullptr, "the audio half model is present for the beamformer trace");
+    if (!h_.audio) return;
+    previous_sample_ = h_.audio->on_sample;
+    previous_event_ = h_.audio->on_event;
+    previous_reset_ = h_.audio->on_reset;
+    h_.audio->on_sample = [this](const AudioSample& sample) {
+      if (previous_sample_) previous_sample_(sample);
+      on_model(sample);
+    };
+    h_.audio->on_event = [this](const AudioEvent& event) {
+      if (previous_event_) previous_event_(event);
+      if (event.code == kAudioBfReset) resets_.push_back({event.slot, static_cast<int>(event.arg)});
+    };
+    h_.audio->on_reset = [this] {
+      if (previous_reset_) previous_reset_();
+      design_.clear();
+      model_.clear();
+      resets_.clear();
+    };
   }
 
-  void on_front(int64_t value) { front_ = value; }
-  void on_rear(int64_t value) { rear_ = value; }
-
-  void on_beam(int64_t out) {
-    BeamSample sample;
-    sample.cycle = h_.cycle;
-    sample.front = front_;
-    sample.rear = rear_;
-    sample.out = out;
-    std::vector<Hypothesis> next;
-    for (const Hypothesis& hypothesis : hypotheses_) {
-      if (has_pending_ && !hypothesis.switched) {
-        Hypothesis moved = hypothesis;
-        moved.params = pending_;
-        moved.switched = true;
-        follow(moved, sample, next);
-      }
-      follow(hypothesis, sample, next);
-    }
-    if (next.empty()) {
-      ++mismatches;
-      const Hypothesis& first = hypotheses_.front();
-      BeamState state = first.state;
-      state.step(front_, rear_, first.params, first.params.mode == kBeamAdaptive);
-      if (mismatches <= 8)
-        std::printf("BEAM MISMATCH at cycle %llu: front %lld rear %lld out %lld, model %s %lld, fixed %lld\n",
-                    static_cast<unsigned long long>(h_.cycle), static_cast<long long>(front_),
-                    static_cast<long long>(rear_), static_cast<long long>(out), kBeamModeNames[first.params.mode],
-                    static_cast<long long>(first.params.mode == kBeamAdaptive ? state.output_adaptive : state.forward),
-                    static_cast<long long>(state.forward));
-      // carry on from cleared taps, so one slip is reported once
-      Hypothesis carried = first;
-      carried.state.step(front_, rear_, carried.params, false);
-      next.push_back(carried);
-      sample.mode = first.params.mode;
-    } else {
-      sample.mode = next.front().last_mode;
-      sample.model = next.front().last_output;
-      sample.reset_reason = next.front().state.reset_reason;
-    }
-    if (next.size() > 16) next.resize(16);
-    bool all_switched = true;
-    for (auto& hypothesis : next) all_switched = all_switched && hypothesis.switched;
-    if (has_pending_ && all_switched) {
-      has_pending_ = false;
-      for (auto& hypothesis : next) hypothesis.switched = false;
-    }
-    hypotheses_ = next;
-    trace.push_back(sample);
+  ~BeamTrace() {
+    if (!h_.audio) return;
+    h_.audio->on_sample = previous_sample_;
+    h_.audio->on_event = previous_event_;
+    h_.audio->on_reset = previous_reset_;
   }
+
+  BeamTrace(const BeamTrace&) = delete;
+  BeamTrace& operator=(const BeamTrace&) = delete;
 
   // first sample at or after the cycle in the given mode, 0 when none
   uint64_t first_in_mode(BeamMode mode, uint64_t from) const {
@@ -573,69 +458,54 @@ class BeamChecker {
   long mismatches = 0;
 
  private:
-  struct Hypothesis {
-    BeamState state;
-    BeamParams params;
-    bool switched = false;
-    BeamMode last_mode = kOmniFront;
-    int64_t last_output = 0;
+  struct Reset {
+    long slot = 0;
+    int reason = 0;
   };
 
-  static int64_t output_of(BeamMode mode, const BeamState& next, int64_t front, int64_t rear) {
-    switch (mode) {
-      case kOmniFront:
-        return front;
-      case kOmniRear:
-        return rear;
-      case kBeamZero:
-        return 0;
-      case kBeamFixed:
-        return next.forward;
-      default:
-        return next.output_adaptive;
-    }
+  void on_design(int64_t value) {
+    design_.push_back({h_.cycle, value});
+    match();
   }
 
-  // the map's own mode first, then the fallbacks of the microphone monitor; the first that explains the sample
-  void follow(const Hypothesis& hypothesis, const BeamSample& sample, std::vector<Hypothesis>& next) const {
-    const BeamMode order[4] = {hypothesis.params.mode, kOmniRear, kOmniFront, kBeamZero};
-    for (BeamMode mode : order) {
-      Hypothesis stepped = hypothesis;
-      stepped.state.step(front_, rear_, hypothesis.params, mode == kBeamAdaptive);
-      const int64_t output = output_of(mode, stepped.state, front_, rear_);
-      if (output != sample.out) continue;
-      stepped.last_mode = mode;
-      stepped.last_output = output;
-      next.push_back(stepped);
-      return;
+  // the guard raises its reset while the model delivers the sample, so the two share a slot
+  void on_model(const AudioSample& sample) {
+    BeamSample expected;
+    expected.mode = mode_of(sample);
+    expected.model = sample.beam;
+    while (!resets_.empty() && resets_.front().slot < sample.slot) resets_.pop_front();
+    if (!resets_.empty() && resets_.front().slot == sample.slot) {
+      expected.reset_reason = resets_.front().reason;
+      resets_.pop_front();
+    }
+    model_.push_back(expected);
+    match();
+  }
+
+  void match() {
+    while (!design_.empty() && !model_.empty()) {
+      BeamSample sample = model_.front();
+      sample.cycle = design_.front().first;
+      sample.out = design_.front().second;
+      design_.pop_front();
+      model_.pop_front();
+      if (sample.out != sample.model && ++mismatches <= 8)
+        std::printf("BEAM MISMATCH at cycle %llu: design %lld, model %lld in %s mode\n",
+                    static_cast<unsigned long long>(sample.cycle), static_cast<long long>(sample.out),
+                    static_cast<long long>(sample.model), kBeamModeNames[sample.mode]);
+      trace.push_back(sample);
     }
   }
 
   Harness& h_;
-  std::vector<Hypothesis> hypotheses_;
-  BeamParams pending_;
-  bool has_pending_ = false;
-  int64_t front_ = 0;
-  int64_t rear_ = 0;
+  ProbeSubscription subscription_;
+  std::function<void(const AudioSample&)> previous_sample_;
+  std::function<void(const AudioEvent&)> previous_event_;
+  std::function<void()> previous_reset_;
+  std::deque<std::pair<uint64_t, int64_t>> design_;
+  std::deque<BeamSample> model_;
+  std::deque<Reset> resets_;
 };
-
-#if BLW_HAVE_PROBE
-struct BeamProbe {
-  explicit BeamProbe(Harness& h)
-      : checker(h), subscription([this](const ProbeEvent& event) {
-          if (event.point == kProbeFront) checker.on_front(sign_extend(event.a, 18));
-          else if (event.point == kProbeRear) checker.on_rear(sign_extend(event.a, 18));
-          else if (event.point == kProbeBeam) checker.on_beam(sign_extend(event.a, 18));
-        }) {}
-  BeamChecker checker;
-  ProbeSubscription subscription;
-};
-#else
-struct BeamProbe {
-  explicit BeamProbe(Harness& h) : checker(h) {}
-  BeamChecker checker;
-};
-#endif
 
 bool probe_available(Harness& h, const std::string& what) {
   h.expect(BLW_HAVE_PROBE, what + " needs the testbench probe, which this build does not have");
@@ -837,13 +707,13 @@ FrameScore score_frames(const Harness& h, const FilterBank& bank, const MapDesc&
 // bit-true model predicts (the NLMS path depends on the exact samples, so the double-precision NLMS only gives a
 // range); without it, against the double-precision NLMS run from the start of adaptation
 ModeScore score_adaptive(Harness& h, const FilterBank& bank, const Scene& scene, const MapDesc& map, uint64_t adapt_from,
-                         long slots, const std::string& what, NlmsRun& nlms, const BeamChecker& checker) {
+                         long slots, const std::string& what, NlmsRun& nlms, const BeamTrace& beams) {
   if (BLW_HAVE_PROBE) {
     ModeScore score;
     score.from = h.cycle;
     score.to = h.cycle + static_cast<uint64_t>(slots) * kSlotCycles;
     h.run_slots(slots + 2L * map.frame_slots);
-    const FrameScore frames = score_frames(h, bank, map, checker.trace, score.from, score.to);
+    const FrameScore frames = score_frames(h, bank, map, beams.trace, score.from, score.to);
     score.levels = frames.levels;
     score.outside = frames.outside;
     const int target_electrode = map.chan[kTargetChan].electrode;
@@ -881,9 +751,8 @@ int test_bf_modes(Harness& h) {
   const FilterBank bank = beam_bank();
   auto scene = beam_scene(bank);
   attach_scene(h, scene);
-  BeamProbe probe(h);
+  BeamTrace beams(h);
   std::array<MapDesc, 3> maps = {beam_map(0), beam_map(1), beam_map(2)};
-  probe.checker.commit(maps[0]);
   if (!start_stimulation(h, bank, maps[0])) return 1;
 
   std::array<ModeScore, 3> scores;
@@ -893,7 +762,6 @@ int test_bf_modes(Harness& h) {
   for (int mode = 0; mode < 3; ++mode) {
     const std::string name = std::string("bf_modes ") + kBeamModeNames[map_mode(maps[mode])];
     if (mode > 0) {
-      probe.checker.commit(maps[mode]);
       h.expect(h.commit(maps[mode]), name + " map accepted");
       h.expect(wait_swap_done(h, 40L * kSlotCycles), "swap completes");
     }
@@ -901,7 +769,7 @@ int test_bf_modes(Harness& h) {
     const uint64_t switched = h.cycle;
     h.run_slots(140);
     if (mode == 2) {
-      scores[mode] = score_adaptive(h, bank, *scene, maps[mode], switched, 72, name, nlms, probe.checker);
+      scores[mode] = score_adaptive(h, bank, *scene, maps[mode], switched, 72, name, nlms, beams);
       std::vector<std::pair<double, double>> stream;
       for (size_t n = nlms.outputs.size() - 72; n < nlms.outputs.size(); ++n)
         stream.push_back({static_cast<double>(n) / kSampleHz, nlms.outputs[n] / kSampleFullScale});
@@ -924,7 +792,7 @@ int test_bf_modes(Harness& h) {
       model_ratio[mode] = db(tones[0].amplitude / tones[1].amplitude);
     }
     if (BLW_HAVE_PROBE)
-      fitted[mode] = fit_tones(probe.checker.trace, scores[mode].from, scores[mode].to, scene->target.hz, scene->interferer.hz);
+      fitted[mode] = fit_tones(beams.trace, scores[mode].from, scores[mode].to, scene->target.hz, scene->interferer.hz);
   }
 
   // rejection of the interferer relative to the target, against omni
@@ -952,13 +820,13 @@ int test_bf_modes(Harness& h) {
   h.expect(scores[2].interferer_db <= scores[1].interferer_db, "adaptive mode lowers the interferer's channel below fixed");
 
   if (probe_available(h, "the bit-true beamformer check")) {
-    std::printf("bf_modes: %zu beamformer samples checked bit for bit, %ld mismatches\n", probe.checker.trace.size(),
-                probe.checker.mismatches);
-    h.expect(probe.checker.trace.size() > 600, "beamformer samples seen by the probe");
-    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model");
+    std::printf("bf_modes: %zu beamformer samples checked bit for bit, %ld mismatches\n", beams.trace.size(),
+                beams.mismatches);
+    h.expect(beams.trace.size() > 600, "beamformer samples seen by the probe");
+    h.expect(beams.mismatches == 0, "every beamformer sample equals the bit-true model");
     for (int mode = 0; mode < 3; ++mode)
-      h.expect(probe.checker.count_mode(map_mode(maps[mode]), scores[mode].from, scores[mode].to) ==
-                   probe.checker.count(scores[mode].from, scores[mode].to),
+      h.expect(beams.count_mode(map_mode(maps[mode]), scores[mode].from, scores[mode].to) ==
+                   beams.count(scores[mode].from, scores[mode].to),
                std::string("every sample of the stretch in ") + kBeamModeNames[map_mode(maps[mode])] + " mode");
   }
   return 0;
@@ -982,11 +850,10 @@ int test_mic_stuck_adaptive(Harness& h) {
   const FilterBank bank = beam_bank();
   auto scene = beam_scene(bank);
   attach_scene(h, scene);
-  BeamProbe probe(h);
+  BeamTrace beams(h);
   MapDesc map = beam_map(2);
   map.mic_stuck_clocks = 1024;
   map.mic_recovery_hold = 16;
-  probe.checker.commit(map);
   if (!start_stimulation(h, bank, map)) return 1;
 
   std::vector<LogEntry> log;
@@ -995,7 +862,7 @@ int test_mic_stuck_adaptive(Harness& h) {
   NlmsRun nlms;
   const uint64_t adapt_from = h.cycle;
   h.run_slots(140);
-  score_adaptive(h, bank, *scene, map, adapt_from, 48, "mic_stuck adaptive before the fault", nlms, probe.checker);
+  score_adaptive(h, bank, *scene, map, adapt_from, 48, "mic_stuck adaptive before the fault", nlms, beams);
 
   const double stuck_ms = map.mic_stuck_clocks * 20.0 / kMs;
   const long hold_slots = map.mic_recovery_hold;
@@ -1070,11 +937,11 @@ int test_mic_stuck_adaptive(Harness& h) {
     const uint64_t back_from = h.cycle;
     h.run_slots(200);
     score_adaptive(h, bank, *scene, map, back_from, 48, std::string("mic_stuck ") + item.name + " adaptive again", again,
-                   probe.checker);
+                   beams);
 
     if (BLW_HAVE_PROBE) {
-      const uint64_t fallback = probe.checker.first_in_mode(item.fallback, phase.stuck_at);
-      const uint64_t back = probe.checker.first_in_mode(kBeamAdaptive, phase.released_at);
+      const uint64_t fallback = beams.first_in_mode(item.fallback, phase.stuck_at);
+      const uint64_t back = beams.first_in_mode(kBeamAdaptive, phase.released_at);
       h.expect(fallback != 0 && fallback < phase.released_at, std::string(item.name) + ": beamformer falls back to omni on the good microphone");
       h.expect(back != 0, std::string(item.name) + ": beamformer returns to adaptive mode");
       if (fallback && back) {
@@ -1085,18 +952,18 @@ int test_mic_stuck_adaptive(Harness& h) {
         // the flag is set at a slot tick and the beamformer takes it with the next sample
         h.expect(fallback - phase.stuck_at <= static_cast<uint64_t>(map.mic_stuck_clocks) * 20 + 3 * kSlotCycles,
                  std::string(item.name) + ": fallback at the sample after the flag");
-        h.expect(probe.checker.count_mode(item.fallback, fallback, phase.released_at) ==
-                     probe.checker.count(fallback, phase.released_at),
+        h.expect(beams.count_mode(item.fallback, fallback, phase.released_at) ==
+                     beams.count(fallback, phase.released_at),
                  std::string(item.name) + ": every sample on the good microphone until the release");
-        h.expect(probe.checker.count_mode(kBeamAdaptive, back, h.cycle) == probe.checker.count(back, h.cycle),
+        h.expect(beams.count_mode(kBeamAdaptive, back, h.cycle) == beams.count(back, h.cycle),
                  std::string(item.name) + ": every sample adaptive after the recovery");
       }
     }
   }
   if (probe_available(h, "the bit-true beamformer check")) {
     std::printf("mic_stuck_adaptive: %zu beamformer samples checked bit for bit, %ld mismatches\n",
-                probe.checker.trace.size(), probe.checker.mismatches);
-    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model (taps cleared on the fallback)");
+                beams.trace.size(), beams.mismatches);
+    h.expect(beams.mismatches == 0, "every beamformer sample equals the bit-true model (taps cleared on the fallback)");
   }
   return 0;
 }
@@ -1108,13 +975,12 @@ int test_mic_saturated(Harness& h) {
   const FilterBank bank = beam_bank();
   auto scene = beam_scene(bank);
   attach_scene(h, scene);
-  BeamProbe probe(h);
+  BeamTrace beams(h);
   MapDesc map = beam_map(1);
   map.mic_stuck_clocks = 1024;
   map.mic_sat_level = 20000;
   map.mic_sat_count = 8;
   map.mic_recovery_hold = 16;
-  probe.checker.commit(map);
   if (!start_stimulation(h, bank, map)) return 1;
   h.run_slots(100);
   score_stretch(h, bank, map, beam_tones(*scene, kBeamFixed, map, {}), 48, "mic_saturated fixed");
@@ -1146,7 +1012,7 @@ int test_mic_saturated(Harness& h) {
   }
   h.expect(entries_of(log, kEvMicsBothOut).empty(), "MicsBothOut not logged while the front is good");
   if (BLW_HAVE_PROBE)
-    h.expect(probe.checker.first_in_mode(kOmniFront, onset) != 0, "the beamformer falls back to the front microphone");
+    h.expect(beams.first_in_mode(kOmniFront, onset) != 0, "the beamformer falls back to the front microphone");
   h.run_slots(140);
   score_stretch(h, bank, map, beam_tones(*scene, kOmniFront, map, {}), 48, "mic_saturated omni front");
 
@@ -1176,9 +1042,9 @@ int test_mic_saturated(Harness& h) {
   std::printf("mic_saturated: both out, %ld levels, %ld not at T\n", zero_levels, above_t);
   h.expect(zero_levels > 30 && above_t == 0, "zero input: every level at T");
   if (BLW_HAVE_PROBE) {
-    const uint64_t first_zero = probe.checker.first_in_mode(kBeamZero, both_from);
+    const uint64_t first_zero = beams.first_in_mode(kBeamZero, both_from);
     h.expect(first_zero != 0, "the beamformer sends zero with both microphones excluded");
-    h.expect(probe.checker.count_mode(kBeamZero, zero_from, h.cycle) == probe.checker.count(zero_from, h.cycle),
+    h.expect(beams.count_mode(kBeamZero, zero_from, h.cycle) == beams.count(zero_from, h.cycle),
              "every sample zero while both are excluded");
   }
 
@@ -1193,9 +1059,9 @@ int test_mic_saturated(Harness& h) {
   h.expect(recovered, "MicFlags logs both microphones good again");
   score_stretch(h, bank, map, beam_tones(*scene, kBeamFixed, map, {}), 48, "mic_saturated fixed again");
   if (probe_available(h, "the bit-true beamformer check")) {
-    std::printf("mic_saturated: %zu beamformer samples checked bit for bit, %ld mismatches\n", probe.checker.trace.size(),
-                probe.checker.mismatches);
-    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model");
+    std::printf("mic_saturated: %zu beamformer samples checked bit for bit, %ld mismatches\n", beams.trace.size(),
+                beams.mismatches);
+    h.expect(beams.mismatches == 0, "every beamformer sample equals the bit-true model");
   }
   return 0;
 }
@@ -1210,12 +1076,11 @@ int test_bf_divergence(Harness& h) {
   scene->target.amplitude = 0.02;
   scene->interferer_degrees = 45.0;
   attach_scene(h, scene);
-  BeamProbe probe(h);
+  BeamTrace beams(h);
   MapDesc map = beam_map(2);
   map.bf_mu = 8;
   map.bf_div_margin = 4096;
   map.bf_div_hold = 24;
-  probe.checker.commit(map);
   if (!start_stimulation(h, bank, map)) return 1;
 
   // the double-precision model, run from the first sample of adaptation, must see exactly the jump fire
@@ -1256,7 +1121,7 @@ int test_bf_divergence(Harness& h) {
   if (probe_available(h, "the bit-true beamformer check")) {
     // each logged reset at the slot of a reset of the bit-true model
     std::vector<long> model_slots;
-    for (auto& sample : probe.checker.trace)
+    for (auto& sample : beams.trace)
       if (sample.reset_reason && sample.cycle > jump)
         model_slots.push_back(static_cast<long>(jump_slot) + static_cast<long>((sample.cycle - jump) / kSlotCycles));
     long matched = 0;
@@ -1264,9 +1129,9 @@ int test_bf_divergence(Harness& h) {
       for (long slot : model_slots) matched += std::labs(static_cast<long>(entry.time) - slot) <= 1 ? 1 : 0;
     std::printf("bf_divergence: %zu beamformer samples checked bit for bit, %ld mismatches, %zu resets in the bit-true "
                 "model, first %ld slots after the jump, %ld logged resets at a model reset\n",
-                probe.checker.trace.size(), probe.checker.mismatches, model_slots.size(),
+                beams.trace.size(), beams.mismatches, model_slots.size(),
                 model_slots.empty() ? -1L : model_slots[0] - static_cast<long>(jump_slot), matched);
-    h.expect(probe.checker.mismatches == 0, "every beamformer sample equals the bit-true model, the guard's resets included");
+    h.expect(beams.mismatches == 0, "every beamformer sample equals the bit-true model, the guard's resets included");
     h.expect(model_slots.size() == resets.size() && matched == static_cast<long>(resets.size()),
              "one BfReset per reset of the bit-true model, in its slot");
   }
