@@ -17,6 +17,7 @@
 
 #include "blw_audio_model.h"
 #include "probe.h"
+#include "tests_common.h"
 
 namespace blw {
 
@@ -475,10 +476,7 @@ int test_audio_modes(Harness& h) {
     h.expect(false, "audio_modes: " + (tables.problem.empty() ? std::string("no audio half model") : tables.problem));
     return 1;
   }
-  MapSpec spec;
-  spec.strategy = kCis;
-  spec.channels = 8;
-  spec.frame_slots = 8;
+  MapSpec spec = cis_spec(8, 8);
   const MapDesc base = make_map(spec);
 
   std::vector<AudioEvent> model_events;
