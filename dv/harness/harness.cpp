@@ -305,8 +305,8 @@ bool Harness::load_coefficients(const std::vector<uint32_t>& words, const std::v
   write(kRegStreamSel0, select0);
   write(kRegStreamSel1, select1);
   // taps 0 to 63 of each channel, channel * 64 + tap; the other 64 are their conjugates
-  constexpr size_t kCoefWords = 24 * 64;
-  expect(words.size() == kCoefWords, "coefficient set has 24 x 64 words");
+  constexpr size_t kLoadWords = 24 * 64;
+  expect(words.size() == kLoadWords, "coefficient set has 24 x 64 words");
   write(kRegCoefAddr, 0x80000000u);
   long refused = 0;
   for (size_t i = 0; i < words.size(); ++i) refused += apb(true, kRegCoefData, words[i]).error;
