@@ -599,12 +599,12 @@ Results
 The figures below were measured with Verilator 5.052, bound checkers included, on seed 1
 (and seeds 1 to 3 for ``random``), by ``make test-top``. That run passed all 29 entries of
 the regular list as it then stood, simulated 48 million cycles and took 315 s on 8 cores,
-27 s of which were the build. The rows of ``map_swap``, ``swap_raise_c``, ``late_pass``,
-``midpass_no_overrun`` and ``cmd_retry_ack`` were measured after the timing rework, and
-the rows of ``latency_onset``, ``multirate_latency`` and ``faults`` after the CIC dump was
-moved past the registered integrators. Each came from its entries of the regular list,
-run with the list's seeds and arguments by the list runner on a list of those entries
-only, not from a full run of the list.
+27 s of which were the build. The rows of ``map_swap``, ``swap_raise_c``, ``late_pass``
+and ``cmd_retry_ack`` were measured after the timing rework, and the rows of
+``latency_onset``, ``multirate_latency``, ``faults`` and ``midpass_no_overrun`` after the
+CIC dump was moved past the registered integrators and the scoreboard fix was merged.
+Each came from its entries of the regular list, run with the list's seeds and arguments
+by the list runner on a list of those entries only, not from a full run of the list.
 
 The latency entries simulate the following. The times were taken on a machine shared with
 many other jobs and are several times those of an idle core. The harness ran about
@@ -625,7 +625,10 @@ Entry                                  Cycles      Onsets            Time, loade
 The two largest entries were run again side by side with the harness built as
 ``make coverage`` builds it (line and user coverage). The coverage build took 325 s for
 ``+stream=6`` and 283 s for ``+map=divider8``, against 197 s and 165 s for the plain
-build at the same time, so counting costs about 1.7 times the plain run.
+build at the same time, so counting costs about 1.7 times the plain run. A later run of
+the nine entries of ``faults``, ``midpass_no_overrun`` and the latency entries side by
+side, at a machine load of about 60 on 8 cores, gave the same cycles and figures, and its
+largest entry took 537 s.
 
 =======================================  ==========================  ==============================
 Quantity                                 Target                      Measured
@@ -655,8 +658,8 @@ Swap raising C and enabling an           no fault, frame starts      no fault, n
 electrode at P = F (swap_raise_c)        within one link bit         0 cycles off the grid
 Pass held 1,200 cycles (late_pass)       one ``ListOverrun``, list   one, its 8 slots idle
                                          idle
-Soft reset 700 cycles into a pass,       no ``ListOverrun``          none (the test is a known
-fault mute 313 cycles into a pass                                     failure, see below)
+Soft reset 700 cycles into a pass,       no ``ListOverrun``          none
+fault mute 313 cycles into a pass
 (midpass_no_overrun)
 Coil-off to mute                         2 ms                        1.42 ms
 Link back to stimulation                 20 ms                       2.13 ms
@@ -687,12 +690,9 @@ passed ``faults``, map bank injection included. The rest of the list was not run
 Known issues
 ~~~~~~~~~~~~
 
-* ``midpass_no_overrun`` fails because the scoreboard checks the length of a list whose
-  last frame the soft reset cut, although it means to close such a list unchecked. The
-  compute tick falls in the last slot of the playing list, so a soft reset in mid-pass
-  always cuts that frame. The test's own checks (no ``ListOverrun``
-  after either event, stimulation back, the map CRC fault logged) pass. It is listed in
-  ``dv/tests/known_failures_top.txt``.
+No top-level test is listed in ``dv/tests/known_failures_top.txt``. The scoreboard now
+closes a list whose last frame a soft reset cut without checking its length, so
+``midpass_no_overrun`` passes.
 
 Not yet checked
 ---------------
