@@ -60,7 +60,8 @@ Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed),
     reference.back_frame(head, corrupted, start);
   };
   // these tests raise faults, lose the link or fire the watchdog, which the model does not predict
-  for (const char* name : {"faults", "coil_off", "watchdog", "event_log", "midpass_no_overrun"})
+  for (const char* name : {"faults", "coil_off", "watchdog", "event_log", "midpass_no_overrun", "ded_swap",
+                           "event_burst", "loudness_mismatch", "scrubber"})
     if (options.test == name) reference.external_causes = true;
 #ifdef BLW_AUDIO_CHECK
   audio_check_attach(*this);
