@@ -238,8 +238,9 @@ Frames around a reset                  a frame in every slot, none before the fi
 Link lock, command slot, retry time    not predicted (see the supervisor entries above)
 =====================================  ======================================================
 
-Five tests raise faults that the model cannot see coming (``faults``, ``coil_off``,
-``watchdog``, ``event_log`` and ``midpass_no_overrun``). There the model accepts a rise of ``mute_o`` without a
+Nine tests raise faults that the model cannot see coming (``faults``, ``coil_off``,
+``watchdog``, ``event_log``, ``midpass_no_overrun``, ``ded_swap``, ``event_burst``,
+``loudness_mismatch`` and ``scrubber``). There the model accepts a rise of ``mute_o`` without a
 known cause and then treats the link and the release as unknown, and stage values that
 differ after a planted RAM error are printed as a note instead of an error. Each of these
 tests says so in its output. Every frame is still compared, and a STIM frame that no
