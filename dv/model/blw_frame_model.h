@@ -11,8 +11,6 @@
 namespace blw {
 
 constexpr int kFirTaps = 128;
-// room for a full 128-tap set, of which a linear-phase set uses half
-constexpr int kCoefWords = kNumChannels * kFirTaps;
 constexpr int kHistoryRing = 1024;
 constexpr int kSampleBits = 18;
 constexpr int kResultBits = 30;
@@ -27,7 +25,9 @@ int loudness_level(const MapDesc& map, const MapDerived& derived, int chan, int 
 // coefficient RAM contents as the host wrote them, word {im, re}; with 64 stored taps a
 // channel's tap 127 - j is the conjugate of its stored tap j
 struct CoefficientRam {
-  std::array<uint32_t, kCoefWords> words{};
+  // room for a full 128-tap set, of which a linear-phase set uses half
+  static constexpr int kCapacity = kNumChannels * kFirTaps;
+  std::array<uint32_t, kCapacity> words{};
   int stored_taps = kFirTaps / 2;
   int words_in_use() const { return kNumChannels * stored_taps; }
   int re(int chan, int tap) const;
