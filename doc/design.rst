@@ -275,7 +275,8 @@ Step                   Format and rounding                                      
 Samples                18-bit signed, full scale +/-2^17                                 :doc:`units/audio`
 Coefficients           16-bit signed Q1.15, complex {im, re}, SECDED protected           :doc:`units/filterbank`
 MAC                    42-bit accumulators, arithmetic shift right by 10 with round      :doc:`units/filterbank`
-                       half up, saturated to 30 bits (a full-scale tone gives about 2^23)
+                       half up, saturated to 30 bits (a full-scale tone gives about
+                       2^23)
 Envelope               0.5 log2(re^2 + im^2) of the 30-bit results, Q6.12 log2 units,    :doc:`units/frame`
                        0 to 29.5 (about 23.0 for a full-scale tone), then a one-pole
                        smoother (``env_alpha``, Q0.16)
