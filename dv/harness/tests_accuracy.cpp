@@ -36,6 +36,8 @@ constexpr double kLoudestToneDbfs = -6.0;
 constexpr double kLoudestNoiseDbfs = -12.0;
 constexpr int kInputSteps = 8;
 constexpr long kSlotsPerStep = 100;
+// the quietest step runs longer, so that its envelopes stay in the range for the smoother's whole memory
+constexpr long kSlotsLastStep = 200;
 // a full-scale tone at a band centre gives an envelope of about 23.0 with the committed filters
 constexpr double kFullScaleEnvelope = 23.0;
 constexpr double kBandLowHz = 250.0;
@@ -425,7 +427,7 @@ int run_accuracy(Harness& h, Input input, int tone_chan, const char* name) {
   const uint64_t scored_from = h.cycle;
   for (int step = 0; step < kInputSteps; ++step) {
     set_level(loudest - step * kInputRangeDb / (kInputSteps - 1));
-    h.run_slots(kSlotsPerStep);
+    h.run_slots(step == kInputSteps - 1 ? kSlotsLastStep : kSlotsPerStep);
   }
 
   const LevelScore levels = score_levels(h, chain, map, tables, scored_from);
