@@ -254,11 +254,14 @@ lies after the selector (scheduler, framer, mute or supervisor). The filterbank 
 compared sample by sample as well, so a difference that starts in the audio half is named
 as such.
 
-In ``make test-top`` (27 simulations of the regular list) the model compared 18,773
-frames, 13,145 of them STIM, and 1,997 passes of 24 channels, with no mismatch. The only
-stage differences were the 416 channel records of ``faults`` that follow its planted
-double-bit history errors. Every frame of ``cis_basic``, ``nofm_basic`` and ``random``
-(seeds 1 to 3) was scored bit for bit, levels included.
+In ``make test-top`` (55 entries of the regular list, 52 simulations) the model compared
+36,389 frames, 27,699 of them STIM, and 3,840 passes of 24 channels, with no mismatch.
+The only stage differences were 432 channel records in three of the tests that plant RAM
+faults, after the planted errors. Every frame of ``cis_basic``, ``nofm_basic`` and
+``random`` (seeds 1 to 3) was scored bit for bit, levels included. In that run
+``multirate_latency`` seed 3 reached the wall-clock limit of 600 s on a machine running
+several other builds, with no model mismatch up to that point, and it is the one failure
+of the run.
 
 The model has a self-test of its own in ``model_selftest``. It checks the library's log2
 example (12,345 gives 55,671), the loudness example of :doc:`units/frame` (level 120),
