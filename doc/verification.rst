@@ -261,7 +261,8 @@ faults, after the planted errors. Every frame of ``cis_basic``, ``nofm_basic`` a
 ``random`` (seeds 1 to 3) was scored bit for bit, levels included. In that run
 ``multirate_latency`` seed 3 reached the wall-clock limit of 600 s on a machine running
 several other builds, with no model mismatch up to that point, and it is the one failure
-of the run.
+of the run. Run alone with a limit of 1,500 s it passed, and the model compared its
+2,680 frames (2,607 STIM) and 446 passes without a mismatch.
 
 The model has a self-test of its own in ``model_selftest``. It checks the library's log2
 example (12,345 gives 55,671), the loudness example of :doc:`units/frame` (level 120),
