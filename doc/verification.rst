@@ -473,6 +473,49 @@ checker_rules         rules 17 and 18 at their edges: a charge limit of 100 x ``
                       - 1 and ``cmd_timeout`` = 31 are rejected with reasons 18 and 19 and the
                       right REASON_INDEX, the values one above are accepted, all as the model
                       decides
+bf_modes              a front target at 1,917 Hz and a rear interferer at 748 Hz (135 degrees)
+                      played through one capsule signal each, in omni, fixed and adaptive
+                      mode. Every beamformer sample must equal the reference model's, and the
+                      rejection of the interferer against omni is compared with the
+                      double-precision chain run on the beamformer output
+mic_stuck_adaptive    the front microphone stuck high, then the rear stuck low, in the middle of
+                      NLMS adaptation. Each must be flagged within ``mic_stuck_clocks`` plus one
+                      evaluation, the beamformer must run omni on the good microphone with
+                      cleared taps as the model predicts, ``MicFlags`` must be logged, and the
+                      map's mode must return after the recovery hold
+mic_saturated         the rear microphone driven into saturation (flagged, omni on the front),
+                      then both microphones excluded (zero input, every level at T,
+                      ``MicsBothOut`` logged once)
+bf_divergence         a forced divergence of the NLMS filter. Every guard reset must come in
+                      the slot of the model's reset and be logged as ``BfReset``
+ded_swap              a double-bit error in the coefficient RAM and in the history RAM, each
+                      with a swap pending and with the swap half done (compute side switched).
+                      Mute, a record naming the RAM and word, the swap completing, the
+                      half-done list logged as ``ListPoisoned``, no STIM frame until the clear,
+                      and the new map after it
+loudness_mismatch     the testbench hook forces loudness path B away from path A. ``mute_o``
+                      within one slot of the corrupted record and a ``FaultLoudness`` record
+                      naming the channel
+scrubber              SCRUB_CTRL enable and interval, the read rate, SCRUB_STATUS progress and
+                      counts, single-bit errors corrected, written back and counted once, and
+                      a double-bit error found by the scrubber alone muting and logging
+event_burst           coefficient and history corrections in the same cycle, 200 in all. Every
+                      one is either logged or counted in ``EVENT_COUNT.DROPPED``
+event_stall           the testbench hook stalls the log while back frames fail their CRC. One
+                      ``BtCrcError`` is logged and the others counted
+event_frontend_burst  a burst of front-end events (microphone flags and I2S slips) against a
+                      stalled log, every event logged or counted
+i2s_first_word        the codec starts and later restarts. The first left word after each is
+                      received and equals the model's sample
+bt_glitch             a one-sample inverted glitch in every chip of 40 back frames. No frame is
+                      lost and VALID_FRAMES counts every one
+audio_modes           every beamformer, AGC and input mode and every audio event, each map
+                      committed in turn, the five audio probe points against the reference
+                      model sample by sample
+accuracy_tone_6k,     envelopes within 0.5 dB and link levels within one step of the
+accuracy_tone_12k,    double-precision chain over a 70 dB input range, on channels of the 6, 12
+accuracy_tone_24k,    and 24 kHz streams, for tones and for speech-shaped noise (see below)
+accuracy_noise
 chain_model           ``chain_model.py`` on the recording of ``model_selftest`` and of
                       ``cis_basic``
 ====================  ===========================================================================
@@ -666,6 +709,32 @@ Pass held 1,200 cycles (late_pass)       one ``ListOverrun``, list   one, its 8 
 Soft reset 700 cycles into a pass,       no ``ListOverrun``          none
 fault mute 313 cycles into a pass
 (midpass_no_overrun)
+Interferer at 135 degrees against omni,  the double-precision        24.5 dB at the ports, 24.6 dB
+fixed mode (bf_modes)                    chain, 24.6 dB              at the beamformer output
+Same, adaptive mode (bf_modes)           the chain on the            28.5 dB at the beamformer
+                                         beamformer output           output, 30.3 dB from the
+                                                                     double-precision NLMS
+Beamformer samples against the model     every sample equal          795, 1,352, 1,016 and 480
+(bf_modes, mic_stuck_adaptive,                                       samples, none differs
+mic_saturated, bf_divergence)
+Stuck microphone during adaptation,      flag within 0.33 ms plus    flagged after 8 slots
+``mic_stuck_clocks`` 1,024               one evaluation              (0.33 ms), omni on the good
+(mic_stuck_adaptive)                                                 microphone 0.381 ms after the
+                                                                     stick, adaptive again 0.672 ms
+                                                                     after the release
+Double-bit error during a swap to mute,  one slot after the read     coefficient RAM 2,812 (swap
+cycles after injection (ded_swap)        that finds it               pending, found by the
+                                                                     scrubber) and 1,504 (half
+                                                                     done, found by the pass);
+                                                                     history RAM 1,897 and 63
+Comparator mismatch to mute              one slot (2,560 cycles)     1 cycle after the corrupted
+(loudness_mismatch)                                                  record
+Scrubber read rate (scrubber)            INTERVAL cycles per read    16 cycles per INTERVAL step
+                                                                     plus 5 per read
+Events of a same-cycle burst             each logged or counted      200 raised, 28 logged, 172
+(event_burst)                                                        counted
+Glitched back frames (bt_glitch)         no frame lost               40 frames, 3,840 glitches,
+                                                                     none lost
 Coil-off to mute                         2 ms                        1.42 ms
 Link back to stimulation                 20 ms                       2.13 ms
 Single-bit RAM errors                    no change on the link       200 frames equal to the
@@ -716,13 +785,12 @@ Not yet checked
   read, and it takes a held filterbank pass to end after a nominal pass length that the
   specification does not fix. Link lock is not predicted from the back frames, although
   the specification now gives their decision cycle.
-* The fixed and adaptive beamformer, the AGC, stuck and saturated microphones and the
-  loudness comparator fault have no top-level test.
 * The latency tests locate the worst onset phase within 20 cycles, so the worst case can
   be under-read by up to 20 cycles (0.008 slot). They time a step on the microphones, not
   a tone, and use one linear-phase pair instead of the band-pass filters of
   ``fb_coefs.hex``, whose group delay is the same 63.5 samples by the linear-phase rule.
-* The scrubber registers and ``SCRUB_STATUS`` are not checked at the top level, and
-  ``irq_o`` only for the watchdog and fault causes.
+* ``irq_o`` is checked only for the watchdog and fault causes.
+* In ``ded_swap`` the error that the scrubber finds is bounded only by 40,000 cycles from
+  the injection, because the scrub position cannot be seen at the ports.
 * Only the cover points that show on the link are counted, and no run merges the counts
   of all tests yet.
