@@ -215,20 +215,19 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
     const auto pins = i2s_pipe_.front();
     i2s_pipe_.pop_front();
     const bool rising = pins[0] && !i2s_last_sck_;
+    const bool falling = !pins[0] && i2s_last_sck_;
 
-    // an idle SCK stands for WS high and drops a word that was cut off. The edge that ends the idle
-    // time still sees WS high, because the codec drives WS only from its first falling edge on.
-    const bool was_idle = sck_idle_ >= kSckIdleCycles;
+    // an idle SCK stands for WS high and drops a word that was cut off, and after it rising edges
+    // count only from the first falling edge on, because the codec drives WS and SD on falling edges
     sck_idle_ = rising ? 0 : std::min(sck_idle_ + 1, kSckIdleCycles);
     if (sck_idle_ >= kSckIdleCycles) {
       ws_seen_high_ = true;
       word_bits_ = -1;
+      wait_fall_ = true;
     }
+    if (falling) wait_fall_ = false;
 
-    if (rising && was_idle) {
-      ws_seen_high_ = true;
-      word_bits_ = -1;
-    } else if (rising) {
+    if (rising && !wait_fall_) {
       i2s_edge(pins[1], pins[2]);
       if (word_bits_ == 24) {
         const int64_t w = wrap(word_, 24);

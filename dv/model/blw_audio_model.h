@@ -18,8 +18,9 @@ struct AudioTiming {
   int sample_phase = 424;
   int beam_latency = 67;
   int agc_latency = 12;
-  // cycles from the SCK edge at the pins to the push of a completed word (3 sync stages, edge, push)
-  int i2s_push_delay = 4;
+  // cycles from the first high SCK level at the pin to the push of a completed word (two
+  // synchronizer stages, the edge found without a further register)
+  int i2s_push_delay = 2;
 };
 
 // Timing of the current interface specification
@@ -171,6 +172,7 @@ class AudioModel {
   // I2S receiver and elastic buffer
   bool ws_seen_high_ = false;
   int sck_idle_ = 0;
+  bool wait_fall_ = false;
   int word_bits_ = -1;
   int32_t word_ = 0;
   std::deque<int32_t> fifo_;
