@@ -313,26 +313,34 @@ argument and timestamp with the model's events.
 Accuracy
 ~~~~~~~~
 
-The accuracy tests hold the design against a double-precision model of the chain: the same PDM
-bits through the CIC and both half-bands without rounding or saturation (from the audio model),
-the beamformer in omni mode and the AGC at slope 0 (both pass the sample unchanged), the tree
-with ``TreeHb``, the 128-tap filters of the committed coefficient set, and the envelope smoother
-with the map's ``env_alpha``. As in the design, the log domain ends at one result LSB. Each test
-runs a 24-channel CIS map at F = 24 with eight input levels 10 dB apart over 70 dB, 100 slots
-each. The envelopes come from the probe and are scored when the model's envelope lies within
-70 dB of a tone at the loudest input at its band centre; every STIM level on the link is scored
-against ``level_double`` of the model's envelope of the list's pass.
+The accuracy tests hold the design against a double-precision model of the chain: the same PDM bits
+through the CIC and both half-bands without rounding or saturation (carried by the audio model), the
+beamformer in omni mode and the AGC at slope 0 (both pass the sample unchanged), the tree with
+``TreeHb``, the 128-tap filters of the committed coefficient set, and the envelope smoother with the
+map's ``env_alpha``. As in the design, the log domain ends at one result LSB. Each test runs CIS on the
+12 odd channels (seven on the 6 kHz stream, three on 12 kHz, two on 24 kHz) at F = 12, with eight input
+levels 10 dB apart over 70 dB, 100 slots each and 200 for the quietest. The filterbank computes all 24
+envelopes, and the probe reports them.
 
-=================  ======================  =====================  ======================
-Test               Input                   Envelopes (limit       Levels (limit 1 step)
-                                           0.5 dB)
-=================  ======================  =====================  ======================
-accuracy_tone_6k   740 Hz, -6 to -76 dBFS  623 scored, 0.25 dB    800 scored, 0.96 steps
-accuracy_tone_12k  3,137 Hz                667 scored, 0.38 dB    800 scored, 0.73 steps
-accuracy_tone_24k  6,459 Hz                583 scored, 0.17 dB    800 scored, 0.60 steps
-accuracy_noise     speech-shaped noise,    733 scored, 0.15 dB    800 scored, 0.72 steps
-                   -12 to -82 dBFS RMS
-=================  ======================  =====================  ======================
+An envelope is scored when the inputs that still weigh in it (the last 12 passes, where an input's
+weight falls below 2^-12 at ``env_alpha`` one half) all lie within 70 dB of a tone at the loudest input
+level at its band centre. Below that the result is a few LSBs and its log2 cannot be held to 0.5 dB.
+Every STIM level on the link is scored against ``level_double`` of the model's envelope of the list's
+pass, except in the first 12 passes after RUN, while the smoother still starts from zero on a partly
+filled history.
+
+=================  ==========================  ==============================  =========================
+Test               Input                       Envelopes (limit 0.5 dB)        Levels (limit 1 step)
+=================  ==========================  ==============================  =========================
+accuracy_tone_6k   740 Hz, -6 to -76 dBFS      1,003 scored over 66.8 dB,      829 scored, 0.67 steps
+                                               0.035 dB
+accuracy_tone_12k  3,137 Hz, -6 to -76 dBFS    951 scored over 69.2 dB,        829 scored, 0.63 steps
+                                               0.039 dB
+accuracy_tone_24k  6,459 Hz, -6 to -76 dBFS    767 scored over 68.2 dB,        829 scored, 0.74 steps
+                                               0.045 dB
+accuracy_noise     speech-shaped noise, -12    1,310 scored over 62.5 dB,      829 scored, 0.52 steps
+                   to -82 dBFS RMS             0.062 dB
+=================  ==========================  ==============================  =========================
 
 Every test scores channels of all three streams (24, 12 and 6 kHz) and prints the split.
 The map's window (T = 20, C = 200 over 70 dB) gives 2.6 steps per dB, so 0.5 dB of envelope
