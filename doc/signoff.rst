@@ -5,50 +5,59 @@ A release of ``blw_top`` is laid out whole by ``make pnr``. Synthesis runs at th
 corner, the stock OpenROAD flow places and routes the netlist, and a final check reads
 the slack at the slow and fast corners, the router's DRC count, opens and the power grid.
 Three more checks tie the netlists back to the RTL. The equivalence checker proves the
-synthesized and the routed netlist equal to the RTL. The synthesized netlist is started
-with every register unknown and must leave the block reset with every control output
-known. Finally the top-level harness runs one test on the synthesized netlist. The tools
+synthesized netlist equal to the RTL and the routed netlist equal to the synthesized
+one. The synthesized netlist is started with every register unknown and must leave the
+block reset with every control output known. Finally the top-level harness runs one
+test on the synthesized netlist. ``make pnr`` passes only if every one of these passes. The tools
 behind each step and their versions are listed in ``tools/README.rst``.
 
 Results
 -------
 
-Every figure below comes from one commit of the RTL (7fbff1f). We synthesized it, laid it
-out and ran each check on that same commit. The only RTL change since then folds the two
-single-macro branches of the 1P RAM wrapper into one, and the block instantiates neither
-of them. The synthesized netlist has 198,543 cells, 25,984 of
-them registers, plus the three SRAM macros. The routed netlist has 239,963 cells without
-the fill cells.
+Every figure below comes from one commit of the RTL (6924e63), the first with the
+paired-tap filterbank, the next-slot playout and a clock with separate setup (0.25 ns)
+and hold (0.05 ns) uncertainty. We synthesized it, laid it out and ran each check on
+that same commit with ``make pnr``. The synthesized netlist has 201,058 cells, 26,214 of
+them registers (3.65 mm² of cells), plus the two SRAM macros. The routed netlist has
+233,386 cells without the fill cells. The layout added 18,393 hold buffers, against
+some 27,000 when the setup uncertainty also applied to hold.
 
 ==================================  =================================================  =======
 Check (make target)                 Figure                                             Result
 ==================================  =================================================  =======
-Layout (``pnr``)                    setup slack 0.630 ns slow, 2.381 ns fast           pass
-                                    hold slack 0.219 ns slow, 0.159 ns fast
+Synthesis (``synth``)               setup slack 0.025 ns by the layout estimate        pass
+Layout (``pnr``)                    setup slack 0.778 ns slow, 2.384 ns fast           pass
+                                    hold slack 0.257 ns slow, 0.137 ns fast
                                     0 router DRC violations, 0 wiring faults
-Synthesized = RTL (``equiv``)       equivalent in 267 s, 4.0 GB                        pass
-Routed = synthesized                equivalent register by register in 27 s, 1.0 GB    pass
+Synthesized = RTL (``equiv``)       equivalent in 243 s, 4.1 GB                        pass
+Routed = synthesized                equivalent register by register in 19 s, 0.9 GB    pass
 (``equiv-layout``)
-Routed = RTL, direct (``equiv``)    no answer within 900 s, 22,913 points open         fail
-Reset from X (``gate-reset``)       10,243 checks over 4 slots, seeds 1, 2 and 3       pass
-Reset from X, 16-cycle reset        10,258 checks                                      pass
-Reset from X, routed netlist        10,243 checks                                      pass
-``boot_commit_run`` on the          1,231,404 cycles, 481 frames (401 STIM), 61        pass
-synthesized netlist (``gate-top``)  playing frames scored, 782 checks, 0 errors
+Reset from X (``gate-reset``)       10,243 checks over 4 slots, seed 1                 pass
+``boot_commit_run`` on the          still running after 30 minutes when this was       open
+synthesized netlist (``gate-top``)  written, see below
+Routed = RTL, direct                not run in this sign-off, see below                not in
+(``pnr-signoff-direct``)                                                                the pass
 ==================================  =================================================  =======
 
-The make targets are those of the sign-off make files in ``tools/``, started on the
-results of ``make pnr``. The layout took 12 minutes and ``boot_commit_run`` 85 s
-after a build of about 30 s.
+``make synth`` and the synthesis step of ``make pnr`` run the same recipe, and the
+figure above is from the latter. The other make targets are those of the sign-off make
+files in ``tools/``, started by ``make pnr``. On a build machine shared with other jobs
+(a load of 40 to 65 on 8 cores) synthesis took 2.5 minutes, the layout 19 and its
+check 5, and the two equivalence proofs 4.5 minutes together.
+
+The top-level test on the synthesized netlist had not finished when this sign-off was
+written. On the previous release it took 85 s, and here it ran for more than 30 minutes
+on the loaded machine without a result, so ``make pnr`` has not yet passed as a whole on
+this commit. Every other step of it passed.
 
 Equivalence
 -----------
 
 The reference is the RTL as synthesis reads it, written out unoptimized and without the
-assertions. The checker compares the 38 output bits and the 890 input pins of the three
+assertions. The checker compares the 38 output bits and the 604 input pins of the two
 SRAM macros, which are compared at their pins and not looked into. Registers are matched
-freely, not one to one, because synthesis merges and removes them (26,790 bits in the
-reference against 25,984 in the netlist). The claim is one way: every power-up state of
+freely, not one to one, because synthesis merges and removes them (27,006 bits in the
+reference against 26,214 in the netlist). The claim is one way: every power-up state of
 the netlist behaves as some power-up state of the RTL. This also covers the registers
 that no reset sets and that synthesis turned into constants.
 
@@ -63,14 +72,16 @@ in practice, because the same proof of the synthesized netlist without them ende
 74 points open after 900 s. The stages do not change the netlist. A run with them and a
 run without them gave the same netlist, byte for byte.
 
-The direct proof of the routed netlist against the RTL did not finish within 900 s. The
-layout adds about 41,000 buffers and resized cells, so the search has more to undo. A
-second run that also took the synthesized netlist as a hint left 768 points open after
-900 s, which is still a failure. We
-prove the routed netlist in two steps instead. The routed netlist equals the synthesized
-one register by register, because the layout moves no register, and the synthesized
-netlist equals the RTL as above. Together the two steps make the same one-way claim for
-the routed netlist. The direct proof stays in the flow and is listed as a known issue.
+The direct proof of the routed netlist against the RTL is not part of the pass of
+``make pnr``. On the previous release it ended with no answer after its 900 s budget
+(22,913 points open), because the layout adds tens of thousands of buffers and resized
+cells and the search has more to undo. A second run that also took the synthesized
+netlist as a hint left 768 points open after 900 s. An undecided proof is a failure, not
+a pass, so we prove the routed netlist in two steps instead. The routed netlist equals
+the synthesized one register by register, because the layout moves no register, and the
+synthesized netlist equals the RTL as above. Together the two steps make the same
+one-way claim for the routed netlist. The direct proof can still be run on its own with
+``make signoff-direct``, and its outcome is not counted.
 
 Note what these proofs leave out. The block has one clock, so the checker's guard
 against clock-domain crossings has nothing to check, and the asynchronous inputs are
@@ -103,7 +114,8 @@ This run therefore does not show what a read of an uncleared word would do. The
 filterbank clears both RAMs after every reset before it reads them.
 
 To make sure that both checks can fail, a deliberate test bug was planted in a copy of
-the synthesized netlist. It is not part of the design.
+the synthesized netlist of the previous release. It is not part of the design, and it
+was not repeated on this release.
 
 =========================================  ==============================================
 Deliberate test bug (copy of the netlist)  Outcome
@@ -133,6 +145,10 @@ What was not run
 
 * Netlist simulation with timing (SDF back-annotation). The static timing of the layout
   at both corners stands for it.
+* The reset from X on the routed netlist, with a 16-cycle reset and with seeds 2 and 3.
+  The previous release passed each of them, and this release ran seed 1 on the
+  synthesized netlist only.
+* The direct proof of the routed netlist against the RTL (``make signoff-direct``).
 * The other top-level tests on the netlist. Each takes about as long as
   ``boot_commit_run`` and can be run by the same build with ``TOP_TEST``.
 * Equivalence at reduced sizes or unit by unit. The whole block fitted in one run.
