@@ -28,29 +28,30 @@ given with it is only the induction length. Each proof has a cover task next to 
 must reach a few interesting states, so that an assumption that rules out all useful
 behaviour shows up as a failure.
 
-The run times below were measured by ``make formal -j4`` on the project's build
-machine while it ran other jobs (a load of about 50 on 8 cores). On an idle machine the
-first ten tasks together took 25 s of wall time, so the figures scale strongly with the
-load. Every proof is unbounded. None of them is a bounded model check.
+The run times below were measured by ``make formal``, one task after another, on the
+project's build machine with little else running. All tasks together took 71 s of wall
+time. With the machine loaded by other jobs (a load of about 50 on 8 cores) the same
+tasks took up to 15 times as long, the slowest being map_swap banks at 181 s. Every
+proof is unbounded. None of them is a bounded model check.
 
 ==========================  ============================  ==========
 Task                        Engine                        Run time
 ==========================  ============================  ==========
-fifo prove                  abc pdr                       15 s
-fifo cover                  smtbmc yices, depth 16        5 s
-event_log prove             smtbmc yices, k-induction 10  51 s
-event_log cover             smtbmc yices, depth 24        8 s
-map_swap order_alternate    abc pdr                       8 s
-map_swap order_free         abc pdr                       5 s
-map_swap banks              smtbmc yices, k-induction 3   181 s
-map_swap cover              smtbmc yices, depth 20        45 s
-scheduler prove             abc pdr                       31 s
-scheduler cover             smtbmc yices, depth 24        47 s
-mac_reads prove             smtbmc yices, k-induction 4   6 s
-mac_reads cover             smtbmc yices, depth 80        110 s
-handover prove_first        abc pdr                       123 s
-handover prove_later        abc pdr                       152 s
-handover cover              smtbmc yices, depth 30        34 s
+fifo prove                  abc pdr                       1 s
+fifo cover                  smtbmc yices, depth 16        1 s
+event_log prove             smtbmc yices, k-induction 10  4 s
+event_log cover             smtbmc yices, depth 24        1 s
+map_swap order_alternate    abc pdr                       1 s
+map_swap order_free         abc pdr                       0 s
+map_swap banks              smtbmc yices, k-induction 3   12 s
+map_swap cover              smtbmc yices, depth 20        5 s
+scheduler prove             abc pdr                       4 s
+scheduler cover             smtbmc yices, depth 24        4 s
+mac_reads prove             smtbmc yices, k-induction 4   1 s
+mac_reads cover             smtbmc yices, depth 80        10 s
+handover prove_first        abc pdr                       10 s
+handover prove_later        abc pdr                       12 s
+handover cover              smtbmc yices, depth 30        5 s
 ==========================  ============================  ==========
 
 FIFO
