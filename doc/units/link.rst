@@ -218,7 +218,7 @@ that a pending event is held until taken.
 Verification
 ------------
 
-``tb_scheduler`` runs 6,000 slots of 64 cycles (the scheduler never reads the slot
+``tb_scheduler`` runs 6,000 slots of 128 cycles (the scheduler never reads the slot
 phase) against a behavioural model of the rules above, written in the testbench. The
 model keeps its own lists, reads the map it gave each list instead of the map views,
 and checks every slot's content, ``release_ok``, ``ready`` and every event. The stimulus
@@ -226,9 +226,13 @@ has random maps of F from 6 to 20 slots that swap on about a third of the comput
 (compute view on the compute tick, playout view on the boundary), random lists with
 gaps, repeats and more pulses than the count allows, run-time disables, selector passes
 that finish after the boundary or after the next compute tick, faults, host mutes and
-releases, a playout view on the wrong bank for a whole slot, and one reset in mid-run.
-The test also fails if a drop reason, an overrun, a stale list, a poisoned list, a
-flushed list or a release was never reached.
+releases, a playout view on the wrong bank for a whole slot, and two resets in mid-pass.
+A reset flushes both lists, but the boundary of the last compute tick before it still
+comes, so the second reset is followed by a fault that must poison the flushed list
+waiting for that boundary. The test also fails if a drop reason, an overrun, a stale
+list, a poisoned list, a list poisoned after a reset, a list flushed by a mute or a
+release was never reached. One host mute is placed between a compute tick and its
+boundary, so that every run reaches a list flushed by a mute.
 
 ``tb_framer`` runs 400 slots at full timing with its own Manchester decoder and CRC-16.
 It checks that the line is low before the first slot and after a reset, that the line

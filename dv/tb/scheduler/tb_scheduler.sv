@@ -8,7 +8,9 @@ module tb_scheduler;
   localparam int SlotLen = 128;
   localparam int ComputeAt = 16;
   localparam int NumSlots = 6000;
+  localparam int MuteProbeSlot = 1000;
   localparam int ResetSlot = 2500;
+  localparam int PoisonResetSlot = 4200;
   localparam int WatchdogCycles = (NumSlots + 100) * SlotLen;
 
   localparam int DropBank = 1;
@@ -88,6 +90,7 @@ module tb_scheduler;
     bit   armed;
     bit   poisoned;
     bit   flushed;
+    bit   reset_flushed;
     TbMap map;
     int   count;
     int   received;
@@ -131,8 +134,9 @@ module tb_scheduler;
   // skipped now and then, as while the RAMs are cleared after a reset.
   bit pass_busy_level;
   bit skip_next_pass;
-  bit reset_done;
+  int resets_done;
   int reset_left;
+  bit fault_after_reset;
   bit after_reset_list;
   bit capture_pending;
 
@@ -141,6 +145,7 @@ module tb_scheduler;
   bit armed_level;
   int armed_hold;
   int host_mute_hold;
+  bit mute_probe_done;
   bit fault_now;
   bit [23:0] disable_mask;
   bit bank_glitch;
@@ -164,6 +169,7 @@ module tb_scheduler;
   int n_drop[8];
   int n_overrun;
   int n_poisoned;
+  int n_reset_poisoned;
   int n_release;
   int n_swaps;
   int n_stale;
@@ -179,8 +185,13 @@ module tb_scheduler;
     $error("slot %0d phase %0d: %s", slot_number, phase, message);
   endfunction
 
+  // A reset flushes the lists, but a boundary that was due still comes, because the
+  // timebase runs on. The list waiting for it is empty, has no map and is flushed, and a
+  // fault before that boundary still poisons it.
   function automatic void reset_model();
-    latest = null;
+    latest = new;
+    latest.flushed = 1'b1;
+    latest.reset_flushed = 1'b1;
     playing = null;
     play_active = 1'b0;
     play_position = 0;
@@ -309,8 +320,9 @@ module tb_scheduler;
       ev.code = EvListPoisoned;
       expected_events.push_back(ev);
       n_poisoned++;
+      if (latest.reset_flushed) n_reset_poisoned++;
     end else if (flushed || latest.map == null) begin
-      if (flushed) n_flushed++;
+      if (flushed && !latest.reset_flushed) n_flushed++;
     end else if (latest.late || !whole) begin
       if (latest.watched && !mute_rise) begin
         ev.code = EvListOverrun;
@@ -551,6 +563,10 @@ module tb_scheduler;
     // Control: faults, host mute, release
     // Faults are more likely while a list is being filled, to reach poisoned lists
     fault_now = $urandom_range(job_active ? 299 : 4999, 0) == 0;
+    if (fault_after_reset && rst_n) begin
+      fault_now = 1'b1;
+      fault_after_reset = 1'b0;
+    end
     if (mute.release_ok) mute_level = 1'b0;
     if (fault_now) begin
       mute_level  = 1'b1;
@@ -559,6 +575,14 @@ module tb_scheduler;
     end else if (host_mute_hold == 0 && $urandom_range(job_active ? 999 : 4999, 0) == 0) begin
       mute_level = 1'b1;
       host_mute_hold = $urandom_range(20 * SlotLen, SlotLen);
+    end else if (!mute_probe_done && !mute_level && host_mute_hold == 0 &&
+                 slot_number >= MuteProbeSlot && playout_slot == slot_number + 1 &&
+                 phase == ComputeAt + 8) begin
+      // A host mute between a compute tick and its boundary, so that every run reaches a
+      // list flushed by a mute
+      mute_level = 1'b1;
+      host_mute_hold = $urandom_range(20 * SlotLen, SlotLen);
+      mute_probe_done = 1'b1;
     end
     if (host_mute_hold > 0) begin
       host_mute_hold--;
@@ -603,11 +627,13 @@ module tb_scheduler;
     armed_level = 1'b0;
     armed_hold = 0;
     host_mute_hold = 0;
+    mute_probe_done = 1'b0;
     fault_now = 1'b0;
     pass_busy_level = 1'b0;
     skip_next_pass = 1'b0;
-    reset_done = 1'b0;
+    resets_done = 0;
     reset_left = 0;
+    fault_after_reset = 1'b0;
     disable_mask = '0;
     bank_glitch = 1'b0;
     checks = 0;
@@ -621,11 +647,14 @@ module tb_scheduler;
 
     while (slot_number < NumSlots) begin
       @(negedge clk);
-      // A soft reset in mid-pass, after which the first pass is skipped as while the
-      // history RAM is cleared. Neither that list nor the one cut short may overrun.
-      if (!reset_done && slot_number >= ResetSlot && pass_busy_level) begin
+      // Two soft resets in mid-pass, after each of which the first pass is skipped as
+      // while the history RAM is cleared. Neither that list nor the one cut short may
+      // overrun. The second reset is followed by a fault before the boundary that was due.
+      if (resets_done < 2 && pass_busy_level &&
+          slot_number >= (resets_done == 0 ? ResetSlot : PoisonResetSlot)) begin
         reset_left = 6;
-        reset_done = 1'b1;
+        resets_done++;
+        fault_after_reset = (resets_done == 2);
       end
       rst_n = (reset_left == 0);
       if (reset_left > 0) reset_left--;
@@ -647,14 +676,14 @@ module tb_scheduler;
              n_drop[DropRepeat], n_drop[DropCount]);
     $display("overrun %0d (busy at the tick %0d, incomplete at the boundary %0d, late jobs %0d)",
              n_overrun, n_stale, n_incomplete, n_late);
-    $display("late or incomplete but not watched %0d (after the reset %0d), skipped passes %0d",
+    $display("late or incomplete but not watched %0d (after a reset %0d), skipped passes %0d",
              n_unwatched, n_reset_quiet, n_skipped);
-    $display("poisoned %0d, flushed %0d, releases %0d, swaps %0d", n_poisoned, n_flushed,
-             n_release, n_swaps);
+    $display("poisoned %0d (after a reset %0d), flushed by a mute %0d, releases %0d, swaps %0d",
+             n_poisoned, n_reset_poisoned, n_flushed, n_release, n_swaps);
     if (n_issued == 0 || n_drop[DropBank] == 0 || n_drop[DropDisabled] == 0 || n_drop[DropInterval] == 0 ||
         n_drop[DropRepeat] == 0 || n_drop[DropCount] == 0 || n_stale == 0 || n_incomplete == 0 ||
-        n_unwatched == 0 || n_skipped == 0 || !reset_done || n_reset_quiet == 0 ||
-        n_poisoned == 0 || n_release < 2 || n_swaps < 5 || n_flushed == 0) begin
+        n_unwatched == 0 || n_skipped == 0 || resets_done < 2 || n_reset_quiet == 0 ||
+        n_poisoned == 0 || n_reset_poisoned == 0 || n_release < 2 || n_swaps < 5 || n_flushed == 0) begin
       fail("a scenario of the test was never reached");
     end
     if (expected_events.size() > 1) fail("expected events were never sent");
