@@ -17,12 +17,9 @@ namespace blw {
 
 namespace {
 
-constexpr uint64_t kMs = 61440;
-
 // Timebase figures: the slot phase whose PDM line level is the last bit of a 24 kHz sample, the
 // compute tick, and the limit on D, from that bit to the start of the list's first frame
 constexpr int kLastBitPhase = 259;
-constexpr int kComputePhase = 600;
 constexpr double kBitToFrameLimit = 2400.0;
 
 MapSpec nofm_spec(int n, int m, int frame_slots) {
@@ -55,15 +52,6 @@ bool has_event(const std::vector<uint32_t>& events, int code) {
   for (uint32_t entry : events)
     if (static_cast<int>(entry >> 24) == code) return true;
   return false;
-}
-
-// The list playing from a boundary was computed at the compute phase of the slot before it
-uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
-  uint64_t boundary = 0;
-  for (auto& frame : h.frames)
-    if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
-  const uint64_t slot_start = boundary - kFrameStartPhase;
-  return slot_start - kSlotCycles + kComputePhase;
 }
 
 void write_recording(Harness& h, const std::string& name, const FilterBank& bank, const MapDesc& map,
@@ -941,7 +929,7 @@ uint64_t next_compute_tick(const Harness& h, int frame_slots, uint64_t lead) {
   for (auto it = h.frames.rbegin(); it != h.frames.rend() && !list; ++it)
     if (it->first_slot()) list = it->start_cycle;
   if (!list) return 0;
-  uint64_t tick = list - kFrameStartPhase - kSlotCycles + kComputePhase;
+  uint64_t tick = list_tick_of(list);
   while (tick < h.cycle + lead) tick += static_cast<uint64_t>(frame_slots) * kSlotCycles;
   return tick;
 }

@@ -23,7 +23,6 @@ namespace blw {
 
 namespace {
 
-constexpr uint64_t kMs = 61440;
 constexpr int kTaps = 128;
 constexpr int kTreeTaps = 47;
 // the history RAM is swept for this many cycles after the block reset, and samples are dropped

@@ -67,4 +67,15 @@ uint64_t mute_rise_after(const Harness& h, uint64_t from) {
   return 0;
 }
 
+uint64_t list_tick_of(uint64_t boundary_frame_start) {
+  return boundary_frame_start - kFrameStartPhase - static_cast<uint64_t>(kPlayoutDelaySlots) * kSlotCycles + kComputePhase;
+}
+
+uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
+  uint64_t boundary = 0;
+  for (auto& frame : h.frames)
+    if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
+  return boundary ? list_tick_of(boundary) : 0;
+}
+
 }  // namespace blw

@@ -8,6 +8,12 @@
 
 namespace blw {
 
+constexpr uint64_t kMs = 61440;
+
+// Timebase: the compute tick's slot phase, and slots from it to the playout boundary of its list
+constexpr int kComputePhase = 600;
+constexpr int kPlayoutDelaySlots = 1;
+
 constexpr int kEvSwapCompute = 0x03;
 constexpr int kEvSwapPlayout = 0x04;
 constexpr int kEvMicFlags = 0x10;
@@ -35,5 +41,9 @@ uint64_t first_stim_after(const Harness& h, uint64_t from);
 double mean_level(const Harness& h, int electrode, uint64_t from, uint64_t to);
 // First rise of mute_o at or after from, 0 when there is none
 uint64_t mute_rise_after(const Harness& h, uint64_t from);
+// Compute tick of the list that starts playing with the boundary frame at this cycle
+uint64_t list_tick_of(uint64_t boundary_frame_start);
+// Compute tick of the list that a STIM frame at this cycle belongs to, 0 when no boundary frame precedes it
+uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle);
 
 }  // namespace blw

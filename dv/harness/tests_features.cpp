@@ -30,14 +30,9 @@ namespace {
 
 using Complex = std::complex<double>;
 
-constexpr uint64_t kMs = 61440;
 constexpr double kSampleHz = 24000.0;
 constexpr double kSampleFullScale = 131072.0;
 constexpr double kFilterFullScale = 4194304.0;
-
-// Timebase: phase of the compute tick and slots from it to the playout boundary of its list
-constexpr int kComputePhase = 600;
-constexpr int kPlayoutDelaySlots = 1;
 
 // Coefficient RAM as the host addresses it, and the taps of one channel that it stores
 constexpr int kCoefRamWords = 1536;
@@ -90,19 +85,6 @@ uint64_t next_boundary(Harness& h, uint64_t timeout) {
       },
       timeout);
   return found;
-}
-
-// Compute tick of the list that starts playing with the boundary frame at this cycle
-uint64_t list_tick_of(uint64_t boundary_frame_start) {
-  return boundary_frame_start - kFrameStartPhase - static_cast<uint64_t>(kPlayoutDelaySlots) * kSlotCycles + kComputePhase;
-}
-
-// The list that a STIM frame belongs to started at the compute tick before the last boundary
-uint64_t list_tick_before_frame(const Harness& h, uint64_t stim_cycle) {
-  uint64_t boundary = 0;
-  for (auto& frame : h.frames)
-    if (frame.start_cycle <= stim_cycle && frame.first_slot()) boundary = frame.start_cycle;
-  return boundary ? list_tick_of(boundary) : 0;
 }
 
 bool start_stimulation(Harness& h, const FilterBank& bank, const MapDesc& map) {
@@ -668,7 +650,7 @@ FrameScore score_frames(const Harness& h, const FilterBank& bank, const MapDesc&
     const int electrode = frame.electrode();
     const int chan = electrode < 24 ? derived.elec_chan[electrode] : -1;
     if (chan < 0) continue;
-    const uint64_t tick = list_tick_before_frame(h, frame.start_cycle);
+    const uint64_t tick = list_tick_before(h, frame.start_cycle);
     long newest = -1;
     for (size_t i = 0; i < trace.size() && trace[i].cycle < tick; ++i) newest = static_cast<long>(i);
     const int history = 6;
@@ -1192,7 +1174,7 @@ int test_loudness_mismatch(Harness& h) {
   h.write(kRegFaultClear, 1u << kFaultLoudness);
   h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
   const FwdFrame* resumed = first_stim_frame(h, cleared);
-  h.expect(resumed && list_tick_before_frame(h, resumed->start_cycle) > cleared, "the first list after the clear was computed after it");
+  h.expect(resumed && list_tick_before(h, resumed->start_cycle) > cleared, "the first list after the clear was computed after it");
   h.run_slots(2L * map.frame_slots);
   h.expect(!(h.read(kRegFaultStatus) & 0x1F), "no fault once the hook is released");
 #endif
@@ -1324,7 +1306,7 @@ int test_ded_swap(Harness& h) {
     const FwdFrame* resumed = first_stim_frame(h, cleared);
     if (resumed) {
       h.expect(resumed->phase_gap() == target.phase_gap, name + ": the new map plays after the clear");
-      h.expect(list_tick_before_frame(h, resumed->start_cycle) > cleared, name + ": the first list after the clear was computed after it");
+      h.expect(list_tick_before(h, resumed->start_cycle) > cleared, name + ": the first list after the clear was computed after it");
       std::printf("ded_swap: %s, stimulation back %.2f ms after the clear\n", item.name,
                   (resumed->start_cycle - cleared) / static_cast<double>(kMs));
     }
