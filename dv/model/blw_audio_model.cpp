@@ -16,7 +16,10 @@ constexpr int kPdmPeriod = 20;
 constexpr int kFrontTakePhase = 11;
 constexpr int kRearTakePhase = 1;
 constexpr int kCicWidth = 22;
-constexpr int kSampleWidth = 18;
+constexpr int kSampleWidth = 24;
+// the first half-band keeps 6 bits below a CIC unit, 3 more than the sample
+constexpr int kFirstFrac = 6;
+constexpr int kFirstWidth = kCicWidth + kFirstFrac;
 constexpr int kTapWidth = 24;
 constexpr int kPowerWidth = 25;
 constexpr int kMagnitudeWidth = 26;
@@ -231,7 +234,7 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
       i2s_edge(pins[1], pins[2]);
       if (word_bits_ == 24) {
         const int64_t w = wrap(word_, 24);
-        pushed_value = static_cast<int32_t>(saturate((w + 32) >> 6, kSampleWidth));
+        pushed_value = static_cast<int32_t>(w);
         pushed_this_cycle_ = true;
         word_bits_ = -1;
       }
@@ -295,11 +298,11 @@ void AudioModel::dump(Decimator& mic, int dump_index) {
     sum += kDecHb1[k] * mic.first[k];
     exact += static_cast<double>(kDecHb1[k]) * mic.first_exact[k];
   }
-  const int64_t u = saturate(round_shift(sum, 17), kCicWidth);
+  const int64_t u = saturate(round_shift(sum, 17 - kFirstFrac), kFirstWidth);
   std::copy_backward(mic.second.begin(), mic.second.end() - 1, mic.second.end());
   mic.second[0] = u;
   std::copy_backward(mic.second_exact.begin(), mic.second_exact.end() - 1, mic.second_exact.end());
-  mic.second_exact[0] = exact / 131072.0;
+  mic.second_exact[0] = exact / static_cast<double>(int64_t{1} << (17 - kFirstFrac));
   if (dump_index != 3) return;
 
   sum = 0;

@@ -31,7 +31,7 @@ struct AudioSample {
   long slot = 0;          // slot whose sample phase delivered front, rear and aux
   long index = 0;         // decimated sample number since the last datapath reset
   uint64_t cycle = 0;     // model cycle of the AGC output (cycle 0 is the first clock() call)
-  int32_t front = 0;      // decimator outputs, 18-bit
+  int32_t front = 0;      // decimator outputs, 24-bit
   int32_t rear = 0;
   int32_t aux = 0;        // elastic buffer output
   int32_t beam = 0;       // beamformer output

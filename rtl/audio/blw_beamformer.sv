@@ -19,7 +19,7 @@ module blw_beamformer
 );
 
   localparam int unsigned MulAW = 25;
-  localparam int unsigned MulBW = 18;
+  localparam int unsigned MulBW = SampleW;
   localparam int unsigned ProdW = MulAW + MulBW;
   localparam int unsigned AccW = 48;
   localparam int unsigned NlmsTapW = 24;

@@ -2,7 +2,9 @@
 // multiplier. Every CIC sample is shifted into the first history. When the frontend
 // flags an input as the second of a pair, the first stage computes one output over
 // all its taps and shifts it into the second history, and on the second output of
-// a pair the second stage runs the same way and presents the 18-bit result.
+// a pair the second stage runs the same way and presents the sample. The first
+// stage keeps three fraction bits more than the sample, so its rounding stays well
+// below the sample's own.
 
 module blw_halfband_dec
   import blw_pkg::*;
@@ -20,14 +22,16 @@ module blw_halfband_dec
     output logic signed [SampleW-1:0] data_o
 );
 
-  localparam int unsigned ProdW = InW + HbCoefW;
+  localparam int unsigned FirstFrac = SampleW + 4 - InW;
+  localparam int unsigned FirstW = InW + FirstFrac;
+  localparam int unsigned ProdW = FirstW + HbCoefW;
   localparam int unsigned AccW = ProdW + 4;
   localparam int unsigned TapIdxW = $clog2(DecHb2Taps);
   localparam int unsigned Tap1IdxW = $clog2(DecHb1Taps);
   localparam int unsigned Tap1Span = 2 ** Tap1IdxW;
   localparam int unsigned Tap2Span = 2 ** TapIdxW;
-  localparam int unsigned Stage1Shift = HbCoefFrac;
-  localparam int unsigned Stage2Shift = HbCoefFrac + (InW - 2) - (SampleW - 1);
+  localparam int unsigned Stage1Shift = HbCoefFrac - FirstFrac;
+  localparam int unsigned Stage2Shift = HbCoefFrac + FirstFrac + (InW - 2) - (SampleW - 1);
 
   typedef enum logic [1:0] {
     StIdle,
@@ -41,9 +45,9 @@ module blw_halfband_dec
   logic stage2_pending_q;
 
   logic signed [InW-1:0] hist1_q[DecHb1Taps];
-  logic signed [InW-1:0] hist2_q[DecHb2Taps];
+  logic signed [FirstW-1:0] hist2_q[DecHb2Taps];
   logic signed [InW-1:0] hist1_span[Tap1Span];
-  logic signed [InW-1:0] hist2_span[Tap2Span];
+  logic signed [FirstW-1:0] hist2_span[Tap2Span];
   logic signed [HbCoefW-1:0] coef1_span[Tap1Span];
   logic signed [HbCoefW-1:0] coef2_span[Tap2Span];
 
@@ -51,7 +55,7 @@ module blw_halfband_dec
   logic issue_first_q;
   logic issue_last_q;
   logic issue_stage2_q;
-  logic signed [InW-1:0] mul_a_q;
+  logic signed [FirstW-1:0] mul_a_q;
   logic signed [HbCoefW-1:0] mul_b_q;
 
   logic prod_valid_q;
@@ -67,12 +71,16 @@ module blw_halfband_dec
   logic signed [AccW-1:0] acc_sum;
   logic signed [AccW-1:0] stage1_rounded;
   logic signed [AccW-1:0] stage2_rounded;
-  logic signed [InW-1:0] stage1_result;
+  logic signed [FirstW-1:0] stage1_result;
   logic signed [SampleW-1:0] stage2_result;
   logic last_tap;
 
   if (DecHb1Taps > DecHb2Taps) begin : gen_tap_check
     $error("tap counter is sized for the second stage");
+  end
+
+  if (SampleW + 4 < InW || FirstFrac > HbCoefFrac) begin : gen_width_check
+    $error("first stage fraction out of range");
   end
 
   // Sequencer
@@ -176,7 +184,7 @@ module blw_halfband_dec
       issue_last_q   <= last_tap;
       issue_stage2_q <= (state_q == StStage2);
       if (state_q == StStage1) begin
-        mul_a_q <= hist1_span[tap_q[Tap1IdxW-1:0]];
+        mul_a_q <= FirstW'(hist1_span[tap_q[Tap1IdxW-1:0]]);
         mul_b_q <= coef1_span[tap_q[Tap1IdxW-1:0]];
       end else begin
         mul_a_q <= hist2_span[tap_q];
@@ -224,12 +232,12 @@ module blw_halfband_dec
   assign stage2_rounded = (acc_q + (AccW'(1) <<< (Stage2Shift - 1))) >>> Stage2Shift;
 
   always_comb begin
-    if (stage1_rounded > AccW'((2 ** (InW - 1)) - 1)) begin
-      stage1_result = {1'b0, {(InW - 1) {1'b1}}};
-    end else if (stage1_rounded < -AccW'(2 ** (InW - 1))) begin
-      stage1_result = {1'b1, {(InW - 1) {1'b0}}};
+    if (stage1_rounded > AccW'((2 ** (FirstW - 1)) - 1)) begin
+      stage1_result = {1'b0, {(FirstW - 1) {1'b1}}};
+    end else if (stage1_rounded < -AccW'(2 ** (FirstW - 1))) begin
+      stage1_result = {1'b1, {(FirstW - 1) {1'b0}}};
     end else begin
-      stage1_result = stage1_rounded[InW-1:0];
+      stage1_result = stage1_rounded[FirstW-1:0];
     end
     if (stage2_rounded > AccW'((2 ** (SampleW - 1)) - 1)) begin
       stage2_result = {1'b0, {(SampleW - 1) {1'b1}}};

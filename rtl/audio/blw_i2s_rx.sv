@@ -24,11 +24,13 @@ module blw_i2s_rx
 
   localparam int unsigned WordW = 24;
   localparam int unsigned BitCountW = $clog2(WordW);
-  localparam int unsigned RoundShift = WordW - SampleW;
   localparam int unsigned Depth = 2;
-  localparam logic signed [WordW:0] RoundHalf = (WordW + 1)'(2 ** (RoundShift - 1));
   localparam int unsigned IdleCycles = 256;
   localparam int unsigned IdleCountW = $clog2(IdleCycles + 1);
+
+  if (SampleW != WordW) begin : gen_width_check
+    $error("the sample carries the whole I2S word");
+  end
 
   logic [2:0] pins_sync;
   logic sck;
@@ -47,7 +49,6 @@ module blw_i2s_rx
   logic [WordW-2:0] shift_q;
   logic word_valid;
   logic signed [WordW-1:0] word;
-  logic signed [WordW:0] word_rounded;
   logic signed [SampleW-1:0] word_sample;
 
   logic signed [SampleW-1:0] buffer_q[Depth];
@@ -143,15 +144,7 @@ module blw_i2s_rx
   assign word_valid = sck_rise && !wait_fall_q && collecting_q && !(ws_q && !ws)
       && (bit_count_q == BitCountW'(WordW - 1));
   assign word = {shift_q, sd};
-  assign word_rounded = ($signed({word[WordW-1], word}) + RoundHalf) >>> RoundShift;
-
-  always_comb begin
-    if (word_rounded > (WordW + 1)'((2 ** (SampleW - 1)) - 1)) begin
-      word_sample = {1'b0, {(SampleW - 1) {1'b1}}};
-    end else begin
-      word_sample = word_rounded[SampleW-1:0];
-    end
-  end
+  assign word_sample = word;
 
   // Elastic buffer
   assign push = word_valid;

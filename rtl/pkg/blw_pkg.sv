@@ -41,7 +41,7 @@ package blw_pkg;
   localparam int unsigned ChanCountMin = 4;
 
   // Audio words
-  localparam int unsigned SampleW = 18;
+  localparam int unsigned SampleW = 24;
   localparam int unsigned CoefW = 16;
   localparam int unsigned FirTaps = 128;
   localparam int unsigned TapW = 7;

@@ -15,9 +15,13 @@ SAMPLE_RATE = 24_000
 CIC_WIDTH = 22
 CIC_ORDER = 4
 CIC_RATE = 32
-SAMPLE_W = 18
+SAMPLE_W = 24
 COEF_FRAC = 17
-HB2_SHIFT = 20
+# The first stage keeps 6 fraction bits below a CIC unit, the sample 3
+FIRST_FRAC = 6
+FIRST_W = CIC_WIDTH + FIRST_FRAC
+HB1_SHIFT = COEF_FRAC - FIRST_FRAC
+HB2_SHIFT = COEF_FRAC + FIRST_FRAC - 3
 
 FRONT_TONE_HZ = 1000.0
 FRONT_AMPLITUDE = 0.5
@@ -122,7 +126,7 @@ def decimate(bits, hb1, hb2, slots):
     dumps = 4 * slots
     index = [(i + 3) % 4 for i in range(dumps)]
     c = cic(bits, dumps, first)
-    u = halfband(c, hb1, COEF_FRAC, CIC_WIDTH, {i for i in range(dumps) if index[i] % 2 == 1})
+    u = halfband(c, hb1, HB1_SHIFT, FIRST_W, {i for i in range(dumps) if index[i] % 2 == 1})
     stage2 = [index[i] == 3 for i in range(dumps) if index[i] % 2 == 1]
     return halfband(u, hb2, HB2_SHIFT, SAMPLE_W, {j for j, last in enumerate(stage2) if last})
 
@@ -149,7 +153,7 @@ def main():
     rear_out = decimate(rear_bits, hb1, hb2, SLOTS)
     with open(out_dir / "expected.mem", "w") as f:
         for a, b in zip(front_out, rear_out):
-            f.write(f"{a & 0x3FFFF:05x}{b & 0x3FFFF:05x}\n")
+            f.write(f"{a & 0xFFFFFF:06x}{b & 0xFFFFFF:06x}\n")
     with open(out_dir / "params.txt", "w") as f:
         f.write(f"{SLOTS} {SNR_START} {SNR_WINDOW} "
                 f"{FRONT_TONE_HZ / SAMPLE_RATE:.12f} {REAR_TONE_HZ / SAMPLE_RATE:.12f}\n")
@@ -161,7 +165,7 @@ def main():
         fit, *_ = np.linalg.lstsq(basis, x, rcond=None)
         resid = x - basis @ fit
         snr = 10 * np.log10(np.sum((basis[:, :2] @ fit[:2]) ** 2) / np.sum(resid ** 2))
-        print(f"model {name}: SNR {snr:.1f} dB, amplitude {np.hypot(fit[0], fit[1]) / 2**17:.4f}")
+        print(f"model {name}: SNR {snr:.1f} dB, amplitude {np.hypot(fit[0], fit[1]) / 2**23:.4f}")
 
 
 if __name__ == "__main__":

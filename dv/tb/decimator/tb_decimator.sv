@@ -64,7 +64,7 @@ module tb_decimator;
 
   // Microphones: front drives while the clock is high, rear while it is low
   logic [1:0] pdm_bits[MaxPeriods];
-  logic [39:0] expected[MaxSlots];
+  logic [2*SampleW-1:0] expected[MaxSlots];
   int unsigned front_index;
   int unsigned rear_index;
 
@@ -108,7 +108,7 @@ module tb_decimator;
         if (outputs < num_slots) begin
           logic signed [SampleW-1:0] want_front;
           logic signed [SampleW-1:0] want_rear;
-          want_front = expected[outputs][20+:SampleW];
+          want_front = expected[outputs][SampleW+:SampleW];
           want_rear  = expected[outputs][0+:SampleW];
           if (front.data !== want_front || rear.data !== want_rear) begin
             errors++;
