@@ -132,8 +132,8 @@ void FrameModel::mac(const CoefficientRam& coefs, int chan, int stream, int64_t&
     acc_re += coefs.re(chan, j) * x;
     acc_im += coefs.im(chan, j) * x;
   }
-  re = saturate(shift_down(acc_re + (1 << 9), 10), kResultBits);
-  im = saturate(shift_down(acc_im + (1 << 9), 10), kResultBits);
+  re = saturate(shift_down(acc_re + (int64_t{1} << (kMacShift - 1)), kMacShift), kResultBits);
+  im = saturate(shift_down(acc_im + (int64_t{1} << (kMacShift - 1)), kMacShift), kResultBits);
 }
 
 PassResult FrameModel::pass(const MapDesc& map, const MapDerived& derived, const CoefficientRam& coefs,
@@ -148,7 +148,8 @@ PassResult FrameModel::pass(const MapDesc& map, const MapDerived& derived, const
 
     // envelope
     const uint64_t energy = static_cast<uint64_t>(trace.re * trace.re) + static_cast<uint64_t>(trace.im * trace.im);
-    const int64_t half = log2_q12(energy) >> 1;
+    // the results' fraction bits come off the halved log2, which stops at zero
+    const int64_t half = std::max<int64_t>(0, (log2_q12(energy) >> 1) - (kResultFrac << 12));
     const int64_t diff = (half << 8) - smooth_[c];
     smooth_[c] += shift_down(diff * map.env_alpha, 16);
     trace.env = static_cast<int>(smooth_[c] >> 8);

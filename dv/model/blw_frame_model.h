@@ -12,8 +12,11 @@ namespace blw {
 
 constexpr int kFirTaps = 128;
 constexpr int kHistoryRing = 1024;
-constexpr int kSampleBits = 18;
-constexpr int kResultBits = 30;
+constexpr int kSampleBits = 24;
+// results keep kResultFrac bits below the envelope's unit, where a full-scale band-centre tone reads 2^23
+constexpr int kResultFrac = 2;
+constexpr int kResultBits = 29 + kResultFrac;
+constexpr int kMacShift = kSampleBits - 8 - kResultFrac;
 
 // log2 of an unsigned integer in Q6.12, as the library's blw_log2
 int log2_q12(uint64_t value);

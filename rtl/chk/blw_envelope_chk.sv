@@ -27,8 +27,9 @@ module blw_envelope_chk
     input logic                      record_full_i
 );
 
-  // Half the log2 of 2 * (2^(FbOutW-1))^2, from a saturated result
-  localparam logic [LogW-1:0] EnvMax = LogW'((FbOutW << LogFrac) - (1 << (LogFrac - 1)));
+  // Half the log2 of 2 * (2^(FbOutW-1))^2 less the fraction offset, from a saturated result
+  localparam logic [LogW-1:0] EnvMax =
+      LogW'(((FbOutW - FbOutFrac) << LogFrac) - (1 << (LogFrac - 1)));
 
   // Channel streams
   blw_chan_stream_chk #(

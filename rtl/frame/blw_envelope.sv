@@ -1,8 +1,10 @@
 // Envelope stage of the frame half.
 // Each filterbank result is squared and summed (re^2 + im^2), its log2 is taken
 // and halved, and a one-pole smoother per channel follows with env_alpha from the
-// map. The stage accepts one record a cycle and holds results in an output FIFO;
-// a credit counter stops the producer before that FIFO could overflow.
+// map. The results carry FbOutFrac fraction bits, so we take that many units off
+// the halved log2 and stop at zero, which keeps the envelope scale of whole
+// results. The stage accepts one record a cycle and holds results in an output
+// FIFO; a credit counter stops the producer before that FIFO could overflow.
 
 module blw_envelope
   import blw_pkg::*;
@@ -136,6 +138,31 @@ module blw_envelope
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Halving and fraction offset
+  localparam logic [LogW-1:0] FracOffset = LogW'(FbOutFrac << LogFrac);
+
+  logic            half_valid_q;
+  tag_t            half_tag_q;
+  logic [LogW-1:0] half_log;
+  logic [LogW-1:0] half_log_q;
+
+  assign half_log = log_value >> 1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      half_valid_q <= 1'b0;
+    end else begin
+      half_valid_q <= log_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (log_valid) begin
+      half_tag_q <= log_tag;
+      half_log_q <= (half_log > FracOffset) ? half_log - FracOffset : '0;
+    end
+  end
+
   // Smoother difference
   logic              diff_valid_q;
   tag_t              diff_tag_q;
@@ -144,11 +171,9 @@ module blw_envelope
   logic [StateW-1:0] old_state;
   logic [StateW-1:0] old_state_q;
   logic [ DiffW-1:0] diff_q;
-  logic [  LogW-1:0] half_log;
   logic [StateW-1:0] target_state;
 
-  assign half_log = log_value >> 1;
-  assign target_state = {half_log, ExtraFrac'(0)};
+  assign target_state = {half_log_q, ExtraFrac'(0)};
 
   // Zero-padded copy for the channel read
   always_comb begin
@@ -158,19 +183,19 @@ module blw_envelope
     end
   end
 
-  assign old_state = state_span[log_tag.chan];
+  assign old_state = state_span[half_tag_q.chan];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       diff_valid_q <= 1'b0;
     end else begin
-      diff_valid_q <= log_valid;
+      diff_valid_q <= half_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (log_valid) begin
-      diff_tag_q  <= log_tag;
+    if (half_valid_q) begin
+      diff_tag_q  <= half_tag_q;
       old_state_q <= old_state;
       diff_q      <= {1'b0, target_state} - {1'b0, old_state};
     end

@@ -19,14 +19,16 @@ package blw_fb_pkg;
   localparam logic [1:0] Base12k = 2'b01;
   localparam logic Base6k = 1'b1;
 
-  // MAC pre-add, products and output scaling
+  // MAC pre-add, products and output scaling. A full-scale band-centre tone sums
+  // to 2^(SampleW + 15) with the committed filters, and the shift leaves it at
+  // 2^(23 + FbOutFrac) whatever the sample width.
   localparam int unsigned PreAddW = SampleW + 1;
   localparam int unsigned ProductW = CoefW + PreAddW;
-  localparam int unsigned MacShift = 10;
+  localparam int unsigned MacShift = SampleW - 8 - FbOutFrac;
 
   // Tree scaling, Q1.17 taps
   localparam int unsigned TreeShift = 17;
-  localparam int unsigned TreeAccW = 42;
+  localparam int unsigned TreeAccW = SampleW + 24;
 
   // Event argument: RAM in [23:22], word address in [11:0]
   function automatic logic [EventArgW-1:0] ram_event_arg(input ram_id_e ram,

@@ -45,8 +45,13 @@ package blw_pkg;
   localparam int unsigned CoefW = 16;
   localparam int unsigned FirTaps = 128;
   localparam int unsigned TapW = 7;
-  localparam int unsigned MacAccW = 42;
-  localparam int unsigned FbOutW = 30;
+
+  // Filterbank results keep FbOutFrac bits below the envelope's unit, in which a
+  // full-scale tone at a band centre reads 2^23. The accumulator holds 64 pairs of
+  // full-scale taps and samples with one bit to spare.
+  localparam int unsigned FbOutFrac = 2;
+  localparam int unsigned FbOutW = 29 + FbOutFrac;
+  localparam int unsigned MacAccW = SampleW + 24;
 
   // Log domain (Q6.12 log2 units)
   localparam int unsigned LogW = 18;

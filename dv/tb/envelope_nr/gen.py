@@ -4,13 +4,23 @@
 import argparse
 import math
 import random
+import re
 from pathlib import Path
 
 NUM_CHANNELS = 24
 MAP_WORDS = 128
 NUM_SEGMENTS = 6
 PASSES_PER_SEGMENT = 40
-FB_OUT_W = 30
+
+
+def package_width(name):
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "blw_pkg.sv").read_text()
+    return int(re.search(r"localparam int unsigned %s = (\d+);" % name, text).group(1))
+
+
+# fraction bits of a filterbank result, taken off the halved log2
+FB_OUT_FRAC = package_width("FbOutFrac")
+FB_OUT_W = 29 + FB_OUT_FRAC
 
 OUT_MASK = (1 << FB_OUT_W) - 1
 
@@ -45,7 +55,7 @@ class Model:
         self.gain = [0] * NUM_CHANNELS
 
     def step(self, m, chan, re, im):
-        half = log2_q12(re * re + im * im) >> 1
+        half = max(0, (log2_q12(re * re + im * im) >> 1) - (FB_OUT_FRAC << 12))
         diff = (half << 8) - self.state[chan]
         self.state[chan] += (diff * m["alpha"]) >> 16
         env = self.state[chan] >> 8

@@ -15,10 +15,21 @@ TAPS = 128
 STORED_TAPS = TAPS // 2
 COEF_WORDS = NUM_CHANNELS * STORED_TAPS
 HIST_WORDS = 1024
-SAMPLE_MIN = -(1 << 17)
-SAMPLE_MAX = (1 << 17) - 1
-MAC_SHIFT = 10
-OUT_BITS = 30
+
+
+def package_width(name):
+    text = (ROOT / "rtl" / "pkg" / "blw_pkg.sv").read_text()
+    return int(re.search(r"localparam int unsigned %s = (\d+);" % name, text).group(1))
+
+
+SAMPLE_BITS = package_width("SampleW")
+SAMPLE_MIN = -(1 << (SAMPLE_BITS - 1))
+SAMPLE_MAX = (1 << (SAMPLE_BITS - 1)) - 1
+SAMPLE_MASK = (1 << SAMPLE_BITS) - 1
+# results keep fraction bits below the envelope's unit, where a full-scale band-centre tone is 2^23
+OUT_FRAC = package_width("FbOutFrac")
+MAC_SHIFT = SAMPLE_BITS - 8 - OUT_FRAC
+OUT_BITS = 29 + OUT_FRAC
 OUT_MIN = -(1 << (OUT_BITS - 1))
 OUT_MAX = (1 << (OUT_BITS - 1)) - 1
 STRIDE = {0: 1, 1: 2, 2: 4}
@@ -28,7 +39,7 @@ RAM_COEF = 0
 RAM_HIST = 1
 SAMPLE_GAP = 80
 COEF_BITS = 39
-HIST_BITS = 24
+HIST_BITS = SAMPLE_BITS + 6
 
 
 def read_tree_taps():
@@ -73,9 +84,9 @@ class Model:
         n = len(self.x24)
         self.x24.append(sample)
         acc = sum(int(h) * self.past(self.x24, n - k) for k, h in enumerate(self.tree))
-        self.x12.append(round_shift(acc, 17, 18))
+        self.x12.append(round_shift(acc, 17, SAMPLE_BITS))
         acc = sum(int(h) * self.past(self.x12, n - 2 * k) for k, h in enumerate(self.tree))
-        self.x6.append(round_shift(acc, 17, 18))
+        self.x6.append(round_shift(acc, 17, SAMPLE_BITS))
 
     def full_taps(self, chan):
         """All 128 taps of a channel: tap 127 - j is the conjugate of stored tap j.
@@ -169,7 +180,7 @@ class Schedule:
             # centres of channels 5 (6k stream) and 21 (24k stream)
             x = 0.45 * np.cos(2 * np.pi * 554.6 / 24000 * t) + 0.45 * np.cos(
                 2 * np.pi * 5590.3 / 24000 * t + 0.3)
-            values = np.round(x * (1 << 17)).astype(np.int64)
+            values = np.round(x * (1 << (SAMPLE_BITS - 1))).astype(np.int64)
         elif kind == "dcmin":
             values = np.full(count, SAMPLE_MIN, dtype=np.int64)
         else:
@@ -217,7 +228,7 @@ class Schedule:
         self.emit("C", ram, addr, corrected, f"{data:x}")
 
     def sweep(self):
-        words = [self.model.hist_word(a) & 0x3FFFF for a in range(HIST_WORDS)]
+        words = [self.model.hist_word(a) & SAMPLE_MASK for a in range(HIST_WORDS)]
         words += [self.model.coef_word(a) for a in range(COEF_WORDS)]
         (self.out / f"sweep{self.sweeps}.hex").write_text("".join(f"{w:08x}\n" for w in words))
         self.emit("G", self.sweeps)
@@ -228,7 +239,7 @@ class Schedule:
 
     def write_files(self):
         (self.out / "schedule.txt").write_text("\n".join(self.lines + ["E"]) + "\n")
-        (self.out / "samples.hex").write_text("".join(f"{v & 0x3FFFF:05x}\n" for v in self.samples))
+        (self.out / "samples.hex").write_text("".join(f"{v & SAMPLE_MASK:06x}\n" for v in self.samples))
         with open(self.out / "expected.txt", "w") as handle:
             for check, results in self.expected:
                 for re_part, im_part in results:
@@ -298,8 +309,8 @@ def build(out, seed):
     sched.scrub_check(RAM_COEF, coef_addr, 0, sched.model.coef_word(coef_addr))
     hist_addr = 512 + int(rng.integers(0, 512))
     sched.flip(RAM_HIST, hist_addr, [int(rng.integers(0, HIST_BITS))])
-    sched.scrub_check(RAM_HIST, hist_addr, 1, sched.model.hist_word(hist_addr) & 0x3FFFF)
-    sched.scrub_check(RAM_HIST, hist_addr, 0, sched.model.hist_word(hist_addr) & 0x3FFFF)
+    sched.scrub_check(RAM_HIST, hist_addr, 1, sched.model.hist_word(hist_addr) & SAMPLE_MASK)
+    sched.scrub_check(RAM_HIST, hist_addr, 0, sched.model.hist_word(hist_addr) & SAMPLE_MASK)
 
     # A host write between scrub read and write-back cancels the write-back
     coef_addr = int(rng.integers(0, COEF_WORDS))
@@ -314,29 +325,29 @@ def build(out, seed):
     for _ in range(2):
         value = sched.sample_values(1)[0]
         old = sched.model.hist_word(len(sched.model.x24) % 256)
-        while (value & 0x3FFFF) == (old & 0x3FFFF):
+        while (value & SAMPLE_MASK) == (old & SAMPLE_MASK):
             value = sched.sample_values(1)[0]
         ring_addr = len(sched.model.x24) % 256
         sched.samples.append(value)
         sched.model.push(value)
-        sched.emit("K", 1, ring_addr, f"{value & 0x3FFFF:x}", f"{old & 0x3FFFF:x}")
+        sched.emit("K", 1, ring_addr, f"{value & SAMPLE_MASK:x}", f"{old & SAMPLE_MASK:x}")
     for _ in range(2):
         value = sched.sample_values(1)[0]
         ring_addr = len(sched.model.x24) % 256
         sched.samples.append(value)
         sched.model.push(value)
-        sched.emit("K", 0, ring_addr, f"{value & 0x3FFFF:x}", "0")
+        sched.emit("K", 0, ring_addr, f"{value & SAMPLE_MASK:x}", "0")
     # a scrub read two cycles ahead of the tree write: its write-back takes the
     # tree's cycle, and the tree writes the new sample right after it
     for _ in range(2):
         value = sched.sample_values(1)[0]
         old = sched.model.hist_word(len(sched.model.x24) % 256)
-        while (value & 0x3FFFF) == (old & 0x3FFFF):
+        while (value & SAMPLE_MASK) == (old & SAMPLE_MASK):
             value = sched.sample_values(1)[0]
         ring_addr = len(sched.model.x24) % 256
         sched.samples.append(value)
         sched.model.push(value)
-        sched.emit("K", 2, ring_addr, f"{value & 0x3FFFF:x}", f"{old & 0x3FFFF:x}")
+        sched.emit("K", 2, ring_addr, f"{value & SAMPLE_MASK:x}", f"{old & SAMPLE_MASK:x}")
     sched.sweep()
     sched.emit("N", 1)
     sched.feed(4)
@@ -456,7 +467,7 @@ def build(out, seed):
     mags = [abs(complex(*r)) for r in tone]
     print(f"tone pass: channel 5 |y| = {mags[5]:.0f}, channel 21 |y| = {mags[21]:.0f}, "
           f"quietest {min(mags):.0f} (a band-centre tone of this amplitude gives "
-          f"{0.45 * (1 << 17) * (1 << (16 - MAC_SHIFT)):.0f})")
+          f"{0.45 * (1 << (SAMPLE_BITS - 1)) * (1 << (16 - MAC_SHIFT)):.0f})")
     print(f"dc pass: channel 0 result {saturated[0]}")
     print(f"{len(sched.lines)} commands, {len(sched.samples)} samples, "
           f"{len(sched.expected)} passes")

@@ -162,7 +162,7 @@ module tb_filterbank;
   end
 
   // Stimulus files
-  logic [17:0] sample_mem[SampleMemDepth];
+  logic [SampleW-1:0] sample_mem[SampleMemDepth];
   int unsigned sample_index;
   logic [CoefDataW-1:0] coef_image[CoefDepth];
   logic [CoefDataW-1:0] load_words[CoefDepth];
@@ -663,7 +663,7 @@ module tb_filterbank;
     logic [CoefDataW-1:0] data;
     logic corrected;
     logic uncorrectable;
-    check(sample_mem[sample_index] == new_word[17:0], "schedule and sample file disagree");
+    check(sample_mem[sample_index] == new_word[SampleW-1:0], "schedule and sample file disagree");
     if (mode == 1) begin
       // the scrub port takes a new read one cycle after the last answer
       @(negedge clk);
