@@ -29,20 +29,23 @@ LOUD_FRAC = 15
 LEVEL_SPAN_MAX = 255
 
 # Filterbank results. The analytic filter passes half of a real tone, so a band-centre
-# tone of amplitude A gives A * 2^(COEF_FRAC + TAP_GAIN_LOG2 - 1 - MAC_SHIFT).
-SAMPLE_BITS = 18
+# tone of amplitude A gives A * 2^(COEF_FRAC + TAP_GAIN_LOG2 - 1 - MAC_SHIFT). The results
+# keep FB_OUT_FRAC fraction bits, which the envelope takes off again, so every magnitude
+# below is counted in whole results, the envelope's unit.
+SAMPLE_BITS = 24
 COEF_FRAC = 15
 TAP_GAIN_LOG2 = 2
-MAC_SHIFT = 10
-FB_OUT_BITS = 30
-FB_OUT_FRAC = 0
+FB_OUT_FRAC = 2
+MAC_SHIFT = SAMPLE_BITS - 8 - FB_OUT_FRAC
+FB_OUT_BITS = 29 + FB_OUT_FRAC
 COEF_BITS = 16
 TAPS = 128
 STORED_TAPS = TAPS // 2
 PRE_ADD_BITS = SAMPLE_BITS + 1
 PRODUCT_BITS = COEF_BITS + PRE_ADD_BITS
-MAC_ACC_BITS = 42
-FULL_SCALE_ENV = (SAMPLE_BITS - 1) + COEF_FRAC + TAP_GAIN_LOG2 - 1 - MAC_SHIFT
+MAC_ACC_BITS = SAMPLE_BITS + 24
+RESULT_UNIT_SHIFT = MAC_SHIFT + FB_OUT_FRAC
+FULL_SCALE_ENV = (SAMPLE_BITS - 1) + COEF_FRAC + TAP_GAIN_LOG2 - 1 - RESULT_UNIT_SHIFT
 
 # The committed filters, whose gains carry the samples' rounding to the results
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -202,7 +205,7 @@ def sample_rounding(stored, streams, tree):
     Each rounding leaves at most half a sample LSB, so its worst case at the result is half the
     L1 norm of the path from that stream to the result. Taken as independent uniform noise its
     variance is a twelfth of the sum of squares. The first decimator stage rounds 3 bits finer
-    than the sample and is left out.
+    than the sample and is left out. Figures are in whole results.
     """
     worst = np.zeros(24)
     rms = np.zeros(24)
@@ -210,7 +213,7 @@ def sample_rounding(stored, streams, tree):
     tree12 = dilate(tree, 2)
     for chan in range(24):
         stream = 0 if streams[chan] & 3 == 3 else streams[chan] & 3
-        taps = np.concatenate([stored[chan], np.conj(stored[chan][::-1])]) / 2.0**MAC_SHIFT
+        taps = np.concatenate([stored[chan], np.conj(stored[chan][::-1])]) / 2.0**RESULT_UNIT_SHIFT
         band = dilate(taps, 1 << stream)
         if stream == 0:
             paths = [band]
@@ -369,10 +372,10 @@ def main():
     for stream, name in enumerate(("24k", "12k", "6k")):
         chosen = sample_stream == stream
         if chosen.any():
-            print("  %s channels: result error %.1f to %.1f LSB RMS, strict worst case %.0f to %.0f LSB"
+            print("  %s channels: result error %.3f to %.3f LSB RMS, strict worst case %.1f to %.1f LSB"
                   % (name, sample_rms[chosen].min(), sample_rms[chosen].max(),
                      sample_worst[chosen].min(), sample_worst[chosen].max()))
-    print("  the budget takes %.0f times the largest RMS, %.1f LSB" % (SAMPLE_CREST, sample_bound))
+    print("  the budget takes %.0f times the largest RMS, %.2f LSB" % (SAMPLE_CREST, sample_bound))
 
     # Rounding at the filterbank takes what is left of the level budget
     offset = math.sqrt(0.5) * 2.0**-FB_OUT_FRAC + sample_bound
@@ -380,8 +383,8 @@ def main():
     env_bottom = FULL_SCALE_ENV - range_log2
     margin_steps = budget - log_total
     print()
-    print("filterbank results: %d bits after a shift by %d, a full-scale tone at envelope %.1f"
-          % (FB_OUT_BITS, MAC_SHIFT, FULL_SCALE_ENV))
+    print("filterbank results: %d bits after a shift by %d, %d of them fraction bits, a full-scale"
+          " tone at envelope %.1f" % (FB_OUT_BITS, MAC_SHIFT, FB_OUT_FRAC, FULL_SCALE_ENV))
     if margin_steps > 0.0:
         margin_db = margin_steps / (amplification * SLOPE_BOUND)
         magnitude_min = offset / (1.0 - 10.0 ** (-margin_db / 20.0))
