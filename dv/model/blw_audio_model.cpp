@@ -21,8 +21,14 @@ constexpr int kSampleWidth = 24;
 constexpr int kFirstFrac = 6;
 constexpr int kFirstWidth = kCicWidth + kFirstFrac;
 constexpr int kTapWidth = 24;
-constexpr int kPowerWidth = 25;
-constexpr int kMagnitudeWidth = 26;
+// bits the sample gained over 18; energy, gain and power scales absorb them
+constexpr int kExtraBits = kSampleWidth - 18;
+constexpr int kEnergyEpsShift = 16 + 2 * kExtraBits;
+constexpr int kGainShift = 16 + kExtraBits;
+constexpr int kUpdateBias = 15 + kExtraBits;
+constexpr int kPowerInShift = 16 + kExtraBits;
+constexpr int kPowerWidth = 25 + kExtraBits;
+constexpr int kMagnitudeWidth = 26 + kExtraBits;
 constexpr int kRunLimit = 0xFFFF;
 constexpr int kSckIdleCycles = 256;
 
@@ -498,22 +504,24 @@ int32_t AudioModel::beamform(int32_t front, int32_t rear, int& mode) {
 
   // NLMS step
   if (mode == 2) {
-    int64_t energy = int64_t{1} << 16;
+    int64_t energy = int64_t{1} << kEnergyEpsShift;
     for (int k = 0; k < 8; ++k) energy += int64_t{back_history_[k]} * back_history_[k];
     const int p = leading_one(static_cast<uint64_t>(energy));
     const int index = static_cast<int>((energy >> (p - 4)) & 15);
-    const int64_t gain = round_shift(t.recip[index] * c.bf_mu * y, 16);
+    const int64_t gain = round_shift(t.recip[index] * c.bf_mu * y, kGainShift);
     for (int k = 0; k < 8; ++k)
-      taps_[k] = static_cast<int32_t>(saturate(taps_[k] + round_shift(gain * back_history_[k], p - 15), kTapWidth));
+      taps_[k] = static_cast<int32_t>(saturate(taps_[k] + round_shift(gain * back_history_[k], p - kUpdateBias), kTapWidth));
   } else {
     taps_.fill(0);
   }
 
   // divergence guard
-  const uint32_t power_mask = (1u << kPowerWidth) - 1;
-  power_out_ = static_cast<uint32_t>((power_out_ - (power_out_ >> 6) + static_cast<uint64_t>(y * y >> 16)) & power_mask);
-  power_fwd_ =
-      static_cast<uint32_t>((power_fwd_ - (power_fwd_ >> 6) + static_cast<uint64_t>(forward * forward >> 16)) & power_mask);
+  const uint64_t power_mask = (uint64_t{1} << kPowerWidth) - 1;
+  power_out_ = static_cast<uint32_t>(
+      (uint64_t{power_out_} - (power_out_ >> 6) + static_cast<uint64_t>(y * y >> kPowerInShift)) & power_mask);
+  power_fwd_ = static_cast<uint32_t>(
+      (uint64_t{power_fwd_} - (power_fwd_ >> 6) + static_cast<uint64_t>(forward * forward >> kPowerInShift)) &
+      power_mask);
   int32_t margin_mantissa = 0;
   int32_t margin_shift = 0;
   exp2_q12(c.bf_div_margin & 0xFFF, margin_mantissa, margin_shift);

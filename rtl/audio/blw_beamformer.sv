@@ -18,22 +18,26 @@ module blw_beamformer
     blw_event_if.src events
 );
 
-  localparam int unsigned MulAW = 25;
+  // Energy, gain and power scales follow the sample width, so the step and the
+  // guard act as they did on 18-bit samples of the same signal level
+  localparam int unsigned ExtraBits = SampleW - 18;
+  localparam int unsigned MulAW = 26;
   localparam int unsigned MulBW = SampleW;
   localparam int unsigned ProdW = MulAW + MulBW;
-  localparam int unsigned AccW = 48;
+  localparam int unsigned AccW = ProdW + 6;
   localparam int unsigned NlmsTapW = 24;
   localparam int unsigned TapFrac = 22;
   localparam int unsigned FirFrac = 15;
-  localparam int unsigned EnergyW = 40;
-  localparam int unsigned EnergyEps = 1 << 16;
+  localparam int unsigned EnergyW = 2 * SampleW + 4;
+  localparam logic [EnergyW-1:0] EnergyEps = EnergyW'(1) << (16 + 2 * ExtraBits);
   localparam int unsigned EnergyMsbW = $clog2(EnergyW);
   localparam int unsigned RecipIdxW = 4;
   localparam int unsigned RecipW = 16;
-  localparam int unsigned GainShift = 16;
-  localparam int unsigned PowerW = 25;
+  localparam int unsigned GainShift = 16 + ExtraBits;
+  localparam int unsigned UpdateBias = FirFrac + ExtraBits;
+  localparam int unsigned PowerW = 25 + ExtraBits;
   localparam int unsigned PowerShift = 6;
-  localparam int unsigned PowerInShift = 16;
+  localparam int unsigned PowerInShift = 16 + ExtraBits;
   localparam int unsigned MarginFrac = 12;
   localparam int unsigned MarginMantW = 16;
   localparam int unsigned MarginMantFrac = 15;
@@ -346,7 +350,7 @@ module blw_beamformer
       mul_a_q <= issue_a;
       mul_b_q <= issue_b;
       if (op_q == OpStep && !drain_q) begin
-        update_shift_q <= energy_msb - EnergyMsbW'(FirFrac);
+        update_shift_q <= energy_msb - EnergyMsbW'(UpdateBias);
       end
       prod_valid_q <= issue_valid_q;
       prod_op_q <= issue_op_q;
@@ -398,7 +402,7 @@ module blw_beamformer
                 saturate_sample(round_shift((AccW'(fwd_q) <<< TapFrac) - acc_sum, TapFrac));
           end
           OpEnergy: begin
-            energy_q <= EnergyW'(acc_sum) + EnergyW'(EnergyEps);
+            energy_q <= EnergyW'(acc_sum) + EnergyEps;
           end
           OpStep: begin
             step_q <= prod_q[MulAW-1:0];

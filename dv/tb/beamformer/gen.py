@@ -6,15 +6,19 @@ from pathlib import Path
 
 import numpy as np
 
-SAMPLE_W = 18
+SAMPLE_W = 24
+FULL_SCALE = 1 << (SAMPLE_W - 1)
+# bits the sample gained over 18, which the energy, gain and power scales absorb
+EXTRA = SAMPLE_W - 18
 TAPS = 8
 TAP_W = 24
 TAP_FRAC = 22
 FIR_FRAC = 15
-ENERGY_EPS = 1 << 16
-GAIN_SHIFT = 16
+ENERGY_EPS = 1 << (16 + 2 * EXTRA)
+GAIN_SHIFT = 16 + EXTRA
+UPDATE_BIAS = FIR_FRAC + EXTRA
 POWER_SHIFT = 6
-POWER_IN_SHIFT = 16
+POWER_IN_SHIFT = 16 + EXTRA
 MANT_FRAC = 15
 EXP_BASE = [round(2**20 * 2 ** (k / 64)) - 2**20 for k in range(64)] + [2**20]
 BOUND_SHIFT = 7
@@ -77,7 +81,7 @@ class Beamformer:
         msb = energy.bit_length() - 1
         recip = RECIP[(energy >> (msb - 4)) & 15]
         gain = rnd(recip * mu * filtered, GAIN_SHIFT)
-        shift = msb - FIR_FRAC
+        shift = msb - UPDATE_BIAS
         if adaptive:
             self.taps = [sat(w + rnd(gain * x, shift), TAP_W) for w, x in zip(self.taps, self.bwd)]
         self.out_power = self.out_power - (self.out_power >> POWER_SHIFT) + ((filtered * filtered) >> POWER_IN_SHIFT)
@@ -124,7 +128,7 @@ def moving_pair(n, degrees):
     lag = tau * np.cos(np.radians(degrees))
     front = 0.02 * np.sin(2 * np.pi * 700 * t) + 0.25 * np.sin(2 * np.pi * 1300 * (t - max(0.0, -lag)) + 1.0)
     rear = 0.02 * np.sin(2 * np.pi * 700 * (t - tau)) + 0.25 * np.sin(2 * np.pi * 1300 * (t - max(0.0, lag)) + 1.0)
-    return sat(int(round(front * (1 << 17))), SAMPLE_W), sat(int(round(rear * (1 << 17))), SAMPLE_W)
+    return sat(int(round(front * FULL_SCALE)), SAMPLE_W), sat(int(round(rear * FULL_SCALE)), SAMPLE_W)
 
 
 def main():
@@ -173,13 +177,13 @@ def main():
     for count, excluded, mode, mu, bound, margin, hold, source in segments:
         for _ in range(count):
             if source == "noise":
-                f = int(rng.integers(-(1 << 17), 1 << 17))
-                r = int(rng.integers(-(1 << 17), 1 << 17))
+                f = int(rng.integers(-FULL_SCALE, FULL_SCALE))
+                r = int(rng.integers(-FULL_SCALE, FULL_SCALE))
             elif source != "scene":
                 f, r = moving_pair(n, source)
             else:
-                f = sat(int(round(front[n] * (1 << 17))), SAMPLE_W)
-                r = sat(int(round(rear[n] * (1 << 17))), SAMPLE_W)
+                f = sat(int(round(front[n] * FULL_SCALE)), SAMPLE_W)
+                r = sat(int(round(rear[n] * FULL_SCALE)), SAMPLE_W)
             out, evs = model.step(f, r, excluded, mode, mu, bound, margin, hold)
             stim.append((f, r, excluded, mode, mu, bound, margin, hold))
             outputs.append(out)
@@ -191,11 +195,11 @@ def main():
             fh.write(f"{b & 0xFFFF:04x}\n")
     with open(out_dir / "stim.mem", "w") as fh:
         for f, r, excluded, mode, mu, bound, margin, hold in stim:
-            fh.write(f"{f & 0x3FFFF:05x} {r & 0x3FFFF:05x} {excluded:x} {mode:x} {mu:02x} "
+            fh.write(f"{f & 0xFFFFFF:06x} {r & 0xFFFFFF:06x} {excluded:x} {mode:x} {mu:02x} "
                      f"{bound:04x} {margin:04x} {hold:04x}\n")
     with open(out_dir / "expected.mem", "w") as fh:
         for out in outputs:
-            fh.write(f"{out & 0x3FFFF:05x}\n")
+            fh.write(f"{out & 0xFFFFFF:06x}\n")
     with open(out_dir / "events.mem", "w") as fh:
         for code, arg in events:
             fh.write(f"{code:02x} {arg:06x}\n")

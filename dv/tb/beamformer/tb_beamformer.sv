@@ -39,15 +39,15 @@ module tb_beamformer;
 
   // Stimulus tables
   logic [15:0] fir[BfFirTaps];
-  logic [17:0] stim_front[MaxSamples];
-  logic [17:0] stim_rear[MaxSamples];
+  logic [SampleW-1:0] stim_front[MaxSamples];
+  logic [SampleW-1:0] stim_rear[MaxSamples];
   logic [1:0] stim_excluded[MaxSamples];
   logic [1:0] stim_mode[MaxSamples];
   logic [7:0] stim_mu[MaxSamples];
   logic [15:0] stim_bound[MaxSamples];
   logic [15:0] stim_margin[MaxSamples];
   logic [15:0] stim_hold[MaxSamples];
-  logic [17:0] expected[MaxSamples];
+  logic [SampleW-1:0] expected[MaxSamples];
   logic [7:0] event_code[MaxEvents];
   logic [23:0] event_arg[MaxEvents];
   int unsigned num_samples;
@@ -175,8 +175,8 @@ module tb_beamformer;
     for (int unsigned n = 0; n < num_samples; n++) begin
       got = $fscanf(fd, "%h %h %h %h %h %h %h %h", f, r, x, m, mu, b, mg, h);
       if (got != 8) $fatal(1, "stim.mem line %0d unreadable", n);
-      stim_front[n] = 18'(f);
-      stim_rear[n] = 18'(r);
+      stim_front[n] = SampleW'(f);
+      stim_rear[n] = SampleW'(r);
       stim_excluded[n] = 2'(x);
       stim_mode[n] = 2'(m);
       stim_mu[n] = 8'(mu);
