@@ -394,13 +394,14 @@ void AudioModel::health(int32_t front, int32_t rear) {
   for (int m = 0; m < 2; ++m) {
     const uint32_t magnitude = static_cast<uint32_t>(std::abs(x[m]));
     const bool sat_on = c.valid && c.mic_sat_level != 0 && c.mic_sat_count != 0;
-    if (sat_on && magnitude >= 2u * static_cast<uint32_t>(c.mic_sat_level)) sat_run_[m] = std::min(sat_run_[m] + 1, kRunLimit);
+    if (sat_on && magnitude >= static_cast<uint32_t>(c.mic_sat_level) << (1 + kExtraBits)) sat_run_[m] = std::min(sat_run_[m] + 1, kRunLimit);
     else sat_run_[m] = 0;
     saturated[m] = sat_on && sat_run_[m] >= c.mic_sat_count;
     stuck[m] = c.valid && c.mic_stuck_clocks != 0 && mic[m]->equal_run >= c.mic_stuck_clocks;
 
     const uint32_t a = magnitude_[m];
-    magnitude_[m] = static_cast<uint32_t>((a - (a >> 8) + magnitude) & ((1u << kMagnitudeWidth) - 1));
+    magnitude_[m] =
+        static_cast<uint32_t>((uint64_t{a} - (a >> 8) + magnitude) & ((uint64_t{1} << kMagnitudeWidth) - 1));
     const uint32_t smoothed = magnitude_[m];
     if (smoothed) {
       const int p = leading_one(smoothed);

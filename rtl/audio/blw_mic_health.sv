@@ -25,6 +25,8 @@ module blw_mic_health
   localparam int unsigned NumMics = 2;
   localparam int unsigned CountW = 16;
   localparam int unsigned LevelShift = 8;
+  // mic_sat_level counts two LSBs of an 18-bit sample
+  localparam int unsigned SatShift = SampleW - 17;
   localparam int unsigned LevelAccW = SampleW + LevelShift;
   localparam int unsigned MsbW = $clog2(LevelAccW);
   localparam int unsigned LogFracW = 4;
@@ -116,7 +118,7 @@ module blw_mic_health
         for (int unsigned m = 0; m < NumMics; m++) begin
           level_acc_q[m] <= level_acc_q[m] - (level_acc_q[m] >> LevelShift)
               + LevelAccW'(magnitude[m]);
-          if (magnitude[m] >= SampleW'({map.fields.mic_sat_level, 1'b0})) begin
+          if (magnitude[m] >= SampleW'({map.fields.mic_sat_level, SatShift'(0)})) begin
             sat_run_q[m] <= count_up(sat_run_q[m]);
             sat_cond_q[m] <= checks_on && (map.fields.mic_sat_count != '0) && (count_up(
                 sat_run_q[m]

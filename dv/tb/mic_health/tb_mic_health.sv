@@ -85,7 +85,7 @@ module tb_mic_health;
   function automatic int unsigned coarse_log(input longint unsigned level);
     int unsigned msb;
     msb = 0;
-    for (int unsigned b = 0; b < 26; b++) if (level[b]) msb = b;
+    for (int unsigned b = 0; b < SampleW + 8; b++) if (level[b]) msb = b;
     return 16 * msb + int'(((level << 4) >> msb) & 15);
   endfunction
 
@@ -112,9 +112,9 @@ module tb_mic_health;
     for (int unsigned m = 0; m < 2; m++) begin
       int unsigned magnitude;
       magnitude = (values[m] < 0) ? -values[m] : values[m];
-      mics[m].level = mics[m].level - (mics[m].level >> 8) + magnitude;
+      mics[m].level = (mics[m].level - (mics[m].level >> 8) + magnitude) % (64'd1 << (SampleW + 8));
       levels[m] = coarse_log(mics[m].level);
-      if (magnitude >= 2 * fields.mic_sat_level) begin
+      if (magnitude >= (int'(fields.mic_sat_level) << (SampleW - 17))) begin
         mics[m].sat_run = count_up(mics[m].sat_run);
         sat_cond[m] = on && fields.mic_sat_count != 0 && mics[m].sat_run >= fields.mic_sat_count;
       end else begin
@@ -219,7 +219,7 @@ module tb_mic_health;
   endtask
 
   function automatic int signed tone(input int unsigned n, input real amplitude);
-    return int'(amplitude * 131072.0 * $sin(2.0 * 3.14159265 * 0.05 * n));
+    return int'(amplitude * real'(1 << (SampleW - 1)) * $sin(2.0 * 3.14159265 * 0.05 * n));
   endfunction
 
   initial begin
@@ -277,7 +277,7 @@ module tb_mic_health;
 
     // Rear saturated, then recovers
     repeat (30) begin
-      run_slot(2, 2, tone(n, 0.1), (n % 2 == 0) ? 131071 : -131072);
+      run_slot(2, 2, tone(n, 0.1), (n % 2 == 0) ? (1 << (SampleW - 1)) - 1 : -(1 << (SampleW - 1)));
       n++;
     end
     repeat (60) begin
