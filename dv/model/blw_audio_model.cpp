@@ -562,7 +562,9 @@ int32_t AudioModel::agc(int32_t mic, int32_t aux) {
   if (c.input_src == 1) x = aux;
   else if (c.input_src == 2) x = (int64_t{mic} * (256 - c.mix_aux_weight) + int64_t{aux} * c.mix_aux_weight + 128) >> 8;
 
-  const int64_t target = int64_t{log2_q12(static_cast<uint64_t>(x < 0 ? -x : x))} << 16;
+  // the level is taken at the 18-bit sample scale and stays at zero below one LSB of it
+  const int64_t level = int64_t{log2_q12(static_cast<uint64_t>(x < 0 ? -x : x))} - int64_t{kExtraBits} * 4096;
+  const int64_t target = std::max<int64_t>(level, 0) << 16;
   auto track = [&](int64_t& detector, int attack, int release) {
     const int shift = target > detector ? attack : release;
     detector += (target - detector) >> shift;
@@ -578,7 +580,7 @@ int32_t AudioModel::agc(int32_t mic, int32_t aux) {
   int32_t mantissa = 0;
   int32_t shift = 0;
   exp2_q12(static_cast<int32_t>(g), mantissa, shift);
-  const int down = std::min(15 - shift, 36);
+  const int down = std::min(15 - shift, kSampleWidth + 18);
   return static_cast<int32_t>(saturate(round_shift(x * mantissa, down), kSampleWidth));
 }
 

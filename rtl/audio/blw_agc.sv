@@ -31,6 +31,8 @@ module blw_agc
   localparam int unsigned OutShiftW = $clog2(MaxShift + 1);
   localparam int unsigned RoundW = MaxShift + 1;
   localparam int MinGainShift = int'(MantFrac) - int'(MaxShift);
+  localparam int unsigned LevelIntW = LogW - LogFrac;
+  localparam int unsigned LevelOffset = SampleW - 18;
 
   typedef logic signed [DetW-1:0] det_t;
 
@@ -40,6 +42,7 @@ module blw_agc
   logic [SampleW-1:0] magnitude;
   logic level_valid;
   logic [LogW-1:0] level;
+  logic [LogW-1:0] level_scaled;
   det_t fast_q;
   det_t slow_q;
   logic detect_valid_q;
@@ -149,8 +152,19 @@ module blw_agc
       .y_o    (level)
   );
 
+  // Level at the 18-bit sample scale
+  // The map's threshold and the detectors keep their meaning from 18-bit samples,
+  // so the level drops by the added bits and stays at zero below one old LSB.
+  always_comb begin
+    if (level[LogW-1:LogFrac] >= LevelIntW'(LevelOffset)) begin
+      level_scaled = {level[LogW-1:LogFrac] - LevelIntW'(LevelOffset), level[LogFrac-1:0]};
+    end else begin
+      level_scaled = '0;
+    end
+  end
+
   // Detectors
-  assign level_wide = det_t'({level, {DetFrac{1'b0}}});
+  assign level_wide = det_t'({level_scaled, {DetFrac{1'b0}}});
   assign fast_next = track(
       fast_q, level_wide, map.fields.agc_fast_attack, map.fields.agc_fast_release
   );

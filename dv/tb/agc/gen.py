@@ -7,12 +7,16 @@ from pathlib import Path
 
 import numpy as np
 
-SAMPLE_W = 18
+SAMPLE_W = 24
+FULL_SCALE = 1 << (SAMPLE_W - 1)
+SAMPLE_MASK = (1 << SAMPLE_W) - 1
+# the level is taken at the 18-bit sample scale
+LEVEL_OFFSET = SAMPLE_W - 18
 LOG_FRAC = 12
 DET_FRAC = 16
 SLOPE_FRAC = 8
 MANT_FRAC = 15
-MAX_SHIFT = 36
+MAX_SHIFT = SAMPLE_W + 18
 MIX_ONE = 256
 
 LOG_BASE = [round(65536 * math.log2(1 + k / 64)) for k in range(64)] + [65536]
@@ -73,7 +77,7 @@ class Agc:
             x = (mic * (MIX_ONE - p["weight"]) + aux * p["weight"] + 128) >> 8
         else:
             x = mic
-        level = log2_q612(abs(x)) << DET_FRAC
+        level = max(log2_q612(abs(x)) - (LEVEL_OFFSET << LOG_FRAC), 0) << DET_FRAC
         self.fast = self.track(self.fast, level, p["fa"], p["fr"])
         self.slow = self.track(self.slow, level, p["sa"], p["sr"])
         fast_excess = self.excess(self.fast, p["thr"], p["slope"])
@@ -101,6 +105,7 @@ def main():
         (200, dict(base, src=3, fa=0, fr=0, sa=31, sr=31), "steps"),
         (300, dict(base, thr=-(20 << LOG_FRAC) & 0x3FFFF, slope=255, fa=1, fr=1), "noise"),
         (300, dict(base, thr=(3 << LOG_FRAC) + 1234, slope=37, fa=4, fr=14, sa=9, sr=20), "noise"),
+        (200, dict(base, thr=-(1 << LOG_FRAC) & 0x3FFFF, slope=200, fa=0, fr=3), "quiet"),
     ]
     model = Agc()
     lines = []
@@ -113,20 +118,26 @@ def main():
         for i in range(count):
             if kind == "steps":
                 amp = [0.003, 0.05, 0.7, 0.01, 0.9][(i // 60) % 5]
-                mic = sat(int(round(amp * 131072 * math.sin(2 * math.pi * 1000 * n / 24000))), SAMPLE_W)
-                aux = sat(int(round(0.3 * 131072 * math.sin(2 * math.pi * 450 * n / 24000))), SAMPLE_W)
+                mic = sat(int(round(amp * FULL_SCALE * math.sin(2 * math.pi * 1000 * n / 24000))), SAMPLE_W)
+                aux = sat(int(round(0.3 * FULL_SCALE * math.sin(2 * math.pi * 450 * n / 24000))), SAMPLE_W)
+            elif kind == "quiet":
+                # around one LSB of an 18-bit sample, where the level clamps at zero
+                mic = int(rng.integers(-160, 160))
+                aux = int(rng.integers(-160, 160))
             else:
-                mic = int(rng.integers(-(1 << 17), 1 << 17))
-                aux = int(rng.integers(-(1 << 17), 1 << 17))
+                mic = int(rng.integers(-FULL_SCALE, FULL_SCALE))
+                aux = int(rng.integers(-FULL_SCALE, FULL_SCALE))
             expected.append(model.step(mic, aux, p))
-            lines.append(f"{mic & 0x3FFFF:05x} {aux & 0x3FFFF:05x} {p['src']:x} {p['weight']:02x} "
+            lines.append(f"{mic & SAMPLE_MASK:06x} {aux & SAMPLE_MASK:06x} {p['src']:x} {p['weight']:02x} "
                          f"{thr & 0x3FFFF:05x} {p['slope']:02x} {p['fa']:02x} {p['fr']:02x} "
                          f"{p['sa']:02x} {p['sr']:02x}\n")
             n += 1
     (out_dir / "stim.mem").write_text("".join(lines))
-    (out_dir / "expected.mem").write_text("".join(f"{y & 0x3FFFF:05x}\n" for y in expected))
+    (out_dir / "expected.mem").write_text("".join(f"{y & SAMPLE_MASK:06x}\n" for y in expected))
     (out_dir / "counts.txt").write_text(f"{len(lines)}\n")
-    attenuated = sum(1 for line, y in zip(lines, expected) if abs(y) < abs(int(line[:5], 16) - (1 << 18 if int(line[:5], 16) >> 17 else 0)))
+    mics = [int(line[:6], 16) for line in lines]
+    mics = [m - (1 << SAMPLE_W) if m >= FULL_SCALE else m for m in mics]
+    attenuated = sum(1 for m, y in zip(mics, expected) if abs(y) < abs(m))
     print(f"model: {len(lines)} samples, {attenuated} attenuated")
 
 

@@ -40,14 +40,14 @@ module tb_agc;
     map.elec_disable = '0;
   end
 
-  logic [17:0] stim_mic[MaxSamples];
-  logic [17:0] stim_aux[MaxSamples];
+  logic [SampleW-1:0] stim_mic[MaxSamples];
+  logic [SampleW-1:0] stim_aux[MaxSamples];
   logic [1:0] stim_src[MaxSamples];
   logic [7:0] stim_weight[MaxSamples];
-  logic [17:0] stim_thr[MaxSamples];
+  logic [LogW-1:0] stim_thr[MaxSamples];
   logic [7:0] stim_slope[MaxSamples];
   logic [4:0] stim_shift[MaxSamples][4];
-  logic [17:0] expected[MaxSamples];
+  logic [SampleW-1:0] expected[MaxSamples];
   int unsigned num_samples;
 
   int unsigned outputs;
@@ -100,11 +100,11 @@ module tb_agc;
     for (int unsigned n = 0; n < num_samples; n++) begin
       got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h", m, a, s, w, t, sl, fa, fr, sa, sr);
       if (got != 10) $fatal(1, "stim.mem line %0d unreadable", n);
-      stim_mic[n] = 18'(m);
-      stim_aux[n] = 18'(a);
+      stim_mic[n] = SampleW'(m);
+      stim_aux[n] = SampleW'(a);
       stim_src[n] = 2'(s);
       stim_weight[n] = 8'(w);
-      stim_thr[n] = 18'(t);
+      stim_thr[n] = LogW'(t);
       stim_slope[n] = 8'(sl);
       stim_shift[n][0] = 5'(fa);
       stim_shift[n][1] = 5'(fr);
