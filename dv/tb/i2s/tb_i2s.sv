@@ -50,12 +50,9 @@ module tb_i2s;
   int unsigned starts;
   logic in_stream;
 
+  // The whole word is the sample, at the same full scale
   function automatic logic signed [SampleW-1:0] to_sample(input logic [23:0] word);
-    longint value;
-    value = longint'($signed(word));
-    value = (value + 32) >>> 6;
-    if (value > 131071) value = 131071;
-    return SampleW'(value);
+    return SampleW'($signed(word));
   endfunction
 
   always @(posedge clk) begin
