@@ -17,6 +17,7 @@
 #include <vector>
 
 #include "blw_audio_model.h"
+#include "blw_frame_model.h"
 #include "probe.h"
 #include "tests_common.h"
 
@@ -41,6 +42,10 @@ constexpr long kSlotsPerStep = 100;
 constexpr long kSlotsEndStep = 200;
 // a full-scale tone at a band centre gives an envelope of 23.0 with the committed filters
 constexpr double kFullScaleEnvelope = 23.0;
+// The double chain works on the envelope's scale, in which a full-scale sample is 2^17 and a
+// filterbank result has no fraction bits.
+const double kSampleToEnvelope = std::exp2(18 - kSampleBits);
+const double kResultToEnvelope = std::exp2(-kResultFrac);
 // Below this filter output the rounding of re and im alone can take a third of the envelope target.
 constexpr double kResultFloor = 38.0;
 // every input step must leave this many scored envelopes on each stream the input reaches
@@ -211,7 +216,8 @@ class DoubleChain {
       if (event.chan == 0) start_pass();
       if (passes.empty() || event.chan < 0 || event.chan >= 24) return;
       const std::complex<double> exact = result(event.chan);
-      const std::complex<double> design_result(static_cast<double>(event.a), static_cast<double>(event.b));
+      const std::complex<double> design_result(static_cast<double>(event.a) * kResultToEnvelope,
+                                               static_cast<double>(event.b) * kResultToEnvelope);
       const double design = std::abs(design_result);
       if (std::abs(exact) > std::exp2(floor_log2) && design > 0.0)
         result_worst_db = std::max(result_worst_db, std::fabs(20.0 * std::log10(design / std::abs(exact))));
@@ -232,7 +238,7 @@ class DoubleChain {
       Pass& pass = passes.back();
       const int c = event.chan;
       const double magnitude = std::abs(last_result_[c]);
-      // the log domain ends at one result LSB (log2 of E = 0 is 0), and the smoother starts there
+      // the envelope stops at zero, a whole result of one, and the smoother starts there
       const double half = std::log2(std::max(magnitude, 1.0));
       smooth_[c] += (half - smooth_[c]) * map_.env_alpha / 65536.0;
       pass.envelope[c] = smooth_[c];
@@ -292,7 +298,7 @@ class DoubleChain {
         if (problem.empty()) problem = "model sample " + std::to_string(index) + " missing at a pass";
         x24_.push_back(0.0);
       } else {
-        x24_.push_back(exact_[index]);
+        x24_.push_back(exact_[index] * kSampleToEnvelope);
       }
       const long n = static_cast<long>(x24_.size()) - 1;
       double sum = 0.0;

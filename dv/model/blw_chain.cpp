@@ -58,7 +58,7 @@ std::complex<double> filter_response(const FilterBank& bank, int chan, double hz
 }
 
 // A real tone of amplitude A gives A/2 (H(f) e^{jwn} + H(-f) e^{-jwn}); the result word is 2^22 per full scale
-// (samples at 2^17, taps at 2^15, the MAC shifts right by 10)
+// on the envelope's scale (samples at 2^17, taps at 2^15, divided by 2^10)
 EnvelopePrediction tone_prediction(const FilterBank& bank, double amplitude, double hz, double tolerance_db) {
   EnvelopePrediction prediction;
   prediction.active = true;

@@ -10,7 +10,7 @@ import numpy as np
 
 TAPS = 128
 STORED_TAPS = TAPS // 2
-# samples at 2^17 per full scale, taps at 2^15, the MAC shifts right by 10
+# the envelope's scale: samples at 2^17 per full scale and taps at 2^15, divided by 2^10
 RESULT_SCALE = 2.0 ** 22
 SETTLE_SAMPLES = 2048
 
