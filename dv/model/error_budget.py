@@ -67,6 +67,7 @@ LEVEL_TARGET = 1.0
 ENVELOPE_TARGET_DB = 0.5
 SHARE = 1.0 / 3.0
 INPUT_RANGE_DB = 70.0
+SCORED_FLOOR = 38.0
 
 # The smoother must pass 200 Hz at the highest frame rate (4000 frames per second).
 ENV_CUTOFF_HZ = 200.0
@@ -160,9 +161,9 @@ def table_error():
     return LEVEL_SPAN_MAX * 2.0**-LOUD_FRAC
 
 
-def mac_rounding_db(magnitude, sample_bound=0.0):
-    """Worst envelope error in dB from rounding re and im to integers and from the samples' rounding."""
-    offset = math.sqrt(0.5) * 2.0**-FB_OUT_FRAC + sample_bound
+def mac_rounding_db(magnitude, sample_bound=0.0, result_frac=FB_OUT_FRAC):
+    """Worst envelope error in dB from rounding re and im to the result LSB and from the samples' rounding."""
+    offset = math.sqrt(0.5) * 2.0**-result_frac + sample_bound
     if magnitude <= offset:
         return math.inf
     return 20.0 * math.log10(magnitude / (magnitude - offset))
@@ -407,6 +408,12 @@ def main():
           " most %.4f steps, total %.4f (%s)"
           % (INPUT_RANGE_DB, env_bottom, FULL_SCALE_ENV, worst_rounding,
              log_total + worst_rounding, "within" if range_ok else "over"))
+    # The same bound for other result fraction widths, which is how FB_OUT_FRAC was chosen
+    for frac in range(4):
+        other = max(mac_rounding_db(2.0**env, sample_bound, frac) for env in sweep) * amplification * SLOPE_BOUND
+        print("  with %d result fraction bit%s: total %.4f at the bottom of the range (%s)"
+              % (frac, "" if frac == 1 else "s", log_total + other,
+                 "within" if log_total + other <= budget else "over"))
     if margin_steps > 0.0:
         range_figure = ("level error at the slope bound up to %.2f steps against %.2f, within it only down to"
                         " %.1f dB below a full-scale tone" % (log_total + worst_rounding, budget,
@@ -432,6 +439,11 @@ def main():
         print("so a %.0f dB input range needs a full-scale tone at envelope %.2f or more (have %.1f)"
               % (INPUT_RANGE_DB, needed, FULL_SCALE_ENV))
         envelope_figure = "needs a full-scale envelope of %.2f, have %.1f" % (needed, FULL_SCALE_ENV)
+        # The accuracy tests also score channels far from the tone, down to this filter output
+        floor_db = envelope_db + mac_rounding_db(SCORED_FLOOR, sample_bound)
+        print("at the accuracy tests' scoring floor, a filter output of %.0f (envelope %.2f), the bound"
+              " is %.4f dB, which is %s the third of the target" % (SCORED_FLOOR, math.log2(SCORED_FLOOR), floor_db,
+                                                                 "within" if floor_db <= envelope_budget else "beyond"))
     else:
         envelope_figure = "log-domain envelope error %.4f dB against %.4f" % (envelope_db, envelope_budget)
     checks.append(("envelope_range", envelope_ok, envelope_figure))
