@@ -716,19 +716,34 @@ Resolution
 ~~~~~~~~~~
 
 The microphone and I2S samples are 18 bits wide with full scale at +/-2^17, and the 12
-and 6 kHz streams of the half-band tree are rounded to the same width. The rounding of
-the samples adds 5 to 8 LSB RMS to every filter result, and that sets where the design
-holds its envelopes within 0.5 dB of the double-precision chain. In the accuracy tests
-of ``make test-top`` a channel whose filter output stays within 70 dB of a full-scale
-tone at its centre frequency (a magnitude of about 2,650 or more, envelope 11.37 log2
-units) was within 0.04 dB. The error passes 0.5 dB below a magnitude of about 256
-(envelope 8), and reached 1.41 dB at magnitudes of 38 to 64.
+and 6 kHz streams of the half-band tree are rounded to the same width.
 
-The requirement's 70 dB input range applies at the input, to tones and to
-speech-shaped noise alike, so the design misses it for the weak bands of a quiet input.
-For example, speech-shaped noise at -82 dBFS RMS puts the channels of the 24 and 12 kHz
-streams at envelopes of 6 to 8.6, where their envelopes can be off by more than 0.5 dB.
-Samples about 4 bits wider would move the floor down by 24 dB.
+The filterbank results keep 2 fraction bits below the unit of the envelope, and the
+envelope stage takes them off after the log2 (:doc:`units/frame`), so a full-scale tone
+at a band centre gives an envelope of 23.0 as before and no map field changes meaning.
+
+For tones and speech-shaped noise over a 70 dB input range, every envelope lies within
+0.5 dB of the double-precision model of the chain, and every current level on the link
+lies within one clinical step of the level that model gives. The model starts from the
+same PDM bits and computes the decimators, the tree, the filters, the log2 and the
+smoother in double precision. The accuracy tests of ``make test-top`` score every
+channel, not only the one at the tone, while every output in the smoother's memory is
+at least 38 (an envelope of 5.25, about 107 dB below a full-scale tone at the band
+centre). With the 24-bit samples they measured:
+
+======================  =========  ===============  ======  ==============
+Test                    Envelopes  Worst envelope   Levels  Worst level
+======================  =========  ===============  ======  ==============
+``accuracy_tone_6k``    1,595      0.015 dB         929     0.50 steps
+``accuracy_tone_12k``   1,686      0.015 dB         929     0.50 steps
+``accuracy_tone_24k``   1,639      0.015 dB         929     0.50 steps
+``accuracy_noise``      1,738      0.021 dB         929     0.50 steps
+``accuracy_bound_low``  329        0.018 dB         529     0.53 steps
+``accuracy_resolved``   2,352      0.002 dB         1,529   0.50 steps
+======================  =========  ===============  ======  ==============
+
+A level is an integer and the model's level is not, so half a step of every level error
+is the level's own rounding.
 
 Timebase
 --------

@@ -61,14 +61,16 @@ Number formats
 ================================  ===========================================================
 Quantity                          Format
 ================================  ===========================================================
-Samples, all three streams        18-bit signed, full scale +/-2^17
+Samples, all three streams        24-bit signed, full scale +/-2^23
 Tree taps (``TreeHb``)            18-bit signed Q1.17, 47 taps, 25 of them nonzero
 Band-pass taps, stored            16-bit signed Q1.15 each for re and im, word ``{im, re}``
-Pre-added samples                 19-bit signed sum and difference
-Products                          35-bit signed, one real and one imaginary per cycle
-Tree accumulator                  42 bits, cannot overflow
-MAC accumulators                  42 bits each for re and im, cannot overflow
-Results                           30-bit signed re and im (``fb_result_t``)
+Pre-added samples                 25-bit signed sum and difference
+Products                          41-bit signed, one real and one imaginary per cycle
+Tree accumulator                  48 bits, cannot overflow
+MAC accumulators                  48 bits each for re and im, cannot overflow
+Results                           31-bit signed re and im with 2 fraction bits
+                                  (``fb_result_t``)
+History word                      24 data bits and 6 SECDED check bits in one 32-bit word
 ================================  ===========================================================
 
 In the formulas below ``>>`` is an arithmetic shift right (toward minus infinity) and
@@ -82,8 +84,8 @@ generated package ``blw_coef_pkg``, the tree computes:
 
 .. code-block:: text
 
-   x12[n] = sat((sum(k = 0..46) h[k] * x24[n - k]     + 2^16) >> 17, 18)
-   x6[n]  = sat((sum(k = 0..46) h[k] * x12[n - 2k]    + 2^16) >> 17, 18)
+   x12[n] = sat((sum(k = 0..46) h[k] * x24[n - k]     + 2^16) >> 17, 24)
+   x6[n]  = sat((sum(k = 0..46) h[k] * x12[n - 2k]    + 2^16) >> 17, 24)
 
 Samples before the last datapath reset count as zero. The second line is the same
 filter with its taps dilated by two, so x12 is band-limited below 6 kHz and x6 below
@@ -122,8 +124,8 @@ stride 1, 2 or 4 for 24k, 12k and 6k (code 3 is read as 24k), the result is the 
 
    acc_re = sum(j = 0..127) re[c][j] * x_s[p - stride * j]
    acc_im = sum(j = 0..127) im[c][j] * x_s[p - stride * j]
-   re     = sat((acc_re + 2^9) >> 10, 30)
-   im     = sat((acc_im + 2^9) >> 10, 30)
+   re     = sat((acc_re + 2^13) >> 14, 31)
+   im     = sat((acc_im + 2^13) >> 14, 31)
 
 For j from 0 to 63, re[c][j] and im[c][j] come from coefficient word c * 64 + j. For j
 from 64 to 127 the taps are the conjugates of the stored ones, re[c][j] = re[c][127 - j]
@@ -142,7 +144,7 @@ samples a = x_s[p - stride * j] and b = x_s[p - stride * (127 - j)], and
    im[c][j] * a - im[c][j] * b     = im[c][j] * (a - b)
 
 so for j = 0 to 63 the MAC adds re[c][j] * (a + b) to ``acc_re`` and im[c][j] * (a - b)
-to ``acc_im``. The sum and the difference take 19 bits, and no step rounds, so the
+to ``acc_im``. The sum and the difference take 25 bits, and no step rounds, so the
 accumulators hold exactly the 128-tap sums above and the results are bit for bit the
 same. For example, for a 24k channel with p = 300 the first cycle pairs samples 300
 and 173 with stored tap 0, and the last pairs 237 and 236 with stored tap 63.
@@ -179,17 +181,22 @@ the band centre about n - 63.5, the middle of the filter. That makes tap 127 - j
 conjugate of tap j. It changes only the phase of the response, by a constant, so every
 filter has a group delay of 63.5 samples of its stream. The script quantizes taps 0 to
 63 and mirrors them for its report. The taps carry a gain of 4, and the analytic filter
-passes half of a real tone. The shift by 10 drops only 10 of the taps' 15 fraction bits,
-a further gain of 32, so a real tone of amplitude A at a band centre gives a result of
-magnitude 64 A. A full-scale tone therefore gives about 2^23 (an envelope of about
-23.0), which leaves 6 bits of headroom in the 30-bit result. We keep these low bits so
-that rounding re and im to integers stays small. At small outputs a larger error comes
-from the samples themselves, which are rounded to 18 bits at the decimator output and
-again at the 12 and 6 kHz streams of the tree. The filters carry that rounding noise to
-their results as 5 to 8 LSB RMS on every channel, so the envelope holds within 0.5 dB
-only down to about 70 dB below a full-scale tone at the channel's centre
-(:doc:`../interface`, Resolution), and not as far down as the rounding of the results
-alone would allow.
+passes half of a real tone. A full-scale tone at a band centre (2^23 at the sample)
+therefore sums to about 2^38 in the accumulator, and the shift by 14 leaves 2^25, which
+is 2^23 in whole results once the 2 fraction bits are counted (an envelope of about
+23.0). The 31-bit result keeps 5 bits of headroom above that. The envelope stage takes
+the fraction bits off in the log domain (:doc:`frame`), so the envelope scale is the
+same as with the 18-bit samples of release 1.0 and no map field changes meaning.
+
+The fraction bits are there for weak bands. Rounding re and im to quarters adds at most
+0.18 of a whole result to the magnitude, and the samples' own rounding, at the
+decimator output and at the 12 and 6 kHz streams of the tree, reaches the results as
+0.08 to 0.16 whole-result LSB RMS. The error budget (``make budget``) takes four times
+that RMS plus the result rounding and finds the level at the loudness slope bound within
+0.30 of a step over the whole 70 dB range below a full-scale tone, against a third of a
+step. Without fraction bits the same budget gives 0.38 steps at the bottom of the range,
+and with one bit 0.33, too close to the limit to keep. The accuracy tests measure the
+design against the double-precision chain (:doc:`../interface`, Resolution).
 Each channel uses the slowest stream whose passband holds its band:
 
 =========  ==========  ================================
@@ -271,7 +278,7 @@ passes while the block is running and never during a pass. The host wins when bo
 for the coefficient RAM in one cycle. A history read is also refused in any cycle in
 which the tree writes the same word, and it is granted as soon as that cycle has passed.
 The answer comes two cycles after the grant, with ``rdata`` (the corrected data, a
-history word zero-extended from 18 bits), ``corrected`` and ``uncorrectable``. The next
+history word zero-extended from 24 bits), ``corrected`` and ``uncorrectable``. The next
 read can be granted one cycle after the answer.
 
 When the answer reports a single error, we write the corrected word back in the answer

@@ -25,19 +25,21 @@ RTL, so it can be read as exact integer arithmetic.
 Envelope
 --------
 
-For the result (re, im) of channel c, both 30-bit signed, the stage computes the
-energy ``E = re*re + im*im`` (60 bits unsigned, at most 2^59), its log2 with the
-library's ``blw_log2`` (:doc:`library`), and halves it by truncation:
+For the result (re, im) of channel c, both 31-bit signed with 2 fraction bits, the
+stage computes the energy ``E = re*re + im*im`` (62 bits unsigned, at most 2^61), its
+log2 with the library's ``blw_log2`` (:doc:`library`), and halves it by truncation. The
+result's fraction bits are then taken off, so the envelope is the log2 magnitude of the
+result counted in whole units and stops at zero:
 
 .. code-block:: text
 
-   half  = log2(E) >> 1                     0 for E = 0, at most 29.5 (120,832)
+   half  = max((log2(E) >> 1) - 8,192, 0)   0 for E up to 16, at most 28.5 (116,736)
    diff  = (half << 8) - S[c]               S[c] is the state, 26 bits unsigned
    S[c]  = S[c] + ((diff * env_alpha) >>> 16)
    env   = S[c] >> 8
 
 A full-scale tone at a channel's centre gives an envelope of about 23.0 (94,208), and
-only a saturated result reaches 29.5. The state keeps 8 bits below the envelope LSB, so
+only a saturated result reaches 28.5. The state keeps 8 bits below the envelope LSB, so
 a small ``env_alpha`` still moves it. The update truncates toward minus infinity. A
 rising envelope therefore settles up to 65,536 / ``env_alpha`` state LSBs below its
 input, and a falling one settles exactly on it. ``env_alpha`` = 0 freezes the state.
@@ -45,9 +47,10 @@ Every S[c] is 0 after reset.
 
 The two squares are registered multipliers, and the sum is registered before the
 log2 unit. Channel number and ``last`` travel beside the log2 pipeline in a small tag
-FIFO, so the stage does not depend on the log2 latency. The smoother takes one cycle
-for the difference and one for the product. A result enters the output FIFO (16
-entries) 8 cycles after its input was taken. A credit counter counts records taken and
+FIFO, so the stage does not depend on the log2 latency. The fraction offset has a
+register stage of its own, and the smoother takes one cycle for the difference and one
+for the product. A result enters the output FIFO (16 entries) 9 cycles after its input
+was taken. A credit counter counts records taken and
 not yet sent on, and ``ready`` is low once it reaches 16, so the output FIFO never
 overflows and the stage runs at one record per cycle when the consumer keeps up.
 
@@ -179,12 +182,12 @@ They were not measured at the top level.
 ==============================================  ======
 Step                                            Cycles
 ==============================================  ======
-Envelope, into the output FIFO and out          9
+Envelope, into the output FIFO and out          10
 Noise reduction                                 5
 Loudness, both paths and the comparator         53
 Selector, candidates and ranking                27
 Selector, walk of 24 positions and ``done``     25
-Total                                           119
+Total                                           120
 ==============================================  ======
 
 Ports
@@ -220,7 +223,7 @@ the unit's own rules below.
 Checker                    Rules besides handshakes and record order
 =========================  ==============================================================
 ``blw_envelope_chk``       credit count within the FIFO depth, no push into a full FIFO,
-                           no log2 result without a tag, envelope at most 29.5
+                           no log2 result without a tag, envelope at most 28.5
 ``blw_noise_red_chk``      no push into a full FIFO, gain never positive, envelope
                            passed on unchanged
 ``blw_loudness_chk``       path A equals path B unless a testbench allows a mismatch, the
