@@ -486,7 +486,7 @@ Word      Bits   Field                  Unit                                 Ran
 9         15:0   ``win_width``          log2, Q4.12                          8,192 to 65,535
 9         31:16  ``win_recip``          round(2^28 / win_width)              rule 12
 10        15:0   ``mic_stuck_clocks``   PDM clock periods                    any (0 is off)
-10        31:16  ``mic_sat_level``      2 sample LSBs                        any (0 is off)
+10        31:16  ``mic_sat_level``      128 sample LSBs (2^-16 full scale)   any (0 is off)
 11        15:0   ``mic_sat_count``      slots                                any (0 is off)
 11        23:16  ``mic_mismatch``       1/16 log2 (0.38 dB)                  any (0 is off)
 12        15:0   ``mic_mismatch_hold``  slots                                any
@@ -702,9 +702,8 @@ The block oversamples all three on ``clk_i`` through synchronizers and detects t
 rising edges of SCK. The format is standard I2S: ``i2s_ws_i`` low marks the left slot,
 each slot has 32 bit clocks, data changes on the falling SCK edge and is taken on the
 rising edge, and the MSB follows the WS transition by one bit clock. The block uses the
-left slot and takes its first 24 bits as a signed sample, which is rounded half up to
-18 bits and saturated. The codec runs at 24 kHz frames (SCK at 1.536 MHz, 40 system
-cycles per bit), frequency-locked to the block's clock source. Every SCK level must
+left slot and takes its first 24 bits whole as a signed sample. The codec runs at
+24 kHz frames (SCK at 1.536 MHz, 40 system cycles per bit), frequency-locked to the block's clock source. Every SCK level must
 last at least four system cycles.
 
 The samples pass a two-entry elastic buffer that is read at phase 424 of every slot,
@@ -715,8 +714,8 @@ runs empty repeats the last sample, and one that runs full drops a sample. Both 
 Resolution
 ~~~~~~~~~~
 
-The microphone and I2S samples are 18 bits wide with full scale at +/-2^17, and the 12
-and 6 kHz streams of the half-band tree are rounded to the same width.
+The microphone and I2S samples are 24 bits wide with full scale at +/-2^23. The
+decimators round once, at their output, and the I2S word is taken without rounding.
 
 The filterbank results keep 2 fraction bits below the unit of the envelope, and the
 envelope stage takes them off after the log2 (:doc:`units/frame`), so a full-scale tone

@@ -9,9 +9,12 @@ cycles later (phase 491) and the AGC 12 cycles after that (phase 503), so the sa
 reaches the filterbank's half-band tree before the compute tick at phase 600
 (``ComputePhase``). The interface specification (Timebase) gives these fixed points.
 
-All samples are 18-bit signed with full scale at +/-2^17. Rounding is always "round half
-up", that is ``(v + 2^(s-1)) >>> s`` for a right shift by s, and saturation clamps to the
-target width. Where a step below says "saturate", the range is that of its result width.
+All samples are 24-bit signed with full scale at +/-2^23. The map fields that are
+compared with a signal level (``mic_sat_level`` and ``agc_threshold``) are set on an
+18-bit scale with the same full scale, on which a sample reads 1/64 of its value, and
+the steps below scale them where they meet a sample. Rounding is always "round half
+up", that is ``(v + 2^(s-1)) >>> s`` for a right shift by s, and saturation clamps to
+the target width. Where a step below says "saturate", the range is that of its result width.
 
 Timebase
 --------
@@ -86,22 +89,24 @@ Half-band decimators
 ~~~~~~~~~~~~~~~~~~~~
 
 Two half-band stages (``DecHb1``, 19 taps, and ``DecHb2``, 63 taps, both signed Q1.17 in
-``blw_coef_pkg``) share one 22 x 18 multiplier per microphone. Every CIC output is shifted
+``blw_coef_pkg``) share one 28 x 18 multiplier per microphone. Every CIC output is shifted
 into the first stage's history (h1[0] is the newest). After dumps 1 and 3 of a slot the
 first stage computes
 
 .. code-block:: text
 
-   u = saturate22( round( sum_k DecHb1[k] * h1[k], 17 ) )
+   u = saturate28( round( sum_k DecHb1[k] * h1[k], 11 ) )
 
 and shifts u into the second stage's history. After dump 3 the second stage computes
 
 .. code-block:: text
 
-   v = saturate18( round( sum_k DecHb2[k] * h2[k], 20 ) )
+   v = saturate24( round( sum_k DecHb2[k] * h2[k], 20 ) )
 
-The shift of 20 takes the CIC scale of 2^20 to the sample scale of 2^17. Both sums are
-exact in the 44-bit accumulator. Histories start at zero after reset.
+The first stage keeps 6 bits below one CIC unit, which is 3 bits finer than the sample,
+so its rounding adds about a sixtieth of the second stage's rounding noise. The shift of
+20 takes u to the sample scale, on which the CIC's full scale of 2^20 reads 2^23. Both
+sums are exact in the 50-bit accumulator. Histories start at zero after reset.
 
 In model terms, with c[j] the CIC output of dump j counted from 0 at the first dump after
 reset (c[j] = 0 for j < 0), u[m] = f1(c[2m], ..., c[2m-18]) and
@@ -127,7 +132,8 @@ WS and SD on falling edges, so a codec whose SCK idles low and starts with a ris
 loses nothing by it. The idle count
 starts at zero after reset, so a codec that is already running when reset ends is not
 taken as starting, and its first left word is the one after a WS edge. The sample is
-``saturate18((w + 32) >>> 6)``, so only the most positive words saturate.
+the word w itself, with no rounding, so the I2S and microphone samples share one full
+scale.
 
 The sample is pushed into a two-entry FIFO, which is read at phase 424 of every slot,
 when the front end delivers its samples. A word whose 24th rising SCK edge is first
@@ -162,7 +168,7 @@ Check                  Condition at the evaluation
 stuck (per mic)        the PDM bits of that microphone have shown no transition for at least
                        ``mic_stuck_clocks`` periods (a saturating count of equal successive bits)
 saturated (per mic)    the last ``mic_sat_count`` samples in a row all had
-                       abs(x) >= 2 * ``mic_sat_level``
+                       abs(x) >= 128 * ``mic_sat_level``
 mismatch (pair)        neither microphone carried a stuck or saturated flag before this
                        evaluation, and the coarse levels have differed by more than
                        ``mic_mismatch`` for ``mic_mismatch_hold`` evaluations in a row
@@ -175,7 +181,7 @@ evaluation uses the count of the bits taken before the cycle in which the sample
 delivered, and the condition is a count of at least ``mic_stuck_clocks``.
 
 The coarse level of a microphone is taken from a smoothed magnitude
-``a <= a - (a >> 8) + abs(x)`` (26 bits unsigned, starting at zero). With p the index of
+``a <= a - (a >> 8) + abs(x)`` (32 bits unsigned, starting at zero). With p the index of
 the leading one of a, the coarse level is ``16 p`` plus the 4 bits below the leading
 one, so one step is 1/16 of a log2 unit (0.38 dB) and ``mic_mismatch`` is in those
 steps. When the mismatch flag sets, we record which microphone has the lower level
@@ -201,7 +207,7 @@ specification, Event log).
 Beamformer
 ----------
 
-``blw_beamformer`` runs a fixed micro-sequence on one 25 x 18 signed multiplier each
+``blw_beamformer`` runs a fixed micro-sequence on one 26 x 24 signed multiplier each
 time the front and rear samples arrive, and outputs one sample 67 cycles later. Its
 mode is fixed for the whole sample when it arrives:
 
@@ -223,26 +229,28 @@ following, whatever the mode.
 
 .. code-block:: text
 
-   c_f  = saturate18( round( (f[0] << 15) - sum_k B[k] * r[k], 15 ) )
-   b[0] = saturate18( round( (r[0] << 15) - sum_k B[k] * f[k], 15 ) )
-   y    = saturate18( round( (c_f << 22) - sum_k W[k] * b[k], 22 ) )
+   c_f  = saturate24( round( (f[0] << 15) - sum_k B[k] * r[k], 15 ) )
+   b[0] = saturate24( round( (r[0] << 15) - sum_k B[k] * f[k], 15 ) )
+   y    = saturate24( round( (c_f << 22) - sum_k W[k] * b[k], 22 ) )
 
-   E    = sum_k b[k]^2 + 2^16
-   p    = index of the leading one of E           (16 .. 39)
+   E    = sum_k b[k]^2 + 2^28
+   p    = index of the leading one of E           (28 .. 51)
    R    = RecipTable[ 4 bits below the leading one of E ]
-   G    = round( R * bf_mu * y, 16 )
-   W[k] = saturate24( W[k] + round( G * b[k], p - 15 ) )     adaptive mode only
+   G    = round( R * bf_mu * y, 22 )
+   W[k] = saturate24( W[k] + round( G * b[k], p - 21 ) )     adaptive mode only
 
 RecipTable[i] is round(2^15 / (1 + (i + 0.5) / 16)), from 31,775 down to 16,644, so
 R * 2^-(p+15) approximates 1 / E and the update is ``bf_mu / 256`` times
-y * b[k] / E in tap units. There is no divide.
+y * b[k] / E in tap units. There is no divide. The offset 2^28 of E stands for 2^16 on the 18-bit
+scale, and the shifts of G and of the update absorb the 6 bits between the two scales,
+so G stays below 2^24 for any mu.
 
-The divergence guard then keeps two power estimates of 25 bits, starting at zero,
+The divergence guard then keeps two power estimates of 31 bits, starting at zero,
 
 .. code-block:: text
 
-   P_y <= P_y - (P_y >> 6) + (y^2 >> 16)
-   P_f <= P_f - (P_f >> 6) + (c_f^2 >> 16)
+   P_y <= P_y - (P_y >> 6) + (y^2 >> 22)
+   P_f <= P_f - (P_f >> 6) + (c_f^2 >> 22)
 
 and the sample is a power hit when
 
@@ -295,12 +303,17 @@ the two samples of one slot. The auxiliary register is 0 after reset.
    x = aux                                                    input_src 1
    x = (mic * (256 - mix_aux_weight) + aux * mix_aux_weight + 128) >>> 8    input_src 2
 
-   L      = blw_log2(abs(x))                     Q6.12, 0 for x = 0
+   L      = max(0, blw_log2(abs(x)) - 24,576)    Q6.12, 0 for abs(x) < 64
    D      = track(D, L << 16)                    per detector, Q6.28, starts at 0
    excess = max(0, (D >>> 16) - agc_threshold) * agc_slope
    g      = -min(round(excess, 8), 2^17)         the smaller of the two detector gains
    (m, s) = blw_exp2(g)                          m in Q1.15, s the integer part (s <= 0)
-   out    = saturate18( round( x * m, 15 - s ) ) 15 - s limited to 36
+   out    = saturate24( round( x * m, 15 - s ) ) 15 - s limited to 42
+
+The offset of 24,576 (6.0) takes the level to the 18-bit scale, on which the map's
+threshold is set, and a sample smaller than one LSB of that scale reads as level 0. The
+subtraction acts on the integer bits of the level only, so it
+adds no adder to the detector step.
 
 ``track`` moves the detector state D toward the target T by ``(T - D) >>> k``, with the
 attack shift k of the detector (``agc_fast_attack`` or ``agc_slow_attack``) when T > D
@@ -341,18 +354,19 @@ timebase      every strobe in every cycle against a cycle-count model,     22 co
               change), 9 (change one cycle after the tick) and 2 (taken
               as 6), playout ticks, both counters
 decimator     a second-order sigma-delta PDM stream (1 kHz at -6 dBFS      720 samples per microphone bit-exact
-              front, 3 kHz at -12 dBFS rear) through ``blw_frontend``,     on seeds 1 and 2, tone SNR 85.5 dB
+              front, 3 kHz at -12 dBFS rear) through ``blw_frontend``,     on seeds 1 and 2, tone SNR 86.0 dB
               every sample bit-exact, tone SNR over the last 480 samples   front and 82.0 dB rear (limit 70 dB)
 beamformer    5,040 samples through omni, fixed, adaptive, tap-bound and   every sample and event matches on
               power divergence, front, rear and both excluded, and full-   seeds 1 to 3, and the forced
               scale noise, with a stalling event port, then a forced       divergence gives exactly one
               divergence (taps trained on an interferer at 30 degrees,     ``BfReset`` (power) in 600 samples
               which then jumps to 180), whose guard resets are counted     and none before it
-agc           2,000 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
+agc           2,200 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
               0), instant and slowest detectors, extreme threshold and
-              slope with full-scale noise
+              slope with full-scale noise, and noise within a few LSBs
+              of the 18-bit scale, where the level clamps at zero
 i2s           a codec model with locked, fast (19-cycle half bits) and     every read and slip matches on seeds 1
-              slow (21) stretches, idle and stopped periods, saturating    and 2, the first word after the start
+              slow (21) stretches, idle and stopped periods, full-scale    and 2, the first word after the start
               words, every read and slip against a behavioural model,      and after the restart included
               and a start and a restart with WS low from the first bit
 mic_health    stuck front, saturated rear, dead front capsule with a       5,800 slots and 10 flag events match
