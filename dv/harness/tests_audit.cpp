@@ -1830,22 +1830,23 @@ int test_link_relock(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// I2S words at the edges of the rounding and the saturation
+// I2S words at the edges of the sample range and near zero
 
 int test_i2s_format(Harness& h) {
   std::vector<std::pair<uint64_t, int64_t>> aux;
   ProbeSubscription watch([&](const ProbeEvent& event) {
-    if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 18)});
+    if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 24)});
   });
   h.i2s.source.kind = Source::kDc;
   h.i2s.source.amplitude = 0.0;
   h.boot();
   h.run_slots(4);
-  // 24-bit words w and their samples saturate18((w + 32) >>> 6)
+  // 24-bit words w, each of which is its own sample. The codec model's largest word is
+  // 8388606, because it clamps its signal just below full scale.
   const std::array<std::pair<long, long>, 8> words = {
-      std::make_pair(8388607L, 131071L), std::make_pair(8388575L, 131071L), std::make_pair(8388574L, 131071L),
-      std::make_pair(32L, 1L),           std::make_pair(31L, 0L),           std::make_pair(-32L, 0L),
-      std::make_pair(-33L, -1L),         std::make_pair(-8388607L, -131072L)};
+      std::make_pair(8388606L, 8388606L), std::make_pair(8388575L, 8388575L), std::make_pair(8388574L, 8388574L),
+      std::make_pair(32L, 32L),           std::make_pair(1L, 1L),             std::make_pair(-1L, -1L),
+      std::make_pair(-33L, -33L),         std::make_pair(-8388607L, -8388607L)};
   long wrong = 0;
   for (auto& word : words) {
     h.i2s.source.amplitude = static_cast<double>(word.first) / 8388607.0;
@@ -1862,7 +1863,7 @@ int test_i2s_format(Harness& h) {
     std::printf("i2s_format: word %ld, %ld of %ld aux samples equal %ld\n", word.first, right, seen, word.second);
     wrong += seen < 3 || right != seen;
   }
-  h.expect(wrong == 0, "every aux sample equals saturate18((w + 32) >>> 6) of its word");
+  h.expect(wrong == 0, "every aux sample equals its whole word");
   return 0;
 }
 

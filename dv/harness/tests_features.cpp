@@ -31,8 +31,11 @@ namespace {
 using Complex = std::complex<double>;
 
 constexpr double kSampleHz = 24000.0;
-constexpr double kSampleFullScale = 131072.0;
+constexpr double kSampleFullScale = 8388608.0;
 constexpr double kFilterFullScale = 4194304.0;
+// A filter sum over 24-bit samples reads on the envelope's scale after the MAC's shift
+// of 10 and the 6 bits between the sample and the envelope's 18-bit scale
+constexpr double kSumToEnvelope = 1.0 / 65536.0;
 
 // Coefficient RAM as the host addresses it, and the taps of one channel that it stores
 constexpr int kCoefRamWords = 1536;
@@ -264,7 +267,7 @@ struct NlmsRun {
       }
       backward[0] = back;
       double y = forward;
-      double energy = 65536.0;
+      double energy = 268435456.0;
       for (int k = 0; k < 8; ++k) {
         y -= taps[k] * backward[k];
         energy += backward[k] * backward[k];
@@ -272,8 +275,8 @@ struct NlmsRun {
       outputs.push_back(adaptive ? y : forward);
       if (adaptive)
         for (int k = 0; k < 8; ++k) taps[k] += map.bf_mu / 256.0 * y * backward[k] / energy;
-      power_y += y * y / 65536.0 - power_y / 64.0;
-      power_f += forward * forward / 65536.0 - power_f / 64.0;
+      power_y += y * y / 4194304.0 - power_y / 64.0;
+      power_f += forward * forward / 4194304.0 - power_f / 64.0;
       // the output estimate restarts from the forward one wherever the taps clear
       if (!adaptive) {
         taps.fill(0.0);
@@ -319,7 +322,7 @@ EnvelopePrediction stream_prediction(const FilterBank& bank, const std::vector<d
       Complex sum = 0.0;
       for (int j = 0; j < 128; ++j)
         sum += bank_tap(bank, c, j) * stream[p - static_cast<size_t>(j)];
-      const double magnitude = std::abs(sum) / 1024.0;
+      const double magnitude = std::abs(sum) * kSumToEnvelope;
       const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
       low = std::min(low, envelope);
       high = std::max(high, envelope);
@@ -345,7 +348,7 @@ double stream_mean_level(const FilterBank& bank, const std::vector<double>& stre
       Complex acc = 0.0;
       for (int j = 0; j < 128; ++j)
         acc += bank_tap(bank, chan, j) * stream[p - static_cast<size_t>(j)];
-      const double magnitude = std::abs(acc) / 1024.0;
+      const double magnitude = std::abs(acc) * kSumToEnvelope;
       const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
       smooth = smooth < 0.0 ? envelope : smooth + alpha * (envelope - smooth);
       sum += level_double(map, derived, chan, smooth);
@@ -357,11 +360,6 @@ double stream_mean_level(const FilterBank& bank, const std::vector<double>& stre
 
 // ---------------------------------------------------------------------------------------------
 // The beamformer's samples from the probe, each beside the reference model's sample
-
-int64_t saturate(int64_t value, int bits) {
-  const int64_t high = (int64_t{1} << (bits - 1)) - 1;
-  return std::clamp(value, -high - 1, high);
-}
 
 // mode as the model's beamformer ran it, the microphone monitor's fallbacks first
 BeamMode mode_of(const AudioSample& sample) {
@@ -389,7 +387,7 @@ class BeamTrace {
  public:
   explicit BeamTrace(Harness& harness)
       : h_(harness), subscription_([this](const ProbeEvent& event) {
-          if (event.point == kProbeBeam) on_design(sign_extend(event.a, 18));
+          if (event.point == kProbeBeam) on_design(sign_extend(event.a, 24));
         }) {
     h_.expect(h_.audio != nullptr, "the audio half model is present for the beamformer trace");
     if (!h_.audio) return;
@@ -677,7 +675,7 @@ FrameScore score_frames(const Harness& h, const FilterBank& bank, const MapDesc&
       const long p = newest - static_cast<long>(back) * map.frame_slots;
       Complex acc = 0.0;
       for (int j = 0; j < 128; ++j) acc += bank_tap(bank, chan, j) * static_cast<double>(trace[p - j].model);
-      const double magnitude = std::abs(acc) / 1024.0;
+      const double magnitude = std::abs(acc) * kSumToEnvelope;
       const double envelope = magnitude >= 1.0 ? std::log2(magnitude) : 0.0;
       smooth = back == history ? envelope : smooth + alpha * (envelope - smooth);
     }
@@ -1664,7 +1662,7 @@ namespace {
 
 int64_t i2s_sample_of(double value) {
   const int64_t word = std::lround(std::clamp(value, -1.0, 0.9999999) * 8388607.0);
-  return saturate((word + 32) >> 6, 18);
+  return word;
 }
 
 }  // namespace
@@ -1675,7 +1673,7 @@ int test_i2s_first_word(Harness& h) {
   h.i2s.enabled = false;
   std::vector<std::pair<uint64_t, int64_t>> aux;
   ProbeSubscription watch([&](const ProbeEvent& event) {
-    if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 18)});
+    if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 24)});
   });
   h.boot();
   h.run_slots(20);
