@@ -103,10 +103,10 @@ and shifts u into the second stage's history. After dump 3 the second stage comp
 
    v = saturate24( round( sum_k DecHb2[k] * h2[k], 20 ) )
 
-The first stage keeps 6 bits below one CIC unit, which is 3 bits finer than the sample,
-so its rounding adds about a sixtieth of the second stage's rounding noise. The shift of
-20 takes u to the sample scale, on which the CIC's full scale of 2^20 reads 2^23. Both
-sums are exact in the 50-bit accumulator. Histories start at zero after reset.
+The first stage keeps 6 bits below one CIC unit, which is 3 bits finer than the
+sample, so its rounding adds less than 1 % to the noise power of the output rounding.
+The shift of 20 takes u to the sample scale, on which the CIC's full scale of 2^20
+reads 2^23. Both sums are exact in the 50-bit accumulator. Histories start at zero after reset.
 
 In model terms, with c[j] the CIC output of dump j counted from 0 at the first dump after
 reset (c[j] = 0 for j < 0), u[m] = f1(c[2m], ..., c[2m-18]) and
