@@ -2,7 +2,9 @@
 // a fixed micro-sequence: forward cardioid, backward cardioid, NLMS filter output,
 // window energy, normalized tap update and the divergence guard. The mode comes
 // from the map unless the health monitor excludes a microphone, in which case we
-// pass the other one (or silence) and hold the NLMS taps at zero.
+// pass the other one (or silence) and hold the NLMS taps at zero. Each retire step
+// is one wide add: sums start from the rounded offset and add negated products,
+// and a tap update takes its shifted step one cycle before it is added.
 
 module blw_beamformer
   import blw_pkg::*;
@@ -141,10 +143,15 @@ module blw_beamformer
   logic op_last;
   logic signed [MulAW-1:0] issue_a;
   logic signed [MulBW-1:0] issue_b;
+  logic signed [AccW-1:0] acc_start;
   logic signed [AccW-1:0] acc_sum;
   logic [EnergyMsbW-1:0] energy_msb;
   logic [RecipIdxW-1:0] recip_index;
-  logic signed [ProdW-1:0] update_delta;
+  logic signed [ProdW-1:0] update_scaled;
+  logic update_valid_q;
+  logic [IdxW-1:0] update_idx_q;
+  logic signed [ProdW-1:0] update_q;
+  logic signed [ProdW-1:0] update_sum;
   logic [BfFirTaps-1:0] over_bound;
   logic divergence;
   logic tap_diverged;
@@ -260,15 +267,15 @@ module blw_beamformer
     issue_b = '0;
     unique case (op_q)
       OpFwd: begin
-        issue_a = MulAW'($signed(map.fields.bf_fir[idx_q]));
+        issue_a = -MulAW'($signed(map.fields.bf_fir[idx_q]));
         issue_b = rear_hist_q[idx_q];
       end
       OpBwd: begin
-        issue_a = MulAW'($signed(map.fields.bf_fir[idx_q]));
+        issue_a = -MulAW'($signed(map.fields.bf_fir[idx_q]));
         issue_b = front_hist_q[idx_q];
       end
       OpFilter: begin
-        issue_a = MulAW'(taps_q[idx_q]);
+        issue_a = -MulAW'(taps_q[idx_q]);
         issue_b = bwd_hist_q[idx_q];
       end
       OpEnergy: begin
@@ -362,8 +369,19 @@ module blw_beamformer
   end
 
   // Retire
-  assign acc_sum = (prod_first_q ? AccW'(0) : acc_q) + AccW'(prod_q);
-  assign update_delta = (prod_q + (ProdW'(1) <<< (update_shift_q - 1'b1))) >>> update_shift_q;
+  // A sum starts from its own offset with the rounding half already set, so the
+  // products, negated at issue, are its only addends.
+  always_comb begin
+    unique case (prod_op_q)
+      OpFwd:    acc_start = AccW'($signed({front_hist_q[0], 1'b1, (FirFrac - 1)'(0)}));
+      OpBwd:    acc_start = AccW'($signed({rear_hist_q[0], 1'b1, (FirFrac - 1)'(0)}));
+      OpFilter: acc_start = AccW'($signed({fwd_q, 1'b1, (TapFrac - 1)'(0)}));
+      OpEnergy: acc_start = AccW'($signed({1'b0, EnergyEps}));
+      default:  acc_start = '0;
+    endcase
+  end
+
+  assign acc_sum = (prod_first_q ? acc_start : acc_q) + AccW'(prod_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -386,23 +404,19 @@ module blw_beamformer
       if (prod_valid_q && prod_last_q) begin
         unique case (prod_op_q)
           OpFwd: begin
-            fwd_q <= saturate_sample(
-                round_shift((AccW'(front_hist_q[0]) <<< FirFrac) - acc_sum, FirFrac));
+            fwd_q <= saturate_sample(acc_sum >>> FirFrac);
           end
           OpBwd: begin
-            bwd_hist_q[0] <= saturate_sample(
-                round_shift((AccW'(rear_hist_q[0]) <<< FirFrac) - acc_sum, FirFrac)
-            );
+            bwd_hist_q[0] <= saturate_sample(acc_sum >>> FirFrac);
             for (int unsigned k = 1; k < BfFirTaps; k++) begin
               bwd_hist_q[k] <= bwd_hist_q[k-1];
             end
           end
           OpFilter: begin
-            filtered_q <=
-                saturate_sample(round_shift((AccW'(fwd_q) <<< TapFrac) - acc_sum, TapFrac));
+            filtered_q <= saturate_sample(acc_sum >>> TapFrac);
           end
           OpEnergy: begin
-            energy_q <= EnergyW'(acc_sum) + EnergyEps;
+            energy_q <= EnergyW'(acc_sum);
           end
           OpStep: begin
             step_q <= prod_q[MulAW-1:0];
@@ -438,6 +452,25 @@ module blw_beamformer
   end
 
   // Tap update, bound and divergence
+  // Rounding half up by 2^s equals shifting by s - 1 and then adding the lowest
+  // remaining bit to the value shifted once more, which rides on the tap adder as
+  // its carry in.
+  assign update_scaled = prod_q >>> (update_shift_q - 1'b1);
+  assign update_sum = ProdW'(taps_q[update_idx_q]) + (update_q >>> 1)
+      + ProdW'($signed({1'b0, update_q[0]}));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+      update_idx_q <= '0;
+      update_q <= '0;
+    end else begin
+      update_valid_q <= prod_valid_q && (prod_op_q == OpUpdate) && adaptive;
+      update_idx_q <= prod_idx_q;
+      update_q <= update_scaled;
+    end
+  end
+
   assign tap_limit = {2'b00, map.fields.bf_tap_bound, {BoundShift{1'b0}}};
 
   always_comb begin
@@ -460,8 +493,8 @@ module blw_beamformer
         taps_q[k] <= '0;
       end
     end else begin
-      if (prod_valid_q && prod_op_q == OpUpdate && adaptive) begin
-        taps_q[prod_idx_q] <= saturate_tap(ProdW'(taps_q[prod_idx_q]) + update_delta);
+      if (update_valid_q) begin
+        taps_q[update_idx_q] <= saturate_tap(update_sum);
       end
       if (taps_clear) begin
         for (int unsigned k = 0; k < NlmsTaps; k++) begin
