@@ -151,6 +151,7 @@ module blw_beamformer
   logic update_valid_q;
   logic [IdxW-1:0] update_idx_q;
   logic signed [ProdW-1:0] update_q;
+  logic signed [ProdW-1:0] update_round;
   logic signed [ProdW-1:0] update_sum;
   logic [BfFirTaps-1:0] over_bound;
   logic divergence;
@@ -456,8 +457,8 @@ module blw_beamformer
   // remaining bit to the value shifted once more, which rides on the tap adder as
   // its carry in.
   assign update_scaled = prod_q >>> (update_shift_q - 1'b1);
-  assign update_sum = ProdW'(taps_q[update_idx_q]) + (update_q >>> 1)
-      + ProdW'($signed({1'b0, update_q[0]}));
+  assign update_round = ProdW'($signed({1'b0, update_q[0]}));
+  assign update_sum = ProdW'(taps_q[update_idx_q]) + (update_q >>> 1) + update_round;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -12,6 +12,7 @@ module blw_beamformer_chk
     input logic   adaptive_i,
     input logic   taps_zero_i,
     input logic   taps_clear_i,
+    input logic   update_valid_i,
     input logic   power_equal_i,
     input logic   out_valid_i,
     input logic   evt_valid_i,
@@ -32,6 +33,8 @@ module blw_beamformer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rst_ni && finish_i && !adaptive_i |=> taps_zero_i);
 
+  // The last tap write of a sample lands before the guard reads the taps
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(update_valid_i && (finish_i || idle_i)));
   // Output power restarts from the forward power with the taps
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     taps_clear_i |=> taps_zero_i && power_equal_i);
@@ -57,6 +60,7 @@ bind blw_beamformer blw_beamformer_chk u_blw_beamformer_chk (
     .taps_zero_i  ({taps_q[0], taps_q[1], taps_q[2], taps_q[3],
                     taps_q[4], taps_q[5], taps_q[6], taps_q[7]} == '0),
     .taps_clear_i(taps_clear),
+    .update_valid_i(update_valid_q),
     .power_equal_i(out_power_q == fwd_power_q),
     .out_valid_i(out.valid),
     .evt_valid_i(events.valid),
