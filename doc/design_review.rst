@@ -268,3 +268,33 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        passes, and a soft reset in mid-pass followed by a skipped pass) and the
        scheduler formal proof (an overrun only after a pass started since the last
        reset and mute).
+
+Findings after release 1.0
+--------------------------
+
+These faults were found while the open points of the specification were settled and
+the host port was reworked. Each one was shown on a concrete case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 18
+     - The event log always served faults first and then the lowest source index. A
+       history RAM with a damaged region keeps the filterbank's fault port full in
+       every cycle of a pass, so every other source waited about 1,540 cycles and its
+       record took a later timestamp. A stream of corrected reads from the filterbank
+       could hold the supervisor and the control unit's own events off without bound.
+     - medium
+     - The log alternates between faults and other events while both wait, and each
+       class serves its sources in turn. Every event is taken within 35 cycles and a
+       fault within 11.
+     - The event log proof (``make formal``) checks every grant against an
+       independent model of the new rule, and the log's checker asserts the 35-cycle
+       bound in every test that includes the control unit. No test yet floods the
+       log with faults at the top level.

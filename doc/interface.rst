@@ -660,6 +660,8 @@ side, which already holds the new map, and the framer checks it from the next cy
 against the new playout side. A swap that raises a C level or enables an electrode
 therefore applies from the first pulse of the new list.
 With no map, the first accepted commit switches both sides at the next compute tick.
+Both switches are logged, ``SwapCompute`` and ``SwapPlayout`` with the same new bank,
+and both are offered to the log in the cycle after that tick.
 
 Both banks in use are read continuously by a CRC-32 sweep. A sweep that does not match
 word 127 raises the map CRC fault. The sweep starts only once a map is in use.
@@ -944,11 +946,23 @@ locked       Four consecutive valid back frames have followed the relock ack. Th
              fault clears and host commands may go out.
 ===========  ===================================================================================
 
+The state changes at the end of the cycle of the receiver's strobe that causes it
+(`Back telemetry`_), or at the end of the slot tick at which a timeout runs out. With
+the valid strobe of the fourth frame after the relock ack in cycle v, the link is locked
+from cycle v + 1: ``LINK_STATUS.STATE`` reads locked, ``FAULT_STATUS.LINK_LOSS`` reads
+0, ``STATUS.RELEASE_ARMED`` can read 1, and a list whose compute tick falls in cycle
+v + 1 or later can be armed for release (`Mute and release`_).
+
 The implant reports itself locked (status bit 0) while it receives valid forward
 frames. A valid status frame with the locked bit 0 in the relocking or the locked state
 means the implant has missed our frames, and it returns the supervisor to lost at once,
 as a timeout would. In the lost state such a frame counts as a valid frame like any
 other. Every other kind carries no locked bit.
+
+The supervisor reads ``bt_timeout``, ``cmd_timeout`` and ``cmd_retries`` from the
+playout-side map, the map of the list now playing, at every slot tick. A swap changes
+them at its playout boundary, and the new values apply at once to a silence or a
+command timeout already being counted.
 
 The link loss timeout is ``bt_timeout`` slot ticks, an unsigned count. Values 1 to 36
 are used as they are, and 0, values above 36 and the absence of a map give 36, so the
@@ -1008,12 +1022,27 @@ slot is idle, for instance after the host sets ``HOST_MUTE``. RELOCK never waits
 because it is sent while the block is muted and every slot is idle.
 
 A command is done when an ack with its number and opcode echo arrives in the locked
-state. An ack with another number or opcode is ignored. The timeout of ``cmd_timeout``
-slots is counted from the slot in which its frame was sent. When it runs out, the
-command is sent again with the same number, up to ``cmd_retries`` times, and then fails.
+state. An ack with another number or opcode is ignored. The timeout counts slot ticks,
+and the slot in which the frame was sent is the first of the ``cmd_timeout`` slots. A
+command sent in slot s therefore times out at the slot tick of slot s + ``cmd_timeout``,
+unless the valid strobe of its ack falls in that cycle or earlier. At that tick the
+command is sent again with the same number if it has had fewer than ``cmd_retries``
+retries, in the first slot without a pulse from slot s + ``cmd_timeout`` + 1 on, and
+its timeout then counts from that slot. Otherwise it fails at that tick. An ack that
+arrives after the timeout but before the retry goes out still completes the command.
+For example, with ``cmd_timeout`` = 40 and ``cmd_retries`` = 1, a command sent in slot
+100 and never answered is sent again in slot 141 at the earliest, and then fails at the
+slot tick of slot 181.
 At the end the command leaves the queue, ``CMD_STATUS`` shows ``LAST_DONE`` or
-``LAST_FAILED`` and ``LAST_SEQ``, ``IRQ_STATUS.CMD_DONE`` is set, and ``CmdDone`` or
-``CmdFailed`` is logged. A command carries no stimulation current.
+``LAST_FAILED`` and ``LAST_SEQ`` from the next cycle, ``IRQ_STATUS.CMD_DONE`` is set,
+and ``CmdDone`` or ``CmdFailed`` is logged. A command carries no stimulation current.
+
+A command that has been sent and waits for its ack, or for the slot of its retry, fails
+in the cycle in which the link leaves the locked state, whatever the cause. Its
+``CmdFailed`` is offered by the supervisor after the ``LinkLost`` of the same cycle.
+Such a failure does not count toward the 15 failures in a row below, because the
+re-lock clears the implant's number. A command that has not been sent yet stays in the
+queue and goes out after the re-lock.
 
 ``cmd_timeout`` must be at least 32 slots, and the map checker rejects a smaller value
 (rule 18). The implant answers within 31 slots even with a full reply queue, so a
@@ -1072,8 +1101,11 @@ tick), when all of the following hold:
   at its compute tick, no fault occurred between that tick and its playout boundary,
   and it was complete at that boundary.
 
-The clean sweep also restarts at every bank switch of a swap. ``STATUS.RELEASE_ARMED``
-shows the first five conditions. At the boundary where the last one is met, that list
+The first five conditions are sampled in the cycle of the list's compute tick, so a
+list is armed for release exactly when ``STATUS.RELEASE_ARMED`` is 1 in that cycle.
+The link counts as locked from the cycle after the strobe that locks it (`States`_). A
+list that is not armed plays idle, and a later list can release. The clean sweep also restarts at every bank
+switch of a swap. ``STATUS.RELEASE_ARMED`` shows the first five conditions. At the boundary where the last one is met, that list
 plays and ``mute_o`` falls in the next cycle. A host mute or a cleared ``RUN`` mutes
 within one slot like a fault, but is not logged as one.
 
@@ -1134,8 +1166,14 @@ Event log
 ---------
 
 The event log is a 32-entry FIFO. Each entry holds the slot timestamp, an 8-bit code
-and a 24-bit argument. The control unit takes at most one event per cycle, fault
-events first and then the sources in a fixed order. The last four entries are kept for
+and a 24-bit argument. The control unit takes at most one event per cycle. Fault
+events go first, but when a fault was taken in the previous cycle and another event
+waits, that event goes first. Within each of the two classes the sources take turns,
+starting after the source that class served last. Of the 18 sources, 6 can offer a
+fault (filterbank, loudness, framer, watchdog fault, map CRC and scrub double error),
+so an event on a source's port in cycle t is taken by cycle t + 35 at the latest, and a
+fault event by cycle t + 11. A flood of fault events therefore delays each other event
+by at most one cycle per fault taken ahead of it. The last four entries are kept for
 fault records. A non-fault event that arrives with 28 or more entries in the log is
 dropped, and a fault record is dropped only when the log holds 32. A dropped event is
 still taken from its source and adds one to ``EVENT_COUNT.DROPPED``. A dropped fault is
@@ -1208,11 +1246,11 @@ frame) and 5 (pulse count). The microphone flags are, from bit 0 up: front stuck
 saturated, rear stuck, rear saturated, mismatch, and rear quieter. The unit documents
 give the exact conditions.
 
-The fixed order among sources is front end, beamformer, filterbank, loudness,
-scheduler, framer, supervisor, and then the control unit's own events (map verdict,
-busy commit, compute swap, playout swap, watchdog first expiry, watchdog fault, map
-CRC, scrub correction, scrub double error, impedance disable, link loss by a soft
-reset).
+The sources take their turns in this order: front end, beamformer, filterbank,
+loudness, scheduler, framer, supervisor, and then the control unit's own events (map
+verdict, busy commit, compute swap, playout swap, watchdog first expiry, watchdog
+fault, map CRC, scrub correction, scrub double error, impedance disable, link loss by
+a soft reset). After a reset each class starts with the front end.
 
 Requests that meet
 ------------------
@@ -1259,7 +1297,7 @@ Scrub read against a tree write on one history word
     cycle in which the MAC does not read.
 
 Several event sources in one cycle
-    Fault events are taken before other events, then the sources in a fixed order. The
+    One event is taken per cycle by the rule of `Event log`_. The
     others stay pending at their sources and are taken in later cycles, so nothing is
     lost and the log order follows the order in which events were taken. Their
     timestamps are the slot counter at the time they are taken.
@@ -1278,8 +1316,10 @@ Command queue against re-lock
 Run-time electrode disable in the same frame as a map swap
     A write to ``ELEC_DISABLE`` (or a new bit in ``ELEC_AUTO_DISABLE``) applies to both
     map views from the next cycle, whatever the swap state. The selector reads the mask
-    once per pass, in the cycle after the last channel record, and leaves the electrode
-    out of every list whose last record comes after the write. A list that was already
+    once per pass, in the cycle after the last channel record. That cycle is 1,610
+    cycles after the compute tick (phase 2,210), plus one cycle for each cycle in which
+    a scrub write-back held the pass. A write whose access cycle comes before it leaves
+    the electrode out of the list, and a write in that cycle or later does not. A list that was already
     being ranked may still hold it, and the scheduler drops any entry for it that issues
     later (``PulseDropped``, check 2), whichever map the entry came from. In n-of-m such
     a slot stays idle rather than going to the next channel in rank. The electrode's map enable

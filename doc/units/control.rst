@@ -21,7 +21,7 @@ Module                 Job
 ``blw_map_swap``       bank roles and the pending swap
 ``blw_crc_sweep``      continuous CRC-32 check of the banks in use
 ``blw_fault_ctrl``     sticky faults, first timestamps, mute and release
-``blw_event_log``      32-entry event FIFO with fault-first arbitration
+``blw_event_log``      32-entry event FIFO, fault-first arbitration taking turns
 ``blw_watchdog``       slot-counting watchdog
 ``blw_scrubber``       background read of both SECDED RAMs
 =====================  ==============================================================
@@ -234,8 +234,12 @@ Event log
 ---------
 
 The log holds 32 records of timestamp, code and argument. In every cycle it takes one
-pending event, a fault event from the lowest source index if there is one, and
-otherwise any event from the lowest index. A taken event is always acknowledged. It is
+pending event. A fault event goes first, unless the log took a fault in the cycle
+before and some other event waits, in which case that event goes first. Faults and
+other events each keep the index of the source they served last, and the next grant of
+that class goes to the first waiting source above it, wrapping round to index 0. Every source is served within 2 x 18 - 1 = 35 cycles of offering an event,
+which the log's checker asserts, and a fault within 11 cycles, since only six sources
+can offer faults. A taken event is always acknowledged. It is
 stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
 otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
 the number of events that the unit dropped in that cycle because their place was still

@@ -14,6 +14,9 @@ module blw_event_log_chk
     input logic   [NumSources-1:0] src_ready_o,
     input logic   [NumSources-1:0] fault_req,
     input logic                    any_fault,
+    input logic                    any_other,
+    input logic                    granted_fault,
+    input logic                    fault_served_q,
     input logic   [        PtrW:0] count_q,
     input logic                    push,
     input logic                    pop
@@ -33,17 +36,23 @@ module blw_event_log_chk
   )));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push && !any_fault |-> count_q < (PtrW + 1)'(Depth - FaultReserve));
+      push && !granted_fault |-> count_q < (PtrW + 1)'(Depth - FaultReserve));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
 
-  // One source at a time, faults first
+  // One source at a time, faults first unless one was just taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_ready_o));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (src_ready_o & ~src_valid_i) == '0);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      any_fault |-> (src_ready_o & ~fault_req) == '0);
+      src_valid_i != '0 |-> src_ready_o != '0);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      any_fault && !(fault_served_q && any_other) |-> (src_ready_o & ~fault_req) == '0);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_served_q && any_other |-> (src_ready_o & fault_req) == '0);
 
   // Every source holds its event until it is taken
   for (genvar s = 0; s < NumSources; s++) begin : g_source
@@ -57,6 +66,20 @@ module blw_event_log_chk
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         waiting_q |-> src_valid_i[s] && (src_evt_i[s] == evt_q));
+
+    // Bounded wait, whatever the other sources do
+    localparam int unsigned WaitLimit = 2 * NumSources - 1;
+    int unsigned wait_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !src_valid_i[s] || src_ready_o[s]) begin
+        wait_q <= 0;
+      end else begin
+        wait_q <= wait_q + 1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WaitLimit);
   end
 
 endmodule

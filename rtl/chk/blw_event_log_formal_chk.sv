@@ -38,21 +38,53 @@ module blw_event_log_formal_chk
                         EvFaultWatchdog};
   endfunction
 
-  // Arbitration model
+  // Arbitration model: the classes alternate while both wait, and each class walks
+  // its sources round from the one after its last grant
   logic   [NumSources-1:0] fault_valid;
+  logic   [NumSources-1:0] other_valid;
+  logic   [NumSources-1:0] class_valid;
   logic   [NumSources-1:0] expected_grant;
   event_t                  expected_evt;
+  logic                    expect_fault;
+  logic                    fault_last_q;
+  int unsigned             fault_turn_q;
+  int unsigned             other_turn_q;
+  int unsigned             turn;
 
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
       fault_valid[s] = src_valid_i[s] && is_fault(src_evt_i[s].code);
+      other_valid[s] = src_valid_i[s] && !is_fault(src_evt_i[s].code);
     end
+    expect_fault = (fault_valid != '0) && !(fault_last_q && (other_valid != '0));
+    class_valid = expect_fault ? fault_valid : other_valid;
+    turn = expect_fault ? fault_turn_q : other_turn_q;
     expected_grant = '0;
     expected_evt   = '0;
-    for (int s = 0; s < NumSources; s++) begin
-      if (expected_grant == '0 && (fault_valid != '0 ? fault_valid[s] : src_valid_i[s])) begin
+    for (int k = 0; k < NumSources; k++) begin
+      int unsigned s;
+      s = (turn + k) % NumSources;
+      if (expected_grant == '0 && class_valid[s]) begin
         expected_grant[s] = 1'b1;
         expected_evt      = src_evt_i[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fault_last_q <= 1'b0;
+      fault_turn_q <= 0;
+      other_turn_q <= 0;
+    end else begin
+      fault_last_q <= expect_fault;
+      for (int s = 0; s < NumSources; s++) begin
+        if (expected_grant[s] && expect_fault) begin
+          fault_turn_q <= (s + 1) % NumSources;
+        end
+        if (expected_grant[s] && !expect_fault) begin
+          other_turn_q <= (s + 1) % NumSources;
+        end
       end
     end
   end
@@ -64,7 +96,7 @@ module blw_event_log_formal_chk
   logic                 shadow_push;
   logic                 taken_fault;
 
-  assign taken_fault = fault_valid != '0;
+  assign taken_fault = expect_fault;
   assign shadow_pop = pop_i && (shadow_count_q != '0);
   assign shadow_push = (src_valid_i != '0) && (taken_fault ?
       (int'(shadow_count_q) < Depth) : (int'(shadow_count_q) < Depth - FaultReserve));

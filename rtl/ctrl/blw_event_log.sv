@@ -1,9 +1,9 @@
 // Event log: a 32-entry FIFO of timestamped records read by the host.
-// One source is taken per cycle, fault events ahead of all others and then the lowest
-// source index. A taken event is always acknowledged, and it is dropped and counted
-// when there is no room. The last FaultReserve entries only take fault records.
-// Sources report the events they had to drop themselves on lost_i, and those
-// are counted too.
+// One source is taken per cycle. Faults go first, except that a non-fault event that
+// waits gets the cycle after a fault was taken, and each class serves its sources in
+// turn from the one after its last grant, so no flood can hold a source off for more
+// than 2 x NumSources - 1 cycles. The last FaultReserve entries only take fault records.
+// Sources report the events they had to drop themselves on lost_i, and those are counted.
 
 module blw_event_log
   import blw_pkg::*;
@@ -38,27 +38,74 @@ module blw_event_log
   endfunction
 
   // Arbitration
+  localparam int unsigned SourceW = $clog2(NumSources);
+
   logic [NumSources-1:0] fault_req;
+  logic [NumSources-1:0] other_req;
+  logic [NumSources-1:0] class_req;
   logic [NumSources-1:0] grant;
   logic any_fault;
+  logic any_other;
+  logic serve_fault;
   logic granted;
+  logic granted_fault;
+  logic [SourceW-1:0] last_source;
+  logic [SourceW-1:0] grant_index;
+  logic [SourceW-1:0] last_fault_source_q;
+  logic [SourceW-1:0] last_other_source_q;
+  logic fault_served_q;
   event_t granted_evt;
 
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
       fault_req[s] = src_valid_i[s] && is_fault(src_evt_i[s].code);
+      other_req[s] = src_valid_i[s] && !is_fault(src_evt_i[s].code);
     end
     any_fault = |fault_req;
+    any_other = |other_req;
+    serve_fault = any_fault && !(fault_served_q && any_other);
+    class_req = serve_fault ? fault_req : other_req;
+    last_source = serve_fault ? last_fault_source_q : last_other_source_q;
+  end
+
+  // Rotating priority: the first request above the last grant, else the first one
+  always_comb begin
     grant = '0;
-    granted_evt = '0;
+    grant_index = '0;
     for (int s = NumSources - 1; s >= 0; s--) begin
-      if (any_fault ? fault_req[s] : src_valid_i[s]) begin
+      if (class_req[s]) begin
         grant = '0;
         grant[s] = 1'b1;
-        granted_evt = src_evt_i[s];
+        grant_index = SourceW'(s);
+      end
+    end
+    for (int s = NumSources - 1; s >= 0; s--) begin
+      if (class_req[s] && (SourceW'(s) > last_source)) begin
+        grant = '0;
+        grant[s] = 1'b1;
+        grant_index = SourceW'(s);
       end
     end
     granted = |grant;
+    granted_fault = granted && serve_fault;
+    granted_evt = src_evt_i[grant_index];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fault_served_q <= 1'b0;
+      // Start each class's turn at source 0
+      last_fault_source_q <= SourceW'(NumSources - 1);
+      last_other_source_q <= SourceW'(NumSources - 1);
+    end else begin
+      fault_served_q <= granted_fault;
+      if (granted_fault) begin
+        last_fault_source_q <= grant_index;
+      end
+      if (granted && !serve_fault) begin
+        last_other_source_q <= grant_index;
+      end
+    end
   end
 
   // Storage
@@ -73,7 +120,7 @@ module blw_event_log
   logic pop;
   logic [16:0] dropped_sum;
 
-  assign room = any_fault ? (count_q < (PtrW + 1)'(Depth)) :
+  assign room = granted_fault ? (count_q < (PtrW + 1)'(Depth)) :
       (count_q < (PtrW + 1)'(Depth - FaultReserve));
   assign push = granted && room;
   assign pop = pop_i && (count_q != '0);

@@ -89,27 +89,58 @@ module blw_event_log_formal
     end
   end
 
-  // Arbitration model, faults first and then the lowest source index
+  // Arbitration model: faults first unless a fault was taken in the last cycle and
+  // another event waits, and each class walks round from the source after its last grant
   logic   [NumSources-1:0] fault_valid;
+  logic   [NumSources-1:0] other_valid;
+  logic   [NumSources-1:0] class_valid;
   logic   [NumSources-1:0] model_grant;
   event_t                  model_evt;
   logic                    model_fault;
   logic                    model_taken;
+  logic                    model_fault_last_q;
+  logic   [           1:0] model_fault_turn_q;
+  logic   [           1:0] model_other_turn_q;
+  logic   [           1:0] model_turn;
+  logic   [           1:0] model_index;
 
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
       fault_valid[s] = src_valid_i[s] && is_fault(src_evt_i[s].code);
+      other_valid[s] = src_valid_i[s] && !is_fault(src_evt_i[s].code);
     end
+    model_fault = fault_valid != '0 && !(model_fault_last_q && other_valid != '0);
+    class_valid = model_fault ? fault_valid : other_valid;
+    model_turn  = model_fault ? model_fault_turn_q : model_other_turn_q;
     model_grant = '0;
     model_evt   = '0;
-    for (int s = 0; s < NumSources; s++) begin
-      if (model_grant == '0 && (fault_valid != '0 ? fault_valid[s] : src_valid_i[s])) begin
+    model_index = '0;
+    for (int k = 0; k < NumSources; k++) begin
+      logic [1:0] s;
+      s = 2'((int'(model_turn) + k) % NumSources);
+      if (model_grant == '0 && class_valid[s]) begin
         model_grant[s] = 1'b1;
         model_evt      = src_evt_i[s];
+        model_index    = s;
       end
     end
     model_taken = src_valid_i != '0;
-    model_fault = fault_valid != '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      model_fault_last_q <= 1'b0;
+      model_fault_turn_q <= '0;
+      model_other_turn_q <= '0;
+    end else begin
+      model_fault_last_q <= model_taken && model_fault;
+      if (model_taken && model_fault) begin
+        model_fault_turn_q <= 2'((int'(model_index) + 1) % NumSources);
+      end
+      if (model_taken && !model_fault) begin
+        model_other_turn_q <= 2'((int'(model_index) + 1) % NumSources);
+      end
+    end
   end
 
   // Log model, with the last FaultReserve entries for fault records only
@@ -197,6 +228,14 @@ module blw_event_log_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
       pointers_a : assert (u_log.write_ptr_q == u_log.read_ptr_q + u_log.count_q[PtrW-1:0]);
+      served_a : assert (u_log.fault_served_q == model_fault_last_q);
+      fault_turn_a :
+      assert (int'(model_fault_turn_q) == (int'(u_log.last_fault_source_q) + 1) % NumSources);
+      other_turn_a :
+      assert (int'(model_other_turn_q) == (int'(u_log.last_other_source_q) + 1) % NumSources);
+      source_range_a :
+      assert (int'(u_log.last_fault_source_q) < NumSources &&
+          int'(u_log.last_other_source_q) < NumSources);
       tracked_slot_a :
       assert (!tracking_q ||
           (u_log.evt_q[tracked_slot] == evt_q && u_log.time_q[tracked_slot] == time_q));
