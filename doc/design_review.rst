@@ -298,3 +298,17 @@ the host port was reworked. Each one was shown on a concrete case.
        independent model of the new rule, and the log's checker asserts the 35-cycle
        bound in every test that includes the control unit. No test yet floods the
        log with faults at the top level.
+   * - 19
+     - The map bank and register flops decoded ``paddr_i`` and took ``pwdata_i``
+       straight from the ports. Against the 0.5 ns minimum input delay the layout
+       added 26,186 hold buffers (13 % of 200,829 cells), and synthesis timed those
+       paths at 0.040 ns of setup slack.
+     - medium
+     - The setup cycle loads a request register, and the access phase decodes and
+       writes from it. Writes keep their single access cycle, and reads take a
+       second one, so the read data comes from a flop.
+     - The control testbench checks the access cycles of every transfer kind against
+       the specification, with back-to-back writes and reads of every register class
+       and both banks, and an access in the first cycle after each reset. A cone
+       search of the synthesis front end finds only the request flops behind the APB
+       inputs and no output. Synthesis and layout have not been run on the change.

@@ -18,8 +18,8 @@ Ports
 -----
 
 The block has flat ports. Every input is sampled on the rising edge of ``clk_i``. The
-APB completer answers in the access cycle from its decoded address, and every other
-output is driven from a register.
+APB inputs go only into the host port's request register, and every output is driven
+from registers, with no combinational path from any input (`Transfers`_).
 
 =================  =====  =====  ==========================================================
 Port               Dir    Width  Function
@@ -132,14 +132,41 @@ Transfers
 ~~~~~~~~~
 
 The host port is an APB4 completer with a 12-bit byte address. Registers are 32 bits
-wide and word aligned. Every access completes in its first access cycle
-(``pready_o`` high with ``penable_i``), with no wait state, except ``COEF_DATA``. A
-``COEF_DATA`` access holds ``pready_o`` low until the coefficient RAM has been read or
-written through the filterbank's host port. When the RAM is free this takes a few cycles. The
-scrubber can add a cycle, and a pass that was still running when ``RUN`` was cleared
-holds the access until the pass ends (about 1,540 cycles).
-``pprot_i`` is ignored. A read returns the value the register had in the setup cycle.
-``prdata_o`` is 0 on a read that ends with an error.
+wide and word aligned. In the setup cycle the completer captures ``paddr_i``,
+``pwdata_i``, ``pstrb_i`` and ``pwrite_i`` into its request register, and the access
+phase decodes, checks and writes from that register alone. ``psel_i`` and
+``penable_i`` only load it. ``prdata_o``, ``pready_o`` and ``pslverr_o`` come from the
+request register and the block's own state, so none of them depends on an input in the
+same cycle.
+
+===================================  ==============  =====================================
+Transfer                             Access cycles   Effect
+===================================  ==============  =====================================
+write to any register but            1               the register changes at the end of
+``COEF_DATA``                                        the access cycle, and a read whose
+                                                     setup cycle follows it returns the
+                                                     new value
+read of any register but             2               ``prdata_o`` holds the value the
+``COEF_DATA``                                        register had in the first access
+                                                     cycle, and ``EVENT_DATA`` pops at the
+                                                     end of that cycle
+``COEF_DATA`` read or write          3 or more       see below
+===================================  ==============  =====================================
+
+``pready_o`` is high in the last access cycle only, and ``pslverr_o`` can be high only
+together with it. Every error case is decided in the first access cycle, from the
+captured request and the state of the block in that cycle. A write that fails still
+completes in one access cycle, and a read that fails in two. A transfer whose setup
+cycle fell in the block reset is captured in its first access cycle after the reset and
+then runs as in the table, one cycle later. ``pready_o`` and ``pslverr_o`` are low
+while the block reset is asserted. A transfer may start in the cycle after the last
+access cycle of the one before.
+
+A ``COEF_DATA`` access holds ``pready_o`` low until the coefficient RAM has been read
+or written through the filterbank's host port. When the RAM is free this takes a few
+cycles. The scrubber can add a cycle, and a pass that was still running when ``RUN`` was
+cleared holds the access until the pass ends (about 1,540 cycles). ``pprot_i`` is
+ignored. ``prdata_o`` is 0 on a read that ends with an error.
 
 A write must set all four strobes, and a read returns all four bytes.
 

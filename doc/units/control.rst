@@ -55,9 +55,21 @@ Port                         Direction  Meaning
 Register access
 ---------------
 
-Read data is sampled in the APB setup phase, so a register read shows its value in the
-cycle before the access phase. Every access completes in its first access cycle except
-COEF_DATA, which holds PREADY low until the coefficient RAM has answered. ``irq_o`` and
+The setup cycle only loads the request register (address, write data, strobes and the
+write bit), and everything else works from that register. We do this because the map
+banks and registers used to decode ``paddr_i`` and take ``pwdata_i`` straight from the
+ports. Against the 0.5 ns minimum input delay the layout then needed 26,186 hold
+buffers (13 % of the 200,829 cells), and synthesis left only 0.040 ns of setup slack on
+those paths. Now only the 50 flops of the request register see the APB inputs, and no output depends on
+an input in the same cycle.
+
+A write is decoded, checked and performed in its first access cycle, so writes still
+have no wait state. A read samples the read mux in its first access cycle into
+``rdata_q`` and completes in the second, so PRDATA comes straight from a flop. COEF_DATA
+starts the coefficient port in the first access cycle and completes when the port is
+done. The state behind this is small: ``request_q`` marks a captured request,
+``pending_q`` a read or coefficient access past its first cycle, and ``coef_busy_q``
+the coefficient case. ``irq_o`` and
 ``mute_o`` are registered, so both follow their cause by one cycle. IRQ_STATUS.CMD_DONE
 is set by ``link.cmd_end``, a one-cycle pulse of the supervisor in the first cycle that
 LAST_DONE, LAST_FAILED and LAST_SEQ show a finished host command. A change of those
@@ -66,13 +78,13 @@ before, which happens when exactly 16 numbers, RELOCKs included, lie between the
 LINK_STATUS[15:8] shows the supervisor's count of valid back frames in a row
 (``link.valid_frames``).
 
-PREADY is held low while ``rst_ni`` is asserted, so no transfer completes while the
-registers behind it are in reset. Because the decode is registered in the setup phase,
-a transfer whose setup phase fell in the reset has nothing decoded when the reset ends.
-We decode it again in its first access cycle after the release and complete it in the
-next one. For example, an ID read started during the reset returns the ID one cycle
-after the release, and a MAP_COMMIT with a wrong key whose access phase was cut by the
-reset still ends with PSLVERR.
+PREADY and PSLVERR are held low while ``rst_ni`` is asserted, so no transfer completes
+while the registers behind it are in reset. A transfer whose setup phase fell in the
+reset has no request captured when the reset ends. We capture it in its first access
+cycle after the release and run it from the next cycle on. For example, an ID read
+started during the reset returns the ID two cycles after the release, and a MAP_COMMIT
+with a wrong key whose access phase was cut by the reset still ends with PSLVERR one
+cycle after the release.
 
 A transfer ends with PSLVERR, and changes nothing, in these cases:
 
@@ -87,11 +99,10 @@ A transfer ends with PSLVERR, and changes nothing, in these cases:
   command has not yet been taken,
 * a write to MAP_STAGING while a check runs or a swap is pending.
 
-The address and data checks are registered in the setup phase, which keeps the
-completer outputs short. The checks that depend on the state (RUN, a running check, a
-pending swap, the RAM clearing, the soft reset and the command queue) are made in the
-access cycle, so a MAP_STAGING write whose access phase falls in the cycle after the
-playout side switched is performed. A read that ends with an error returns zero and
+Every check is made in the first access cycle, from the request register and the
+state in that cycle (RUN, a running check, a pending swap, the RAM clearing, the soft
+reset and the command queue), so a MAP_STAGING write whose access phase falls in the
+cycle after the playout side switched is performed. A read that ends with an error returns zero and
 pops nothing. Reading a write-only register returns zero without an error. A MAP_COMMIT with the key
 while a check runs or a swap is pending is not an error on the bus. It is rejected with
 reason RejBusy (17), which MAP_STATUS and the log show.
@@ -321,7 +332,13 @@ all, added to ``DROPPED``), impedance auto disable, a clear of ELEC_AUTO_DISABLE
 cycle of a report that does not set the bit (cleared) and of one that does (kept),
 CMD_DONE for two commands in a row that end with the same status and number, a report
 for electrode 27 that must change nothing and raise no interrupt, and one full scrub
-sweep. The worst time from a
+sweep. The host port case checks the access cycles of every transfer against the
+timing of the interface specification: a write in the first cycle after the block reset
+and after the soft reset, back-to-back writes and reads of every read-write register
+over three random rounds against the testbench's own register model, each read in the
+transfer right after its write, the disable mask in the map views from the cycle after
+its write, the write-one-to-clear, keyed and command registers and refused accesses,
+and every word of both map banks written and read back to back. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both

@@ -293,7 +293,7 @@ bind blw_top blw_cover_top u_cover_top (
     .playout_switch_i(u_control.playout_switch),
     .playout_valid_i(u_control.playout_valid),
     .elec_disable_i(u_control.elec_disable),
-    .staging_access_i(u_control.u_regs.complete && u_control.u_regs.target_staging_q),
+    .staging_access_i(u_control.u_regs.write_done && u_control.u_regs.hit_staging),
     .map_busy_i(u_control.check_busy || u_control.swap_pending),
     .commit_refused_i(u_control.busy_reject),
     .mute_i(u_control.u_faults.mute_q),

@@ -1,9 +1,10 @@
 // APB4 completer and register file.
-// Read data is captured in the setup phase, and every access completes in its first
-// access cycle, except COEF_DATA, which holds PREADY low until the coefficient RAM has
-// answered on the host port. Error checks are made in the access phase, and a transfer
-// with PSLVERR changes nothing. PREADY stays low while we are in reset, and a transfer
-// whose setup phase fell in reset is decoded again in its first access cycle after it.
+// The request is captured in the setup phase, and the access phase decodes and writes
+// from that capture, so no port reaches a register or map bank flop through logic.
+// Writes complete in their first access cycle. Reads register their data in that cycle
+// and complete one cycle later, and COEF_DATA holds PREADY low until the coefficient RAM
+// has answered. A transfer whose setup phase fell in reset is captured again in its
+// first access cycle after it.
 
 module blw_apb_regs
   import blw_pkg::*;
@@ -112,20 +113,37 @@ module blw_apb_regs
   localparam int unsigned CmdQueueDepth = 4;
   localparam logic [1:0] StreamInvalid = 2'd3;
 
-  // Transfer phases
+  // Request capture
   logic setup;
   logic access;
-  logic aligned;
-  logic decoded_q;
   logic capture;
+  logic request_q;
+  logic [11:0] addr_q;
+  logic [31:0] wdata_q;
+  logic [3:0] strb_q;
+  logic write_q;
   logic host_opcode;
+  logic aligned;
 
   assign setup   = psel_i && !penable_i;
   assign access  = psel_i && penable_i;
-  assign aligned = (paddr_i[1:0] == 2'b00);
+  assign capture = setup || (access && !request_q);
 
-  // An access phase without a decode had its setup phase in reset
-  assign capture = setup || (access && !decoded_q);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      addr_q  <= '0;
+      wdata_q <= '0;
+      strb_q  <= '0;
+      write_q <= 1'b0;
+    end else if (capture) begin
+      addr_q  <= paddr_i;
+      wdata_q <= pwdata_i;
+      strb_q  <= pstrb_i;
+      write_q <= pwrite_i;
+    end
+  end
+
+  assign aligned = (addr_q[1:0] == 2'b00);
 
   // Address decode
   logic hit_id, hit_ctrl, hit_status, hit_irq_status, hit_irq_enable, hit_fault_status;
@@ -137,39 +155,39 @@ module blw_apb_regs
   logic mapped, read_only;
 
   always_comb begin
-    hit_id = aligned && (paddr_i == RegId);
-    hit_ctrl = aligned && (paddr_i == RegCtrl);
-    hit_status = aligned && (paddr_i == RegStatus);
-    hit_irq_status = aligned && (paddr_i == RegIrqStatus);
-    hit_irq_enable = aligned && (paddr_i == RegIrqEnable);
-    hit_fault_status = aligned && (paddr_i == RegFaultStatus);
-    hit_fault_clear = aligned && (paddr_i == RegFaultClear);
-    hit_map_commit = aligned && (paddr_i == RegMapCommit);
-    hit_map_status = aligned && (paddr_i == RegMapStatus);
-    hit_elec_disable = aligned && (paddr_i == RegElecDisable);
-    hit_elec_auto = aligned && (paddr_i == RegElecAutoDisable);
-    hit_wdog_load = aligned && (paddr_i == RegWdogLoad);
-    hit_wdog_kick = aligned && (paddr_i == RegWdogKick);
-    hit_timestamp = aligned && (paddr_i == RegTimestamp);
-    hit_frame_count = aligned && (paddr_i == RegFrameCount);
-    hit_coef_addr = aligned && (paddr_i == RegCoefAddr);
-    hit_coef_data = aligned && (paddr_i == RegCoefData);
-    hit_stream0 = aligned && (paddr_i == RegStreamSel0);
-    hit_stream1 = aligned && (paddr_i == RegStreamSel1);
-    hit_event_count = aligned && (paddr_i == RegEventCount);
-    hit_event_time = aligned && (paddr_i == RegEventTime);
-    hit_event_data = aligned && (paddr_i == RegEventData);
-    hit_link_status = aligned && (paddr_i == RegLinkStatus);
-    hit_cmd_push = aligned && (paddr_i == RegCmdPush);
-    hit_cmd_status = aligned && (paddr_i == RegCmdStatus);
-    hit_scrub_ctrl = aligned && (paddr_i == RegScrubCtrl);
-    hit_scrub_status = aligned && (paddr_i == RegScrubStatus);
-    hit_fault_time   = aligned && (paddr_i[11:5] == RegFaultTime[11:5]) &&
-        (paddr_i[4:2] < 3'(NumFaults));
-    hit_impedance    = aligned && (paddr_i[11:8] == RegImpedance[11:8]) &&
-        (paddr_i[7:2] < 6'(NumElectrodes));
-    hit_staging = aligned && (paddr_i[11:9] == RegMapStaging[11:9]);
-    hit_active = aligned && (paddr_i[11:9] == RegMapActive[11:9]);
+    hit_id = aligned && (addr_q == RegId);
+    hit_ctrl = aligned && (addr_q == RegCtrl);
+    hit_status = aligned && (addr_q == RegStatus);
+    hit_irq_status = aligned && (addr_q == RegIrqStatus);
+    hit_irq_enable = aligned && (addr_q == RegIrqEnable);
+    hit_fault_status = aligned && (addr_q == RegFaultStatus);
+    hit_fault_clear = aligned && (addr_q == RegFaultClear);
+    hit_map_commit = aligned && (addr_q == RegMapCommit);
+    hit_map_status = aligned && (addr_q == RegMapStatus);
+    hit_elec_disable = aligned && (addr_q == RegElecDisable);
+    hit_elec_auto = aligned && (addr_q == RegElecAutoDisable);
+    hit_wdog_load = aligned && (addr_q == RegWdogLoad);
+    hit_wdog_kick = aligned && (addr_q == RegWdogKick);
+    hit_timestamp = aligned && (addr_q == RegTimestamp);
+    hit_frame_count = aligned && (addr_q == RegFrameCount);
+    hit_coef_addr = aligned && (addr_q == RegCoefAddr);
+    hit_coef_data = aligned && (addr_q == RegCoefData);
+    hit_stream0 = aligned && (addr_q == RegStreamSel0);
+    hit_stream1 = aligned && (addr_q == RegStreamSel1);
+    hit_event_count = aligned && (addr_q == RegEventCount);
+    hit_event_time = aligned && (addr_q == RegEventTime);
+    hit_event_data = aligned && (addr_q == RegEventData);
+    hit_link_status = aligned && (addr_q == RegLinkStatus);
+    hit_cmd_push = aligned && (addr_q == RegCmdPush);
+    hit_cmd_status = aligned && (addr_q == RegCmdStatus);
+    hit_scrub_ctrl = aligned && (addr_q == RegScrubCtrl);
+    hit_scrub_status = aligned && (addr_q == RegScrubStatus);
+    hit_fault_time   = aligned && (addr_q[11:5] == RegFaultTime[11:5]) &&
+        (addr_q[4:2] < 3'(NumFaults));
+    hit_impedance    = aligned && (addr_q[11:8] == RegImpedance[11:8]) &&
+        (addr_q[7:2] < 6'(NumElectrodes));
+    hit_staging = aligned && (addr_q[11:9] == RegMapStaging[11:9]);
+    hit_active = aligned && (addr_q[11:9] == RegMapActive[11:9]);
 
     mapped = hit_id || hit_ctrl || hit_status || hit_irq_status || hit_irq_enable ||
         hit_fault_status || hit_fault_clear || hit_map_commit || hit_map_status ||
@@ -209,7 +227,6 @@ module blw_apb_regs
   cmd_opcode_e cmd_opcode_q;
   logic [23:0] cmd_arg_q;
   logic [31:0] rdata_q;
-  logic pop_armed_q;
   logic [LinkStateW-1:0] link_state_q;
   logic dp_rst_nq;
 
@@ -229,69 +246,34 @@ module blw_apb_regs
   logic cmd_full;
   logic cmd_error;
   logic error;
-  logic coef_wait;
-  logic complete;
-  logic write_ok;
-  logic read_ok;
   logic soft_reset_busy;
 
   assign soft_reset_busy = (soft_count_q != '0);
-  assign strobe_error = pwrite_i && (pstrb_i != 4'hF);
+  assign strobe_error = write_q && (strb_q != 4'hF);
 
   // A stream field of 3 has no stream behind it
   always_comb begin
     stream_invalid = 1'b0;
     for (int c = 0; c < 16; c++) begin
-      if ((hit_stream0 || (c < NumChannels - 16)) && (pwdata_i[2*c+:2] == StreamInvalid)) begin
+      if ((hit_stream0 || (c < NumChannels - 16)) && (wdata_q[2*c+:2] == StreamInvalid)) begin
         stream_invalid = 1'b1;
       end
     end
   end
 
-  assign host_opcode = (pwdata_i[27:24] == CmdStatusPoll) || (pwdata_i[27:24] == CmdMeasSetup);
+  assign host_opcode = (wdata_q[27:24] == CmdStatusPoll) || (wdata_q[27:24] == CmdMeasSetup);
 
   // Errors that depend on the address and data only
   always_comb begin
     fixed_error = 1'b0;
     if (!mapped) begin
       fixed_error = 1'b1;
-    end else if (pwrite_i) begin
+    end else if (write_q) begin
       fixed_error = strobe_error || read_only ||
-          (hit_map_commit && (pwdata_i != CommitKey)) ||
-          (hit_wdog_kick && (pwdata_i != KickKey)) ||
+          (hit_map_commit && (wdata_q != CommitKey)) ||
+          (hit_wdog_kick && (wdata_q != KickKey)) ||
           ((hit_stream0 || hit_stream1) && stream_invalid) ||
           (hit_cmd_push && !host_opcode);
-    end
-  end
-
-  // The address decode is registered in the setup phase, which keeps the completer
-  // outputs short. Errors that depend on the state are decided in the access cycle.
-  // The access cannot complete before its decode is registered.
-  logic fixed_error_q;
-  logic target_coef_q;
-  logic target_stream_q;
-  logic target_cmd_q;
-  logic target_staging_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      decoded_q        <= 1'b0;
-      fixed_error_q    <= 1'b0;
-      target_coef_q    <= 1'b0;
-      target_stream_q  <= 1'b0;
-      target_cmd_q     <= 1'b0;
-      target_staging_q <= 1'b0;
-    end else begin
-      if (capture) begin
-        decoded_q        <= 1'b1;
-        fixed_error_q    <= fixed_error;
-        target_coef_q    <= hit_coef_data;
-        target_stream_q  <= (hit_stream0 || hit_stream1) && pwrite_i;
-        target_cmd_q     <= hit_cmd_push && pwrite_i;
-        target_staging_q <= hit_staging && pwrite_i;
-      end else if (complete) begin
-        decoded_q <= 1'b0;
-      end
     end
   end
 
@@ -301,14 +283,57 @@ module blw_apb_regs
   assign cmd_full = cmd_valid_q || (link_queue_level_i >= 4'(CmdQueueDepth));
   assign cmd_error = cmd_full || soft_reset_busy;
 
-  assign error = fixed_error_q || (target_coef_q && coef_error) ||
-      (target_stream_q && stream_error) || (target_cmd_q && cmd_error) ||
-      (target_staging_q && (check_busy_i || swap_pending_i));
+  assign error = fixed_error || (hit_coef_data && coef_error) ||
+      ((hit_stream0 || hit_stream1) && write_q && stream_error) ||
+      (hit_cmd_push && write_q && cmd_error) ||
+      (hit_staging && write_q && (check_busy_i || swap_pending_i));
 
-  assign coef_wait = access && target_coef_q && !error && !coef_done;
-  assign complete = rst_ni && access && decoded_q && !coef_wait;
-  assign write_ok = complete && pwrite_i && !error;
-  assign read_ok = complete && !pwrite_i && !error;
+  // Access sequence. The first access cycle decides every error and performs a write.
+  // A read registers its data there and completes in the next cycle, and a COEF_DATA
+  // access completes when the coefficient port is done.
+  logic first;
+  logic coef_start;
+  logic read_start;
+  logic write_done;
+  logic pending_q;
+  logic coef_busy_q;
+  logic read_error_q;
+  logic complete;
+  logic write_ok;
+
+  assign first      = request_q && !pending_q;
+  assign coef_start = first && hit_coef_data && !error;
+  assign read_start = first && !write_q && !coef_start;
+  assign write_done = first && write_q && !coef_start;
+  assign complete   = rst_ni && (write_done || (pending_q && (!coef_busy_q || coef_done)));
+  assign write_ok   = write_done && !error;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      request_q    <= 1'b0;
+      pending_q    <= 1'b0;
+      coef_busy_q  <= 1'b0;
+      read_error_q <= 1'b0;
+    end else begin
+      if (capture) begin
+        request_q <= 1'b1;
+      end else if (complete) begin
+        request_q <= 1'b0;
+      end
+      if (complete) begin
+        pending_q   <= 1'b0;
+        coef_busy_q <= 1'b0;
+      end else if (coef_start || read_start) begin
+        pending_q   <= 1'b1;
+        coef_busy_q <= coef_start;
+      end
+      if (read_start) begin
+        read_error_q <= error;
+      end else if (coef_start) begin
+        read_error_q <= 1'b0;
+      end
+    end
+  end
 
   // The event bit follows the log level and is not stored
   always_comb begin
@@ -317,7 +342,7 @@ module blw_apb_regs
     irq_pending[IrqEvent] = !event_empty_i;
   end
 
-  // Read mux, sampled in the setup phase
+  // Read mux, sampled in the first access cycle
   logic [31:0] read_value;
 
   always_comb begin
@@ -369,7 +394,7 @@ module blw_apb_regs
     if (hit_event_time) read_value = event_time_i;
     if (hit_event_data) read_value = event_head_i;
     for (int f = 0; f < NumFaults; f++) begin
-      if (hit_fault_time && (paddr_i[4:2] == 3'(f))) read_value = fault_time_i[f];
+      if (hit_fault_time && (addr_q[4:2] == 3'(f))) read_value = fault_time_i[f];
     end
     if (hit_link_status) begin
       read_value = {16'd0, link_valid_frames_i, link_cmd_seq_i, 2'd0, link_state_i};
@@ -389,7 +414,7 @@ module blw_apb_regs
     if (hit_scrub_ctrl) read_value = {scrub_gap_q, 15'd0, scrub_enable_q};
     if (hit_scrub_status) read_value = {scrub_sweeps_i, scrub_corrected_i};
     for (int e = 0; e < NumElectrodes; e++) begin
-      if (hit_impedance && (paddr_i[7:2] == 6'(e))) read_value = 32'(impedance_q[e]);
+      if (hit_impedance && (addr_q[7:2] == 6'(e))) read_value = 32'(impedance_q[e]);
     end
     if (hit_staging) read_value = staging_rdata_i;
     if (hit_active) read_value = active_rdata_i;
@@ -397,11 +422,9 @@ module blw_apb_regs
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rdata_q     <= '0;
-      pop_armed_q <= 1'b0;
-    end else if (capture) begin
-      rdata_q     <= read_value;
-      pop_armed_q <= hit_event_data && !event_empty_i;
+      rdata_q <= '0;
+    end else if (read_start) begin
+      rdata_q <= error ? '0 : read_value;
     end else if (coef_rvalid) begin
       rdata_q <= host_rdata_i;
     end
@@ -411,11 +434,11 @@ module blw_apb_regs
   blw_coef_port u_coef_port (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (access && decoded_q && target_coef_q && !error),
-      .write_i         (pwrite_i),
-      .wdata_i         (pwdata_i),
+      .start_i         (coef_start),
+      .write_i         (write_q),
+      .wdata_i         (wdata_q),
       .addr_write_i    (write_ok && hit_coef_addr),
-      .addr_wdata_i    (pwdata_i),
+      .addr_wdata_i    (wdata_q),
       .idle_o          (coef_idle),
       .done_o          (coef_done),
       .rvalid_o        (coef_rvalid),
@@ -490,18 +513,18 @@ module blw_apb_regs
 
       // Control bits and the soft datapath reset
       if (write_ok && hit_ctrl) begin
-        run_q         <= pwdata_i[0];
-        host_mute_q   <= pwdata_i[1];
-        imp_auto_q    <= pwdata_i[3];
-        wdog_enable_q <= pwdata_i[4];
+        run_q         <= wdata_q[0];
+        host_mute_q   <= wdata_q[1];
+        imp_auto_q    <= wdata_q[3];
+        wdog_enable_q <= wdata_q[4];
       end
-      if (write_ok && hit_ctrl && pwdata_i[2]) begin
+      if (write_ok && hit_ctrl && wdata_q[2]) begin
         soft_count_q <= SoftCountW'(SoftResetCycles);
       end else if (soft_reset_busy && !((soft_count_q == SoftCountW'(1)) && !coef_idle)) begin
         // The last reset cycle waits for a coefficient access to finish
         soft_count_q <= soft_count_q - 1'b1;
       end
-      dp_rst_nq <= !((write_ok && hit_ctrl && pwdata_i[2]) ||
+      dp_rst_nq <= !((write_ok && hit_ctrl && wdata_q[2]) ||
                      (soft_count_q > SoftCountW'(1)) ||
                      ((soft_count_q == SoftCountW'(1)) && !coef_idle));
 
@@ -509,18 +532,18 @@ module blw_apb_regs
       for (int b = IrqFault; b < IrqW; b++) begin
         if (irq_set[b]) begin
           irq_flags_q[b] <= 1'b1;
-        end else if (write_ok && hit_irq_status && pwdata_i[b]) begin
+        end else if (write_ok && hit_irq_status && wdata_q[b]) begin
           irq_flags_q[b] <= 1'b0;
         end
       end
       if (write_ok && hit_irq_enable) begin
-        irq_enable_q <= pwdata_i[IrqW-1:0];
+        irq_enable_q <= wdata_q[IrqW-1:0];
       end
       irq_q <= |(irq_pending & irq_enable_q);
 
       // Electrodes and impedance reports
       if (write_ok && hit_elec_disable) begin
-        elec_disable_q <= pwdata_i[NumElectrodes-1:0];
+        elec_disable_q <= wdata_q[NumElectrodes-1:0];
       end
       for (int e = 0; e < NumElectrodes; e++) begin
         if (report_valid_i && report_in_range && (report_electrode_i == ElecW'(e))) begin
@@ -529,24 +552,24 @@ module blw_apb_regs
         // Only a report that sets the bit wins over a clear in the same cycle
         if (report_disables && (report_electrode_i == ElecW'(e))) begin
           elec_auto_q[e] <= 1'b1;
-        end else if (write_ok && hit_elec_auto && pwdata_i[e]) begin
+        end else if (write_ok && hit_elec_auto && wdata_q[e]) begin
           elec_auto_q[e] <= 1'b0;
         end
       end
 
       // Watchdog, streams, scrubber
       if (write_ok && hit_wdog_load) begin
-        wdog_load_q <= pwdata_i[15:0];
+        wdog_load_q <= wdata_q[15:0];
       end
       if (write_ok && hit_stream0) begin
-        stream_sel_q[15:0] <= pwdata_i;
+        stream_sel_q[15:0] <= wdata_q;
       end
       if (write_ok && hit_stream1) begin
-        stream_sel_q[NumChannels-1:16] <= pwdata_i[2*(NumChannels-16)-1:0];
+        stream_sel_q[NumChannels-1:16] <= wdata_q[2*(NumChannels-16)-1:0];
       end
       if (write_ok && hit_scrub_ctrl) begin
-        scrub_enable_q <= pwdata_i[0];
-        scrub_gap_q    <= pwdata_i[31:16];
+        scrub_enable_q <= wdata_q[0];
+        scrub_gap_q    <= wdata_q[31:16];
       end
 
       // Map verdicts
@@ -562,8 +585,8 @@ module blw_apb_regs
       end
       if (write_ok && hit_cmd_push) begin
         cmd_valid_q  <= 1'b1;
-        cmd_opcode_q <= cmd_opcode_e'(pwdata_i[27:24]);
-        cmd_arg_q    <= pwdata_i[23:0];
+        cmd_opcode_q <= cmd_opcode_e'(wdata_q[27:24]);
+        cmd_arg_q    <= wdata_q[23:0];
       end
     end
   end
@@ -583,21 +606,21 @@ module blw_apb_regs
   end
 
   // Outputs
-  assign prdata_o           = (complete && error) ? '0 : rdata_q;
+  assign prdata_o           = rdata_q;
   assign pready_o           = complete;
-  assign pslverr_o          = complete && error;
+  assign pslverr_o          = complete && (pending_q ? read_error_q : error);
   assign irq_o              = irq_q;
-  assign map_word_o         = paddr_i[MapAddrW+1:2];
+  assign map_word_o         = addr_q[MapAddrW+1:2];
   assign run_o              = run_q;
   assign host_mute_o        = host_mute_q;
   assign wdog_enable_o      = wdog_enable_q;
   assign wdog_load_o        = wdog_load_q;
   assign wdog_kick_o        = write_ok && hit_wdog_kick;
-  assign fault_clear_o      = (write_ok && hit_fault_clear) ? pwdata_i[NumFaults-1:0] : '0;
+  assign fault_clear_o      = (write_ok && hit_fault_clear) ? wdata_q[NumFaults-1:0] : '0;
   assign commit_o           = write_ok && hit_map_commit;
   assign staging_write_o    = write_ok && hit_staging;
-  assign staging_wdata_o    = pwdata_i;
-  assign event_pop_o        = read_ok && hit_event_data && pop_armed_q;
+  assign staging_wdata_o    = wdata_q;
+  assign event_pop_o        = read_start && !error && hit_event_data && !event_empty_i;
   assign elec_disable_o     = elec_disable_q | elec_auto_q;
   assign stream_sel_o       = stream_sel_q;
   assign scrub_enable_o     = scrub_enable_q;

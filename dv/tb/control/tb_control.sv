@@ -636,9 +636,12 @@ module tb_control;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    expect_equal("PREADY in the first access", pready, 1);
-    expect_equal("ID in the first access", prdata, BlockId);
-    expect_equal("PSLVERR in the first access", pslverr, 0);
+    expect_equal("PREADY in the first access cycle of a read", pready, 0);
+    @(negedge clk);
+    #1;
+    expect_equal("PREADY in the second access cycle of a read", pready, 1);
+    expect_equal("ID in the second access cycle", prdata, BlockId);
+    expect_equal("PSLVERR in the second access cycle", pslverr, 0);
     @(posedge clk);
     #1;
     psel = 1'b0;
@@ -1300,6 +1303,239 @@ module tb_control;
     wait_mute_release();
   endtask
 
+  // Host port timing
+
+  // One transfer, back to back with the one before, with the access cycles it waited
+  task automatic apb_timed(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe, output logic [31:0] rdata, output bit err,
+                           output int waited);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strobe;
+    @(negedge clk);
+    penable = 1'b1;
+    finish_access($sformatf("access to 0x%03h", addr), rdata, err, waited);
+  endtask
+
+  // Register model: the bits a write keeps, and the value after the block reset
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] keep;
+  } port_reg_t;
+
+  port_reg_t port_regs[8] = '{
+      '{RegCtrl, 32'h0000_001B},
+      '{RegIrqEnable, 32'h0000_007F},
+      '{RegElecDisable, 32'h00FF_FFFF},
+      '{RegWdogLoad, 32'h0000_FFFF},
+      '{RegScrubCtrl, 32'hFFFF_0001},
+      '{RegCoefAddr, 32'h8000_0FFF},
+      '{RegStreamSel0, 32'hFFFF_FFFF},
+      '{RegStreamSel1, 32'h0000_FFFF}
+  };
+  logic [31:0] port_model[logic [11:0]];
+
+  task automatic port_write(input string what, input logic [11:0] addr, input logic [31:0] data,
+                            input bit want_err);
+    logic [31:0] unused;
+    bit err;
+    int waited;
+    apb_timed(1'b1, addr, data, 4'hF, unused, err, waited);
+    expect_equal({what, ", write PSLVERR"}, err, want_err);
+    expect_equal({what, ", write wait states"}, waited, 0);
+  endtask
+
+  task automatic port_read(input string what, input logic [11:0] addr, output logic [31:0] data,
+                           input bit want_err);
+    bit err;
+    int waited;
+    apb_timed(1'b0, addr, '0, 4'h0, data, err, waited);
+    expect_equal({what, ", read PSLVERR"}, err, want_err);
+    expect_equal({what, ", read wait states"}, waited, 1);
+  endtask
+
+  // A stream select value with no field equal to 3
+  function automatic logic [31:0] valid_streams(input logic [31:0] value);
+    for (int c = 0; c < 16; c++) begin
+      if (value[2*c+:2] == 2'd3) value[2*c+:2] = 2'd2;
+    end
+    return value;
+  endfunction
+
+  task automatic port_rw_round(input string what);
+    logic [31:0] data;
+    logic [31:0] value;
+    foreach (port_regs[r]) begin
+      value = $urandom();
+      if (port_regs[r].addr == RegCtrl) value[2] = 1'b0;
+      if (port_regs[r].addr == RegCtrl) value[4] = 1'b0;
+      if (port_regs[r].addr == RegCtrl) value[0] = 1'b0;
+      if (port_regs[r].addr == RegStreamSel0 || port_regs[r].addr == RegStreamSel1) begin
+        value = valid_streams(value);
+      end
+      if (port_regs[r].addr == RegCoefAddr) value[11] = 1'b0;
+      port_write($sformatf("%s, register 0x%03h", what, port_regs[r].addr), port_regs[r].addr,
+                 value, 1'b0);
+      port_model[port_regs[r].addr] = value & port_regs[r].keep;
+      // Read in the transfer right after the write
+      port_read($sformatf("%s, register 0x%03h", what, port_regs[r].addr), port_regs[r].addr,
+                data, 1'b0);
+      expect_equal($sformatf("%s, register 0x%03h after its write", what, port_regs[r].addr),
+                   data, port_model[port_regs[r].addr]);
+    end
+    // Back-to-back reads of all of them
+    foreach (port_regs[r]) begin
+      port_read($sformatf("%s, second read of 0x%03h", what, port_regs[r].addr),
+                port_regs[r].addr, data, 1'b0);
+      expect_equal($sformatf("%s, second read of 0x%03h", what, port_regs[r].addr), data,
+                   port_model[port_regs[r].addr]);
+    end
+  endtask
+
+  // Every word of the staging bank, written back to back and read back to back
+  task automatic port_bank_round(input string what, input bit bank);
+    logic [31:0] words[MapWords];
+    logic [31:0] data;
+    read_reg(RegMapStatus, data);
+    expect_equal({what, ", compute bank before the writes"}, data[16], !bank);
+    foreach (words[i]) begin
+      words[i] = $urandom();
+      port_write($sformatf("%s, staging word %0d", what, i), RegMapStaging + 12'(4 * i), words[i],
+                 1'b0);
+    end
+    foreach (words[i]) begin
+      port_read($sformatf("%s, staging word %0d", what, i), RegMapStaging + 12'(4 * i), data, 1'b0);
+      expect_equal($sformatf("%s, staging word %0d", what, i), data, words[i]);
+    end
+    // Each word in the cycle after its write
+    for (int i = 0; i < MapWords; i += 9) begin
+      words[i] = ~words[i];
+      port_write($sformatf("%s, rewrite of word %0d", what, i), RegMapStaging + 12'(4 * i),
+                 words[i], 1'b0);
+      port_read($sformatf("%s, rewrite of word %0d", what, i), RegMapStaging + 12'(4 * i), data,
+                1'b0);
+      expect_equal($sformatf("%s, word %0d read after its write", what, i), data, words[i]);
+    end
+  endtask
+
+  task automatic test_host_port();
+    logic [31:0] data;
+    bit err;
+    int waited;
+
+    // A write in the first cycle after the block reset, then its read
+    reset_cycles(3);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegWdogLoad;
+    pwdata = 32'h0000_2345;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    finish_access("write in the first cycle after reset", data, err, waited);
+    expect_equal("write in the first cycle after reset, wait states", waited, 0);
+    expect_equal("write in the first cycle after reset, PSLVERR", err, 0);
+    port_read("read after the first write", RegWdogLoad, data, 1'b0);
+    expect_equal("WDOG_LOAD after the first write", data, 32'h2345);
+
+    // After the block reset every modelled register reads its reset value
+    foreach (port_regs[r]) port_model[port_regs[r].addr] = '0;
+    port_model[RegWdogLoad] = 32'h2345;
+    foreach (port_regs[r]) begin
+      port_read($sformatf("reset value of 0x%03h", port_regs[r].addr), port_regs[r].addr, data,
+                1'b0);
+      expect_equal($sformatf("reset value of 0x%03h", port_regs[r].addr), data,
+                   port_model[port_regs[r].addr]);
+    end
+
+    // Read-write registers, three rounds
+    for (int round = 0; round < 3; round++) port_rw_round($sformatf("round %0d", round));
+
+    // The disable mask reaches the map views in the cycle after the write
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegElecDisable;
+    pwdata = 32'h00A5_0F0F;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    expect_equal("disable view in the access cycle", compute_map.elec_disable,
+                 port_model[RegElecDisable][NumElectrodes-1:0]);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_equal("disable view after the write", compute_map.elec_disable, 24'hA5_0F0F);
+    expect_equal("playout disable view after the write", playout_map.elec_disable, 24'hA5_0F0F);
+    port_model[RegElecDisable] = 32'h00A5_0F0F;
+
+    // Write-one-to-clear and keyed registers, commands, errors
+    port_write("IRQ_STATUS clear", RegIrqStatus, 32'h7E, 1'b0);
+    port_read("IRQ_STATUS after the clear", RegIrqStatus, data, 1'b0);
+    expect_equal("IRQ_STATUS flags after the clear", data[6:1], 0);
+    port_write("FAULT_CLEAR", RegFaultClear, 32'h3F, 1'b0);
+    port_write("ELEC_AUTO_DISABLE clear", RegElecAutoDisable, 32'h00FF_FFFF, 1'b0);
+    port_read("ELEC_AUTO_DISABLE after the clear", RegElecAutoDisable, data, 1'b0);
+    expect_equal("ELEC_AUTO_DISABLE after the clear", data, 0);
+    port_write("WDOG_KICK with the key", RegWdogKick, KickKey, 1'b0);
+    port_write("WDOG_KICK without the key", RegWdogKick, ~KickKey, 1'b1);
+    port_write("MAP_COMMIT without the key", RegMapCommit, ~CommitKey, 1'b1);
+    port_write("write to ID", RegId, 32'h1, 1'b1);
+    port_read("read of an unmapped address", 12'h03C, data, 1'b1);
+    expect_equal("data of a refused read", data, 0);
+    port_read("ID", RegId, data, 1'b0);
+    expect_equal("ID after a refused read", data, BlockId);
+    port_write("CMD_PUSH with NOP", RegCmdPush, {4'd0, 4'(CmdNop), 24'h0}, 1'b1);
+    port_write("CMD_PUSH of a status poll", RegCmdPush, {4'd0, 4'(CmdStatusPoll), 24'h0}, 1'b0);
+    end_command();
+
+    // Coefficient words keep their own wait states
+    write_reg(RegCoefAddr, 32'h0000_0123, 1'b0);
+    write_reg(RegCoefData, 32'h0BAD_CAFE, 1'b0);
+    expect_equal("coefficient written through the port", coef_model[12'h123], 32'h0BAD_CAFE);
+    check_reg(RegCoefData, '1, 32'h0BAD_CAFE);
+
+    // Both banks: the staging bank, then the other one after a swap
+    port_bank_round("bank 1", 1'b1);
+    load_map(0);
+    commit_and_wait(0);
+    wait_compute_tick();
+    wait_playout_tick();
+    read_reg(RegMapStatus, data);
+    expect_equal("compute bank after the swap", data[16], 1);
+    expect_equal("no swap pending", data[18], 0);
+    for (int i = 0; i < MapWords; i += 13) begin
+      port_read($sformatf("active word %0d", i), RegMapActive + 12'(4 * i), data, 1'b0);
+      expect_equal($sformatf("active word %0d", i), data, map_words[i]);
+    end
+    port_bank_round("bank 0", 1'b0);
+
+    // A write in the first cycle after the soft datapath reset
+    port_write("soft reset", RegCtrl, 32'h4, 1'b0);
+    do @(negedge clk); while (!dp_rst_n);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegIrqEnable;
+    pwdata = 32'h0000_0055;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    finish_access("write in the first cycle after the soft reset", data, err, waited);
+    expect_equal("write after the soft reset, wait states", waited, 0);
+    expect_equal("write after the soft reset, PSLVERR", err, 0);
+    port_read("IRQ_ENABLE after the soft reset", RegIrqEnable, data, 1'b0);
+    expect_equal("IRQ_ENABLE after the soft reset", data, 32'h55);
+  endtask
+
   initial begin
     $readmemh("ctrl_maps.hex", map_words);
     $readmemh("ctrl_expect.hex", map_expect);
@@ -1326,6 +1562,7 @@ module tb_control;
     test_impedance();
     test_scrubber();
     test_reset_link_lost();
+    test_host_port();
 
     expect_equal("fault events muted within one slot", worst_mute_latency <= int'(SlotCycles), 1);
     $display("worst fault-to-mute latency %0d cycles", worst_mute_latency);
