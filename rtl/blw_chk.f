@@ -7,6 +7,7 @@ chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
 chk/blw_cover_top.sv
 chk/blw_envelope_chk.sv
+chk/blw_event_hold_chk.sv
 chk/blw_event_log_chk.sv
 chk/blw_event_log_formal_chk.sv
 chk/blw_fault_ctrl_chk.sv

@@ -255,7 +255,8 @@ stored when the log holds fewer than 28 records, or fewer than 32 for a fault, a
 otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
 the number of events that the unit dropped in that cycle because their place was still
 taken (up to 7), and our own sources each count one when a new event finds the last one
-still waiting. The log adds all of these to the dropped count in the same cycle,
+still waiting. Each of our own sources holds its event in a ``blw_event_hold`` place,
+which the log's grant empties, as do the places inside the other units. The log adds all of these to the dropped count in the same cycle,
 saturating at 65,535. Reading EVENT_DATA pops the oldest record and returns zero when
 the log is empty.
 

@@ -125,9 +125,9 @@ module blw_beamformer
   logic out_valid_q;
   sample_t out_q;
   logic both_out_q;
-  logic reset_pending_q;
-  logic [EventArgW-1:0] reset_arg_q;
-  logic both_pending_q;
+  logic reset_pending;
+  logic [EventArgW-1:0] reset_arg;
+  logic both_pending;
   logic both_raise;
   logic evt_valid_q;
   event_t evt_q;
@@ -504,37 +504,30 @@ module blw_beamformer
   assign out.data  = out_q;
 
   // Events
+  logic reset_raise;
+  logic reset_move;
+  logic reset_lost;
+  logic both_move;
+  logic both_lost;
+  logic unused_both_arg;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       both_out_q <= 1'b0;
-      reset_pending_q <= 1'b0;
-      reset_arg_q <= '0;
-      both_pending_q <= 1'b0;
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvBfReset, arg: '0};
     end else begin
       if (op_q == OpFinish) begin
         both_out_q <= (excluded_q == 2'b11);
-        if (both_raise) begin
-          both_pending_q <= 1'b1;
-        end
-        if (divergence && !reset_pending_q) begin
-          reset_pending_q <= 1'b1;
-          reset_arg_q <= EventArgW'({power_diverged, tap_diverged});
-        end
       end
       if (evt_valid_q && events.ready) begin
         evt_valid_q <= 1'b0;
-      end else if (!evt_valid_q && op_q != OpFinish) begin
-        if (both_pending_q) begin
-          evt_valid_q <= 1'b1;
-          evt_q <= '{code: EvMicsBothOut, arg: '0};
-          both_pending_q <= 1'b0;
-        end else if (reset_pending_q) begin
-          evt_valid_q <= 1'b1;
-          evt_q <= '{code: EvBfReset, arg: reset_arg_q};
-          reset_pending_q <= 1'b0;
-        end
+      end else if (both_move) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '{code: EvMicsBothOut, arg: '0};
+      end else if (reset_move) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '{code: EvBfReset, arg: reset_arg};
       end
     end
   end
@@ -542,9 +535,40 @@ module blw_beamformer
   // Pending events leave only outside OpFinish, so one that waits there is still
   // pending when the next of its kind arrives.
   assign both_raise  = (op_q == OpFinish) && (excluded_q == 2'b11) && !both_out_q;
+  assign reset_raise = (op_q == OpFinish) && divergence;
+  assign both_move   = !evt_valid_q && (op_q != OpFinish) && both_pending;
+  assign reset_move  = !evt_valid_q && (op_q != OpFinish) && !both_pending && reset_pending;
+
+  blw_event_hold #(
+      .ArgW  (1),
+      .CountW(1)
+  ) u_both_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(both_raise),
+      .arg_i        (1'b0),
+      .take_i       (both_move),
+      .held_o       (both_pending),
+      .arg_o        (unused_both_arg),
+      .lost_o       (both_lost)
+  );
+
+  blw_event_hold #(
+      .ArgW  (EventArgW),
+      .CountW(1)
+  ) u_reset_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(reset_raise),
+      .arg_i        (EventArgW'({power_diverged, tap_diverged})),
+      .take_i       (reset_move),
+      .held_o       (reset_pending),
+      .arg_o        (reset_arg),
+      .lost_o       (reset_lost)
+  );
+
   assign events.valid = evt_valid_q;
   assign events.evt   = evt_q;
-  assign events.lost  = EventLostW'(both_raise && both_pending_q) +
-      EventLostW'((op_q == OpFinish) && divergence && reset_pending_q);
+  assign events.lost  = EventLostW'(both_lost) + EventLostW'(reset_lost);
 
 endmodule

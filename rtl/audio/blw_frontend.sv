@@ -55,10 +55,10 @@ module blw_frontend
   logic mic_event;
   logic [EventArgW-1:0] mic_event_arg;
 
-  logic mic_pending_q;
-  logic [EventArgW-1:0] mic_arg_q;
-  logic slip_pending_q;
-  logic [EventArgW-1:0] slip_arg_q;
+  logic mic_pending;
+  logic [EventArgW-1:0] mic_arg;
+  logic slip_pending;
+  logic [EventArgW-1:0] slip_arg;
   logic evt_valid_q;
   event_t evt_q;
 
@@ -227,38 +227,48 @@ module blw_frontend
   logic slip_lost;
 
   assign evt_free  = !evt_valid_q || events.ready;
-  assign mic_move  = evt_free && mic_pending_q;
-  assign slip_move = evt_free && !mic_pending_q && slip_pending_q;
-  assign mic_lost  = mic_event && mic_pending_q && !mic_move;
-  assign slip_lost = slip && slip_pending_q && !slip_move;
+  assign mic_move  = evt_free && mic_pending;
+  assign slip_move = evt_free && !mic_pending && slip_pending;
+
+  blw_event_hold #(
+      .ArgW  (EventArgW),
+      .CountW(1)
+  ) u_mic_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(mic_event),
+      .arg_i        (mic_event_arg),
+      .take_i       (mic_move),
+      .held_o       (mic_pending),
+      .arg_o        (mic_arg),
+      .lost_o       (mic_lost)
+  );
+
+  blw_event_hold #(
+      .ArgW  (EventArgW),
+      .CountW(1)
+  ) u_slip_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(slip),
+      .arg_i        (EventArgW'(slip_drop)),
+      .take_i       (slip_move),
+      .held_o       (slip_pending),
+      .arg_o        (slip_arg),
+      .lost_o       (slip_lost)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      mic_pending_q <= 1'b0;
-      mic_arg_q <= '0;
-      slip_pending_q <= 1'b0;
-      slip_arg_q <= '0;
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvMicFlags, arg: '0};
     end else begin
-      if (mic_event && !mic_lost) begin
-        mic_pending_q <= 1'b1;
-        mic_arg_q <= mic_event_arg;
-      end else if (mic_move) begin
-        mic_pending_q <= 1'b0;
-      end
-      if (slip && !slip_lost) begin
-        slip_pending_q <= 1'b1;
-        slip_arg_q <= EventArgW'(slip_drop);
-      end else if (slip_move) begin
-        slip_pending_q <= 1'b0;
-      end
       if (mic_move) begin
         evt_valid_q <= 1'b1;
-        evt_q <= '{code: EvMicFlags, arg: mic_arg_q};
+        evt_q <= '{code: EvMicFlags, arg: mic_arg};
       end else if (slip_move) begin
         evt_valid_q <= 1'b1;
-        evt_q <= '{code: EvI2sSlip, arg: slip_arg_q};
+        evt_q <= '{code: EvI2sSlip, arg: slip_arg};
       end else if (evt_free) begin
         evt_valid_q <= 1'b0;
       end

@@ -501,24 +501,23 @@ module blw_control
   end
 
   for (genvar s = NumUnitSources; s < NumSources; s++) begin : g_internal
-    logic   held_q;
-    event_t held_evt_q;
+    event_t held_evt;
 
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        held_q     <= 1'b0;
-        held_evt_q <= '0;
-      end else if (internal_set[s] && (!held_q || src_ready[s])) begin
-        held_q     <= 1'b1;
-        held_evt_q <= internal_evt[s];
-      end else if (src_ready[s]) begin
-        held_q <= 1'b0;
-      end
-    end
+    blw_event_hold #(
+        .ArgW  ($bits(event_t)),
+        .CountW(1)
+    ) u_hold (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .raise_count_i(internal_set[s]),
+        .arg_i        (internal_evt[s]),
+        .take_i       (src_ready[s]),
+        .held_o       (src_valid[s]),
+        .arg_o        (held_evt),
+        .lost_o       (internal_lost[s])
+    );
 
-    assign internal_lost[s] = internal_set[s] && held_q && !src_ready[s];
-    assign src_valid[s] = held_q;
-    assign src_evt[s]   = held_evt_q;
+    assign src_evt[s] = held_evt;
   end
 
   blw_event_log #(

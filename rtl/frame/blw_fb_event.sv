@@ -48,15 +48,16 @@ module blw_fb_event
   logic   [           HistAddrW-1:0] hist_b_addr_q;
   logic                              fault;
   logic   [           EventArgW-1:0] fault_arg;
-  logic                              fix;
   logic   [           EventArgW-1:0] fix_arg;
   logic                              queue_full;
   logic                              queue_empty;
   logic   [           EventArgW-1:0] queue_arg;
   logic   [$clog2(FaultDepth+1)-1:0] queue_level;
   logic                              queue_pop;
-  logic                              fix_valid_q;
-  logic   [           EventArgW-1:0] fix_arg_q;
+  logic                              fix_valid;
+  logic   [           EventArgW-1:0] fix_held_arg;
+  logic                              fix_take;
+  logic   [          EventLostW-1:0] fix_lost;
   logic                              out_valid_q;
   event_t                            out_q;
   logic                              out_free;
@@ -89,7 +90,6 @@ module blw_fb_event
   end
 
   assign fault = coef_fault_q || hist_a_fault_q || hist_b_fault_q;
-  assign fix   = coef_fix_q || hist_a_fix_q || hist_b_fix_q;
 
   always_comb begin
     if (coef_fault_q) begin
@@ -131,8 +131,6 @@ module blw_fb_event
 
   always_ff @(posedge clk_i) begin
     if (!blk_rst_ni) begin
-      fix_valid_q <= 1'b0;
-      fix_arg_q   <= '0;
       out_valid_q <= 1'b0;
       out_q       <= '{code: EvRamCorrected, arg: '0};
     end else begin
@@ -140,20 +138,12 @@ module blw_fb_event
         if (!queue_empty) begin
           out_valid_q <= 1'b1;
           out_q       <= '{code: EvFaultRamDed, arg: queue_arg};
-        end else if (fix_valid_q) begin
+        end else if (fix_valid) begin
           out_valid_q <= 1'b1;
-          out_q       <= '{code: EvRamCorrected, arg: fix_arg_q};
+          out_q       <= '{code: EvRamCorrected, arg: fix_held_arg};
         end else begin
           out_valid_q <= 1'b0;
         end
-      end
-
-      if (out_free && queue_empty && fix_valid_q) begin
-        fix_valid_q <= fix;
-        fix_arg_q   <= fix_arg;
-      end else if (!fix_valid_q && fix) begin
-        fix_valid_q <= 1'b1;
-        fix_arg_q   <= fix_arg;
       end
     end
   end
@@ -165,14 +155,30 @@ module blw_fb_event
   logic [EventLostW-1:0] fault_count;
   logic [EventLostW-1:0] fix_count;
   logic                  fault_kept;
-  logic                  fix_kept;
 
   assign fault_count = EventLostW'(coef_fault_q) + EventLostW'(hist_a_fault_q) +
       EventLostW'(hist_b_fault_q);
   assign fix_count = EventLostW'(coef_fix_q) + EventLostW'(hist_a_fix_q) + EventLostW'(hist_b_fix_q);
   assign fault_kept = fault && (!queue_full || queue_pop);
-  assign fix_kept = fix && (!fix_valid_q || (out_free && queue_empty));
-  assign event_lost_o = fault_count - EventLostW'(fault_kept) + fix_count - EventLostW'(fix_kept);
+
+  // Correction slot, emptied when its event moves to the port
+  assign fix_take = out_free && queue_empty && fix_valid;
+
+  blw_event_hold #(
+      .ArgW  (EventArgW),
+      .CountW(EventLostW)
+  ) u_fix_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(fix_count),
+      .arg_i        (fix_arg),
+      .take_i       (fix_take),
+      .held_o       (fix_valid),
+      .arg_o        (fix_held_arg),
+      .lost_o       (fix_lost)
+  );
+
+  assign event_lost_o = fault_count - EventLostW'(fault_kept) + fix_lost;
 
   logic unused_level;
   assign unused_level = ^queue_level;

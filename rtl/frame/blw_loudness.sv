@@ -169,32 +169,31 @@ module blw_loudness
   assign out.data  = result_q;
 
   // Fault event
-  logic                 event_pending_q;
-  logic [EventArgW-1:0] event_arg_q;
+  logic                 event_pending;
+  logic [EventArgW-1:0] event_arg;
   logic                 event_fire;
   logic                 raise;
+  logic                 event_lost;
 
   assign event_fire = fault.valid && fault.ready;
   assign raise = (state_q == Busy) && both_have && mismatch;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      event_pending_q <= 1'b0;
-    end else if (raise && (!event_pending_q || event_fire)) begin
-      event_pending_q <= 1'b1;
-    end else if (event_fire) begin
-      event_pending_q <= 1'b0;
-    end
-  end
+  blw_event_hold #(
+      .ArgW  (EventArgW),
+      .CountW(1)
+  ) u_event_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(raise),
+      .arg_i        (EventArgW'(chan_q)),
+      .take_i       (event_fire),
+      .held_o       (event_pending),
+      .arg_o        (event_arg),
+      .lost_o       (event_lost)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (raise && (!event_pending_q || event_fire)) begin
-      event_arg_q <= EventArgW'(chan_q);
-    end
-  end
-
-  assign fault.valid = event_pending_q;
-  assign fault.evt   = '{code: EvFaultLoudness, arg: event_arg_q};
-  assign fault.lost  = EventLostW'(raise && event_pending_q && !event_fire);
+  assign fault.valid = event_pending;
+  assign fault.evt   = '{code: EvFaultLoudness, arg: event_arg};
+  assign fault.lost  = EventLostW'(event_lost);
 
 endmodule

@@ -7,6 +7,7 @@ blw_secded_dec.sv
 blw_crc16.sv
 blw_crc32.sv
 blw_fifo.sv
+blw_event_hold.sv
 blw_log2_rom.sv
 blw_log2.sv
 blw_exp2_rom.sv

@@ -76,7 +76,7 @@ module blw_link_framer
   logic                               crc_en;
   logic          [       CrcBits-1:0] crc;
 
-  logic                               event_pending_q;
+  logic                               event_pending;
   event_t                             event_q;
   logic                               check_failed;
 
@@ -156,9 +156,34 @@ module blw_link_framer
   );
 
   assign link_tx_o = link_tx_q;
-  assign events.valid = event_pending_q;
+  assign events.valid = event_pending;
   assign events.evt = event_q;
-  assign events.lost = EventLostW'(check_failed && event_pending_q && !events.ready);
+  // Fault event
+  logic   event_lost;
+  event_t framer_event;
+
+  assign events.lost = EventLostW'(event_lost);
+
+  always_comb begin
+    framer_event = '0;
+    framer_event.code = EvFaultFramer;
+    framer_event.arg[LevelW-1:0] = content_q.level;
+    framer_event.arg[8+:ElecW] = content_q.electrode;
+  end
+
+  blw_event_hold #(
+      .ArgW  ($bits(event_t)),
+      .CountW(1)
+  ) u_event_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(check_failed),
+      .arg_i        (framer_event),
+      .take_i       (event_pending && events.ready),
+      .held_o       (event_pending),
+      .arg_o        (event_q),
+      .lost_o       (event_lost)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -174,8 +199,6 @@ module blw_link_framer
       chip_index_q <= '0;
       shift_q <= '0;
       link_tx_q <= 1'b0;
-      event_pending_q <= 1'b0;
-      event_q <= '0;
     end else begin
       if (tick.slot_tick) begin
         armed_q <= 1'b1;
@@ -222,16 +245,6 @@ module blw_link_framer
             shift_q <= {shift_q[DataBits-2:0], 1'b0};
           end
         end
-      end
-
-      if (check_failed && (!event_pending_q || events.ready)) begin
-        event_pending_q <= 1'b1;
-        event_q.code <= EvFaultFramer;
-        event_q.arg <= '0;
-        event_q.arg[LevelW-1:0] <= content_q.level;
-        event_q.arg[8+:ElecW] <= content_q.electrode;
-      end else if (event_pending_q && events.ready) begin
-        event_pending_q <= 1'b0;
       end
     end
   end

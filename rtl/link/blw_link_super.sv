@@ -118,13 +118,13 @@ module blw_link_super
   logic                            report_compliance_q;
 
   // Events
-  logic                            lost_pending_q;
-  logic                            locked_pending_q;
-  logic                            failed_pending_q;
-  logic                            done_pending_q;
-  logic                            crc_pending_q;
-  logic         [             7:0] failed_arg_q;
-  logic         [             7:0] done_arg_q;
+  logic                            lost_pending;
+  logic                            locked_pending;
+  logic                            failed_pending;
+  logic                            done_pending;
+  logic                            crc_pending;
+  logic         [             7:0] failed_arg;
+  logic         [             7:0] done_arg;
   event_t                          event_out;
   logic                            event_take;
 
@@ -373,16 +373,16 @@ module blw_link_super
   // Events, one held at a time, link changes first
   always_comb begin
     event_out = '0;
-    if (lost_pending_q) begin
+    if (lost_pending) begin
       event_out.code = EvLinkLost;
-    end else if (locked_pending_q) begin
+    end else if (locked_pending) begin
       event_out.code = EvLinkLocked;
-    end else if (failed_pending_q) begin
+    end else if (failed_pending) begin
       event_out.code = EvCmdFailed;
-      event_out.arg  = EventArgW'(failed_arg_q);
-    end else if (done_pending_q) begin
+      event_out.arg  = EventArgW'(failed_arg);
+    end else if (done_pending) begin
       event_out.code = EvCmdDone;
-      event_out.arg  = EventArgW'(done_arg_q);
+      event_out.arg  = EventArgW'(done_arg);
     end else begin
       event_out.code = EvBtCrcError;
     end
@@ -390,7 +390,7 @@ module blw_link_super
 
   assign event_take = events.valid && events.ready;
 
-  // Occurrences that find their kind still pending
+  // One place per kind, each taken when its code is on the port
   logic lost_raise;
   logic locked_raise;
   logic lost_drop;
@@ -398,64 +398,91 @@ module blw_link_super
   logic failed_drop;
   logic done_drop;
   logic crc_drop;
+  logic lost_arg;
+  logic locked_arg;
+  logic crc_arg;
+  logic unused_args;
 
-  assign lost_raise = (state_q == LinkLocked) && (state_d == LinkLost);
+  assign lost_raise   = (state_q == LinkLocked) && (state_d == LinkLost);
   assign locked_raise = (state_q != LinkLocked) && (state_d == LinkLocked);
-  assign lost_drop = lost_raise && lost_pending_q && !(event_take && event_out.code == EvLinkLost);
-  assign locked_drop = locked_raise && locked_pending_q &&
-      !(event_take && event_out.code == EvLinkLocked);
-  assign failed_drop = cmd_failed && failed_pending_q &&
-      !(event_take && event_out.code == EvCmdFailed);
-  assign done_drop = cmd_done && done_pending_q && !(event_take && event_out.code == EvCmdDone);
-  assign crc_drop = rx_error && crc_pending_q && !(event_take && event_out.code == EvBtCrcError);
+
+  blw_event_hold #(
+      .ArgW  (1),
+      .CountW(1)
+  ) u_lost_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(lost_raise),
+      .arg_i        (1'b0),
+      .take_i       (event_take && (event_out.code == EvLinkLost)),
+      .held_o       (lost_pending),
+      .arg_o        (lost_arg),
+      .lost_o       (lost_drop)
+  );
+
+  blw_event_hold #(
+      .ArgW  (1),
+      .CountW(1)
+  ) u_locked_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(locked_raise),
+      .arg_i        (1'b0),
+      .take_i       (event_take && (event_out.code == EvLinkLocked)),
+      .held_o       (locked_pending),
+      .arg_o        (locked_arg),
+      .lost_o       (locked_drop)
+  );
+
+  blw_event_hold #(
+      .ArgW  (8),
+      .CountW(1)
+  ) u_failed_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(cmd_failed),
+      .arg_i        ({cmd_seq_q, head.opcode}),
+      .take_i       (event_take && (event_out.code == EvCmdFailed)),
+      .held_o       (failed_pending),
+      .arg_o        (failed_arg),
+      .lost_o       (failed_drop)
+  );
+
+  blw_event_hold #(
+      .ArgW  (8),
+      .CountW(1)
+  ) u_done_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(cmd_done),
+      .arg_i        ({cmd_seq_q, head.opcode}),
+      .take_i       (event_take && (event_out.code == EvCmdDone)),
+      .held_o       (done_pending),
+      .arg_o        (done_arg),
+      .lost_o       (done_drop)
+  );
+
+  blw_event_hold #(
+      .ArgW  (1),
+      .CountW(1)
+  ) u_crc_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(rx_error),
+      .arg_i        (1'b0),
+      .take_i       (event_take && (event_out.code == EvBtCrcError)),
+      .held_o       (crc_pending),
+      .arg_o        (crc_arg),
+      .lost_o       (crc_drop)
+  );
+
+  assign unused_args = lost_arg ^ locked_arg ^ crc_arg;
 
   assign events.lost = EventLostW'(lost_drop) + EventLostW'(locked_drop) + EventLostW'(failed_drop) +
       EventLostW'(done_drop) + EventLostW'(crc_drop);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      lost_pending_q <= 1'b0;
-      locked_pending_q <= 1'b0;
-      failed_pending_q <= 1'b0;
-      done_pending_q <= 1'b0;
-      crc_pending_q <= 1'b0;
-      failed_arg_q <= '0;
-      done_arg_q <= '0;
-    end else begin
-      if (event_take) begin
-        unique case (event_out.code)
-          EvLinkLost: lost_pending_q <= 1'b0;
-          EvLinkLocked: locked_pending_q <= 1'b0;
-          EvCmdFailed: failed_pending_q <= 1'b0;
-          EvCmdDone: done_pending_q <= 1'b0;
-          default: crc_pending_q <= 1'b0;
-        endcase
-      end
-
-      // A new occurrence pends again when the previous one is taken in the same
-      // cycle, and is dropped and counted when that one still waits.
-      if (lost_raise && !lost_drop) begin
-        lost_pending_q <= 1'b1;
-      end
-      if (locked_raise && !locked_drop) begin
-        locked_pending_q <= 1'b1;
-      end
-      if (cmd_failed && !failed_drop) begin
-        failed_pending_q <= 1'b1;
-        failed_arg_q <= {cmd_seq_q, head.opcode};
-      end
-      if (cmd_done && !done_drop) begin
-        done_pending_q <= 1'b1;
-        done_arg_q <= {cmd_seq_q, head.opcode};
-      end
-      if (rx_error && !crc_drop) begin
-        crc_pending_q <= 1'b1;
-      end
-    end
-  end
-
-  assign events.valid = lost_pending_q || locked_pending_q || failed_pending_q || done_pending_q ||
-      crc_pending_q;
+  assign events.valid = lost_pending || locked_pending || failed_pending || done_pending ||
+      crc_pending;
   assign events.evt = event_out;
 
   // Status

@@ -77,7 +77,7 @@ module blw_scheduler
   logic         [NumElectrodes-1:0]                  used_q;
   logic         [NumElectrodes-1:0][  IntervalW-1:0] since_q;
 
-  logic                                              event_pending_q;
+  logic                                              event_pending;
   event_t                                            event_q;
 
   logic                                              mute_rise;
@@ -125,9 +125,9 @@ module blw_scheduler
   logic                                              count_ok;
   logic                                              issue;
   logic                                              drop_event;
+  logic         [   EventLostW-1:0]                  event_count;
   drop_reason_e                                      drop_reason;
 
-  logic                                              new_event;
   event_t                                            new_event_data;
 
   assign mute_rise   = mute.mute && !mute_q;
@@ -308,17 +308,13 @@ module blw_scheduler
 
   // Events
   always_comb begin
-    new_event = 1'b0;
     new_event_data = '0;
     new_event_data.arg = tick.frame_count[EventArgW-1:0];
     if (poisoned_event) begin
-      new_event = 1'b1;
       new_event_data.code = EvListPoisoned;
     end else if (overrun_event) begin
-      new_event = 1'b1;
       new_event_data.code = EvListOverrun;
     end else if (drop_event) begin
-      new_event = 1'b1;
       new_event_data.code = EvPulseDropped;
       new_event_data.arg = '0;
       new_event_data.arg[8+:DropReasonW] = drop_reason;
@@ -327,15 +323,25 @@ module blw_scheduler
   end
 
   // Events that meet in one cycle, or find the last one still waiting, are counted
-  logic [EventLostW-1:0] event_count;
-
   assign event_count = EventLostW'(poisoned_event) + EventLostW'(overrun_event) +
       EventLostW'(drop_event);
 
-  assign events.valid = event_pending_q;
+  blw_event_hold #(
+      .ArgW  ($bits(event_t)),
+      .CountW(EventLostW)
+  ) u_event_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .raise_count_i(event_count),
+      .arg_i        (new_event_data),
+      .take_i       (event_pending && events.ready),
+      .held_o       (event_pending),
+      .arg_o        (event_q),
+      .lost_o       (events.lost)
+  );
+
+  assign events.valid = event_pending;
   assign events.evt   = event_q;
-  assign events.lost  = (!event_pending_q || events.ready) && new_event ?
-      event_count - EventLostW'(1) : event_count;
   assign list.ready   = running_q && !tick.compute_tick;
 
   // Control state
@@ -353,8 +359,6 @@ module blw_scheduler
       pulses_q <= '0;
       used_q <= '0;
       since_q <= '1;
-      event_pending_q <= 1'b0;
-      event_q <= '0;
     end else begin
       running_q <= 1'b1;
       tag_q <= tag_d;
@@ -391,13 +395,6 @@ module blw_scheduler
           used_q[elec_index]  <= 1'b1;
           since_q[elec_index] <= IntervalW'(1);
         end
-      end
-
-      if (new_event && (!event_pending_q || events.ready)) begin
-        event_pending_q <= 1'b1;
-        event_q <= new_event_data;
-      end else if (events.ready) begin
-        event_pending_q <= 1'b0;
       end
     end
   end

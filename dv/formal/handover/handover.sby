@@ -13,12 +13,13 @@ cover: depth 30
 smtbmc yices
 
 [script]
-prove: read_slang --top blw_handover_formal blw_pkg.sv blw_tick_if.sv blw_list_if.sv blw_map_if.sv blw_mute_if.sv blw_slot_if.sv blw_event_if.sv blw_scheduler.sv blw_handover_formal.sv
-cover: read_slang -G AnyPosition=0 -G TrackSlot=2 --top blw_handover_formal blw_pkg.sv blw_tick_if.sv blw_list_if.sv blw_map_if.sv blw_mute_if.sv blw_slot_if.sv blw_event_if.sv blw_scheduler.sv blw_handover_formal.sv
+prove: read_slang --top blw_handover_formal blw_pkg.sv blw_event_hold.sv blw_tick_if.sv blw_list_if.sv blw_map_if.sv blw_mute_if.sv blw_slot_if.sv blw_event_if.sv blw_scheduler.sv blw_handover_formal.sv
+cover: read_slang -G AnyPosition=0 -G TrackSlot=2 --top blw_handover_formal blw_pkg.sv blw_event_hold.sv blw_tick_if.sv blw_list_if.sv blw_map_if.sv blw_mute_if.sv blw_slot_if.sv blw_event_if.sv blw_scheduler.sv blw_handover_formal.sv
 prep -top blw_handover_formal
 
 [files]
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_list_if.sv
 ../../../rtl/if/blw_map_if.sv

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_map_if.sv
 ../../../rtl/if/blw_sample_if.sv
@@ -7,4 +8,5 @@
 ../../../rtl/lib/blw_exp2.sv
 ../../../rtl/audio/blw_beamformer.sv
 ../../../rtl/chk/blw_beamformer_chk.sv
+../../../rtl/chk/blw_event_hold_chk.sv
 tb_beamformer.sv

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/pkg/blw_current_pkg.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_map_if.sv
@@ -27,3 +28,4 @@ tb_control.sv
 ../../../rtl/chk/blw_event_log_formal_chk.sv
 ../../../rtl/chk/blw_map_swap_formal_chk.sv
 ../../../rtl/chk/blw_map_banks_formal_chk.sv
+../../../rtl/chk/blw_event_hold_chk.sv

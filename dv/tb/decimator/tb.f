@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/pkg/blw_coef_pkg.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_map_if.sv
@@ -19,4 +20,5 @@
 ../../../rtl/chk/blw_i2s_rx_chk.sv
 ../../../rtl/chk/blw_mic_health_chk.sv
 ../../../rtl/chk/blw_frontend_chk.sv
+../../../rtl/chk/blw_event_hold_chk.sv
 tb_decimator.sv

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/pkg/blw_coef_pkg.sv
 ../../../rtl/frame/blw_fb_pkg.sv
 ../../../rtl/if/blw_tick_if.sv
@@ -26,4 +27,5 @@
 ../../../rtl/chk/blw_ram_1p_chk.sv
 ../../../rtl/chk/blw_ram_2p_chk.sv
 ../../../rtl/chk/blw_filterbank_chk.sv
+../../../rtl/chk/blw_event_hold_chk.sv
 tb_filterbank.sv

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/pkg/blw_current_pkg.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_slot_if.sv
@@ -8,4 +9,5 @@
 ../../../rtl/lib/blw_crc16.sv
 ../../../rtl/link/blw_link_framer.sv
 ../../../rtl/chk/blw_link_framer_chk.sv
+../../../rtl/chk/blw_event_hold_chk.sv
 tb_framer.sv

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_map_if.sv
 ../../../rtl/if/blw_cmd_if.sv
@@ -11,4 +12,5 @@
 ../../../rtl/link/blw_link_super.sv
 ../../../rtl/chk/blw_fifo_chk.sv
 ../../../rtl/chk/blw_link_super_chk.sv
+../../../rtl/chk/blw_event_hold_chk.sv
 tb_link_super.sv
