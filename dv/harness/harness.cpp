@@ -215,10 +215,15 @@ ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int s
   top->pwdata_i = write_access ? data : random();
   top->pstrb_i = write_access ? (strobe & 0xF) : 0;
   top->pprot_i = random() & 7;
+  const long resets_before = reference.block_resets;
   step();
 
+  // a read returns the value of its first access cycle, and every error is decided there
   ApbResult result;
   top->penable_i = 1;
+  const uint64_t sample_cycle = cycle;
+  RegisterPrediction expected = reference.predict_read(address, sample_cycle);
+  reference.predict_response(expected, write_access, address, data, strobe, sample_cycle);
   for (;;) {
     step();
     if (sampled_ready_) break;
@@ -229,8 +234,10 @@ ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int s
   result.done_cycle = cycle;
   // the datapath reset starts in the cycle after the write
   if (write_access && address == kRegCtrl && (data & kCtrlSoftReset) && !result.error) soft_reset_start_ = cycle;
-  reference.apb(cycle - 1, write_access, address, data, result.error);
-  if (!write_access) reference.apb_read(cycle - 2 - static_cast<uint64_t>(result.waits), address, result.data, result.error);
+  if (!in_reset_ && reference.block_resets == resets_before)
+    reference.compare_access(expected, write_access, result.data, result.error, result.waits, sample_cycle);
+  reference.apb(sample_cycle, write_access, address, data, result.error);
+  if (!write_access) reference.apb_read(sample_cycle, address, result.data, result.error);
   top->psel_i = 0;
   top->penable_i = 0;
   return result;
@@ -291,8 +298,8 @@ bool Harness::boot() {
   // the internal reset is released two cycles after rst_ni rises, and the next cycle may start a transfer
   run(2);
   const ApbResult first = apb(false, kRegId, 0, 0xF, 0);
-  expect(!first.error && first.data == kBlockId && first.waits == 0,
-         "ID read in the first cycle after reset is served normally");
+  expect(!first.error && first.data == kBlockId && first.waits == 1,
+         "ID read with its setup in the first cycle after reset is served in two access cycles");
   const ApbResult status = apb(false, kRegStatus, 0, 0xF, 0);
   char text[96];
   std::snprintf(text, sizeof text, "STATUS after reset shows only MUTED and INIT_BUSY (read 0x%X)", status.data);
@@ -451,6 +458,15 @@ int Harness::finish() {
               reference.records_unchecked, reference.irq_cycles_checked(), reference.irq_cycles_open(),
               reference.irq_mismatches, reference.supervisor().frames_decided, reference.supervisor().locks,
               reference.supervisor().losses);
+  std::string host = "MODEL HOST " + options.test + " seed " + std::to_string(options.seed) + ": responses compared " +
+                     std::to_string(reference.responses.compared) + " (matched " + std::to_string(reference.responses.matched) +
+                     "), access cycles " + std::to_string(reference.wait_states.compared) + " (matched " +
+                     std::to_string(reference.wait_states.matched) + "), log level " + std::to_string(reference.log_level.compared) + " (" +
+                     std::to_string(reference.log_level.matched) + "), log order " + std::to_string(reference.log_order.compared) +
+                     " (" + std::to_string(reference.log_order.matched) + "), reads";
+  for (auto& entry : reference.reads)
+    host += " " + entry.first + " " + std::to_string(entry.second.compared) + " (" + std::to_string(entry.second.matched) + ")";
+  std::printf("%s\n", host.c_str());
   std::map<std::string, long> cover = scoreboard.cover;
   for (auto& entry : reference.cover) cover[entry.first] += entry.second;
   cover["CMD frame RELOCK"] += implant.relock_commands;

@@ -1151,17 +1151,18 @@ int test_reset_state(Harness& h) {
   const uint64_t reset_start = second.done_cycle;
   const ApbResult push = h.apb(true, kRegCmdPush, (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x11, 0xF, 0);
   h.expect(push.error, "CMD_PUSH refused while the datapath is in reset");
-  uint64_t first_zero = 0;
-  long reads_high = 0;
-  for (int i = 0; i < 20 && !first_zero; ++i) {
-    const ApbResult read = h.apb(false, kRegCtrl, 0, 0xF, 0);
-    const uint64_t setup = read.done_cycle - 2 - static_cast<uint64_t>(read.waits);
-    if (read.data & kCtrlSoftReset) ++reads_high;
-    else first_zero = setup;
-  }
-  std::printf("reset_state: SOFT_RESET read 1 in %ld reads, first 0 in the setup cycle %lld cycles after the write\n",
-              reads_high, first_zero ? static_cast<long long>(first_zero - reset_start) : -1LL);
-  h.expect(first_zero == reset_start + 16, "SOFT_RESET reads 1 for exactly the 16 cycles of the reset");
+  // A read returns the value of its first access cycle and takes three cycles with its setup, so
+  // one read is placed on the last reset cycle and the next one follows it at once.
+  const ApbResult last = h.apb(false, kRegCtrl, 0, 0xF, static_cast<int>(reset_start + 14 - h.cycle));
+  const uint64_t last_sampled = last.done_cycle - 1 - static_cast<uint64_t>(last.waits);
+  const ApbResult after = h.apb(false, kRegCtrl, 0, 0xF, 0);
+  const uint64_t after_sampled = after.done_cycle - 1 - static_cast<uint64_t>(after.waits);
+  std::printf("reset_state: SOFT_RESET reads %u in the first access cycle %lld cycles after the write and %u %lld cycles after\n",
+              (last.data >> 2) & 1, static_cast<long long>(last_sampled - reset_start),
+              (after.data >> 2) & 1, static_cast<long long>(after_sampled - reset_start));
+  h.expect(last_sampled == reset_start + 15 && (last.data & kCtrlSoftReset) && after_sampled <= reset_start + 18 &&
+               !(after.data & kCtrlSoftReset),
+           "SOFT_RESET reads 1 in the last of the 16 reset cycles and 0 after them");
   const ApbResult push_after = h.apb(true, kRegCmdPush, (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x12, 0xF, 0);
   h.expect(!push_after.error, "CMD_PUSH served right after the soft reset ends");
   uint64_t first_served = 0;
@@ -1203,8 +1204,9 @@ int test_reset_state(Harness& h) {
   std::printf("reset_state: ID read started in the reset completed %lld cycles after rst_ni rose, data 0x%08X\n",
               done ? static_cast<long long>(done - released) : -1LL, held.data);
   h.expect(ready_in_reset == 0, "PREADY low while the reset is asserted");
-  h.expect(done == released + 3 && !held.error && held.data == kBlockId,
-           "the held read completes in the cycle after the first access cycle out of reset, with the ID");
+  // the request is captured in the first cycle out of reset and then runs its two access cycles
+  h.expect(done == released + 4 && !held.error && held.data == kBlockId,
+           "the held read completes in the third cycle out of reset, with the ID");
 
   // every register at its reset value; the first cycle out of reset is the slot tick of slot 0, which
   // TIMESTAMP has counted, and the first compute tick at phase 600 is still ahead
@@ -1263,8 +1265,8 @@ int test_reset_state(Harness& h) {
   std::printf("reset_state: COEF_DATA read cut by the reset completed %lld cycles after rst_ni rose, PSLVERR %d\n",
               done ? static_cast<long long>(done - released_cut) : -1LL, cut.error);
   h.expect(ready_cut == 0, "PREADY low through the reset that cut the access phase");
-  h.expect(done == released_cut + 3 && cut.error && cut.data == 0,
-           "the cut COEF_DATA read completes one cycle after the first access cycle, refused while the RAMs are cleared");
+  h.expect(done == released_cut + 4 && cut.error && cut.data == 0,
+           "the cut COEF_DATA read completes in the third cycle out of reset, refused while the RAMs are cleared");
   h.run_until([&] { return !(h.read(kRegStatus) & kStatusInitBusy); }, 4000);
   return 0;
 }
@@ -1314,8 +1316,8 @@ int test_reset_edges(Harness& h) {
       if (item.offset < 0) h.expect(read.error, name + ": refused while the RAMs are cleared");
       else h.expect(!read.error && read.data == 0, name + ": served, with the cleared word");
     } else {
-      // a read returns the value of its setup cycle
-      const ApbResult read = access_at(h, false, kRegStatus, 0, cycle + 1);
+      // a read returns the value of its first access cycle
+      const ApbResult read = access_at(h, false, kRegStatus, 0, cycle);
       std::printf("reset_edges: %s, STATUS 0x%X\n", name.c_str(), read.data);
       h.expect(((read.data & kStatusInitBusy) != 0) == (item.offset < 0),
                name + (item.offset < 0 ? ": INIT_BUSY reads 1" : ": INIT_BUSY reads 0"));
@@ -2051,7 +2053,7 @@ int test_watchdog_race(Harness& h) {
   h.expect(shown < 20, "IRQ_STATUS.WDOG shows within a few cycles of the expiring tick");
   if (shown >= 20) return 1;
   const uint64_t cause_offset = shown - 1;
-  std::printf("watchdog_race: IRQ_STATUS.WDOG first reads 1 in the setup cycle %llu cycles after the expiring tick\n",
+  std::printf("watchdog_race: IRQ_STATUS.WDOG first reads 1 in the first access cycle %llu cycles after the expiring tick\n",
               static_cast<unsigned long long>(shown));
   for (int delta : {-1, 0, 1}) {
     const uint64_t expiry = arm_watchdog(h, tick_base, period);

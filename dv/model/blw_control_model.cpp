@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 
 namespace blw {
 
@@ -96,7 +97,14 @@ std::string RecordPrediction::missing(const PredictedRecord& record, const DropH
          " to " + std::to_string(timestamp_at(first_cycle, record.latest)) + " is missing from the log";
 }
 
-std::string RecordPrediction::match(const ObservedRecord& seen, const DropHistory& drops, bool open_code) {
+int RecordPrediction::certain_before(uint64_t cycle) const {
+  int count = 0;
+  for (auto& record : pending_) count += !record.optional && record.latest < cycle;
+  return count;
+}
+
+std::string RecordPrediction::match(const ObservedRecord& seen, const DropHistory& drops, bool open_code,
+                                    MatchedRecord* out) {
   auto fits = [&](const PredictedRecord& record, bool timed) {
     if (record.code != seen.code || ((record.arg ^ seen.arg) & record.arg_mask)) return false;
     if (record.earliest >= seen.pop_cycle) return false;
@@ -120,6 +128,10 @@ std::string RecordPrediction::match(const ObservedRecord& seen, const DropHistor
 
   // a prediction that had to be taken before the matched one should have come out first
   const PredictedRecord matched_record = *found;
+  if (out) {
+    out->found = true;
+    out->earliest = matched_record.earliest;
+  }
   std::string error;
   for (auto it = pending_.begin(); it != pending_.end();) {
     if (it == found) {
@@ -162,6 +174,114 @@ uint64_t RecordPrediction::signature(uint64_t hash) const {
   return hash;
 }
 
+// Register predictions
+
+void RegisterPrediction::range(uint32_t mask, uint32_t low, uint32_t high) {
+  open(mask);
+  Field field;
+  field.mask = mask;
+  field.low = low;
+  field.high = high;
+  fields.push_back(field);
+}
+
+void RegisterPrediction::open(uint32_t mask) {
+  fields.erase(std::remove_if(fields.begin(), fields.end(), [&](const Field& field) { return field.mask & mask; }),
+               fields.end());
+}
+
+std::string RegisterPrediction::check(bool write, uint32_t data, bool refused) const {
+  char text[160];
+  if (error_known && refused != error) {
+    std::snprintf(text, sizeof text, "%s %s %s, the model expects %s", write ? "write to" : "read of", name.c_str(),
+                  refused ? "ended with PSLVERR" : "completed without PSLVERR", error ? "an error response" : "no error");
+    return text;
+  }
+  if (write) return "";
+  if (refused) {
+    if (data == 0) return "";
+    std::snprintf(text, sizeof text, "refused read of %s returned 0x%08X instead of 0", name.c_str(), data);
+    return text;
+  }
+  for (auto& field : fields) {
+    int shift = 0;
+    while (shift < 31 && !((field.mask >> shift) & 1)) ++shift;
+    const uint32_t value = (data & field.mask) >> shift;
+    if (value >= field.low && value <= field.high) continue;
+    if (field.low == field.high)
+      std::snprintf(text, sizeof text, "read of %s returned 0x%08X, field 0x%08X is %u, the model expects %u", name.c_str(),
+                    data, field.mask, value, field.low);
+    else
+      std::snprintf(text, sizeof text, "read of %s returned 0x%08X, field 0x%08X is %u, the model expects %u to %u",
+                    name.c_str(), data, field.mask, value, field.low, field.high);
+    return text;
+  }
+  return "";
+}
+
+// Faults
+
+void FaultModel::reset(uint64_t first_cycle) {
+  first_cycle_ = first_cycle;
+  classes_ = {};
+}
+
+void FaultModel::raise(int fault_class, uint64_t from, uint64_t to) {
+  Class& entry = classes_[fault_class];
+  if (fault_class < 5 && !entry.sticky) {
+    entry.sticky = true;
+    entry.settle = std::max(entry.settle, to + 2);
+  }
+  if (!entry.armed) return;
+  entry.armed = false;
+  entry.previous_low = entry.time_low;
+  entry.previous_high = entry.time_high;
+  entry.time_low = timestamp_at(first_cycle_, from);
+  entry.time_high = timestamp_at(first_cycle_, to + 1);
+  entry.settle = std::max(entry.settle, to + 2);
+}
+
+void FaultModel::open(int fault_class, uint64_t from) {
+  classes_[fault_class].open_from = std::min(classes_[fault_class].open_from, from);
+}
+
+void FaultModel::clear(uint64_t edge, uint32_t data) {
+  for (int fault_class = 0; fault_class < 6; ++fault_class) {
+    if (!((data >> fault_class) & 1)) continue;
+    Class& entry = classes_[fault_class];
+    // A fault that may land in the cycle of the clear wins it, so both the bit and the time are
+    // open until the next clear.
+    if (entry.settle > edge) {
+      entry.time_known = false;
+      entry.sticky_known = false;
+      entry.armed = true;
+      continue;
+    }
+    entry.sticky = false;
+    entry.sticky_known = true;
+    entry.armed = true;
+    entry.time_known = true;
+  }
+}
+
+void FaultModel::status(uint64_t cycle, RegisterPrediction& prediction) const {
+  for (int fault_class = 0; fault_class < 5; ++fault_class) {
+    const Class& entry = classes_[fault_class];
+    if (cycle >= entry.open_from || !entry.sticky_known || cycle < entry.settle) continue;
+    prediction.exact(1u << fault_class, entry.sticky ? 1 : 0);
+  }
+}
+
+void FaultModel::time(int fault_class, uint64_t cycle, RegisterPrediction& prediction) const {
+  const Class& entry = classes_[fault_class];
+  if (cycle >= entry.open_from || !entry.time_known) return;
+  // until the fault has surely landed a read can still find the old time
+  if (cycle < entry.settle)
+    prediction.range(0xFFFFFFFF, std::min(entry.previous_low, entry.time_low), std::max(entry.previous_high, entry.time_high));
+  else
+    prediction.range(0xFFFFFFFF, entry.time_low, entry.time_high);
+}
+
 // Link supervisor
 
 void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
@@ -170,9 +290,13 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
   state_ = State::kLost;
   certain_ = true;
   const uint64_t frame_span = static_cast<uint64_t>(kBtFrameChips - 1) * kBtChipCycles;
+  // a frame that ends before the reset does is lost, and one that is on the line as it ends may
+  // still be taken whole or in part
   pending_.erase(std::remove_if(pending_.begin(), pending_.end(),
-                                [&](const Pending& frame) { return frame.last_chip < until + frame_span; }),
+                                [&](const Pending& frame) { return frame.last_chip + kBtChipCycles < until; }),
                  pending_.end());
+  for (auto& frame : pending_)
+    if (frame.last_chip < until + frame_span) frame.partial = true;
   relock_seq_ = -1;
   relock_waiting_ = false;
   valid_count_ = 0;
@@ -180,6 +304,102 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
   last_valid_ = 0;
   failed_in_row_ = 0;
   command_ = Command();
+  state_changed_ = until;
+  valid_low_ = 0;
+  valid_high_ = 0;
+  partial_since_valid_ = false;
+  valid_changed_ = until;
+  queue_level_ = 0;
+  queue_known_ = true;
+  last_push_ = 0;
+  finish_from_ = 0;
+  finish_to_ = 0;
+  // the block reset clears CMD_STATUS, and whether a soft reset does is not specified
+  last_known_ = until == first_cycle;
+  last_done_ = false;
+  last_failed_ = false;
+  last_seq_ = 0;
+}
+
+void SupervisorModel::set_state(State state, uint64_t cycle) {
+  if (state == state_) return;
+  state_ = state;
+  state_changed_ = cycle;
+}
+
+void SupervisorModel::count_valid(bool valid, uint64_t cycle, bool certain) {
+  if (std::getenv("BLW_MODEL_DEBUG"))
+    std::printf("MODEL DEBUG: back frame count in cycle %llu: %s\n", static_cast<unsigned long long>(cycle),
+                !certain ? "open" : valid ? "valid" : "reset");
+  valid_changed_ = cycle;
+  if (!certain) {
+    valid_low_ = 0;
+    valid_high_ = std::min(255, valid_high_ + 1);
+  } else if (valid) {
+    valid_low_ = std::min(255, valid_low_ + 1);
+    valid_high_ = std::min(255, valid_high_ + 1);
+  } else {
+    valid_low_ = 0;
+    valid_high_ = 0;
+  }
+}
+
+void SupervisorModel::push(uint64_t edge) {
+  ++queue_level_;
+  last_push_ = edge;
+}
+
+void SupervisorModel::finish_command(bool done, int seq, int opcode, uint64_t from, uint64_t to) {
+  const uint32_t arg = static_cast<uint32_t>(seq << 4 | opcode);
+  record(done ? kLogCmdDone : kLogCmdFailed, arg, from, to);
+  irq(kIrqBitCmdDone, from, done ? from + 3 : to);
+  if (queue_level_ > 0) --queue_level_;
+  else queue_known_ = false;
+  last_done_ = done;
+  last_failed_ = !done;
+  last_seq_ = seq;
+  last_known_ = true;
+  finish_from_ = from;
+  finish_to_ = to;
+}
+
+bool SupervisorModel::near_change(uint64_t cycle) const {
+  if (cycle <= state_changed_ + 2 || cycle <= valid_changed_ + 2) return true;
+  if (!pending_.empty() && pending_.front().decision <= cycle + 2) return true;
+  // timeouts and missing frames come at slot ticks
+  const uint64_t phase = (cycle - first_cycle_) % kSlotCycles;
+  return phase <= 2 || phase + 1 >= static_cast<uint64_t>(kSlotCycles);
+}
+
+void SupervisorModel::link_status(uint64_t cycle, RegisterPrediction& prediction) const {
+  if (!certain_ || cycle < first_cycle_ || near_change(cycle)) return;
+  prediction.exact(0x3, state_ == State::kLost ? 0 : state_ == State::kRelocking ? 1 : 2);
+  prediction.range(0xFF00, static_cast<uint32_t>(valid_low_), static_cast<uint32_t>(valid_high_));
+}
+
+void SupervisorModel::cmd_status(uint64_t cycle, RegisterPrediction& prediction) const {
+  if (!queue_known_) return;
+  const bool finishing = cycle >= finish_from_ && cycle <= finish_to_ + 2;
+  // a push reaches the queue a few cycles after its write, at a time the specification does not give
+  const bool pushing = last_push_ && cycle <= last_push_ + kPushCycles;
+  const uint32_t level = static_cast<uint32_t>(queue_level_);
+  uint32_t low = level;
+  uint32_t high = level;
+  if (pushing && low > 0) --low;
+  if (finishing) ++high;
+  prediction.range(0x7, low, high);
+  if (high == 0) prediction.exact(1u << 4, 0);
+  if (finishing || !last_known_) return;
+  prediction.exact(1u << 5, last_done_ ? 1 : 0);
+  prediction.exact(1u << 6, last_failed_ ? 1 : 0);
+  prediction.exact(0xF00, static_cast<uint32_t>(last_seq_));
+}
+
+bool SupervisorModel::queue_full(uint64_t cycle, bool& known) const {
+  const bool finishing = cycle >= finish_from_ && cycle <= finish_to_ + 2;
+  const bool pushing = last_push_ && cycle <= last_push_ + kPushCycles;
+  known = queue_known_ && !finishing && !pushing;
+  return queue_level_ >= 4;
 }
 
 void SupervisorModel::record(int code, uint32_t arg, uint64_t from, uint64_t to, bool optional) {
@@ -197,8 +417,10 @@ void SupervisorModel::irq(int bit, uint64_t from, uint64_t to) {
 }
 
 void SupervisorModel::back_frame(uint32_t head, bool corrupted, uint64_t start_cycle) {
-  if (start_cycle < quiet_until_) return;
+  const uint64_t frame_span = static_cast<uint64_t>(kBtFrameChips - 1) * kBtChipCycles;
+  if (start_cycle + frame_span < quiet_until_) return;
   Pending frame;
+  frame.partial = start_cycle < quiet_until_;
   frame.kind = static_cast<int>((head >> 20) & 0xF);
   frame.seq = static_cast<int>((head >> 16) & 0xF);
   frame.payload = static_cast<int>(head & 0xFFFF);
@@ -222,6 +444,7 @@ void SupervisorModel::line_off(uint64_t cycle) {
     const uint64_t start = it->last_chip - frame_span;
     if (cycle > start + static_cast<uint64_t>(kSyncLength) * kBtChipCycles) {
       record(kLogBtCrcError, 0, cycle, cycle + 3 * kBtChipCycles + kTakeCycles, true);
+      count_valid(false, cycle, false);
       if (state_ == State::kRelocking) certain_ = false;
     }
     it = pending_.erase(it);
@@ -234,7 +457,7 @@ void SupervisorModel::command_frame(int seq, int opcode, long slot, uint64_t cyc
       error = "RELOCK sent at slot " + std::to_string(slot) + " while the supervisor model holds the link " +
               (state_ == State::kLocked ? "locked" : "relocking");
     if (state_ != State::kLost) irq(kIrqBitLinkChange, cycle - kSlotCycles, cycle);
-    state_ = State::kLost;
+    set_state(State::kLost, cycle);
     certain_ = true;
     relock_seq_ = seq;
     relock_waiting_ = true;
@@ -255,41 +478,49 @@ void SupervisorModel::command_frame(int seq, int opcode, long slot, uint64_t cyc
 }
 
 void SupervisorModel::lose(uint64_t from, uint64_t to) {
-  state_ = State::kLost;
+  set_state(State::kLost, from);
   ++losses;
   record(kLogLinkLost, 0, from, to);
+  if (on_fault) on_fault(5, from, to);
   irq(kIrqBitFault, from, to);
   irq(kIrqBitLinkChange, from, to);
   // a command that waits for its ack fails, at a time the specification leaves open
+  // a command waiting for its ack fails in the same cycle, offered right after LinkLost, and does
+  // not count toward the failures in a row
   if (command_.active) {
-    ++failed_in_row_;
-    record(kLogCmdFailed, static_cast<uint32_t>(command_.seq << 4 | command_.opcode), from,
-           to + 200ull * kSlotCycles);
-    irq(kIrqBitCmdDone, from, to + 200ull * kSlotCycles);
+    finish_command(false, command_.seq, command_.opcode, from, to + kTakeCycles);
     command_ = Command();
   }
 }
 
 void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Settings& settings) {
   (void)settings;
+  if (frame.partial) {
+    count_valid(false, cycle, false);
+    partial_since_valid_ = true;
+    return;
+  }
   ++frames_decided;
   const uint64_t to = cycle + kTakeCycles;
   if (frame.corrupted) {
     record(kLogBtCrcError, 0, cycle - 1, to);
+    count_valid(false, cycle);
     if (state_ == State::kRelocking) {
-      state_ = State::kLost;
+      set_state(State::kLost, cycle);
       irq(kIrqBitLinkChange, cycle - 1, cycle + 2);
     }
     return;
   }
   silence_ = 0;
   last_valid_ = cycle;
+  partial_since_valid_ = false;
+  count_valid(true, cycle);
   if (frame.kind == kBtImpedance && (frame.payload >> 11) < kNumElectrodes) irq(kIrqBitImpReport, cycle - 1, cycle + 2);
   const bool unlocked_status = frame.kind == kBtStatus && !(frame.payload & 1);
   switch (state_) {
     case State::kLost:
       if (frame.kind == kBtRelockAck && frame.seq == relock_seq_ && relock_waiting_) {
-        state_ = State::kRelocking;
+        set_state(State::kRelocking, cycle);
         valid_count_ = 0;
         relock_waiting_ = false;
         irq(kIrqBitLinkChange, cycle - 1, cycle + 2);
@@ -297,10 +528,10 @@ void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Setting
       break;
     case State::kRelocking:
       if (unlocked_status) {
-        state_ = State::kLost;
+        set_state(State::kLost, cycle);
         irq(kIrqBitLinkChange, cycle - 1, cycle + 2);
       } else if (++valid_count_ >= 4) {
-        state_ = State::kLocked;
+        set_state(State::kLocked, cycle);
         ++locks;
         record(kLogLinkLocked, 0, cycle - 1, to);
         irq(kIrqBitLinkChange, cycle - 1, cycle + 2);
@@ -311,8 +542,7 @@ void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Setting
         lose(cycle - 1, to);
       } else if (frame.kind == kBtAck && command_.active && frame.seq == command_.seq &&
                  (frame.payload & 0xF) == command_.opcode) {
-        record(kLogCmdDone, static_cast<uint32_t>(command_.seq << 4 | command_.opcode), cycle - 1, to);
-        irq(kIrqBitCmdDone, cycle - 1, cycle + 2);
+        finish_command(true, command_.seq, command_.opcode, cycle - 1, to);
         command_ = Command();
         failed_in_row_ = 0;
       }
@@ -332,30 +562,32 @@ void SupervisorModel::clock(uint64_t cycle, const Settings& settings) {
   // the cycle of a tick restarts the count instead
   const long slot = static_cast<long>((cycle - first_cycle_) / kSlotCycles);
   if (last_valid_ != cycle) ++silence_;
+  // the eighth slot tick without a valid frame counts as a missing frame
+  // and a cut frame that the receiver may have taken leaves it open
+  if (silence_ == 8) count_valid(false, cycle, !partial_since_valid_);
   if (state_ != State::kLost && silence_ >= settings.timeout_slots) {
     if (state_ == State::kLocked) {
       lose(cycle - 1, cycle + kTakeCycles);
     } else {
-      state_ = State::kLost;
+      set_state(State::kLost, cycle);
       irq(kIrqBitLinkChange, cycle - 1, cycle + 2);
     }
   }
 
-  // Whether the slot of the transmission counts toward cmd_timeout is not fixed, so a
-  // failure is placed within a slot either way.
+  // The slot of the transmission is the first of the cmd_timeout slots, so with no retry left
+  // the command fails at the slot tick of slot s + cmd_timeout.
   if (command_.active && slot - command_.last_send_slot >= settings.cmd_timeout &&
       command_.sends >= 1 + settings.cmd_retries) {
-    const uint64_t from = cycle - kSlotCycles;
-    const uint64_t to = cycle + kSlotCycles + kTakeCycles;
-    record(kLogCmdFailed, static_cast<uint32_t>(command_.seq << 4 | command_.opcode), from, to);
-    irq(kIrqBitCmdDone, from, to);
+    const uint64_t from = cycle - 1;
+    const uint64_t to = cycle + kTakeCycles;
+    finish_command(false, command_.seq, command_.opcode, from, to);
     command_ = Command();
     // the sixteenth number would come round while the implant still remembers it, so the
     // fifteenth failure in a row drops the link and re-locks
     if (++failed_in_row_ >= 15) {
       failed_in_row_ = 0;
       if (state_ == State::kLocked) lose(from, to);
-      else if (state_ == State::kRelocking) state_ = State::kLost;
+      else if (state_ == State::kRelocking) set_state(State::kLost, from);
     }
   }
 }
@@ -411,7 +643,7 @@ void WatchdogModel::settle(uint64_t cycle) {
   ++expiries;
   PredictedRecord record;
   record.earliest = pending_cycle_ - 1;
-  record.latest = pending_cycle_ + kTakeCycles;
+  record.latest = pending_cycle_ + (first_seen_ ? kFaultTakeCycles : kTakeCycles);
   if (!first_seen_) {
     first_seen_ = true;
     record.code = kLogWatchdogFirst;
@@ -420,6 +652,7 @@ void WatchdogModel::settle(uint64_t cycle) {
     stopped_ = true;
     record.code = kLogFaultWatchdog;
     if (on_irq) on_irq(kIrqBitFault, record.earliest, record.latest);
+    if (on_fault) on_fault(4, record.earliest, record.latest);
   }
   if (on_record) on_record(record);
 }
@@ -461,6 +694,18 @@ void IrqModel::write_status(uint64_t edge, uint32_t data) {
 void IrqModel::write_enable(uint64_t edge, uint32_t data) {
   enable_ = data & ((1u << kIrqBitCount) - 1);
   enable_settle_ = edge + 3;
+}
+
+void IrqModel::status(uint64_t cycle, RegisterPrediction& prediction) const {
+  for (int bit = kIrqBitFault; bit < kIrqBitCount; ++bit) {
+    const Bit& b = bits_[bit];
+    if (b.known && cycle >= b.settle) prediction.exact(1u << bit, b.set ? 1 : 0);
+  }
+}
+
+void IrqModel::enable(uint64_t cycle, RegisterPrediction& prediction) const {
+  (void)cycle;
+  prediction.exact(0xFFFFFFFF, enable_);
 }
 
 std::string IrqModel::check(uint64_t cycle, int irq) {

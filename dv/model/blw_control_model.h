@@ -38,9 +38,11 @@ enum LogCode : int {
 // Interrupt bits of IRQ_STATUS and IRQ_ENABLE
 enum IrqBit : int { kIrqBitEvent = 0, kIrqBitFault, kIrqBitMapDone, kIrqBitWdog, kIrqBitCmdDone, kIrqBitLinkChange, kIrqBitImpReport, kIrqBitCount };
 
-// A source offers its event and the control unit takes it a few cycles later, one event per
-// cycle with faults first, so an event can wait behind the other sources
-constexpr uint64_t kTakeCycles = 64;
+// The control unit takes an event within 35 cycles of its source offering it, and a fault record
+// within 11. A source with several places offers them one at a time, so an event that waits
+// behind another of its own source gets twice the time.
+constexpr uint64_t kTakeCycles = 36;
+constexpr uint64_t kFaultTakeCycles = 12;
 
 // TIMESTAMP in a cycle: it steps on the edge that ends each slot tick, so it reads s in the tick
 // cycle of slot s and s + 1 for the rest of that slot
@@ -58,6 +60,12 @@ struct PredictedRecord {
   uint64_t latest = 0;
   // the specification leaves open whether this record is written
   bool optional = false;
+};
+
+// a log record that a read can find, with the cycle from which the control unit can have taken it
+struct MatchedRecord {
+  bool found = false;
+  uint64_t earliest = 0;
 };
 
 struct ObservedRecord {
@@ -85,7 +93,10 @@ class RecordPrediction {
  public:
   void add(const PredictedRecord& record);
   // the observed record against the prediction; empty when it fits
-  std::string match(const ObservedRecord& seen, const DropHistory& drops, bool open_code);
+  std::string match(const ObservedRecord& seen, const DropHistory& drops, bool open_code,
+                    MatchedRecord* out = nullptr);
+  // records that must have been taken before this cycle and are not read yet
+  int certain_before(uint64_t cycle) const;
   // every record taken before this cycle has been read, so an older prediction is missing
   std::string settle(uint64_t before_cycle, const DropHistory& drops);
   uint64_t signature(uint64_t hash) const;
@@ -106,6 +117,63 @@ std::string record_text(int code, uint32_t arg);
 
 // Codes that the model predicts in full, so a record of such a code that it did not predict is an error
 bool record_predicted(int code);
+
+// A register read or access as the model predicts it: the response, and value ranges for the
+// fields that it knows. Bits outside every field are left open.
+struct RegisterPrediction {
+  struct Field {
+    uint32_t mask = 0;
+    uint32_t low = 0;
+    uint32_t high = 0;
+  };
+  bool predicted = false;
+  bool error_known = false;
+  bool error = false;
+  std::vector<Field> fields;
+  std::string name;
+
+  void exact(uint32_t mask, uint32_t value) { range(mask, value, value); }
+  void range(uint32_t mask, uint32_t low, uint32_t high);
+  void respond(bool refused) {
+    error_known = true;
+    error = refused;
+  }
+  // drops every field that overlaps the mask
+  void open(uint32_t mask);
+  bool value_known() const { return !fields.empty(); }
+  // the completed access against the prediction; empty when it fits
+  std::string check(bool write, uint32_t data, bool refused) const;
+};
+
+// FAULT_STATUS bits 4:0 and FAULT_TIME, from the faults that the model raises itself and from
+// the classes that a test plants, which stay open from their declaration on
+class FaultModel {
+ public:
+  void reset(uint64_t first_cycle);
+  // a fault that the control unit takes somewhere in [from, to]
+  void raise(int fault_class, uint64_t from, uint64_t to);
+  void open(int fault_class, uint64_t from);
+  void clear(uint64_t edge, uint32_t data);
+  // register contents in a cycle, as far as known
+  void status(uint64_t cycle, RegisterPrediction& prediction) const;
+  void time(int fault_class, uint64_t cycle, RegisterPrediction& prediction) const;
+
+ private:
+  struct Class {
+    bool sticky = false;
+    bool sticky_known = true;
+    bool armed = true;
+    bool time_known = true;
+    uint32_t time_low = 0;
+    uint32_t time_high = 0;
+    uint32_t previous_low = 0;
+    uint32_t previous_high = 0;
+    uint64_t settle = 0;
+    uint64_t open_from = UINT64_MAX;
+  };
+  uint64_t first_cycle_ = 0;
+  std::array<Class, 6> classes_{};
+};
 
 // Link supervisor at the ports: lock, loss, relock acks, command acks and retries, from the back
 // frames that the implant sends and the command frames seen on the link
@@ -130,6 +198,16 @@ class SupervisorModel {
 
   State state() const { return state_; }
   bool certain() const { return certain_; }
+  // a host command accepted by CMD_PUSH in this access cycle
+  void push(uint64_t edge);
+  // LINK_STATUS and CMD_STATUS in a cycle, as far as known
+  void link_status(uint64_t cycle, RegisterPrediction& prediction) const;
+  void cmd_status(uint64_t cycle, RegisterPrediction& prediction) const;
+  // CMD_PUSH in this access cycle is refused for a full queue, or open
+  bool queue_full(uint64_t cycle, bool& known) const;
+  // a state, count or queue change falls within two cycles of this one
+  bool near_change(uint64_t cycle) const;
+  std::function<void(int fault_class, uint64_t from, uint64_t to)> on_fault;
   std::string error;
   long frames_decided = 0;
   long losses = 0;
@@ -143,6 +221,8 @@ class SupervisorModel {
     int seq = 0;
     int payload = 0;
     bool corrupted = false;
+    // cut at its start by a reset, so the receiver may take it, refuse it or miss it
+    bool partial = false;
   };
   struct Command {
     bool active = false;
@@ -153,6 +233,11 @@ class SupervisorModel {
   };
   void decide(const Pending& frame, uint64_t cycle, const Settings& settings);
   void lose(uint64_t from, uint64_t to);
+  void set_state(State state, uint64_t cycle);
+  // a valid or refused back frame, or with certain false one that may be either or missed
+  void count_valid(bool valid, uint64_t cycle, bool certain = true);
+  void finish_command(bool done, int seq, int opcode, uint64_t from, uint64_t to);
+  static constexpr uint64_t kPushCycles = 16;
   void record(int code, uint32_t arg, uint64_t from, uint64_t to, bool optional = false);
   void irq(int bit, uint64_t from, uint64_t to);
 
@@ -168,6 +253,23 @@ class SupervisorModel {
   uint64_t last_valid_ = 0;
   int failed_in_row_ = 0;
   Command command_;
+
+  // register views
+  uint64_t state_changed_ = 0;
+  // VALID_FRAMES lies in this range
+  int valid_low_ = 0;
+  int valid_high_ = 0;
+  bool partial_since_valid_ = false;
+  uint64_t valid_changed_ = 0;
+  int queue_level_ = 0;
+  uint64_t last_push_ = 0;
+  bool queue_known_ = true;
+  bool last_known_ = true;
+  bool last_done_ = false;
+  bool last_failed_ = false;
+  int last_seq_ = 0;
+  uint64_t finish_from_ = 0;
+  uint64_t finish_to_ = 0;
 };
 
 // Watchdog of the control unit, counted in slot ticks
@@ -185,6 +287,7 @@ class WatchdogModel {
   // an expiry stands once no write of its own cycle has restarted the count
   void settle(uint64_t cycle);
   long expiries = 0;
+  std::function<void(int fault_class, uint64_t from, uint64_t to)> on_fault;
 
  private:
   void restart(uint64_t edge);
@@ -207,6 +310,9 @@ class IrqModel {
   void write_enable(uint64_t edge, uint32_t data);
   // irq_o as sampled in this cycle; empty when it fits
   std::string check(uint64_t cycle, int irq);
+  // IRQ_STATUS bits 6:1 and IRQ_ENABLE as a read in this cycle returns them
+  void status(uint64_t cycle, RegisterPrediction& prediction) const;
+  void enable(uint64_t cycle, RegisterPrediction& prediction) const;
   // bits that stay open after a clear, because a cause outside the model can set them at any time
   uint32_t open_after_clear = 0;
   long cycles_checked = 0;

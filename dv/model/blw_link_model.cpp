@@ -62,7 +62,6 @@ PlayoutModel::PlayoutModel(const TimingSpec& timing, uint64_t first_cycle)
   records.first_cycle = first_cycle;
   init_busy_until_ = first_cycle + static_cast<uint64_t>(timing.block_clear_cycles);
   coefs_->stored_taps = timing.stored_taps;
-  link_unknown_from_ = first_cycle + static_cast<uint64_t>(timing.lock_min_slots) * kSlotCycles;
   compute_bank_ = 0;
   playout_bank_ = 0;
 }
@@ -116,9 +115,9 @@ void PlayoutModel::datapath_reset(uint64_t at) {
   frame_pulses_ = 0;
   pass_busy_until_ = 0;
   datapath_reset_until_ = at + static_cast<uint64_t>(timing_.soft_reset_cycles);
+  soft_reset_from_ = at;
   init_busy_until_ = std::max(init_busy_until_, datapath_reset_until_ + static_cast<uint64_t>(timing_.history_clear_cycles));
   link_ = LinkState::kLost;
-  link_unknown_from_ = at + static_cast<uint64_t>(timing_.lock_min_slots) * kSlotCycles;
   next_seq_ = 0;
   last_cmd_ = CommandRecord();
   host_queue_.clear();
@@ -141,6 +140,11 @@ void PlayoutModel::datapath_reset(uint64_t at) {
 void PlayoutModel::finish_check() {
   check_running_ = false;
   check_end_ = cycle_;
+  result_cycle_ = cycle_;
+  result_accepted_ = check_accepts_;
+  result_reason_ = check_accepts_ ? 0 : check_verdict_.reason;
+  result_index_ = check_accepts_ ? 0 : check_verdict_.index;
+  result_known_ = check_accepts_ == (check_verdict_.reason == 0);
   if (!check_accepts_) {
     // a verdict that the priority checker cannot name leaves the argument open
     const uint32_t arg = static_cast<uint32_t>(check_verdict_.reason << 8 | check_verdict_.index);
@@ -161,6 +165,11 @@ void PlayoutModel::commit(uint64_t edge) {
   if (check_running_ || swap_pending_) {
     ++cover["model commit while busy"];
     predict(kLogMapRejected, 17u << 8, edge + 1);
+    result_cycle_ = edge + 1;
+    result_accepted_ = false;
+    result_reason_ = 17;
+    result_index_ = 0;
+    result_known_ = true;
     return;
   }
   const int staging = 1 - compute_bank_;
@@ -213,22 +222,17 @@ void PlayoutModel::apb_write(uint64_t edge, uint32_t address, uint32_t data, std
 }
 
 void PlayoutModel::change_mask(uint64_t edge, uint32_t host_mask, uint32_t auto_mask, std::vector<PlayoutModel>& forks) {
+  (void)forks;
   const uint32_t mask = host_mask | auto_mask;
-  // a list whose candidates may not be marked yet can see either mask
+  // The selector reads the mask 1,610 cycles after the compute tick, later by the cycles that the
+  // pass was held, so a write up to the cycle before still marks the list.
   PulseList& list = lists_[filling_];
-  if (list.has_pass && edge + 1 < list.mark_deadline && mask != effective_mask() && bank_valid_[list.bank]) {
+  if (list.has_pass && edge < list.mark_deadline && mask != effective_mask() && bank_valid_[list.bank]) {
     const MapSlot& map = bank_[list.bank];
     PassResult seen = list.pass;
     FrameModel::select(map.desc, map.derived, mask, seen);
-    if (!same_list(seen, list.pass)) {
-      PlayoutModel other = *this;
-      other.lists_[filling_].pass = seen;
-      other.disable_mask_ = host_mask;
-      other.auto_mask_ = auto_mask;
-      ++other.forks_made;
-      ++other.cover["model fork on a disable during selection"];
-      forks.push_back(other);
-    }
+    if (!same_list(seen, list.pass)) ++cover["model disable during selection"];
+    list.pass = seen;
   }
   disable_mask_ = host_mask;
   auto_mask_ = auto_mask;
@@ -267,9 +271,23 @@ void PlayoutModel::observe_check_busy(uint64_t setup_cycle, bool busy) {
   ++cover["model CHECK_BUSY read compared"];
 }
 
+void PlayoutModel::link_state(bool locked, bool certain, uint64_t cycle) {
+  if (!certain) {
+    link_ = LinkState::kUnknown;
+    return;
+  }
+  // leaving the locked state mutes within one slot
+  if (!locked && link_ == LinkState::kLocked) {
+    mute_cause_from_ = cycle;
+    mute_cause_until_ = cycle + kSlotCycles;
+  }
+  link_ = locked ? LinkState::kLocked : LinkState::kLost;
+}
+
 void PlayoutModel::mac_hold(uint64_t cycle) {
   if (cycle >= pass_busy_until_) return;
   ++pass_busy_until_;
+  ++lists_[filling_].mark_deadline;
   ++lists_[filling_].held_cycles;
   ++cover["model cycles of a held pass"];
 }
@@ -307,8 +325,6 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
     muted_ = false;
   }
 
-  if (link_ == LinkState::kLost && cycle >= link_unknown_from_) link_ = LinkState::kUnknown;
-
   // an auto disable lands somewhere in its window: one hypothesis takes it at the start
   uint32_t early_bits = 0;
   for (auto it = auto_pending_.begin(); it != auto_pending_.end();) {
@@ -328,7 +344,11 @@ void PlayoutModel::clock(uint64_t cycle, int mute_o, std::vector<PlayoutModel>& 
   const uint64_t offset = cycle - first_cycle_;
   const int phase = static_cast<int>(offset % kSlotCycles);
   const long slot = static_cast<long>(offset / kSlotCycles);
-  if (cycle < datapath_reset_until_) return;
+  if (cycle < datapath_reset_until_) {
+    // the compute ticks run on through the reset, and the model does not follow them there
+    if (phase == timing_.compute_phase && slot == next_compute_slot_) frame_count_known_ = false;
+    return;
+  }
 
   if (phase == 0) {
     // a hypothesis forked inside the slot tick finishes the tick on its own
@@ -404,9 +424,9 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
       map_in_use_ = true;
       swap_pending_ = false;
       ++cover["model first map"];
-      // whether the first map logs its two switches is left open
-      predict(kLogSwapCompute, static_cast<uint32_t>(compute_bank_), cycle, true);
-      predict(kLogSwapPlayout, static_cast<uint32_t>(playout_bank_), cycle, true);
+      // the first map switches both sides at once and logs both switches
+      predict(kLogSwapCompute, static_cast<uint32_t>(compute_bank_), cycle + 1);
+      predict(kLogSwapPlayout, static_cast<uint32_t>(playout_bank_), cycle + 1);
     }
   }
   const MapSlot* map = map_in_use_ ? compute_map() : nullptr;
@@ -425,7 +445,7 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
   list.tick_slot = slot;
   list.tick_cycle = cycle;
   list.mask_at_tick = effective_mask();
-  list.mark_deadline = slot_cycle(slot + timing_.playout_delay_slots);
+  list.mark_deadline = cycle + static_cast<uint64_t>(timing_.mask_read_cycles);
 
   const bool can_pass = run_ && cycle >= init_busy_until_ && cycle >= pass_busy_until_;
   // a skipped pass inherits the overrun rule of the pass that ran into its tick
@@ -667,6 +687,107 @@ std::string PlayoutModel::check_frame(const FwdFrame& observed, long slot, bool 
   }
   if (mismatch.empty()) return "";
   return "slot " + std::to_string(slot) + ": " + mismatch + ", expected " + want + " (" + expected.why + "), got " + seen;
+}
+
+void PlayoutModel::predict_read(uint64_t cycle, uint32_t address, RegisterPrediction& prediction) const {
+  const uint64_t phase = cycle >= first_cycle_ ? (cycle - first_cycle_) % kSlotCycles : 0;
+  // bank and swap state change at slot ticks, compute ticks and the end of a check
+  const bool near_tick = phase <= 2 || (phase >= static_cast<uint64_t>(timing_.compute_phase) &&
+                                        phase <= static_cast<uint64_t>(timing_.compute_phase) + 2);
+  const uint64_t check_end = check_start_ + static_cast<uint64_t>(timing_.check_cycles);
+  const bool near_check = check_start_ && ((cycle + 1 >= check_start_ && cycle <= check_start_ + 1) ||
+                                           (cycle + 2 >= check_end && cycle <= check_end + 2));
+  const bool near_result = result_cycle_ && cycle + 2 >= result_cycle_ && cycle <= result_cycle_ + 2;
+  auto banks = [&](RegisterPrediction& p, int valid_bit, int pending_bit, int compute_bit, int playout_bit) {
+    if (near_tick || near_check) return;
+    p.exact(1u << valid_bit, map_in_use_ ? 1 : 0);
+    p.exact(1u << pending_bit, swap_pending_ ? 1 : 0);
+    p.exact(1u << compute_bit, static_cast<uint32_t>(compute_bank_));
+    p.exact(1u << playout_bit, static_cast<uint32_t>(playout_bank_));
+  };
+
+  switch (address) {
+    case 0x008: {
+      banks(prediction, 0, 1, 7, 8);
+      // the block reset's clearing ends exactly; a soft reset's edges are left a cycle each way
+      const bool soft_edge = soft_reset_from_ && ((cycle + 1 >= soft_reset_from_ && cycle <= datapath_reset_until_ + 1) ||
+                                                  (cycle + 1 >= init_busy_until_ && cycle <= init_busy_until_ + 1));
+      if (!soft_edge) prediction.exact(1u << 4, cycle < init_busy_until_ ? 1 : 0);
+      if (!near_check) prediction.exact(1u << 9, check_running_ ? 1 : 0);
+      break;
+    }
+    case 0x020:
+      banks(prediction, 19, 18, 16, 17);
+      if (!near_check) prediction.exact(1u << 0, check_running_ ? 1 : 0);
+      if (!near_result && !near_check && result_known_) {
+        prediction.exact(1u << 1, result_accepted_ ? 1 : 0);
+        prediction.exact(0x7Cu, static_cast<uint32_t>(result_reason_));
+        prediction.exact(0xFF00u, static_cast<uint32_t>(result_index_));
+      }
+      break;
+    case 0x024:
+      prediction.exact(0xFFFFFFFF, disable_mask_);
+      break;
+    case 0x028: {
+      uint32_t open_bits = 0;
+      for (auto& pending : auto_pending_) open_bits |= pending.bit;
+      for (int e = 0; e < 32; ++e)
+        if (!((open_bits >> e) & 1)) prediction.exact(1u << e, (auto_mask_ >> e) & 1);
+      break;
+    }
+    case 0x038:
+      if (frame_count_known_ && !near_tick) prediction.exact(0xFFFFFFFF, frame_count_);
+      break;
+    case 0x040:
+      prediction.exact(0xFFFFFFFF, coef_addr_ & 0x80000FFFu);
+      break;
+    case 0x044: {
+      const uint32_t word = coef_addr_ & 0xFFF;
+      if (word < static_cast<uint32_t>(coefs_->words_in_use())) prediction.exact(0xFFFFFFFF, coefs_->words[word]);
+      break;
+    }
+    case 0x048:
+    case 0x04C: {
+      const int base = address == 0x048 ? 0 : 16;
+      uint32_t value = 0;
+      for (int i = 0; i < 16 && base + i < kNumChannels; ++i) value |= static_cast<uint32_t>(stream_sel_[base + i]) << (2 * i);
+      prediction.exact(0xFFFFFFFF, value);
+      break;
+    }
+    default:
+      if (address >= 0x200 && address < 0x400 && !swap_pending_ && !near_tick && !near_check)
+        prediction.exact(0xFFFFFFFF, image_[1 - compute_bank_][(address - 0x200) / 4]);
+      else if (address >= 0x400 && address < 0x600 && !near_tick && !near_check)
+        prediction.exact(0xFFFFFFFF, image_[compute_bank_][(address - 0x400) / 4]);
+      break;
+  }
+}
+
+int PlayoutModel::refusal(uint64_t access, bool write, uint32_t address, uint32_t data) const {
+  if (address == 0x044) {
+    if (run_ || access < init_busy_until_ || access < datapath_reset_until_) return 1;
+    if ((coef_addr_ & 0xFFF) >= static_cast<uint32_t>(coefs_->words_in_use())) return 1;
+    return 0;
+  }
+  if (!write) return 0;
+  if (address >= 0x200 && address < 0x400) {
+    const uint64_t check_end = check_start_ + static_cast<uint64_t>(timing_.check_cycles);
+    if (check_start_ && access + 2 >= check_end && access <= check_end + 2) return -1;
+    return check_running_ || swap_pending_ ? 1 : 0;
+  }
+  if (address == 0x048 || address == 0x04C) {
+    if (run_) return 1;
+    const int fields = address == 0x048 ? 16 : kNumChannels - 16;
+    for (int i = 0; i < fields; ++i)
+      if (((data >> (2 * i)) & 3) == 3) return 1;
+    // the upper half of STREAM_SEL1 holds no field, so a 3 there is not covered
+    if (address == 0x04C)
+      for (int i = fields; i < 16; ++i)
+        if (((data >> (2 * i)) & 3) == 3) return -1;
+    return 0;
+  }
+  if (address == 0x084) return access < datapath_reset_until_ ? 1 : 0;
+  return 0;
 }
 
 std::string PlayoutModel::describe_state(long slot) const {

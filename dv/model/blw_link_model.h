@@ -32,10 +32,10 @@ struct TimingSpec {
   // to the next back-telemetry sample and one more for the register
   int back_frame_delay = 113;
   int back_frame_spread = 11;
-  // the supervisor is quiet for 36 slots after a reset, then needs a relock ack and four back frames
-  int lock_min_slots = 60;
   // taps of each channel that the host loads, the others being their conjugates
   int stored_taps = 64;
+  // the selector reads the run-time disable mask this many cycles after the compute tick
+  int mask_read_cycles = 1610;
   // a list opened while the previous one still waits for its pass is stale and plays idle
   bool open_previous_makes_stale = false;
   // filterbank pass and whole list after the compute tick, without backpressure or hold
@@ -116,11 +116,18 @@ class PlayoutModel {
   void observe_check_busy(uint64_t setup_cycle, bool busy);
   // the testbench hook that holds the filterbank MAC, for one cycle
   void mac_hold(uint64_t cycle);
+  // the link state as the supervisor model held it up to the end of the previous cycle, or open
+  void link_state(bool locked, bool certain, uint64_t cycle);
   // an impedance report whose last chip starts on bt_rx_i in the given cycle
   void impedance_report(uint64_t last_chip_cycle, int electrode, int impedance);
   void coefficient_read() {
     if (coef_addr_ >> 31) coef_addr_ = 0x80000000u | ((coef_addr_ + 1) & 0xFFF);
   }
+  // the fields of a register that this hypothesis knows, as a read with this setup cycle returns them
+  void predict_read(uint64_t cycle, uint32_t address, RegisterPrediction& prediction) const;
+  // whether an access in this access cycle is refused for the state this hypothesis holds: 1 refused,
+  // 0 served, -1 open
+  int refusal(uint64_t access, bool write, uint32_t address, uint32_t data) const;
   // the frame seen on the link, checked against this hypothesis; empty when it matches
   std::string check_frame(const FwdFrame& frame, long slot, bool audio_known);
 
@@ -216,6 +223,15 @@ class PlayoutModel {
   // timebase
   long next_compute_slot_ = 0;
   uint32_t frame_count_ = 0;
+  bool frame_count_known_ = true;
+  uint64_t soft_reset_from_ = 0;
+
+  // the last finished check as MAP_STATUS shows it
+  bool result_known_ = true;
+  bool result_accepted_ = false;
+  int result_reason_ = 0;
+  int result_index_ = 0;
+  uint64_t result_cycle_ = 0;
   uint64_t datapath_reset_until_ = 0;
   uint64_t init_busy_until_ = 0;
 
@@ -242,7 +258,6 @@ class PlayoutModel {
   uint64_t mute_cause_from_ = 0;
   uint64_t mute_cause_until_ = 0;
   LinkState link_ = LinkState::kLost;
-  uint64_t link_unknown_from_ = 0;
 
   // supervisor commands
   int next_seq_ = 0;

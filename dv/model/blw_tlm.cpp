@@ -310,6 +310,9 @@ ReferenceModel::ReferenceModel() : audio_(std::make_unique<AudioModel>()) {
   supervisor_.on_irq = irq;
   watchdog_.on_record = record;
   watchdog_.on_irq = irq;
+  auto fault = [this](int fault_class, uint64_t from, uint64_t to) { faults_.raise(fault_class, from, to); };
+  supervisor_.on_fault = fault;
+  watchdog_.on_fault = fault;
 }
 
 void ReferenceModel::broadcast(const PredictedRecord& record) {
@@ -337,7 +340,10 @@ void ReferenceModel::declare_outside_causes(unsigned causes, uint64_t from_cycle
   if (reaches_datapath && (causes & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer)))
     datapath_cause_from_ = std::min(datapath_cause_from_, from_cycle);
   for (int fault_class = 0; fault_class < 6; ++fault_class)
-    if ((causes >> fault_class) & 1) cause_from_[fault_class] = std::min(cause_from_[fault_class], from_cycle);
+    if ((causes >> fault_class) & 1) {
+      cause_from_[fault_class] = std::min(cause_from_[fault_class], from_cycle);
+      faults_.open(fault_class, from_cycle);
+    }
   for (auto& hypothesis : hypotheses_) hypothesis.external_causes = external_causes();
   for (auto& fork : forks_) fork.external_causes = external_causes();
   // a planted RAM, map, loudness or framer fault can set IRQ_STATUS.FAULT at any time
@@ -354,6 +360,15 @@ void ReferenceModel::block_reset(uint64_t first_cycle) {
   supervisor_.reset(first_cycle, first_cycle);
   watchdog_.reset();
   irq_.reset();
+  faults_.reset(first_cycle);
+  for (int fault_class = 0; fault_class < 6; ++fault_class)
+    if (cause_from_[fault_class] != UINT64_MAX) faults_.open(fault_class, cause_from_[fault_class]);
+  ctrl_ = 0;
+  wdog_load_ = 0;
+  scrub_ctrl_ = 0;
+  mute_history_.clear();
+  level_pops_left_ = 0;
+  ++block_resets;
   if (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer)) irq_.open(kIrqBitFault);
   drops_.clear();
   checkpoint_ = false;
@@ -390,6 +405,17 @@ void ReferenceModel::resolve_records(const std::string& context) {
 
 void ReferenceModel::observe_record(const ObservedRecord& seen) {
   ++records_read;
+  const bool in_level = level_pops_left_ > 0;
+  if (in_level) --level_pops_left_;
+  const uint64_t level_cycle = level_cycle_;
+  // a record counted by the last LEVEL read was in the log by its setup cycle
+  if (in_level && seen.timed) {
+    ++log_order.compared;
+    if (seen.time <= timestamp_at(first_cycle_, level_cycle_)) ++log_order.matched;
+    else
+      fail("event log: " + record_text(seen.code, seen.arg) + " at slot " + std::to_string(seen.time) +
+           " was counted by EVENT_COUNT.LEVEL read in slot " + std::to_string(timestamp_at(first_cycle_, level_cycle_)));
+  }
   if (std::getenv("BLW_MODEL_DEBUG"))
     std::printf("MODEL DEBUG: log record %s, time %s, read in cycle %llu\n", record_text(seen.code, seen.arg).c_str(),
                 seen.timed ? std::to_string(seen.time).c_str() : "not read",
@@ -425,10 +451,19 @@ void ReferenceModel::observe_record(const ObservedRecord& seen) {
   const bool link_code = seen.code >= kLogLinkLost && seen.code <= kLogBtCrcError;
   const bool open = link_code && !supervisor_.certain();
   std::string first;
+  MatchedRecord lead_match;
   for (auto& hypothesis : hypotheses_) {
-    const std::string mismatch = hypothesis.records.match(seen, drops_, open);
+    const std::string mismatch =
+        hypothesis.records.match(seen, drops_, open, &hypothesis == &hypotheses_.front() ? &lead_match : nullptr);
     if (!mismatch.empty() && hypothesis.error.empty()) hypothesis.error = mismatch;
     if (first.empty()) first = mismatch;
+  }
+  if (in_level && !seen.timed && lead_match.found) {
+    ++log_order.compared;
+    if (lead_match.earliest < level_cycle) ++log_order.matched;
+    else
+      fail("event log: " + record_text(seen.code, seen.arg) + " was counted by EVENT_COUNT.LEVEL read sampled in cycle " +
+           std::to_string(level_cycle) + ", before the model lets it be taken");
   }
   resolve_records(first);
 }
@@ -471,6 +506,9 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
   const long slot = static_cast<long>(offset / kSlotCycles);
   const int phase = static_cast<int>(offset % kSlotCycles);
 
+  mute_history_.push_back({cycle, mute_o});
+  if (mute_history_.size() > 8192) mute_history_.pop_front();
+
   // supervisor, watchdog and interrupt line
   SupervisorModel::Settings settings;
   if (const MapDesc* map = lead.playout_desc()) {
@@ -478,6 +516,10 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
     settings.cmd_timeout = std::max(1, map->cmd_timeout);
     settings.cmd_retries = map->cmd_retries;
   }
+  // the pulse side sees the link state of the end of the previous cycle, so a lock decided in
+  // cycle v counts from v + 1
+  const bool locked_before = supervisor_.state() == SupervisorModel::State::kLocked;
+  const bool link_certain = supervisor_.certain();
   supervisor_.clock(cycle, settings);
   if (!supervisor_.error.empty()) {
     fail(supervisor_.error);
@@ -524,7 +566,10 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
   }
 
   forks_.clear();
-  for (auto& hypothesis : hypotheses_) hypothesis.clock(cycle, mute_o, forks_);
+  for (auto& hypothesis : hypotheses_) {
+    hypothesis.link_state(locked_before, link_certain, cycle);
+    hypothesis.clock(cycle, mute_o, forks_);
+  }
   for (auto& fork : forks_) hypotheses_.push_back(fork);
   forks += static_cast<long>(forks_.size());
   resolve("", slot);
@@ -570,6 +615,7 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
     const SupervisorModel::State was = supervisor_.state();
     if (was == SupervisorModel::State::kLocked) {
       irq_.cause(kIrqBitFault, edge, edge + 4);
+      faults_.raise(5, edge, edge + 4);
       PredictedRecord lost;
       lost.code = kLogLinkLost;
       lost.earliest = edge;
@@ -580,7 +626,12 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
     supervisor_.reset(first_cycle_, edge + 1 + static_cast<uint64_t>(timing.soft_reset_cycles));
   }
   if (address == 0x004) watchdog_.ctrl((data >> 4) & 1, edge);
+  if (address == 0x004) ctrl_ = data & 0x1B;
   if (address == 0x02C) watchdog_.load(data);
+  if (address == 0x02C) wdog_load_ = data & 0xFFFF;
+  if (address == 0x08C) scrub_ctrl_ = data & 0xFFFF0001u;
+  if (address == 0x018) faults_.clear(edge, data);
+  if (address == 0x084) supervisor_.push(edge);
   if (address == 0x030) watchdog_.kick(edge);
   if (address == 0x00C) irq_.write_status(edge, data);
   if (address == 0x010) irq_.write_enable(edge, data);
@@ -594,14 +645,26 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
   forks += static_cast<long>(forks_.size());
 }
 
-void ReferenceModel::apb_read(uint64_t setup_cycle, uint32_t address, uint32_t data, bool error) {
+void ReferenceModel::apb_read(uint64_t sample_cycle, uint32_t address, uint32_t data, bool error) {
   if (hypotheses_.empty() || error) return;
   if (address == 0x050) {
-    drops_.read(setup_cycle, data >> 16);
+    drops_.read(sample_cycle, data >> 16);
+    // every record that had to be taken before the setup cycle and is not read yet is in the log
+    if ((data >> 16) == 0) {
+      int certain = 32;
+      for (auto& hypothesis : hypotheses_) certain = std::min(certain, hypothesis.records.certain_before(sample_cycle - 2));
+      ++log_level.compared;
+      if (static_cast<int>(data & 0x3F) >= certain) ++log_level.matched;
+      else
+        fail("EVENT_COUNT.LEVEL reads " + std::to_string(data & 0x3F) + " sampled in cycle " + std::to_string(sample_cycle) +
+             ", but " + std::to_string(certain) + " predicted records had been taken by then and not read");
+    }
+    level_cycle_ = sample_cycle;
+    level_pops_left_ = static_cast<int>(data & 0x3F);
     checkpoint_ = true;
-    checkpoint_cycle_ = setup_cycle;
+    checkpoint_cycle_ = sample_cycle;
     checkpoint_pops_ = static_cast<int>(data & 0x3F);
-    if (checkpoint_pops_ == 0) settle_records(setup_cycle);
+    if (checkpoint_pops_ == 0) settle_records(sample_cycle);
     return;
   }
   if (address == 0x054) {
@@ -612,10 +675,17 @@ void ReferenceModel::apb_read(uint64_t setup_cycle, uint32_t address, uint32_t d
   }
   if (address == 0x058) {
     if (data == 0) {
-      settle_records(setup_cycle);
+      if (level_pops_left_ > 0) {
+        ++log_order.compared;
+        fail("EVENT_DATA read empty sampled in cycle " + std::to_string(sample_cycle) + ", but EVENT_COUNT.LEVEL read " +
+             "sampled in cycle " + std::to_string(level_cycle_) + " left " + std::to_string(level_pops_left_) +
+             " entries unread");
+        level_pops_left_ = 0;
+      }
+      settle_records(sample_cycle);
     } else {
       ObservedRecord seen;
-      seen.pop_cycle = setup_cycle;
+      seen.pop_cycle = sample_cycle;
       seen.timed = event_time_valid_;
       seen.time = event_time_;
       seen.code = static_cast<int>(data >> 24);
@@ -630,8 +700,8 @@ void ReferenceModel::apb_read(uint64_t setup_cycle, uint32_t address, uint32_t d
   if (address == 0x020) busy = static_cast<int>(data & 1);
   if (address == 0x008) busy = static_cast<int>((data >> 9) & 1);
   if (busy < 0) return;
-  for (auto& hypothesis : hypotheses_) hypothesis.observe_check_busy(setup_cycle, busy != 0);
-  resolve("", hypotheses_.front().slot_of_cycle(setup_cycle));
+  for (auto& hypothesis : hypotheses_) hypothesis.observe_check_busy(sample_cycle, busy != 0);
+  resolve("", hypotheses_.front().slot_of_cycle(sample_cycle));
 }
 
 void ReferenceModel::on_frame(const FwdFrame& frame) {
@@ -779,6 +849,240 @@ void ReferenceModel::finish() {
          std::to_string(passes_compared) + " passes");
   for (auto& hypothesis : hypotheses_)
     for (auto& entry : hypothesis.cover) cover[entry.first] = std::max(cover[entry.first], entry.second);
+}
+
+
+// Host port
+
+namespace {
+
+struct RegisterInfo {
+  uint32_t offset;
+  uint32_t words;
+  const char* name;
+  char access;  // 'W' read and write, 'R' read only, 'O' write only, 'C' write 1 to clear
+};
+
+const RegisterInfo kRegisters[] = {
+    {0x000, 1, "ID", 'R'},           {0x004, 1, "CTRL", 'W'},          {0x008, 1, "STATUS", 'R'},
+    {0x00C, 1, "IRQ_STATUS", 'C'},   {0x010, 1, "IRQ_ENABLE", 'W'},    {0x014, 1, "FAULT_STATUS", 'R'},
+    {0x018, 1, "FAULT_CLEAR", 'O'},  {0x01C, 1, "MAP_COMMIT", 'O'},    {0x020, 1, "MAP_STATUS", 'R'},
+    {0x024, 1, "ELEC_DISABLE", 'W'}, {0x028, 1, "ELEC_AUTO_DISABLE", 'C'}, {0x02C, 1, "WDOG_LOAD", 'W'},
+    {0x030, 1, "WDOG_KICK", 'O'},    {0x034, 1, "TIMESTAMP", 'R'},     {0x038, 1, "FRAME_COUNT", 'R'},
+    {0x040, 1, "COEF_ADDR", 'W'},    {0x044, 1, "COEF_DATA", 'W'},     {0x048, 1, "STREAM_SEL0", 'W'},
+    {0x04C, 1, "STREAM_SEL1", 'W'},  {0x050, 1, "EVENT_COUNT", 'R'},   {0x054, 1, "EVENT_TIME", 'R'},
+    {0x058, 1, "EVENT_DATA", 'R'},   {0x060, 6, "FAULT_TIME", 'R'},    {0x080, 1, "LINK_STATUS", 'R'},
+    {0x084, 1, "CMD_PUSH", 'O'},     {0x088, 1, "CMD_STATUS", 'R'},    {0x08C, 1, "SCRUB_CTRL", 'W'},
+    {0x090, 1, "SCRUB_STATUS", 'R'}, {0x100, 24, "IMPEDANCE", 'R'},    {0x200, 128, "MAP_STAGING", 'W'},
+    {0x400, 128, "MAP_ACTIVE", 'R'},
+};
+
+const RegisterInfo* register_at(uint32_t address) {
+  if (address & 3) return nullptr;
+  for (auto& info : kRegisters)
+    if (address >= info.offset && address < info.offset + 4 * info.words) return &info;
+  return nullptr;
+}
+
+// keeps the fields on which two hypotheses agree
+void intersect(RegisterPrediction& into, const RegisterPrediction& other) {
+  std::vector<RegisterPrediction::Field> kept;
+  for (auto& field : into.fields)
+    for (auto& seen : other.fields)
+      if (seen.mask == field.mask && seen.low == field.low && seen.high == field.high) {
+        kept.push_back(field);
+        break;
+      }
+  into.fields = kept;
+}
+
+}  // namespace
+
+RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sample_cycle) const {
+  RegisterPrediction prediction;
+  const RegisterInfo* info = register_at(address & 0xFFF);
+  char name[48];
+  std::snprintf(name, sizeof name, "0x%03X", address & 0xFFF);
+  prediction.name = info ? info->name + std::string(" (") + name + ")" : name;
+  if (hypotheses_.empty() || sample_cycle < first_cycle_ || !info) return prediction;
+  prediction.predicted = true;
+
+  // the parts that each hypothesis holds, kept where all agree
+  bool first = true;
+  for (auto& hypothesis : hypotheses_) {
+    RegisterPrediction own;
+    hypothesis.predict_read(sample_cycle, address, own);
+    if (first) prediction.fields = own.fields;
+    else intersect(prediction, own);
+    first = false;
+  }
+
+  const bool supervisor_quiet = supervisor_.certain() && !supervisor_.near_change(sample_cycle);
+  switch (address) {
+    case 0x000:
+      prediction.exact(0xFFFFFFFF, 0x424C5731);
+      break;
+    case 0x004: {
+      // SOFT_RESET reads 1 in the 16 cycles of the datapath reset, which start after the write
+      uint32_t value = ctrl_;
+      if (soft_reset_seen_ && sample_cycle > last_soft_reset_ &&
+          sample_cycle <= last_soft_reset_ + static_cast<uint64_t>(timing.soft_reset_cycles))
+        value |= 1u << 2;
+      prediction.exact(0xFFFFFFFF, value);
+      break;
+    }
+    case 0x008: {
+      const RegisterPrediction link = [&] {
+        RegisterPrediction p;
+        supervisor_.link_status(sample_cycle, p);
+        return p;
+      }();
+      for (auto& field : link.fields)
+        if (field.mask == 0x3) prediction.exact(1u << 3, field.low == 2 ? 1 : 0);
+      RegisterPrediction queue;
+      supervisor_.cmd_status(sample_cycle, queue);
+      for (auto& field : queue.fields)
+        if (field.mask == (1u << 4)) prediction.exact(1u << 5, field.low);
+      prediction.exact(0xFFFFFC00u, 0);
+      break;
+    }
+    case 0x00C:
+      irq_.status(sample_cycle, prediction);
+      prediction.exact(0xFFFFFF80u, 0);
+      break;
+    case 0x010:
+      irq_.enable(sample_cycle, prediction);
+      break;
+    case 0x014:
+      faults_.status(sample_cycle, prediction);
+      if (supervisor_quiet && cause_from_[5] > sample_cycle)
+        prediction.exact(1u << 5, supervisor_.state() == SupervisorModel::State::kLocked ? 0 : 1);
+      prediction.exact(0xFFFFFFC0u, 0);
+      break;
+    case 0x018:
+    case 0x01C:
+    case 0x030:
+    case 0x084:
+      prediction.exact(0xFFFFFFFF, 0);
+      break;
+    case 0x02C:
+      prediction.exact(0xFFFFFFFF, wdog_load_);
+      break;
+    case 0x034:
+      prediction.exact(0xFFFFFFFF, timestamp_at(first_cycle_, sample_cycle));
+      break;
+    case 0x050:
+      prediction.exact(0x0000FFC0u, 0);
+      break;
+    case 0x080:
+      supervisor_.link_status(sample_cycle, prediction);
+      prediction.exact(0xFFFF000Cu, 0);
+      break;
+    case 0x088:
+      supervisor_.cmd_status(sample_cycle, prediction);
+      prediction.exact(0xFFFFF088u, 0);
+      break;
+    case 0x08C:
+      prediction.exact(0xFFFFFFFF, scrub_ctrl_);
+      break;
+    default:
+      if (address >= 0x060 && address < 0x078) faults_.time(static_cast<int>((address - 0x060) / 4), sample_cycle, prediction);
+      break;
+  }
+  // a planted RAM fault can change any word that the host reads back
+  if (address == 0x044 && cause_from_[0] <= sample_cycle) prediction.open(0xFFFFFFFF);
+  return prediction;
+}
+
+void ReferenceModel::predict_response(RegisterPrediction& prediction, bool write, uint32_t address, uint32_t data,
+                                      int strobe, uint64_t access_cycle) const {
+  if (hypotheses_.empty() || access_cycle < first_cycle_) return;
+  prediction.predicted = true;
+  const RegisterInfo* info = register_at(address & 0xFFF);
+  if (!info) {
+    prediction.respond(true);
+    return;
+  }
+  if (write) {
+    if (info->access == 'R' || (strobe & 0xF) != 0xF) {
+      prediction.respond(true);
+      return;
+    }
+    if ((address == 0x01C && data != 0x434D4954) || (address == 0x030 && data != 0x4B49434B)) {
+      prediction.respond(true);
+      return;
+    }
+  }
+  int refused = 0;
+  if (write && address == 0x084) {
+    const int opcode = static_cast<int>((data >> 24) & 0xF);
+    if (opcode != kCmdStatusPoll && opcode != kCmdMeasSetup) refused = 1;
+    bool known = false;
+    const bool full = supervisor_.queue_full(access_cycle, known);
+    if (!refused && (!known || full)) refused = known ? 1 : -1;
+  }
+  if (refused != 1) {
+    int common = -2;
+    for (auto& hypothesis : hypotheses_) {
+      const int own = hypothesis.refusal(access_cycle, write, address, data);
+      common = common == -2 || common == own ? own : -1;
+    }
+    if (common == 1) refused = 1;
+    else if (common == -1) refused = -1;
+  }
+  if (refused >= 0) prediction.respond(refused == 1);
+}
+
+void ReferenceModel::compare_access(RegisterPrediction& prediction, bool write, uint32_t data, bool error, int waits,
+                                    uint64_t sample_cycle) {
+  if (!prediction.predicted) return;
+
+  // a write takes one access cycle and a read two, and a served COEF_DATA access three or more
+  const bool coefficient = prediction.name.rfind("COEF_DATA", 0) == 0;
+  if (!coefficient || (prediction.error_known && prediction.error)) {
+    ++wait_states.compared;
+    const int expected = write ? 0 : 1;
+    if (waits == expected) ++wait_states.matched;
+    else
+      fail("host port, access with first access cycle " + std::to_string(sample_cycle) + ": " +
+           (write ? "write to " : "read of ") + prediction.name + " took " + std::to_string(waits + 1) +
+           " access cycles, the model expects " + std::to_string(expected + 1));
+  } else if (prediction.error_known) {
+    ++wait_states.compared;
+    if (waits >= 2) ++wait_states.matched;
+    else
+      fail("host port: COEF_DATA access with first access cycle " + std::to_string(sample_cycle) + " took " +
+           std::to_string(waits + 1) + " access cycles, the model expects 3 or more");
+  }
+  // STATUS.MUTED is mute_o in the setup cycle, where the line held still around it
+  if (!write && prediction.name.rfind("STATUS (", 0) == 0) {
+    int before = -1;
+    bool still = true;
+    for (auto& entry : mute_history_) {
+      if (entry.first + 1 < sample_cycle || entry.first > sample_cycle + 1) continue;
+      if (before >= 0 && before != entry.second) still = false;
+      before = entry.second;
+    }
+    if (before >= 0 && still) prediction.exact(1u << 2, static_cast<uint32_t>(before));
+  }
+  const std::string text = prediction.check(write, data, error);
+  if (!prediction.error_known) {
+    ++responses_open;
+    if (std::getenv("BLW_MODEL_DEBUG"))
+      std::printf("MODEL DEBUG: response of %s %s in cycle %llu left open\n", write ? "write to" : "read of",
+                  prediction.name.c_str(), static_cast<unsigned long long>(sample_cycle));
+  }
+  if (prediction.error_known) {
+    ++responses.compared;
+    if (text.empty() || prediction.error == error) ++responses.matched;
+  }
+  if (!write && !error && prediction.value_known()) {
+    std::string group = prediction.name.substr(0, prediction.name.find(' '));
+    HostCount& count = reads[group];
+    ++count.compared;
+    if (text.empty()) ++count.matched;
+  }
+  if (!text.empty()) fail("host port, access with first access cycle " + std::to_string(sample_cycle) + ": " + text);
 }
 
 }  // namespace blw

@@ -132,8 +132,8 @@ class ReferenceModel {
   void block_reset(uint64_t first_cycle);
   void clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, int i2s_sck, int i2s_ws, int i2s_sd);
   void apb(uint64_t edge, bool write, uint32_t address, uint32_t data, bool error);
-  // a register read that completed, with the setup cycle in which its value was sampled
-  void apb_read(uint64_t setup_cycle, uint32_t address, uint32_t data, bool error);
+  // a register read that completed, with the first access cycle, in which its value was sampled
+  void apb_read(uint64_t sample_cycle, uint32_t address, uint32_t data, bool error);
   void on_frame(const FwdFrame& frame);
   // the testbench holds the filterbank MAC in this cycle
   void mac_hold(uint64_t cycle) {
@@ -149,6 +149,26 @@ class ReferenceModel {
   void finish();
   // the probe's view of a stage, to name the first stage that disagrees with the model
   void probe(int point, int chan, int64_t a, int64_t b, uint64_t cycle);
+
+  // The host port. The read data and the response are predicted before the first access cycle,
+  // from the state the model holds then, and compared once the access has completed.
+  RegisterPrediction predict_read(uint32_t address, uint64_t sample_cycle) const;
+  void predict_response(RegisterPrediction& prediction, bool write, uint32_t address, uint32_t data, int strobe,
+                        uint64_t access_cycle) const;
+  void compare_access(RegisterPrediction& prediction, bool write, uint32_t data, bool error, int waits,
+                      uint64_t sample_cycle);
+  // accesses and reads compared and matched, per register group
+  struct HostCount {
+    long compared = 0;
+    long matched = 0;
+  };
+  HostCount responses;
+  long responses_open = 0;
+  HostCount wait_states;
+  std::map<std::string, HostCount> reads;
+  HostCount log_level;
+  HostCount log_order;
+  long block_resets = 0;
 
   long slot_of_frame(const FwdFrame& frame) const;
   int errors() const { return static_cast<int>(errors_.size()); }
@@ -201,6 +221,14 @@ class ReferenceModel {
   SupervisorModel supervisor_;
   WatchdogModel watchdog_;
   IrqModel irq_;
+  FaultModel faults_;
+  // registers that the control unit only stores
+  uint32_t ctrl_ = 0;
+  uint32_t wdog_load_ = 0;
+  uint32_t scrub_ctrl_ = 0;
+  std::deque<std::pair<uint64_t, int>> mute_history_;
+  uint64_t level_cycle_ = 0;
+  int level_pops_left_ = 0;
   DropHistory drops_;
   bool irq_failing_ = false;
   bool event_time_valid_ = false;
