@@ -130,6 +130,7 @@ void Harness::step() {
     pdm.observe_clock(top->pdm_clk_o, cycle);
     receiver.sample(top->link_tx_o, cycle);
     if (probe_hooks() & kHookFilterbankHold) reference.mac_hold(cycle);
+    if (probe_hooks() & kHookEventStall) reference.event_stall(cycle);
     if (implant.options.coil_off || implant.options.telemetry_loss) reference.back_line_off(cycle);
     reference.clock(cycle, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
   }
@@ -463,7 +464,10 @@ int Harness::finish() {
                      "), access cycles " + std::to_string(reference.wait_states.compared) + " (matched " +
                      std::to_string(reference.wait_states.matched) + "), log level " + std::to_string(reference.log_level.compared) + " (" +
                      std::to_string(reference.log_level.matched) + "), log order " + std::to_string(reference.log_order.compared) +
-                     " (" + std::to_string(reference.log_order.matched) + "), reads";
+                     " (" + std::to_string(reference.log_order.matched) + "), command slots " +
+                     std::to_string(reference.supervisor().command_slots_checked) + " (" +
+                     std::to_string(reference.supervisor().command_slots_checked - reference.command_slot_errors) +
+                     "), reads";
   for (auto& entry : reference.reads)
     host += " " + entry.first + " " + std::to_string(entry.second.compared) + " (" + std::to_string(entry.second.matched) + ")";
   std::printf("%s\n", host.c_str());

@@ -20,6 +20,12 @@ const char* code_name(int code) {
     case kLogMapRejected: return "MapRejected";
     case kLogSwapCompute: return "SwapCompute";
     case kLogSwapPlayout: return "SwapPlayout";
+    case kLogMicFlags: return "MicFlags";
+    case kLogMicsBothOut: return "MicsBothOut";
+    case kLogI2sSlip: return "I2sSlip";
+    case kLogBfReset: return "BfReset";
+    case kLogRamCorrected: return "RamCorrected";
+    case kLogScrubCorrected: return "ScrubCorrected";
     case kLogPulseDropped: return "PulseDropped";
     case kLogListOverrun: return "ListOverrun";
     case kLogListPoisoned: return "ListPoisoned";
@@ -55,6 +61,7 @@ bool record_predicted(int code) {
     case kLogSwapPlayout:
     case kLogPulseDropped:
     case kLogListOverrun:
+    case kLogListPoisoned:
     case kLogLinkLost:
     case kLogLinkLocked:
     case kLogCmdDone:
@@ -95,6 +102,11 @@ std::string RecordPrediction::missing(const PredictedRecord& record, const DropH
   }
   return record_text(record.code, record.arg) + " predicted at slot " + std::to_string(timestamp_at(first_cycle, record.earliest)) +
          " to " + std::to_string(timestamp_at(first_cycle, record.latest)) + " is missing from the log";
+}
+
+void RecordPrediction::stall(uint64_t cycle) {
+  for (auto& record : pending_)
+    if (record.earliest <= cycle && record.latest >= cycle) ++record.latest;
 }
 
 int RecordPrediction::certain_before(uint64_t cycle) const {
@@ -297,6 +309,11 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
                  pending_.end());
   for (auto& frame : pending_)
     if (frame.last_chip < until + frame_span) frame.partial = true;
+  // the first RELOCK follows 36 quiet slots, and which slot ends them is left a slot of play
+  schedule_known_ = true;
+  command_due_ = Due();
+  relock_due_ = Due();
+  make_due(relock_due_, until, slot_at_or_after(until) + 36, until == first_cycle ? 1 : 2);
   relock_seq_ = -1;
   relock_waiting_ = false;
   valid_count_ = 0;
@@ -323,8 +340,68 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
 
 void SupervisorModel::set_state(State state, uint64_t cycle) {
   if (state == state_) return;
+  const State was = state_;
   state_ = state;
   state_changed_ = cycle;
+  // a lost link sends RELOCK in the next free slot, and a locked one the head of the queue
+  if (state == State::kLost) {
+    command_due_.cancel = std::min(command_due_.cancel, cycle + 1);
+    make_due(relock_due_, cycle + 1, slot_at_or_after(cycle + 1));
+  } else {
+    relock_due_.cancel = std::min(relock_due_.cancel, cycle + 1);
+  }
+  if (state == State::kLocked && was != State::kLocked && queue_level_ > 0 && !command_.active) host_due(cycle + 1);
+}
+
+long SupervisorModel::slot_at_or_after(uint64_t cycle) const {
+  if (cycle <= first_cycle_) return 0;
+  return static_cast<long>((cycle - first_cycle_ + kSlotCycles - 1) / kSlotCycles);
+}
+
+void SupervisorModel::make_due(Due& due, uint64_t cycle, long low, long play) {
+  due.active = true;
+  due.low = low;
+  due.high = low + play;
+  due.from = cycle;
+  due.cancel = UINT64_MAX;
+}
+
+void SupervisorModel::host_due(uint64_t cycle, long play) {
+  if (state_ != State::kLocked) return;
+  make_due(command_due_, cycle, slot_at_or_after(cycle), play);
+}
+
+std::string SupervisorModel::check_due(Due& due, const char* what, long slot, uint64_t tick, bool sent, bool free) {
+  const bool active = due.active && tick >= due.from && tick < due.cancel && slot >= due.low;
+  if (sent) {
+    ++command_slots_checked;
+    if (!active) {
+      if (due.active && slot < due.low)
+        return std::string(what) + " in slot " + std::to_string(slot) + ", due from slot " + std::to_string(due.low);
+      return std::string(what) + " in slot " + std::to_string(slot) + " where the model has none due";
+    }
+    due.active = false;
+    return "";
+  }
+  if (!active) return "";
+  // a slot that carries a pulse moves the latest slot on
+  if (!free && slot >= due.high) due.high = slot + 1;
+  if (free && slot > due.high) {
+    ++command_slots_checked;
+    due.active = false;
+    return std::string(what) + " due from slot " + std::to_string(due.low) + " did not go out by free slot " +
+           std::to_string(slot);
+  }
+  return "";
+}
+
+std::string SupervisorModel::slot_frame(long slot, bool command, bool relock, bool free) {
+  if (!certain_) schedule_known_ = false;
+  if (!schedule_known_) return "";
+  const uint64_t tick = first_cycle_ + static_cast<uint64_t>(slot) * kSlotCycles;
+  std::string error = check_due(relock_due_, "RELOCK", slot, tick, command && relock, free);
+  const std::string host = check_due(command_due_, "host command", slot, tick, command && !relock, free);
+  return error.empty() ? host : error;
 }
 
 void SupervisorModel::count_valid(bool valid, uint64_t cycle, bool certain) {
@@ -345,6 +422,9 @@ void SupervisorModel::count_valid(bool valid, uint64_t cycle, bool certain) {
 }
 
 void SupervisorModel::push(uint64_t edge) {
+  // the push reaches the queue a few cycles after its write
+  if (queue_level_ == 0 && !command_.active)
+    host_due(edge + 1, slot_at_or_after(edge + kPushCycles) - slot_at_or_after(edge + 1));
   ++queue_level_;
   last_push_ = edge;
 }
@@ -361,6 +441,8 @@ void SupervisorModel::finish_command(bool done, int seq, int opcode, uint64_t fr
   last_known_ = true;
   finish_from_ = from;
   finish_to_ = to;
+  command_due_ = Due();
+  if (queue_level_ > 0) host_due(from, 1);
 }
 
 bool SupervisorModel::near_change(uint64_t cycle) const {
@@ -462,8 +544,14 @@ void SupervisorModel::command_frame(int seq, int opcode, long slot, uint64_t cyc
     relock_seq_ = seq;
     relock_waiting_ = true;
     valid_count_ = 0;
+    make_due(relock_due_, cycle, slot + 36);
     return;
   }
+  // a command that goes unanswered is sent again from the slot after its timeout
+  const bool retry = command_.active && seq == command_.seq && opcode == command_.opcode;
+  const bool retry_left = (retry ? command_.sends + 1 : 1) <= settings_.cmd_retries;
+  command_due_ = Due();
+  if (retry_left) make_due(command_due_, cycle, slot + settings_.cmd_timeout + 1);
   if (command_.active && seq == command_.seq && opcode == command_.opcode) {
     ++command_.sends;
     command_.last_send_slot = slot;
@@ -495,7 +583,10 @@ void SupervisorModel::lose(uint64_t from, uint64_t to) {
 
 void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Settings& settings) {
   (void)settings;
+  const int reported = frame.payload >> 11;
+  const uint32_t report = 0x800u | static_cast<uint32_t>(frame.payload & 0x7FF);
   if (frame.partial) {
+    if (frame.kind == kBtImpedance && reported < kNumElectrodes && on_impedance) on_impedance(reported, report, cycle, false);
     count_valid(false, cycle, false);
     partial_since_valid_ = true;
     return;
@@ -515,7 +606,10 @@ void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Setting
   last_valid_ = cycle;
   partial_since_valid_ = false;
   count_valid(true, cycle);
-  if (frame.kind == kBtImpedance && (frame.payload >> 11) < kNumElectrodes) irq(kIrqBitImpReport, cycle - 1, cycle + 2);
+  if (frame.kind == kBtImpedance && reported < kNumElectrodes) {
+    irq(kIrqBitImpReport, cycle - 1, cycle + 2);
+    if (on_impedance) on_impedance(reported, report, cycle, true);
+  }
   const bool unlocked_status = frame.kind == kBtStatus && !(frame.payload & 1);
   switch (state_) {
     case State::kLost:
@@ -523,6 +617,7 @@ void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Setting
         set_state(State::kRelocking, cycle);
         valid_count_ = 0;
         relock_waiting_ = false;
+        relock_due_.cancel = std::min(relock_due_.cancel, cycle + 1);
         irq(kIrqBitLinkChange, cycle - 1, cycle + 2);
       }
       break;
@@ -551,6 +646,7 @@ void SupervisorModel::decide(const Pending& frame, uint64_t cycle, const Setting
 }
 
 void SupervisorModel::clock(uint64_t cycle, const Settings& settings) {
+  settings_ = settings;
   while (!pending_.empty() && pending_.front().decision <= cycle) {
     const Pending frame = pending_.front();
     pending_.pop_front();

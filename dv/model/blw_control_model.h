@@ -18,6 +18,10 @@ enum LogCode : int {
   kLogMapRejected = 0x02,
   kLogSwapCompute = 0x03,
   kLogSwapPlayout = 0x04,
+  kLogMicFlags = 0x10,
+  kLogMicsBothOut = 0x11,
+  kLogI2sSlip = 0x12,
+  kLogBfReset = 0x13,
   kLogPulseDropped = 0x20,
   kLogListOverrun = 0x21,
   kLogListPoisoned = 0x22,
@@ -27,6 +31,8 @@ enum LogCode : int {
   kLogCmdFailed = 0x33,
   kLogBtCrcError = 0x34,
   kLogImpDisable = 0x35,
+  kLogRamCorrected = 0x40,
+  kLogScrubCorrected = 0x41,
   kLogWatchdogFirst = 0x50,
   kLogFaultRamDed = 0x80,
   kLogFaultMapCrc = 0x81,
@@ -97,6 +103,8 @@ class RecordPrediction {
                     MatchedRecord* out = nullptr);
   // records that must have been taken before this cycle and are not read yet
   int certain_before(uint64_t cycle) const;
+  // the control unit takes no event in this cycle, so every record that waits is taken later
+  void stall(uint64_t cycle);
   // every record taken before this cycle has been read, so an older prediction is missing
   std::string settle(uint64_t before_cycle, const DropHistory& drops);
   uint64_t signature(uint64_t hash) const;
@@ -207,7 +215,14 @@ class SupervisorModel {
   bool queue_full(uint64_t cycle, bool& known) const;
   // a state, count or queue change falls within two cycles of this one
   bool near_change(uint64_t cycle) const;
+  // The forward frame of a slot against the command schedule: whether a RELOCK, a host command
+  // or a retry was due in it. A slot is free when the scheduler had no pulse for it. Empty when
+  // it fits. Call it before command_frame().
+  std::string slot_frame(long slot, bool command, bool relock, bool free);
+  long command_slots_checked = 0;
   std::function<void(int fault_class, uint64_t from, uint64_t to)> on_fault;
+  // an impedance report that changes IMPEDANCE[electrode] at the end of this cycle, or may
+  std::function<void(int electrode, uint32_t value, uint64_t cycle, bool certain)> on_impedance;
   std::string error;
   long frames_decided = 0;
   long losses = 0;
@@ -253,6 +268,25 @@ class SupervisorModel {
   uint64_t last_valid_ = 0;
   int failed_in_row_ = 0;
   Command command_;
+
+  // The slots in which the next command frame of each kind may go: from slot low on, and in
+  // the first free slot from there at the latest, or by slot high where the specification leaves
+  // a slot of play. Due from the tick at or after cycle from, and no longer from cancel on.
+  struct Due {
+    bool active = false;
+    long low = 0;
+    long high = 0;
+    uint64_t from = 0;
+    uint64_t cancel = UINT64_MAX;
+  };
+  long slot_at_or_after(uint64_t cycle) const;
+  void make_due(Due& due, uint64_t cycle, long low, long play = 0);
+  void host_due(uint64_t cycle, long play = 0);
+  std::string check_due(Due& due, const char* what, long slot, uint64_t tick, bool sent, bool free);
+  Due relock_due_;
+  Due command_due_;
+  bool schedule_known_ = true;
+  Settings settings_;
 
   // register views
   uint64_t state_changed_ = 0;

@@ -75,6 +75,14 @@ bool PlayoutModel::release_armed_possible() const {
   return run_ && !host_mute_ && map_in_use_ && link_ != LinkState::kLost;
 }
 
+// The CRC sweep reads one word a cycle, 128 per bank and both banks while they differ, so it
+// is surely clean a few hundred cycles after its restart and surely not within 128.
+int PlayoutModel::sweep_clean(uint64_t cycle) const {
+  if (cycle < sweep_restart_ + 128) return 0;
+  if (cycle >= sweep_restart_ + 320) return 1;
+  return -1;
+}
+
 bool PlayoutModel::release_armed_certain() const {
   return release_armed_possible() && link_ == LinkState::kLocked && !external_causes;
 }
@@ -196,6 +204,8 @@ void PlayoutModel::apb_write(uint64_t edge, uint32_t address, uint32_t data, std
     change_mask(edge, data & 0xFFFFFF, auto_mask_, forks);
   } else if (address == 0x028) {
     change_mask(edge, disable_mask_, auto_mask_ & ~(data & 0xFFFFFF), forks);
+  } else if (address == 0x018) {
+    if (data & 0x3F) sweep_restart_ = edge;
   } else if (address == 0x01C) {
     if (data == kCommitKey) commit(edge);
   } else if (address == 0x040) {
@@ -269,6 +279,15 @@ void PlayoutModel::observe_check_busy(uint64_t setup_cycle, bool busy) {
     error = std::string("CHECK_BUSY reads ") + (busy ? "1" : "0") + " " + std::to_string(setup_cycle - check_start_) +
             " cycles after the MAP_COMMIT write";
   ++cover["model CHECK_BUSY read compared"];
+}
+
+void PlayoutModel::fault_seen(uint64_t from, uint64_t to) {
+  for (auto& list : lists_) {
+    if (!list.open && !list.complete) continue;
+    const uint64_t boundary = slot_cycle(list.tick_slot + timing_.playout_delay_slots);
+    if (list.tick_cycle < from && to < boundary) list.poisoned = true;
+    else if (list.tick_cycle <= to && from <= boundary) list.poison_open = true;
+  }
 }
 
 void PlayoutModel::link_state(bool locked, bool certain, uint64_t cycle) {
@@ -415,6 +434,7 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
     if (map_in_use_) {
       compute_bank_ = staging;
       swap_compute_done_ = true;
+      sweep_restart_ = cycle;
       swap_list_ = list_number;
       ++cover["model compute-side switch"];
       predict(kLogSwapCompute, static_cast<uint32_t>(compute_bank_), cycle);
@@ -422,6 +442,7 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
       compute_bank_ = staging;
       playout_bank_ = staging;
       map_in_use_ = true;
+      sweep_restart_ = cycle;
       swap_pending_ = false;
       ++cover["model first map"];
       // the first map switches both sides at once and logs both switches
@@ -474,10 +495,11 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
 
   // release_armed on the tick: certain, impossible, or one hypothesis each way while muted
   PulseList& opened = lists_[index];
-  if (release_armed_certain()) {
-    opened.armed = true;
-  } else if (!release_armed_possible()) {
+  const int sweep = sweep_clean(cycle);
+  if (!release_armed_possible() || sweep == 0) {
     opened.armed = false;
+  } else if (release_armed_certain() && sweep == 1) {
+    opened.armed = true;
   } else if (muted_) {
     PlayoutModel armed = *this;
     armed.lists_[index].armed = true;
@@ -511,6 +533,7 @@ void PlayoutModel::boundary(uint64_t cycle, long slot, PulseList& list, std::vec
   const int list_number = boundaries_[slot];
   if (swap_pending_ && swap_compute_done_ && swap_list_ == list_number) {
     playout_bank_ = compute_bank_;
+    sweep_restart_ = cycle;
     swap_pending_ = false;
     swap_compute_done_ = false;
     ++cover["model playout-side switch"];
@@ -522,7 +545,11 @@ void PlayoutModel::boundary(uint64_t cycle, long slot, PulseList& list, std::vec
   playing_ = -1;
 
   bool plays = false;
-  if (list.poisoned || list.flushed || !list.map_valid) {
+  if (list.poisoned || list.poison_open) {
+    plays = false;
+    ++cover["model list poisoned"];
+    predict(kLogListPoisoned, frame_count_ & 0xFFFFFF, cycle, !list.poisoned);
+  } else if (list.flushed || !list.map_valid) {
     plays = false;
   } else if (!list.complete || list.stale) {
     plays = false;

@@ -82,6 +82,7 @@ struct PulseList {
   bool complete = false;
   bool stale = false;
   bool poisoned = false;
+  bool poison_open = false;
   bool flushed = false;
   bool armed = false;
   bool overrun_armed = false;
@@ -116,6 +117,9 @@ class PlayoutModel {
   void observe_check_busy(uint64_t setup_cycle, bool busy);
   // the testbench hook that holds the filterbank MAC, for one cycle
   void mac_hold(uint64_t cycle);
+  // a fault that the control unit takes somewhere in [from, to], which poisons the lists between
+  // their compute tick and their playout boundary
+  void fault_seen(uint64_t from, uint64_t to);
   // the link state as the supervisor model held it up to the end of the previous cycle, or open
   void link_state(bool locked, bool certain, uint64_t cycle);
   // an impedance report whose last chip starts on bt_rx_i in the given cycle
@@ -137,6 +141,11 @@ class PlayoutModel {
   int list_of_slot(long slot) const {
     auto found = expected_.find(slot);
     return found == expected_.end() ? -1 : found->second.list_number;
+  }
+  // the scheduler had no pulse for this slot, so a command could take it
+  bool slot_free(long slot) const {
+    auto found = expected_.find(slot);
+    return found == expected_.end() || found->second.cmd_allowed;
   }
   int chan_of_slot(long slot) const {
     auto found = expected_.find(slot);
@@ -167,6 +176,8 @@ class PlayoutModel {
   bool running() const { return run_; }
   bool release_armed_possible() const;
   bool release_armed_certain() const;
+  // the CRC sweep has completed clean since its last restart: 1 surely, 0 surely not, -1 open
+  int sweep_clean(uint64_t cycle) const;
   void slot_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void boundary(uint64_t cycle, long slot, PulseList& list, std::vector<PlayoutModel>& forks);
@@ -210,6 +221,7 @@ class PlayoutModel {
   int compute_bank_ = 0;
   int playout_bank_ = 0;
   bool map_in_use_ = false;
+  uint64_t sweep_restart_ = 0;
   bool check_running_ = false;
   uint64_t check_start_ = 0;
   bool check_accepts_ = false;

@@ -310,8 +310,17 @@ ReferenceModel::ReferenceModel() : audio_(std::make_unique<AudioModel>()) {
   supervisor_.on_irq = irq;
   watchdog_.on_record = record;
   watchdog_.on_irq = irq;
-  auto fault = [this](int fault_class, uint64_t from, uint64_t to) { faults_.raise(fault_class, from, to); };
+  auto fault = [this](int fault_class, uint64_t from, uint64_t to) {
+    faults_.raise(fault_class, from, to);
+    for (auto& hypothesis : hypotheses_) hypothesis.fault_seen(from, to);
+  };
   supervisor_.on_fault = fault;
+  supervisor_.on_impedance = [this](int electrode, uint32_t value, uint64_t cycle, bool certain) {
+    Impedance& entry = impedance_[static_cast<size_t>(electrode)];
+    entry.known = certain;
+    entry.value = value;
+    entry.changed = cycle;
+  };
   watchdog_.on_fault = fault;
 }
 
@@ -366,6 +375,7 @@ void ReferenceModel::block_reset(uint64_t first_cycle) {
   ctrl_ = 0;
   wdog_load_ = 0;
   scrub_ctrl_ = 0;
+  impedance_ = {};
   mute_history_.clear();
   level_pops_left_ = 0;
   ++block_resets;
@@ -443,7 +453,11 @@ void ReferenceModel::observe_record(const ObservedRecord& seen) {
       ++records_declared;
     return;
   }
-  if (!record_predicted(seen.code)) {
+  const bool audio_code = seen.code >= kAudioMicFlags && seen.code <= kAudioBfReset;
+  // a planted fault poisons lists at a time the model does not know
+  const bool poison_open =
+      seen.code == kLogListPoisoned && (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer));
+  if ((!record_predicted(seen.code) && !(audio_code && use_audio)) || poison_open) {
     ++records_unchecked;
     return;
   }
@@ -556,6 +570,16 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
         audio_map_id_ = map_id;
       }
       audio_->clock(slot, phase, pdm_data, i2s_sck, i2s_ws, i2s_sd);
+      // the front end's and the beamformer's events, each offered through its source's port
+      AudioEvent event;
+      while (audio_->pop_event(event)) {
+        PredictedRecord record;
+        record.code = event.code;
+        record.arg = event.arg;
+        record.earliest = cycle - 1;
+        record.latest = cycle + kAudioTakeCycles;
+        broadcast(record);
+      }
       AudioSample sample;
       while (audio_->pop(sample)) {
         ++samples;
@@ -707,6 +731,15 @@ void ReferenceModel::apb_read(uint64_t sample_cycle, uint32_t address, uint32_t 
 void ReferenceModel::on_frame(const FwdFrame& frame) {
   if (hypotheses_.empty()) return;
   const long slot = slot_of_frame(frame);
+  if (frame.crc_ok) {
+    const bool command = frame.kind() == kFrameCmd;
+    const bool free = frame.kind() != kFrameStim && hypotheses_.front().slot_free(slot);
+    const std::string text = supervisor_.slot_frame(slot, command, command && frame.cmd_opcode() == kCmdRelock, free);
+    if (!text.empty()) {
+      ++command_slot_errors;
+      fail("command schedule: " + text);
+    }
+  }
   if (frame.crc_ok && frame.kind() == kFrameCmd)
     supervisor_.command_frame(frame.cmd_seq(), frame.cmd_opcode(), slot, frame.start_cycle);
   if (std::getenv("BLW_MODEL_DEBUG") && (frames_compared < 4 || !frame.crc_ok))
@@ -987,6 +1020,12 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       break;
     default:
       if (address >= 0x060 && address < 0x078) faults_.time(static_cast<int>((address - 0x060) / 4), sample_cycle, prediction);
+      if (address >= 0x100 && address < 0x160) {
+        const Impedance& entry = impedance_[(address - 0x100) / 4];
+        // a report changes the register at the end of its decision cycle
+        if (entry.known && sample_cycle > entry.changed + 1 && !supervisor_.near_change(sample_cycle))
+          prediction.exact(0xFFFFFFFF, entry.value);
+      }
       break;
   }
   // a planted RAM fault can change any word that the host reads back

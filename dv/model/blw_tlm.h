@@ -112,6 +112,10 @@ class Scoreboard {
 // one hypothesis per possible outcome and drops those that the link or mute_o contradict.
 class AudioModel;
 
+// A front end or beamformer event waits for its sibling place and for a free port before the
+// control unit takes it
+constexpr uint64_t kAudioTakeCycles = 3 * kTakeCycles;
+
 class ReferenceModel {
  public:
   ReferenceModel();
@@ -138,6 +142,10 @@ class ReferenceModel {
   // the testbench holds the filterbank MAC in this cycle
   void mac_hold(uint64_t cycle) {
     for (auto& hypothesis : hypotheses_) hypothesis.mac_hold(cycle);
+  }
+  // the testbench hook that stops the event log from taking events, for one cycle
+  void event_stall(uint64_t cycle) {
+    for (auto& hypothesis : hypotheses_) hypothesis.records.stall(cycle);
   }
   // a back frame from the implant model, as it starts on bt_rx_i
   void back_frame(uint32_t head, bool corrupted, uint64_t start_cycle);
@@ -168,6 +176,7 @@ class ReferenceModel {
   std::map<std::string, HostCount> reads;
   HostCount log_level;
   HostCount log_order;
+  long command_slot_errors = 0;
   long block_resets = 0;
 
   long slot_of_frame(const FwdFrame& frame) const;
@@ -227,6 +236,12 @@ class ReferenceModel {
   uint32_t wdog_load_ = 0;
   uint32_t scrub_ctrl_ = 0;
   std::deque<std::pair<uint64_t, int>> mute_history_;
+  struct Impedance {
+    uint32_t value = 0;
+    bool known = true;
+    uint64_t changed = 0;
+  };
+  std::array<Impedance, kNumElectrodes> impedance_{};
   uint64_t level_cycle_ = 0;
   int level_pops_left_ = 0;
   DropHistory drops_;
