@@ -171,20 +171,23 @@ figures and the commit are recorded in `doc/signoff.rst`.
 - The top-level test on the synthesized netlist compares every frame with the
   reference model but not the audio samples and pass stages, because a netlist
   build has no testbench probe.
-- The reference model predicts command frames at transaction level only (not
-  the slot each one goes out in), takes the link-lock time and the end of a
-  held pass from hypotheses that the link confirms, and predicts no register
-  read except `CHECK_BUSY` and no record of the front end, the beamformer, the
-  RAM corrections or `ListPoisoned`. Tests that plant faults declare them from
-  the cycle of injection, and from then on accept a fault mute that the model
-  cannot foresee.
-- The interface specification leaves five points open, and the reference
-  model accepts either outcome of each: whether the first map, which switches
-  both sides at one tick, logs both swap events; whether the slot of a
-  command's transmission counts toward `cmd_timeout`; when a command that waits
-  for its ack fails after a link loss; which map view gives `bt_timeout`,
-  `cmd_timeout` and `cmd_retries`; and how long a flood of fault events may
-  delay the other event sources (64 cycles are allowed).
+- The tests `host_back_to_back`, `host_register_classes` and
+  `host_read_after_write` fail and are listed in
+  `dv/tests/known_failures_top.txt`: a `FAULT_CLEAR` of bit 5 while the link
+  has never locked makes `FAULT_TIME[5]` read the slot of the clear, where the
+  specification records only a new link-loss fault and the lost state after
+  reset is none. `host_reset_access` fails there too, because a soft reset of
+  a locked link leaves `FAULT_TIME[5]` at 0 instead of recording the fault.
+- The reference model does not predict `RamCorrected` and `ScrubCorrected`
+  (a test that plants a single-bit error does not tell it when a read finds
+  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ`,
+  `STATUS.RELEASE_ARMED` and `IRQ_STATUS.EVENT`, so `irq_o` is open while
+  `EVENT` is enabled. It keeps hypotheses where the specification leaves a
+  cycle or a slot of play: the end of a held pass, the CRC sweep after a
+  restart, an impedance auto-disable, the first `RELOCK` after a reset and the
+  push of a host command into its queue. Tests that plant faults declare them
+  from the cycle of injection, and from then on accept a fault mute and a
+  `ListPoisoned` record that the model cannot foresee.
 - The list handover proof reads internal register names of the scheduler in
   its helper invariants, so a rename there breaks the proof (it then fails, it
   does not pass).
