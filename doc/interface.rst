@@ -318,6 +318,14 @@ f since its last clear. Writing 1 to bit f of ``FAULT_CLEAR`` clears sticky bit 
 0 to 4) and re-arms ``FAULT_TIME[f]`` (bits 0 to 5), so the next occurrence is recorded.
 ``FAULT_TIME[f]`` keeps its value until then.
 
+An occurrence of the link-loss class is the link leaving the locked state, for any
+cause including a soft reset, and it is stamped in the cycle in which
+``FAULT_STATUS.LINK_LOSS`` rises. Being lost is not an occurrence. A clear of bit 5
+while the link is lost therefore records nothing, and ``FAULT_TIME[5]`` stays 0 after
+the block reset until the link has locked and been lost again. For example, if the
+link locks in slot 40 and is lost in slot 90, a clear in slot 95 leaves 90, and the
+next loss after a later lock is recorded.
+
 MAP_STATUS (0x020)
 ~~~~~~~~~~~~~~~~~~
 

@@ -227,7 +227,10 @@ FAULT_CLEAR, pulses ``fault_pulse`` and sets ``mute``. With seven unit sources a
 our own, a fault waits at most 16 cycles behind other faults, far inside the one-slot
 limit.
 Link loss (``link.locked`` low) is the sixth class. It mutes the same way but is not
-sticky, and FAULT_STATUS bit 5 shows the current state.
+sticky, and FAULT_STATUS bit 5 shows the current state. Only a fall of ``link.locked``
+counts as an occurrence and stamps FAULT_TIME[5]. We keep ``link_lost_q`` set through the
+block reset, so the lost state after reset stamps nothing, and a FAULT_CLEAR while the
+link stays lost only re-arms the time for the next loss.
 
 ``mute`` is also set while RUN is clear, while HOST_MUTE is set and while no map is in
 use. It falls only through the release handshake. ``release_armed`` is high when no
@@ -327,7 +330,9 @@ bank is in use, the RejCmdTimeout and RejChargeFloor reasons and their log entri
 transfers that meet the block reset (a read started in reset, a refused write whose
 access phase the reset cuts and a write started in reset, each completing after the
 release), CMD_PUSH with every opcode, LINK_STATUS.VALID_FRAMES for several counts,
-fault muting and the release rule, link loss, a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
+fault muting and the release rule, link loss, FAULT_TIME[5] after a block reset with the
+link lost (kept at 0 through a clear while lost, then stamped by a loss after a lock
+and by a soft reset of a locked link), a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
 arbitration, events dropped at three sources in one cycle and over two cycles (18 in
 all, added to ``DROPPED``), impedance auto disable, a clear of ELEC_AUTO_DISABLE in the
 cycle of a report that does not set the bit (cleared) and of one that does (kept),

@@ -1,7 +1,7 @@
 // Fault state, mute and its release.
-// Every fault event taken from the log arbiter sets its sticky class bit, stamps the
-// first occurrence and mutes at once. Link loss is a level from the supervisor and is
-// not sticky. Mute also follows host mute, a cleared run bit and the absence of a map,
+// Every fault event taken from the log arbiter sets its sticky class bit, stamps the first
+// occurrence and mutes at once. Link loss follows the supervisor as a level, and only a drop
+// of the lock stamps it. Mute also follows host mute, a cleared run bit and a missing map,
 // and it falls only on the scheduler's release_ok while every release condition holds.
 
 module blw_fault_ctrl
@@ -93,7 +93,7 @@ module blw_fault_ctrl
           time_q[f]    <= timestamp_i;
         end
       end
-      if (link_lost && (!stamped_q[FaultLinkLoss] || clear_i[FaultLinkLoss])) begin
+      if (link_loss_start && (!stamped_q[FaultLinkLoss] || clear_i[FaultLinkLoss])) begin
         stamped_q[FaultLinkLoss] <= 1'b1;
         time_q[FaultLinkLoss]    <= timestamp_i;
       end

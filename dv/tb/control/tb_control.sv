@@ -1260,7 +1260,11 @@ module tb_control;
   endtask
 
   // The supervisor leaves the block reset lost, which must raise no fault interrupt
+  // The lost link after the block reset is no new fault, and a clear while it stays lost
+  // stamps nothing. Every later drop of the lock is stamped, a soft reset's included.
   task automatic test_reset_link_lost();
+    logic [31:0] stamp;
+    int waited;
     link_locked = 1'b0;
     link_state  = 2'd0;
     reset_cycles(16);
@@ -1268,14 +1272,54 @@ module tb_control;
     wait_cycles(64);
     check_reg(RegFaultStatus, 32'h20, 32'h20);
     check_reg(RegIrqStatus, 32'h2, 32'h0);
+
+    // Clear while lost
+    wait_cycles(2 * SlotCycles);
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    wait_cycles(SlotCycles);
+    expect_equal("slots counted while lost", slot_count >= 3, 1);
+    check_reg(RegFaultStatus, 32'h20, 32'h20);
+    check_reg(RegFaultTime + 12'h14, '1, 32'h0);
+    check_reg(RegIrqStatus, 32'h2, 32'h0);
+
+    // Lock, then lose it
     @(negedge clk);
     link_locked = 1'b1;
     link_state  = 2'd2;
     repeat (4) @(negedge clk);
+    stamp = slot_count;
     link_locked = 1'b0;
-    link_state  = 2'd0;
+    link_state = 2'd0;
     wait_cycles(4);
     check_reg(RegIrqStatus, 32'h2, 32'h2);
+    check_reg(RegFaultTime + 12'h14, '1, stamp);
+
+    // A clear while lost keeps the time
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    write_reg(RegIrqStatus, 32'h2, 1'b0);
+    wait_cycles(SlotCycles);
+    check_reg(RegFaultTime + 12'h14, '1, stamp);
+    check_reg(RegIrqStatus, 32'h2, 32'h0);
+
+    // Soft reset of a locked link, well inside one slot
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state  = 2'd2;
+    do @(negedge clk); while (phase != 100);
+    stamp = slot_count;
+    follow_reset = 1'b1;
+    write_reg(RegCtrl, 32'h4, 1'b0);
+    waited = 0;
+    while (dp_rst_n) begin
+      @(negedge clk);
+      if (++waited > 100) $fatal(1, "soft reset never started");
+    end
+    while (!dp_rst_n) @(negedge clk);
+    follow_reset = 1'b0;
+    expect_equal("soft reset within the slot", slot_count, stamp);
+    check_reg(RegFaultStatus, 32'h20, 32'h20);
+    check_reg(RegIrqStatus, 32'h2, 32'h2);
+    check_reg(RegFaultTime + 12'h14, '1, stamp);
   endtask
 
   task automatic test_scrubber();
