@@ -193,6 +193,7 @@ particular it does not pop the event log).
     more.
 10  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` while ``CTRL.RUN`` is 1.
 11  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` with any two-bit field equal to 3.
+    Bits 31:16 of ``STREAM_SEL1`` hold no field and are not checked.
 12  A write to ``CMD_PUSH`` when the command queue holds four entries, or when the
     previous push has not yet been taken into the queue.
 13  A write to ``CMD_PUSH`` with an opcode other than ``STATUS_POLL`` (2) and
