@@ -21,7 +21,7 @@ Module                 Job
 ``blw_map_swap``       bank roles and the pending swap
 ``blw_crc_sweep``      continuous CRC-32 check of the banks in use
 ``blw_fault_ctrl``     sticky faults, first timestamps, mute and release
-``blw_event_log``      32-entry event FIFO with fault-first arbitration
+``blw_event_log``      32-entry event FIFO, fault-first arbitration taking turns
 ``blw_watchdog``       slot-counting watchdog
 ``blw_scrubber``       background read of both SECDED RAMs
 =====================  ==============================================================
@@ -55,9 +55,21 @@ Port                         Direction  Meaning
 Register access
 ---------------
 
-Read data is sampled in the APB setup phase, so a register read shows its value in the
-cycle before the access phase. Every access completes in its first access cycle except
-COEF_DATA, which holds PREADY low until the coefficient RAM has answered. ``irq_o`` and
+The setup cycle only loads the request register (address, write data, strobes and the
+write bit), and everything else works from that register. We do this because the map
+banks and registers used to decode ``paddr_i`` and take ``pwdata_i`` straight from the
+ports. Against the 0.5 ns minimum input delay the layout then needed 26,186 hold
+buffers (13 % of the 200,829 cells), and synthesis left only 0.040 ns of setup slack on
+those paths. Now only the 50 flops of the request register see the APB inputs, and no output depends on
+an input in the same cycle.
+
+A write is decoded, checked and performed in its first access cycle, so writes still
+have no wait state. A read samples the read mux in its first access cycle into
+``rdata_q`` and completes in the second, so PRDATA comes straight from a flop. COEF_DATA
+starts the coefficient port in the first access cycle and completes when the port is
+done. The state behind this is small: ``request_q`` marks a captured request,
+``pending_q`` a read or coefficient access past its first cycle, and ``coef_busy_q``
+the coefficient case. ``irq_o`` and
 ``mute_o`` are registered, so both follow their cause by one cycle. IRQ_STATUS.CMD_DONE
 is set by ``link.cmd_end``, a one-cycle pulse of the supervisor in the first cycle that
 LAST_DONE, LAST_FAILED and LAST_SEQ show a finished host command. A change of those
@@ -66,13 +78,13 @@ before, which happens when exactly 16 numbers, RELOCKs included, lie between the
 LINK_STATUS[15:8] shows the supervisor's count of valid back frames in a row
 (``link.valid_frames``).
 
-PREADY is held low while ``rst_ni`` is asserted, so no transfer completes while the
-registers behind it are in reset. Because the decode is registered in the setup phase,
-a transfer whose setup phase fell in the reset has nothing decoded when the reset ends.
-We decode it again in its first access cycle after the release and complete it in the
-next one. For example, an ID read started during the reset returns the ID one cycle
-after the release, and a MAP_COMMIT with a wrong key whose access phase was cut by the
-reset still ends with PSLVERR.
+PREADY and PSLVERR are held low while ``rst_ni`` is asserted, so no transfer completes
+while the registers behind it are in reset. A transfer whose setup phase fell in the
+reset has no request captured when the reset ends. We capture it in its first access
+cycle after the release and run it from the next cycle on. For example, an ID read
+started during the reset returns the ID two cycles after the release, and a MAP_COMMIT
+with a wrong key whose access phase was cut by the reset still ends with PSLVERR one
+cycle after the release.
 
 A transfer ends with PSLVERR, and changes nothing, in these cases:
 
@@ -87,11 +99,10 @@ A transfer ends with PSLVERR, and changes nothing, in these cases:
   command has not yet been taken,
 * a write to MAP_STAGING while a check runs or a swap is pending.
 
-The address and data checks are registered in the setup phase, which keeps the
-completer outputs short. The checks that depend on the state (RUN, a running check, a
-pending swap, the RAM clearing, the soft reset and the command queue) are made in the
-access cycle, so a MAP_STAGING write whose access phase falls in the cycle after the
-playout side switched is performed. A read that ends with an error returns zero and
+Every check is made in the first access cycle, from the request register and the
+state in that cycle (RUN, a running check, a pending swap, the RAM clearing, the soft
+reset and the command queue), so a MAP_STAGING write whose access phase falls in the
+cycle after the playout side switched is performed. A read that ends with an error returns zero and
 pops nothing. Reading a write-only register returns zero without an error. A MAP_COMMIT with the key
 while a check runs or a swap is pending is not an error on the bus. It is rejected with
 reason RejBusy (17), which MAP_STATUS and the log show.
@@ -216,7 +227,10 @@ FAULT_CLEAR, pulses ``fault_pulse`` and sets ``mute``. With seven unit sources a
 our own, a fault waits at most 16 cycles behind other faults, far inside the one-slot
 limit.
 Link loss (``link.locked`` low) is the sixth class. It mutes the same way but is not
-sticky, and FAULT_STATUS bit 5 shows the current state.
+sticky, and FAULT_STATUS bit 5 shows the current state. Only a fall of ``link.locked``
+counts as an occurrence and stamps FAULT_TIME[5]. We keep ``link_lost_q`` set through the
+block reset, so the lost state after reset stamps nothing, and a FAULT_CLEAR while the
+link stays lost only re-arms the time for the next loss.
 
 ``mute`` is also set while RUN is clear, while HOST_MUTE is set and while no map is in
 use. It falls only through the release handshake. ``release_armed`` is high when no
@@ -234,13 +248,18 @@ Event log
 ---------
 
 The log holds 32 records of timestamp, code and argument. In every cycle it takes one
-pending event, a fault event from the lowest source index if there is one, and
-otherwise any event from the lowest index. A taken event is always acknowledged. It is
+pending event. A fault event goes first, unless the log took a fault in the cycle
+before and some other event waits, in which case that event goes first. Faults and
+other events each keep the index of the source they served last, and the next grant of
+that class goes to the first waiting source above it, wrapping round to index 0. Every source is served within 2 x 18 - 1 = 35 cycles of offering an event,
+which the log's checker asserts, and a fault within 11 cycles, since only six sources
+can offer faults. A taken event is always acknowledged. It is
 stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
 otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
 the number of events that the unit dropped in that cycle because their place was still
 taken (up to 7), and our own sources each count one when a new event finds the last one
-still waiting. The log adds all of these to the dropped count in the same cycle,
+still waiting. Each of our own sources holds its event in a ``blw_event_hold`` place,
+which the log's grant empties, as do the places inside the other units. The log adds all of these to the dropped count in the same cycle,
 saturating at 65,535. Reading EVENT_DATA pops the oldest record and returns zero when
 the log is empty.
 
@@ -311,13 +330,21 @@ bank is in use, the RejCmdTimeout and RejChargeFloor reasons and their log entri
 transfers that meet the block reset (a read started in reset, a refused write whose
 access phase the reset cuts and a write started in reset, each completing after the
 release), CMD_PUSH with every opcode, LINK_STATUS.VALID_FRAMES for several counts,
-fault muting and the release rule, link loss, a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
+fault muting and the release rule, link loss, FAULT_TIME[5] after a block reset with the
+link lost (kept at 0 through a clear while lost, then stamped by a loss after a lock
+and by a soft reset of a locked link), a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
 arbitration, events dropped at three sources in one cycle and over two cycles (18 in
 all, added to ``DROPPED``), impedance auto disable, a clear of ELEC_AUTO_DISABLE in the
 cycle of a report that does not set the bit (cleared) and of one that does (kept),
 CMD_DONE for two commands in a row that end with the same status and number, a report
 for electrode 27 that must change nothing and raise no interrupt, and one full scrub
-sweep. The worst time from a
+sweep. The host port case checks the access cycles of every transfer against the
+timing of the interface specification: a write in the first cycle after the block reset
+and after the soft reset, back-to-back writes and reads of every read-write register
+over three random rounds against the testbench's own register model, each read in the
+transfer right after its write, the disable mask in the map views from the cycle after
+its write, the write-one-to-clear, keyed and command registers and refused accesses,
+and every word of both map banks written and read back to back. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both
