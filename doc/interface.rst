@@ -45,6 +45,8 @@ Port               Dir    Width  Function
 ``link_tx_o``      out    1      Manchester chip stream to the RF modulator
 ``mute_o``         out    1      stimulation muted, active high
 ``bt_rx_i``        in     1      back-telemetry chips from the RF receiver (asynchronous)
+``bin_tx_o``       out    1      binaural link chips to the modem (`Binaural link`_)
+``bin_rx_i``       in     1      binaural link chips from the modem (asynchronous)
 =================  =====  =====  ==========================================================
 
 The asynchronous inputs pass through two-stage synchronizers. APB inputs are
@@ -214,6 +216,15 @@ Offset        Name                       Access  Reset       Function
 0x088         ``CMD_STATUS``             RO      0           command queue state
 0x08C         ``SCRUB_CTRL``             RW      0           scrubber enable and interval
 0x090         ``SCRUB_STATUS``           RO      0           scrubber counters
+0x0A0         ``BIN_CTRL``               RW      0           binaural enable, role, down count
+0x0A4         ``BIN_TIMING``             RW      0           modem delay and interaural offset
+0x0A8         ``BIN_STATUS``             RO      0           binaural link state
+0x0AC         ``BIN_SHARED_COUNT``       RO      0           shared slot count
+0x0B0         ``BIN_MAIL_TX``            WO      0           sends a mailbox word
+0x0B4         ``BIN_MAIL_RX``            RO      0           received mailbox word
+0x0B8         ``BIN_MAIL_STATUS``        RO      0           mailbox state and lost count
+0x0BC         ``BIN_COMMIT_SLOT``        RW      0           shared slot of a timed commit
+0x0C0         ``BIN_COMMIT_CTRL``        RW      0           timed commit arm, cancel, state
 0x100..0x15C  ``IMPEDANCE[0..23]``       RO      0           last impedance report per electrode
 0x200..0x3FC  ``MAP_STAGING[0..127]``    RW      0           staging map bank
 0x400..0x5FC  ``MAP_ACTIVE[0..127]``     RO      0           compute-side map bank
@@ -1025,6 +1036,92 @@ After 15 host commands in a row have failed, the supervisor drops to the lost st
 re-locks. Otherwise the sixteenth number would come round while the implant still
 remembers it from the last command it executed, and a new command would be taken for a
 repeat.
+
+Binaural link
+-------------
+
+A bilateral user wears two of these blocks, one per ear, each on its own crystal. The
+binaural link joins them through an external modem on ``bin_tx_o`` and ``bin_rx_i``.
+One side is set as the leader and the other as the follower. The follower moves its
+slot grid onto the leader's grid plus a set interaural offset, both sides count slots
+with the leader's count, the two AGCs apply the same attenuation, a map commit can be
+timed for one shared slot on both sides, and the two hosts can exchange 32-bit
+mailbox messages. Nothing that arrives on the link can raise a level, and a loss of
+the link is logged but never mutes.
+
+With ``BIN_CTRL.ENABLE`` at 0, its reset value, ``bin_tx_o`` stays low, ``bin_rx_i``
+is ignored, every slot lasts 2,560 cycles, and the block behaves exactly as it does
+without the link.
+
+Binaural frame
+~~~~~~~~~~~~~~
+
+While enabled, the block sends one frame per slot on ``bin_tx_o``, with the chip
+timing of the forward link (`Chip timing`_): the frame of slot s starts at phase 8 of
+slot s and holds 16 sync chips and 48 Manchester-coded bits. The sync pattern, the
+Manchester rule and the CRC-16 are those of `Frame format`_, and the CRC covers the 40
+bits between the sync and the CRC, MSB first.
+
+===============  =====  ===================================================================
+Field            Bits   Meaning
+===============  =====  ===================================================================
+Sync             8      16 raw chips 1110 0011 0101 0101 (0xE355)
+``role``         1      sender's ``BIN_CTRL.ROLE``: 0 leader, 1 follower
+``state``        2      sender's ``BIN_STATUS.STATE``: 0 down, 1 up, 2 locked
+``count_low``    4      bits 3:0 of the sender's count c
+``count_piece``  7      bits 4 + 7j + 6 to 4 + 7j of c, where j is c mod 4
+``atten``        11     sender's AGC attenuation of the sample of slot c - 1, in 1/64 log2
+``mail_valid``   1      the frame carries a mailbox byte
+``mail_num``     4      message number
+``mail_pos``     2      byte position in the message, 0 to 3
+``mail_byte``    8      mailbox byte (0 when ``mail_valid`` is 0)
+CRC-16           16     over the 40 bits from ``role`` to ``mail_byte``
+===============  =====  ===================================================================
+
+The count c is the sender's shared slot count of the slot in which the frame starts
+when ``BIN_STATUS.COUNT_VALID`` is 1, and its ``TIMESTAMP`` otherwise. Four
+consecutive frames with j running from 0 to 3 carry the whole 32-bit count: bits 3:0
+in each of them, bits 10:4 in the first, 17:11 in the second, 24:18 in the third and
+31:25 in the fourth.
+
+Registers
+~~~~~~~~~
+
+=================  =====  ===================  ======  ===========================================
+Register           Bits   Field                Access  Function
+=================  =====  ===================  ======  ===========================================
+BIN_CTRL           0      ``ENABLE``           RW      runs the link
+BIN_CTRL           1      ``ROLE``             RW      0 leader, 1 follower
+BIN_CTRL           11:8   ``DOWN_SLOTS``       RW      n: the link is down after n + 1 slots
+                                                       without a good frame (1 to 16)
+BIN_TIMING         11:0   ``MODEM_DELAY``      RW      modem delay in cycles, 0 to 2,560
+BIN_TIMING         27:16  ``OFFSET``           RW      interaural offset in cycles, signed,
+                                                       -1,280 to 1,280 (follower minus leader)
+BIN_STATUS         1:0    ``STATE``            RO      0 down, 1 up, 2 locked
+BIN_STATUS         2      ``FAR_ROLE``         RO      role in the last good frame
+BIN_STATUS         3      ``ROLE_MISMATCH``    RO      up with equal roles on both sides
+BIN_STATUS         4      ``COUNT_VALID``      RO      ``BIN_SHARED_COUNT`` is valid
+BIN_STATUS         5      ``AGC_LINKED``       RO      the AGC applies the linked attenuation
+BIN_STATUS         27:16  ``PHASE_ERROR``      RO      follower's last measured grid error in
+                                                       cycles, signed (0 on the leader)
+BIN_SHARED_COUNT   31:0   ``COUNT``            RO      shared slot count
+BIN_MAIL_TX        31:0   ``WORD``             WO      word to send, starts a message
+BIN_MAIL_RX        31:0   ``WORD``             RO      last delivered word, the read clears
+                                                       ``RX_VALID``
+BIN_MAIL_STATUS    0      ``TX_BUSY``          RO      a message is being sent
+BIN_MAIL_STATUS    1      ``RX_VALID``         RO      ``BIN_MAIL_RX`` holds an unread word
+BIN_MAIL_STATUS    7:4    ``TX_NUM``           RO      number of the last message sent
+BIN_MAIL_STATUS    11:8   ``RX_NUM``           RO      number of the last message delivered
+BIN_MAIL_STATUS    31:16  ``LOST``             RO      lost messages, saturating at 65,535
+BIN_COMMIT_SLOT    31:0   ``SLOT``             RW      shared slot S
+BIN_COMMIT_CTRL    0      ``ARM``              RW      the next commits are timed at S
+BIN_COMMIT_CTRL    1      ``CANCEL``           WO      write 1 cancels a pending timed commit
+BIN_COMMIT_CTRL    8      ``PENDING``          RO      a timed commit waits for S
+BIN_COMMIT_CTRL    9      ``LATE``             RO      the last timed commit swapped late
+BIN_COMMIT_CTRL    10     ``CANCELLED``        RO      the last timed commit was cancelled
+=================  =====  ===================  ======  ===========================================
+
+Map word 2 bit 26 is ``agc_link``, which turns AGC linking on.
 
 Faults
 ------

@@ -32,6 +32,15 @@
 #define BLW_CMD_STATUS              0x088u
 #define BLW_SCRUB_CTRL              0x08Cu
 #define BLW_SCRUB_STATUS            0x090u
+#define BLW_BIN_CTRL                0x0A0u
+#define BLW_BIN_TIMING              0x0A4u
+#define BLW_BIN_STATUS              0x0A8u
+#define BLW_BIN_SHARED_COUNT        0x0ACu
+#define BLW_BIN_MAIL_TX             0x0B0u
+#define BLW_BIN_MAIL_RX             0x0B4u
+#define BLW_BIN_MAIL_STATUS         0x0B8u
+#define BLW_BIN_COMMIT_SLOT         0x0BCu
+#define BLW_BIN_COMMIT_CTRL         0x0C0u
 #define BLW_IMPEDANCE(e)            (0x100u + 4u * (unsigned)(e))
 #define BLW_MAP_STAGING(i)          (0x200u + 4u * (unsigned)(i))
 #define BLW_MAP_ACTIVE(i)           (0x400u + 4u * (unsigned)(i))
@@ -74,6 +83,10 @@
 #define BLW_IRQ_CMD_DONE            (1u << 4)
 #define BLW_IRQ_LINK_CHANGE         (1u << 5)
 #define BLW_IRQ_IMP_REPORT          (1u << 6)
+#define BLW_IRQ_BIN_CHANGE          (1u << 7)
+#define BLW_IRQ_MAIL_RX             (1u << 8)
+#define BLW_IRQ_MAIL_TX_DONE        (1u << 9)
+#define BLW_IRQ_TIMED_DONE          (1u << 10)
 
 /* Fault classes: FAULT_STATUS and FAULT_CLEAR bits, FAULT_TIME index */
 #define BLW_FAULT_RAM_DED           0u
@@ -116,6 +129,7 @@
 #define BLW_REJ_BUSY                17u
 #define BLW_REJ_CHARGE_FLOOR        18u
 #define BLW_REJ_CMD_TIMEOUT         19u
+#define BLW_REJ_COMMIT_SLOT         20u
 
 /* ELEC_DISABLE, ELEC_AUTO_DISABLE */
 #define BLW_ELEC_MASK               0x00FFFFFFu
@@ -171,6 +185,13 @@
 #define BLW_EV_RAM_CORRECTED        0x40u
 #define BLW_EV_SCRUB_CORRECTED      0x41u
 #define BLW_EV_WATCHDOG_FIRST       0x50u
+#define BLW_EV_BIN_STATE            0x60u
+#define BLW_EV_BIN_MISMATCH         0x61u
+#define BLW_EV_BIN_COUNT_JUMP       0x62u
+#define BLW_EV_BIN_STEP             0x63u
+#define BLW_EV_BIN_MAIL_LOST        0x64u
+#define BLW_EV_TIMED_LATE           0x65u
+#define BLW_EV_TIMED_CANCEL         0x66u
 #define BLW_EV_FAULT_RAM_DED        0x80u
 #define BLW_EV_FAULT_MAP_CRC        0x81u
 #define BLW_EV_FAULT_LOUDNESS       0x82u
@@ -216,5 +237,51 @@
 #define BLW_IMPEDANCE_VALUE_MASK    0x000003FFu
 #define BLW_IMPEDANCE_COMPLIANCE_OK (1u << 10)
 #define BLW_IMPEDANCE_VALID         (1u << 11)
+
+/* Map word 2: AGC linking on */
+#define BLW_MAP_AGC_LINK            (1u << 26)
+
+/* BIN_CTRL: DOWN_SLOTS n gives link down after n + 1 slots without a good frame */
+#define BLW_BIN_CTRL_ENABLE                 (1u << 0)
+#define BLW_BIN_CTRL_FOLLOWER               (1u << 1)
+#define BLW_BIN_CTRL_DOWN_SLOTS_SHIFT       8u
+#define BLW_BIN_CTRL_DOWN_SLOTS_MASK        0x00000F00u
+
+/* BIN_TIMING: modem delay 0 to 2,560 cycles, offset -1,280 to 1,280 cycles */
+#define BLW_BIN_TIMING_MODEM_DELAY_MASK     0x00000FFFu
+#define BLW_BIN_TIMING_OFFSET_SHIFT         16u
+#define BLW_BIN_TIMING_OFFSET_MASK          0x0FFF0000u
+#define BLW_BIN_MODEM_DELAY_MAX             2560u
+#define BLW_BIN_OFFSET_MAX                  1280
+
+/* BIN_STATUS */
+#define BLW_BIN_STATUS_STATE_MASK           0x00000003u
+#define BLW_BIN_STATUS_FAR_FOLLOWER         (1u << 2)
+#define BLW_BIN_STATUS_ROLE_MISMATCH        (1u << 3)
+#define BLW_BIN_STATUS_COUNT_VALID          (1u << 4)
+#define BLW_BIN_STATUS_AGC_LINKED           (1u << 5)
+#define BLW_BIN_STATUS_PHASE_ERROR_SHIFT    16u
+#define BLW_BIN_STATUS_PHASE_ERROR_MASK     0x0FFF0000u
+#define BLW_BIN_DOWN                        0u
+#define BLW_BIN_UP                          1u
+#define BLW_BIN_LOCKED                      2u
+
+/* BIN_MAIL_STATUS */
+#define BLW_BIN_MAIL_TX_BUSY                (1u << 0)
+#define BLW_BIN_MAIL_RX_VALID               (1u << 1)
+#define BLW_BIN_MAIL_TX_NUM_SHIFT           4u
+#define BLW_BIN_MAIL_TX_NUM_MASK            0x000000F0u
+#define BLW_BIN_MAIL_RX_NUM_SHIFT           8u
+#define BLW_BIN_MAIL_RX_NUM_MASK            0x00000F00u
+#define BLW_BIN_MAIL_LOST_SHIFT             16u
+#define BLW_BIN_MAIL_LOST_MASK              0xFFFF0000u
+
+/* BIN_COMMIT_CTRL */
+#define BLW_BIN_COMMIT_ARM                  (1u << 0)
+#define BLW_BIN_COMMIT_CANCEL               (1u << 1)
+#define BLW_BIN_COMMIT_PENDING              (1u << 8)
+#define BLW_BIN_COMMIT_LATE                 (1u << 9)
+#define BLW_BIN_COMMIT_CANCELLED            (1u << 10)
+#define BLW_BIN_COMMIT_WINDOW               65536u
 
 #endif

@@ -168,6 +168,7 @@ package blw_pkg;
     logic [4:0]                   agc_fast_release;
     logic [4:0]                   agc_slow_attack;
     logic [4:0]                   agc_slow_release;
+    logic                         agc_link;
     logic [15:0]                  env_alpha;
     logic [7:0]                   mix_aux_weight;
     logic [15:0]                  nr_knee;
@@ -224,6 +225,7 @@ package blw_pkg;
     m.min_interval     = img[MapWRate][23:16];
     m.agc_threshold    = img[MapWAgc0][17:0];
     m.agc_slope        = img[MapWAgc0][25:18];
+    m.agc_link         = img[MapWAgc0][26];
     m.agc_fast_attack  = img[MapWAgc1][4:0];
     m.agc_fast_release = img[MapWAgc1][12:8];
     m.agc_slow_attack  = img[MapWAgc1][20:16];
@@ -299,7 +301,8 @@ package blw_pkg;
     RejDivPhase   = 5'd16,
     RejBusy        = 5'd17,
     RejChargeFloor = 5'd18,
-    RejCmdTimeout  = 5'd19
+    RejCmdTimeout  = 5'd19,
+    RejCommitSlot  = 5'd20
   } reject_e;
 
   // Checker bounds
@@ -340,6 +343,13 @@ package blw_pkg;
     EvRamCorrected   = 8'h40,
     EvScrubCorrected = 8'h41,
     EvWatchdogFirst  = 8'h50,
+    EvBinState       = 8'h60,
+    EvBinMismatch    = 8'h61,
+    EvBinCountJump   = 8'h62,
+    EvBinStep        = 8'h63,
+    EvBinMailLost    = 8'h64,
+    EvTimedLate      = 8'h65,
+    EvTimedCancel    = 8'h66,
     EvFaultRamDed    = 8'h80,
     EvFaultMapCrc    = 8'h81,
     EvFaultLoudness  = 8'h82,
