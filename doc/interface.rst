@@ -62,7 +62,8 @@ Block reset
 at which it is low and is released two cycles after it rises, through the reset
 synchronizer. The block reset clears all registers of the block. While it is
 asserted the outputs are ``pready_o = 0``, ``pslverr_o = 0``, ``prdata_o = 0``,
-``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0`` and ``mute_o = 1``.
+``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0``, ``bin_tx_o = 0`` and
+``mute_o = 1``.
 
 A transfer that meets the block reset is held with ``pready_o`` low until the reset
 is released, and then completes one cycle later than it would otherwise, because its
@@ -174,6 +175,12 @@ particular it does not pop the event log).
     ``MEAS_SETUP`` (3). This covers ``NOP`` (0), ``RELOCK`` (1) and the undefined
     opcodes 4 to 15.
 14  A write to ``CMD_PUSH`` while the datapath is in reset.
+15  A write to ``BIN_TIMING`` while ``BIN_CTRL.ENABLE`` is 1, or one with
+    ``MODEM_DELAY`` above 2,560 or ``OFFSET`` outside -1,280 to 1,280.
+16  A write to ``BIN_CTRL`` that keeps ``ENABLE`` at 1 and changes ``ROLE`` or
+    ``DOWN_SLOTS``.
+17  A write to ``BIN_MAIL_TX`` while ``BIN_MAIL_STATUS.TX_BUSY`` is 1 or
+    ``BIN_CTRL.ENABLE`` is 0.
 ==  ==================================================================================
 
 A read of a write-only register returns 0 without an error.
@@ -276,17 +283,21 @@ The two registers have the same bits. ``irq_o`` is the OR over the bits that are
 pending and enabled. A pending bit is set by its cause and cleared by writing 1 to it.
 When a cause and a clear of the same bit fall in one cycle, the bit stays set.
 
-====  ===============  ====================================================================
-Bit   Field            Set by
-====  ===============  ====================================================================
-0     ``EVENT``        the event log is not empty (a level, not cleared by writing)
-1     ``FAULT``        a new fault of any class, including link loss
-2     ``MAP_DONE``     the end of a map check (accepted or rejected)
-3     ``WDOG``         the first watchdog expiry
-4     ``CMD_DONE``     the end of a host command (acknowledged or failed)
-5     ``LINK_CHANGE``  a change of ``LINK_STATUS.STATE``
-6     ``IMP_REPORT``   a new impedance report
-====  ===============  ====================================================================
+====  ================  ====================================================================
+Bit   Field             Set by
+====  ================  ====================================================================
+0     ``EVENT``         the event log is not empty (a level, not cleared by writing)
+1     ``FAULT``         a new fault of any class, including link loss
+2     ``MAP_DONE``      the end of a map check (accepted or rejected)
+3     ``WDOG``          the first watchdog expiry
+4     ``CMD_DONE``      the end of a host command (acknowledged or failed)
+5     ``LINK_CHANGE``   a change of ``LINK_STATUS.STATE``
+6     ``IMP_REPORT``    a new impedance report
+7     ``BIN_CHANGE``    a change of ``BIN_STATUS.STATE``, or ``ROLE_MISMATCH`` rising
+8     ``MAIL_RX``       a delivered mailbox message
+9     ``MAIL_TX_DONE``  the last byte of our mailbox message has been sent
+10    ``TIMED_DONE``    the compute-side swap of a timed commit, or its cancel
+====  ================  ====================================================================
 
 FAULT_STATUS (0x014), FAULT_CLEAR (0x018) and FAULT_TIME (0x060)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,6 +492,7 @@ Word      Bits   Field                  Unit                                 Ran
 1         23:16  ``min_interval``       slots                                any
 2         17:0   ``agc_threshold``      log2, signed Q6.12                   any
 2         25:18  ``agc_slope``          Q0.8                                 0 to 255
+2         26     ``agc_link``           AGC linking on (`Linked AGC`_)       0, 1
 3         4:0    ``agc_fast_attack``    shift (coefficient 2^-k)             0 to 31
 3         12:8   ``agc_fast_release``   shift                                0 to 31
 3         20:16  ``agc_slow_attack``    shift                                0 to 31
@@ -614,6 +626,8 @@ Pri   Code  Reason              Rule that fails
 17    18    ``RejChargeFloor``  an electrode of an enabled channel with ``charge_limit`` below
                                 100 x ``phase_width``, the charge of level 0
 18    19    ``RejCmdTimeout``   ``cmd_timeout`` below 32
+19    20    ``RejCommitSlot``   a timed commit whose slot is out of range, or without a valid
+                                shared count (`Timed commit`_)
 ====  ====  ==================  ================================================================
 
 When several rules fail, ``LAST_REASON`` gives the one with the highest priority (the
@@ -718,10 +732,19 @@ left slot and takes its first 24 bits as a signed sample, which is rounded half 
 cycles per bit), frequency-locked to the block's clock source. Every SCK level must
 last at least four system cycles.
 
-The samples pass a two-entry elastic buffer that is read at phase 424 of every slot,
-together with the microphone samples (`Timebase`_). A buffer that
-runs empty repeats the last sample, and one that runs full drops a sample. Both log
-``I2sSlip``. The details are in :doc:`units/audio`.
+The codec need not be locked to the slot. A follower's slots follow the leader's
+crystal (`Binaural link`_), so a codec on the follower's own crystal runs up to
+200 ppm off the sample tick, and the I2S path accepts a codec within 300 ppm of it. The
+samples are written into a 64-entry buffer and read at phase 424 of every slot,
+together with the microphone samples (`Timebase`_), through a fractional resampler.
+The resampler interpolates with a 32-tap windowed sinc at a read position that moves
+by a ratio near one, and the ratio is steered by the buffer fill so that the fill
+settles at 32 samples. For a codec within 300 ppm the fill never leaves 17 to 46
+samples once settled, so no sample is repeated or dropped. For a full-scale tone up to
+8 kHz the resampled output stays within -70 dB of the tone (the RMS difference from
+ideal band-limited resampling of the same input). The buffer adds 32 samples (1.33 ms)
+of delay to the auxiliary input. A buffer that runs empty or full all the same repeats
+or drops a sample and logs ``I2sSlip``. The details are in :doc:`units/audio`.
 
 Resolution
 ~~~~~~~~~~
@@ -779,6 +802,9 @@ to the start of the list's first frame is
 
 counted from the clock edge that ends phase 259 to the clock edge that ends phase 8 of
 the next slot. D must not exceed 2,400 cycles.
+
+A binaural follower lengthens or shortens some slots, which changes the slot length
+but none of the phases above (`Slot length`_).
 
 ``TIMESTAMP`` and ``FRAME_COUNT`` increment on the clock edge that ends the slot tick or
 compute tick. Both run on through a soft datapath reset, and so do the compute ticks and
@@ -1040,27 +1066,28 @@ repeat.
 Binaural link
 -------------
 
-A bilateral user wears two of these blocks, one per ear, each on its own crystal. The
-binaural link joins them through an external modem on ``bin_tx_o`` and ``bin_rx_i``.
-One side is set as the leader and the other as the follower. The follower moves its
-slot grid onto the leader's grid plus a set interaural offset, both sides count slots
-with the leader's count, the two AGCs apply the same attenuation, a map commit can be
-timed for one shared slot on both sides, and the two hosts can exchange 32-bit
-mailbox messages. Nothing that arrives on the link can raise a level, and a loss of
-the link is logged but never mutes.
+A bilateral user wears two of these blocks, one per ear, each on its own crystal, so
+their clocks can differ by up to 200 ppm. The binaural link joins them through an
+external modem on ``bin_tx_o`` and ``bin_rx_i``, which adds a fixed delay of at most
+one slot. One side is set as the leader and the other as the follower. The follower
+moves its slot grid onto the leader's grid plus a set interaural offset, both sides
+count slots with the leader's count, the two AGCs apply the same attenuation, a map
+commit can be timed for one shared slot on both sides, and the two hosts can exchange
+32-bit mailbox messages. Nothing that arrives on the link can raise a level, and a loss
+of the link is logged but never mutes.
 
 With ``BIN_CTRL.ENABLE`` at 0, its reset value, ``bin_tx_o`` stays low, ``bin_rx_i``
-is ignored, every slot lasts 2,560 cycles, and the block behaves exactly as it does
-without the link.
+is ignored, every slot lasts 2,560 cycles, no binaural event or interrupt is raised,
+and the block behaves exactly as it does without the link.
 
 Binaural frame
 ~~~~~~~~~~~~~~
 
-While enabled, the block sends one frame per slot on ``bin_tx_o``, with the chip
-timing of the forward link (`Chip timing`_): the frame of slot s starts at phase 8 of
-slot s and holds 16 sync chips and 48 Manchester-coded bits. The sync pattern, the
-Manchester rule and the CRC-16 are those of `Frame format`_, and the CRC covers the 40
-bits between the sync and the CRC, MSB first.
+While enabled, the block sends one frame per slot on ``bin_tx_o`` with the chip timing
+of the forward link (`Chip timing`_). The frame of slot s starts at phase 8 of slot s
+and holds 16 sync chips and 48 Manchester-coded bits. The sync pattern, the Manchester
+rule and the CRC-16 are those of `Frame format`_, and the CRC covers the 40 bits
+between the sync and the CRC, MSB first.
 
 ===============  =====  ===================================================================
 Field            Bits   Meaning
@@ -1070,19 +1097,300 @@ Sync             8      16 raw chips 1110 0011 0101 0101 (0xE355)
 ``state``        2      sender's ``BIN_STATUS.STATE``: 0 down, 1 up, 2 locked
 ``count_low``    4      bits 3:0 of the sender's count c
 ``count_piece``  7      bits 4 + 7j + 6 to 4 + 7j of c, where j is c mod 4
-``atten``        11     sender's AGC attenuation of the sample of slot c - 1, in 1/64 log2
+``atten``        11     sender's AGC attenuation of the sample of slot c - 1
 ``mail_valid``   1      the frame carries a mailbox byte
 ``mail_num``     4      message number
 ``mail_pos``     2      byte position in the message, 0 to 3
-``mail_byte``    8      mailbox byte (0 when ``mail_valid`` is 0)
+``mail_byte``    8      mailbox byte
 CRC-16           16     over the 40 bits from ``role`` to ``mail_byte``
 ===============  =====  ===================================================================
 
 The count c is the sender's shared slot count of the slot in which the frame starts
-when ``BIN_STATUS.COUNT_VALID`` is 1, and its ``TIMESTAMP`` otherwise. Four
-consecutive frames with j running from 0 to 3 carry the whole 32-bit count: bits 3:0
-in each of them, bits 10:4 in the first, 17:11 in the second, 24:18 in the third and
-31:25 in the fourth.
+when its ``BIN_STATUS.COUNT_VALID`` is 1, and its ``TIMESTAMP`` otherwise. Four
+frames of consecutive slots with j running from 0 to 3 carry the whole 32-bit count:
+bits 3:0 in each of them, bits 10:4 in the first, 17:11 in the second, 24:18 in the
+third and 31:25 in the fourth.
+
+The attenuation code a is taken from the AGC attenuation A of the sample delivered at
+phase 424 of slot c - 1 (unsigned Q6.12, 0 to 2^17, `Linked AGC`_):
+a = min(ceil(A / 64), 2,047). A code decodes to 64a, except 2,047, which decodes to
+2^17, so a decoded code is never smaller than the attenuation it was taken from. A
+frame without a mailbox byte has ``mail_valid``, ``mail_pos`` and ``mail_byte`` at 0
+and ``mail_num`` equal to ``BIN_MAIL_STATUS.TX_NUM``.
+
+For example, a leader with shared count 0x00012345 (j = 1), state locked, attenuation
+A = 1,000 (a = 16) and no mailbox byte since its reset sends the 40 bits 0x4A90080000
+(``count_piece`` holds bits 17:11 of the count, 0x24), and their CRC-16 is 0x29F4.
+
+Receiver
+~~~~~~~~
+
+``bin_rx_i`` passes a two-stage synchronizer and is sampled in every cycle. The chip
+phase follows the edges of the line, as on the back-telemetry receiver, and each chip is
+decided by a majority over its middle half, so a glitch of one cycle changes neither a
+chip nor the phase. The receiver takes chips of 19 to 21 cycles, the range that the far
+side's slot adjustments produce (`Slot length`_), and the implant must take the same
+range on the forward link. A frame is good when its sync was found, its 48 bits are
+Manchester-valid and its CRC matches. Any other frame is bad. The receiver decides a
+frame at the middle of its last chip and gives one good or bad strobe for it.
+
+Link states and roles
+~~~~~~~~~~~~~~~~~~~~~
+
+``BIN_STATUS.STATE`` is one of three states.
+
+==========  ========================================================================
+State       Condition
+==========  ========================================================================
+down        After the reset and after the link is enabled, and when ``DOWN_SLOTS`` + 1
+            frames in a row have been missed (below).
+up          Four good frames in a row have arrived, each with ``count_low`` one above
+            that of the good frame before it (modulo 16) and no bad frame between them,
+            and the link has not gone down since.
+locked      Up, the far side's role differs from our own, and the grid is aligned. On a
+            follower aligned means that the last good frame came from a leader whose
+            ``state`` is up or locked and that ``PHASE_ERROR`` lies within -40 to 40.
+            On a leader it means that the last good frame came from a follower whose
+            ``state`` is locked.
+==========  ========================================================================
+
+The down rule counts slot ticks from the good strobe of the last good frame. With n
+equal to ``DOWN_SLOTS``, the link goes down at the (n + 2)-th slot tick after that
+strobe, unless a good strobe falls in that cycle. Because one frame arrives per slot,
+this is n + 1 missed frames. For example, with ``DOWN_SLOTS`` = 3 and the last good
+strobe at phase 1,900 of slot 40, the link goes down at the slot tick of slot 45. Bad
+frames do not restart the count, and a bad frame in the up or locked state changes
+nothing else.
+
+Locked falls back to up as soon as a good frame breaks its condition, and the state
+then moves again as the table says. Two leaders or two followers never lock. While
+the link is up with equal roles, ``ROLE_MISMATCH`` reads 1, ``BinMismatch`` is logged
+once when the mismatch starts, and neither side adjusts its grid. The leader never
+moves its grid.
+
+Every change of ``STATE`` logs ``BinState`` and sets ``IRQ_STATUS.BIN_CHANGE``. A
+change of ``ROLE_MISMATCH`` from 0 to 1 sets ``BIN_CHANGE`` too.
+
+Follower alignment
+~~~~~~~~~~~~~~~~~~
+
+A follower measures where each good frame of the leader arrives in its own slot. Let
+t_L be the cycle in which the leader's frame of a slot starts on the leader's
+``bin_tx_o`` and t_F the cycle in which the follower's frame of the same shared slot
+starts on its own ``bin_tx_o``. The grid error is E = t_F - t_L - ``OFFSET``, so a
+positive E means that the follower is late. The follower estimates E from the arrival
+of the leader's sync, less ``MODEM_DELAY`` and its own fixed receive latency, and shows
+the estimate of the last good frame from a leader in ``PHASE_ERROR``, wrapped to -1,280
+to 1,279. When ``MODEM_DELAY`` equals the modem's true delay in cycles, the estimate is
+within 3 cycles of E.
+
+The follower adjusts its grid only while the link is up and the last good frame came
+from a leader. It then asks the timebase for one adjustment per slot, computed from
+the last good frame, in this order:
+
+1. Not stimulating (``mute_o`` high) and E outside -40 to 40: one step, which
+   lengthens the next slot by G = (-E) mod 2,560 cycles. The follower then waits for a
+   good frame that started after the step before it steps again, and logs ``BinStep``
+   with G.
+2. Stimulating and E outside -40 to 40: pull-in, which lengthens the next slot by
+   min(3, G) cycles.
+3. Locked: tracking, which lengthens the next slot by one cycle when E is below 0 and
+   shortens it by one cycle when E is above 0.
+
+A step holds phase 2,559 for G extra cycles, so the frames of both links keep their
+chips and only the gap before the next frame grows. Pull-in and tracking hold phases
+100, 140 and 180 for one extra cycle each (the first, second and third extra cycle of
+the slot) and a shortened slot skips phase 120. Each of these phases falls in a
+different PDM clock period and a different chip of both links, between the frame
+start at phase 8 and the decimation phase L = 259, so a held phase makes one PDM period
+and one chip 21 cycles long and a skipped one makes them 19 cycles long. The phases
+of `Timebase`_ are otherwise unchanged, and so is D.
+
+Pull-in never shortens a slot, so a stimulating follower never runs faster than the
+leader to catch up. Against 200 ppm of drift it closes 2.49 cycles per slot, and the
+largest gap, 2,519 cycles, closes in 1,012 slots (42 ms). The targets are alignment
+within 40 cycles within 60 ms (1,440 slots) of the link going up while stimulating,
+and within 1 ms (24 slots) while not stimulating.
+
+Slot length
+~~~~~~~~~~~
+
+A stimulating follower's slot lasts 2,559 to 2,563 cycles, and a leader's slot always
+lasts 2,560. A slot of 2,559 cycles occurs only while locked, where one-cycle tracking
+keeps the follower's mean slot equal to the leader's, so the follower's pulse rate over
+any second equals the leader's and no interval between two pulses on one electrode is
+shorter, in the leader's cycles, than the map allows plus one cycle per slot of the
+interval. The worst latency of `Budgets` in :doc:`design` grows to 47 slots of 2,563
+cycles plus D, 122,861 cycles, which is still within two frames of 24 slots.
+
+A step happens only while the block is muted. That slot can last up to 5,119 cycles,
+and the next forward frame starts up to 2,559 cycles late, so the implant sees one long
+gap between two frames.
+
+Shared slot count
+~~~~~~~~~~~~~~~~~
+
+The shared slot count is the leader's ``TIMESTAMP``. On the leader ``BIN_SHARED_COUNT``
+equals ``TIMESTAMP``. A follower learns an offset to its own ``TIMESTAMP`` from the
+leader's count in the frames that bring it to locked, and ``BIN_SHARED_COUNT`` is its
+``TIMESTAMP`` plus that offset. The follower's slot that starts within 40 cycles of the
+leader's slot plus ``OFFSET`` therefore has the leader's count.
+
+``COUNT_VALID`` becomes 1 on both sides at the first lock after the link was enabled.
+After a loss the count goes on with the last offset (holdover), and ``COUNT_VALID``
+stays 1. Every new lock learns the offset again. When that moves the shared count by
+more than one slot, ``BinCountJump`` is logged with the change in its argument (signed,
+bits 23:0) and a pending timed commit swaps at once (`Timed commit`_). A change of one
+slot is expected after a step and is not logged. ``COUNT_VALID`` is cleared by the
+block reset and by clearing ``ENABLE``. The event log keeps stamping its entries with
+``TIMESTAMP``.
+
+Linked AGC
+~~~~~~~~~~
+
+With map bit ``agc_link`` set and the link locked, both sides apply, to the sample of
+shared index j, the larger of the two decoded attenuations of sample j - K, where K = 4.
+Each side takes its own attenuation through the same code as the link, so both sides
+compute the same maximum from the same two codes, and the linked attenuation is never
+smaller than either side's own attenuation of sample j - K. ``AGC_LINKED`` reads 1 while
+this applies.
+
+K covers the longest time from the AGC computing the attenuation of sample i, at phase
+503 of slot i, to the far side needing it. The far frame that carries it starts in slot
+i + 1 of the far grid, at most 1,280 + 40 cycles after ours, passes the modem in at most
+2,560 cycles, lasts 2,560 cycles and is decided and decoded within 40 more. It is
+therefore available 9,048 cycles after the start of slot i at the latest, which is phase
+1,368 of slot i + 3. The AGC of slot i + K needs it by phase 491, so K = 4 leaves 1,683
+cycles of margin.
+
+A sample whose remote frame was bad or missing uses the last remote code received, so
+it can differ between the two sides. The bit-equal target applies to the samples whose
+frames arrived good on both sides. When the lock is lost with linking on, the side
+holds H, starting at the last linked attenuation, applies the larger of H and its own
+undelayed attenuation, and lowers H in every sample by H >> ``agc_slow_release``. The
+gain therefore never jumps up. With ``agc_link`` at 0 or no lock since the last decay
+ended, each side applies its own attenuation with no delay, as in release 1.0. Linking
+is only allowed while locked, so two leaders never pair their samples.
+
+Timed commit
+~~~~~~~~~~~~
+
+A timed commit swaps a map on both sides at the first compute tick at or after one
+shared slot S. The host writes S to ``BIN_COMMIT_SLOT``, sets ``BIN_COMMIT_CTRL.ARM``
+and writes the commit key. The two hosts agree on S through the mailbox while
+``COUNT_VALID`` is 1. The check runs as in `Map commit and swap`_, and when every rule
+of `Checker rules`_ passes, the verdict also looks at S, with C the shared count in
+the verdict cycle and d = (S - C) mod 2^32:
+
+==================================  ==========================================================
+Case                                Outcome
+==================================  ==========================================================
+``COUNT_VALID`` is 0                rejected, ``RejCommitSlot`` with index 1
+d below 65,536                      accepted, pending until the first compute tick whose shared
+                                    count is S or later
+d at 2^32 - 65,536 or above         accepted late: swaps at the next compute tick, ``LATE`` set,
+                                    ``TimedLate`` logged with argument 0
+any other d                         rejected, ``RejCommitSlot`` with index 0
+==================================  ==========================================================
+
+``RejCommitSlot`` comes after every checker rule in priority. "S or later" means
+(count - S) mod 2^32 below 2^31, so a shared count that skips S by one slot after a step
+still swaps at the next compute tick. At the compute tick that swaps, ``PENDING``
+clears and ``IRQ_STATUS.TIMED_DONE`` is set, and the swap then goes on as any other
+(``SwapCompute``, then ``SwapPlayout`` at the next slot tick). Both sides therefore
+change program within one analysis frame of each other while locked. While the timed
+commit is pending, ``SWAP_PENDING`` reads 1, the staging bank refuses writes and a
+further commit is busy (``RejBusy``).
+
+A pending timed commit swaps at the next compute tick and sets ``LATE`` when the shared
+count jumps by more than one slot (``TimedLate`` with argument 1) or ``COUNT_VALID``
+falls (``TimedLate`` with argument 2). A loss of the link alone changes nothing,
+because the count goes on in holdover. Writing 1 to ``CANCEL`` while ``PENDING`` is 1
+drops the pending commit. The old map stays, the banks are free from the next cycle,
+``CANCELLED`` is set, ``TimedCancel`` is logged and ``TIMED_DONE`` is set. A cancel in
+the cycle of the compute tick that swaps is ignored, and a cancel with nothing pending
+does nothing. ``LATE`` and ``CANCELLED`` clear when the next timed commit is accepted.
+S is taken at the commit write, so a later write to ``BIN_COMMIT_SLOT`` does not move a
+pending commit. With ``ARM`` at 0 a commit behaves as in `Map commit and swap`_.
+
+Mailbox
+~~~~~~~
+
+Writing a word to ``BIN_MAIL_TX`` while ``TX_BUSY`` is 0 sets ``TX_BUSY``, gives the
+message the next number (1 to 15 in turn, 1 first after the reset) and shows it in
+``TX_NUM``. The message starts in the first frame that begins while our ``STATE`` is
+up or locked and the far side's last good frame showed up or locked, and it goes out in
+the frames of four consecutive slots with ``mail_pos`` 0 to 3, position p carrying bits
+8p + 7 to 8p of the word. Once started it is sent whole, whatever the link does.
+``TX_BUSY`` clears when the last chip of the fourth frame has been sent, and
+``IRQ_STATUS.MAIL_TX_DONE`` is set. A sender that has sent nothing since its reset sends
+``mail_num`` 0.
+
+The receiver delivers a message only from four good frames of consecutive slots with one
+``mail_num``, ``mail_pos`` 0 to 3 in order, each with ``count_low`` one above the one
+before it. It then writes the word to ``BIN_MAIL_RX`` and its number to ``RX_NUM``, sets
+``RX_VALID`` and ``IRQ_STATUS.MAIL_RX``. Any other byte is discarded. A read of
+``BIN_MAIL_RX`` clears ``RX_VALID``. A message delivered while ``RX_VALID`` is still 1
+replaces the unread word, which counts as one lost message.
+
+The receiver keeps e, the number of the next message it has neither delivered nor
+counted, and counts every lost message once, in ``LOST`` and in one ``BinMailLost``
+event per good frame that counts any, with the number in its argument. Numbers advance
+1 to 15 in turn, and k numbers after e are counted as k. On a good frame with number n:
+
+* n = 0 (the sender was reset): the numbers from e up to the last number seen since the
+  previous n = 0 are lost, and e becomes 1.
+* ``mail_valid`` = 1: the numbers from e to n - 1 are lost and e becomes n. When the
+  frame completes message n, it is delivered and e becomes n + 1.
+* ``mail_valid`` = 0: the numbers from e to n are lost and e becomes n + 1.
+
+The first good frame after the receiver's reset or enable only sets e (n for a frame
+with a byte, n + 1 otherwise), so messages sent before it are not counted. Every
+message started by the far side is therefore delivered once, in order and whole, or
+counted as lost at the first good frame after its last byte. The hold rule keeps the
+numbers from wrapping: while we cannot hear the far side, it starts at most
+(``DOWN_SLOTS`` + 1 + 2) / 4 + 1, at most 6, messages before it sees our state go down,
+fewer than 15. A message that the far side started and whose sender was reset before
+we saw any frame of it is neither delivered nor counted, and its sender's host sees
+its own reset. The hosts' own protocol retries.
+
+Events and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+The interrupt causes are bits 7 to 10 of `IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)`_.
+
+The link holds one pending event of each of its codes (``BinState``, ``BinMismatch``,
+``BinCountJump``, ``BinStep``, ``BinMailLost``), like the other sources of `Event log`_,
+and the control unit logs ``TimedLate`` and ``TimedCancel`` itself. The link's events
+come after the supervisor's in the fixed order, and the control unit's two new events
+come last.
+
+Resets and enable
+~~~~~~~~~~~~~~~~~
+
+============================  ===================================================================
+Event on one side             Effect
+============================  ===================================================================
+Block reset                   All binaural registers return to 0: the link is disabled,
+                              ``bin_tx_o`` is low, the count is not valid, the mailbox numbers
+                              restart and a pending timed commit is gone with the map. The far
+                              side goes down after its ``DOWN_SLOTS`` + 1 missed frames, holds
+                              its shared count and swaps its own pending timed commit at S.
+Soft datapath reset           The link, its registers, the shared count, the mailbox and a
+                              pending timed commit are kept, because the timebase runs on. The
+                              AGC restarts, so the attenuations sent in the next samples are
+                              those of a fresh AGC, and the pairing continues.
+Clearing ``ENABLE``           ``bin_tx_o`` goes low after the frame being sent, the state goes
+                              down, ``COUNT_VALID`` clears (a pending timed commit swaps late),
+                              a message being sent is abandoned and ``TX_BUSY`` clears without
+                              ``MAIL_TX_DONE``, and the receiver forgets e. ``LOST``, ``TX_NUM``
+                              and ``BIN_MAIL_RX`` are kept.
+Setting ``ENABLE``            The first frame starts at phase 8 of the next slot, in state down.
+============================  ===================================================================
+
+No binaural register accepts a write while the block reset is asserted. A write in the
+first cycle after the reset is served as usual. While the datapath is in soft reset, all
+binaural registers stay writable and readable.
 
 Registers
 ~~~~~~~~~
@@ -1121,7 +1429,8 @@ BIN_COMMIT_CTRL    9      ``LATE``             RO      the last timed commit swa
 BIN_COMMIT_CTRL    10     ``CANCELLED``        RO      the last timed commit was cancelled
 =================  =====  ===================  ======  ===========================================
 
-Map word 2 bit 26 is ``agc_link``, which turns AGC linking on.
+
+Writes that these registers refuse are cases 15 to 17 of `Error responses`_.
 
 Faults
 ------
@@ -1262,6 +1571,7 @@ loudness    one ``FaultLoudness``
 scheduler   one event of any of its three codes
 framer      one ``FaultFramer``
 supervisor  one of each of its five codes
+binaural    one of each of its five codes
 control     one of each of its own events, as listed below
 ==========  ========================================================================
 
@@ -1291,6 +1601,14 @@ Code  Event               Source               Argument
 0x40  ``RamCorrected``    filterbank           RAM in 23:22, address in 11:0
 0x41  ``ScrubCorrected``  control              RAM in 23:22, address in 11:0
 0x50  ``WatchdogFirst``   control              0
+0x60  ``BinState``        binaural link        old state in 3:2, new state in 1:0
+0x61  ``BinMismatch``     binaural link        our role in bit 0
+0x62  ``BinCountJump``    binaural link        change of the shared count, signed
+0x63  ``BinStep``         binaural link        step length G in cycles
+0x64  ``BinMailLost``     binaural link        messages counted lost by one frame
+0x65  ``TimedLate``       control              0 S passed at the check, 1 count jump,
+                                               2 count no longer valid
+0x66  ``TimedCancel``     control              0
 0x80  ``FaultRamDed``     filterbank, control  RAM in 23:22, address in 11:0
 0x81  ``FaultMapCrc``     control              bank in bit 0
 0x82  ``FaultLoudness``   loudness             channel
@@ -1306,10 +1624,10 @@ saturated, rear stuck, rear saturated, mismatch, and rear quieter. The unit docu
 give the exact conditions.
 
 The fixed order among sources is front end, beamformer, filterbank, loudness,
-scheduler, framer, supervisor, and then the control unit's own events (map verdict,
-busy commit, compute swap, playout swap, watchdog first expiry, watchdog fault, map
-CRC, scrub correction, scrub double error, impedance disable, link loss by a soft
-reset).
+scheduler, framer, supervisor, binaural link, and then the control unit's own events
+(map verdict, busy commit, compute swap, playout swap, watchdog first expiry, watchdog
+fault, map CRC, scrub correction, scrub double error, impedance disable, link loss by a
+soft reset, late timed commit, timed commit cancel).
 
 Requests that meet
 ------------------
@@ -1412,3 +1730,17 @@ Watchdog kick against expiry
 Commit against a compute tick
     A check that finishes in the cycle of a compute tick makes its swap pending for the
     next compute tick, not this one.
+
+Timed commit cancel against its swap
+    A write of 1 to ``BIN_COMMIT_CTRL.CANCEL`` in the cycle of the compute tick that
+    swaps the timed commit is ignored, and the swap goes on. A cancel in an earlier
+    cycle wins, and that tick swaps nothing.
+
+Mailbox read against a delivery
+    When a message is delivered in the cycle of a read of ``BIN_MAIL_RX``, the read
+    returns the old word, which counts as read and not as lost, and ``RX_VALID`` stays
+    1 for the new word.
+
+Mailbox write against the end of a message
+    A write to ``BIN_MAIL_TX`` in the cycle in which ``TX_BUSY`` clears is decided on
+    the value that ``TX_BUSY`` had in the setup cycle, so it ends with an error.
