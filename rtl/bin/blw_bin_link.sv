@@ -1,0 +1,290 @@
+// Binaural synchronization link
+//
+// One frame per slot goes out on bin_tx_o with our role, link state, shared count
+// bits, AGC attenuation and a mailbox byte, and the frames from the far side are
+// decoded from bin_rx_i. The lock unit turns each good frame into the link state, the
+// follower's slot-length requests to the timebase and the shared count, and the AGC
+// pairing and the mailbox take their fields from the same frames.
+
+module blw_bin_link
+  import blw_pkg::*;
+  import blw_bin_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+           blw_tick_if.dst tick,
+           blw_bin_if.link bin,
+    output logic           bin_tx_o,
+    input  logic           bin_rx_i,
+           blw_event_if.src events
+);
+
+  // Transmit
+  logic                    tx_enable;
+  logic                    frame_start;
+  logic                    frame_end;
+  bin_head_t               tx_head;
+  logic [   BinCountW-1:0] tx_count;
+  logic [   BinAttenW-1:0] own_code;
+  logic                    mail_field_valid;
+  logic [ BinMailNumW-1:0] mail_field_num;
+  logic [ BinMailPosW-1:0] mail_field_pos;
+  logic [             7:0] mail_field_byte;
+
+  // Receive
+  logic                    rx_sync;
+  logic                    rx_valid;
+  logic                    rx_error;
+  logic                    rx_frame_valid;
+  logic                    rx_frame_error;
+  bin_head_t               rx_head;
+  logic [  SlotPhaseW-1:0] arrival_phase;
+  logic [   BinCountW-1:0] arrival_count;
+
+  // Lock
+  bin_state_e              state;
+  bin_state_e              state_q;
+  logic                    count_valid;
+  logic [   BinCountW-1:0] shared_count;
+  logic                    count_jump;
+  logic                    mismatch_rise;
+  logic                    pair_enable;
+  bin_adjust_e             adjust;
+  logic [    BinStepW-1:0] adjust_cycles;
+  logic [BinMailLostW-1:0] mail_lost;
+  logic [BinMailLostW-1:0] mail_lost_q;
+
+  assign tx_enable = bin.enable;
+
+  // Frame fields, taken by the transmitter at the frame start
+  assign tx_count = count_valid ? shared_count : bin.slot_count;
+
+  always_comb begin
+    tx_head = '0;
+    tx_head.role = bin.role;
+    tx_head.state = state;
+    tx_head.count_low = tx_count[BinCountLowW-1:0];
+    unique case (tx_count[BinPieceSelW-1:0])
+      2'd0: tx_head.count_piece = tx_count[BinCountLowW+:BinPieceW];
+      2'd1: tx_head.count_piece = tx_count[BinCountLowW+BinPieceW+:BinPieceW];
+      2'd2: tx_head.count_piece = tx_count[BinCountLowW+2*BinPieceW+:BinPieceW];
+      default: tx_head.count_piece = tx_count[BinCountLowW+3*BinPieceW+:BinPieceW];
+    endcase
+    tx_head.atten = own_code;
+    tx_head.mail_valid = mail_field_valid;
+    tx_head.mail_num = mail_field_num;
+    tx_head.mail_pos = mail_field_pos;
+    tx_head.mail_byte = mail_field_valid ? mail_field_byte : '0;
+  end
+
+  blw_bin_tx #(
+      .PayloadW(BinHeadBits)
+  ) u_tx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (tx_enable),
+      .chip_en_i    (tick.chip_en),
+      .slot_phase_i (bin.slot_phase),
+      .payload_i    (tx_head),
+      .frame_start_o(frame_start),
+      .frame_end_o  (frame_end),
+      .tx_o         (bin_tx_o)
+  );
+
+  // Receive, ignored while the link is off
+  blw_bin_rx #(
+      .PayloadW(BinHeadBits),
+      .CountW  (BinCountW)
+  ) u_rx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rx_i           (bin_rx_i),
+      .slot_phase_i   (bin.slot_phase),
+      .slot_count_i   (bin.slot_count),
+      .sync_o         (rx_sync),
+      .frame_valid_o  (rx_valid),
+      .frame_error_o  (rx_error),
+      .payload_o      (rx_head),
+      .arrival_phase_o(arrival_phase),
+      .arrival_count_o(arrival_count)
+  );
+
+  assign rx_frame_valid = rx_valid && bin.enable;
+  assign rx_frame_error = rx_error && bin.enable;
+
+  // Link state, phase detector and shared count
+  blw_bin_lock u_lock (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_tick_i    (bin.slot_tick),
+      .slot_phase_i   (bin.slot_phase),
+      .slot_count_i   (bin.slot_count),
+      .stimulating_i  (bin.stimulating),
+      .enable_i       (bin.enable),
+      .role_i         (bin.role),
+      .down_slots_i   (bin.down_slots),
+      .modem_delay_i  (bin.modem_delay),
+      .offset_i       (bin.offset),
+      .sync_i         (rx_sync),
+      .frame_valid_i  (rx_frame_valid),
+      .frame_error_i  (rx_frame_error),
+      .far_role_i     (rx_head.role),
+      .far_state_i    (rx_head.state),
+      .far_count_low_i(rx_head.count_low),
+      .far_piece_i    (rx_head.count_piece),
+      .arrival_phase_i(arrival_phase),
+      .arrival_count_i(arrival_count),
+      .state_o        (state),
+      .far_role_o     (bin.far_role),
+      .role_mismatch_o(bin.role_mismatch),
+      .phase_error_o  (bin.phase_error),
+      .count_valid_o  (count_valid),
+      .shared_count_o (shared_count),
+      .count_jump_o   (count_jump),
+      .mismatch_rise_o(mismatch_rise),
+      .adjust_o       (adjust),
+      .adjust_cycles_o(adjust_cycles)
+  );
+
+  assign bin.adjust = adjust;
+  assign bin.adjust_cycles = adjust_cycles;
+  assign bin.state = state;
+  assign bin.count_valid = count_valid;
+  assign bin.shared_count = shared_count;
+  assign bin.count_jump = count_jump;
+  assign bin.state_change = (state != state_q);
+
+  // AGC pairing, only while locked with a valid shared count
+  assign pair_enable = (state == BinLocked) && count_valid;
+
+  blw_bin_agc_pair u_agc_pair (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_tick_i   (bin.slot_tick),
+      .shared_low_i  (tx_count[BinIndexW-1:0]),
+      .pair_enable_i (pair_enable),
+      .own_valid_i   (bin.own_valid),
+      .own_atten_i   (bin.own_atten),
+      .own_code_o    (own_code),
+      .remote_valid_i(rx_frame_valid),
+      .remote_count_i(rx_head.count_low),
+      .remote_code_i (rx_head.atten),
+      .sample_index_o(bin.sample_index),
+      .link_active_o (bin.link_active),
+      .linked_atten_o(bin.linked_atten),
+      .remote_atten_o(bin.remote_atten)
+  );
+
+  assign bin.agc_linked = bin.link_active;
+
+  // Mailbox
+  blw_bin_mailbox u_mailbox (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tx_enable_i     (tx_enable),
+      .tx_valid_i      (bin.mail_tx_valid),
+      .tx_ready_o      (bin.mail_tx_ready),
+      .tx_word_i       (bin.mail_tx_word),
+      .tx_busy_o       (bin.mail_tx_busy),
+      .tx_num_o        (bin.mail_tx_num),
+      .tx_done_o       (bin.mail_tx_done),
+      .frame_start_i   (frame_start),
+      .frame_end_i     (frame_end),
+      .field_valid_o   (mail_field_valid),
+      .field_num_o     (mail_field_num),
+      .field_pos_o     (mail_field_pos),
+      .field_byte_o    (mail_field_byte),
+      .rx_frame_valid_i(rx_frame_valid),
+      .rx_frame_error_i(rx_frame_error),
+      .rx_mail_valid_i (rx_head.mail_valid),
+      .rx_num_i        (rx_head.mail_num),
+      .rx_pos_i        (rx_head.mail_pos),
+      .rx_byte_i       (rx_head.mail_byte),
+      .rx_count_i      (rx_head.count_low),
+      .rx_valid_o      (bin.mail_rx_valid),
+      .rx_word_o       (bin.mail_rx_word),
+      .rx_num_o        (bin.mail_rx_num),
+      .rx_new_o        (bin.mail_rx_new),
+      .rx_read_i       (bin.mail_rx_read),
+      .lost_o          (mail_lost)
+  );
+
+  assign bin.mail_lost = mail_lost;
+
+  // Events, one place for each code, state changes first
+  typedef enum logic [2:0] {
+    PlaceState,
+    PlaceMismatch,
+    PlaceJump,
+    PlaceStep,
+    PlaceLost
+  } place_e;
+
+  localparam int unsigned Places = 5;
+
+  logic   [Places-1:0]                raise;
+  logic   [Places-1:0]                pending_q;
+  logic   [Places-1:0][EventArgW-1:0] raise_arg;
+  logic   [Places-1:0][EventArgW-1:0] arg_q;
+  logic   [Places-1:0]                take;
+  logic   [Places-1:0]                drop;
+  logic   [Places-1:0]                first;
+  event_code_e                        place_code[Places];
+
+  assign place_code[PlaceState] = EvBinState;
+  assign place_code[PlaceMismatch] = EvBinMismatch;
+  assign place_code[PlaceJump] = EvBinCountJump;
+  assign place_code[PlaceStep] = EvBinStep;
+  assign place_code[PlaceLost] = EvBinMailLost;
+
+  assign raise[PlaceState] = (state != state_q);
+  assign raise[PlaceMismatch] = mismatch_rise;
+  assign raise[PlaceJump] = count_jump;
+  assign raise[PlaceStep] = bin.slot_tick && (adjust == AdjStep);
+  assign raise[PlaceLost] = (mail_lost != mail_lost_q);
+
+  assign raise_arg[PlaceState] = EventArgW'({bin.far_role, state_q, state});
+  assign raise_arg[PlaceMismatch] = EventArgW'(bin.role);
+  assign raise_arg[PlaceJump] = EventArgW'(shared_count);
+  assign raise_arg[PlaceStep] = EventArgW'(adjust_cycles);
+  assign raise_arg[PlaceLost] = EventArgW'(mail_lost);
+
+  // Lowest place pending first
+  assign first = pending_q & ~(pending_q - 1'b1);
+  assign take = (events.valid && events.ready) ? first : '0;
+  assign drop = raise & pending_q & ~take;
+
+  always_comb begin
+    events.evt = '0;
+    for (int p = Places - 1; p >= 0; p--) begin
+      if (first[p]) begin
+        events.evt.code = place_code[p];
+        events.evt.arg = arg_q[p];
+      end
+    end
+  end
+
+  assign events.valid = |pending_q;
+  assign events.lost = EventLostW'($countones(drop));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      arg_q <= '0;
+      state_q <= BinDown;
+      mail_lost_q <= '0;
+    end else begin
+      state_q <= state;
+      mail_lost_q <= mail_lost;
+      for (int p = 0; p < Places; p++) begin
+        if (raise[p] && !drop[p]) begin
+          pending_q[p] <= 1'b1;
+          arg_q[p] <= raise_arg[p];
+        end else if (take[p]) begin
+          pending_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
