@@ -48,11 +48,18 @@ module blw_bin_link
   logic [   BinCountW-1:0] shared_count;
   logic                    count_jump;
   logic                    mismatch_rise;
+  logic                    far_up;
+  logic [   EventArgW-1:0] count_change;
+  logic                    both_up;
+  logic                    remote_shared;
+  logic                    count_learn;
+  logic                    step_taken;
+  logic                    lost_event;
+  logic [ BinMailNumW-1:0] lost_inc;
   logic                    pair_enable;
   bin_adjust_e             adjust;
   logic [    BinStepW-1:0] adjust_cycles;
   logic [BinMailLostW-1:0] mail_lost;
-  logic [BinMailLostW-1:0] mail_lost_q;
 
   assign tx_enable = bin.enable;
 
@@ -83,6 +90,7 @@ module blw_bin_link
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (tx_enable),
+      .slot_tick_i  (bin.slot_tick),
       .chip_en_i    (tick.chip_en),
       .slot_phase_i (bin.slot_phase),
       .payload_i    (tx_head),
@@ -98,6 +106,7 @@ module blw_bin_link
   ) u_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .enable_i       (bin.enable),
       .rx_i           (bin_rx_i),
       .slot_phase_i   (bin.slot_phase),
       .slot_count_i   (bin.slot_count),
@@ -117,7 +126,6 @@ module blw_bin_link
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .slot_tick_i    (bin.slot_tick),
-      .slot_phase_i   (bin.slot_phase),
       .slot_count_i   (bin.slot_count),
       .stimulating_i  (bin.stimulating),
       .enable_i       (bin.enable),
@@ -136,14 +144,18 @@ module blw_bin_link
       .arrival_count_i(arrival_count),
       .state_o        (state),
       .far_role_o     (bin.far_role),
+      .far_up_o       (far_up),
       .role_mismatch_o(bin.role_mismatch),
+      .mismatch_rise_o(mismatch_rise),
       .phase_error_o  (bin.phase_error),
       .count_valid_o  (count_valid),
       .shared_count_o (shared_count),
       .count_jump_o   (count_jump),
-      .mismatch_rise_o(mismatch_rise),
+      .count_change_o (count_change),
+      .count_learn_o  (count_learn),
       .adjust_o       (adjust),
-      .adjust_cycles_o(adjust_cycles)
+      .adjust_cycles_o(adjust_cycles),
+      .step_taken_o   (step_taken)
   );
 
   assign bin.adjust = adjust;
@@ -152,10 +164,12 @@ module blw_bin_link
   assign bin.count_valid = count_valid;
   assign bin.shared_count = shared_count;
   assign bin.count_jump = count_jump;
-  assign bin.state_change = (state != state_q);
+  assign bin.state_change = bin.enable && (state != state_q);
 
-  // AGC pairing, only while locked with a valid shared count
+  // AGC pairing, only while locked with a valid shared count. A far frame carries the
+  // shared count when it comes from a leader or from a locked follower.
   assign pair_enable = (state == BinLocked) && count_valid;
+  assign remote_shared = (rx_head.role == BinLeader) || (rx_head.state == BinLocked);
 
   blw_bin_agc_pair u_agc_pair (
       .clk_i         (clk_i),
@@ -163,10 +177,12 @@ module blw_bin_link
       .slot_tick_i   (bin.slot_tick),
       .shared_low_i  (tx_count[BinIndexW-1:0]),
       .pair_enable_i (pair_enable),
+      .count_restart_i(count_learn),
       .own_valid_i   (bin.own_valid),
       .own_atten_i   (bin.own_atten),
       .own_code_o    (own_code),
       .remote_valid_i(rx_frame_valid),
+      .remote_shared_i(remote_shared),
       .remote_count_i(rx_head.count_low),
       .remote_code_i (rx_head.atten),
       .sample_index_o(bin.sample_index),
@@ -178,10 +194,13 @@ module blw_bin_link
   assign bin.agc_linked = bin.link_active;
 
   // Mailbox
+  assign both_up = (state != BinDown) && far_up;
+
   blw_bin_mailbox u_mailbox (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .tx_enable_i     (tx_enable),
+      .enable_i        (bin.enable),
+      .both_up_i       (both_up),
       .tx_valid_i      (bin.mail_tx_valid),
       .tx_ready_o      (bin.mail_tx_ready),
       .tx_word_i       (bin.mail_tx_word),
@@ -195,7 +214,6 @@ module blw_bin_link
       .field_pos_o     (mail_field_pos),
       .field_byte_o    (mail_field_byte),
       .rx_frame_valid_i(rx_frame_valid),
-      .rx_frame_error_i(rx_frame_error),
       .rx_mail_valid_i (rx_head.mail_valid),
       .rx_num_i        (rx_head.mail_num),
       .rx_pos_i        (rx_head.mail_pos),
@@ -206,7 +224,9 @@ module blw_bin_link
       .rx_num_o        (bin.mail_rx_num),
       .rx_new_o        (bin.mail_rx_new),
       .rx_read_i       (bin.mail_rx_read),
-      .lost_o          (mail_lost)
+      .lost_o          (mail_lost),
+      .lost_event_o    (lost_event),
+      .lost_inc_o      (lost_inc)
   );
 
   assign bin.mail_lost = mail_lost;
@@ -237,17 +257,18 @@ module blw_bin_link
   assign place_code[PlaceStep] = EvBinStep;
   assign place_code[PlaceLost] = EvBinMailLost;
 
-  assign raise[PlaceState] = (state != state_q);
-  assign raise[PlaceMismatch] = mismatch_rise;
-  assign raise[PlaceJump] = count_jump;
-  assign raise[PlaceStep] = bin.slot_tick && (adjust == AdjStep);
-  assign raise[PlaceLost] = (mail_lost != mail_lost_q);
+  // A disabled link raises nothing, not even its own fall to down
+  assign raise[PlaceState] = bin.enable && (state != state_q);
+  assign raise[PlaceMismatch] = bin.enable && mismatch_rise;
+  assign raise[PlaceJump] = bin.enable && count_jump;
+  assign raise[PlaceStep] = bin.enable && step_taken;
+  assign raise[PlaceLost] = bin.enable && lost_event;
 
-  assign raise_arg[PlaceState] = EventArgW'({bin.far_role, state_q, state});
+  assign raise_arg[PlaceState] = EventArgW'({state_q, state});
   assign raise_arg[PlaceMismatch] = EventArgW'(bin.role);
-  assign raise_arg[PlaceJump] = EventArgW'(shared_count);
+  assign raise_arg[PlaceJump] = count_change;
   assign raise_arg[PlaceStep] = EventArgW'(adjust_cycles);
-  assign raise_arg[PlaceLost] = EventArgW'(mail_lost);
+  assign raise_arg[PlaceLost] = EventArgW'(lost_inc);
 
   // Lowest place pending first
   assign first = pending_q & ~(pending_q - 1'b1);
@@ -272,10 +293,8 @@ module blw_bin_link
       pending_q <= '0;
       arg_q <= '0;
       state_q <= BinDown;
-      mail_lost_q <= '0;
     end else begin
       state_q <= state;
-      mail_lost_q <= mail_lost;
       for (int p = 0; p < Places; p++) begin
         if (raise[p] && !drop[p]) begin
           pending_q[p] <= 1'b1;

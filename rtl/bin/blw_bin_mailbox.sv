@@ -1,11 +1,11 @@
 // Binaural mailbox
 //
 // The send side takes one host word, numbers it, and hands the transmitter one byte
-// per frame for four consecutive frames. The receive side assembles a word only from
-// four good frames of one message number, positions 0 to 3 in order, whose shared
-// count bits rise by one from frame to frame. Any other pattern drops the message,
-// and every number that went by without a delivery adds one to the lost count, so
-// each message is either delivered once or counted.
+// per frame for four consecutive frames once both sides are up. The receive side
+// assembles a word only from four good frames of one message number, positions 0 to 3
+// in order, whose count bits rise by one from frame to frame. It also keeps e, the
+// next number neither delivered nor counted, and every number that goes past e without
+// a delivery is counted as lost, so each message is delivered once or counted once.
 
 module blw_bin_mailbox
   import blw_pkg::*;
@@ -13,7 +13,8 @@ module blw_bin_mailbox
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    tx_enable_i,
+    input  logic                    enable_i,
+    input  logic                    both_up_i,
     // Send side
     input  logic                    tx_valid_i,
     output logic                    tx_ready_o,
@@ -29,7 +30,6 @@ module blw_bin_mailbox
     output logic [             7:0] field_byte_o,
     // Receive side
     input  logic                    rx_frame_valid_i,
-    input  logic                    rx_frame_error_i,
     input  logic                    rx_mail_valid_i,
     input  logic [ BinMailNumW-1:0] rx_num_i,
     input  logic [ BinMailPosW-1:0] rx_pos_i,
@@ -40,58 +40,75 @@ module blw_bin_mailbox
     output logic [ BinMailNumW-1:0] rx_num_o,
     output logic                    rx_new_o,
     input  logic                    rx_read_i,
-    output logic [BinMailLostW-1:0] lost_o
+    output logic [BinMailLostW-1:0] lost_o,
+    output logic                    lost_event_o,
+    output logic [ BinMailNumW-1:0] lost_inc_o
 );
 
   localparam logic [BinMailPosW-1:0] LastPos = BinMailPosW'(BinMailBytes - 1);
-  // Numbers run 1 to 15 and back to 1, so a distance between two of them is mod 15
-  localparam int unsigned NumCycle = BinMailNumLast;
-  localparam int unsigned GapW = BinMailNumW + 1;
-  localparam int unsigned LostIncW = GapW + 1;
+  localparam logic [BinMailNumW-1:0] NumLast = BinMailNumW'(BinMailNumLast);
+  // Numbers run 1 to 15 and back to 1, so distances between them are taken mod 15
+  localparam logic [BinMailNumW-1:0] NumCycle = BinMailNumW'(BinMailNumLast);
 
   // Send side
-  logic                                        busy_q;
-  logic                                        last_sent_q;
-  logic [ BinMailPosW-1:0]                     send_pos_q;
-  logic [ BinMailNumW-1:0]                     send_num_q;
-  logic [BinMailBytes-1:0][               7:0] send_word_q;
-  logic                                        done_q;
-  logic                                        accept;
-  logic [ BinMailNumW-1:0]                     next_num;
+  logic                                  busy_q;
+  logic                                  sending_q;
+  logic                                  last_sent_q;
+  logic [ BinMailPosW-1:0]               send_pos_q;
+  logic [ BinMailNumW-1:0]               send_num_q;
+  logic [BinMailBytes-1:0][         7:0] send_word_q;
+  logic                                  done_q;
+  logic                                  accept;
 
-  // Receive side
-  typedef enum logic [1:0] {
-    RxNone,
-    RxAssembling,
-    RxClosed
-  } rx_state_e;
+  // Receive side: assembly
+  logic                                  assembling_q;
+  logic [ BinMailNumW-1:0]               asm_num_q;
+  logic [ BinMailPosW-1:0]               asm_next_pos_q;
+  logic [BinCountLowW-1:0]               asm_last_count_q;
+  logic [BinMailBytes-2:0][         7:0] asm_bytes_q;
+  logic                                  continues;
+  logic                                  deliver;
 
-  rx_state_e                                   rx_state_q;
-  logic      [ BinMailNumW-1:0]                rx_cur_num_q;
-  logic      [ BinMailPosW-1:0]                rx_next_pos_q;
-  logic      [BinCountLowW-1:0]                rx_last_count_q;
-  logic      [BinMailBytes-2:0][          7:0] rx_bytes_q;
-  logic                                        rx_valid_q;
-  logic      [BinMailWordW-1:0]                rx_word_q;
-  logic      [ BinMailNumW-1:0]                rx_num_q;
-  logic                                        rx_new_q;
-  logic      [BinMailLostW-1:0]                lost_q;
+  // Receive side: numbers
+  logic                                  next_valid_q;
+  logic [ BinMailNumW-1:0]               next_num_q;
+  logic                                  seen_valid_q;
+  logic [ BinMailNumW-1:0]               seen_num_q;
+  logic [ BinMailNumW-1:0]               after_rx;
+  logic [ BinMailNumW-1:0]               after_seen;
+  logic [ BinMailNumW-1:0]               count_to;
+  logic                                  count_any;
+  logic [ BinMailNumW-1:0]               skipped;
+  logic                                  replaced;
+  logic [ BinMailNumW-1:0]               lost_inc;
+  logic [  BinMailLostW:0]               lost_sum;
 
-  logic                                        new_number;
-  logic                                        in_order;
-  logic                                        deliver;
-  logic      [        GapW-1:0]                distance;
-  logic      [    LostIncW-1:0]                lost_inc;
-  logic      [    BinMailLostW:0]              lost_sum;
+  logic                                  rx_valid_q;
+  logic [BinMailWordW-1:0]               rx_word_q;
+  logic [ BinMailNumW-1:0]               rx_num_q;
+  logic                                  rx_new_q;
+  logic [BinMailLostW-1:0]               lost_q;
+  logic                                  lost_event_q;
+  logic [ BinMailNumW-1:0]               lost_inc_q;
+
+  function automatic logic [BinMailNumW-1:0] next_number(input logic [BinMailNumW-1:0] number);
+    return (number == NumLast) ? BinMailNumW'(1) : number + 1'b1;
+  endfunction
+
+  // Numbers from first up to, not including, limit, both 1 to 15
+  function automatic logic [BinMailNumW-1:0] span(input logic [BinMailNumW-1:0] first,
+                                                  input logic [BinMailNumW-1:0] limit);
+    return (limit >= first) ? limit - first : limit + NumCycle - first;
+  endfunction
 
   // Send
   assign accept = tx_valid_i && tx_ready_o;
-  assign next_num = (send_num_q == BinMailNumW'(BinMailNumLast)) ? BinMailNumW'(1) :
-      send_num_q + 1'b1;
 
+  // A message waits for a frame start with both sides up, then goes out whole
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
+      sending_q <= 1'b0;
       last_sent_q <= 1'b0;
       send_pos_q <= '0;
       send_num_q <= '0;
@@ -99,21 +116,26 @@ module blw_bin_mailbox
       done_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
-      if (accept) begin
-        busy_q <= 1'b1;
+      if (!enable_i) begin
+        busy_q <= 1'b0;
+        sending_q <= 1'b0;
         last_sent_q <= 1'b0;
         send_pos_q <= '0;
-        send_num_q <= next_num;
+      end else if (accept) begin
+        busy_q <= 1'b1;
+        sending_q <= 1'b0;
+        last_sent_q <= 1'b0;
+        send_pos_q <= '0;
+        send_num_q <= next_number(send_num_q);
         send_word_q <= tx_word_i;
       end else if (busy_q) begin
-        // A disabled link drops the message, which the far side counts as lost
-        if (!tx_enable_i) begin
+        if (last_sent_q && frame_end_i) begin
           busy_q <= 1'b0;
+          sending_q <= 1'b0;
           done_q <= 1'b1;
-        end else if (last_sent_q && frame_end_i) begin
-          busy_q <= 1'b0;
-          done_q <= 1'b1;
-        end else if (frame_start_i && !last_sent_q) begin
+        end
+        if (frame_start_i && (sending_q || both_up_i) && !last_sent_q) begin
+          sending_q <= 1'b1;
           send_pos_q <= send_pos_q + 1'b1;
           last_sent_q <= (send_pos_q == LastPos);
         end
@@ -121,107 +143,124 @@ module blw_bin_mailbox
     end
   end
 
-  assign tx_ready_o = tx_enable_i && !busy_q;
+  // The fields of the frame that starts, so sending_q is looked ahead here
+  assign tx_ready_o = enable_i && !busy_q;
   assign tx_busy_o = busy_q;
   assign tx_num_o = send_num_q;
   assign tx_done_o = done_q;
 
-  assign field_valid_o = busy_q && !last_sent_q;
+  assign field_valid_o = busy_q && !last_sent_q && (sending_q || both_up_i);
   assign field_num_o = send_num_q;
-  assign field_pos_o = send_pos_q;
-  assign field_byte_o = send_word_q[send_pos_q];
+  assign field_pos_o = field_valid_o ? send_pos_q : '0;
+  assign field_byte_o = field_valid_o ? send_word_q[send_pos_q] : '0;
 
-  // Receive
-  assign new_number = (rx_state_q == RxNone) || (rx_num_i != rx_cur_num_q);
-  assign in_order = rx_mail_valid_i && (rx_pos_i == rx_next_pos_q) &&
-      (rx_count_i == rx_last_count_q + 1'b1);
-  assign deliver = rx_frame_valid_i && !new_number && (rx_state_q == RxAssembling) && in_order &&
-      (rx_pos_i == LastPos);
+  // Assembly
+  assign continues = assembling_q && rx_mail_valid_i && (rx_num_i == asm_num_q) &&
+      (rx_pos_i == asm_next_pos_q) && (rx_count_i == asm_last_count_q + 1'b1);
+  assign deliver = rx_frame_valid_i && continues && (rx_pos_i == LastPos);
 
-  // Numbers skipped between the last one seen and this one. After 0, the number
-  // of a sender fresh from reset, the next message is 1.
-  always_comb begin
-    if (rx_cur_num_q == '0) begin
-      distance = GapW'(rx_num_i);
-    end else if (rx_num_i >= rx_cur_num_q) begin
-      distance = GapW'(rx_num_i - rx_cur_num_q);
-    end else begin
-      distance = GapW'(rx_num_i) + GapW'(NumCycle) - GapW'(rx_cur_num_q);
-    end
-  end
-
-  always_comb begin
-    lost_inc = '0;
-    if (rx_frame_error_i) begin
-      lost_inc = LostIncW'(rx_state_q == RxAssembling);
-    end else if (rx_frame_valid_i && new_number && (rx_state_q != RxNone)) begin
-      // The open message, the skipped ones, and this one if its start was missed.
-      // Number 0 means the sender was reset, and nothing before it is counted.
-      lost_inc = LostIncW'(rx_state_q == RxAssembling);
-      if (rx_num_i != '0) begin
-        lost_inc = lost_inc + LostIncW'(distance) - 1'b1;
-        if (!(rx_mail_valid_i && rx_pos_i == '0)) begin
-          lost_inc = lost_inc + 1'b1;
-        end
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      assembling_q <= 1'b0;
+      asm_num_q <= '0;
+      asm_next_pos_q <= '0;
+      asm_last_count_q <= '0;
+      asm_bytes_q <= '0;
+    end else if (!enable_i) begin
+      assembling_q <= 1'b0;
+    end else if (rx_frame_valid_i) begin
+      asm_num_q <= rx_num_i;
+      asm_last_count_q <= rx_count_i;
+      if (rx_mail_valid_i && rx_pos_i == '0 && rx_num_i != '0) begin
+        assembling_q <= 1'b1;
+        asm_next_pos_q <= BinMailPosW'(1);
+        asm_bytes_q[0] <= rx_byte_i;
+      end else if (continues && !deliver) begin
+        asm_next_pos_q <= asm_next_pos_q + 1'b1;
+        asm_bytes_q[asm_next_pos_q] <= rx_byte_i;
+      end else begin
+        assembling_q <= 1'b0;
       end
-    end else if (rx_frame_valid_i && (rx_state_q == RxAssembling) && !in_order) begin
-      lost_inc = LostIncW'(1);
     end
   end
 
-  // The count saturates rather than wrap, so a host never reads a small number
-  // after a long outage.
+  // Lost numbers of one good frame
+  assign after_rx = next_number(rx_num_i);
+  assign after_seen = next_number(seen_num_q);
+
+  always_comb begin
+    count_any = 1'b0;
+    count_to = after_rx;
+    if (rx_num_i == '0) begin
+      count_any = seen_valid_q;
+      count_to = after_seen;
+    end else if (rx_mail_valid_i) begin
+      count_any = 1'b1;
+      count_to = rx_num_i;
+    end else begin
+      count_any = 1'b1;
+      count_to = after_rx;
+    end
+  end
+
+  assign skipped = (next_valid_q && count_any) ? span(next_num_q, count_to) : '0;
+  assign replaced = deliver && rx_valid_q && !rx_read_i;
+  assign lost_inc = rx_frame_valid_i ? skipped + BinMailNumW'(replaced) : '0;
+
+  // The count saturates, so a host never reads a small number after a long outage
   assign lost_sum = {1'b0, lost_q} + (BinMailLostW + 1)'(lost_inc);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rx_state_q <= RxNone;
-      rx_cur_num_q <= '0;
-      rx_next_pos_q <= '0;
-      rx_last_count_q <= '0;
-      rx_bytes_q <= '0;
+      next_valid_q <= 1'b0;
+      next_num_q <= BinMailNumW'(1);
+      seen_valid_q <= 1'b0;
+      seen_num_q <= '0;
+      lost_q <= '0;
+      lost_event_q <= 1'b0;
+      lost_inc_q <= '0;
+    end else begin
+      lost_event_q <= (lost_inc != '0);
+      lost_inc_q <= lost_inc;
+      lost_q <= lost_sum[BinMailLostW] ? '1 : lost_sum[BinMailLostW-1:0];
+
+      if (!enable_i) begin
+        next_valid_q <= 1'b0;
+        seen_valid_q <= 1'b0;
+      end else if (rx_frame_valid_i) begin
+        next_valid_q <= 1'b1;
+        if (rx_num_i == '0) begin
+          next_num_q <= BinMailNumW'(1);
+          seen_valid_q <= 1'b0;
+        end else begin
+          seen_valid_q <= 1'b1;
+          seen_num_q <= rx_num_i;
+          if (deliver || !rx_mail_valid_i) begin
+            next_num_q <= after_rx;
+          end else begin
+            next_num_q <= rx_num_i;
+          end
+        end
+      end
+    end
+  end
+
+  // Delivery. A read in the delivery cycle takes the old word, so the new one stays
+  // unread.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       rx_valid_q <= 1'b0;
       rx_word_q <= '0;
       rx_num_q <= '0;
       rx_new_q <= 1'b0;
-      lost_q <= '0;
     end else begin
       rx_new_q <= 1'b0;
-      lost_q <= lost_sum[BinMailLostW] ? '1 : lost_sum[BinMailLostW-1:0];
-
-      if (rx_frame_error_i) begin
-        if (rx_state_q == RxAssembling) begin
-          rx_state_q <= RxClosed;
-        end
-      end else if (rx_frame_valid_i) begin
-        if (new_number) begin
-          rx_cur_num_q <= rx_num_i;
-          rx_next_pos_q <= BinMailPosW'(1);
-          rx_last_count_q <= rx_count_i;
-          rx_bytes_q[0] <= rx_byte_i;
-          if (rx_mail_valid_i && rx_pos_i == '0) begin
-            rx_state_q <= RxAssembling;
-          end else begin
-            rx_state_q <= RxClosed;
-          end
-        end else if (rx_state_q == RxAssembling) begin
-          if (!in_order) begin
-            rx_state_q <= RxClosed;
-          end else if (deliver) begin
-            rx_state_q <= RxClosed;
-            rx_valid_q <= 1'b1;
-            rx_new_q <= 1'b1;
-            rx_num_q <= rx_cur_num_q;
-            rx_word_q <= {rx_byte_i, rx_bytes_q[2], rx_bytes_q[1], rx_bytes_q[0]};
-          end else begin
-            rx_next_pos_q <= rx_next_pos_q + 1'b1;
-            rx_last_count_q <= rx_count_i;
-            rx_bytes_q[rx_next_pos_q] <= rx_byte_i;
-          end
-        end
-      end
-
-      if (rx_read_i && !deliver) begin
+      if (deliver && enable_i) begin
+        rx_valid_q <= 1'b1;
+        rx_new_q <= 1'b1;
+        rx_num_q <= asm_num_q;
+        rx_word_q <= {rx_byte_i, asm_bytes_q[2], asm_bytes_q[1], asm_bytes_q[0]};
+      end else if (rx_read_i) begin
         rx_valid_q <= 1'b0;
       end
     end
@@ -232,5 +271,7 @@ module blw_bin_mailbox
   assign rx_num_o = rx_num_q;
   assign rx_new_o = rx_new_q;
   assign lost_o = lost_q;
+  assign lost_event_o = lost_event_q;
+  assign lost_inc_o = lost_inc_q;
 
 endmodule

@@ -17,6 +17,7 @@ module blw_bin_rx
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  enable_i,
     input  logic                  rx_i,
     input  logic [SlotPhaseW-1:0] slot_phase_i,
     input  logic [    CountW-1:0] slot_count_i,
@@ -115,7 +116,7 @@ module blw_bin_rx
 
   // Sync search and Manchester pairs
   assign window_d = {window_q, chip};
-  assign sync_found = chip_take && (state_q == RxSearch) && (window_d == SyncChips);
+  assign sync_found = enable_i && chip_take && (state_q == RxSearch) && (window_d == SyncChips);
   assign pair_done = chip_take && (state_q == RxData) && chip_count_q[0];
   assign pair_bad = pair_done && (chip == first_chip_q);
   assign bit_index = BitCountW'(chip_count_q >> 1);
@@ -163,7 +164,10 @@ module blw_bin_rx
       chip_phase_q <= chip_phase_d;
       votes_q <= votes_d;
 
-      if (chip_take) begin
+      if (!enable_i) begin
+        state_q <= RxSearch;
+        window_q <= '0;
+      end else if (chip_take) begin
         unique case (state_q)
           RxSearch: begin
             window_q <= window_d[SyncLen-2:0];
