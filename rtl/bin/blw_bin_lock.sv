@@ -108,6 +108,7 @@ module blw_bin_lock
   logic                                         last_low_valid_q;
   logic                                         consecutive;
   logic                                         mismatch_q;
+  bin_role_e                                    far_role_q;
   logic signed [BinPhaseErrW-1:0]               phase_error_q;
 
   // Far count from the last four frames
@@ -286,6 +287,7 @@ module blw_bin_lock
       last_low_q <= '0;
       last_low_valid_q <= 1'b0;
       mismatch_q <= 1'b0;
+      far_role_q <= BinLeader;
       phase_error_q <= '0;
     end else begin
       state_q <= state_d;
@@ -315,6 +317,9 @@ module blw_bin_lock
         mismatch_q <= !complementary;
       end
 
+      if (meas_q[3]) begin
+        far_role_q <= frame_role_q;
+      end
       if (meas_q[3] && role_i == BinFollower && from_leader) begin
         phase_error_q <= BinPhaseErrW'(final_q);
       end
@@ -451,7 +456,7 @@ module blw_bin_lock
   end
 
   assign state_o = state_q;
-  assign far_role_o = frame_role_q;
+  assign far_role_o = far_role_q;
   assign far_up_o = (frame_state_q == BinUp) || (frame_state_q == BinLocked);
   assign role_mismatch_o = mismatch_q;
   assign mismatch_rise_o = meas_q[3] && (state_d != BinDown) && !complementary && !mismatch_q;
