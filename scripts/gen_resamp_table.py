@@ -58,11 +58,34 @@ def rom(values):
     return "\n".join(lines)
 
 
+def worst_error_db(values, tone):
+    """Worst error power of the quantized kernel, blended between phases, for a
+    full-scale complex tone at a fixed read position, relative to the tone."""
+    half = np.array(values, dtype=float) / 2**COEF_FRAC
+    full = np.concatenate([half, half[-2::-1]])
+    taps = TAPS // 2 - np.arange(TAPS)
+    worst = 0.0
+    for freq in np.linspace(tone / 20, tone, 20):
+        omega = 2 * np.pi * freq
+        for mu in (np.arange(512) + 0.5) / 512:
+            phase = int(mu * PHASES)
+            blend = mu * PHASES - phase
+            row0 = full[phase + PHASES * np.arange(TAPS)]
+            row1 = full[phase + 1 + PHASES * np.arange(TAPS)]
+            coef = (1 - blend) * row0 + blend * row1
+            error = np.sum(coef * np.exp(1j * omega * taps)) - np.exp(1j * omega * mu)
+            worst = max(worst, abs(error) ** 2)
+    return 10 * np.log10(worst)
+
+
 def main():
     root = Path(__file__).resolve().parent.parent
     out = root / "rtl" / "audio" / "blw_resamp_rom.sv"
-    out.write_text(rom(points()))
+    values = points()
+    out.write_text(rom(values))
     print(f"wrote {out.relative_to(root)}", file=sys.stderr)
+    for khz in (8, 10):
+        print(f"worst kernel error up to {khz} kHz: {worst_error_db(values, khz / 24):.1f} dB", file=sys.stderr)
 
 
 if __name__ == "__main__":

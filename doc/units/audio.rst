@@ -17,8 +17,9 @@ Timebase
 --------
 
 ``blw_timebase`` holds the slot phase counter (0 to 2,559) and two sub-counters of 20 and
-40 cycles that are cleared with it, because 2,560 is a multiple of 40. Everything on
-``blw_tick_if`` is decoded from these counters.
+40 cycles that are cleared with it, because 2,560 is a multiple of 40. The PDM, chip and
+bit strobes on ``blw_tick_if`` are decoded from these counters. The back-telemetry sample
+strobe has its own free-running count of 10 cycles, which no slot adjustment touches.
 
 ================  ==================================================================
 Signal            High in the cycles where
@@ -29,7 +30,7 @@ Signal            High in the cycles where
 ``pdm_rise_en``   slot phase mod 20 is 19
 ``chip_en``       slot phase mod 20 is 8
 ``bit_en``        slot phase mod 40 is 8
-``bt_sample_en``  slot phase mod 10 is 0
+``bt_sample_en``  cycles since reset mod 10 is 0
 ``compute_tick``  slot phase is 600 and the frame's slot countdown has reached zero
 ``playout_tick``  the first slot tick after a compute tick
 ================  ==================================================================
@@ -41,6 +42,40 @@ A value below 6 is taken as 6 (a committed map never has one). The countdown ste
 on each slot tick, and the next compute tick comes at phase 600 of the slot where it is
 zero, which is exactly F slots later. A change of the view at any other time only affects
 the frame after the next compute tick.
+
+A binaural follower changes the length of single slots through ``blw_bin_if``. The
+timebase samples ``adjust`` and ``adjust_cycles`` in the cycle of each slot tick and
+applies them to the slot that this tick starts. A held phase keeps the slot phase and
+both sub-counters for one more cycle, and the strobes decoded from them fire only in the
+first of the two cycles. A skipped phase advances all three counters by two. Every phase
+therefore keeps its place in the slot, and each slot still carries 128 PDM periods, 128
+chips and 64 link bits.
+
+==============  ================================  ============  ========================
+Request         Effect on the slot                Slot cycles   Allowed
+==============  ================================  ============  ========================
+``AdjNone``     none                              2,560         always
+``AdjExtend``   phases 100, 140 and 180 held for  2,560 + n     always
+                the first, second and third of
+                n extra cycles (n from 0 to 3)
+``AdjShorten``  phase 120 skipped                 2,559         always
+``AdjStep``     phase 2,559 held for G cycles     2,560 + G     while ``stimulating_i``
+                (G from 1 to 2,559)                             is low, ignored otherwise
+==============  ================================  ============  ========================
+
+The held and skipped phases lie between the frame start at phase 8 and the decimation
+phase L = 259, each in its own PDM period and its own chip, so a PDM period or a chip
+lasts 19 to 21 cycles and D is unchanged. Phase 120 is the first cycle of a PDM period,
+so skipping it shortens the high half of that period to 9 cycles. A step stops the PDM
+clock low and stretches the last chip of the frame by G cycles, which is why it is
+refused while the side stimulates. With no request, which is the state after reset and
+whenever the binaural link is off, the timebase runs exactly as it did without the
+interface. The bound checker holds every slot to its expected length, every slot
+without a step to 2,559 to 2,563 cycles, and the PDM and chip strobes to 19 to 21
+cycles apart outside a step. The unit testbench (``make test-unit TESTS=timebase``)
+builds each slot as its list of phases from the request and checks every strobe in
+every cycle, with each request, a request withdrawn before its tick, and 240 slots of
+random requests.
 
 ``slot_count`` and ``frame_count`` count slot ticks and compute ticks since reset. Each
 one increments on the clock edge that ends its tick cycle, so during the tick cycle of
@@ -148,6 +183,78 @@ push into a full buffer without a read       the new sample is dropped, ``I2sSli
 The codec counts as running from the first push after reset or after a stop. A push
 and a read in the same cycle on an empty buffer count as an empty read, and the pushed
 sample is kept, so the buffer settles at one entry.
+
+I2S resampler
+~~~~~~~~~~~~~
+
+``blw_i2s_resamp`` lets the auxiliary input run on the codec's own crystal while the
+sample tick follows the binaural leader. It takes the receiver's samples (24 bits in the
+testbench) into a 64-entry buffer at the codec's rate and hands one sample out on every
+read, interpolated at a read position that advances by a ratio close to one. A
+proportional-integral loop on the buffer fill steers the ratio until the fill settles
+at 32 samples, so the input comes out 32 samples (1.33 ms) late for any codec offset
+within the loop's range. The unit is not yet connected in the front end.
+
+The read position is a write index (8 bits, modulo 256) plus a 32-bit fraction. Its
+top 6 fraction bits pick one of 64 kernel phases, and the next 16 bits blend the two
+neighbouring phases. The kernel is a windowed sinc over 32 input samples, cut off at
+half the sample rate, with a Kaiser window of beta 8, in 18-bit coefficients with 16
+fraction bits. It is even, so the ROM (``blw_resamp_rom``, written by
+``scripts/gen_resamp_table.py``) holds only its rising half, 1,025 points. With m the
+phase and c the blend fraction, the output for position i + (m + c) / 64 is
+
+    y = (1 - c) y(m) + c y(m + 1),   y(r) = sum over k of h(r / 64 - 16 + k) x[i + 16 - k]
+
+where k runs from 0 to 31. One multiplier works through the 64 products of y(m) and
+y(m + 1) in turn, tap by tap, and a second one blends them. The sums keep 6 guard bits,
+and the result is rounded half up and saturated. A pass takes about 75 cycles and
+starts 4 cycles after each read, so the sample for the next read is ready long before
+it.
+
+The fill at a read is measured in samples to a fraction of one. It is the number of
+writes minus the read position, plus the cycles since the last write divided by the
+nominal period of 2,560 cycles (a multiplication by a constant). With e the fill less 32,
+the loop computes
+
+    step = I + e / 2^10,   I = I + e / 2^22,
+
+both clamped to +/-2^-10 (977 ppm), and the position advances by 1 + step at the next
+read. These gains make the loop critically damped with a time constant of about 2,000
+samples (85 ms). A codec 300 ppm off settles well within one second.
+
+Before the first read the buffer needs 48 samples since the codec started, and until
+then reads return zero. The first read after that places the position 32 samples behind
+the newest write. A read whose fill lies outside 17 to 46 samples would use a sample
+not yet written or already overwritten, so it is reported as a slip (``slip_o``, with
+``slip_drop_o`` when the buffer was too full) and the position is placed 32 samples
+behind the newest write again. When the codec writes nothing for three periods, the
+resampler stops, returns zero and waits for 48 new samples, and no slip is reported.
+
+The unit testbench (``make test-unit TESTS=i2s_resamp``) drives a codec with a 128-cycle
+period, so that seconds of samples run quickly. It compares every output with the tone
+at the read position that the unit used, computed in double precision, and separately
+with the tone at the codec's own time less one fixed delay (the mean over the settled
+part of the run), which also counts the loop's jitter. The second figure is taken from
+one second after the start. The errors below are error power relative to the power of
+a tone at -1 dBFS.
+
+=====================  =======  ==========  ================  ================  ===========
+Codec                  Tone     Duration    At the position   Against time      Bound
+=====================  =======  ==========  ================  ================  ===========
+300 ppm fast           10 kHz   3 s         -78.9 dB          -76.0 dB          -66 dB
+300 ppm slow           10 kHz   3 s         -79.0 dB          -76.7 dB          -66 dB
+300 ppm fast           8 kHz    2 s         -81.8 dB          -78.7 dB          -70 dB
+300 ppm slow           1 kHz    2 s         -92.6 dB          -91.4 dB          -70 dB
+on the tick            10 kHz   2 s         -80.0 dB          -81.2 dB          -66 dB
+=====================  =======  ==========  ================  ================  ===========
+
+None of these runs slipped, the fill stayed within 31 to 33 samples, and the delay
+stayed within 0.0002 samples of its mean after the first second. A codec 3,000 ppm fast
+slipped 3 times in one second, each reported as a drop, and one 3,000 ppm slow slipped
+3 times without a drop. A codec that stops gives silence within three periods and no
+slip, and the resampler starts again after it returns. The bounds come from the kernel
+alone. Its worst error at any fixed position, which the generator prints, is -75.3 dB
+for tones up to 8 kHz and -69.2 dB up to 10 kHz.
 
 Microphone health
 ~~~~~~~~~~~~~~~~~
