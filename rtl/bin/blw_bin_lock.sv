@@ -122,7 +122,9 @@ module blw_bin_lock
   // Shared count
   logic                                         count_valid_q;
   logic        [  BinCountW-1:0]                count_offset_q;
-  logic        [  BinCountW-1:0]                new_offset;
+  logic        [  BinCountW-1:0]                count_base_q;
+  logic        [  BinCountW-1:0]                new_offset_q;
+  logic signed [              2:0]              slot_skew_q;
   logic        [  BinCountW-1:0]                offset_move;
   logic        [  BinCountW-1:0]                shared_count_q;
   logic                                         count_jump_q;
@@ -376,8 +378,24 @@ module blw_bin_lock
     end
   end
 
-  assign new_offset = far_count_q - arrival_count_q + BinCountW'(slot_skew);
-  assign offset_move = new_offset - count_offset_q;
+  assign offset_move = new_offset_q - count_offset_q;
+
+  // One wide add per stage, done by the time the frame's lock is decided
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_skew_q <= '0;
+      count_base_q <= '0;
+      new_offset_q <= '0;
+    end else begin
+      if (meas_q[1]) begin
+        slot_skew_q <= slot_skew;
+        count_base_q <= far_count_q - arrival_count_q;
+      end
+      if (meas_q[2]) begin
+        new_offset_q <= count_base_q + BinCountW'(slot_skew_q);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -395,7 +413,7 @@ module blw_bin_lock
       end else if (state_d == BinLocked && state_q != BinLocked) begin
         count_valid_q <= 1'b1;
         if (role_i == BinFollower && far_count_ok_q) begin
-          count_offset_q <= new_offset;
+          count_offset_q <= new_offset_q;
           count_learn_q <= 1'b1;
           count_jump_q <= count_valid_q && (offset_move > BinCountW'(1)) && (offset_move != '1);
           count_change_q <= offset_move[EventArgW-1:0];
