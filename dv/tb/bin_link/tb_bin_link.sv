@@ -1,0 +1,614 @@
+// Binaural link testbench: two link units on their own clocks, crossed through a modem
+
+module tb_bin_link;
+  import blw_pkg::*;
+  import blw_bin_pkg::*;
+  import tb_bin_model_pkg::*;
+
+  localparam longint LeaderHalfPeriod = 50_000;
+  localparam real CyclesPerMs = 61_440.0;
+  localparam real PullInStimulatingMs = 60.0;
+  localparam real PullInQuietMs = 1.0;
+  localparam longint WatchdogCycles = 9_000_000;
+  localparam int LockedSlotsToSettle = 20;
+  localparam int MailPhase = 1000;
+  localparam int SweepChip = 40;
+  localparam int SweepDownCount = 8;
+
+  // Run parameters written by gen.py
+  int stimulating_pull_in;
+  int ppm;
+  int delay_cycles;
+  int offset_cycles;
+  int down_count;
+  int start_error;
+  int flip_permille;
+  int reset_leader;
+  int reset_follower;
+  int mismatch;
+  int sweep_side;
+  int traffic_slots;
+
+  function automatic void read_parameters();
+    int fd;
+    string key;
+    int value;
+    fd = $fopen("run.txt", "r");
+    if (fd == 0) $fatal(1, "run.txt is missing, run gen.py first");
+    while ($fscanf(fd, "%s %d\n", key, value) == 2) begin
+      case (key)
+        "stimulating_pull_in": stimulating_pull_in = value;
+        "ppm": ppm = value;
+        "delay_cycles": delay_cycles = value;
+        "offset_cycles": offset_cycles = value;
+        "down_count": down_count = value;
+        "start_error": start_error = value;
+        "flip_permille": flip_permille = value;
+        "reset_leader": reset_leader = value;
+        "reset_follower": reset_follower = value;
+        "mismatch": mismatch = value;
+        "sweep_side": sweep_side = value;
+        "traffic_slots": traffic_slots = value;
+        default: $fatal(1, "run.txt: unknown key %s", key);
+      endcase
+    end
+    $fclose(fd);
+  endfunction
+
+  // Clocks, the follower's off by ppm
+  longint half_period[NumSides];
+  logic clk_a;
+  logic clk_b;
+
+  initial begin
+    clk_a = 0;
+    #1;
+    forever #(half_period[0]) clk_a = !clk_a;
+  end
+
+  initial begin
+    clk_b = 0;
+    #1;
+    forever #(half_period[1]) clk_b = !clk_b;
+  end
+
+  // Configuration of both sides
+  logic rst_a_n;
+  logic rst_b_n;
+  logic enable_a;
+  logic enable_b;
+  bin_role_e role_a;
+  bin_role_e role_b;
+  logic [BinDownSlotsW-1:0] down_slots;
+  logic [BinModemDelayW-1:0] modem_delay;
+  logic signed [BinOffsetW-1:0] offset;
+  logic stimulating_a;
+  logic stimulating_b;
+  logic line_a;
+  logic line_b;
+  logic rx_a;
+  logic rx_b;
+
+  tb_bin_side #(
+      .Side(0)
+  ) side_a (
+      .clk        (clk_a),
+      .rst_n      (rst_a_n),
+      .enable     (enable_a),
+      .role       (role_a),
+      .down_slots (down_slots),
+      .modem_delay(modem_delay),
+      .offset     (offset),
+      .stimulating(stimulating_a),
+      .rx_i       (rx_a),
+      .line_o     (line_a)
+  );
+
+  tb_bin_side #(
+      .Side(1)
+  ) side_b (
+      .clk        (clk_b),
+      .rst_n      (rst_b_n),
+      .enable     (enable_b),
+      .role       (role_b),
+      .down_slots (down_slots),
+      .modem_delay(modem_delay),
+      .offset     (offset),
+      .stimulating(stimulating_b),
+      .rx_i       (rx_b),
+      .line_o     (line_b)
+  );
+
+  // Modem delay lines, one per direction
+  longint delay_time;
+  longint ab_due[$];
+  logic ab_value[$];
+  longint ba_due[$];
+  logic ba_value[$];
+  event ab_kick;
+  event ba_kick;
+
+  always @(line_a) begin
+    ab_due.push_back($time + delay_time);
+    ab_value.push_back(line_a);
+    ->ab_kick;
+  end
+
+  always @(line_b) begin
+    ba_due.push_back($time + delay_time);
+    ba_value.push_back(line_b);
+    ->ba_kick;
+  end
+
+  initial begin
+    rx_b = 0;
+    forever begin
+      if (ab_due.size() == 0) @(ab_kick);
+      if (ab_due.size() > 0) begin
+        if (ab_due[0] > $time) #(ab_due[0] - $time);
+        rx_b = ab_value.pop_front();
+        void'(ab_due.pop_front());
+      end
+    end
+  end
+
+  initial begin
+    rx_a = 0;
+    forever begin
+      if (ba_due.size() == 0) @(ba_kick);
+      if (ba_due.size() > 0) begin
+        if (ba_due[0] > $time) #(ba_due[0] - $time);
+        rx_a = ba_value.pop_front();
+        void'(ba_due.pop_front());
+      end
+    end
+  end
+
+  // Cycle watchdog on the leader clock
+  longint cycles_a;
+  always @(posedge clk_a) begin
+    cycles_a++;
+    if (cycles_a > WatchdogCycles) begin
+      $error("cycle watchdog: %0d leader cycles", cycles_a);
+      report();
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  // Helpers
+  task automatic slots_a(input int count);
+    repeat (count) @(posedge clk_a iff side_a.tick.slot_tick);
+  endtask
+
+  task automatic slots_b(input int count);
+    repeat (count) @(posedge clk_b iff side_b.tick.slot_tick);
+  endtask
+
+  function automatic real cycles_to_ms(input real time_span);
+    return time_span / board.period[0] / CyclesPerMs;
+  endfunction
+
+  function automatic void set_roles(input bin_role_e first, input bin_role_e second);
+    role_a = first;
+    role_b = second;
+    board.role[0] = first;
+    board.role[1] = second;
+  endfunction
+
+  // Waits until the follower has been locked for a number of slots
+  task automatic wait_lock(input real limit_ms, output bit reached);
+    int locked_run;
+    real start_time;
+    start_time = $realtime;
+    locked_run = 0;
+    reached = 0;
+    while (cycles_to_ms($realtime - start_time) < limit_ms + 5.0) begin
+      slots_b(1);
+      if (side_b.bin.state == BinLocked && side_a.bin.state == BinLocked) locked_run++;
+      else locked_run = 0;
+      if (locked_run >= LockedSlotsToSettle) begin
+        reached = 1;
+        break;
+      end
+    end
+  endtask
+
+  // Pull-in from link up, with the figures printed
+  real pull_in_ms[$];
+  string pull_in_names[$];
+
+  task automatic pull_in(input string name, input real limit_ms);
+    bit reached;
+    real taken_ms;
+    real start_time;
+    real up_time;
+    start_time = $realtime;
+    side_b.aligned_since_time = -1.0;
+    side_b.error_at_up_known = 0;
+    board.model_up_time[1] = -1.0;
+    wait_lock(limit_ms, reached);
+    board.check(reached, $sformatf("%s: no lock within %0.1f ms", name, limit_ms + 5.0));
+    if (!reached) return;
+    // With the link already up, as after a role change, we count from the start
+    up_time = board.model_up_time[1] >= 0.0 ? board.model_up_time[1] : start_time;
+    taken_ms = cycles_to_ms(side_b.aligned_since_time - up_time);
+    if (taken_ms < 0.0) taken_ms = 0.0;
+    pull_in_ms.push_back(taken_ms);
+    pull_in_names.push_back(name);
+    $display("%s: error at link up %0d cycles, aligned within one link bit %0.3f ms after link up",
+             name, side_b.error_at_up, taken_ms);
+    board.check(taken_ms <= limit_ms,
+                $sformatf("%s: pull-in took %0.3f ms, limit %0.1f ms", name, taken_ms, limit_ms));
+  endtask
+
+  // Mail traffic in both directions
+  task automatic traffic(input int slots);
+    bit done;
+    done = 0;
+    fork
+      begin
+        slots_a(slots);
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          side_a.send_mail($urandom);
+          slots_a($urandom_range(3, 0));
+        end
+      end
+      begin
+        while (!done) begin
+          side_b.send_mail($urandom);
+          slots_b($urandom_range(6, 0));
+        end
+      end
+    join
+  endtask
+
+  // Writes one word at a fixed phase and returns the slot of its first byte as predicted
+  int mail_latency;
+
+  task automatic sweep_write(input int side, output longint first_slot);
+    if (side == 0) begin
+      @(posedge clk_a iff side_a.bin.mail_tx_busy === 1'b0 && side_a.phase == MailPhase);
+      first_slot = side_a.serial + mail_latency;
+      side_a.write_mail($urandom);
+    end else begin
+      @(posedge clk_b iff side_b.bin.mail_tx_busy === 1'b0 && side_b.phase == MailPhase);
+      first_slot = side_b.serial + mail_latency;
+      side_b.write_mail($urandom);
+    end
+  endtask
+
+  task automatic sender_slots(input int side, input int count);
+    if (side == 0) slots_a(count);
+    else slots_b(count);
+  endtask
+
+  task automatic sender_cut(input int side, input longint from_slot, input int from_chip,
+                            input longint to_slot, input int to_chip);
+    if (side == 0) side_a.cut(from_slot, from_chip, to_slot, to_chip);
+    else side_b.cut(from_slot, from_chip, to_slot, to_chip);
+  endtask
+
+  task automatic sender_drop(input int side, input longint slot);
+    if (side == 0) side_a.drop(slot);
+    else side_b.drop(slot);
+  endtask
+
+  function automatic bit sent_position(input int side, input longint slot, input int position);
+    if (side == 0) return side_a.sent_mail_position.exists(slot) && side_a.sent_mail_position[slot] == position;
+    return side_b.sent_mail_position.exists(slot) && side_b.sent_mail_position[slot] == position;
+  endfunction
+
+  // Drops and cuts of the mailbox at every byte position
+  int sweep_cases;
+
+  task automatic mail_sweep(input int side);
+    longint first;
+    longint second;
+    int delivered_before;
+
+    // Latency from the write to the first byte
+    mail_latency = 0;
+    sweep_write(side, first);
+    sender_slots(side, 8);
+    mail_latency = side == 0 ? int'(side_a.last_mail_start - first) : int'(side_b.last_mail_start - first);
+    board.check(mail_latency >= 1 && mail_latency <= 3,
+                $sformatf("mailbox latency of %0d slots from write to first byte", mail_latency));
+    if (mail_latency < 1 || mail_latency > 3) return;
+
+    for (int position = 0; position < BinMailBytes; position++) begin
+      // Lost frame
+      sweep_write(side, first);
+      sender_drop(side, first + position);
+      sender_slots(side, 6);
+      board.check(sent_position(side, first + position, position),
+                  $sformatf("sweep drop missed byte %0d", position));
+      sweep_cases++;
+      // Frame cut short
+      sweep_write(side, first);
+      sender_cut(side, first + position, SweepChip, first + position + 1, 0);
+      sender_slots(side, 6);
+      board.check(sent_position(side, first + position, position),
+                  $sformatf("sweep cut missed byte %0d", position));
+      sweep_cases++;
+      // Single chip error
+      sweep_write(side, first);
+      if (side == 0) side_a.flip(first + position, 16 + 2 * $urandom_range(47, 0));
+      else side_b.flip(first + position, 16 + 2 * $urandom_range(47, 0));
+      sender_slots(side, 6);
+      sweep_cases++;
+    end
+
+    // Cut over exactly one message
+    sweep_write(side, first);
+    sender_cut(side, first, 0, first + BinMailBytes, 0);
+    sender_slots(side, 8);
+    sweep_cases++;
+
+    // Cut over the last two bytes of one message and the first two of the next
+    sweep_write(side, first);
+    sender_cut(side, first + 2, 0, first + 1000, 0);
+    sweep_write(side, second);
+    sender_cut(side, first + 2, 0, second + 2, 0);
+    sender_slots(side, 8);
+    board.check(sent_position(side, second + 1, 1) && sent_position(side, first + 3, 3),
+                "sweep splice cut missed its bytes");
+    sweep_cases++;
+
+    // A clean message after it counts the gap
+    delivered_before = board.delivered[1 - side];
+    sweep_write(side, first);
+    sender_slots(side, 8);
+    board.check(board.delivered[1 - side] == delivered_before + 1 || !board.early[1 - side].up,
+                "clean message after the sweep not delivered");
+  endtask
+
+  // Fade of both directions longer than the down count
+  task automatic fade(input int slots);
+    int jumps_before;
+    jumps_before = side_b.count_jumps;
+    side_a.cut(side_a.serial + 1, 0, side_a.serial + 1 + slots, 0);
+    side_b.cut(side_b.serial + 1, 0, side_b.serial + 1 + slots, 0);
+    slots_b(slots + 2);
+    board.check(side_b.bin.state == BinDown, "follower not down after the fade");
+    board.check(side_b.bin.count_valid === 1'b1, "follower lost its shared count in the fade");
+  endtask
+
+  // Reset of one side in mid-traffic, with a mailbox write in the first cycle after it
+  task automatic reset_side(input int side);
+    int hold;
+    int reset_phase;
+    hold = $urandom_range(8, 1);
+    reset_phase = $urandom_range(SlotCycles - 1, 1);
+    if (side == 0) begin
+      fork
+        side_a.send_mail($urandom);
+      join_none
+      @(posedge clk_a iff side_a.phase == reset_phase);
+      disable fork;
+      rst_a_n <= 0;
+      board.side_reset(0);
+      repeat (hold) @(posedge clk_a);
+      rst_a_n <= 1;
+      side_a.mail_tx_valid <= 0;
+      side_a.write_mail($urandom);
+      board.check(side_a.last_write_wait == 1,
+                  $sformatf("leader took %0d cycles for the write after reset", side_a.last_write_wait));
+    end else begin
+      fork
+        side_b.send_mail($urandom);
+      join_none
+      @(posedge clk_b iff side_b.phase == reset_phase);
+      disable fork;
+      rst_b_n <= 0;
+      board.side_reset(1);
+      repeat (hold) @(posedge clk_b);
+      rst_b_n <= 1;
+      side_b.mail_tx_valid <= 0;
+      side_b.write_mail($urandom);
+      board.check(side_b.last_write_wait == 1,
+                  $sformatf("follower took %0d cycles for the write after reset", side_b.last_write_wait));
+    end
+  endtask
+
+  // Two leaders, then two followers
+  task automatic role_mismatch();
+    int events_a;
+    int events_b;
+    for (int round = 0; round < 2; round++) begin
+      bin_role_e both;
+      both = round == 0 ? BinLeader : BinFollower;
+      events_a = board.events_of[0].exists(int'(EvBinMismatch)) ? board.events_of[0][int'(EvBinMismatch)] : 0;
+      events_b = board.events_of[1].exists(int'(EvBinMismatch)) ? board.events_of[1][int'(EvBinMismatch)] : 0;
+      side_a.mismatch_slots = 0;
+      side_b.mismatch_slots = 0;
+      set_roles(both, both);
+      slots_a(40);
+      board.check(side_a.mismatch_slots > 0 && side_b.mismatch_slots > 0,
+                  $sformatf("%s: link never up with the mismatch flag", round == 0 ? "two leaders" : "two followers"));
+      board.check(board.events_of[0].exists(int'(EvBinMismatch)) &&
+                  board.events_of[0][int'(EvBinMismatch)] == events_a + 1 &&
+                  board.events_of[1].exists(int'(EvBinMismatch)) &&
+                  board.events_of[1][int'(EvBinMismatch)] == events_b + 1,
+                  "role mismatch not logged once on each side");
+    end
+    set_roles(BinLeader, BinFollower);
+  endtask
+
+  // Start of both sides, the follower placed for the wanted error at link up
+  task automatic start(input int error_cycles);
+    real drift;
+    real lead;
+    longint follower_release;
+    drift = SlotCycles * (real'(half_period[1]) / real'(half_period[0]) - 1.0);
+    lead = real'(offset_cycles) + real'(error_cycles) - 6.0 * drift;
+    while (lead < 0.0) lead += SlotCycles;
+    @(posedge clk_a);
+    rst_a_n <= 1;
+    enable_a <= 1;
+    board.enabled[0] = 1;
+    follower_release = $time + longint'(lead * 2.0 * half_period[0]);
+    while ($time < follower_release) @(posedge clk_b);
+    rst_b_n <= 1;
+    enable_b <= 1;
+    board.enabled[1] = 1;
+  endtask
+
+  function automatic void phase_mark(input string name);
+    $display("leader cycle %0.0f (%0.3f ms): %s", $realtime / board.period[0],
+             cycles_to_ms($realtime), name);
+  endfunction
+
+  // Report
+  function automatic void report();
+    real worst;
+    $display("checks %0d, errors %0d", board.checks, board.errors);
+    foreach (pull_in_ms[i]) $display("pull-in %s: %0.3f ms", pull_in_names[i], pull_in_ms[i]);
+    $display("worst alignment while locked: %0.0f cycles over %0d follower slots",
+             board.worst_locked_alignment, board.alignment_samples);
+    $display("frames sent %0d and %0d, corrupted by the modem %0d and %0d", side_a.frames_sent,
+             side_b.frames_sent, side_a.frames_corrupted, side_b.frames_corrupted);
+    $display("messages sent %0d and %0d, delivered %0d and %0d, lost %0d and %0d", board.sent[0],
+             board.sent[1], board.delivered[1], board.delivered[0], board.rx_lost[1], board.rx_lost[0]);
+    $display("linked AGC slots %0d, samples good on both sides %0d, pairs compared across sides %0d, sweep cases %0d",
+             board.agc_linked_slots, board.agc_good_samples, board.agc_pairs, sweep_cases);
+    $display("follower requests: extend %0d, shorten %0d, step %0d; count jumps %0d",
+             side_b.adjust_extend, side_b.adjust_shorten, side_b.adjust_step, side_b.count_jumps);
+  endfunction
+
+  initial begin
+    bit reached;
+    read_parameters();
+    board = new();
+    half_period[0] = LeaderHalfPeriod;
+    half_period[1] = longint'(real'(LeaderHalfPeriod) * (1.0 - real'(ppm) * 1.0e-6) + 0.5);
+    board.period[0] = 2.0 * half_period[0];
+    board.period[1] = 2.0 * half_period[1];
+    delay_time = longint'(delay_cycles) * 2 * half_period[1];
+    board.delay_time[0] = delay_time;
+    board.delay_time[1] = delay_time;
+    board.down_slots[0] = down_count;
+    board.down_slots[1] = down_count;
+    board.offset[0] = offset_cycles;
+    board.offset[1] = offset_cycles;
+    $display("run: follower %0d ppm, modem delay %0d cycles, offset %0d, down count %0d, start error %0d, %s pull-in",
+             ppm, delay_cycles, offset_cycles, down_count, start_error,
+             stimulating_pull_in ? "stimulating" : "quiet");
+
+    rst_a_n = 0;
+    rst_b_n = 0;
+    enable_a = 0;
+    enable_b = 0;
+    set_roles(BinLeader, BinFollower);
+    down_slots = BinDownSlotsW'(down_count);
+    modem_delay = BinModemDelayW'(delay_cycles);
+    offset = BinOffsetW'(offset_cycles);
+    stimulating_a = 1;
+    stimulating_b = stimulating_pull_in != 0;
+    side_a.flip_permille = flip_permille;
+    side_b.flip_permille = flip_permille;
+    repeat (5) @(posedge clk_a);
+
+    // Pull-in and the locked figures
+    phase_mark("pull-in");
+    start(start_error);
+    pull_in(stimulating_pull_in ? "stimulating pull-in" : "quiet pull-in",
+            stimulating_pull_in ? PullInStimulatingMs : PullInQuietMs);
+    phase_mark("traffic");
+    traffic(traffic_slots);
+
+    // Mailbox at every byte position, without random errors
+    side_a.flip_permille = 0;
+    side_b.flip_permille = 0;
+    // A cut of four slots must not take the link down here
+    phase_mark("mailbox sweep");
+    down_slots = BinDownSlotsW'(SweepDownCount);
+    board.down_slots[0] = SweepDownCount;
+    board.down_slots[1] = SweepDownCount;
+    mail_sweep(sweep_side);
+    down_slots = BinDownSlotsW'(down_count);
+    board.down_slots[0] = down_count;
+    board.down_slots[1] = down_count;
+    slots_b(down_count + 8);
+    wait_lock(PullInStimulatingMs, reached);
+    board.check(reached, "no lock after the mailbox sweep");
+
+    // Fade and holdover
+    phase_mark("fade");
+    fade(down_count + 12);
+    wait_lock(PullInStimulatingMs, reached);
+    board.check(reached, "no lock after the fade");
+    board.check(side_b.count_jumps == 0, "count jump after a fade that kept the offset");
+    traffic(40);
+
+    // A quiet follower steps, then tracks once stimulating
+    stimulating_b = 0;
+    if (mismatch) begin
+      phase_mark("role mismatch");
+      role_mismatch();
+      pull_in("quiet pull-in after the role mismatch", PullInQuietMs);
+    end
+    if (reset_leader) begin
+      phase_mark("leader reset");
+      reset_side(0);
+      pull_in("quiet pull-in after a leader reset", PullInQuietMs);
+      board.check(side_b.count_jumps >= 1, "no count jump after the leader restarted its count");
+    end
+    if (reset_follower) begin
+      phase_mark("follower reset");
+      reset_side(1);
+      pull_in("quiet pull-in after a follower reset", PullInQuietMs);
+    end
+    stimulating_b = 1;
+    side_a.flip_permille = flip_permille;
+    side_b.flip_permille = flip_permille;
+    phase_mark("closing traffic");
+    traffic(80);
+    slots_b(4);
+
+    // Closing checks
+    board.check(side_b.count_jumps == side_b.jumps_expected,
+                $sformatf("follower gave %0d count jumps, model %0d", side_b.count_jumps,
+                          side_b.jumps_expected));
+    board.check(side_a.count_jumps == 0, "leader gave a count jump");
+    board.check(!board.events_of[1].exists(int'(EvBinCountJump)) && side_b.count_jumps == 0 ||
+                board.events_of[1].exists(int'(EvBinCountJump)) &&
+                board.events_of[1][int'(EvBinCountJump)] == side_b.count_jumps,
+                "count jumps and their events differ");
+    for (int side = 0; side < NumSides; side++) begin
+      board.check(board.expected[side].size() == 0,
+                  $sformatf("side %0d still owes %0d deliveries", side, board.expected[side].size()));
+    end
+    board.check(board.agc_pairs > 0, "no linked AGC value compared across the sides");
+    for (int side = 0; side < NumSides; side++) begin
+      board.check(int'(side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost) == board.rx_lost[side],
+                  $sformatf("side %0d lost count %0d at the end, model %0d", side,
+                            side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost, board.rx_lost[side]));
+    end
+    board.check(board.alignment_samples > 0, "no locked follower slot measured");
+    report();
+    if (board.errors == 0 && board.checks > 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", board.errors);
+    $finish;
+  end
+
+  // States reached
+  cover property (@(posedge clk_b) side_b.bin.state == BinLocked && stimulating_b);
+  cover property (@(posedge clk_b) side_b.tick.slot_tick && side_b.bin.adjust == AdjStep);
+  cover property (@(posedge clk_b) side_b.tick.slot_tick && side_b.bin.adjust == AdjExtend &&
+                  side_b.bin.adjust_cycles == BinStepW'(BinExtendMax));
+  cover property (@(posedge clk_b) side_b.tick.slot_tick && side_b.bin.adjust == AdjShorten);
+  cover property (@(posedge clk_a) side_a.bin.role_mismatch);
+  cover property (@(posedge clk_b) side_b.bin.count_valid && side_b.bin.state != BinLocked);
+  cover property (@(posedge clk_b) side_b.bin.count_jump);
+  cover property (@(posedge clk_b) side_b.bin.mail_rx_new);
+  cover property (@(posedge clk_a) side_a.bin.mail_rx_new);
+  cover property (@(posedge clk_b) side_b.bin.mail_lost != 0);
+  cover property (@(posedge clk_a) side_a.bin.link_active);
+  cover property (@(posedge clk_b) side_b.bin.link_active);
+  cover property (@(posedge clk_a) !rst_a_n ##1 rst_a_n);
+  cover property (@(posedge clk_b) !rst_b_n ##1 rst_b_n);
+
+endmodule
