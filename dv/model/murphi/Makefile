@@ -1,14 +1,17 @@
-# Murphi models of the link protocol and the map swap
+# Murphi models of the link protocol, the map swap and the binaural link
 
 BUILD ?= build
 SRC := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 CFLAGS := -std=c11 -O2 -mcx16
 LIMIT := 300
 
-MODELS := link_protocol map_swap
+MODELS := link_protocol map_swap binaural_link
 
 # Link protocol at the RTL's sizes: 16 sequence numbers, 4 valid frames to lock
 FULL_EDIT := s/SeqMod: 4;/SeqMod: 16;/; s/GoodNeeded: 2;/GoodNeeded: 4;/
+
+# Binaural link, second run: the timed commit with the mailbox off and a longer count
+BIN_COMMIT_EDIT := s/^  CountMod: 4;/  CountMod: 8;/; s/^  CheckMail: true;/  CheckMail: false;/; s/^  CheckCommit: false;/  CheckCommit: true;/
 
 # Rejected alternatives: each copy must fail with the quoted message
 CE_NAMES := reset_no_quiet fail_no_relock untimed_retry stim_at_implant poison_to_done
@@ -44,7 +47,7 @@ run: models full counterexamples reached
 
 models: $(addprefix $(BUILD)/,$(addsuffix .pass,$(MODELS)))
 
-full: $(BUILD)/link_protocol_full.pass
+full: $(BUILD)/link_protocol_full.pass $(BUILD)/binaural_commit.pass
 
 counterexamples: $(addprefix $(BUILD)/ce_,$(addsuffix .pass,$(CE_NAMES)))
 
@@ -70,6 +73,17 @@ $(BUILD)/link_protocol_full.pass: $(BUILD)/link_protocol_full.m
 	timeout $(LIMIT) $(BUILD)/link_protocol_full > $(BUILD)/link_protocol_full.log 2>&1 || { tail -40 $(BUILD)/link_protocol_full.log; exit 1; }
 	grep -q "No error found" $(BUILD)/link_protocol_full.log
 	grep -A3 "^State Space Explored" $(BUILD)/link_protocol_full.log | tail -n +2 | tee $@
+
+$(BUILD)/binaural_commit.m: $(SRC)/binaural_link.m | $(BUILD)
+	sed '$(BIN_COMMIT_EDIT)' $< > $@
+	! cmp -s $< $@
+
+$(BUILD)/binaural_commit.pass: $(BUILD)/binaural_commit.m
+	rumur --output $(BUILD)/binaural_commit.c $<
+	$(CC) $(CFLAGS) -o $(BUILD)/binaural_commit $(BUILD)/binaural_commit.c -lpthread
+	timeout $(LIMIT) $(BUILD)/binaural_commit > $(BUILD)/binaural_commit.log 2>&1 || { tail -40 $(BUILD)/binaural_commit.log; exit 1; }
+	grep -q "No error found" $(BUILD)/binaural_commit.log
+	grep -A3 "^State Space Explored" $(BUILD)/binaural_commit.log | tail -n +2 | tee $@
 
 # A copy with one switch flipped; the verifier must stop with the expected message
 $(BUILD)/ce_%.pass: | $(BUILD)
