@@ -268,3 +268,60 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        passes, and a soft reset in mid-pass followed by a skipped pass) and the
        scheduler formal proof (an overrun only after a pass started since the last
        reset and mute).
+   * - 18
+     - At 200 ppm a follower pulling in by one cycle per slot took 2,541 slots
+       (106 ms) to close 1,240 cycles, and pulling in by 2,559-cycle slots pulsed at
+       4,001.6 pps under a 4,000 pps limit for up to 1,280 slots.
+     - high
+     - A stimulating follower pulls in only by lengthening slots, by up to three
+       cycles per slot on different PDM periods and chips between phase 8 and L
+       (1,012 slots, 42 ms, for the largest gap), and shortens by one cycle only to
+       track once locked.
+     - ``bin_pullin`` in the planned two-block harness (both drift directions,
+       initial error 2,520 cycles, lock within 60 ms, no pulse interval below the map
+       on the leader's grid) and the unit cases ``pullin_extend_only`` and
+       ``track_one_cycle``. None of these exists yet.
+   * - 19
+     - A 0.7 ms fade dropped the link, the follower's shared count fell back to its
+       local count and a commit agreed for S swapped 1 s early. In the other power-up
+       order S lay 10 minutes ahead and every bank write was refused until then.
+     - high
+     - The follower keeps counting with its last offset after a loss and shows
+       ``COUNT_VALID``. S must lie within 65,536 slots ahead or the map is rejected, a
+       count jump at re-lock swaps a pending timed commit at the next compute tick and
+       logs it, and the host can cancel.
+     - Two-block harness cases ``commit_fade``, ``commit_relock_jump``,
+       ``commit_far_ahead`` and ``commit_cancel``, and the Murphi model's commit run.
+       The harness cases do not exist yet.
+   * - 20
+     - A four-slot carrier drop with no bad CRC left the far side bytes 0 and 1 of
+       one word and 2 and 3 of the next, which it delivered as one word, and a cut
+       over exactly one message's frames lost it uncounted.
+     - high
+     - Every byte carries a message number, a message is taken only from four
+       consecutive slots of one number with consecutive counts, and gaps in the
+       numbers count lost messages, decided at the first good frame after the last
+       byte.
+     - Unit cases ``mail_drop_each_position``, ``mail_cut_whole_message``,
+       ``mail_splice_attempt`` and ``mail_sender_reset``, and the Murphi model's
+       mailbox run. The unit cases do not exist yet.
+   * - 21
+     - Once the follower's sample tick followed the leader's crystal, its own codec
+       ran up to 200 ppm off and the two-entry I2S buffer slipped every 208 ms.
+     - high
+     - A 64-entry buffer read through a fractional resampler steered by its fill, so
+       a codec within 300 ppm never slips, with its error stated in the
+       specification.
+     - ``i2s_300ppm`` resampler test (a tone from a codec 300 ppm off for several
+       seconds, no slip, error measured). It does not exist yet.
+   * - 22
+     - With K sized from the modem delay and one frame, a follower lagging 1,000
+       cycles or an offset above about 650 cycles delivered the remote attenuation
+       340 cycles too late, and two leaders paired unrelated samples.
+     - medium
+     - AGCs link only while locked with complementary roles, the offset is at most
+       half a slot, and K = 4 covers the modem delay, one frame, the largest offset,
+       the alignment error and the decode with 1,683 cycles to spare.
+     - Two-block harness case ``agc_linked_worst`` (largest offset and modem delay,
+       gains compared sample by sample) and unit case ``agc_no_link_two_leaders``.
+       Neither exists yet.

@@ -1316,9 +1316,10 @@ pending commit. With ``ARM`` at 0 a commit behaves as in `Map commit and swap`_.
 Mailbox
 ~~~~~~~
 
-Writing a word to ``BIN_MAIL_TX`` while ``TX_BUSY`` is 0 sets ``TX_BUSY``, gives the
-message the next number (1 to 15 in turn, 1 first after the reset) and shows it in
-``TX_NUM``. The message starts in the first frame that begins while our ``STATE`` is
+Writing a word to ``BIN_MAIL_TX`` while ``TX_BUSY`` is 0 sets ``TX_BUSY``. The message
+takes the next number (1 to 15 in turn, 1 first after the reset), shown in ``TX_NUM``,
+when its first byte goes out, because the frames without a byte announce ``TX_NUM`` as
+the last message sent. The message starts in the first frame that begins while our ``STATE`` is
 up or locked and the far side's last good frame showed up or locked, and it goes out in
 the frames of four consecutive slots with ``mail_pos`` 0 to 3, position p carrying bits
 8p + 7 to 8p of the word. Once started it is sent whole, whatever the link does.
@@ -1742,5 +1743,6 @@ Mailbox read against a delivery
     1 for the new word.
 
 Mailbox write against the end of a message
-    A write to ``BIN_MAIL_TX`` in the cycle in which ``TX_BUSY`` clears is decided on
-    the value that ``TX_BUSY`` had in the setup cycle, so it ends with an error.
+    A write to ``BIN_MAIL_TX`` is decided on ``TX_BUSY`` in its access cycle. A write
+    whose access cycle is the one in which ``TX_BUSY`` clears still sees 1 and ends
+    with an error.
