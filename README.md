@@ -209,3 +209,11 @@ figures and the commit are recorded in `doc/signoff.rst`.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
+- The binaural link's Murphi model (`binaural_link` and its commit run in
+  `make model`) does not finish within the five-minute limit, even with one
+  frame in flight per channel: each run explored about 7 million states in
+  200 s without an error, on a loaded machine. It has to be cut down further
+  (fewer messages, or the counts of the mailbox run) before it can pass.
+- The binaural link's design note in the unit documents is not written yet,
+  and none of the tests that the design review names for findings 18 to 22
+  have run.
