@@ -68,14 +68,16 @@ phase L = 259, each in its own PDM period and its own chip, so a PDM period or a
 lasts 19 to 21 cycles and D is unchanged. Phase 120 is the first cycle of a PDM period,
 so skipping it shortens the high half of that period to 9 cycles. A step stops the PDM
 clock low and stretches the last chip of the frame by G cycles, which is why it is
-refused while the side stimulates. With no request, which is the state after reset and
+refused when ``stimulating_i`` is high at the slot tick, and why a held cycle of phase
+2,559 also needs ``stimulating_i`` low in that cycle. Stimulation that starts during the
+hold therefore ends it early. With no request, which is the state after reset and
 whenever the binaural link is off, the timebase runs exactly as it did without the
 interface. The bound checker holds every slot to its expected length, every slot
 without a step to 2,559 to 2,563 cycles, and the PDM and chip strobes to 19 to 21
 cycles apart outside a step. The unit testbench (``make test-unit TESTS=timebase``)
 builds each slot as its list of phases from the request and checks every strobe in
 every cycle, with each request, a request withdrawn before its tick, and 240 slots of
-random requests.
+random requests and a step cut short.
 
 ``slot_count`` and ``frame_count`` count slot ticks and compute ticks since reset. Each
 one increments on the clock edge that ends its tick cycle, so during the tick cycle of

@@ -67,7 +67,8 @@ module blw_timebase
   end
 
   // A step is refused while the side stimulates, because it stops the PDM clock and
-  // the link chips for up to a slot.
+  // the link chips for up to a slot. Stimulation that starts during the slot cuts
+  // the hold short.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       step_left_q <= '0;
@@ -88,7 +89,7 @@ module blw_timebase
               || (slot_phase_q == BinExtendPhase2 && extend_q == 2'd3);
         end
       end
-      AdjStep: hold = (slot_phase_q == BinStepPhase) && (step_left_q != '0);
+      AdjStep: hold = (slot_phase_q == BinStepPhase) && (step_left_q != '0) && !stimulating_i;
       default: hold = 1'b0;
     endcase
   end

@@ -66,6 +66,7 @@ module blw_timebase_chk
   // Slot length from the request taken at each slot tick
   int unsigned slot_cycles;
   int unsigned slot_expected;
+  int unsigned step_request;
   logic slot_stepped;
   logic seen_slot;
   logic step_between_pdm;
@@ -77,17 +78,20 @@ module blw_timebase_chk
   int unsigned chip_count;
   int unsigned bit_count;
   logic repeated;
+  int unsigned step_held;
+  logic step_cut;
+  logic last_stimulating;
   logic [SlotPhaseW-1:0] last_phase;
   logic last_valid;
   logic seen_rise;
   logic seen_chip;
 
-  function automatic int unsigned request_cycles(
-      input bin_adjust_e adjust, input int unsigned cycles, input logic stimulating);
+  // Slot length before any step
+  function automatic int unsigned request_cycles(input bin_adjust_e adjust,
+                                                 input int unsigned cycles);
     unique case (adjust)
       AdjExtend: return SlotCycles + (cycles % 4);
       AdjShorten: return SlotCycles - 1;
-      AdjStep: return stimulating ? SlotCycles : SlotCycles + cycles;
       default: return SlotCycles;
     endcase
   endfunction
@@ -96,7 +100,10 @@ module blw_timebase_chk
     if (!rst_ni) begin
       slot_cycles <= 0;
       slot_expected <= SlotCycles;
+      step_request <= 0;
       slot_stepped <= 1'b0;
+      step_held <= 0;
+      step_cut <= 1'b0;
       seen_slot <= 1'b0;
       since_rise <= 0;
       since_chip <= 0;
@@ -110,18 +117,27 @@ module blw_timebase_chk
       if (slot_tick_i) begin
         seen_slot <= 1'b1;
         slot_cycles <= 1;
-        slot_expected <= request_cycles(adjust_i, int'(adjust_cycles_i), stimulating_i);
+        slot_expected <= request_cycles(adjust_i, int'(adjust_cycles_i));
+        step_request <= int'(adjust_cycles_i);
         slot_stepped <= (adjust_i == AdjStep) && !stimulating_i && (adjust_cycles_i != '0);
+        step_held <= 0;
+        step_cut <= 1'b0;
         rise_count <= int'(pdm_rise_en_i);
         fall_count <= int'(pdm_fall_en_i);
         chip_count <= int'(chip_en_i);
         bit_count <= int'(bit_en_i);
       end else begin
         slot_cycles <= slot_cycles + 1;
-        rise_count  <= rise_count + int'(pdm_rise_en_i);
-        fall_count  <= fall_count + int'(pdm_fall_en_i);
-        chip_count  <= chip_count + int'(chip_en_i);
-        bit_count   <= bit_count + int'(bit_en_i);
+        if (slot_phase_i == BinStepPhase && stimulating_i) begin
+          step_cut <= 1'b1;
+        end
+        if (repeated && slot_phase_i == BinStepPhase) begin
+          step_held <= step_held + 1;
+        end
+        rise_count <= rise_count + int'(pdm_rise_en_i);
+        fall_count <= fall_count + int'(pdm_fall_en_i);
+        chip_count <= chip_count + int'(chip_en_i);
+        bit_count  <= bit_count + int'(bit_en_i);
       end
       since_rise <= pdm_rise_en_i ? 1 : since_rise + 1;
       since_chip <= chip_en_i ? 1 : since_chip + 1;
@@ -142,21 +158,31 @@ module blw_timebase_chk
     if (!rst_ni) begin
       last_phase <= '0;
       last_valid <= 1'b0;
-      seen_rise  <= 1'b0;
-      seen_chip  <= 1'b0;
+      last_stimulating <= 1'b0;
+      seen_rise <= 1'b0;
+      seen_chip <= 1'b0;
     end else begin
       last_phase <= slot_phase_i;
       last_valid <= 1'b1;
-      seen_rise  <= seen_rise || pdm_rise_en_i;
-      seen_chip  <= seen_chip || chip_en_i;
+      last_stimulating <= stimulating_i;
+      seen_rise <= seen_rise || pdm_rise_en_i;
+      seen_chip <= seen_chip || chip_en_i;
     end
   end
 
   assign repeated = last_valid && (slot_phase_i == last_phase);
 
   // Slot length and enables per slot
+  // A step holds phase 2,559 for the requested cycles, less any that would fall
+  // while the side stimulates
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    slot_tick_i && seen_slot |-> (slot_cycles == slot_expected));
+    slot_tick_i && seen_slot |-> (slot_cycles == slot_expected + step_held));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_tick_i && seen_slot |-> (slot_stepped ? (step_held <= step_request) : (step_held == 0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_tick_i && seen_slot && slot_stepped && !step_cut |-> (step_held == step_request));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repeated && (slot_phase_i == BinStepPhase) |-> !last_stimulating);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slot_tick_i && seen_slot && !slot_stepped |->
         (slot_cycles >= SlotCyclesMin) && (slot_cycles <= SlotCyclesMax));

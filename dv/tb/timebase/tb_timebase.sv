@@ -69,6 +69,7 @@ module tb_timebase;
   int unsigned length_seen[int unsigned];
   int unsigned kinds_seen[int unsigned];
   bit stepped_slot;
+  bit step_cut_seen;
   longint unsigned last_rise;
   longint unsigned last_chip;
   bit step_since_rise;
@@ -106,7 +107,6 @@ module tb_timebase;
         slot_first.push_back(1'b0);
       end
     end
-    length_seen[slot_phases.size()] = 1;
     kinds_seen[int'(kind)] = 1;
   endfunction
 
@@ -127,7 +127,10 @@ module tb_timebase;
 
       // A new slot starts when the last one is used up
       if (cycle == 0 || offset == slot_phases.size()) begin
-        if (cycle != 0) slot_index++;
+        if (cycle != 0) begin
+          length_seen[slot_phases.size()] = 1;
+          slot_index++;
+        end
         offset = 0;
         build_slot(bin_adjust_e'(adjust), int'(adjust_cycles), stimulating);
         playout_now = playout_due;
@@ -164,6 +167,15 @@ module tb_timebase;
       if (tick.frame_count !== TimestampW'(compute_seen)) begin
         errors++;
         $error("cycle %0d: frame_count %0d, expected %0d", cycle, tick.frame_count, compute_seen);
+      end
+
+      // Stimulation during the held phase ends the step
+      if (stepped_slot && phase == SlotCycles - 1 && stimulating) begin
+        if (!first && slot_phases.size() > offset + 1) step_cut_seen = 1'b1;
+        while (slot_phases.size() > offset + 1) begin
+          void'(slot_phases.pop_back());
+          void'(slot_first.pop_back());
+        end
       end
 
       // Enable spacing, outside slots that take a step
@@ -260,6 +272,7 @@ module tb_timebase;
     step_since_rise = 1'b0;
     step_since_chip = 1'b0;
     spacing_checks = 0;
+    step_cut_seen = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -302,6 +315,14 @@ module tb_timebase;
     request(AdjStep, BinStepMax, 1'b0);
     request(AdjStep, 0, 1'b0);
     request(AdjStep, 500, 1'b1);
+    request(AdjNone, 0, 1'b0);
+
+    // Stimulation that starts during a step cuts it short
+    request(AdjStep, 1000, 1'b0);
+    request(AdjNone, 0, 1'b0);
+    while (tick.slot_phase != SlotPhaseW'(SlotCycles - 1)) @(posedge clk);
+    repeat (200) @(posedge clk);
+    stimulating <= 1'b1;
     request(AdjNone, 0, 1'b0);
 
     // A request withdrawn before the tick has no effect
@@ -350,9 +371,9 @@ module tb_timebase;
         $error("no slot of %0d cycles", length);
       end
     end
-    if (!length_seen.exists(SlotCycles + BinStepMax) || !kinds_seen.exists(int'(AdjStep))) begin
+    if (!length_seen.exists(SlotCycles + BinStepMax) || !step_cut_seen) begin
       errors++;
-      $error("the longest step was not exercised");
+      $error("the longest step or a step cut short was not exercised");
     end
     if (errors == 0 && checks > 0 && ticks_checked > 10 && spacing_checks > 1000) begin
       $display("checked %0d compute ticks, %0d slots, %0d strobes, %0d enable spacings",
