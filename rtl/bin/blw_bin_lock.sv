@@ -14,6 +14,7 @@ module blw_bin_lock
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             slot_tick_i,
+    input  logic        [    SlotPhaseW-1:0] slot_phase_i,
     input  logic        [     BinCountW-1:0] slot_count_i,
     input  logic                             stimulating_i,
     // Configuration
@@ -64,21 +65,27 @@ module blw_bin_lock
   localparam int unsigned MeasStages = 4;
   localparam int unsigned RunW = $clog2(BinUpFrames + 1);
   localparam int unsigned SilentW = BinDownSlotsW + 2;
+  localparam int unsigned StepsW = 2;
 
   // Expected decision phase, from the registers
   logic signed [      WideW-1:0]                expected_q;
   logic signed [      WideW-1:0]                expected_mod_q;
   logic signed [      WideW-1:0]                signed_offset;
 
-  // Grid moves. A move taken at the tick counts from then on, because the request
-  // that a new measurement gives replaces only a request not yet taken.
+  // Grid moves since each sync
   logic signed [     ShiftW-1:0]                grid_shift_q;
   logic signed [     ShiftW-1:0]                sync_shift_q;
   logic signed [     ShiftW-1:0]                frame_shift_q;
   logic                                         step_open_q;
-  logic                                         sync_after_step_q;
+  logic        [     StepsW-1:0]                steps_q;
+  logic        [     StepsW-1:0]                sync_steps_q;
+  logic                                         sync_open_q;
+  logic                                         frame_clean;
   logic                                         step_wait_q;
   logic                                         step_taken;
+  logic        [ SlotPhaseW-1:0]                last_phase_q;
+  logic                                         phase_held;
+  logic                                         phase_skipped;
 
   // Measurement pipeline
   logic        [ MeasStages-1:0]                meas_q;
@@ -91,7 +98,6 @@ module blw_bin_lock
   logic        [  BinCountW-1:0]                arrival_count_q;
   bin_role_e                                    frame_role_q;
   bin_state_e                                   frame_state_q;
-  logic                                         frame_clean_q;
   logic                                         aligned;
   logic                                         complementary;
   logic                                         from_leader;
@@ -118,6 +124,7 @@ module blw_bin_lock
   logic                                         far_carry;
   logic        [  BinCountW-1:0]                far_count_q;
   logic                                         far_count_ok_q;
+  logic        [       RunW-1:0]                far_frames_q;
 
   // Shared count
   logic                                         count_valid_q;
@@ -129,6 +136,7 @@ module blw_bin_lock
   logic        [  BinCountW-1:0]                shared_count_q;
   logic                                         count_jump_q;
   logic                                         count_learn_q;
+  logic                                         learn_pending_q;
   logic        [  EventArgW-1:0]                count_change_q;
   logic signed [      WideW-1:0]                arrival_time;
   logic signed [              2:0]              slot_skew;
@@ -158,37 +166,42 @@ module blw_bin_lock
     end
   end
 
-  // Grid moves taken by the timebase, which refuses a step while we stimulate
+  // Grid moves, counted as the timebase makes them: a held phase adds a cycle and a
+  // skipped one takes one off. The timebase refuses a step while we stimulate.
   assign step_taken = slot_tick_i && (adjust_q == AdjStep) && !stimulating_i;
+  assign phase_held = (slot_phase_i == last_phase_q);
+  assign phase_skipped = (slot_phase_i == last_phase_q + SlotPhaseW'(2));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      last_phase_q <= '0;
       grid_shift_q <= '0;
       sync_shift_q <= '0;
       step_open_q <= 1'b0;
-      sync_after_step_q <= 1'b0;
+      steps_q <= '0;
+      sync_steps_q <= '0;
+      sync_open_q <= 1'b0;
     end else begin
-      if (slot_tick_i) begin
-        unique case (adjust_q)
-          AdjExtend: grid_shift_q <= grid_shift_q + ShiftW'(adjust_cycles_q);
-          AdjStep: begin
-            if (step_taken) begin
-              grid_shift_q <= grid_shift_q + ShiftW'(adjust_cycles_q);
-            end
-          end
-          AdjShorten: grid_shift_q <= grid_shift_q - 1'b1;
-          default: ;
-        endcase
+      last_phase_q <= slot_phase_i;
+      if (phase_held) begin
+        grid_shift_q <= grid_shift_q + 1'b1;
+      end else if (phase_skipped) begin
+        grid_shift_q <= grid_shift_q - 1'b1;
       end
 
-      // A step is made at the end of the slot that takes it
+      // A step is made at the end of the slot that takes it. A frame is clean when no
+      // step was being made at its sync and none has been taken since.
       if (slot_tick_i) begin
         step_open_q <= step_taken;
+      end
+      if (step_taken) begin
+        steps_q <= steps_q + 1'b1;
       end
 
       if (sync_i) begin
         sync_shift_q <= grid_shift_q;
-        sync_after_step_q <= !step_open_q && !step_taken;
+        sync_steps_q <= steps_q + StepsW'(step_taken);
+        sync_open_q <= step_open_q || step_taken;
       end
     end
   end
@@ -218,7 +231,6 @@ module blw_bin_lock
       arrival_count_q <= '0;
       frame_role_q <= BinLeader;
       frame_state_q <= BinDown;
-      frame_clean_q <= 1'b0;
     end else begin
       meas_q <= {meas_q[MeasStages-2:0], frame_valid_i};
       if (frame_valid_i) begin
@@ -226,7 +238,6 @@ module blw_bin_lock
         arrival_count_q <= arrival_count_i;
         frame_role_q <= far_role_i;
         frame_state_q <= far_state_i;
-        frame_clean_q <= sync_after_step_q;
       end
       if (meas_q[0]) begin
         error_q <= wrap_out;
@@ -241,6 +252,7 @@ module blw_bin_lock
     end
   end
 
+  assign frame_clean = (sync_steps_q == steps_q) && !sync_open_q;
   assign complementary = (frame_role_q != role_i);
   assign from_leader = (frame_role_q == BinLeader);
   assign aligned = (final_q <= AlignLimit) && (final_q >= -AlignLimit);
@@ -352,13 +364,26 @@ module blw_bin_lock
       far_count_ok_q <= 1'b0;
     end else if (frame_valid_i) begin
       pieces_q <= pieces_d;
-      far_count_ok_q <= (run_d == RunW'(BinUpFrames));
+      far_count_ok_q <= (run_d == RunW'(BinUpFrames)) && (far_frames_q >= RunW'(BinUpFrames - 1));
       unique case (far_count_low_i[BinPieceSelW-1:0])
         2'd0: far_count_q <= far_raw + BinCountW'({far_carry, 11'd0});
         2'd1: far_count_q <= far_raw + BinCountW'({far_carry, 18'd0});
         2'd2: far_count_q <= far_raw + BinCountW'({far_carry, 25'd0});
         default: far_count_q <= far_raw;
       endcase
+    end
+  end
+
+  // The four frames of a far count must also follow each other in time. Their count
+  // bits alone would let a far side that restarted after a reset join pieces of its old
+  // count to its new one, one time in sixteen.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      far_frames_q <= '0;
+    end else if (!enable_i || frame_error_i || (slot_tick_i && silent_q >= SilentW'(2))) begin
+      far_frames_q <= '0;
+    end else if (frame_valid_i && far_frames_q != RunW'(BinUpFrames)) begin
+      far_frames_q <= far_frames_q + 1'b1;
     end
   end
 
@@ -400,6 +425,7 @@ module blw_bin_lock
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
+      learn_pending_q <= 1'b0;
       count_offset_q <= '0;
       shared_count_q <= '0;
       count_jump_q <= 1'b0;
@@ -408,15 +434,28 @@ module blw_bin_lock
     end else begin
       count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
+      // A follower learns from the first locked frame that has a whole far count and
+      // was decided after any step, because a step moves our slot numbering by one.
       if (!enable_i) begin
         count_valid_q <= 1'b0;
-      end else if (state_d == BinLocked && state_q != BinLocked) begin
-        count_valid_q <= 1'b1;
-        if (role_i == BinFollower && far_count_ok_q) begin
+        learn_pending_q <= 1'b0;
+      end else if (role_i == BinLeader) begin
+        learn_pending_q <= 1'b0;
+        if (state_d == BinLocked) begin
+          count_valid_q <= 1'b1;
+        end
+      end else if (state_d != BinLocked) begin
+        learn_pending_q <= 1'b0;
+      end else if (meas_q[3] && (state_q != BinLocked || learn_pending_q)) begin
+        if (far_count_ok_q && frame_clean) begin
+          learn_pending_q <= 1'b0;
+          count_valid_q <= 1'b1;
           count_offset_q <= new_offset_q;
           count_learn_q <= 1'b1;
           count_jump_q <= count_valid_q && (offset_move > BinCountW'(1)) && (offset_move != '1);
           count_change_q <= offset_move[EventArgW-1:0];
+        end else begin
+          learn_pending_q <= 1'b1;
         end
       end
       if (role_i == BinLeader) begin
@@ -448,11 +487,11 @@ module blw_bin_lock
         adjust_cycles_q <= '0;
         step_wait_q <= 1'b0;
       end else if (meas_q[3] && state_d != BinDown && from_leader) begin
-        if (frame_clean_q) begin
+        if (frame_clean) begin
           step_wait_q <= 1'b0;
         end
         if (!aligned && !stimulating_i) begin
-          if (!step_wait_q || frame_clean_q) begin
+          if (!step_wait_q || frame_clean) begin
             adjust_q <= AdjStep;
             adjust_cycles_q <= step_length;
           end
@@ -484,8 +523,9 @@ module blw_bin_lock
   assign count_jump_o = count_jump_q;
   assign count_change_o = count_change_q;
   assign count_learn_o = count_learn_q;
-  assign adjust_o = adjust_q;
-  assign adjust_cycles_o = adjust_cycles_q;
+  // Gated here too, so a role or enable change never lets one old request through
+  assign adjust_o = (enable_i && role_i == BinFollower) ? adjust_q : AdjNone;
+  assign adjust_cycles_o = (enable_i && role_i == BinFollower) ? adjust_cycles_q : '0;
   assign step_taken_o = step_taken;
 
 endmodule
