@@ -193,6 +193,9 @@ module tb_bin_link;
     role_b = second;
     board.role[0] = first;
     board.role[1] = second;
+    // Either side hears of the change only with the far frames, so both settle again
+    side_a.slots_since_config = 0;
+    side_b.slots_since_config = 0;
   endfunction
 
   // Waits until the follower has been locked for a number of slots

@@ -169,6 +169,7 @@ package tb_bin_model_pkg;
     bit enabled[NumSides];
     bit in_reset[NumSides];
     real listening_time[NumSides];
+    real reset_time[NumSides];
     int down_slots[NumSides];
     int offset[NumSides];
     bit agc_link;
@@ -250,6 +251,7 @@ package tb_bin_model_pkg;
         delay_time[side] = 0.0;
         enabled[side] = 0;
         in_reset[side] = 1;
+        reset_time[side] = -1.0e30;
         down_slots[side] = 3;
         offset[side] = 0;
         last_tick_time[side] = -1.0;
@@ -316,6 +318,13 @@ package tb_bin_model_pkg;
 
     function void side_reset(int side);
       in_reset[side] = 1;
+      reset_time[side] = $realtime;
+      // Shared counts repeat after a reset, so the AGC records start again on both sides
+      for (int each = 0; each < NumSides; each++) begin
+        own_by_count[each].delete();
+        linked_by_count[each].delete();
+        good_by_count[each].delete();
+      end
       if (role[side] == BinLeader) begin
         leader_tick_time.delete();
         leader_tick_count.delete();

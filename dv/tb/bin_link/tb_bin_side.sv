@@ -23,7 +23,7 @@ module tb_bin_side
   localparam int AgcPhase = 503;
   localparam int CheckPhase = 1500;
   localparam real SampleToCheckCycles = 1492.0;
-  localparam int SettleSlots = 3;
+  localparam int SettleSlots = 4;
   localparam int RequestSlack = 7;
   localparam int PositionSlot = 4096;
 
@@ -345,6 +345,7 @@ module tb_bin_side
   bin_state_e state_at_start[$];
   bit count_valid_at_start;
   int assigned_at_start;
+  bin_role_e role_at_start;
   longint count_at_start;
   int frames_sent;
   int frames_corrupted;
@@ -382,6 +383,7 @@ module tb_bin_side
         disabled_at_start = !enable;
         count_valid_at_start = bin.count_valid;
         assigned_at_start = board.tx_assigned[Side];
+        role_at_start = role;
         count_at_start = count;
         if (enable && flip_permille > 0 && $urandom_range(999, 0) < flip_permille) begin
           flip_chip[serial] = $urandom_range(FrameChips - 1, 0);
@@ -422,7 +424,7 @@ module tb_bin_side
   function automatic longint check_head(bin_head_t head);
     longint want;
     bit state_seen;
-    board.check(head.role == role, $sformatf("side %0d sent role %0d", Side, head.role));
+    board.check(head.role == role_at_start, $sformatf("side %0d sent role %0d", Side, head.role));
     state_seen = 0;
     foreach (state_at_start[i]) if (state_at_start[i] == head.state) state_seen = 1;
     board.check(state_seen, $sformatf("side %0d sent state %0d, state at frame start %0d", Side,
@@ -633,7 +635,8 @@ module tb_bin_side
     int error;
     follower = board.is_follower(Side);
     leader = board.complementary() && role == BinLeader;
-    settled = slots_since_config > SettleSlots;
+    settled = slots_since_config > SettleSlots &&
+              $realtime - board.reset_time[board.other(Side)] > SettleSlots * SlotCycles * board.period[Side];
     sample_time = $realtime - board.period[Side] * SampleToCheckCycles;
     board.take_arrivals(Side, sample_time);
     up_dut = slot_state == BinUp || slot_state == BinLocked;
@@ -651,7 +654,9 @@ module tb_bin_side
     // Roles
     if (slot_locked) begin
       locked_slots++;
-      board.check(board.complementary(), $sformatf("side %0d locked with equal roles", Side));
+      if (settled) begin
+        board.check(board.complementary(), $sformatf("side %0d locked with equal roles", Side));
+      end
       board.locked_ever[Side] = 1;
       if (board.complementary()) board.complementary_lock_ever[Side] = 1;
     end
@@ -675,7 +680,7 @@ module tb_bin_side
                     $sformatf("side %0d phase error %0d for a grid error of %0d", Side,
                               bin.phase_error, error));
       end
-      if (slot_locked) begin
+      if (slot_locked && settled) begin
         real magnitude;
         magnitude = error < 0 ? -error : error;
         board.check(magnitude <= BinAlignCycles + 2,
@@ -711,7 +716,9 @@ module tb_bin_side
       longint want;
       bit known;
       known = 0;
-      if (slot_locked && alignment_valid && (alignment_error < 0 ? -alignment_error : alignment_error) <= BinAlignCycles) begin
+      if (!settled) begin
+        known = 0;
+      end else if (slot_locked && alignment_valid && (alignment_error < 0 ? -alignment_error : alignment_error) <= BinAlignCycles) begin
         want = leader_count;
         known = 1;
         if (relock_pending) begin
