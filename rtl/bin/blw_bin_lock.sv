@@ -132,6 +132,7 @@ module blw_bin_lock
   logic        [  BinCountW-1:0]                count_base_q;
   logic        [  BinCountW-1:0]                new_offset_q;
   logic signed [              2:0]              slot_skew_q;
+  logic signed [              2:0]              slot_wrap;
   logic        [  BinCountW-1:0]                offset_move;
   logic        [  BinCountW-1:0]                shared_count_q;
   logic                                         count_jump_q;
@@ -218,6 +219,18 @@ module blw_bin_lock
   end
 
   assign wrap_in = meas_q[2] ? adjusted_q : diff_q;
+
+  // A correction that wraps means the moves since the sync carried our slot numbering
+  // across a slot of the far grid, as a step from a late grid does
+  always_comb begin
+    if (adjusted_q >= HalfSlot) begin
+      slot_wrap = 3'sd1;
+    end else if (adjusted_q < -HalfSlot) begin
+      slot_wrap = -3'sd1;
+    end else begin
+      slot_wrap = 3'sd0;
+    end
+  end
 
   // Measurement: E, wrapped, plus the grid moves since the sync, wrapped again
   always_ff @(posedge clk_i) begin
@@ -417,7 +430,7 @@ module blw_bin_lock
         count_base_q <= far_count_q - arrival_count_q;
       end
       if (meas_q[2]) begin
-        new_offset_q <= count_base_q + BinCountW'(slot_skew_q);
+        new_offset_q <= count_base_q + BinCountW'(slot_skew_q + slot_wrap);
       end
     end
   end
@@ -434,8 +447,7 @@ module blw_bin_lock
     end else begin
       count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
-      // A follower learns from the first locked frame that has a whole far count and
-      // was decided after any step, because a step moves our slot numbering by one.
+      // A follower learns from the first locked frame that has a whole far count
       if (!enable_i) begin
         count_valid_q <= 1'b0;
         learn_pending_q <= 1'b0;
@@ -447,7 +459,7 @@ module blw_bin_lock
       end else if (state_d != BinLocked) begin
         learn_pending_q <= 1'b0;
       end else if (meas_q[3] && (state_q != BinLocked || learn_pending_q)) begin
-        if (far_count_ok_q && frame_clean) begin
+        if (far_count_ok_q) begin
           learn_pending_q <= 1'b0;
           count_valid_q <= 1'b1;
           count_offset_q <= new_offset_q;
