@@ -126,6 +126,7 @@ module blw_bin_link
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .slot_tick_i    (bin.slot_tick),
+      .slot_phase_i   (bin.slot_phase),
       .slot_count_i   (bin.slot_count),
       .stimulating_i  (bin.stimulating),
       .enable_i       (bin.enable),
