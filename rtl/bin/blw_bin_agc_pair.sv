@@ -38,26 +38,26 @@ module blw_bin_agc_pair
   localparam int unsigned WarmW = $clog2(BinAgcPairDelay + 2);
   localparam logic [WarmW-1:0] WarmSlots = WarmW'(BinAgcPairDelay + 1);
 
-  logic [Entries-1:0][BinAttenW-1:0] own_table_q;
-  logic [Entries-1:0][BinAttenW-1:0] remote_table_q;
-  logic [Entries-1:0]                remote_fresh_q;
-  logic [BinAttenW-1:0]              own_code_q;
-  logic [BinAttenW-1:0]              last_remote_q;
-  logic [BinAttenW-1:0]              own_code_d;
+  logic [  Entries-1:0][BinAttenW-1:0] own_table_q;
+  logic [  Entries-1:0][BinAttenW-1:0] remote_table_q;
+  logic [  Entries-1:0]                remote_fresh_q;
+  logic [BinAttenW-1:0]                own_code_q;
+  logic [BinAttenW-1:0]                last_remote_q;
+  logic [BinAttenW-1:0]                own_code_d;
 
-  logic [BinIndexW-1:0]              remote_index;
-  logic [BinIndexW-1:0]              next_index;
-  logic [BinIndexW-1:0]              pair_index;
-  logic [BinAttenW-1:0]              own_pair;
-  logic [BinAttenW-1:0]              remote_pair;
-  logic [BinAttenW-1:0]              larger;
+  logic [BinIndexW-1:0]                remote_index;
+  logic [BinIndexW-1:0]                next_index;
+  logic [BinIndexW-1:0]                pair_index;
+  logic [BinAttenW-1:0]                own_pair;
+  logic [BinAttenW-1:0]                remote_pair;
+  logic [BinAttenW-1:0]                larger;
 
-  logic [BinIndexW-1:0]              sample_index_q;
-  logic                              link_active_q;
-  logic [AgcAttenW-1:0]              linked_atten_q;
-  logic [AgcAttenW-1:0]              remote_atten_q;
-  logic [WarmW-1:0]                  warm_q;
-  logic                              pair_active;
+  logic [BinIndexW-1:0]                sample_index_q;
+  logic                                link_active_q;
+  logic [AgcAttenW-1:0]                linked_atten_q;
+  logic [AgcAttenW-1:0]                remote_atten_q;
+  logic [    WarmW-1:0]                warm_q;
+  logic                                pair_active;
 
   // In the tick cycle the shared count still names the slot that ends
   assign own_code_d = bin_atten_encode(own_atten_i);
@@ -111,12 +111,12 @@ module blw_bin_agc_pair
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sample_index_q <= '0;
-      link_active_q <= 1'b0;
+      link_active_q  <= 1'b0;
       linked_atten_q <= '0;
       remote_atten_q <= '0;
     end else if (slot_tick_i) begin
       sample_index_q <= next_index;
-      link_active_q <= pair_active;
+      link_active_q  <= pair_active;
       if (pair_active) begin
         linked_atten_q <= bin_atten_decode(larger);
         remote_atten_q <= bin_atten_decode(remote_pair);

@@ -10,61 +10,61 @@ module blw_bin_link
   import blw_pkg::*;
   import blw_bin_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-           blw_tick_if.dst tick,
-           blw_bin_if.link bin,
-    output logic           bin_tx_o,
-    input  logic           bin_rx_i,
+    input  logic            clk_i,
+    input  logic            rst_ni,
+           blw_tick_if.dst  tick,
+           blw_bin_if.link  bin,
+    output logic            bin_tx_o,
+    input  logic            bin_rx_i,
            blw_event_if.src events
 );
 
   // Transmit
-  logic                    tx_enable;
-  logic                    frame_start;
-  logic                    frame_end;
-  bin_head_t               tx_head;
-  logic [   BinCountW-1:0] tx_count;
-  logic [   BinAttenW-1:0] own_code;
-  logic                    mail_field_valid;
-  logic [ BinMailNumW-1:0] mail_field_num;
-  logic [ BinMailPosW-1:0] mail_field_pos;
-  logic [             7:0] mail_field_byte;
+  logic                           tx_enable;
+  logic                           frame_start;
+  logic                           frame_end;
+  bin_head_t                      tx_head;
+  logic        [   BinCountW-1:0] tx_count;
+  logic        [   BinAttenW-1:0] own_code;
+  logic                           mail_field_valid;
+  logic        [ BinMailNumW-1:0] mail_field_num;
+  logic        [ BinMailPosW-1:0] mail_field_pos;
+  logic        [             7:0] mail_field_byte;
 
   // Receive
-  logic                    rx_sync;
-  logic                    rx_valid;
-  logic                    rx_error;
-  logic                    rx_frame_valid;
-  logic                    rx_frame_error;
-  bin_head_t               rx_head;
-  logic [  SlotPhaseW-1:0] arrival_phase;
-  logic [   BinCountW-1:0] arrival_count;
+  logic                           rx_sync;
+  logic                           rx_valid;
+  logic                           rx_error;
+  logic                           rx_frame_valid;
+  logic                           rx_frame_error;
+  bin_head_t                      rx_head;
+  logic        [  SlotPhaseW-1:0] arrival_phase;
+  logic        [   BinCountW-1:0] arrival_count;
 
   // Lock
-  bin_state_e              state;
-  bin_state_e              state_q;
-  logic                    count_valid;
-  logic [   BinCountW-1:0] shared_count;
-  logic                    count_jump;
-  logic                    mismatch_rise;
-  logic                    far_up;
-  logic [   EventArgW-1:0] count_change;
-  logic                    both_up;
-  logic                    remote_shared;
-  logic                    count_learn;
-  logic                    step_taken;
-  logic                    lost_event;
-  logic [ BinMailNumW-1:0] lost_inc;
-  logic                    pair_enable;
-  bin_adjust_e             adjust;
-  logic [    BinStepW-1:0] adjust_cycles;
-  logic [BinMailLostW-1:0] mail_lost;
+  bin_state_e                     state;
+  bin_state_e                     state_q;
+  logic                           count_valid;
+  logic        [   BinCountW-1:0] shared_count;
+  logic                           count_jump;
+  logic                           mismatch_rise;
+  logic                           far_up;
+  logic        [   EventArgW-1:0] count_change;
+  logic                           both_up;
+  logic                           remote_shared;
+  logic                           count_learn;
+  logic                           step_taken;
+  logic                           lost_event;
+  logic        [ BinMailNumW-1:0] lost_inc;
+  logic                           pair_enable;
+  bin_adjust_e                    adjust;
+  logic        [    BinStepW-1:0] adjust_cycles;
+  logic        [BinMailLostW-1:0] mail_lost;
 
   assign tx_enable = bin.enable;
 
   // Frame fields, taken by the transmitter at the frame start
-  assign tx_count = count_valid ? shared_count : bin.slot_count;
+  assign tx_count  = count_valid ? shared_count : bin.slot_count;
 
   always_comb begin
     tx_head = '0;
@@ -173,23 +173,23 @@ module blw_bin_link
   assign remote_shared = (rx_head.role == BinLeader) || (rx_head.state == BinLocked);
 
   blw_bin_agc_pair u_agc_pair (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .slot_tick_i   (bin.slot_tick),
-      .shared_low_i  (tx_count[BinIndexW-1:0]),
-      .pair_enable_i (pair_enable),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_tick_i    (bin.slot_tick),
+      .shared_low_i   (tx_count[BinIndexW-1:0]),
+      .pair_enable_i  (pair_enable),
       .count_restart_i(count_learn),
-      .own_valid_i   (bin.own_valid),
-      .own_atten_i   (bin.own_atten),
-      .own_code_o    (own_code),
-      .remote_valid_i(rx_frame_valid),
+      .own_valid_i    (bin.own_valid),
+      .own_atten_i    (bin.own_atten),
+      .own_code_o     (own_code),
+      .remote_valid_i (rx_frame_valid),
       .remote_shared_i(remote_shared),
-      .remote_count_i(rx_head.count_low),
-      .remote_code_i (rx_head.atten),
-      .sample_index_o(bin.sample_index),
-      .link_active_o (bin.link_active),
-      .linked_atten_o(bin.linked_atten),
-      .remote_atten_o(bin.remote_atten)
+      .remote_count_i (rx_head.count_low),
+      .remote_code_i  (rx_head.atten),
+      .sample_index_o (bin.sample_index),
+      .link_active_o  (bin.link_active),
+      .linked_atten_o (bin.linked_atten),
+      .remote_atten_o (bin.remote_atten)
   );
 
   assign bin.agc_linked = bin.link_active;
@@ -243,14 +243,14 @@ module blw_bin_link
 
   localparam int unsigned Places = 5;
 
-  logic   [Places-1:0]                raise;
-  logic   [Places-1:0]                pending_q;
-  logic   [Places-1:0][EventArgW-1:0] raise_arg;
-  logic   [Places-1:0][EventArgW-1:0] arg_q;
-  logic   [Places-1:0]                take;
-  logic   [Places-1:0]                drop;
-  logic   [Places-1:0]                first;
-  event_code_e                        place_code[Places];
+  logic        [Places-1:0]                raise;
+  logic        [Places-1:0]                pending_q;
+  logic        [Places-1:0][EventArgW-1:0] raise_arg;
+  logic        [Places-1:0][EventArgW-1:0] arg_q;
+  logic        [Places-1:0]                take;
+  logic        [Places-1:0]                drop;
+  logic        [Places-1:0]                first;
+  event_code_e                             place_code[Places];
 
   assign place_code[PlaceState] = EvBinState;
   assign place_code[PlaceMismatch] = EvBinMismatch;
@@ -281,13 +281,13 @@ module blw_bin_link
     for (int p = Places - 1; p >= 0; p--) begin
       if (first[p]) begin
         events.evt.code = place_code[p];
-        events.evt.arg = arg_q[p];
+        events.evt.arg  = arg_q[p];
       end
     end
   end
 
   assign events.valid = |pending_q;
-  assign events.lost = EventLostW'($countones(drop));
+  assign events.lost  = EventLostW'($countones(drop));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

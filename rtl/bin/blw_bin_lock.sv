@@ -68,84 +68,84 @@ module blw_bin_lock
   localparam int unsigned StepsW = 2;
 
   // Expected decision phase, from the registers
-  logic signed [      WideW-1:0]                expected_q;
-  logic signed [      WideW-1:0]                expected_mod_q;
-  logic signed [      WideW-1:0]                signed_offset;
+  logic signed [       WideW-1:0]                expected_q;
+  logic signed [       WideW-1:0]                expected_mod_q;
+  logic signed [       WideW-1:0]                signed_offset;
 
   // Grid moves since each sync
-  logic signed [     ShiftW-1:0]                grid_shift_q;
-  logic signed [     ShiftW-1:0]                sync_shift_q;
-  logic signed [     ShiftW-1:0]                frame_shift_q;
-  logic                                         step_open_q;
-  logic        [     StepsW-1:0]                steps_q;
-  logic        [     StepsW-1:0]                sync_steps_q;
-  logic                                         sync_open_q;
-  logic                                         frame_clean;
-  logic                                         step_wait_q;
-  logic                                         step_taken;
-  logic        [ SlotPhaseW-1:0]                last_phase_q;
-  logic                                         phase_held;
-  logic                                         phase_skipped;
+  logic signed [      ShiftW-1:0]                grid_shift_q;
+  logic signed [      ShiftW-1:0]                sync_shift_q;
+  logic signed [      ShiftW-1:0]                frame_shift_q;
+  logic                                          step_open_q;
+  logic        [      StepsW-1:0]                steps_q;
+  logic        [      StepsW-1:0]                sync_steps_q;
+  logic                                          sync_open_q;
+  logic                                          frame_clean;
+  logic                                          step_wait_q;
+  logic                                          step_taken;
+  logic        [  SlotPhaseW-1:0]                last_phase_q;
+  logic                                          phase_held;
+  logic                                          phase_skipped;
 
   // Measurement pipeline
-  logic        [ MeasStages-1:0]                meas_q;
-  logic signed [      WideW-1:0]                diff_q;
-  logic signed [      WideW-1:0]                error_q;
-  logic signed [      WideW-1:0]                adjusted_q;
-  logic signed [      WideW-1:0]                final_q;
-  logic signed [      WideW-1:0]                wrap_in;
-  logic signed [      WideW-1:0]                wrap_out;
-  logic        [  BinCountW-1:0]                arrival_count_q;
-  bin_role_e                                    frame_role_q;
-  bin_state_e                                   frame_state_q;
-  logic                                         aligned;
-  logic                                         complementary;
-  logic                                         from_leader;
-  logic                                         locked_now;
+  logic        [  MeasStages-1:0]                meas_q;
+  logic signed [       WideW-1:0]                diff_q;
+  logic signed [       WideW-1:0]                error_q;
+  logic signed [       WideW-1:0]                adjusted_q;
+  logic signed [       WideW-1:0]                final_q;
+  logic signed [       WideW-1:0]                wrap_in;
+  logic signed [       WideW-1:0]                wrap_out;
+  logic        [   BinCountW-1:0]                arrival_count_q;
+  bin_role_e                                     frame_role_q;
+  bin_state_e                                    frame_state_q;
+  logic                                          aligned;
+  logic                                          complementary;
+  logic                                          from_leader;
+  logic                                          locked_now;
 
   // Link state
-  bin_state_e                                   state_q;
-  bin_state_e                                   state_d;
-  logic        [       RunW-1:0]                run_q;
-  logic        [       RunW-1:0]                run_d;
-  logic        [    SilentW-1:0]                silent_q;
-  logic        [    SilentW-1:0]                down_tick;
-  logic        [BinCountLowW-1:0]               last_low_q;
-  logic                                         last_low_valid_q;
-  logic                                         consecutive;
-  logic                                         mismatch_q;
-  bin_role_e                                    far_role_q;
-  logic signed [BinPhaseErrW-1:0]               phase_error_q;
+  bin_state_e                                    state_q;
+  bin_state_e                                    state_d;
+  logic        [        RunW-1:0]                run_q;
+  logic        [        RunW-1:0]                run_d;
+  logic        [     SilentW-1:0]                silent_q;
+  logic        [     SilentW-1:0]                down_tick;
+  logic        [BinCountLowW-1:0]                last_low_q;
+  logic                                          last_low_valid_q;
+  logic                                          consecutive;
+  logic                                          mismatch_q;
+  bin_role_e                                     far_role_q;
+  logic signed [BinPhaseErrW-1:0]                phase_error_q;
 
   // Far count from the last four frames
-  logic        [  BinPieces-1:0][BinPieceW-1:0] pieces_q;
-  logic        [  BinPieces-1:0][BinPieceW-1:0] pieces_d;
-  logic        [  BinCountW-1:0]                far_raw;
-  logic                                         far_carry;
-  logic        [  BinCountW-1:0]                far_count_q;
-  logic                                         far_count_ok_q;
-  logic        [       RunW-1:0]                far_frames_q;
+  logic        [   BinPieces-1:0][BinPieceW-1:0] pieces_q;
+  logic        [   BinPieces-1:0][BinPieceW-1:0] pieces_d;
+  logic        [   BinCountW-1:0]                far_raw;
+  logic                                          far_carry;
+  logic        [   BinCountW-1:0]                far_count_q;
+  logic                                          far_count_ok_q;
+  logic        [        RunW-1:0]                far_frames_q;
 
   // Shared count
-  logic                                         count_valid_q;
-  logic        [  BinCountW-1:0]                count_offset_q;
-  logic        [  BinCountW-1:0]                count_base_q;
-  logic        [  BinCountW-1:0]                new_offset_q;
-  logic signed [              2:0]              slot_skew_q;
-  logic signed [              2:0]              slot_wrap;
-  logic        [  BinCountW-1:0]                offset_move;
-  logic        [  BinCountW-1:0]                shared_count_q;
-  logic                                         count_jump_q;
-  logic                                         count_learn_q;
-  logic                                         learn_pending_q;
-  logic        [  EventArgW-1:0]                count_change_q;
-  logic signed [      WideW-1:0]                arrival_time;
-  logic signed [              2:0]              slot_skew;
+  logic                                          count_valid_q;
+  logic        [   BinCountW-1:0]                count_offset_q;
+  logic        [   BinCountW-1:0]                count_base_q;
+  logic        [   BinCountW-1:0]                new_offset_q;
+  logic signed [             2:0]                slot_skew_q;
+  logic signed [             2:0]                slot_wrap;
+  logic        [   BinCountW-1:0]                offset_move;
+  logic        [   BinCountW-1:0]                shared_count_q;
+  logic                                          count_jump_q;
+  logic                                          count_learn_q;
+  logic                                          learn_pending_q;
+  logic        [   EventArgW-1:0]                count_change_q;
+  logic signed [       WideW-1:0]                arrival_time;
+  logic signed [             2:0]                slot_skew;
 
   // Requests
-  bin_adjust_e                                  adjust_q;
-  logic        [   BinStepW-1:0]                adjust_cycles_q;
-  logic        [   BinStepW-1:0]                step_length;
+  bin_adjust_e                                   adjust_q;
+  logic        [    BinStepW-1:0]                adjust_cycles_q;
+  logic        [    BinStepW-1:0]                step_length;
 
   // Expected decision phase. A follower sits OFFSET after the leader, so the leader's
   // frame is decided that much earlier in the follower's slot.
@@ -202,7 +202,7 @@ module blw_bin_lock
       if (sync_i) begin
         sync_shift_q <= grid_shift_q;
         sync_steps_q <= steps_q + StepsW'(step_taken);
-        sync_open_q <= step_open_q || step_taken;
+        sync_open_q  <= step_open_q || step_taken;
       end
     end
   end
@@ -281,7 +281,7 @@ module blw_bin_lock
 
   // Up and down
   assign consecutive = last_low_valid_q && (far_count_low_i == last_low_q + 1'b1);
-  assign down_tick = SilentW'(down_slots_i) + SilentW'(2);
+  assign down_tick   = SilentW'(down_slots_i) + SilentW'(2);
 
   always_comb begin
     if (!consecutive) begin
@@ -421,12 +421,12 @@ module blw_bin_lock
   // One wide add per stage, done by the time the frame's lock is decided
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      slot_skew_q <= '0;
+      slot_skew_q  <= '0;
       count_base_q <= '0;
       new_offset_q <= '0;
     end else begin
       if (meas_q[1]) begin
-        slot_skew_q <= slot_skew;
+        slot_skew_q  <= slot_skew;
         count_base_q <= far_count_q - arrival_count_q;
       end
       if (meas_q[2]) begin
@@ -445,11 +445,11 @@ module blw_bin_lock
       count_learn_q <= 1'b0;
       count_change_q <= '0;
     end else begin
-      count_jump_q <= 1'b0;
+      count_jump_q  <= 1'b0;
       count_learn_q <= 1'b0;
       // A follower learns from the first locked frame that has a whole far count
       if (!enable_i) begin
-        count_valid_q <= 1'b0;
+        count_valid_q   <= 1'b0;
         learn_pending_q <= 1'b0;
       end else if (role_i == BinLeader) begin
         learn_pending_q <= 1'b0;

@@ -51,45 +51,45 @@ module blw_bin_mailbox
   localparam logic [BinMailNumW-1:0] NumCycle = BinMailNumW'(BinMailNumLast);
 
   // Send side
-  logic                                  busy_q;
-  logic                                  sending_q;
-  logic                                  last_sent_q;
-  logic [ BinMailPosW-1:0]               send_pos_q;
-  logic [ BinMailNumW-1:0]               send_num_q;
-  logic [BinMailBytes-1:0][         7:0] send_word_q;
-  logic                                  done_q;
-  logic                                  accept;
+  logic                         busy_q;
+  logic                         sending_q;
+  logic                         last_sent_q;
+  logic [ BinMailPosW-1:0]      send_pos_q;
+  logic [ BinMailNumW-1:0]      send_num_q;
+  logic [BinMailBytes-1:0][7:0] send_word_q;
+  logic                         done_q;
+  logic                         accept;
 
   // Receive side: assembly
-  logic                                  assembling_q;
-  logic [ BinMailNumW-1:0]               asm_num_q;
-  logic [ BinMailPosW-1:0]               asm_next_pos_q;
-  logic [BinCountLowW-1:0]               asm_last_count_q;
-  logic [BinMailBytes-2:0][         7:0] asm_bytes_q;
-  logic                                  continues;
-  logic                                  deliver;
+  logic                         assembling_q;
+  logic [ BinMailNumW-1:0]      asm_num_q;
+  logic [ BinMailPosW-1:0]      asm_next_pos_q;
+  logic [BinCountLowW-1:0]      asm_last_count_q;
+  logic [BinMailBytes-2:0][7:0] asm_bytes_q;
+  logic                         continues;
+  logic                         deliver;
 
   // Receive side: numbers
-  logic                                  next_valid_q;
-  logic [ BinMailNumW-1:0]               next_num_q;
-  logic                                  seen_valid_q;
-  logic [ BinMailNumW-1:0]               seen_num_q;
-  logic [ BinMailNumW-1:0]               after_rx;
-  logic [ BinMailNumW-1:0]               after_seen;
-  logic [ BinMailNumW-1:0]               count_to;
-  logic                                  count_any;
-  logic [ BinMailNumW-1:0]               skipped;
-  logic                                  replaced;
-  logic [ BinMailNumW-1:0]               lost_inc;
-  logic [  BinMailLostW:0]               lost_sum;
+  logic                         next_valid_q;
+  logic [ BinMailNumW-1:0]      next_num_q;
+  logic                         seen_valid_q;
+  logic [ BinMailNumW-1:0]      seen_num_q;
+  logic [ BinMailNumW-1:0]      after_rx;
+  logic [ BinMailNumW-1:0]      after_seen;
+  logic [ BinMailNumW-1:0]      count_to;
+  logic                         count_any;
+  logic [ BinMailNumW-1:0]      skipped;
+  logic                         replaced;
+  logic [ BinMailNumW-1:0]      lost_inc;
+  logic [  BinMailLostW:0]      lost_sum;
 
-  logic                                  rx_valid_q;
-  logic [BinMailWordW-1:0]               rx_word_q;
-  logic [ BinMailNumW-1:0]               rx_num_q;
-  logic                                  rx_new_q;
-  logic [BinMailLostW-1:0]               lost_q;
-  logic                                  lost_event_q;
-  logic [ BinMailNumW-1:0]               lost_inc_q;
+  logic                         rx_valid_q;
+  logic [BinMailWordW-1:0]      rx_word_q;
+  logic [ BinMailNumW-1:0]      rx_num_q;
+  logic                         rx_new_q;
+  logic [BinMailLostW-1:0]      lost_q;
+  logic                         lost_event_q;
+  logic [ BinMailNumW-1:0]      lost_inc_q;
 
   function automatic logic [BinMailNumW-1:0] next_number(input logic [BinMailNumW-1:0] number);
     return (number == NumLast) ? BinMailNumW'(1) : number + 1'b1;
@@ -135,8 +135,8 @@ module blw_bin_mailbox
           done_q <= 1'b1;
         end
         if (frame_start_i && (sending_q || both_up_i) && !last_sent_q) begin
-          sending_q <= 1'b1;
-          send_pos_q <= send_pos_q + 1'b1;
+          sending_q   <= 1'b1;
+          send_pos_q  <= send_pos_q + 1'b1;
           last_sent_q <= (send_pos_q == LastPos);
         end
       end
@@ -172,7 +172,7 @@ module blw_bin_mailbox
       asm_num_q <= rx_num_i;
       asm_last_count_q <= rx_count_i;
       if (rx_mail_valid_i && rx_pos_i == '0 && rx_num_i != '0) begin
-        assembling_q <= 1'b1;
+        assembling_q   <= 1'b1;
         asm_next_pos_q <= BinMailPosW'(1);
         asm_bytes_q[0] <= rx_byte_i;
       end else if (continues && !deliver) begin
@@ -185,25 +185,25 @@ module blw_bin_mailbox
   end
 
   // Lost numbers of one good frame
-  assign after_rx = next_number(rx_num_i);
+  assign after_rx   = next_number(rx_num_i);
   assign after_seen = next_number(seen_num_q);
 
   always_comb begin
     count_any = 1'b0;
-    count_to = after_rx;
+    count_to  = after_rx;
     if (rx_num_i == '0) begin
       count_any = seen_valid_q;
-      count_to = after_seen;
+      count_to  = after_seen;
     end else if (rx_mail_valid_i) begin
       count_any = 1'b1;
-      count_to = rx_num_i;
+      count_to  = rx_num_i;
     end else begin
       count_any = 1'b1;
-      count_to = after_rx;
+      count_to  = after_rx;
     end
   end
 
-  assign skipped = (next_valid_q && count_any) ? span(next_num_q, count_to) : '0;
+  assign skipped  = (next_valid_q && count_any) ? span(next_num_q, count_to) : '0;
   assign replaced = deliver && rx_valid_q && !rx_read_i;
   assign lost_inc = rx_frame_valid_i ? skipped + BinMailNumW'(replaced) : '0;
 
@@ -230,11 +230,11 @@ module blw_bin_mailbox
       end else if (rx_frame_valid_i) begin
         next_valid_q <= 1'b1;
         if (rx_num_i == '0) begin
-          next_num_q <= BinMailNumW'(1);
+          next_num_q   <= BinMailNumW'(1);
           seen_valid_q <= 1'b0;
         end else begin
           seen_valid_q <= 1'b1;
-          seen_num_q <= rx_num_i;
+          seen_num_q   <= rx_num_i;
           if (deliver || !rx_mail_valid_i) begin
             next_num_q <= after_rx;
           end else begin
@@ -250,16 +250,16 @@ module blw_bin_mailbox
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rx_valid_q <= 1'b0;
-      rx_word_q <= '0;
-      rx_num_q <= '0;
-      rx_new_q <= 1'b0;
+      rx_word_q  <= '0;
+      rx_num_q   <= '0;
+      rx_new_q   <= 1'b0;
     end else begin
       rx_new_q <= 1'b0;
       if (deliver && enable_i) begin
         rx_valid_q <= 1'b1;
-        rx_new_q <= 1'b1;
-        rx_num_q <= asm_num_q;
-        rx_word_q <= {rx_byte_i, asm_bytes_q[2], asm_bytes_q[1], asm_bytes_q[0]};
+        rx_new_q   <= 1'b1;
+        rx_num_q   <= asm_num_q;
+        rx_word_q  <= {rx_byte_i, asm_bytes_q[2], asm_bytes_q[1], asm_bytes_q[0]};
       end else if (rx_read_i) begin
         rx_valid_q <= 1'b0;
       end

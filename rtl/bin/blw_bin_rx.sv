@@ -165,7 +165,7 @@ module blw_bin_rx
       votes_q <= votes_d;
 
       if (!enable_i) begin
-        state_q <= RxSearch;
+        state_q  <= RxSearch;
         window_q <= '0;
       end else if (chip_take) begin
         unique case (state_q)

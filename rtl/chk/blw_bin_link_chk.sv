@@ -4,42 +4,42 @@ module blw_bin_link_chk
   import blw_pkg::*;
   import blw_bin_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             enable_i,
-    input bin_role_e                        role_i,
-    input logic                             stimulating_i,
-    input logic                             slot_tick_i,
-    input logic        [    SlotPhaseW-1:0] slot_phase_i,
-    input logic                             chip_en_i,
-    input bin_state_e                       state_i,
-    input bin_role_e                        far_role_i,
-    input logic                             count_valid_i,
-    input logic                             count_jump_i,
-    input bin_adjust_e                      adjust_i,
-    input logic        [      BinStepW-1:0] adjust_cycles_i,
-    input logic                             rx_valid_i,
-    input logic                             rx_error_i,
-    input logic                             bin_tx_i,
-    input logic                             mail_tx_valid_i,
-    input logic                             mail_tx_ready_i,
-    input logic                             mail_tx_busy_i,
-    input logic                             mail_tx_done_i,
-    input logic                             mail_rx_new_i,
-    input logic                             mail_rx_valid_i,
-    input logic                             event_valid_i,
-    input logic                             event_ready_i,
-    input event_t                           event_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         enable_i,
+    input bin_role_e                    role_i,
+    input logic                         stimulating_i,
+    input logic                         slot_tick_i,
+    input logic        [SlotPhaseW-1:0] slot_phase_i,
+    input logic                         chip_en_i,
+    input bin_state_e                   state_i,
+    input bin_role_e                    far_role_i,
+    input logic                         count_valid_i,
+    input logic                         count_jump_i,
+    input bin_adjust_e                  adjust_i,
+    input logic        [  BinStepW-1:0] adjust_cycles_i,
+    input logic                         rx_valid_i,
+    input logic                         rx_error_i,
+    input logic                         bin_tx_i,
+    input logic                         mail_tx_valid_i,
+    input logic                         mail_tx_ready_i,
+    input logic                         mail_tx_busy_i,
+    input logic                         mail_tx_done_i,
+    input logic                         mail_rx_new_i,
+    input logic                         mail_rx_valid_i,
+    input logic                         event_valid_i,
+    input logic                         event_ready_i,
+    input event_t                       event_i
 );
 
   localparam int unsigned LengthW = 13;
   localparam int unsigned GapW = 5;
 
-  logic [LengthW-1:0] slot_length_q;
-  logic               stimulated_slot_q;
-  logic               length_known_q;
-  logic               held;
-  logic [   GapW-1:0] since_hold_q;
+  logic [   LengthW-1:0] slot_length_q;
+  logic                  stimulated_slot_q;
+  logic                  length_known_q;
+  logic                  held;
+  logic [      GapW-1:0] since_hold_q;
   logic [SlotPhaseW-1:0] last_phase_q;
 
   // Link state
@@ -49,7 +49,9 @@ module blw_bin_link_chk
   down_while_disabled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> state_i == BinDown);
   count_valid_from_lock_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(count_valid_i) |-> state_i == BinLocked);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      count_valid_i
+  ) |-> state_i == BinLocked);
   count_jump_needs_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_jump_i |-> count_valid_i);
   frame_strobes_exclusive_a :
@@ -67,8 +69,9 @@ module blw_bin_link_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adjust_i == AdjShorten |-> adjust_cycles_i == BinStepW'(1));
   shorten_only_locked_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      adjust_i == AdjShorten && $changed(adjust_i) |-> state_i == BinLocked);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adjust_i == AdjShorten && $changed(
+      adjust_i
+  ) |-> state_i == BinLocked);
   step_within_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adjust_i == AdjStep |-> adjust_cycles_i >= BinStepW'(1) &&
@@ -117,8 +120,9 @@ module blw_bin_link_chk
       slot_length_q >= LengthW'(SlotCyclesMin) && slot_length_q <= LengthW'(SlotCyclesMax));
   leader_slot_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_tick_i && length_known_q && enable_i && role_i == BinLeader && $stable(role_i) |->
-      slot_length_q == LengthW'(SlotCycles));
+      slot_tick_i && length_known_q && enable_i && role_i == BinLeader && $stable(
+      role_i
+  ) |-> slot_length_q == LengthW'(SlotCycles));
 
   // Line changes only on chip enables
   line_on_chip_a :
@@ -132,8 +136,11 @@ module blw_bin_link_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mail_tx_ready_i |-> enable_i && !mail_tx_busy_i);
   mail_busy_ends_with_done_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $fell(mail_tx_busy_i) && $past(enable_i) && enable_i |-> mail_tx_done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      mail_tx_busy_i
+  ) && $past(
+      enable_i
+  ) && enable_i |-> mail_tx_done_i);
   mail_delivery_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mail_rx_new_i |-> mail_rx_valid_i);
 
