@@ -116,6 +116,8 @@ module blw_bin_lock
   logic                                          mismatch_q;
   bin_role_e                                     far_role_q;
   logic signed [BinPhaseErrW-1:0]                phase_error_q;
+  logic signed [       WideW-1:0]                error_base_q;
+  logic signed [       WideW-1:0]                live_error;
 
   // Far count from the last four frames
   logic        [   BinPieces-1:0][BinPieceW-1:0] pieces_q;
@@ -315,7 +317,6 @@ module blw_bin_lock
       last_low_valid_q <= 1'b0;
       mismatch_q <= 1'b0;
       far_role_q <= BinLeader;
-      phase_error_q <= '0;
     end else begin
       state_q <= state_d;
 
@@ -347,9 +348,29 @@ module blw_bin_lock
       if (meas_q[3]) begin
         far_role_q <= frame_role_q;
       end
+    end
+  end
+
+  // PHASE_ERROR follows the grid moves made after the last estimate, so a step shows
+  // at once and not only with the next frame
+  always_comb begin
+    live_error = error_base_q + grid_shift_q;
+    if (live_error >= HalfSlot) begin
+      live_error = live_error - Slot;
+    end else if (live_error < -HalfSlot) begin
+      live_error = live_error + Slot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      error_base_q  <= '0;
+      phase_error_q <= '0;
+    end else begin
       if (meas_q[3] && role_i == BinFollower && from_leader) begin
-        phase_error_q <= BinPhaseErrW'(final_q);
+        error_base_q <= final_q - grid_shift_q;
       end
+      phase_error_q <= BinPhaseErrW'(live_error);
     end
   end
 
