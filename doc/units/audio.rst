@@ -254,7 +254,9 @@ None of these runs slipped, the fill stayed within 31 to 33 samples, and the del
 stayed within 0.0002 samples of its mean after the first second. A codec 3,000 ppm fast
 slipped 3 times in one second, each reported as a drop, and one 3,000 ppm slow slipped
 3 times without a drop. A codec that stops gives silence within three periods and no
-slip, and the resampler starts again after it returns. The bounds come from the kernel
+slip, and the resampler starts again after it returns. A full-scale square wave
+overshoots between its samples and the output saturates at both rails without
+wrapping. The bounds come from the kernel
 alone. Its worst error at any fixed position, which the generator prints, is -75.3 dB
 for tones up to 8 kHz and -69.2 dB up to 10 kHz.
 

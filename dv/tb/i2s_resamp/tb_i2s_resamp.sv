@@ -76,6 +76,20 @@ module tb_i2s_resamp;
   int unsigned fill_max;
   int unsigned errors;
 
+  // Full-scale square wave, 1 kHz at the codec's rate
+  localparam int unsigned SquareHalf = 12;
+  localparam logic signed [Width-1:0] MaxSample = {1'b0, {(Width - 1) {1'b1}}};
+  localparam logic signed [Width-1:0] MinSample = {1'b1, {(Width - 1) {1'b0}}};
+  localparam logic signed [Width-1:0] PlateauMin = Width'(7549747);
+  bit square;
+  longint unsigned clipped_high;
+  longint unsigned clipped_low;
+  longint unsigned plateau_errors;
+
+  function automatic logic signed [Width-1:0] square_value(input longint unsigned index);
+    return ((index / SquareHalf) % 2 == 0) ? MaxSample : MinSample;
+  endfunction
+
   function automatic real tone(input real index);
     return Amplitude * $sin(omega * index + tone_phase);
   endfunction
@@ -92,9 +106,12 @@ module tb_i2s_resamp;
       push  <= 1'b0;
       if (codec_on && real'(cycle + 1) >= next_write) begin
         push <= 1'b1;
-        push_data <= Width'($rtoi(
-            tone(real'(writes)) + ((tone(real'(writes)) >= 0.0) ? 0.5 : -0.5)
-        ));
+        if (square) begin
+          push_data <= square_value(writes);
+        end else begin
+          push_data <=
+              Width'($rtoi(tone(real'(writes)) + ((tone(real'(writes)) >= 0.0) ? 0.5 : -0.5)));
+        end
         writes = writes + 1;
         next_write = codec_start + real'(writes) * codec_period;
       end
@@ -128,6 +145,22 @@ module tb_i2s_resamp;
         time_log.push_back(codec_time);
         if (int'(fill) < fill_min) fill_min = int'(fill);
         if (int'(fill) > fill_max) fill_max = int'(fill);
+      end
+      if (read && running && square) begin
+        longint unsigned whole;
+        int unsigned place;
+        whole = pushed - longint'(8'(8'(pushed) - u_dut.rd_int_q));
+        place = int'(whole % SquareHalf);
+        if (data == MaxSample) clipped_high++;
+        if (data == MinSample) clipped_low++;
+        if (place >= 3 && place < SquareHalf - 3 && square_value(whole) != '0) begin
+          if ((square_value(
+                  whole
+              ) > 0) != (data > 0) ||
+                  ((data < 0) ? -longint'(data) : longint'(data)) < longint'(PlateauMin)) begin
+            plateau_errors++;
+          end
+        end
       end
       if (read) reads++;
       if (slip) slips++;
@@ -321,8 +354,39 @@ module tb_i2s_resamp;
     end
   endtask
 
+  // A full-scale square wave overshoots between its samples, and the output must
+  // saturate rather than wrap
+  task automatic run_overload();
+    rst_n = 1'b0;
+    codec_on = 1'b0;
+    measuring = 1'b0;
+    repeat (4) @(posedge clk);
+    codec_period = real'(PeriodCycles) / (1.0 + 100.0e-6);
+    codec_start = 9.0;
+    writes = 0;
+    next_write = codec_start;
+    next_read = PeriodCycles;
+    reads = 0;
+    slips = 0;
+    clipped_high = 0;
+    clipped_low = 0;
+    plateau_errors = 0;
+    square = 1'b1;
+    rst_n <= 1'b1;
+    codec_on = 1'b1;
+    while (reads < 6000) @(posedge clk);
+    square = 1'b0;
+    $display("square wave: %0d outputs at the top, %0d at the bottom, %0d plateau errors",
+             clipped_high, clipped_low, plateau_errors);
+    if (clipped_high == 0 || clipped_low == 0 || plateau_errors != 0 || slips != 0) begin
+      errors++;
+      $error("square wave: saturation not seen on both sides or a plateau output wrong");
+    end
+  endtask
+
   initial begin
     errors = 0;
+    square = 1'b0;
     codec_on = 1'b0;
     measuring = 1'b0;
     rst_n = 1'b0;
@@ -335,6 +399,7 @@ module tb_i2s_resamp;
     run_slip(3000.0, 1.0, 1'b1);
     run_slip(-3000.0, 1.0, 1'b0);
     run_stop();
+    run_overload();
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
