@@ -90,7 +90,6 @@ module blw_bin_link
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (tx_enable),
-      .slot_tick_i  (bin.slot_tick),
       .chip_en_i    (tick.chip_en),
       .slot_phase_i (bin.slot_phase),
       .payload_i    (tx_head),

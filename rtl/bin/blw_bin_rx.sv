@@ -6,8 +6,10 @@
 // three-chip runs of the sync word. A chip is the majority of the ten samples of its
 // middle half. After the sync word the 56 Manchester bits are decoded, the CRC-16 over
 // the first 40 is compared with the last 16, and every frame ends in one valid or one
-// error strobe. The slot phase and slot count of the sync decision go out with a good
-// frame, so the lock logic can place the frame on the local grid.
+// error strobe. The sync search runs on through frames, because a far side that was
+// reset starts its next sync inside the frame it broke. The slot phase and slot count
+// of the sync decision go out with a good frame, so the lock logic can place the frame
+// on the local grid.
 
 module blw_bin_rx
   import blw_pkg::*;
@@ -116,8 +118,9 @@ module blw_bin_rx
 
   // Sync search and Manchester pairs
   assign window_d = {window_q, chip};
-  assign sync_found = enable_i && chip_take && (state_q == RxSearch) && (window_d == SyncChips);
-  assign pair_done = chip_take && (state_q == RxData) && chip_count_q[0];
+  // The sync pattern never occurs in Manchester data, so it restarts a frame in any state
+  assign sync_found = enable_i && chip_take && (window_d == SyncChips);
+  assign pair_done = chip_take && (state_q == RxData) && chip_count_q[0] && !sync_found;
   assign pair_bad = pair_done && (chip == first_chip_q);
   assign bit_index = BitCountW'(chip_count_q >> 1);
   assign data_d = {data_q, first_chip_q};
@@ -168,39 +171,34 @@ module blw_bin_rx
         state_q  <= RxSearch;
         window_q <= '0;
       end else if (chip_take) begin
-        unique case (state_q)
-          RxSearch: begin
-            window_q <= window_d[SyncLen-2:0];
-            if (sync_found) begin
-              state_q <= RxData;
-              chip_count_q <= '0;
-              sync_phase_q <= slot_phase_i;
-              sync_count_q <= slot_count_i;
-            end
-          end
-          RxData: begin
-            chip_count_q <= chip_count_q + 1'b1;
-            if (!chip_count_q[0]) begin
-              first_chip_q <= chip;
-            end else if (pair_bad) begin
+        // The window runs through frames too, so a sync that starts before a broken
+        // frame has shown its violation is still found
+        window_q <= window_d[SyncLen-2:0];
+        if (sync_found) begin
+          state_q <= RxData;
+          chip_count_q <= '0;
+          sync_phase_q <= slot_phase_i;
+          sync_count_q <= slot_count_i;
+          frame_error_q <= (state_q == RxData);
+        end else if (state_q == RxData) begin
+          chip_count_q <= chip_count_q + 1'b1;
+          if (!chip_count_q[0]) begin
+            first_chip_q <= chip;
+          end else if (pair_bad) begin
+            state_q <= RxSearch;
+            frame_error_q <= 1'b1;
+          end else begin
+            data_q <= data_d[DataBits-2:0];
+            if (frame_end) begin
               state_q <= RxSearch;
-              window_q <= '0;
-              frame_error_q <= 1'b1;
-            end else begin
-              data_q <= data_d[DataBits-2:0];
-              if (frame_end) begin
-                state_q <= RxSearch;
-                window_q <= '0;
-                payload_q <= data_d[DataBits-1-:PayloadW];
-                arrival_phase_q <= sync_phase_q;
-                arrival_count_q <= sync_count_q;
-                frame_valid_q <= (data_d[CrcBits-1:0] == crc);
-                frame_error_q <= (data_d[CrcBits-1:0] != crc);
-              end
+              payload_q <= data_d[DataBits-1-:PayloadW];
+              arrival_phase_q <= sync_phase_q;
+              arrival_count_q <= sync_count_q;
+              frame_valid_q <= (data_d[CrcBits-1:0] == crc);
+              frame_error_q <= (data_d[CrcBits-1:0] != crc);
             end
           end
-          default: state_q <= RxSearch;
-        endcase
+        end
       end
     end
   end

@@ -4,8 +4,7 @@
 // raw sync chips with their Manchester violations, then the payload and its CRC-16 as
 // Manchester pairs, most significant bit first. The CRC takes each payload bit on its
 // first chip and replaces the payload in the shift register once the payload is out.
-// A frame that has started always runs to its end, and the line is low when idle. The
-// first frame after the enable waits for a slot tick, so it never starts mid-slot.
+// A frame that has started always runs to its end, and the line is low when idle.
 
 module blw_bin_tx
   import blw_pkg::*;
@@ -15,7 +14,6 @@ module blw_bin_tx
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  enable_i,
-    input  logic                  slot_tick_i,
     input  logic                  chip_en_i,
     input  logic [SlotPhaseW-1:0] slot_phase_i,
     input  logic [  PayloadW-1:0] payload_i,
@@ -32,7 +30,6 @@ module blw_bin_tx
   localparam logic [ChipIndexW-1:0] LastPayloadChip = ChipIndexW'(SyncLen + 2 * PayloadW - 1);
   localparam logic [ChipIndexW-1:0] LastChip = ChipIndexW'(FrameChips - 1);
 
-  logic                  armed_q;
   logic                  frame_start;
   logic                  frame_active_q;
   logic [ChipIndexW-1:0] chip_index_q;
@@ -42,8 +39,7 @@ module blw_bin_tx
   logic [   CrcBits-1:0] crc;
   logic                  frame_end;
 
-  assign frame_start = enable_i && armed_q && chip_en_i &&
-      (slot_phase_i == SlotPhaseW'(FrameStartPhase));
+  assign frame_start = enable_i && chip_en_i && (slot_phase_i == SlotPhaseW'(FrameStartPhase));
 
   // The index counts the chip now on the line, so the frame ends on the enable that
   // would start chip FrameChips. In a run of frames that is also the next frame start.
@@ -64,16 +60,6 @@ module blw_bin_tx
       .data_i (shift_q[DataBits-1]),
       .crc_o  (crc)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      armed_q <= 1'b0;
-    end else if (!enable_i) begin
-      armed_q <= 1'b0;
-    end else if (slot_tick_i) begin
-      armed_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
