@@ -1115,8 +1115,8 @@ The attenuation code a is taken from the AGC attenuation A of the sample deliver
 phase 424 of slot c - 1 (unsigned Q6.12, 0 to 2^17, `Linked AGC`_):
 a = min(ceil(A / 64), 2,047). A code decodes to 64a, except 2,047, which decodes to
 2^17, so a decoded code is never smaller than the attenuation it was taken from. A
-frame without a mailbox byte has ``mail_valid``, ``mail_pos`` and ``mail_byte`` at 0
-and ``mail_num`` equal to ``BIN_MAIL_STATUS.TX_NUM``.
+frame without a mailbox byte has ``mail_valid``, ``mail_pos`` and ``mail_byte`` at 0.
+The ``mail_num`` of every frame is given in `Mailbox`_.
 
 For example, a leader with shared count 0x00012345 (j = 1), state locked, attenuation
 A = 1,000 (a = 16) and no mailbox byte since its reset sends the 40 bits 0x4A90080000
@@ -1149,7 +1149,8 @@ up          Four good frames in a row have arrived, each with ``count_low`` one 
             and the link has not gone down since.
 locked      Up, the far side's role differs from our own, and the grid is aligned. On a
             follower aligned means that the last good frame came from a leader whose
-            ``state`` is up or locked and that ``PHASE_ERROR`` lies within -40 to 40.
+            ``state`` is up or locked and that ``PHASE_ERROR`` lies in the lock window,
+            -32 to 32 (`Follower alignment`_).
             On a leader it means that the last good frame came from a follower whose
             ``state`` is locked.
 ==========  ========================================================================
@@ -1160,7 +1161,13 @@ strobe, unless a good strobe falls in that cycle. Because one frame arrives per 
 this is n + 1 missed frames. For example, with ``DOWN_SLOTS`` = 3 and the last good
 strobe at phase 1,900 of slot 40, the link goes down at the slot tick of slot 45. Bad
 frames do not restart the count, and a bad frame in the up or locked state changes
-nothing else.
+nothing else. The count is in our own slot ticks whatever the length of the slot, so a
+stepped slot of up to 5,119 cycles counts as one, and across a step the link can take
+up to one slot longer to go down.
+
+A good frame changes ``STATE``, ``FAR_ROLE``, ``ROLE_MISMATCH``, ``PHASE_ERROR``,
+``COUNT_VALID`` and ``BIN_SHARED_COUNT`` by the eighth cycle after its strobe at the
+latest.
 
 Locked falls back to up as soon as a good frame breaks its condition, and the state
 then moves again as the table says. Two leaders or two followers never lock. While
@@ -1168,8 +1175,10 @@ the link is up with equal roles, ``ROLE_MISMATCH`` reads 1, ``BinMismatch`` is l
 once when the mismatch starts, and neither side adjusts its grid. The leader never
 moves its grid.
 
-Every change of ``STATE`` logs ``BinState`` and sets ``IRQ_STATUS.BIN_CHANGE``. A
-change of ``ROLE_MISMATCH`` from 0 to 1 sets ``BIN_CHANGE`` too.
+Every change of ``STATE`` logs ``BinState`` and sets ``IRQ_STATUS.BIN_CHANGE``,
+except the fall to down when ``ENABLE`` is cleared, which the host caused and which is
+neither logged nor signalled. A change of ``ROLE_MISMATCH`` from 0 to 1 sets
+``BIN_CHANGE`` too.
 
 Follower alignment
 ~~~~~~~~~~~~~~~~~~
@@ -1178,39 +1187,63 @@ A follower measures where each good frame of the leader arrives in its own slot.
 t_L be the cycle in which the leader's frame of a slot starts on the leader's
 ``bin_tx_o`` and t_F the cycle in which the follower's frame of the same shared slot
 starts on its own ``bin_tx_o``. The grid error is E = t_F - t_L - ``OFFSET``, so a
-positive E means that the follower is late. The follower estimates E from the arrival
-of the leader's sync, less ``MODEM_DELAY`` and its own fixed receive latency, and shows
-the estimate of the last good frame from a leader in ``PHASE_ERROR``, wrapped to -1,280
-to 1,279. When ``MODEM_DELAY`` equals the modem's true delay in cycles, the estimate is
-within 3 cycles of E.
+positive E means that the follower is late.
+
+The follower dates the leader's frame start as the cycle in which it decides the sync,
+less ``MODEM_DELAY`` and its own fixed receive latency, and estimates E of that frame's
+slot s from it. The estimate is taken in cycles, with held cycles counted as cycles, so
+a sync that arrives while the timebase holds a phase (during a step, for instance) is
+measured as any other. ``PHASE_ERROR`` shows the estimate for the last good frame from a
+leader, plus every cycle that the follower's timebase has held since its own frame of
+slot s started and less every cycle it has skipped since then, wrapped to -1,280 to
+1,279. It therefore follows each adjustment as the timebase makes it, and after a step
+it reads close to 0 at once. When ``MODEM_DELAY`` equals the modem's true delay in
+cycles, ``PHASE_ERROR`` is within 3 cycles of E of slot s plus those moves. This differs
+from the grid error of the current slot only by the drift since slot s, at most 0.52
+cycles per slot at 200 ppm. On the leader ``PHASE_ERROR`` reads 0.
+
+The lock window is -32 to 32 cycles of ``PHASE_ERROR``, 8 cycles inside one link bit.
+We test the estimate, not the true error, so the window leaves 3 cycles for the
+estimate and 5 for the drift since slot s. A frame is decided at most 2.7 slots after
+the follower's own frame of its slot and is used until the next one, so in steady state
+``PHASE_ERROR`` is at most 3.7 slots old and about six frames in a row can be missed
+before a locked follower's true error could pass 40 cycles.
 
 The follower adjusts its grid only while the link is up and the last good frame came
-from a leader. It then asks the timebase for one adjustment per slot, computed from
-the last good frame, in this order:
+from a leader. In the cycle of every slot tick it asks the timebase for at most one
+adjustment of the slot that this tick starts, chosen from E = ``PHASE_ERROR`` in that
+cycle in this order:
 
-1. Not stimulating (``mute_o`` high) and E outside -40 to 40: one step, which
-   lengthens the next slot by G = (-E) mod 2,560 cycles. The follower then waits for a
-   good frame that started after the step before it steps again, and logs ``BinStep``
-   with G.
-2. Stimulating and E outside -40 to 40: pull-in, which lengthens the next slot by
+1. Not stimulating and E outside the lock window: one step, which lengthens the slot by
+   G = (-E) mod 2,560 cycles. After a step the follower waits for a good frame that
+   started after the step before it steps again.
+2. Stimulating and E outside the lock window: pull-in, which lengthens the slot by
    min(3, G) cycles.
-3. Locked: tracking, which lengthens the next slot by one cycle when E is below 0 and
+3. Locked: tracking, which lengthens the slot by one cycle when E is below 0 and
    shortens it by one cycle when E is above 0.
 
-A step holds phase 2,559 for G extra cycles, so the frames of both links keep their
-chips and only the gap before the next frame grows. Pull-in and tracking hold phases
-100, 140 and 180 for one extra cycle each (the first, second and third extra cycle of
-the slot) and a shortened slot skips phase 120. Each of these phases falls in a
-different PDM clock period and a different chip of both links, between the frame
-start at phase 8 and the decimation phase L = 259, so a held phase makes one PDM period
-and one chip 21 cycles long and a skipped one makes them 19 cycles long. The phases
-of `Timebase`_ are otherwise unchanged, and so is D.
+A side stimulates while ``mute_o`` is low. A step holds phase 2,559 for G extra cycles,
+so the frames of both links keep their chips and only the gap before the next frame
+grows. The timebase refuses a step asked in a slot tick cycle in which the block
+stimulates, and it ends the hold in the first cycle in which the block stimulates, so a
+stimulating side never has a slot longer than 2,563 cycles. The grid then moves by fewer
+than G cycles, and ``PHASE_ERROR`` shows what is left. ``BinStep`` is logged with G in
+the slot tick cycle in which the timebase takes the step, and not for a refused step.
+
+Pull-in and tracking hold phases 100, 140 and 180 for one extra cycle each (the first,
+second and third extra cycle of the slot), and a shortened slot skips phase 120. Each of
+these phases falls in a different PDM clock period and a different chip of both links,
+between the frame start at phase 8 and the decimation phase L = 259, so a held phase
+makes one PDM period and one chip 21 cycles long and a skipped one makes them 19 cycles
+long. The strobes of a held phase fire only in its first cycle. The phases of
+`Timebase`_ are otherwise unchanged, and so is D.
 
 Pull-in never shortens a slot, so a stimulating follower never runs faster than the
-leader to catch up. Against 200 ppm of drift it closes 2.49 cycles per slot, and the
-largest gap, 2,519 cycles, closes in 1,012 slots (42 ms). The targets are alignment
-within 40 cycles within 60 ms (1,440 slots) of the link going up while stimulating,
-and within 1 ms (24 slots) while not stimulating.
+leader to catch up. Against 200 ppm of drift it closes 2.49 cycles per slot. The largest
+gap is at E = 33 (G = 2,527), and it takes 2,495 cycles and 1,002 slots (41.8 ms) to
+reach the lock window. The targets are alignment within 40 cycles within 60 ms (1,440
+slots) of the link going up while stimulating, and within 1 ms (24 slots) while not
+stimulating.
 
 Slot length
 ~~~~~~~~~~~
@@ -1227,17 +1260,33 @@ A step happens only while the block is muted. That slot can last up to 5,119 cyc
 and the next forward frame starts up to 2,559 cycles late, so the implant sees one long
 gap between two frames.
 
+The back-telemetry receiver's sample enable does not follow the held and skipped
+phases. It keeps its own count of 10 cycles, so its sampling of ``bt_rx_i`` is never
+stretched, skipped or stopped by an adjustment. Once a follower has adjusted its slots,
+the enable no longer falls on slot phases that are multiples of 10.
+
 Shared slot count
 ~~~~~~~~~~~~~~~~~
 
 The shared slot count is the leader's ``TIMESTAMP``. On the leader ``BIN_SHARED_COUNT``
-equals ``TIMESTAMP``. A follower learns an offset to its own ``TIMESTAMP`` from the
-leader's count in the frames that bring it to locked, and ``BIN_SHARED_COUNT`` is its
-``TIMESTAMP`` plus that offset. The follower's slot that starts within 40 cycles of the
-leader's slot plus ``OFFSET`` therefore has the leader's count.
+equals ``TIMESTAMP``. A follower learns an offset to its own ``TIMESTAMP`` when it
+locks, and ``BIN_SHARED_COUNT`` is its ``TIMESTAMP`` plus that offset. The offset is the
+leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that lines up
+with the leader's slot c, which is the follower's slot whose frame starts at
+t_L + ``OFFSET`` + E, not the slot in which the frame arrives. The follower's slot that
+starts within 40 cycles of the leader's slot plus ``OFFSET`` therefore has the leader's
+count.
 
-``COUNT_VALID`` becomes 1 on both sides at the first lock after the link was enabled.
-After a loss the count goes on with the last offset (holdover), and ``COUNT_VALID``
+The whole 32-bit count c comes from a frame and the three good frames before it. These
+four must have ``count_low`` rising by one from frame to frame, with no bad frame
+between them and at most two slot ticks between two of their strobes. A follower learns
+at the good frame that brings it to locked, which has such a count in normal operation.
+If it has none, the follower learns at the first later good frame that has one while
+the link stays locked. ``COUNT_VALID`` rises, and ``BIN_SHARED_COUNT`` takes the new
+offset, in the cycle in which the follower learns. On the leader ``COUNT_VALID`` rises
+in the first cycle in which ``STATE`` reads locked.
+
+``COUNT_VALID`` stays 1 from the first lock after the link was enabled. After a loss the count goes on with the last offset (holdover), and ``COUNT_VALID``
 stays 1. Every new lock learns the offset again. When that moves the shared count by
 more than one slot, ``BinCountJump`` is logged with the change in its argument (signed,
 bits 23:0) and a pending timed commit swaps at once (`Timed commit`_). A change of one
@@ -1252,8 +1301,19 @@ With map bit ``agc_link`` set and the link locked, both sides apply, to the samp
 shared index j, the larger of the two decoded attenuations of sample j - K, where K = 4.
 Each side takes its own attenuation through the same code as the link, so both sides
 compute the same maximum from the same two codes, and the linked attenuation is never
-smaller than either side's own attenuation of sample j - K. ``AGC_LINKED`` reads 1 while
-this applies.
+smaller than either side's own attenuation of sample j - K.
+
+Pairing starts at the sixth slot tick after the side locks, or on a follower after it
+learns its offset if that comes later, and ends at the first slot tick after the link leaves locked. The wait
+(K + 2 slots) keeps own codes stored under the old count out of the pairs. A far code is
+paired only when its frame shows role leader or state locked, because only those frames
+carry the shared count. Any other frame counts as missing. ``AGC_LINKED`` reads 1 while
+the link pairs and the map that the AGC uses has ``agc_link`` set. The AGC gives its
+map's bit to the link, which reports the result.
+
+The leader locks a few slots after the follower, so the two sides start and stop
+pairing up to a few samples apart, and in those samples one side applies the linked
+attenuation while the other applies its own.
 
 K covers the longest time from the AGC computing the attenuation of sample i, at phase
 503 of slot i, to the far side needing it. The far frame that carries it starts in slot
@@ -1264,8 +1324,8 @@ therefore available 9,048 cycles after the start of slot i at the latest, which 
 cycles of margin.
 
 A sample whose remote frame was bad or missing uses the last remote code received, so
-it can differ between the two sides. The bit-equal target applies to the samples whose
-frames arrived good on both sides. When the lock is lost with linking on, the side
+it can differ between the two sides. The bit-equal target applies to the samples that
+both sides pair and whose frames arrived good on both sides. When the lock is lost with linking on, the side
 holds H, starting at the last linked attenuation, applies the larger of H and its own
 undelayed attenuation, and lowers H in every sample by H >> ``agc_slow_release``. The
 gain therefore never jumps up. With ``agc_link`` at 0 or no lock since the last decay
@@ -1317,15 +1377,22 @@ Mailbox
 ~~~~~~~
 
 Writing a word to ``BIN_MAIL_TX`` while ``TX_BUSY`` is 0 sets ``TX_BUSY``. The message
-takes the next number (1 to 15 in turn, 1 first after the reset), shown in ``TX_NUM``,
-when its first byte goes out, because the frames without a byte announce ``TX_NUM`` as
-the last message sent. The message starts in the first frame that begins while our ``STATE`` is
-up or locked and the far side's last good frame showed up or locked, and it goes out in
-the frames of four consecutive slots with ``mail_pos`` 0 to 3, position p carrying bits
-8p + 7 to 8p of the word. Once started it is sent whole, whatever the link does.
-``TX_BUSY`` clears when the last chip of the fourth frame has been sent, and
-``IRQ_STATUS.MAIL_TX_DONE`` is set. A sender that has sent nothing since its reset sends
-``mail_num`` 0.
+starts in the first frame that begins while our ``STATE`` is up or locked and the far
+side's last good frame showed up or locked, and it goes out in the frames of four
+consecutive slots with ``mail_pos`` 0 to 3, position p carrying bits 8p + 7 to 8p of the
+word. Once started it is sent whole, whatever the link does. ``TX_BUSY`` clears when the
+last chip of the fourth frame has been sent, and ``IRQ_STATUS.MAIL_TX_DONE`` is set.
+
+A message takes its number when its first byte goes out, not at the write. In the cycle
+in which the frame with byte 0 starts, ``TX_NUM`` advances to the next number (1 to 15
+in turn, 1 first after the reset). ``TX_NUM`` therefore names the last message started,
+and it reads 0 until the first message after the reset starts. Every frame carries as
+``mail_num`` the value that ``TX_NUM`` has from the cycle after the frame's start, so a
+frame without a byte names the last message started, or 0 before any. A message that
+waits for the link is never announced, and the far side cannot count it as lost before
+it starts. A message abandoned before its first byte (by clearing ``ENABLE``) takes no
+number and is not counted anywhere. One abandoned after its first byte is counted as
+lost by the far side.
 
 The receiver delivers a message only from four good frames of consecutive slots with one
 ``mail_num``, ``mail_pos`` 0 to 3 in order, each with ``count_low`` one above the one
@@ -1344,6 +1411,10 @@ event per good frame that counts any, with the number in its argument. Numbers a
 * ``mail_valid`` = 1: the numbers from e to n - 1 are lost and e becomes n. When the
   frame completes message n, it is delivered and e becomes n + 1.
 * ``mail_valid`` = 0: the numbers from e to n are lost and e becomes n + 1.
+
+The numbers from e to n are (n - e + 1) mod 15 numbers, none when e = n + 1. For
+example, with e = 14 a frame without a byte and number 2 counts 14, 15, 1 and 2 as
+four lost messages and sets e to 3, while with e = 3 the same frame counts none.
 
 The first good frame after the receiver's reset or enable only sets e (n for a frame
 with a byte, n + 1 otherwise), so messages sent before it are not counted. Every
@@ -1364,7 +1435,13 @@ The link holds one pending event of each of its codes (``BinState``, ``BinMismat
 ``BinCountJump``, ``BinStep``, ``BinMailLost``), like the other sources of `Event log`_,
 and the control unit logs ``TimedLate`` and ``TimedCancel`` itself. The link's events
 come after the supervisor's in the fixed order, and the control unit's two new events
-come last.
+come last. A disabled link raises no event.
+
+The arguments are those of the event table. ``BinCountJump`` carries the new shared
+count less the old one, and ``BinStep`` the G that the timebase took, even when the
+hold was then ended early. The argument of ``BinMailLost`` is the number of messages
+that one good frame counted, 1 to 15, including an unread word that a delivery
+replaced.
 
 Resets and enable
 ~~~~~~~~~~~~~~~~~
@@ -1382,11 +1459,14 @@ Soft datapath reset           The link, its registers, the shared count, the mai
                               AGC restarts, so the attenuations sent in the next samples are
                               those of a fresh AGC, and the pairing continues.
 Clearing ``ENABLE``           ``bin_tx_o`` goes low after the frame being sent, the state goes
-                              down, ``COUNT_VALID`` clears (a pending timed commit swaps late),
-                              a message being sent is abandoned and ``TX_BUSY`` clears without
-                              ``MAIL_TX_DONE``, and the receiver forgets e. ``LOST``, ``TX_NUM``
-                              and ``BIN_MAIL_RX`` are kept.
-Setting ``ENABLE``            The first frame starts at phase 8 of the next slot, in state down.
+                              down without ``BinState``, ``COUNT_VALID`` clears (a pending
+                              timed commit swaps late), a message being sent is abandoned and
+                              ``TX_BUSY`` clears without ``MAIL_TX_DONE``, and the receiver
+                              forgets e. ``LOST``, ``TX_NUM`` and ``BIN_MAIL_RX`` are kept.
+Setting ``ENABLE``            A frame starts at phase 8 of every slot in whose phase 8 cycle
+                              ``ENABLE`` reads 1, so a write whose access cycle is at phase 7
+                              or earlier sends a frame in the same slot. The state starts at
+                              down.
 ============================  ===================================================================
 
 No binaural register accepts a write while the block reset is asserted. A write in the
@@ -1411,7 +1491,7 @@ BIN_STATUS         2      ``FAR_ROLE``         RO      role in the last good fra
 BIN_STATUS         3      ``ROLE_MISMATCH``    RO      up with equal roles on both sides
 BIN_STATUS         4      ``COUNT_VALID``      RO      ``BIN_SHARED_COUNT`` is valid
 BIN_STATUS         5      ``AGC_LINKED``       RO      the AGC applies the linked attenuation
-BIN_STATUS         27:16  ``PHASE_ERROR``      RO      follower's last measured grid error in
+BIN_STATUS         27:16  ``PHASE_ERROR``      RO      follower's grid error estimate in
                                                        cycles, signed (0 on the leader)
 BIN_SHARED_COUNT   31:0   ``COUNT``            RO      shared slot count
 BIN_MAIL_TX        31:0   ``WORD``             WO      word to send, starts a message
@@ -1419,7 +1499,8 @@ BIN_MAIL_RX        31:0   ``WORD``             RO      last delivered word, the 
                                                        ``RX_VALID``
 BIN_MAIL_STATUS    0      ``TX_BUSY``          RO      a message is being sent
 BIN_MAIL_STATUS    1      ``RX_VALID``         RO      ``BIN_MAIL_RX`` holds an unread word
-BIN_MAIL_STATUS    7:4    ``TX_NUM``           RO      number of the last message sent
+BIN_MAIL_STATUS    7:4    ``TX_NUM``           RO      number of the last message started,
+                                                       0 before any
 BIN_MAIL_STATUS    11:8   ``RX_NUM``           RO      number of the last message delivered
 BIN_MAIL_STATUS    31:16  ``LOST``             RO      lost messages, saturating at 65,535
 BIN_COMMIT_SLOT    31:0   ``SLOT``             RW      shared slot S

@@ -7,7 +7,8 @@ interface blw_bin_if;
 
   // Slot grid and the follower's slot-length requests. The timebase samples adjust
   // and adjust_cycles in the cycle of each slot tick and applies them to the slot
-  // that this tick starts.
+  // that this tick starts. It refuses a step while stimulating is high and ends a
+  // step's hold as soon as it rises.
   logic                             slot_tick;
   logic        [    SlotPhaseW-1:0] slot_phase;
   logic        [    TimestampW-1:0] slot_count;
@@ -18,8 +19,13 @@ interface blw_bin_if;
 
   // AGC pairing. The link changes sample_index, link_active, linked_atten and
   // remote_atten only in the slot tick cycle, and they hold for the whole slot.
+  // sample_index holds bits 3:0 of the shared count of the slot that the tick starts,
+  // the sample j that linked_atten applies to, and both attenuations are those paired
+  // for sample j - K. agc_link is the bit of the map that the AGC uses, and the link
+  // ANDs it with link_active for AGC_LINKED.
   logic                             own_valid;
   logic        [     AgcAttenW-1:0] own_atten;
+  logic                             agc_link;
 
   logic        [     BinIndexW-1:0] sample_index;
   logic                             link_active;
@@ -74,6 +80,7 @@ interface blw_bin_if;
   modport agc(
       output own_valid,
       output own_atten,
+      output agc_link,
       input sample_index,
       input link_active,
       input linked_atten,
@@ -118,6 +125,7 @@ interface blw_bin_if;
       output adjust_cycles,
       input own_valid,
       input own_atten,
+      input agc_link,
       output sample_index,
       output link_active,
       output linked_atten,

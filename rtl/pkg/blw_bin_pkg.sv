@@ -32,8 +32,8 @@ package blw_bin_pkg;
   localparam int unsigned BinAttenShift = 6;
   localparam int unsigned BinAttenCodeMax = (1 << BinAttenW) - 1;
 
-  // Mailbox. Number 0 is sent only by a side that has sent no message since its
-  // reset, and messages are numbered 1 to 15 in turn.
+  // Mailbox. A message takes its number, 1 to 15 in turn, when its first byte goes
+  // out. Number 0 is sent only by a side that has started no message since its reset.
   localparam int unsigned BinMailNumW = 4;
   localparam int unsigned BinMailNumLast = (1 << BinMailNumW) - 1;
   localparam int unsigned BinMailPosW = 2;
@@ -62,6 +62,9 @@ package blw_bin_pkg;
   localparam int unsigned BinUpFrames = 4;
   localparam int unsigned BinDownSlotsW = 4;
   localparam int unsigned BinAlignCycles = LinkBitCycles;
+  // The lock test sees the estimate, which can be 3 cycles off, and the grid drifts
+  // between good frames, so we lock 8 cycles inside the one-bit alignment target.
+  localparam int unsigned BinLockWindow = BinAlignCycles - 8;
   localparam int unsigned BinModemDelayW = 12;
   localparam int unsigned BinModemDelayMax = SlotCycles;
   localparam int unsigned BinOffsetW = 12;
@@ -101,7 +104,8 @@ package blw_bin_pkg;
 
   typedef enum logic [1:0] {
     TimedLateAtCheck = 2'd0,
-    TimedLateJump    = 2'd1
+    TimedLateJump    = 2'd1,
+    TimedLateInvalid = 2'd2
   } timed_late_e;
 
   // Register offsets
