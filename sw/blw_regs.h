@@ -265,8 +265,9 @@
 #define BLW_BIN_DOWN                        0u
 #define BLW_BIN_UP                          1u
 #define BLW_BIN_LOCKED                      2u
+#define BLW_BIN_LOCK_WINDOW                 32
 
-/* BIN_MAIL_STATUS */
+/* BIN_MAIL_STATUS: TX_NUM is the last message started, 0 before any */
 #define BLW_BIN_MAIL_TX_BUSY                (1u << 0)
 #define BLW_BIN_MAIL_RX_VALID               (1u << 1)
 #define BLW_BIN_MAIL_TX_NUM_SHIFT           4u
@@ -283,5 +284,12 @@
 #define BLW_BIN_COMMIT_LATE                 (1u << 9)
 #define BLW_BIN_COMMIT_CANCELLED            (1u << 10)
 #define BLW_BIN_COMMIT_WINDOW               65536u
+
+/* Event arguments: BinState old state in 3:2, new in 1:0, TimedLate reason */
+#define BLW_EV_BIN_STATE_OLD_SHIFT          2u
+#define BLW_EV_BIN_STATE_NEW_MASK           0x3u
+#define BLW_TIMED_LATE_AT_CHECK             0u
+#define BLW_TIMED_LATE_JUMP                 1u
+#define BLW_TIMED_LATE_INVALID              2u
 
 #endif
