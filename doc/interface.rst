@@ -1272,10 +1272,9 @@ The shared slot count is the leader's ``TIMESTAMP``. On the leader ``BIN_SHARED_
 equals ``TIMESTAMP``. A follower learns an offset to its own ``TIMESTAMP`` when it
 locks, and ``BIN_SHARED_COUNT`` is its ``TIMESTAMP`` plus that offset. The offset is the
 leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that lines up
-with the leader's slot c, which is the follower's slot whose frame starts at
-t_L + ``OFFSET`` + E, not the slot in which the frame arrives. The follower's slot that
-starts within 40 cycles of the leader's slot plus ``OFFSET`` therefore has the leader's
-count.
+with the leader's slot c, the one whose frame starts nearest to t_L + ``OFFSET``, not
+the slot in which the frame arrives. The follower's slot that starts within 40 cycles of
+the leader's slot plus ``OFFSET`` therefore has the leader's count.
 
 The whole 32-bit count c comes from a frame and the three good frames before it. These
 four must have ``count_low`` rising by one from frame to frame, with no bad frame
@@ -1286,13 +1285,13 @@ the link stays locked. ``COUNT_VALID`` rises, and ``BIN_SHARED_COUNT`` takes the
 offset, in the cycle in which the follower learns. On the leader ``COUNT_VALID`` rises
 in the first cycle in which ``STATE`` reads locked.
 
-``COUNT_VALID`` stays 1 from the first lock after the link was enabled. After a loss the count goes on with the last offset (holdover), and ``COUNT_VALID``
-stays 1. Every new lock learns the offset again. When that moves the shared count by
-more than one slot, ``BinCountJump`` is logged with the change in its argument (signed,
-bits 23:0) and a pending timed commit swaps at once (`Timed commit`_). A change of one
-slot is expected after a step and is not logged. ``COUNT_VALID`` is cleared by the
-block reset and by clearing ``ENABLE``. The event log keeps stamping its entries with
-``TIMESTAMP``.
+``COUNT_VALID`` stays 1 from the first lock after the link was enabled. After a loss the
+count goes on with the last offset (holdover), and ``COUNT_VALID`` stays 1. Every new
+lock learns the offset again. When that moves the shared count by more than one slot,
+``BinCountJump`` is logged with the change in its argument (signed, bits 23:0) and a
+pending timed commit swaps at once (`Timed commit`_). A change of one slot is expected
+after a step and is not logged. ``COUNT_VALID`` is cleared by the block reset and by
+clearing ``ENABLE``. The event log keeps stamping its entries with ``TIMESTAMP``.
 
 Linked AGC
 ~~~~~~~~~~
@@ -1304,12 +1303,12 @@ compute the same maximum from the same two codes, and the linked attenuation is 
 smaller than either side's own attenuation of sample j - K.
 
 Pairing starts at the sixth slot tick after the side locks, or on a follower after it
-learns its offset if that comes later, and ends at the first slot tick after the link leaves locked. The wait
-(K + 2 slots) keeps own codes stored under the old count out of the pairs. A far code is
-paired only when its frame shows role leader or state locked, because only those frames
-carry the shared count. Any other frame counts as missing. ``AGC_LINKED`` reads 1 while
-the link pairs and the map that the AGC uses has ``agc_link`` set. The AGC gives its
-map's bit to the link, which reports the result.
+learns its offset if that comes later, and ends at the first slot tick after the link
+leaves locked. The wait (K + 2 slots) keeps own codes stored under the old count out of
+the pairs. A far code is paired only when its frame shows role leader or state locked,
+because only those frames carry the shared count. Any other frame counts as missing.
+``AGC_LINKED`` reads 1 while the link pairs and the map that the AGC uses has
+``agc_link`` set. The AGC gives its map's bit to the link, which reports the result.
 
 The leader locks a few slots after the follower, so the two sides start and stop
 pairing up to a few samples apart, and in those samples one side applies the linked
@@ -1323,14 +1322,15 @@ therefore available 9,048 cycles after the start of slot i at the latest, which 
 1,368 of slot i + 3. The AGC of slot i + K needs it by phase 491, so K = 4 leaves 1,683
 cycles of margin.
 
-A sample whose remote frame was bad or missing uses the last remote code received, so
-it can differ between the two sides. The bit-equal target applies to the samples that
-both sides pair and whose frames arrived good on both sides. When the lock is lost with linking on, the side
-holds H, starting at the last linked attenuation, applies the larger of H and its own
-undelayed attenuation, and lowers H in every sample by H >> ``agc_slow_release``. The
-gain therefore never jumps up. With ``agc_link`` at 0 or no lock since the last decay
-ended, each side applies its own attenuation with no delay, as in release 1.0. Linking
-is only allowed while locked, so two leaders never pair their samples.
+A sample whose remote frame was bad or missing uses the last remote code received, so it
+can differ between the two sides. The bit-equal target applies to the samples that both
+sides pair and whose frames arrived good on both sides. When the lock is lost with
+linking on, the side holds H, starting at the last linked attenuation, applies the
+larger of H and its own undelayed attenuation, and lowers H in every sample by H >>
+``agc_slow_release``. The gain therefore never jumps up. With ``agc_link`` at 0 or no
+lock since the last decay ended, each side applies its own attenuation with no delay, as
+in release 1.0. Linking is only allowed while locked, so two leaders never pair their
+samples.
 
 Timed commit
 ~~~~~~~~~~~~
