@@ -228,8 +228,11 @@ Before the first read the buffer needs 48 samples since the codec started, and u
 then reads return zero. The first read after that places the position 32 samples behind
 the newest write. A read whose fill lies outside 17 to 46 samples would use a sample
 not yet written or already overwritten, so it is reported as a slip (``slip_o``, with
-``slip_drop_o`` when the buffer was too full) and the position is placed 32 samples
-behind the newest write again. When the codec writes nothing for three periods, the
+``slip_drop_o`` when the buffer was too full). The position then moves by the whole
+samples that bring the fill back to the nearer edge of the window, which is one sample
+unless the codec jumped, so a slip repeats or drops a sample as the specification
+says. The fraction and the loop state are kept, and a codec beyond the loop's range
+slips again each time the fill crosses the edge. When the codec writes nothing for three periods, the
 resampler stops, returns zero and waits for 48 new samples, and no slip is reported.
 
 The unit testbench (``make test-unit TESTS=i2s_resamp``) drives a codec with a 128-cycle
@@ -252,8 +255,8 @@ on the tick            10 kHz   2 s         -80.0 dB          -81.2 dB          
 
 None of these runs slipped, the fill stayed within 31 to 33 samples, and the delay
 stayed within 0.0002 samples of its mean after the first second. A codec 3,000 ppm fast
-slipped 3 times in one second, each reported as a drop, and one 3,000 ppm slow slipped
-3 times without a drop. A codec that stops gives silence within three periods and no
+slipped 35 times in one second, each reported as a drop, and one 3,000 ppm slow slipped
+34 times without a drop. Every slip moved the read position by exactly one sample. A codec that stops gives silence within three periods and no
 slip, and the resampler starts again after it returns. A full-scale square wave
 overshoots between its samples and the output saturates at both rails without
 wrapping. The bounds come from the kernel

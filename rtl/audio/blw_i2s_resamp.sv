@@ -188,7 +188,9 @@ module blw_i2s_resamp
 
   // Read position
   // A read before enough history has arrived returns zero, and the first read
-  // after that places the position FillTarget samples behind the newest write.
+  // after that places the position FillTarget samples behind the newest write. A
+  // fill outside its window moves the position by the whole samples that bring it
+  // back to the nearer edge, normally one, so a slip repeats or drops a sample.
   assign start = read_i && !running_q && !stopped && (history_q == CountW'(StartCount));
   assign advance = read_i && running_q;
   assign pos_next = {rd_int_q, rd_frac_q} + PosW'(64'd1 << FracW) + PosW'(step_q);
@@ -210,9 +212,10 @@ module blw_i2s_resamp
       integ_q <= '0;
     end else if (advance) begin
       {rd_int_q, rd_frac_q} <= pos_next;
-    end else if (check3_q && slip) begin
-      rd_int_q  <= wr_count_q - CountW'(FillTarget);
-      rd_frac_q <= '0;
+    end else if (check3_q && under_q) begin
+      rd_int_q <= wr_snap_q - CountW'(FillMin);
+    end else if (check3_q && over_q) begin
+      rd_int_q <= wr_snap_q - CountW'(FillMax);
     end else if (check3_q) begin
       integ_q <= clamp_step(ErrW'(integ_q) + (error_q >>> IntShift));
       step_q  <= clamp_step(ErrW'(integ_q) + (error_q >>> PropShift));

@@ -63,6 +63,11 @@ module tb_i2s_resamp;
   real next_write;
 
   // Measurement
+  localparam real StepLimit = 1.0 / 1024.0 + 1.0e-9;
+  real last_position;
+  bit have_position;
+  int slip_pending;
+  longint unsigned jump_errors;
   bit measuring;
   longint unsigned reads;
   longint unsigned slips;
@@ -162,6 +167,31 @@ module tb_i2s_resamp;
           end
         end
       end
+      // A slip moves the position by exactly one sample more or less than a read does
+      if (read && running) begin
+        longint unsigned whole;
+        real position;
+        real advance;
+        whole = pushed - longint'(8'(8'(pushed) - u_dut.rd_int_q));
+        position = real'(whole) + real'(u_dut.rd_frac_q) / TwoPow32;
+        advance = position - last_position;
+        if (have_position) begin
+          if (slip_pending == 0 && (advance < 1.0 - StepLimit || advance > 1.0 + StepLimit)) begin
+            jump_errors++;
+          end
+          if (slip_pending > 0 && (advance < 2.0 - StepLimit || advance > 2.0 + StepLimit)) begin
+            jump_errors++;
+          end
+          if (slip_pending < 0 && (advance < -StepLimit || advance > StepLimit)) begin
+            jump_errors++;
+          end
+        end
+        last_position = position;
+        have_position = 1'b1;
+        slip_pending  = 0;
+      end
+      if (!running) have_position = 1'b0;
+      if (slip) slip_pending = slip_drop ? 1 : -1;
       if (read) reads++;
       if (slip) slips++;
       if (slip_drop) drops++;
@@ -210,6 +240,7 @@ module tb_i2s_resamp;
     time_log.delete();
     fill_min = 255;
     fill_max = 0;
+    jump_errors = 0;
     rst_n <= 1'b1;
     codec_on = 1'b1;
 
@@ -261,9 +292,9 @@ module tb_i2s_resamp;
         "%s: error at the unit's position %.1f dB, against the codec's time %.1f dB (bound %.1f dB)",
         name, interp_db, total_db, bound);
 
-    if (slips != 0) begin
+    if (slips != 0 || jump_errors != 0) begin
       errors++;
-      $error("%s: %0d slips", name, slips);
+      $error("%s: %0d slips, %0d wrong position steps", name, slips, jump_errors);
     end
     if (err_count < total / 2) begin
       errors++;
@@ -302,11 +333,13 @@ module tb_i2s_resamp;
     reads = 0;
     slips = 0;
     drops = 0;
+    jump_errors = 0;
     rst_n <= 1'b1;
     codec_on = 1'b1;
     while (reads < longint'(seconds * real'(SampleRate))) @(posedge clk);
-    $display("codec %.0f ppm: %0d slips, %0d of them drops", ppm, slips, drops);
-    if (slips == 0 || (fast && drops != slips) || (!fast && drops != 0)) begin
+    $display("codec %.0f ppm: %0d slips, %0d of them drops, %0d wrong position steps", ppm, slips,
+             drops, jump_errors);
+    if (slips == 0 || (fast && drops != slips) || (!fast && drops != 0) || jump_errors != 0) begin
       errors++;
       $error("codec %.0f ppm: %0d slips, %0d drops", ppm, slips, drops);
     end
@@ -387,6 +420,9 @@ module tb_i2s_resamp;
   initial begin
     errors = 0;
     square = 1'b0;
+    have_position = 1'b0;
+    slip_pending = 0;
+    jump_errors = 0;
     codec_on = 1'b0;
     measuring = 1'b0;
     rst_n = 1'b0;
