@@ -2,7 +2,8 @@
 // are written into a 64-entry buffer, and every read takes a 32-tap windowed-sinc
 // interpolation at a read position that advances by a ratio close to one. A PI loop on
 // the buffer fill, measured to a fraction of a sample from the cycles since the last
-// write, steers that ratio so that the fill settles at 32 samples for any codec offset.
+// write, steers that ratio so that the fill settles at 32 samples for any codec offset
+// within the loop's range.
 
 module blw_i2s_resamp
   import blw_pkg::*;
