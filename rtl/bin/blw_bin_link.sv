@@ -191,7 +191,7 @@ module blw_bin_link
       .remote_atten_o (bin.remote_atten)
   );
 
-  assign bin.agc_linked = bin.link_active;
+  assign bin.agc_linked = bin.link_active && bin.agc_link;
 
   // Mailbox
   assign both_up = (state != BinDown) && far_up;

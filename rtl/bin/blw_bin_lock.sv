@@ -60,7 +60,7 @@ module blw_bin_lock
   localparam int unsigned ShiftW = 14;
   localparam logic signed [WideW-1:0] Slot = WideW'(SlotCycles);
   localparam logic signed [WideW-1:0] HalfSlot = WideW'(SlotCycles / 2);
-  localparam logic signed [WideW-1:0] AlignLimit = WideW'(BinAlignCycles);
+  localparam logic signed [WideW-1:0] LockLimit = WideW'(BinLockWindow);
   localparam logic signed [WideW-1:0] ExtendLimit = WideW'(BinExtendMax);
   localparam int unsigned MeasStages = 4;
   localparam int unsigned RunW = $clog2(BinUpFrames + 1);
@@ -115,7 +115,11 @@ module blw_bin_lock
   logic                                          consecutive;
   logic                                          mismatch_q;
   bin_role_e                                     far_role_q;
-  logic signed [BinPhaseErrW-1:0]                phase_error_q;
+  logic signed [       WideW-1:0]                live_q;
+  logic                                          live_in_window;
+  logic                                          requesting;
+  bin_adjust_e                                   adjust;
+  logic        [    BinStepW-1:0]                adjust_cycles;
   logic signed [       WideW-1:0]                error_base_q;
   logic signed [       WideW-1:0]                live_error;
 
@@ -136,17 +140,15 @@ module blw_bin_lock
   logic signed [             2:0]                slot_skew_q;
   logic signed [             2:0]                slot_wrap;
   logic        [   BinCountW-1:0]                offset_move;
-  logic        [   BinCountW-1:0]                shared_count_q;
   logic                                          count_jump_q;
   logic                                          count_learn_q;
   logic                                          learn_pending_q;
+  bin_role_e                                     role_q;
   logic        [   EventArgW-1:0]                count_change_q;
   logic signed [       WideW-1:0]                arrival_time;
   logic signed [             2:0]                slot_skew;
 
   // Requests
-  bin_adjust_e                                   adjust_q;
-  logic        [    BinStepW-1:0]                adjust_cycles_q;
   logic        [    BinStepW-1:0]                step_length;
 
   // Expected decision phase. A follower sits OFFSET after the leader, so the leader's
@@ -171,7 +173,7 @@ module blw_bin_lock
 
   // Grid moves, counted as the timebase makes them: a held phase adds a cycle and a
   // skipped one takes one off. The timebase refuses a step while we stimulate.
-  assign step_taken = slot_tick_i && (adjust_q == AdjStep) && !stimulating_i;
+  assign step_taken = slot_tick_i && (adjust == AdjStep) && !stimulating_i;
   assign phase_held = (slot_phase_i == last_phase_q);
   assign phase_skipped = (slot_phase_i == last_phase_q + SlotPhaseW'(2));
 
@@ -270,7 +272,7 @@ module blw_bin_lock
   assign frame_clean = (sync_steps_q == steps_q) && !sync_open_q;
   assign complementary = (frame_role_q != role_i);
   assign from_leader = (frame_role_q == BinLeader);
-  assign aligned = (final_q <= AlignLimit) && (final_q >= -AlignLimit);
+  assign aligned = (final_q <= LockLimit) && (final_q >= -LockLimit);
 
   always_comb begin
     if (role_i == BinFollower) begin
@@ -351,8 +353,8 @@ module blw_bin_lock
     end
   end
 
-  // PHASE_ERROR follows the grid moves made after the last estimate, so a step shows
-  // at once and not only with the next frame
+  // The live estimate, PHASE_ERROR, follows the grid moves made after the last frame,
+  // so a step shows at once and not only with the next frame
   always_comb begin
     live_error = error_base_q + grid_shift_q;
     if (live_error >= HalfSlot) begin
@@ -364,13 +366,13 @@ module blw_bin_lock
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      error_base_q  <= '0;
-      phase_error_q <= '0;
+      error_base_q <= '0;
+      live_q       <= '0;
     end else begin
       if (meas_q[3] && role_i == BinFollower && from_leader) begin
         error_base_q <= final_q - grid_shift_q;
       end
-      phase_error_q <= BinPhaseErrW'(live_error);
+      live_q <= live_error;
     end
   end
 
@@ -460,16 +462,19 @@ module blw_bin_lock
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
       learn_pending_q <= 1'b0;
+      role_q <= BinLeader;
       count_offset_q <= '0;
-      shared_count_q <= '0;
       count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
       count_change_q <= '0;
     end else begin
-      count_jump_q  <= 1'b0;
+      count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
-      // A follower learns from the first locked frame that has a whole far count
-      if (!enable_i) begin
+      // A follower learns from the first locked frame that has a whole far count. The
+      // register block refuses a role change while enabled, but a role that changes all
+      // the same starts the count afresh like a disable.
+      role_q <= role_i;
+      if (!enable_i || role_i != role_q) begin
         count_valid_q   <= 1'b0;
         learn_pending_q <= 1'b0;
       end else if (role_i == BinLeader) begin
@@ -494,54 +499,50 @@ module blw_bin_lock
       if (role_i == BinLeader) begin
         count_offset_q <= '0;
       end
-      shared_count_q <= slot_count_i + count_offset_q;
     end
   end
 
-  // Slot-length requests: follower only, up, last good frame from a leader, one per
-  // measured frame and held until the slot tick takes it
-  assign step_length = (final_q < 0) ? BinStepW'(-final_q) : BinStepW'(Slot - final_q);
+  // Slot-length requests: follower only, up, last good frame from a leader. The
+  // timebase takes the request in the tick cycle, and it comes from the live estimate,
+  // which already holds every move made so far.
+  assign live_in_window = (live_q <= LockLimit) && (live_q >= -LockLimit);
+  assign step_length = (live_q < 0) ? BinStepW'(-live_q) : BinStepW'(Slot - live_q);
+  assign requesting = enable_i && (role_i == BinFollower) && (state_q != BinDown) &&
+      (far_role_q == BinLeader);
 
+  always_comb begin
+    adjust = AdjNone;
+    adjust_cycles = '0;
+    if (requesting) begin
+      if (!live_in_window && !stimulating_i) begin
+        if (!step_wait_q) begin
+          adjust = AdjStep;
+          adjust_cycles = step_length;
+        end
+      end else if (!live_in_window) begin
+        adjust = AdjExtend;
+        adjust_cycles = (step_length < BinStepW'(ExtendLimit)) ? step_length :
+            BinStepW'(ExtendLimit);
+      end else if (state_q == BinLocked && live_q < 0) begin
+        adjust = AdjExtend;
+        adjust_cycles = BinStepW'(1);
+      end else if (state_q == BinLocked && live_q > 0) begin
+        adjust = AdjShorten;
+        adjust_cycles = BinStepW'(1);
+      end
+    end
+  end
+
+  // After a step we wait for a frame that started after it
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      adjust_q <= AdjNone;
-      adjust_cycles_q <= '0;
       step_wait_q <= 1'b0;
-    end else begin
-      if (slot_tick_i) begin
-        adjust_q <= AdjNone;
-        adjust_cycles_q <= '0;
-        if (step_taken) begin
-          step_wait_q <= 1'b1;
-        end
-      end
-      if (!enable_i || role_i == BinLeader) begin
-        adjust_q <= AdjNone;
-        adjust_cycles_q <= '0;
-        step_wait_q <= 1'b0;
-      end else if (meas_q[3] && state_d != BinDown && from_leader) begin
-        if (frame_clean) begin
-          step_wait_q <= 1'b0;
-        end
-        if (!aligned && !stimulating_i) begin
-          if (!step_wait_q || frame_clean) begin
-            adjust_q <= AdjStep;
-            adjust_cycles_q <= step_length;
-          end
-        end else if (!aligned) begin
-          adjust_q <= AdjExtend;
-          adjust_cycles_q <= (step_length < BinStepW'(ExtendLimit)) ? step_length : BinStepW'(ExtendLimit);
-        end else if (state_d == BinLocked && final_q < 0) begin
-          adjust_q <= AdjExtend;
-          adjust_cycles_q <= BinStepW'(1);
-        end else if (state_d == BinLocked && final_q > 0) begin
-          adjust_q <= AdjShorten;
-          adjust_cycles_q <= BinStepW'(1);
-        end else begin
-          adjust_q <= AdjNone;
-          adjust_cycles_q <= '0;
-        end
-      end
+    end else if (!enable_i || role_i == BinLeader) begin
+      step_wait_q <= 1'b0;
+    end else if (step_taken) begin
+      step_wait_q <= 1'b1;
+    end else if (meas_q[3] && frame_clean) begin
+      step_wait_q <= 1'b0;
     end
   end
 
@@ -550,15 +551,14 @@ module blw_bin_lock
   assign far_up_o = (frame_state_q == BinUp) || (frame_state_q == BinLocked);
   assign role_mismatch_o = mismatch_q;
   assign mismatch_rise_o = meas_q[3] && (state_d != BinDown) && !complementary && !mismatch_q;
-  assign phase_error_o = (role_i == BinLeader) ? '0 : phase_error_q;
+  assign phase_error_o = (role_i == BinLeader) ? '0 : BinPhaseErrW'(live_q);
   assign count_valid_o = count_valid_q;
-  assign shared_count_o = (role_i == BinLeader) ? slot_count_i : shared_count_q;
+  assign shared_count_o = (role_i == BinLeader) ? slot_count_i : slot_count_i + count_offset_q;
   assign count_jump_o = count_jump_q;
   assign count_change_o = count_change_q;
   assign count_learn_o = count_learn_q;
-  // Gated here too, so a role or enable change never lets one old request through
-  assign adjust_o = (enable_i && role_i == BinFollower) ? adjust_q : AdjNone;
-  assign adjust_cycles_o = (enable_i && role_i == BinFollower) ? adjust_cycles_q : '0;
+  assign adjust_o = adjust;
+  assign adjust_cycles_o = adjust_cycles;
   assign step_taken_o = step_taken;
 
 endmodule

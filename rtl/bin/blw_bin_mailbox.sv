@@ -56,7 +56,6 @@ module blw_bin_mailbox
   logic                         last_sent_q;
   logic [ BinMailPosW-1:0]      send_pos_q;
   logic [ BinMailNumW-1:0]      send_num_q;
-  logic [ BinMailNumW-1:0]      announced_num_q;
   logic [BinMailBytes-1:0][7:0] send_word_q;
   logic                         done_q;
   logic                         accept;
@@ -113,7 +112,6 @@ module blw_bin_mailbox
       last_sent_q <= 1'b0;
       send_pos_q <= '0;
       send_num_q <= '0;
-      announced_num_q <= '0;
       send_word_q <= '0;
       done_q <= 1'b0;
     end else begin
@@ -128,7 +126,6 @@ module blw_bin_mailbox
         sending_q <= 1'b0;
         last_sent_q <= 1'b0;
         send_pos_q <= '0;
-        send_num_q <= next_number(send_num_q);
         send_word_q <= tx_word_i;
       end else if (busy_q) begin
         if (last_sent_q && frame_end_i) begin
@@ -137,9 +134,11 @@ module blw_bin_mailbox
           done_q <= 1'b1;
         end
         if (frame_start_i && (sending_q || both_up_i) && !last_sent_q) begin
-          announced_num_q <= send_num_q;
-          sending_q <= 1'b1;
-          send_pos_q <= send_pos_q + 1'b1;
+          if (!sending_q) begin
+            send_num_q <= next_number(send_num_q);
+          end
+          sending_q   <= 1'b1;
+          send_pos_q  <= send_pos_q + 1'b1;
           last_sent_q <= (send_pos_q == LastPos);
         end
       end
@@ -153,9 +152,9 @@ module blw_bin_mailbox
   assign tx_done_o = done_q;
 
   assign field_valid_o = busy_q && !last_sent_q && (sending_q || both_up_i);
-  // A frame without a byte names the last message that went out, not one that still
-  // waits, or the far side would count the waiting message as lost
-  assign field_num_o = field_valid_o ? send_num_q : announced_num_q;
+  // A message takes its number with its first byte, so one that waits for the link is
+  // never announced and the far side cannot count it as lost before it starts
+  assign field_num_o = (field_valid_o && !sending_q) ? next_number(send_num_q) : send_num_q;
   assign field_pos_o = field_valid_o ? send_pos_q : '0;
   assign field_byte_o = field_valid_o ? send_word_q[send_pos_q] : '0;
 

@@ -69,9 +69,8 @@ module blw_bin_link_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adjust_i == AdjShorten |-> adjust_cycles_i == BinStepW'(1));
   shorten_only_locked_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) adjust_i == AdjShorten && $changed(
-      adjust_i
-  ) |-> state_i == BinLocked);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adjust_i == AdjShorten |-> state_i == BinLocked);
   step_within_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       adjust_i == AdjStep |-> adjust_cycles_i >= BinStepW'(1) &&
