@@ -49,7 +49,9 @@ applies them to the slot that this tick starts. A held phase keeps the slot phas
 both sub-counters for one more cycle, and the strobes decoded from them fire only in the
 first of the two cycles. A skipped phase advances all three counters by two. Every phase
 therefore keeps its place in the slot, and each slot still carries 128 PDM periods, 128
-chips and 64 link bits.
+chips and 64 link bits. A unit that decodes ``slot_phase`` itself sees a held phase in
+two cycles, so no unit acts on phases 100, 140, 180, 2,559 or the skipped 120 (the
+front end uses 322, 424, 962, 1,602 and 2,242, the framer phase 8).
 
 ==============  ================================  ============  ========================
 Request         Effect on the slot                Slot cycles   Allowed
@@ -76,8 +78,8 @@ interface. The bound checker holds every slot to its expected length, every slot
 without a step to 2,559 to 2,563 cycles, and the PDM and chip strobes to 19 to 21
 cycles apart outside a step. The unit testbench (``make test-unit TESTS=timebase``)
 builds each slot as its list of phases from the request and checks every strobe in
-every cycle, with each request, a request withdrawn before its tick, and 240 slots of
-random requests and a step cut short.
+every cycle, with each request, a request withdrawn before its tick, a step cut short
+by stimulation, and 240 slots of random requests.
 
 ``slot_count`` and ``frame_count`` count slot ticks and compute ticks since reset. Each
 one increments on the clock edge that ends its tick cycle, so during the tick cycle of
