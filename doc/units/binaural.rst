@@ -1,0 +1,208 @@
+Binaural link
+=============
+
+The binaural link (``blw_bin_link``) joins the two processors of a bilateral user
+through an external modem on ``bin_tx_o`` and ``bin_rx_i``. It sends one frame per slot
+with our role, link state, shared count bits, AGC attenuation and a mailbox byte, and
+from the far side's frames it keeps the link state, pulls a follower's slot grid onto the
+leader's, gives both sides the leader's slot count, pairs the two AGC attenuations and
+delivers mailbox words. The behaviour at the ports and registers is given in the
+interface specification (Binaural link).
+
+Inside the unit
+---------------
+
+``blw_bin_link`` is a thin top over five modules, each in its own file and all listed
+in ``rtl/bin/blw_bin.f``. The top packs and unpacks the frame fields, gates the
+receiver with ``ENABLE`` and queues the events.
+
+====================  =============================================================
+Module                Job
+====================  =============================================================
+``blw_bin_tx``        frame start, sync chips, Manchester pairs and CRC-16
+``blw_bin_rx``        synchronizer, chip recovery, sync search, CRC check, arrival
+``blw_bin_lock``      link state, grid error, slot-length requests, shared count
+``blw_bin_agc_pair``  own and far attenuation tables, linked attenuation
+``blw_bin_mailbox``   send sequencing, word assembly, lost-message count
+====================  =============================================================
+
+Transmitter
+~~~~~~~~~~~
+
+The transmitter is the forward framer without its checks. It starts a frame on the
+chip enable at phase 8 of every slot while ``ENABLE`` is 1. The 40 field bits are taken
+into a shift register in that cycle, so the count, the state and the attenuation code
+are those of the frame start. The CRC takes
+each field bit on the enable that puts its first chip on the line, and once the last
+field chip is out the CRC replaces the fields in the shift register. We keep a started
+frame going when ``ENABLE`` falls, so the far side never sees half a frame, and the line
+goes low at its end. The end of a frame is also the start of the next, which is the
+strobe the mailbox uses to clear ``TX_BUSY``.
+
+Because the chip enable comes from the timebase, a held phase makes one chip 21 cycles
+long and a skipped one makes it 19, and a step only widens the gap after the last chip.
+Nothing in the transmitter knows about the adjustments.
+
+Receiver
+~~~~~~~~
+
+``bin_rx_i`` goes through ``blw_sync`` and is sampled in every cycle. We keep the last
+three samples, and their median restarts the chip phase at each of its edges, one
+sample after the edge of the line. Without an edge the phase wraps after 20 cycles by
+itself, which carries us through the three-chip runs of the sync word. A chip is the
+majority of the ten samples 5 to 14 after its edge, so a chip of 19 or 21 cycles, or a
+run of three of them, still has its vote well inside the chip, and a one-cycle glitch
+costs one vote and never moves the phase.
+
+The sync search shifts every decided chip into a 16-chip window. On a match we note the
+local slot phase and ``TIMESTAMP`` of that cycle and decode 56 Manchester pairs. A pair
+of equal chips ends the frame at once with the bad strobe. The window keeps shifting
+during a frame, and a sync pattern found there ends the frame with the bad strobe and
+starts a new one. That pattern never occurs in Manchester data, but a far side that is
+reset in mid-frame starts its next sync before the broken frame has shown a violation,
+and without this we would lose that first frame too. After the last pair the CRC
+over the first 40 bits is compared with the last 16, and the good or bad strobe comes
+with the fields and the noted phase and count. The sync is decided 316 cycles after the
+first chip of the frame reached ``bin_rx_i`` (chip 15 starts 300 cycles in, and the
+synchronizer, the median and the vote add 16). With ``ENABLE`` low the search is held,
+so no frame that began while the link was off can be taken.
+
+Lock and phase detector
+~~~~~~~~~~~~~~~~~~~~~~~
+
+From the registers we keep the phase at which a frame from an aligned far side would be
+decided, 9 + 316 + ``MODEM_DELAY`` - ``OFFSET`` on a follower (plus ``OFFSET`` on a
+leader), reduced into one slot. For each good frame the grid error E is that phase less
+the decision phase, wrapped to -1,280 to 1,279. For example, with ``MODEM_DELAY`` = 700
+and ``OFFSET`` = 300 a follower expects the leader's sync at phase 725. A decision at
+phase 760 gives E = -35, so our grid is 35 cycles early.
+
+A frame is decided in the middle of the slot, but its fields and CRC are known about
+2,250 cycles later, and by then the timebase may have moved our grid. We count the
+moves as the timebase makes them: a cycle in which the slot phase repeats adds one,
+and a phase that jumps by two takes one off. The count at the sync decision is kept,
+and E is corrected by what the count has grown since, then wrapped again. The four
+steps (difference, wrap, correction, wrap) are registered one after the other, each a
+14-bit add at most. From then on the live estimate is the corrected E plus every move
+made after it, one register and one add, and that is ``PHASE_ERROR``. A sync decided
+while phase 2,559 is held for a step reads phase 2,559, and the hold cycles still to
+come are added as they are made, so it needs no special case.
+
+The state logic follows the table of the specification. A run counter counts good
+frames whose ``count_low`` is one above the one before, and a bad frame clears it. A
+second counter counts slot ticks since the last good strobe, and the state goes down
+at the tick that makes it ``DOWN_SLOTS`` + 2, unless a good strobe falls in that cycle.
+Up and locked are decided when the corrected E is ready, four cycles after the good
+strobe, and a follower is aligned while the corrected E lies within -32 to 32.
+
+On a follower whose last good frame came from a leader, the request is formed in every
+cycle from the live estimate, the state and ``stimulating``, and the timebase takes it
+in the tick cycle. Because the estimate already holds every move made, a request is
+never repeated for a move that the timebase has made, and all moves of a slot are made
+before its next tick.
+
+=======================================  ================================================
+Condition                                Request
+=======================================  ================================================
+not stimulating, E outside -32 to 32     step by G = (-E) mod 2,560, unless a step was
+                                         taken and no frame that started after it has
+                                         been measured yet
+stimulating, E outside -32 to 32         extend by min(3, G)
+locked, E below 0                        extend by 1
+locked, E above 0                        shorten by 1
+=======================================  ================================================
+
+A leader, a follower whose last frame came from another follower, and a disabled link
+ask for nothing. A frame counts as started after a step when no step was being made at
+its sync decision and none has been taken since, which we keep as a two-bit count of
+taken steps. The timebase refuses a step while the block stimulates, so a step counts as
+taken, and ``BinStep`` is logged, only when ``stimulating`` is low at that tick.
+
+Shared count
+~~~~~~~~~~~~
+
+Each frame carries bits 3:0 of the far count and one 7-bit piece of bits 31:4. Four
+frames in a row hold each piece once, but those whose piece number is above that of the
+newest frame belong to the group of four slots before it. We join the four pieces as
+they are and add one at the bit above the newest frame's pieces when the newest count is
+less than 4 in those bits, which is exactly the carry that the step from the older group
+brought. For example, if the newest frame has count 0x00040001 (j = 1), pieces 0 and 1
+are from it and pieces 2 and 3 from counts 0x0003FFFE and 0x0003FFFF, whose bits 31:18
+are 0. Bits 17:2 of the newest count are 0, so we add 1 at bit 18 and get 0x00040001.
+
+A follower learns the offset at each change to locked, from the first locked frame
+that has a whole far count. The four frames of a far count must come in a row by their
+count bits and also without three slot ticks between two of them, so a far side that
+was reset and happens to restart at the next count bits cannot join pieces of its old
+count to its new one. ``COUNT_VALID`` rises with the learned offset on a follower and
+with the lock on a leader, and it falls when ``ENABLE`` is cleared or the role changes.
+
+The frame was decided in our slot n, but it belongs to our aligned slot n - k, where k
+is the number of whole slots in its expected decision time (-1 to 2, depending on
+``MODEM_DELAY`` and ``OFFSET``). A step between the decision and the lock can move our
+slot numbering by one more: a late grid is stepped by more than half a slot, which
+makes the corrected E wrap, and each wrap of the correction counts as one slot. The
+offset is the far count less the count of slot n - k, plus those wraps, formed in two
+registered stages of one 32-bit add each. ``BIN_SHARED_COUNT`` is ``TIMESTAMP`` plus the
+offset through one more adder, so it takes a new offset in the cycle in which
+``COUNT_VALID`` rises. A new offset that differs from the old one by more than one raises
+``BinCountJump`` with the difference.
+
+AGC pairing
+~~~~~~~~~~~
+
+Own attenuations are coded as the link codes them and written into a 16-entry table at
+the low bits of the shared count of their slot. Far codes are written at their frame's
+count minus one, with a fresh bit that is cleared when the entry is paired, so an entry
+from a lost frame is never paired sixteen slots later. A far code counts only when its
+sender's count is the shared one (a leader, or a locked follower). At each slot tick we
+read both tables at j - K, where j is the slot that starts, take the larger code, or the
+last far code received when the entry is not fresh, and give the AGC its decoded value,
+which holds for the slot. The codes are compared, not the decoded values, so both sides
+reach the same maximum.
+
+Pairing starts at the sixth slot tick after the lock, or after a follower learns its
+offset, because the own codes of the slots before were stored under the old count, and
+it ends at the first tick after the lock is lost. ``AGC_LINKED`` is ``link_active`` and the map bit
+``agc_link`` that the AGC hands over.
+
+Mailbox
+~~~~~~~
+
+The send side holds the word and a position. A frame start while ``TX_BUSY`` is set and
+both sides are up, or once the message has begun, takes the byte at the position and
+moves it on. The frame that takes byte 0 also takes the next number, which ``TX_NUM``
+shows from the next cycle, so a message that waits for the link is never announced.
+Frames without a byte carry ``TX_NUM``. The frame start that takes byte 3 marks the
+message as sent, and the end of that frame clears ``TX_BUSY`` and gives
+``MAIL_TX_DONE``. Clearing ``ENABLE`` drops the message without ``MAIL_TX_DONE``, and a
+message dropped before its first byte takes no number.
+
+The receive side assembles from a byte at position 0 and takes each next byte only with
+the same number, the next position and ``count_low`` one higher. The fourth byte
+delivers the word. Apart from the assembly we keep e, the next number neither delivered
+nor counted, and the last number seen, and every good frame counts the numbers it skips
+past e as the specification's three cases say. The count of one frame (at most 15, with
+one for an unread word that a delivery replaces) goes into ``LOST``, saturating, and into
+one ``BinMailLost``.
+
+Events
+~~~~~~
+
+The link holds one place per event code. A place that is full when its event arises
+again counts the new one in ``lost`` and keeps the old argument. The place offered first
+is the lowest pending one, in the order ``BinState``, ``BinMismatch``,
+``BinCountJump``, ``BinStep`` and ``BinMailLost``. No event is raised while ``ENABLE``
+is low, not even the fall to down that clearing it causes.
+
+Checker
+~~~~~~~
+
+``blw_bin_link_chk``  is bound to the unit and asserts that a locked link has a far role
+unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
+when locked, that only an enabled follower requests, within the ranges of each request
+kind, and that a shorten request is made only when locked. It also checks the timebase
+as the link sees it: at most one held phase per PDM period outside the step, every slot
+that stimulates throughout lasts 2,559 to 2,563 cycles, and a leader's slots last 2,560.
+The line changes only on a chip enable, the mailbox's busy and done follow the
+handshake, and an event stays on the port unchanged until it is taken.
