@@ -144,6 +144,8 @@ module blw_bin_lock
   logic                                          count_learn_q;
   logic                                          learn_pending_q;
   bin_role_e                                     role_q;
+  bin_role_e                                     role_last_q;
+  logic                                          role_changed;
   logic        [   EventArgW-1:0]                count_change_q;
   logic signed [       WideW-1:0]                arrival_time;
   logic signed [             2:0]                slot_skew;
@@ -271,6 +273,11 @@ module blw_bin_lock
 
   assign frame_clean = (sync_steps_q == steps_q) && !sync_open_q;
   assign complementary = (frame_role_q != role_i);
+
+  // The register block refuses a role change while enabled, but one that comes all the
+  // same restarts the link like a disable. We compare two registered copies, so the
+  // change is seen whole even when the role input moves right at a clock edge.
+  assign role_changed = (role_q != role_last_q);
   assign from_leader = (frame_role_q == BinLeader);
   assign aligned = (final_q <= LockLimit) && (final_q >= -LockLimit);
 
@@ -299,7 +306,7 @@ module blw_bin_lock
 
   always_comb begin
     state_d = state_q;
-    if (!enable_i) begin
+    if (!enable_i || role_changed) begin
       state_d = BinDown;
     end else if (frame_valid_i && state_q == BinDown && run_d == RunW'(BinUpFrames)) begin
       state_d = BinUp;
@@ -322,7 +329,7 @@ module blw_bin_lock
     end else begin
       state_q <= state_d;
 
-      if (!enable_i) begin
+      if (!enable_i || role_changed) begin
         run_q <= '0;
         silent_q <= '0;
         last_low_valid_q <= 1'b0;
@@ -463,6 +470,7 @@ module blw_bin_lock
       count_valid_q <= 1'b0;
       learn_pending_q <= 1'b0;
       role_q <= BinLeader;
+      role_last_q <= BinLeader;
       count_offset_q <= '0;
       count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
@@ -470,11 +478,10 @@ module blw_bin_lock
     end else begin
       count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
-      // A follower learns from the first locked frame that has a whole far count. The
-      // register block refuses a role change while enabled, but a role that changes all
-      // the same starts the count afresh like a disable.
+      // A follower learns from the first locked frame that has a whole far count
       role_q <= role_i;
-      if (!enable_i || role_i != role_q) begin
+      role_last_q <= role_q;
+      if (!enable_i || role_changed) begin
         count_valid_q   <= 1'b0;
         learn_pending_q <= 1'b0;
       end else if (role_i == BinLeader) begin

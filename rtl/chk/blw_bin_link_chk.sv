@@ -35,17 +35,23 @@ module blw_bin_link_chk
   localparam int unsigned LengthW = 13;
   localparam int unsigned GapW = 5;
 
-  logic [   LengthW-1:0] slot_length_q;
-  logic                  stimulated_slot_q;
-  logic                  length_known_q;
-  logic                  held;
-  logic [      GapW-1:0] since_hold_q;
-  logic [SlotPhaseW-1:0] last_phase_q;
+  logic      [   LengthW-1:0] slot_length_q;
+  logic                       stimulated_slot_q;
+  logic                       leader_slot_q;
+  bin_role_e                  role_last_q;
+  logic                       length_known_q;
+  logic                       held;
+  logic      [      GapW-1:0] since_hold_q;
+  logic      [SlotPhaseW-1:0] last_phase_q;
 
   // Link state
+  // The link drops its state two cycles after its own role changes
   locked_roles_differ_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_i == BinLocked |-> far_role_i != role_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == BinLocked && $stable(
+      role_i
+  ) && $past(
+      role_i, 2
+  ) == role_i |-> far_role_i != role_i);
   down_while_disabled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> state_i == BinDown);
   count_valid_from_lock_a :
@@ -82,6 +88,7 @@ module blw_bin_link_chk
 
   always_ff @(posedge clk_i) begin
     last_phase_q <= slot_phase_i;
+    role_last_q  <= role_i;
     if (!rst_ni) begin
       since_hold_q <= '1;
     end else if (held) begin
@@ -95,20 +102,25 @@ module blw_bin_link_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held |-> since_hold_q >= GapW'(PdmDiv - 1));
 
-  // Slot length of a slot stimulated throughout
+  // Slot length of a slot stimulated throughout, and of a slot led throughout
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       slot_length_q <= '0;
       stimulated_slot_q <= 1'b0;
+      leader_slot_q <= 1'b0;
       length_known_q <= 1'b0;
     end else if (slot_tick_i) begin
       slot_length_q <= LengthW'(1);
       stimulated_slot_q <= stimulating_i;
+      leader_slot_q <= enable_i && role_i == BinLeader && role_last_q == BinLeader;
       length_known_q <= 1'b1;
     end else begin
       slot_length_q <= slot_length_q + 1'b1;
       if (!stimulating_i) begin
         stimulated_slot_q <= 1'b0;
+      end
+      if (!enable_i || role_i != BinLeader) begin
+        leader_slot_q <= 1'b0;
       end
     end
   end
@@ -119,9 +131,8 @@ module blw_bin_link_chk
       slot_length_q >= LengthW'(SlotCyclesMin) && slot_length_q <= LengthW'(SlotCyclesMax));
   leader_slot_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_tick_i && length_known_q && enable_i && role_i == BinLeader && $stable(
-      role_i
-  ) |-> slot_length_q == LengthW'(SlotCycles));
+      slot_tick_i && length_known_q && leader_slot_q && enable_i && role_i == BinLeader |->
+      slot_length_q == LengthW'(SlotCycles));
 
   // Line changes only on chip enables
   line_on_chip_a :
