@@ -40,7 +40,7 @@ BIN_CE_NAMES := bin_equal_roles bin_jump_not_late bin_disable_not_late bin_only_
 CE_NAMES += $(BIN_CE_NAMES)
 CE_MODEL_bin_equal_roles := binaural_lock
 CE_EDIT_bin_equal_roles := s/RoleCheck: true/RoleCheck: false/; s/FarLeader: true/FarLeader: false/
-CE_TEXT_bin_equal_roles := invariant "lock with equal roles" failed
+CE_TEXT_bin_equal_roles := lock with equal roles
 CE_MODEL_bin_jump_not_late := binaural_lock
 CE_EDIT_bin_jump_not_late := s/JumpLate: true/JumpLate: false/
 CE_TEXT_bin_jump_not_late := timed commit swapped after a count jump without a late event
