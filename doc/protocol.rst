@@ -1,20 +1,22 @@
-Link protocol and map swap models
-=================================
+Protocol models
+===============
 
-Two parts of the block keep state on both ends of a lossy path or across a pipeline,
-and a wrong rule in either shows up only in rare orderings. The link supervisor and the
-implant agree on re-lock and command numbers over two lossy channels, and the map swap
+Three parts of the block keep state on both ends of a lossy path or across a pipeline,
+and a wrong rule in any of them shows up only in rare orderings. The link supervisor and
+the implant agree on re-lock and command numbers over two lossy channels, the map swap
 moves two views of the map banks while the scheduler plays lists computed a frame
-earlier. We model-checked both in Murphi before writing the supervisor's RTL. This page
-says what each model contains, what it checks and leaves out, and every rule we had to
-add because the checker found a counterexample.
+earlier, and the two sides of the binaural link share a slot count, a timed commit and a
+mailbox. We model-checked all three in Murphi. This page says what each model contains,
+what it checks and leaves out, and every rule we had to add because the checker found a
+counterexample.
 
-``make model`` runs both models with rumur (the generated C is compiled with ``-O2
+``make model`` runs the models with rumur (the generated C is compiled with ``-O2
 -mcx16``), then the link model again at the RTL's sizes, then one copy of a model per
-counterexample with the rejected rule switched back in, and two copies that stop on the
-transitions of the implant's locked bit. Each copy must stop with the expected message,
-so the run also shows that the checks can fail and that those transitions are reached.
-The target is not part of CI.
+counterexample with the rejected rule switched back in, two copies that stop on the
+transitions of the implant's locked bit, and the copies of the binaural models described
+in `Binaural link models`_. Each copy must stop with the expected message, so the run
+also shows that the checks can fail and that those transitions are reached. The target
+is not part of CI.
 
 Link protocol model
 -------------------
@@ -349,3 +351,218 @@ Case                        Checks
 The testbench passes on seeds 1 to 3 under the simulator and under Verilator
 (``make test-unit`` and ``make test-unit-verilator`` with ``TESTS=link_super``). The ``glitches`` case fails with the receiver that took one sample
 in the middle of each chip, which loses the first glitched frame.
+
+Binaural link models
+--------------------
+
+The binaural link is checked in two models, because one model of the whole link ran
+past five minutes. ``binaural_lock.m`` has the link states, the roles, the shared count
+and the timed commit, and ``binaural_mail.m`` has the mailbox. In both, the two sides'
+slot ticks are never more than one apart, and each direction has a channel that holds
+one frame. Every slot tick sends a frame, and a newer frame pushes the older one out, as
+the modem's fixed delay does. A frame in a channel can be delivered good, delivered with
+a CRC error, or lost. The receive handlers take every frame in every state, and the one
+frame that no state expects, a mailbox byte with number 0, stops the run.
+
+Both models follow the up and down rules of :doc:`interface`, with two good frames in a
+row to go up instead of four and the link down at the third slot tick after the last
+good frame (``DOWN_SLOTS`` = 1). The up rule does not look at ``count_low``, so the
+models go up in every case the RTL does and in a few more.
+
+Lock model
+~~~~~~~~~~
+
+The lock model starts with a leader and a follower, two leaders or two followers. The
+mirrored pair adds nothing, so side 0 is the leader of a complementary pair. The lock
+conditions are those of the specification. The follower's alignment (``PHASE_ERROR``
+in the lock window) is set by a rule that may fire whenever the follower is up and its last
+good frame came from a leader, which stands for the end of any step or pull-in. It is
+cleared when the follower goes down and when the leader's grid moves. At each lock the
+follower learns the count of the leader's slot that lines up with its own slot, which
+the model takes from the leader's count and the skew.
+
+Counts are kept modulo 8 and relative to side 0's count, so each state holds only the
+difference. The follower keeps its shared count only, because nothing else reads its
+``TIMESTAMP`` or offset. Side 1's host may commit a map timed at any S once per run, with
+a window of 2 slots, and may cancel it at any time. Compute ticks come every 2 slots at a
+phase chosen at the commit. One of these events can happen per run: a block reset of the
+leader, which restarts its count anywhere and moves its grid out of the lock window, or
+an ENABLE cycle of either side.
+
+Checks:
+
+* No side locks with equal roles.
+* While both sides are locked, the follower's shared count is within one slot of the
+  leader's, unless its offset was learnt before the leader's last reset
+  (`stale_leader_lock`_).
+* A locked follower never keeps an offset from before the leader's reset once it hears
+  the leader again.
+* A timed commit swaps at the first compute tick at or after S and not before, or it is
+  late. A ghost distance to S, moved with every tick and every change of the shared
+  count by one slot, decides this without the design's modular comparison. After a jump
+  of more than one slot, or with ``COUNT_VALID`` cleared, a pending commit must be late.
+* With complementary roles, a state with both sides locked can always be reached. The
+  slot ticks are always enabled, so rumur's deadlock check cannot fail here, and this
+  property stands in for it.
+
+Mailbox model
+~~~~~~~~~~~~~
+
+Side 0 sends and side 1 receives. The host writes a new word whenever the sender is
+idle, without a limit. Messages have two bytes instead of four and numbers 1 to 5
+instead of 15, and ``count_low`` runs modulo 4 instead of 16. A ghost sequence number,
+counted modulo 10, tags each message, and the receiver's ghost follows the last message
+that it delivered or counted. One of these events can happen per run: a block reset of
+the sender, which restarts its numbers and its count, or an ENABLE cycle of the
+receiver, which forgets e. The run assumes that the receiver hears a frame with number
+0 between a reset of the sender and the sender's next message (`unseen_sender_reset`_).
+
+Checks:
+
+* A mailbox byte never carries number 0.
+* At every frame without a byte, every message that the sender started has been
+  delivered or counted exactly once.
+* A byte belongs to the next message that is neither delivered nor counted, so no
+  message is delivered twice or out of order.
+* A delivered word holds the bytes of one message.
+* A delivery can always happen again.
+
+Five numbers are the fewest that do not wrap. With four, the receiver can miss the
+first byte of one message and the whole of the next three before the sender stops, and
+the idle frame that follows counts none of the four as lost.
+
+Sizes and run times (``make model``, rumur with two threads, on the shared build
+machine at a load of about 15 on 8 cores):
+
+==================  ===========  ==========  ======================================
+Run                 States       Time        Sizes
+==================  ===========  ==========  ======================================
+``binaural_lock``   1,581,139    51 s        counts modulo 8, window 2, F = 2
+``binaural_mail``   4,157,304    94 s        numbers 1 to 5, 2 bytes, counts mod 4
+==================  ===========  ==========  ======================================
+
+More than half of each time is rumur's proof of the liveness property.
+
+The models leave out:
+
+* chip timing, the phase detector and the step and pull-in arithmetic. Alignment is a
+  free rule, so the alignment targets are measured in the testbenches.
+* the 32-bit count built from four pieces. A frame's count is whole in the model.
+* the AGC pairing, which has no protocol state and is compared bit for bit in the unit
+  testbench.
+* the host's read of ``BIN_MAIL_RX`` and the lost word that an overwrite counts.
+* more than one reset or ENABLE cycle in a run, and the follower's block reset.
+* a timed commit on the leader, whose count never jumps, the checker rules other than
+  the one on S, and the hosts' agreement on S.
+* clearing ENABLE on the sender in mid-message.
+
+Deliberate test faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make model`` builds a copy of a binaural model for each of these deliberate test
+faults, and each copy must stop with the message shown. None of them is a switch of the
+design.
+
+============================  ============================================  ==================================================
+Copy                          Fault                                         Stops with
+============================  ============================================  ==================================================
+``bin_equal_roles``           the follower locks to any far side, and the   lock with equal roles
+                              role check is off
+``bin_jump_not_late``         a jump of the shared count at a re-lock       swapped after a count jump without a late event
+                              leaves a pending commit on time
+``bin_disable_not_late``      clearing ENABLE leaves a pending commit on    waits for a shared count that is no longer valid
+                              time
+``bin_only_at_s``             the commit swaps only at a count equal to S   missed its first compute tick at or after S
+``bin_swap_early``            the commit swaps one slot before S            swapped before S
+``bin_learn_from_frame``      the follower learns the count of the last     shared count off the leader's by more than a slot
+                              good frame plus one
+``bin_no_realign``            the follower never aligns after the leader's  liveness, complementary roles lock
+                              reset
+``bin_number_at_write``       a message takes its number at the write       neither delivered nor counted, or counted twice
+``bin_no_hold``               a message starts without both sides up        neither delivered nor counted, or counted twice
+``bin_no_number_check``       the assembly ignores the number               bytes of two messages spliced
+``bin_unnumbered``            the sender never numbers its messages         mailbox byte with number 0
+``bin_byte_counts_itself``    a byte frame counts its own number as lost    byte of a message already delivered or counted
+``bin_count_not_advanced``    the assembly expects the same ``count_low``   liveness, messages are delivered
+============================  ============================================  ==================================================
+
+Two rules of the specification were switched off as well and no check failed. Without
+the role check, equal roles still never lock, because a follower locks only to a
+leader and a leader only to a locked follower, so ``ROLE_MISMATCH`` only reports the
+case. Without the ``count_low`` check on mailbox bytes, no word was spliced, because
+bytes with one number and consecutive positions come from one message as long as the
+numbers neither wrap nor restart unseen. The check matters only in
+`unseen_sender_reset`_.
+
+Binaural findings
+~~~~~~~~~~~~~~~~~
+
+Each finding below has a test case of the same name for the unit testbench. The first
+four come from the deliberate test faults, and ``make model`` also runs a copy for each
+of the last three (``bin_stale_lock``, ``bin_reset_in_window`` and
+``bin_unseen_reset``), which drops an assumption of the main runs and must stop with the
+counterexample.
+
+commit_relock_jump
+^^^^^^^^^^^^^^^^^^
+
+The follower is locked and holds a timed commit one slot ahead. The leader is reset,
+its count restarts, and the follower re-locks without going down and learns a count two
+slots on. S is then behind the new count, so the next compute tick swaps, and without
+the late rule it swaps with no ``TimedLate``. The specification's rule (``TimedLate``
+with argument 1) is kept.
+
+mail_number_at_start
+^^^^^^^^^^^^^^^^^^^^
+
+The host writes a word while the far side is down, so the message waits. A number
+taken at the write is announced by the idle frames, the receiver counts the waiting
+message as lost, and when its bytes arrive it counts the numbers round to it again. The
+number is taken when the first byte goes out, as the specification says.
+
+commit_at_s_after_tick
+^^^^^^^^^^^^^^^^^^^^^^
+
+A timed commit is accepted with d = 0 in a slot whose compute tick has already passed.
+At the next compute tick the count is S + 1, so a comparison for equality never swaps.
+The swap must come at that tick.
+
+lock_learn_skew
+^^^^^^^^^^^^^^^
+
+A follower that learns from the count of its last good frame plus one is off by more
+than a slot when the frame waited in the modem or the lock came a slot after the frame.
+It must learn the leader's count of the slot that lines up with its own.
+
+stale_leader_lock
+^^^^^^^^^^^^^^^^^
+
+After a block reset the leader goes up and locks on follower frames that were sent
+before the follower heard of the reset. For a few slots both sides read locked and
+``COUNT_VALID``, while the follower's shared count still follows the leader's old count.
+It ends at the follower's next good frame from the leader. The main run does not compare
+the counts in this window, so hosts should not agree on S in the first slots after a
+lock.
+
+reset_in_window
+^^^^^^^^^^^^^^^
+
+When the leader's grid after a block reset lands within the lock window of the
+follower's,
+and the frames that the leader sends while down are all lost, the follower stays locked
+with its old offset. It never learns again and logs no ``BinCountJump``, so the two
+shared counts differ for as long as the link holds. The main run assumes that a reset
+moves the leader's grid out of the lock window. The specification has no rule against
+this yet. A follower that compared ``count_low`` of each good leader frame with its own
+shared count, and went back to up on a mismatch, would learn again.
+
+unseen_sender_reset
+^^^^^^^^^^^^^^^^^^^
+
+The sender sends the first byte of message 1 and is reset. The receiver hears none of
+the sender's frames with number 0, the sender comes up again, and the last byte of its new message 1
+arrives with a ``count_low`` one above that of the old first byte. The receiver delivers
+the two halves as one word. In the RTL the counts line up once in sixteen, and the
+receiver also counts the restarted numbers as lost messages. The far count's assembly
+already requires its frames to follow each other in time, and the same rule on
+mailbox bytes would close this case.
