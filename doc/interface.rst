@@ -1274,7 +1274,9 @@ locks, and ``BIN_SHARED_COUNT`` is its ``TIMESTAMP`` plus that offset. The offse
 leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that lines up
 with the leader's slot c, the one whose frame starts nearest to t_L + ``OFFSET``, not
 the slot in which the frame arrives. The follower's slot that starts within 40 cycles of
-the leader's slot plus ``OFFSET`` therefore has the leader's count.
+the leader's slot plus ``OFFSET`` therefore has the leader's count from the lock on. A
+follower that stays locked through a block reset of the leader keeps its old offset
+(:doc:`protocol`, reset_in_window).
 
 The whole 32-bit count c comes from a frame and the three good frames before it. These
 four must have ``count_low`` rising by one from frame to frame, with no bad frame
@@ -1424,7 +1426,11 @@ numbers from wrapping: while we cannot hear the far side, it starts at most
 (``DOWN_SLOTS`` + 1 + 2) / 4 + 1, at most 6, messages before it sees our state go down,
 fewer than 15. A message that the far side started and whose sender was reset before
 we saw any frame of it is neither delivered nor counted, and its sender's host sees
-its own reset. The hosts' own protocol retries.
+its own reset. When we miss every frame with number 0 after such a reset, the restarted
+numbers are counted as lost, and the first bytes of an old message and the last bytes
+of a new one with the same number are delivered as one word if their ``count_low``
+happen to follow on (:doc:`protocol`, unseen_sender_reset). The hosts' own protocol
+retries.
 
 Events and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
