@@ -6,8 +6,8 @@ microphones and an I2S stream into a CRC-protected Manchester link to the implan
 a host configures it over APB4. :doc:`design` explains how the block works and
 :doc:`interface` specifies everything seen at its ports and registers. The findings of
 the design reviews are kept in :doc:`design_review`, :doc:`verification` describes the
-top-level tests, and :doc:`protocol` the model checking of the link protocol and the map
-swap. Each unit has a bit-true description of its own.
+top-level tests, and :doc:`protocol` the model checking of the link protocol, the map
+swap and the binaural link. Each unit has a bit-true description of its own.
 
 .. toctree::
    :maxdepth: 2
@@ -24,5 +24,6 @@ swap. Each unit has a bit-true description of its own.
    units/filterbank
    units/frame
    units/link
+   units/binaural
    units/control
    units/library

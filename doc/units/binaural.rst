@@ -9,6 +9,42 @@ leader's, gives both sides the leader's slot count, pairs the two AGC attenuatio
 delivers mailbox words. The behaviour at the ports and registers is given in the
 interface specification (Binaural link).
 
+Working as a pair
+-----------------
+
+Each host sets up its side while the link is disabled (``ROLE``, ``DOWN_SLOTS``,
+``MODEM_DELAY`` and ``OFFSET``) and then sets ``ENABLE``. From the next slot on the side
+sends a frame at phase 8 of every slot, whether it hears the far side or not. The two
+roles do different jobs:
+
+=================  ===============================  =====================================
+                   Leader                           Follower
+=================  ===============================  =====================================
+Slot grid          never moves                      steps, pulls in and tracks
+Shared count       its own ``TIMESTAMP``            ``TIMESTAMP`` plus the learned offset
+Locks when         up, and the far side is a        up, the far side is a leader that is
+                   locked follower                  up or locked, and ``PHASE_ERROR`` is
+                                                    in the lock window
+``PHASE_ERROR``    0                                measured from every leader frame
+=================  ===============================  =====================================
+
+A typical start goes like this. The leader is enabled first and sends frames in state
+down. The follower is enabled a little later, hears four good leader frames in a row and
+goes up, and the leader goes up on the follower's frames in the same way. The follower
+is now up with a leader as its far side, so it starts to move its grid. While it is
+muted, one step closes the whole gap in one slot. While it stimulates, it lengthens its
+slots by up to three cycles each, which closes the worst gap in about 42 ms. When
+``PHASE_ERROR`` enters the lock window the follower locks, learns the offset and sets
+``COUNT_VALID``. The leader locks at the next follower frame that shows locked. From
+then on the follower tracks with one-cycle moves, the AGCs start pairing K + 2 slots
+later, and the hosts can use the mailbox and the timed commit.
+
+When frames stop arriving, each side goes down after ``DOWN_SLOTS`` + 1 missed frames.
+Nothing mutes. The shared count runs on with the last offset, the follower keeps its
+grid where it was, and with linking on the AGC lets the last linked attenuation decay. The next lock
+learns the offset again, and a change of more than one slot is logged as
+``BinCountJump``.
+
 Inside the unit
 ---------------
 
@@ -206,3 +242,67 @@ as the link sees it: at most one held phase per PDM period outside the step, eve
 that stimulates throughout lasts 2,559 to 2,563 cycles, and a leader's slots last 2,560.
 The line changes only on a chip enable, the mailbox's busy and done follow the
 handshake, and an event stays on the port unchanged until it is taken.
+
+Timebase adjustments
+--------------------
+
+The follower's requests reach ``blw_timebase`` through ``blw_bin_if``. The timebase
+samples ``adjust`` and ``adjust_cycles`` in the slot tick cycle and applies them to the
+slot that this tick starts.
+
+==============  =========================================  ===============  ================
+Request         What the timebase does                     Slot cycles      When
+==============  =========================================  ===============  ================
+``AdjStep``     holds phase 2,559 for G cycles             2,560 + G        step
+``AdjExtend``   holds phases 100, 140 and 180 for one      2,561 to 2,563   pull-in,
+                cycle each, as many as asked                                tracking
+``AdjShorten``  skips phase 120                            2,559            tracking
+==============  =========================================  ===============  ================
+
+A held phase keeps the slot phase and the PDM and bit counters for one more cycle, so
+every strobe keeps its place in the slot, and a skipped phase moves all three on by two.
+The phases were picked so that each falls in a different PDM period and a different chip
+and carries no strobe, which is why no unit may decode phases 100, 120, 140, 180 or
+2,559 itself. The timebase refuses a step asked in a stimulating slot and cuts a step
+short when stimulation starts. :doc:`audio` has the timebase's side in full.
+
+The lock unit does not read the requests back. It counts the moves as the timebase makes
+them, from a slot phase that repeats or jumps by two, so a refused or shortened step
+is counted as what it really was.
+
+Timed commit
+------------
+
+A timed commit is a map commit with ``BIN_COMMIT_CTRL.ARM`` set. The checker runs as for
+any commit, and the verdict then compares S with the shared count: within 65,536 slots
+ahead the swap waits for the first compute tick at or after S, up to 65,536 slots behind
+it swaps late at the next compute tick, and anything else is rejected. "At or after"
+is taken on the upper half of the 32-bit circle, so a count that skips S after a step
+still swaps. A jump of the shared count by more than one slot or a fall of
+``COUNT_VALID`` makes a pending commit swap at the next compute tick and log
+``TimedLate``. The link only supplies the count, ``COUNT_VALID`` and the jump strobe on
+``blw_bin_if``. The rest belongs to the control unit, and neither the control unit's
+binaural registers nor the timed commit are built yet, and the link is not yet
+connected in ``blw_top``.
+
+For example, a host that agrees on S = 0x0002_0000 with the far host while the shared
+count reads 0x0001_FF00 is accepted (d = 256). With F = 6 and compute ticks at shared
+counts 0x0001_FFFE and 0x0002_0004, the swap comes at 0x0002_0004, the first tick at or
+after S. The far side swaps at its own first compute tick at or after S, so the two
+sides change maps less than one frame apart.
+
+I2S input on a follower
+-----------------------
+
+A follower's sample tick follows the leader's crystal once it tracks, while its I2S
+codec stays on its own clock. The I2S input therefore goes through a fractional
+resampler steered by its buffer fill, described in :doc:`audio` (I2S resampler). The
+link itself plays no part in it.
+
+Protocol model
+--------------
+
+The link states, roles, shared count, timed commit and mailbox are model-checked in two
+Murphi models. :doc:`../protocol` gives what they check, what they leave out and what
+they found, and each finding there has a test case of the same name for the unit
+testbench.
