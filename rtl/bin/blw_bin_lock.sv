@@ -275,8 +275,9 @@ module blw_bin_lock
   assign complementary = (frame_role_q != role_i);
 
   // The register block refuses a role change while enabled, but one that comes all the
-  // same restarts the link like a disable. We compare two registered copies, so the
-  // change is seen whole even when the role input moves right at a clock edge.
+  // same ends the lock and the shared count until the next frames. We compare two
+  // registered copies, so the change is seen whole even when the role input moves right
+  // at a clock edge.
   assign role_changed = (role_q != role_last_q);
   assign from_leader = (frame_role_q == BinLeader);
   assign aligned = (final_q <= LockLimit) && (final_q >= -LockLimit);
@@ -306,8 +307,10 @@ module blw_bin_lock
 
   always_comb begin
     state_d = state_q;
-    if (!enable_i || role_changed) begin
+    if (!enable_i) begin
       state_d = BinDown;
+    end else if (role_changed && state_q == BinLocked) begin
+      state_d = BinUp;
     end else if (frame_valid_i && state_q == BinDown && run_d == RunW'(BinUpFrames)) begin
       state_d = BinUp;
     end else if (slot_tick_i && !frame_valid_i && (silent_q + 1'b1 >= down_tick)) begin
@@ -329,7 +332,7 @@ module blw_bin_lock
     end else begin
       state_q <= state_d;
 
-      if (!enable_i || role_changed) begin
+      if (!enable_i) begin
         run_q <= '0;
         silent_q <= '0;
         last_low_valid_q <= 1'b0;
