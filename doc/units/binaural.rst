@@ -129,7 +129,11 @@ frames whose ``count_low`` is one above the one before, and a bad frame clears i
 second counter counts slot ticks since the last good strobe, and the state goes down
 at the tick that makes it ``DOWN_SLOTS`` + 2, unless a good strobe falls in that cycle.
 Up and locked are decided when the corrected E is ready, four cycles after the good
-strobe, and a follower is aligned while the corrected E lies within -32 to 32.
+strobe, and a follower is aligned while the corrected E lies within -32 to 32. The
+register block refuses a role change while the link is enabled. Should the role change
+all the same, a locked link falls back to up at once and the shared count becomes
+invalid. We watch the role through two registers, so a role input that moves right at
+a clock edge is still seen as one change.
 
 On a follower whose last good frame came from a leader, the request is formed in every
 cycle from the live estimate, the state and ``stimulating``, and the timebase takes it
