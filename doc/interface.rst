@@ -45,6 +45,8 @@ Port               Dir    Width  Function
 ``link_tx_o``      out    1      Manchester chip stream to the RF modulator
 ``mute_o``         out    1      stimulation muted, active high
 ``bt_rx_i``        in     1      back-telemetry chips from the RF receiver (asynchronous)
+``bin_tx_o``       out    1      binaural link chips to the modem (`Binaural link`_)
+``bin_rx_i``       in     1      binaural link chips from the modem (asynchronous)
 =================  =====  =====  ==========================================================
 
 The asynchronous inputs pass through two-stage synchronizers. APB inputs are
@@ -60,7 +62,8 @@ Block reset
 at which it is low and is released two cycles after it rises, through the reset
 synchronizer. The block reset clears all registers of the block. While it is
 asserted the outputs are ``pready_o = 0``, ``pslverr_o = 0``, ``prdata_o = 0``,
-``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0`` and ``mute_o = 1``.
+``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0``, ``bin_tx_o = 0`` and
+``mute_o = 1``.
 
 A transfer that meets the block reset is held with ``pready_o`` low until the reset
 is released, and then completes one cycle later than it would otherwise, because its
@@ -200,6 +203,12 @@ particular it does not pop the event log).
     ``MEAS_SETUP`` (3). This covers ``NOP`` (0), ``RELOCK`` (1) and the undefined
     opcodes 4 to 15.
 14  A write to ``CMD_PUSH`` while the datapath is in reset.
+15  A write to ``BIN_TIMING`` while ``BIN_CTRL.ENABLE`` is 1, or one with
+    ``MODEM_DELAY`` above 2,560 or ``OFFSET`` outside -1,280 to 1,280.
+16  A write to ``BIN_CTRL`` that keeps ``ENABLE`` at 1 and changes ``ROLE`` or
+    ``DOWN_SLOTS``.
+17  A write to ``BIN_MAIL_TX`` while ``BIN_MAIL_STATUS.TX_BUSY`` is 1 or
+    ``BIN_CTRL.ENABLE`` is 0.
 ==  ==================================================================================
 
 A read of a write-only register returns 0 without an error.
@@ -242,6 +251,15 @@ Offset        Name                       Access  Reset       Function
 0x088         ``CMD_STATUS``             RO      0           command queue state
 0x08C         ``SCRUB_CTRL``             RW      0           scrubber enable and interval
 0x090         ``SCRUB_STATUS``           RO      0           scrubber counters
+0x0A0         ``BIN_CTRL``               RW      0           binaural enable, role, down count
+0x0A4         ``BIN_TIMING``             RW      0           modem delay and interaural offset
+0x0A8         ``BIN_STATUS``             RO      0           binaural link state
+0x0AC         ``BIN_SHARED_COUNT``       RO      0           shared slot count
+0x0B0         ``BIN_MAIL_TX``            WO      0           sends a mailbox word
+0x0B4         ``BIN_MAIL_RX``            RO      0           received mailbox word
+0x0B8         ``BIN_MAIL_STATUS``        RO      0           mailbox state and lost count
+0x0BC         ``BIN_COMMIT_SLOT``        RW      0           shared slot of a timed commit
+0x0C0         ``BIN_COMMIT_CTRL``        RW      0           timed commit arm, cancel, state
 0x100..0x15C  ``IMPEDANCE[0..23]``       RO      0           last impedance report per electrode
 0x200..0x3FC  ``MAP_STAGING[0..127]``    RW      0           staging map bank
 0x400..0x5FC  ``MAP_ACTIVE[0..127]``     RO      0           compute-side map bank
@@ -293,17 +311,21 @@ The two registers have the same bits. ``irq_o`` is the OR over the bits that are
 pending and enabled. A pending bit is set by its cause and cleared by writing 1 to it.
 When a cause and a clear of the same bit fall in one cycle, the bit stays set.
 
-====  ===============  ====================================================================
-Bit   Field            Set by
-====  ===============  ====================================================================
-0     ``EVENT``        the event log is not empty (a level, not cleared by writing)
-1     ``FAULT``        a new fault of any class, including link loss
-2     ``MAP_DONE``     the end of a map check (accepted or rejected)
-3     ``WDOG``         the first watchdog expiry
-4     ``CMD_DONE``     the end of a host command (acknowledged or failed)
-5     ``LINK_CHANGE``  a change of ``LINK_STATUS.STATE``
-6     ``IMP_REPORT``   a new impedance report
-====  ===============  ====================================================================
+====  ================  ====================================================================
+Bit   Field             Set by
+====  ================  ====================================================================
+0     ``EVENT``         the event log is not empty (a level, not cleared by writing)
+1     ``FAULT``         a new fault of any class, including link loss
+2     ``MAP_DONE``      the end of a map check (accepted or rejected)
+3     ``WDOG``          the first watchdog expiry
+4     ``CMD_DONE``      the end of a host command (acknowledged or failed)
+5     ``LINK_CHANGE``   a change of ``LINK_STATUS.STATE``
+6     ``IMP_REPORT``    a new impedance report
+7     ``BIN_CHANGE``    a change of ``BIN_STATUS.STATE``, or ``ROLE_MISMATCH`` rising
+8     ``MAIL_RX``       a delivered mailbox message
+9     ``MAIL_TX_DONE``  the last byte of our mailbox message has been sent
+10    ``TIMED_DONE``    the compute-side swap of a timed commit, or its cancel
+====  ================  ====================================================================
 
 FAULT_STATUS (0x014), FAULT_CLEAR (0x018) and FAULT_TIME (0x060)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -506,6 +528,7 @@ Word      Bits   Field                  Unit                                 Ran
 1         23:16  ``min_interval``       slots                                any
 2         17:0   ``agc_threshold``      log2, signed Q6.12                   any
 2         25:18  ``agc_slope``          Q0.8                                 0 to 255
+2         26     ``agc_link``           AGC linking on (`Linked AGC`_)       0, 1
 3         4:0    ``agc_fast_attack``    shift (coefficient 2^-k)             0 to 31
 3         12:8   ``agc_fast_release``   shift                                0 to 31
 3         20:16  ``agc_slow_attack``    shift                                0 to 31
@@ -639,6 +662,8 @@ Pri   Code  Reason              Rule that fails
 17    18    ``RejChargeFloor``  an electrode of an enabled channel with ``charge_limit`` below
                                 100 x ``phase_width``, the charge of level 0
 18    19    ``RejCmdTimeout``   ``cmd_timeout`` below 32
+19    20    ``RejCommitSlot``   a timed commit whose slot is out of range, or without a valid
+                                shared count (`Timed commit`_)
 ====  ====  ==================  ================================================================
 
 When several rules fail, ``LAST_REASON`` gives the one with the highest priority (the
@@ -744,10 +769,19 @@ left slot and takes its first 24 bits whole as a signed sample. The codec runs a
 24 kHz frames (SCK at 1.536 MHz, 40 system cycles per bit), frequency-locked to the block's clock source. Every SCK level must
 last at least four system cycles.
 
-The samples pass a two-entry elastic buffer that is read at phase 424 of every slot,
-together with the microphone samples (`Timebase`_). A buffer that
-runs empty repeats the last sample, and one that runs full drops a sample. Both log
-``I2sSlip``. The details are in :doc:`units/audio`.
+The codec need not be locked to the slot. A follower's slots follow the leader's
+crystal (`Binaural link`_), so a codec on the follower's own crystal runs up to
+200 ppm off the sample tick, and the I2S path accepts a codec within 300 ppm of it. The
+samples are written into a 64-entry buffer and read at phase 424 of every slot,
+together with the microphone samples (`Timebase`_), through a fractional resampler.
+The resampler interpolates with a 32-tap windowed sinc at a read position that moves
+by a ratio near one, and the ratio is steered by the buffer fill so that the fill
+settles at 32 samples. For a codec within 300 ppm the fill never leaves 17 to 46
+samples once settled, so no sample is repeated or dropped. For a full-scale tone up to
+8 kHz the resampled output stays within -70 dB of the tone (the RMS difference from
+ideal band-limited resampling of the same input). The buffer adds 32 samples (1.33 ms)
+of delay to the auxiliary input. A buffer that runs empty or full all the same repeats
+or drops a sample and logs ``I2sSlip``. The details are in :doc:`units/audio`.
 
 Resolution
 ~~~~~~~~~~
@@ -820,6 +854,9 @@ to the start of the list's first frame is
 
 counted from the clock edge that ends phase 259 to the clock edge that ends phase 8 of
 the next slot. D must not exceed 2,400 cycles.
+
+A binaural follower lengthens or shortens some slots, which changes the slot length
+but none of the phases above (`Slot length`_).
 
 ``TIMESTAMP`` and ``FRAME_COUNT`` increment on the clock edge that ends the slot tick or
 compute tick. Both run on through a soft datapath reset, and so do the compute ticks and
@@ -1105,6 +1142,463 @@ re-locks. Otherwise the sixteenth number would come round while the implant stil
 remembers it from the last command it executed, and a new command would be taken for a
 repeat.
 
+Binaural link
+-------------
+
+A bilateral user wears two of these blocks, one per ear, each on its own crystal, so
+their clocks can differ by up to 200 ppm. The binaural link joins them through an
+external modem on ``bin_tx_o`` and ``bin_rx_i``, which adds a fixed delay of at most
+one slot. One side is set as the leader and the other as the follower. The follower
+moves its slot grid onto the leader's grid plus a set interaural offset, both sides
+count slots with the leader's count, the two AGCs apply the same attenuation, a map
+commit can be timed for one shared slot on both sides, and the two hosts can exchange
+32-bit mailbox messages. Nothing that arrives on the link can raise a level, and a loss
+of the link is logged but never mutes.
+
+With ``BIN_CTRL.ENABLE`` at 0, its reset value, ``bin_tx_o`` stays low, ``bin_rx_i``
+is ignored, every slot lasts 2,560 cycles, no binaural event or interrupt is raised,
+and the block behaves exactly as it does without the link.
+
+Binaural frame
+~~~~~~~~~~~~~~
+
+While enabled, the block sends one frame per slot on ``bin_tx_o`` with the chip timing
+of the forward link (`Chip timing`_). The frame of slot s starts at phase 8 of slot s
+and holds 16 sync chips and 48 Manchester-coded bits. The sync pattern, the Manchester
+rule and the CRC-16 are those of `Frame format`_, and the CRC covers the 40 bits
+between the sync and the CRC, MSB first.
+
+===============  =====  ===================================================================
+Field            Bits   Meaning
+===============  =====  ===================================================================
+Sync             8      16 raw chips 1110 0011 0101 0101 (0xE355)
+``role``         1      sender's ``BIN_CTRL.ROLE``: 0 leader, 1 follower
+``state``        2      sender's ``BIN_STATUS.STATE``: 0 down, 1 up, 2 locked
+``count_low``    4      bits 3:0 of the sender's count c
+``count_piece``  7      bits 4 + 7j + 6 to 4 + 7j of c, where j is c mod 4
+``atten``        11     sender's AGC attenuation of the sample of slot c - 1
+``mail_valid``   1      the frame carries a mailbox byte
+``mail_num``     4      message number
+``mail_pos``     2      byte position in the message, 0 to 3
+``mail_byte``    8      mailbox byte
+CRC-16           16     over the 40 bits from ``role`` to ``mail_byte``
+===============  =====  ===================================================================
+
+The count c is the sender's shared slot count of the slot in which the frame starts
+when its ``BIN_STATUS.COUNT_VALID`` is 1, and its ``TIMESTAMP`` otherwise. Four
+frames of consecutive slots with j running from 0 to 3 carry the whole 32-bit count:
+bits 3:0 in each of them, bits 10:4 in the first, 17:11 in the second, 24:18 in the
+third and 31:25 in the fourth.
+
+The attenuation code a is taken from the AGC attenuation A of the sample delivered at
+phase 424 of slot c - 1 (unsigned Q6.12, 0 to 2^17, `Linked AGC`_):
+a = min(ceil(A / 64), 2,047). A code decodes to 64a, except 2,047, which decodes to
+2^17, so a decoded code is never smaller than the attenuation it was taken from. A
+frame without a mailbox byte has ``mail_valid``, ``mail_pos`` and ``mail_byte`` at 0.
+The ``mail_num`` of every frame is given in `Mailbox`_.
+
+For example, a leader with shared count 0x00012345 (j = 1), state locked, attenuation
+A = 1,000 (a = 16) and no mailbox byte since its reset sends the 40 bits 0x4A90080000
+(``count_piece`` holds bits 17:11 of the count, 0x24), and their CRC-16 is 0x29F4.
+
+Receiver
+~~~~~~~~
+
+``bin_rx_i`` passes a two-stage synchronizer and is sampled in every cycle. The chip
+phase follows the edges of the line, as on the back-telemetry receiver, and each chip is
+decided by a majority over its middle half, so a glitch of one cycle changes neither a
+chip nor the phase. The receiver takes chips of 19 to 21 cycles, the range that the far
+side's slot adjustments produce (`Slot length`_), and the implant must take the same
+range on the forward link. A frame is good when its sync was found, its 48 bits are
+Manchester-valid and its CRC matches. Any other frame is bad. The receiver decides a
+frame at the middle of its last chip and gives one good or bad strobe for it.
+
+Link states and roles
+~~~~~~~~~~~~~~~~~~~~~
+
+``BIN_STATUS.STATE`` is one of three states.
+
+==========  ========================================================================
+State       Condition
+==========  ========================================================================
+down        After the reset and after the link is enabled, and when ``DOWN_SLOTS`` + 1
+            frames in a row have been missed (below).
+up          Four good frames in a row have arrived, each with ``count_low`` one above
+            that of the good frame before it (modulo 16) and no bad frame between them,
+            and the link has not gone down since.
+locked      Up, the far side's role differs from our own, and the grid is aligned. On a
+            follower aligned means that the last good frame came from a leader whose
+            ``state`` is up or locked and that ``PHASE_ERROR`` lies in the lock window,
+            -32 to 32 (`Follower alignment`_).
+            On a leader it means that the last good frame came from a follower whose
+            ``state`` is locked.
+==========  ========================================================================
+
+The down rule counts slot ticks from the good strobe of the last good frame. With n
+equal to ``DOWN_SLOTS``, the link goes down at the (n + 2)-th slot tick after that
+strobe, unless a good strobe falls in that cycle. Because one frame arrives per slot,
+this is n + 1 missed frames. For example, with ``DOWN_SLOTS`` = 3 and the last good
+strobe at phase 1,900 of slot 40, the link goes down at the slot tick of slot 45. Bad
+frames do not restart the count, and a bad frame in the up or locked state changes
+nothing else. The count is in our own slot ticks whatever the length of the slot, so a
+stepped slot of up to 5,119 cycles counts as one, and across a step the link can take
+up to one slot longer to go down.
+
+A good frame changes ``STATE``, ``FAR_ROLE``, ``ROLE_MISMATCH``, ``PHASE_ERROR``,
+``COUNT_VALID`` and ``BIN_SHARED_COUNT`` by the eighth cycle after its strobe at the
+latest.
+
+Locked falls back to up as soon as a good frame breaks its condition, and the state
+then moves again as the table says. Two leaders or two followers never lock. While
+the link is up with equal roles, ``ROLE_MISMATCH`` reads 1, ``BinMismatch`` is logged
+once when the mismatch starts, and neither side adjusts its grid. The leader never
+moves its grid.
+
+Every change of ``STATE`` logs ``BinState`` and sets ``IRQ_STATUS.BIN_CHANGE``,
+except the fall to down when ``ENABLE`` is cleared, which the host caused and which is
+neither logged nor signalled. A change of ``ROLE_MISMATCH`` from 0 to 1 sets
+``BIN_CHANGE`` too.
+
+Follower alignment
+~~~~~~~~~~~~~~~~~~
+
+A follower measures where each good frame of the leader arrives in its own slot. Let
+t_L be the cycle in which the leader's frame of a slot starts on the leader's
+``bin_tx_o`` and t_F the cycle in which the follower's frame of the same shared slot
+starts on its own ``bin_tx_o``. The grid error is E = t_F - t_L - ``OFFSET``, so a
+positive E means that the follower is late.
+
+The follower dates the leader's frame start as the cycle in which it decides the sync,
+less ``MODEM_DELAY`` and its own fixed receive latency, and estimates E of that frame's
+slot s from it. The estimate is taken in cycles, with held cycles counted as cycles, so
+a sync that arrives while the timebase holds a phase (during a step, for instance) is
+measured as any other. ``PHASE_ERROR`` shows the estimate for the last good frame from a
+leader, plus every cycle that the follower's timebase has held since its own frame of
+slot s started and less every cycle it has skipped since then, wrapped to -1,280 to
+1,279. It therefore follows each adjustment as the timebase makes it, and after a step
+it reads close to 0 at once. When ``MODEM_DELAY`` equals the modem's true delay in
+cycles, ``PHASE_ERROR`` is within 3 cycles of E of slot s plus those moves. This differs
+from the grid error of the current slot only by the drift since slot s, at most 0.52
+cycles per slot at 200 ppm. On the leader ``PHASE_ERROR`` reads 0.
+
+The lock window is -32 to 32 cycles of ``PHASE_ERROR``, 8 cycles inside one link bit.
+We test the estimate, not the true error, so the window leaves 3 cycles for the
+estimate and 5 for the drift since slot s. A frame is decided at most 2.7 slots after
+the follower's own frame of its slot and is used until the next one, so in steady state
+``PHASE_ERROR`` is at most 3.7 slots old and about six frames in a row can be missed
+before a locked follower's true error could pass 40 cycles.
+
+The follower adjusts its grid only while the link is up and the last good frame came
+from a leader. In the cycle of every slot tick it asks the timebase for at most one
+adjustment of the slot that this tick starts, chosen from E = ``PHASE_ERROR`` in that
+cycle in this order:
+
+1. Not stimulating and E outside the lock window: one step, which lengthens the slot by
+   G = (-E) mod 2,560 cycles. After a step the follower waits for a good frame that
+   started after the step before it steps again.
+2. Stimulating and E outside the lock window: pull-in, which lengthens the slot by
+   min(3, G) cycles.
+3. Locked: tracking, which lengthens the slot by one cycle when E is below 0 and
+   shortens it by one cycle when E is above 0.
+
+A side stimulates while ``mute_o`` is low. A step holds phase 2,559 for G extra cycles,
+so the frames of both links keep their chips and only the gap before the next frame
+grows. The timebase refuses a step asked in a slot tick cycle in which the block
+stimulates, and it ends the hold in the first cycle in which the block stimulates, so a
+stimulating side never has a slot longer than 2,563 cycles. The grid then moves by fewer
+than G cycles, and ``PHASE_ERROR`` shows what is left. ``BinStep`` is logged with G in
+the slot tick cycle in which the timebase takes the step, and not for a refused step.
+
+Pull-in and tracking hold phases 100, 140 and 180 for one extra cycle each (the first,
+second and third extra cycle of the slot), and a shortened slot skips phase 120. Each of
+these phases falls in a different PDM clock period and a different chip of both links,
+between the frame start at phase 8 and the decimation phase L = 259, so a held phase
+makes one PDM period and one chip 21 cycles long and a skipped one makes them 19 cycles
+long. The strobes of a held phase fire only in its first cycle. The phases of
+`Timebase`_ are otherwise unchanged, and so is D.
+
+Pull-in never shortens a slot, so a stimulating follower never runs faster than the
+leader to catch up. Against 200 ppm of drift it closes 2.49 cycles per slot. The largest
+gap is at E = 33 (G = 2,527), and it takes 2,495 cycles and 1,002 slots (41.8 ms) to
+reach the lock window. The targets are alignment within 40 cycles within 60 ms (1,440
+slots) of the link going up while stimulating, and within 1 ms (24 slots) while not
+stimulating.
+
+Slot length
+~~~~~~~~~~~
+
+A stimulating follower's slot lasts 2,559 to 2,563 cycles, and a leader's slot always
+lasts 2,560. A slot of 2,559 cycles occurs only while locked, where one-cycle tracking
+keeps the follower's mean slot equal to the leader's, so the follower's pulse rate over
+any second equals the leader's and no interval between two pulses on one electrode is
+shorter, in the leader's cycles, than the map allows plus one cycle per slot of the
+interval. The worst latency of `Budgets` in :doc:`design` grows to 47 slots of 2,563
+cycles plus D, 122,861 cycles, which is still within two frames of 24 slots.
+
+A step happens only while the block is muted. That slot can last up to 5,119 cycles,
+and the next forward frame starts up to 2,559 cycles late, so the implant sees one long
+gap between two frames.
+
+The back-telemetry receiver's sample enable does not follow the held and skipped
+phases. It keeps its own count of 10 cycles, so its sampling of ``bt_rx_i`` is never
+stretched, skipped or stopped by an adjustment. Once a follower has adjusted its slots,
+the enable no longer falls on slot phases that are multiples of 10.
+
+Shared slot count
+~~~~~~~~~~~~~~~~~
+
+The shared slot count is the leader's ``TIMESTAMP``. On the leader ``BIN_SHARED_COUNT``
+equals ``TIMESTAMP``. A follower learns an offset to its own ``TIMESTAMP`` when it
+locks, and ``BIN_SHARED_COUNT`` is its ``TIMESTAMP`` plus that offset. The offset is the
+leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that lines up
+with the leader's slot c, the one whose frame starts nearest to t_L + ``OFFSET``, not
+the slot in which the frame arrives. The follower's slot that starts within 40 cycles of
+the leader's slot plus ``OFFSET`` therefore has the leader's count from the lock on. A
+follower that stays locked through a block reset of the leader keeps its old offset
+(:doc:`protocol`, reset_in_window).
+
+The whole 32-bit count c comes from a frame and the three good frames before it. These
+four must have ``count_low`` rising by one from frame to frame, with no bad frame
+between them and at most two slot ticks between two of their strobes. A follower learns
+at the good frame that brings it to locked, which has such a count in normal operation.
+If it has none, the follower learns at the first later good frame that has one while
+the link stays locked. ``COUNT_VALID`` rises, and ``BIN_SHARED_COUNT`` takes the new
+offset, in the cycle in which the follower learns. On the leader ``COUNT_VALID`` rises
+in the first cycle in which ``STATE`` reads locked.
+
+``COUNT_VALID`` stays 1 from the first lock after the link was enabled. After a loss the
+count goes on with the last offset (holdover), and ``COUNT_VALID`` stays 1. Every new
+lock learns the offset again. When that moves the shared count by more than one slot,
+``BinCountJump`` is logged with the change in its argument (signed, bits 23:0) and a
+pending timed commit swaps at once (`Timed commit`_). A change of one slot is expected
+after a step and is not logged. ``COUNT_VALID`` is cleared by the block reset and by
+clearing ``ENABLE``. The event log keeps stamping its entries with ``TIMESTAMP``.
+
+Linked AGC
+~~~~~~~~~~
+
+With map bit ``agc_link`` set and the link locked, both sides apply, to the sample of
+shared index j, the larger of the two decoded attenuations of sample j - K, where K = 4.
+Each side takes its own attenuation through the same code as the link, so both sides
+compute the same maximum from the same two codes, and the linked attenuation is never
+smaller than either side's own attenuation of sample j - K.
+
+Pairing starts at the sixth slot tick after the side locks, or on a follower after it
+learns its offset if that comes later, and ends at the first slot tick after the link
+leaves locked. The wait (K + 2 slots) keeps own codes stored under the old count out of
+the pairs. A far code is paired only when its frame shows role leader or state locked,
+because only those frames carry the shared count. Any other frame counts as missing.
+``AGC_LINKED`` reads 1 while the link pairs and the map that the AGC uses has
+``agc_link`` set. The AGC gives its map's bit to the link, which reports the result.
+
+The leader locks a few slots after the follower, so the two sides start and stop
+pairing up to a few samples apart, and in those samples one side applies the linked
+attenuation while the other applies its own.
+
+K covers the longest time from the AGC computing the attenuation of sample i, at phase
+503 of slot i, to the far side needing it. The far frame that carries it starts in slot
+i + 1 of the far grid, at most 1,280 + 40 cycles after ours, passes the modem in at most
+2,560 cycles, lasts 2,560 cycles and is decided and decoded within 40 more. It is
+therefore available 9,048 cycles after the start of slot i at the latest, which is phase
+1,368 of slot i + 3. The AGC of slot i + K needs it by phase 491, so K = 4 leaves 1,683
+cycles of margin.
+
+A sample whose remote frame was bad or missing uses the last remote code received, so it
+can differ between the two sides. The bit-equal target applies to the samples that both
+sides pair and whose frames arrived good on both sides. When the lock is lost with
+linking on, the side holds H, starting at the last linked attenuation, applies the
+larger of H and its own undelayed attenuation, and lowers H in every sample by H >>
+``agc_slow_release``. The gain therefore never jumps up. With ``agc_link`` at 0 or no
+lock since the last decay ended, each side applies its own attenuation with no delay, as
+in release 1.0. Linking is only allowed while locked, so two leaders never pair their
+samples.
+
+Timed commit
+~~~~~~~~~~~~
+
+A timed commit swaps a map on both sides at the first compute tick at or after one
+shared slot S. The host writes S to ``BIN_COMMIT_SLOT``, sets ``BIN_COMMIT_CTRL.ARM``
+and writes the commit key. The two hosts agree on S through the mailbox while
+``COUNT_VALID`` is 1. The check runs as in `Map commit and swap`_, and when every rule
+of `Checker rules`_ passes, the verdict also looks at S, with C the shared count in
+the verdict cycle and d = (S - C) mod 2^32:
+
+==================================  ==========================================================
+Case                                Outcome
+==================================  ==========================================================
+``COUNT_VALID`` is 0                rejected, ``RejCommitSlot`` with index 1
+d below 65,536                      accepted, pending until the first compute tick whose shared
+                                    count is S or later
+d at 2^32 - 65,536 or above         accepted late: swaps at the next compute tick, ``LATE`` set,
+                                    ``TimedLate`` logged with argument 0
+any other d                         rejected, ``RejCommitSlot`` with index 0
+==================================  ==========================================================
+
+``RejCommitSlot`` comes after every checker rule in priority. "S or later" means
+(count - S) mod 2^32 below 2^31, so a shared count that skips S by one slot after a step
+still swaps at the next compute tick. At the compute tick that swaps, ``PENDING``
+clears and ``IRQ_STATUS.TIMED_DONE`` is set, and the swap then goes on as any other
+(``SwapCompute``, then ``SwapPlayout`` at the next slot tick). Both sides therefore
+change program within one analysis frame of each other while locked. While the timed
+commit is pending, ``SWAP_PENDING`` reads 1, the staging bank refuses writes and a
+further commit is busy (``RejBusy``).
+
+A pending timed commit swaps at the next compute tick and sets ``LATE`` when the shared
+count jumps by more than one slot (``TimedLate`` with argument 1) or ``COUNT_VALID``
+falls (``TimedLate`` with argument 2). A loss of the link alone changes nothing,
+because the count goes on in holdover. Writing 1 to ``CANCEL`` while ``PENDING`` is 1
+drops the pending commit. The old map stays, the banks are free from the next cycle,
+``CANCELLED`` is set, ``TimedCancel`` is logged and ``TIMED_DONE`` is set. A cancel in
+the cycle of the compute tick that swaps is ignored, and a cancel with nothing pending
+does nothing. ``LATE`` and ``CANCELLED`` clear when the next timed commit is accepted.
+S is taken at the commit write, so a later write to ``BIN_COMMIT_SLOT`` does not move a
+pending commit. With ``ARM`` at 0 a commit behaves as in `Map commit and swap`_.
+
+Mailbox
+~~~~~~~
+
+Writing a word to ``BIN_MAIL_TX`` while ``TX_BUSY`` is 0 sets ``TX_BUSY``. The message
+starts in the first frame that begins while our ``STATE`` is up or locked and the far
+side's last good frame showed up or locked, and it goes out in the frames of four
+consecutive slots with ``mail_pos`` 0 to 3, position p carrying bits 8p + 7 to 8p of the
+word. Once started it is sent whole, whatever the link does. ``TX_BUSY`` clears when the
+last chip of the fourth frame has been sent, and ``IRQ_STATUS.MAIL_TX_DONE`` is set.
+
+A message takes its number when its first byte goes out, not at the write. In the cycle
+in which the frame with byte 0 starts, ``TX_NUM`` advances to the next number (1 to 15
+in turn, 1 first after the reset). ``TX_NUM`` therefore names the last message started,
+and it reads 0 until the first message after the reset starts. Every frame carries as
+``mail_num`` the value that ``TX_NUM`` has from the cycle after the frame's start, so a
+frame without a byte names the last message started, or 0 before any. A message that
+waits for the link is never announced, and the far side cannot count it as lost before
+it starts. A message abandoned before its first byte (by clearing ``ENABLE``) takes no
+number and is not counted anywhere. One abandoned after its first byte is counted as
+lost by the far side.
+
+The receiver delivers a message only from four good frames of consecutive slots with one
+``mail_num``, ``mail_pos`` 0 to 3 in order, each with ``count_low`` one above the one
+before it. It then writes the word to ``BIN_MAIL_RX`` and its number to ``RX_NUM``, sets
+``RX_VALID`` and ``IRQ_STATUS.MAIL_RX``. Any other byte is discarded. A read of
+``BIN_MAIL_RX`` clears ``RX_VALID``. A message delivered while ``RX_VALID`` is still 1
+replaces the unread word, which counts as one lost message.
+
+The receiver keeps e, the number of the next message it has neither delivered nor
+counted, and counts every lost message once, in ``LOST`` and in one ``BinMailLost``
+event per good frame that counts any, with the number in its argument. Numbers advance
+1 to 15 in turn, and k numbers after e are counted as k. On a good frame with number n:
+
+* n = 0 (the sender was reset): the numbers from e up to the last number seen since the
+  previous n = 0 are lost, and e becomes 1.
+* ``mail_valid`` = 1: the numbers from e to n - 1 are lost and e becomes n. When the
+  frame completes message n, it is delivered and e becomes n + 1.
+* ``mail_valid`` = 0: the numbers from e to n are lost and e becomes n + 1.
+
+The numbers from e to n are (n - e + 1) mod 15 numbers, none when e = n + 1. For
+example, with e = 14 a frame without a byte and number 2 counts 14, 15, 1 and 2 as
+four lost messages and sets e to 3, while with e = 3 the same frame counts none.
+
+The first good frame after the receiver's reset or enable only sets e (n for a frame
+with a byte, n + 1 otherwise), so messages sent before it are not counted. Every
+message started by the far side is therefore delivered once, in order and whole, or
+counted as lost at the first good frame after its last byte. The hold rule keeps the
+numbers from wrapping: while we cannot hear the far side, it starts at most
+(``DOWN_SLOTS`` + 1 + 2) / 4 + 1, at most 6, messages before it sees our state go down,
+fewer than 15. A message that the far side started and whose sender was reset before
+we saw any frame of it is neither delivered nor counted, and its sender's host sees
+its own reset. When we miss every frame with number 0 after such a reset, the restarted
+numbers are counted as lost, and the first bytes of an old message and the last bytes
+of a new one with the same number are delivered as one word if their ``count_low``
+happen to follow on (:doc:`protocol`, unseen_sender_reset). The hosts' own protocol
+retries.
+
+Events and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+The interrupt causes are bits 7 to 10 of `IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)`_.
+
+The link holds one pending event of each of its codes (``BinState``, ``BinMismatch``,
+``BinCountJump``, ``BinStep``, ``BinMailLost``), like the other sources of `Event log`_,
+and the control unit logs ``TimedLate`` and ``TimedCancel`` itself. The link's events
+come after the supervisor's in the fixed order, and the control unit's two new events
+come last. A disabled link raises no event.
+
+The arguments are those of the event table. ``BinCountJump`` carries the new shared
+count less the old one, and ``BinStep`` the G that the timebase took, even when the
+hold was then ended early. The argument of ``BinMailLost`` is the number of messages
+that one good frame counted, 1 to 15, including an unread word that a delivery
+replaced.
+
+Resets and enable
+~~~~~~~~~~~~~~~~~
+
+============================  ===================================================================
+Event on one side             Effect
+============================  ===================================================================
+Block reset                   All binaural registers return to 0: the link is disabled,
+                              ``bin_tx_o`` is low, the count is not valid, the mailbox numbers
+                              restart and a pending timed commit is gone with the map. The far
+                              side goes down after its ``DOWN_SLOTS`` + 1 missed frames, holds
+                              its shared count and swaps its own pending timed commit at S.
+Soft datapath reset           The link, its registers, the shared count, the mailbox and a
+                              pending timed commit are kept, because the timebase runs on. The
+                              AGC restarts, so the attenuations sent in the next samples are
+                              those of a fresh AGC, and the pairing continues.
+Clearing ``ENABLE``           ``bin_tx_o`` goes low after the frame being sent, the state goes
+                              down without ``BinState``, ``COUNT_VALID`` clears (a pending
+                              timed commit swaps late), a message being sent is abandoned and
+                              ``TX_BUSY`` clears without ``MAIL_TX_DONE``, and the receiver
+                              forgets e. ``LOST``, ``TX_NUM`` and ``BIN_MAIL_RX`` are kept.
+Setting ``ENABLE``            A frame starts at phase 8 of every slot in whose phase 8 cycle
+                              ``ENABLE`` reads 1, so a write whose access cycle is at phase 7
+                              or earlier sends a frame in the same slot. The state starts at
+                              down.
+============================  ===================================================================
+
+No binaural register accepts a write while the block reset is asserted. A write in the
+first cycle after the reset is served as usual. While the datapath is in soft reset, all
+binaural registers stay writable and readable.
+
+Registers
+~~~~~~~~~
+
+=================  =====  ===================  ======  ===========================================
+Register           Bits   Field                Access  Function
+=================  =====  ===================  ======  ===========================================
+BIN_CTRL           0      ``ENABLE``           RW      runs the link
+BIN_CTRL           1      ``ROLE``             RW      0 leader, 1 follower
+BIN_CTRL           11:8   ``DOWN_SLOTS``       RW      n: the link is down after n + 1 slots
+                                                       without a good frame (1 to 16)
+BIN_TIMING         11:0   ``MODEM_DELAY``      RW      modem delay in cycles, 0 to 2,560
+BIN_TIMING         27:16  ``OFFSET``           RW      interaural offset in cycles, signed,
+                                                       -1,280 to 1,280 (follower minus leader)
+BIN_STATUS         1:0    ``STATE``            RO      0 down, 1 up, 2 locked
+BIN_STATUS         2      ``FAR_ROLE``         RO      role in the last good frame
+BIN_STATUS         3      ``ROLE_MISMATCH``    RO      up with equal roles on both sides
+BIN_STATUS         4      ``COUNT_VALID``      RO      ``BIN_SHARED_COUNT`` is valid
+BIN_STATUS         5      ``AGC_LINKED``       RO      the AGC applies the linked attenuation
+BIN_STATUS         27:16  ``PHASE_ERROR``      RO      follower's grid error estimate in
+                                                       cycles, signed (0 on the leader)
+BIN_SHARED_COUNT   31:0   ``COUNT``            RO      shared slot count
+BIN_MAIL_TX        31:0   ``WORD``             WO      word to send, starts a message
+BIN_MAIL_RX        31:0   ``WORD``             RO      last delivered word, the read clears
+                                                       ``RX_VALID``
+BIN_MAIL_STATUS    0      ``TX_BUSY``          RO      a message is being sent
+BIN_MAIL_STATUS    1      ``RX_VALID``         RO      ``BIN_MAIL_RX`` holds an unread word
+BIN_MAIL_STATUS    7:4    ``TX_NUM``           RO      number of the last message started,
+                                                       0 before any
+BIN_MAIL_STATUS    11:8   ``RX_NUM``           RO      number of the last message delivered
+BIN_MAIL_STATUS    31:16  ``LOST``             RO      lost messages, saturating at 65,535
+BIN_COMMIT_SLOT    31:0   ``SLOT``             RW      shared slot S
+BIN_COMMIT_CTRL    0      ``ARM``              RW      the next commits are timed at S
+BIN_COMMIT_CTRL    1      ``CANCEL``           WO      write 1 cancels a pending timed commit
+BIN_COMMIT_CTRL    8      ``PENDING``          RO      a timed commit waits for S
+BIN_COMMIT_CTRL    9      ``LATE``             RO      the last timed commit swapped late
+BIN_COMMIT_CTRL    10     ``CANCELLED``        RO      the last timed commit was cancelled
+=================  =====  ===================  ======  ===========================================
+
+
+Writes that these registers refuse are cases 15 to 17 of `Error responses`_.
+
 Faults
 ------
 
@@ -1253,6 +1747,7 @@ loudness    one ``FaultLoudness``
 scheduler   one event of any of its three codes
 framer      one ``FaultFramer``
 supervisor  one of each of its five codes
+binaural    one of each of its five codes
 control     one of each of its own events, as listed below
 ==========  ========================================================================
 
@@ -1282,6 +1777,14 @@ Code  Event               Source               Argument
 0x40  ``RamCorrected``    filterbank           RAM in 23:22, address in 11:0
 0x41  ``ScrubCorrected``  control              RAM in 23:22, address in 11:0
 0x50  ``WatchdogFirst``   control              0
+0x60  ``BinState``        binaural link        old state in 3:2, new state in 1:0
+0x61  ``BinMismatch``     binaural link        our role in bit 0
+0x62  ``BinCountJump``    binaural link        change of the shared count, signed
+0x63  ``BinStep``         binaural link        step length G in cycles
+0x64  ``BinMailLost``     binaural link        messages counted lost by one frame
+0x65  ``TimedLate``       control              0 S passed at the check, 1 count jump,
+                                               2 count no longer valid
+0x66  ``TimedCancel``     control              0
 0x80  ``FaultRamDed``     filterbank, control  RAM in 23:22, address in 11:0
 0x81  ``FaultMapCrc``     control              bank in bit 0
 0x82  ``FaultLoudness``   loudness             channel
@@ -1297,10 +1800,11 @@ saturated, rear stuck, rear saturated, mismatch, and rear quieter. The unit docu
 give the exact conditions.
 
 The sources take their turns in this order: front end, beamformer, filterbank,
-loudness, scheduler, framer, supervisor, and then the control unit's own events (map
-verdict, busy commit, compute swap, playout swap, watchdog first expiry, watchdog
-fault, map CRC, scrub correction, scrub double error, impedance disable, link loss by
-a soft reset). After a reset each class starts with the front end.
+loudness, scheduler, framer, supervisor, binaural link, and then the control unit's
+own events (map verdict, busy commit, compute swap, playout swap, watchdog first
+expiry, watchdog fault, map CRC, scrub correction, scrub double error, impedance
+disable, link loss by a soft reset, late timed commit, timed commit cancel). After a
+reset each class starts with the front end.
 
 Requests that meet
 ------------------
@@ -1405,3 +1909,18 @@ Watchdog kick against expiry
 Commit against a compute tick
     A check that finishes in the cycle of a compute tick makes its swap pending for the
     next compute tick, not this one.
+
+Timed commit cancel against its swap
+    A write of 1 to ``BIN_COMMIT_CTRL.CANCEL`` in the cycle of the compute tick that
+    swaps the timed commit is ignored, and the swap goes on. A cancel in an earlier
+    cycle wins, and that tick swaps nothing.
+
+Mailbox read against a delivery
+    When a message is delivered in the cycle of a read of ``BIN_MAIL_RX``, the read
+    returns the old word, which counts as read and not as lost, and ``RX_VALID`` stays
+    1 for the new word.
+
+Mailbox write against the end of a message
+    A write to ``BIN_MAIL_TX`` is decided on ``TX_BUSY`` in its access cycle. A write
+    whose access cycle is the one in which ``TX_BUSY`` clears still sees 1 and ends
+    with an error.
