@@ -396,7 +396,8 @@ Checks:
   leader's, unless its offset was learnt before the leader's last reset
   (`stale_leader_lock`_).
 * A locked follower never keeps an offset from before the leader's reset once it hears
-  the leader again.
+  the leader again. The run assumes that the reset moves the leader's grid out of the
+  lock window (`reset_in_window`_).
 * A timed commit swaps at the first compute tick at or after S and not before, or it is
   late. A ghost distance to S, moved with every tick and every change of the shared
   count by one slot, decides this without the design's modular comparison. After a jump

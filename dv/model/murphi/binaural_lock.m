@@ -79,11 +79,6 @@ begin
   return (c + 1) % CountMod;
 end;
 
-function Dec(c: CountT): CountT;
-begin
-  return (c + CountMod - 1) % CountMod;
-end;
-
 -- Side 0's count is the reference and stays 0. A follower's TIMESTAMP and offset are
 -- kept only as their sum, the shared count, because nothing else reads them.
 function Shared(s: Side): CountT;
