@@ -243,7 +243,8 @@ unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rise
 when locked, that only an enabled follower requests, within the ranges of each request
 kind, and that a shorten request is made only when locked. It also checks the timebase
 as the link sees it: at most one held phase per PDM period outside the step, every slot
-that stimulates throughout lasts 2,559 to 2,563 cycles, and a leader's slots last 2,560.
+that stimulates throughout lasts 2,559 to 2,563 cycles, and a slot led throughout lasts
+2,560.
 The line changes only on a chip enable, the mailbox's busy and done follow the
 handshake, and an event stays on the port unchanged until it is taken.
 
