@@ -62,6 +62,9 @@ module tb_i2s_resamp;
   longint unsigned next_read;
   real next_write;
 
+  // A follower's step lengthens one sample period by up to a period
+  longint unsigned long_gap;
+
   // Measurement
   localparam real StepLimit = 1.0 / 1024.0 + 1.0e-9;
   real last_position;
@@ -123,7 +126,10 @@ module tb_i2s_resamp;
 
       // Sample ticks
       read <= (cycle + 1 == next_read);
-      if (cycle + 1 == next_read) next_read = next_read + PeriodCycles;
+      if (cycle + 1 == next_read) begin
+        next_read = next_read + PeriodCycles + long_gap;
+        long_gap  = 0;
+      end
     end
   end
 
@@ -345,6 +351,47 @@ module tb_i2s_resamp;
     end
   endtask
 
+  // A step of the sample tick, as a binaural follower takes while muted, moves the
+  // fill by up to one sample and must not slip
+  task automatic run_step();
+    rst_n = 1'b0;
+    codec_on = 1'b0;
+    measuring = 1'b0;
+    repeat (4) @(posedge clk);
+    codec_period = real'(PeriodCycles) / (1.0 + 300.0e-6);
+    codec_start = 21.0;
+    omega = 2.0 * Pi * 1000.0 / real'(SampleRate);
+    tone_phase = 0.0;
+    writes = 0;
+    next_write = codec_start;
+    next_read = PeriodCycles;
+    reads = 0;
+    slips = 0;
+    drops = 0;
+    jump_errors = 0;
+    fill_min = 255;
+    fill_max = 0;
+    rst_n <= 1'b1;
+    codec_on = 1'b1;
+    while (reads < SampleRate / 2) @(posedge clk);
+    for (int unsigned step = 0; step < 4; step++) begin
+      long_gap = PeriodCycles - 1;
+      while (reads < SampleRate / 2 + (step + 1) * 3000) begin
+        @(posedge clk);
+        if (read && running) begin
+          if (int'(fill) < fill_min) fill_min = int'(fill);
+          if (int'(fill) > fill_max) fill_max = int'(fill);
+        end
+      end
+    end
+    $display("four steps of the sample tick: %0d slips, fill %0d to %0d", slips, fill_min,
+             fill_max);
+    if (slips != 0 || jump_errors != 0 || fill_max > FillTarget + 2) begin
+      errors++;
+      $error("steps of the sample tick: %0d slips, fill up to %0d", slips, fill_max);
+    end
+  endtask
+
   // A codec that stops gives silence without a slip, and starts again
   task automatic run_stop();
     longint unsigned stop_at;
@@ -423,6 +470,7 @@ module tb_i2s_resamp;
     have_position = 1'b0;
     slip_pending = 0;
     jump_errors = 0;
+    long_gap = 0;
     codec_on = 1'b0;
     measuring = 1'b0;
     rst_n = 1'b0;
@@ -435,6 +483,7 @@ module tb_i2s_resamp;
     run_slip(3000.0, 1.0, 1'b1);
     run_slip(-3000.0, 1.0, 1'b0);
     run_stop();
+    run_step();
     run_overload();
     if (errors == 0) begin
       $display("TEST PASSED");
