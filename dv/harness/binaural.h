@@ -1,0 +1,204 @@
+// Two blocks, one per ear, joined through a modem model on their binaural ports
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vblw_top.h"
+#include "blw_bin_model.h"
+#include "blw_link.h"
+#include "blw_map.h"
+#include "harness.h"
+#include "implant.h"
+#include "sources.h"
+#include "verilated.h"
+
+namespace blw {
+
+// The binaural ports may be missing from an older top, so they are reached through these
+template <class T>
+constexpr auto top_has_bin_ports(int) -> decltype(std::declval<T&>().bin_tx_o, std::declval<T&>().bin_rx_i, bool()) {
+  return true;
+}
+template <class T>
+constexpr bool top_has_bin_ports(long) {
+  return false;
+}
+constexpr bool kTopHasBinPorts = top_has_bin_ports<Vblw_top>(0);
+
+// One frame seen on a binaural line, with its start in the side's own cycles and in pair time
+struct BinSeen {
+  uint64_t start_cycle = 0;
+  int64_t start_time = 0;
+  uint64_t strobe_cycle = 0;
+  bool good = false;
+  BinFields fields;
+};
+
+// What the link gives the AGC at one slot tick, from the testbench probe on the link
+struct BinTick {
+  uint64_t cycle = 0;
+  uint32_t shared_count = 0;
+  bool count_valid = false;
+  bool link_active = false;
+  uint32_t linked_atten = 0;
+  uint32_t remote_atten = 0;
+  int sample_index = 0;
+};
+
+// An I2S codec on its own crystal: the bit clock follows pair time, not the block's cycles
+struct FreeI2sCodec {
+  Source source;
+  double ppm = 0.0;
+  double bit_seconds = 1.0 / (24000.0 * 64.0);
+  int sck = 0;
+  int ws = 0;
+  int sd = 0;
+  long half_periods = 0;
+  long bit_index = 0;
+  int32_t word = 0;
+  std::vector<double> sent_seconds;
+  std::vector<int32_t> sent_left;
+  void update(double seconds);
+};
+
+class BinPair;
+
+class BinSide {
+ public:
+  BinSide(BinPair& pair, int index, const std::string& name, uint32_t seed);
+  ~BinSide();
+
+  // stepping: one cycle of this block, the other block runs to the same time
+  void advance();
+  void run(uint64_t cycles);
+  void run_slots(long slots) { run(static_cast<uint64_t>(slots) * kBinSlotCycles); }
+  bool run_until(const std::function<bool()>& done, uint64_t timeout);
+
+  ApbResult apb(bool write, uint32_t address, uint32_t data, int gap = -1);
+  uint32_t read(uint32_t address);
+  bool write(uint32_t address, uint32_t data);
+  void hold_reset(int cycles);
+  void release_reset();
+
+  bool boot(bool with_reset = true);
+  bool load_coefficients(const std::vector<uint32_t>& words, const std::vector<int>& streams);
+  bool commit(const MapDesc& map, bool expect_accept = true, int* reason = nullptr);
+  MapImage map_image(const MapDesc& map) const;
+  BinStatus status() { return bin_status_decode(read(kRegBinStatus)); }
+
+  // one clock edge, called by the pair
+  void edge(int64_t time, int rx_line);
+  int bin_tx() const;
+
+  BinPair& pair;
+  int index;
+  std::string name;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vblw_top> top;
+  uint64_t cycle = 0;
+  std::mt19937 random;
+  PdmPair pdm;
+  I2sCodec i2s;
+  FreeI2sCodec free_codec;
+  bool use_free_codec = false;
+  // sets map bit agc_link in every map this side commits
+  bool map_agc_link = false;
+  LinkReceiver receiver;
+  Implant implant;
+  SafetyChecker safety;
+  LinkReceiver own_line;
+  LinkReceiver far_line;
+  std::vector<FwdFrame> frames;
+  std::vector<BinSeen> own_frames;
+  std::vector<BinSeen> far_frames;
+  std::vector<BinTick> ticks;
+  std::vector<std::pair<uint64_t, int>> mute_edges;
+  std::vector<std::pair<uint64_t, int>> agc_samples;
+  bool in_reset = true;
+  int64_t last_edge_time = 0;
+
+ private:
+  int sampled_ready_ = 0;
+  int sampled_error_ = 0;
+  uint32_t sampled_data_ = 0;
+  int last_mute_ = 1;
+  int errors_reported_ = 0;
+};
+
+// Carries one side's bin_tx_o to the other side's bin_rx_i with a fixed delay, and breaks
+// frames on request: a lost frame is a quiet line, a bit error inverts one chip, a cut
+// keeps the line quiet over a time span
+class BinModem {
+ public:
+  int64_t delay = 0;
+  int64_t chip_time = 0;
+  double loss_rate = 0.0;
+  double error_rate = 0.0;
+  std::mt19937 random{7};
+  // frames of the sender to lose or break, by their order on the line (0 first)
+  std::vector<long> lose_frames;
+  std::vector<long> break_frames;
+  std::vector<std::pair<int64_t, int64_t>> cuts;
+
+  void input(int64_t time, int value);
+  int output(int64_t time);
+  long frames_in = 0;
+  long frames_lost = 0;
+  long frames_broken = 0;
+
+ private:
+  struct Change {
+    int64_t time;
+    int value;
+  };
+  struct Window {
+    int64_t from;
+    int64_t to;
+    bool invert;
+  };
+  std::vector<Change> changes_;
+  size_t read_ = 0;
+  int value_at_read_ = 0;
+  std::vector<Window> windows_;
+  int last_value_ = 0;
+  int64_t last_rise_ = -1;
+  int64_t quiet_since_ = 0;
+  int64_t frame_start_ = -1;
+};
+
+struct BinPairOptions {
+  double ppm = 0.0;
+  int modem_delay = 0;
+  bool two_sides = true;
+  uint32_t seed = 1;
+};
+
+class BinPair {
+ public:
+  BinPair(Harness& harness, const BinPairOptions& options);
+  ~BinPair();
+
+  // runs both blocks on one time axis until side index has made its cycle target
+  void step_until(int index, uint64_t target);
+  // pair time of a side's cycle, in units of 1e-6 leader cycles
+  int64_t time_of(int index, uint64_t cycle) const { return start[index] + static_cast<int64_t>(cycle) * period[index]; }
+  double leader_cycles(int64_t time) const { return static_cast<double>(time - start[0]) / static_cast<double>(period[0]); }
+  BinSide& leader() { return *sides[0]; }
+  BinSide& follower() { return *sides[1]; }
+
+  Harness& h;
+  BinPairOptions options;
+  std::unique_ptr<BinSide> sides[2];
+  bool active[2] = {true, true};
+  int64_t period[2] = {1000000, 1000000};
+  int64_t start[2] = {0, 0};
+  BinModem modem[2];
+  int64_t now = 0;
+};
+
+}  // namespace blw

@@ -1,0 +1,1062 @@
+// Top-level tests of the binaural link, two blocks in one run
+#include "tests_binaural.h"
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "binaural.h"
+#include "blw_bin_model.h"
+#include "blw_chain.h"
+#include "probe.h"
+#include "tests_common.h"
+
+namespace blw {
+
+namespace {
+
+constexpr uint64_t kMsCycles = 61440;
+// a frame starts at phase 8, and its first chip is on the line one cycle later
+constexpr uint64_t kTickToFrame = 9;
+constexpr int kEvSwapComputeCode = 0x03;
+constexpr int kLogI2sSlipCode = 0x12;
+
+struct BinRun {
+  double ppm = 0.0;
+  int modem_delay = 0;
+  int offset = 0;
+  int initial_error = 40;
+  int down_slots = 3;
+  bool leader_stim = true;
+  bool follower_stim = true;
+  bool agc_link = false;
+  bool two_sides = true;
+  double leader_tone = 0.3;
+  double follower_tone = 0.03;
+};
+
+BinRun run_from_args(Harness& h) {
+  BinRun run;
+  run.ppm = std::stod(h.arg("ppm", "200"));
+  run.modem_delay = std::stoi(h.arg("delay", "0"));
+  run.offset = std::stoi(h.arg("offset", "0"));
+  run.initial_error = std::stoi(h.arg("error", "40"));
+  return run;
+}
+
+BinPairOptions pair_options(Harness& h, const BinRun& run) {
+  BinPairOptions options;
+  options.ppm = run.ppm;
+  options.modem_delay = run.modem_delay;
+  options.two_sides = run.two_sides;
+  options.seed = h.options.seed;
+  return options;
+}
+
+bool require_ports(Harness& h) {
+  h.expect(kTopHasBinPorts, "the top has the ports bin_tx_o and bin_rx_i");
+  return kTopHasBinPorts;
+}
+
+MapSpec bin_spec() {
+  MapSpec spec = cis_spec(8, 8);
+  for (int c = 0; c < 8; ++c) spec.electrodes.push_back(20 - 2 * c);
+  spec.win_base_dbfs = -66.0;
+  spec.win_width_db = 66.0;
+  return spec;
+}
+
+// Resets both blocks so that the follower's grid starts initial_error cycles behind the
+// leader's grid plus OFFSET, and boots them
+void place_and_boot(BinPair& pair, const BinRun& run) {
+  BinSide& leader = pair.leader();
+  leader.hold_reset(16);
+  leader.release_reset();
+  const uint64_t leader_slot_zero = leader.cycle + 2;
+  if (pair.active[1]) {
+    BinSide& follower = pair.follower();
+    follower.hold_reset(16);
+    const long lead = ((run.offset + run.initial_error) % kBinSlotCycles + kBinSlotCycles) % kBinSlotCycles;
+    int64_t target = pair.time_of(0, leader_slot_zero) + lead * pair.period[0];
+    while (target < pair.time_of(1, follower.cycle + 8)) target += kBinSlotCycles * pair.period[0];
+    while (pair.time_of(1, follower.cycle + 2) < target) follower.advance();
+    follower.release_reset();
+  }
+  leader.boot(false);
+  if (pair.active[1]) pair.follower().boot(false);
+}
+
+// Loads the filterbank and a map, and runs the block, muted by HOST_MUTE when it must not stimulate
+void start_side(BinSide& side, bool stimulate, double tone, bool agc_link) {
+  side.pdm.source.set_tone(tone, 1000.0);
+  static const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
+  side.load_coefficients(bank.words(), std::vector<int>(bank.stream.begin(), bank.stream.end()));
+  side.map_agc_link = agc_link;
+  side.commit(make_map(bin_spec()));
+  side.write(kRegCtrl, kCtrlRun | (stimulate ? 0u : kCtrlHostMute));
+}
+
+bool bring_up(Harness& h, BinPair& pair, const BinRun& run) {
+  place_and_boot(pair, run);
+  start_side(pair.leader(), run.leader_stim, run.leader_tone, run.agc_link);
+  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.follower_tone, run.agc_link);
+  bool ok = true;
+  for (int i = 0; i < 2; ++i) {
+    if (!pair.active[i]) continue;
+    BinSide& side = *pair.sides[i];
+    const bool stimulate = i == 0 ? run.leader_stim : run.follower_stim;
+    if (!stimulate) continue;
+    const bool started = side.run_until([&] { return side.top->mute_o == 0; }, 80 * kMsCycles);
+    h.expect(started, side.name + ": stimulation starts before the link is enabled");
+    ok = ok && started;
+  }
+  return ok;
+}
+
+void enable_link(BinPair& pair, const BinRun& run, int leader_role = kBinLeader, int follower_role = kBinFollower) {
+  for (int i = 0; i < 2; ++i) {
+    if (!pair.active[i]) continue;
+    BinSide& side = *pair.sides[i];
+    side.write(kRegBinTiming, bin_timing_word(run.modem_delay, run.offset));
+    side.write(kRegBinCtrl, bin_ctrl_word(true, i == 0 ? leader_role : follower_role, run.down_slots));
+  }
+}
+
+struct GridPoint {
+  uint64_t follower_cycle = 0;
+  int64_t time = 0;
+  double error = 0.0;
+};
+
+// E = t_F - t_L - OFFSET of every follower frame from 'from' on, in leader cycles
+std::vector<GridPoint> grid_errors(BinPair& pair, int offset, uint64_t from) {
+  std::vector<GridPoint> points;
+  const auto& leader = pair.leader().own_frames;
+  if (leader.empty()) return points;
+  for (auto& frame : pair.follower().own_frames) {
+    if (frame.start_cycle < from) continue;
+    const int64_t target = frame.start_time - static_cast<int64_t>(offset) * pair.period[0];
+    auto it = std::lower_bound(leader.begin(), leader.end(), target,
+                               [](const BinSeen& seen, int64_t value) { return seen.start_time < value; });
+    double best = 1e18;
+    for (auto candidate : {it, it == leader.begin() ? it : it - 1}) {
+      if (candidate == leader.end()) continue;
+      const double error = static_cast<double>(frame.start_time - candidate->start_time) / static_cast<double>(pair.period[0]) - offset;
+      if (std::fabs(error) < std::fabs(best)) best = error;
+    }
+    if (best > 1e17) continue;
+    points.push_back({frame.start_cycle, frame.start_time, best});
+  }
+  return points;
+}
+
+// The receive rules of the model replayed over what one block received, in its own cycles
+struct ModelReplay {
+  BinLinkModel link;
+  std::vector<std::pair<uint64_t, int>> states;
+  uint64_t up_cycle = 0;
+  uint64_t down_cycle = 0;
+};
+
+ModelReplay replay_link(BinSide& side, int role, int down_slots, uint64_t from, const std::vector<GridPoint>& errors) {
+  ModelReplay replay;
+  replay.link.role = role;
+  replay.link.down_slots = down_slots;
+  replay.link.enable();
+  struct Event {
+    uint64_t cycle;
+    int kind;
+    const BinSeen* frame;
+  };
+  std::vector<Event> events;
+  for (auto& frame : side.own_frames)
+    if (frame.start_cycle >= from + kTickToFrame) events.push_back({frame.start_cycle - kTickToFrame, 1, &frame});
+  for (auto& frame : side.far_frames)
+    if (frame.strobe_cycle >= from) events.push_back({frame.strobe_cycle, 0, &frame});
+  std::stable_sort(events.begin(), events.end(), [](const Event& a, const Event& b) {
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind < b.kind;
+  });
+  size_t error_index = 0;
+  double error = 0.0;
+  for (auto& event : events) {
+    const int before = replay.link.status.state;
+    if (event.kind == 1) {
+      replay.link.slot_tick();
+    } else if (event.frame->good) {
+      while (error_index < errors.size() && errors[error_index].follower_cycle <= event.cycle)
+        error = errors[error_index++].error;
+      replay.link.good(event.frame->fields, static_cast<int>(std::lround(error)));
+    } else {
+      replay.link.bad();
+    }
+    const int after = replay.link.status.state;
+    if (after != before) {
+      replay.states.push_back({event.cycle, after});
+      if (after >= kBinUp && before == kBinDown && !replay.up_cycle) replay.up_cycle = event.cycle;
+      if (after == kBinDown) replay.down_cycle = event.cycle;
+    }
+  }
+  return replay;
+}
+
+// Polls BIN_STATUS of both sides once a slot for a number of slots
+struct StatusLog {
+  std::vector<std::pair<uint64_t, BinStatus>> side[2];
+};
+
+void run_polling(BinPair& pair, long slots, StatusLog& log, long poll_slots = 1) {
+  const uint64_t end = pair.leader().cycle + static_cast<uint64_t>(slots) * kBinSlotCycles;
+  while (pair.leader().cycle < end) {
+    for (int i = 0; i < 2; ++i) {
+      if (!pair.active[i]) continue;
+      BinSide& side = *pair.sides[i];
+      const ApbResult result = side.apb(false, kRegBinStatus, 0);
+      log.side[i].push_back({result.done_cycle, bin_status_decode(result.data)});
+    }
+    pair.leader().run(static_cast<uint64_t>(poll_slots) * kBinSlotCycles);
+  }
+}
+
+void print_cover(BinPair& pair) {
+  for (int i = 0; i < 2; ++i) {
+    if (!pair.active[i]) continue;
+    BinSide& side = *pair.sides[i];
+    long good = 0;
+    for (auto& frame : side.far_frames) good += frame.good;
+    std::printf("COVER %s binaural frames sent %zu, received %zu (good %ld), modem lost %ld broken %ld\n", side.name.c_str(),
+                side.own_frames.size(), side.far_frames.size(), good, pair.modem[1 - i].frames_lost,
+                pair.modem[1 - i].frames_broken);
+  }
+}
+
+// Every pulse on one electrode after 'from' against the map's minimum interval, in leader cycles
+long interval_violations(BinPair& pair, int index, const MapDesc& map, uint64_t from, double& shortest_slots) {
+  std::map<int, double> last;
+  long violations = 0;
+  shortest_slots = 1e9;
+  BinSide& side = *pair.sides[index];
+  for (auto& frame : side.frames) {
+    if (frame.start_cycle < from || frame.kind() != kFrameStim || !frame.crc_ok) continue;
+    const double at = pair.leader_cycles(pair.time_of(index, frame.start_cycle));
+    auto found = last.find(frame.electrode());
+    if (found != last.end()) {
+      const double interval = at - found->second;
+      const long slots = std::lround(interval / kBinSlotCycles);
+      shortest_slots = std::min(shortest_slots, interval / kBinSlotCycles);
+      const double allowed = static_cast<double>(map.min_interval) * kBinSlotCycles - static_cast<double>(slots);
+      if (interval < allowed - 0.5) {
+        if (violations < 5)
+          std::printf("NOTE: %s electrode %d pulses %.1f leader cycles apart at cycle %llu, the map allows %.0f\n",
+                      side.name.c_str(), frame.electrode(), interval, static_cast<unsigned long long>(frame.start_cycle), allowed);
+        ++violations;
+      }
+    }
+    last[frame.electrode()] = at;
+  }
+  return violations;
+}
+
+// ------------------------------------------------------------------------------------------
+// Hand-worked values of the specification against the model
+
+int test_bin_model_selftest(Harness& h) {
+  // the specification's example frame
+  BinFields fields = bin_fields(kBinLeader, kBinLocked, 0x00012345u, 1000, 0);
+  const uint64_t bits = bin_pack(fields);
+  h.expect(bits == 0x4A90080000ull, "example frame packs to 0x4A90080000");
+  h.expect(fields.atten == 16 && fields.count_piece == 0x24, "example attenuation code 16 and count piece 0x24");
+  h.expect(crc16_bits(bits, 40) == 0x29F4, "example frame CRC-16 is 0x29F4");
+  const std::vector<uint8_t> chips = bin_chips(fields);
+  h.expect(chips.size() == 128, "a binaural frame holds 128 chips");
+  FwdFrame decoded = decode_forward(chips.data() + 16);
+  h.expect(decoded.crc_ok && ((static_cast<uint64_t>(decoded.nibble) << 36) | decoded.body) == bits,
+           "example frame decodes back with a good CRC");
+
+  // attenuation code rounds up and saturates
+  h.expect(bin_atten_encode(0) == 0 && bin_atten_encode(1) == 1 && bin_atten_encode(64) == 1 && bin_atten_encode(65) == 2,
+           "attenuation code rounds up");
+  h.expect(bin_atten_encode(kBinAttenFull) == 2047 && bin_atten_decode(2047) == kBinAttenFull && bin_atten_decode(2046) == 130944,
+           "attenuation code 2047 stands for 2^17");
+  bool never_smaller = true;
+  for (uint32_t a = 0; a <= kBinAttenFull; a += 37) never_smaller = never_smaller && bin_atten_decode(bin_atten_encode(a)) >= a;
+  h.expect(never_smaller, "a decoded code is never smaller than its attenuation");
+
+  // count assembly over four frames, across carries of every field
+  long assembled = 0;
+  long wrong = 0;
+  for (uint32_t base : {0x00012345u, 0x0000000Du, 0x000007FDu, 0x0003FFFEu, 0x01FFFFFDu, 0xFFFFFFFEu, 0x7F00000Fu}) {
+    BinCountAssembler assembler;
+    for (uint32_t k = 0; k < 8; ++k) {
+      const uint32_t count = base + k;
+      uint32_t out = 0;
+      if (assembler.good(bin_fields(kBinLeader, kBinUp, count, 0, 0), static_cast<long>(k), out)) {
+        ++assembled;
+        wrong += out != count;
+      }
+    }
+  }
+  h.expect(assembled == 35 && wrong == 0, "counts assembled from four frames from the fourth on, across carries");
+
+  // down rule: DOWN_SLOTS = 3, last good strobe in slot 40, down at the slot tick of slot 45
+  BinLinkModel link;
+  link.role = kBinFollower;
+  link.down_slots = 3;
+  link.enable();
+  int slot = 36;
+  for (int k = 0; k < 5; ++k) {
+    link.slot_tick();
+    ++slot;
+    if (slot <= 40) link.good(bin_fields(kBinLeader, kBinUp, static_cast<uint32_t>(slot), 0, 0), 0);
+  }
+  int down_slot = -1;
+  for (int k = 0; k < 8 && down_slot < 0; ++k) {
+    link.slot_tick();
+    ++slot;
+    if (link.status.state == kBinDown) down_slot = slot;
+  }
+  h.expect(down_slot == 45, "DOWN_SLOTS 3 with the last good strobe in slot 40 goes down at slot 45 (model " +
+                                std::to_string(down_slot) + ")");
+
+  // lost count example: e = 14, idle frame number 2 counts four
+  BinMailModel mail;
+  mail.good(bin_fields(kBinLeader, kBinUp, 0, 0, 13));
+  h.expect(mail.expected_next() == 14, "first frame only sets e");
+  mail.good(bin_fields(kBinLeader, kBinUp, 1, 0, 2));
+  h.expect(mail.lost == 4 && mail.expected_next() == 3, "e = 14 and an idle frame with number 2 count four lost, e = 3");
+  mail.good(bin_fields(kBinLeader, kBinUp, 2, 0, 2));
+  h.expect(mail.lost == 4, "e = 3 and the same frame count none");
+
+  // timed commit verdicts
+  h.expect(bin_commit_verdict(false, 10, 5) == kBinCommitRejectedInvalid, "no valid count rejects");
+  h.expect(bin_commit_verdict(true, 5 + 65535, 5) == kBinCommitPending_, "d = 65,535 is pending");
+  h.expect(bin_commit_verdict(true, 5 + 65536, 5) == kBinCommitRejectedRange, "d = 65,536 is out of range");
+  h.expect(bin_commit_verdict(true, 5 - 65536, 5) == kBinCommitLateNow, "d = 2^32 - 65,536 is late");
+  h.expect(bin_at_or_after(101, 100) && !bin_at_or_after(99, 100), "S or later");
+
+  // the largest pull-in gap of the specification: E = 33 at 200 ppm takes 1,002 slots
+  const long slots = bin_pull_in_slots(33, -2560.0 * 200e-6);
+  h.expect(slots >= 1002 && slots <= 1003, "pull-in from E = 33 at 200 ppm takes about 1,002 slots (model " +
+                                               std::to_string(slots) + ")");
+  std::printf("bin_model_selftest: pull-in from E = 33 takes %ld slots (%.1f ms)\n", slots, slots * 2560.0 / 61440.0);
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// With the link disabled both blocks give the frames they give alone
+
+int test_bin_disabled_alone(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = true;
+  std::vector<FwdFrame> alone[2];
+  for (int i = 0; i < 2; ++i) {
+    BinRun single = run;
+    single.two_sides = false;
+    BinPair solo(h, pair_options(h, single));
+    if (i == 1) {
+      solo.period[0] = solo.period[1];
+      solo.sides[0]->pdm.source.set_tone(run.follower_tone, 1000.0);
+    }
+    place_and_boot(solo, single);
+    start_side(solo.leader(), true, i == 0 ? run.leader_tone : run.follower_tone, false);
+    solo.leader().run_slots(600);
+    alone[i] = solo.leader().frames;
+  }
+
+  BinPair pair(h, pair_options(h, run));
+  place_and_boot(pair, run);
+  start_side(pair.leader(), true, run.leader_tone, false);
+  start_side(pair.follower(), true, run.follower_tone, false);
+  bool quiet = true;
+  const uint64_t end = pair.leader().cycle + 600ull * kBinSlotCycles;
+  while (pair.leader().cycle < end) {
+    pair.leader().advance();
+    quiet = quiet && pair.leader().bin_tx() == 0 && pair.follower().bin_tx() == 0;
+  }
+  pair.follower().run_until([&] { return pair.follower().frames.size() >= alone[1].size(); }, 10 * kBinSlotCycles);
+  h.expect(quiet, "bin_tx_o stays low on both sides with the link disabled");
+  for (int i = 0; i < 2; ++i) {
+    const auto& together = pair.sides[i]->frames;
+    const size_t count = std::min(together.size(), alone[i].size());
+    long differ = 0;
+    for (size_t k = 0; k < count; ++k) {
+      const bool same = together[k].start_cycle == alone[i][k].start_cycle && together[k].nibble == alone[i][k].nibble &&
+                        together[k].body == alone[i][k].body && together[k].crc_ok == alone[i][k].crc_ok;
+      if (!same && differ++ < 3)
+        std::printf("NOTE: %s frame %zu differs: cycle %llu alone %llu\n", pair.sides[i]->name.c_str(), k,
+                    static_cast<unsigned long long>(together[k].start_cycle), static_cast<unsigned long long>(alone[i][k].start_cycle));
+    }
+    long stim = 0;
+    for (size_t k = 0; k < count; ++k) stim += alone[i][k].kind() == kFrameStim;
+    std::printf("bin_disabled_alone: %s compared %zu frames (%ld STIM), %ld differ\n", pair.sides[i]->name.c_str(), count, stim, differ);
+    h.expect(count > 500 && stim > 100, pair.sides[i]->name + ": at least 500 frames and 100 STIM frames compared");
+    h.expect(differ == 0, pair.sides[i]->name + ": every frame equal to the run of the block alone");
+  }
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Follower alignment, stimulating (pull-in) or muted (step)
+
+int alignment(Harness& h, bool stimulating) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = stimulating;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+
+  // the grid error before any adjustment, from the forward frames
+  const size_t leader_before = pair.leader().own_frames.size();
+  (void)leader_before;
+  const uint64_t enable_cycle = pair.follower().cycle;
+  enable_link(pair, run);
+  StatusLog log;
+  const long limit_slots = stimulating ? 1440 + 200 : 24 + 80;
+  run_polling(pair, limit_slots, log, 4);
+  print_cover(pair);
+
+  const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
+  h.expect(!errors.empty(), "the follower's frames are measured against the leader's");
+  if (errors.empty()) return 1;
+  const double initial = errors.front().error;
+  ModelReplay model = replay_link(pair.follower(), kBinFollower, run.down_slots, enable_cycle, errors);
+  h.expect(model.up_cycle != 0, "the model sees the follower's link go up");
+  if (!model.up_cycle) return 1;
+
+  // pull-in: the first frame from which on every frame stays within one link bit
+  uint64_t aligned_cycle = 0;
+  for (size_t k = errors.size(); k-- > 0;) {
+    if (std::fabs(errors[k].error) > kBinAlignCycles) break;
+    aligned_cycle = errors[k].follower_cycle;
+  }
+  const double pull_in_ms = aligned_cycle ? (static_cast<double>(aligned_cycle) - model.up_cycle) / kMsCycles : -1.0;
+  double worst_locked = 0.0;
+  for (auto& point : errors)
+    if (aligned_cycle && point.follower_cycle >= aligned_cycle) worst_locked = std::max(worst_locked, std::fabs(point.error));
+  // the error the follower had when its link went up decides the pull-in that the model expects
+  double error_at_up = initial;
+  for (auto& point : errors)
+    if (point.follower_cycle <= model.up_cycle) error_at_up = point.error;
+  const double drift = -2560.0 * run.ppm * 1e-6;
+  const long model_slots = stimulating ? bin_pull_in_slots(static_cast<int>(std::lround(error_at_up)), drift) : 1;
+  std::printf("%s: ppm %+.0f, offset %d, modem delay %d, grid error %.1f cycles at enable and %.1f at link up (G = %d), "
+              "pull-in %.2f ms after link up (model %ld slots, %.2f ms), worst alignment while locked %.1f cycles\n",
+              h.options.test.c_str(), run.ppm, run.offset, run.modem_delay, initial, error_at_up,
+              bin_step_cycles(static_cast<int>(std::lround(error_at_up))), pull_in_ms, model_slots, model_slots * 2560.0 / kMsCycles,
+              worst_locked);
+  h.expect(aligned_cycle != 0, "the follower's grid comes within one link bit and stays there");
+  if (stimulating) {
+    h.expect(pull_in_ms >= 0.0 && pull_in_ms <= 60.0, "alignment within one link bit within 60 ms of link up while stimulating");
+    h.expect(pull_in_ms * kMsCycles / 2560.0 <= model_slots + 8,
+             "pull-in no slower than the model's min(3, G) per slot against the drift, plus 8 slots");
+    // a stimulating follower never steps, so its slot never exceeds 2,563 cycles
+    long long_slots = 0;
+    const auto& own = pair.follower().own_frames;
+    for (size_t k = 1; k < own.size(); ++k)
+      if (own[k].start_cycle >= enable_cycle && own[k].start_cycle - own[k - 1].start_cycle > 2563) ++long_slots;
+    h.expect(long_slots == 0, "no slot of the stimulating follower is longer than 2,563 cycles (" + std::to_string(long_slots) + ")");
+  } else {
+    h.expect(pull_in_ms >= 0.0 && pull_in_ms <= 1.0, "alignment within one link bit within 1 ms of link up while not stimulating");
+  }
+  h.expect(worst_locked <= kBinAlignCycles, "alignment stays within one link bit once pulled in");
+
+  // the follower's polled state matches the model at polls clear of its transitions
+  long compared = 0;
+  long differ = 0;
+  for (auto& poll : log.side[1]) {
+    int expected = kBinDown;
+    bool near = false;
+    for (auto& change : model.states) {
+      if (change.first <= poll.first) expected = change.second;
+      near = near || (poll.first + 3 * kBinSlotCycles > change.first && poll.first < change.first + 3 * kBinSlotCycles);
+    }
+    if (near || poll.first < enable_cycle) continue;
+    ++compared;
+    if (poll.second.state != expected && differ++ < 3)
+      std::printf("NOTE: follower STATE %s at cycle %llu, model %s\n", bin_state_name(poll.second.state).c_str(),
+                  static_cast<unsigned long long>(poll.first), bin_state_name(expected).c_str());
+  }
+  std::printf("%s: follower state compared with the model at %ld polls, %ld differ\n", h.options.test.c_str(), compared, differ);
+  h.expect(compared > 10 && differ == 0, "the follower's STATE follows the model's link rules");
+  bool locked_at_end = !log.side[0].empty() && log.side[0].back().second.state == kBinLocked &&
+                       !log.side[1].empty() && log.side[1].back().second.state == kBinLocked;
+  h.expect(locked_at_end, "both sides read locked at the end");
+
+  // pulses on the leader's grid
+  const MapDesc map = make_map(bin_spec());
+  double shortest = 0.0;
+  const long violations = interval_violations(pair, 1, map, aligned_cycle ? aligned_cycle : enable_cycle, shortest);
+  double leader_shortest = 0.0;
+  const long leader_violations = interval_violations(pair, 0, map, enable_cycle, leader_shortest);
+  std::printf("%s: shortest pulse interval %.3f slots on the follower and %.3f on the leader, in leader cycles, map minimum %d\n",
+              h.options.test.c_str(), shortest, leader_shortest, map.min_interval);
+  if (stimulating) h.expect(shortest < 1e8, "the follower stimulated after alignment");
+  h.expect(violations == 0 && leader_violations == 0,
+           "no pulse interval shorter than the map allows, plus one cycle per slot, on the leader's grid");
+  return 0;
+}
+
+int test_bin_align_stim(Harness& h) { return alignment(h, true); }
+int test_bin_align_quiet(Harness& h) { return alignment(h, false); }
+
+// ------------------------------------------------------------------------------------------
+// Linked AGC: both sides give their AGC the same linked attenuation in every sample both pair
+
+int test_bin_agc_link(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.agc_link = true;
+  run.follower_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  StatusLog log;
+  run_polling(pair, 120, log, 2);
+  // loudness changes on the leader so that the attenuations move while the sides pair
+  pair.leader().pdm.source.set_tone(0.6, 1000.0);
+  run_polling(pair, 120, log, 2);
+  pair.leader().pdm.source.set_tone(0.05, 1000.0);
+  run_polling(pair, 120, log, 2);
+  print_cover(pair);
+
+  // codes each side sent, by the sample they describe (count c carries sample c - 1)
+  std::map<uint32_t, int> codes[2];
+  for (int i = 0; i < 2; ++i) {
+    BinCountAssembler assembler;
+    long tick = 0;
+    for (auto& frame : pair.sides[i]->own_frames) {
+      uint32_t count = 0;
+      if (frame.good && assembler.good(frame.fields, tick, count) && frame.fields.state == kBinLocked)
+        codes[i][count - 1] = frame.fields.atten;
+      ++tick;
+    }
+  }
+  std::map<uint32_t, uint32_t> linked[2];
+  long index_errors = 0;
+  for (int i = 0; i < 2; ++i)
+    for (auto& tick : pair.sides[i]->ticks)
+      if (tick.link_active && tick.count_valid) {
+        linked[i][tick.shared_count] = tick.linked_atten;
+        index_errors += (tick.shared_count & 0xF) != static_cast<uint32_t>(tick.sample_index);
+      }
+  long pairs = 0;
+  long unequal = 0;
+  long model_checked = 0;
+  long model_wrong = 0;
+  for (auto& entry : linked[0]) {
+    auto other = linked[1].find(entry.first);
+    if (other == linked[1].end()) continue;
+    ++pairs;
+    if (entry.second != other->second && unequal++ < 3)
+      std::printf("NOTE: sample %u linked attenuation %u on the leader, %u on the follower\n", entry.first, entry.second, other->second);
+    const uint32_t sample = entry.first - kBinAgcDelay;
+    auto own = codes[0].find(sample);
+    auto far = codes[1].find(sample);
+    if (own != codes[0].end() && far != codes[1].end()) {
+      ++model_checked;
+      const uint32_t expected = bin_linked_atten(own->second, far->second);
+      if (entry.second != expected && model_wrong++ < 3)
+        std::printf("NOTE: sample %u linked attenuation %u, model %u from codes %d and %d\n", entry.first, entry.second, expected,
+                    own->second, far->second);
+    }
+  }
+  long linked_polls = 0;
+  for (int i = 0; i < 2; ++i)
+    for (auto& poll : log.side[i]) linked_polls += poll.second.agc_linked;
+  std::printf("bin_agc_link: ppm %+.0f, offset %d, modem delay %d: %ld samples paired on both sides, %ld unequal, %ld against "
+              "the model's pair of codes, %ld wrong, AGC_LINKED read 1 in %ld polls\n",
+              run.ppm, run.offset, run.modem_delay, pairs, unequal, model_checked, model_wrong, linked_polls);
+  h.expect(pairs >= 200, "at least 200 samples paired on both sides");
+  h.expect(unequal == 0, "bit-equal linked attenuation on both sides in every sample both pair");
+  h.expect(model_checked >= 150 && model_wrong == 0, "the linked attenuation is the larger decoded code of sample j - K");
+  h.expect(index_errors == 0, "sample_index is bits 3:0 of the shared count");
+  h.expect(linked_polls > 0, "AGC_LINKED reads 1 while the sides pair");
+  return 0;
+}
+
+// Two leaders or two followers never lock and never link
+int test_bin_equal_roles(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.agc_link = true;
+  run.follower_stim = false;
+  run.leader_stim = false;
+  for (int role : {kBinLeader, kBinFollower}) {
+    BinPair pair(h, pair_options(h, run));
+    if (!bring_up(h, pair, run)) return 1;
+    const uint64_t enable_cycle = pair.follower().cycle;
+    enable_link(pair, run, role, role);
+    StatusLog log;
+    run_polling(pair, 80, log, 2);
+    long locked = 0;
+    long linked = 0;
+    long mismatch = 0;
+    for (int i = 0; i < 2; ++i)
+      for (auto& poll : log.side[i]) {
+        locked += poll.second.state == kBinLocked;
+        linked += poll.second.agc_linked;
+        mismatch += poll.second.state == kBinUp && poll.second.role_mismatch;
+      }
+    long paired = 0;
+    for (int i = 0; i < 2; ++i)
+      for (auto& tick : pair.sides[i]->ticks) paired += tick.link_active;
+    const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
+    const double moved = errors.size() > 2 ? std::fabs(errors.back().error - errors.front().error) : 1e9;
+    const double drift = static_cast<double>(errors.size()) * 2560.0 * std::fabs(run.ppm) * 1e-6;
+    std::printf("bin_equal_roles: two %s: %ld locked polls, %ld linked polls, %ld polls up with ROLE_MISMATCH, %ld paired slot "
+                "ticks, grid moved %.1f cycles against %.1f of drift\n",
+                role == kBinLeader ? "leaders" : "followers", locked, linked, mismatch, paired, moved, drift);
+    h.expect(locked == 0 && linked == 0 && paired == 0, "equal roles never lock and never pair their AGC");
+    h.expect(mismatch > 20, "ROLE_MISMATCH reads 1 while the link is up with equal roles");
+    h.expect(moved <= drift + 2.0, "neither side adjusts its grid with equal roles");
+  }
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Mailbox under lost frames, bit errors and cuts
+
+int test_bin_mailbox(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  run.down_slots = 2;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  const uint64_t enable_cycle = pair.follower().cycle;
+  enable_link(pair, run);
+  BinSide& sender = pair.leader();
+  BinSide& receiver = pair.follower();
+  const bool up = sender.run_until([&] { return sender.status().state == kBinLocked; }, 40 * kBinSlotCycles);
+  h.expect(up, "the link locks before the mailbox traffic starts");
+
+  pair.modem[0].loss_rate = std::stod(h.arg("loss", "0.06"));
+  pair.modem[0].error_rate = std::stod(h.arg("errors", "0.06"));
+  const int messages = std::stoi(h.arg("messages", "90"));
+  std::vector<uint32_t> words;
+  std::vector<std::pair<int, uint32_t>> read_back;
+  std::mt19937 random(h.options.seed);
+  long refused = 0;
+  int written = 0;
+  long slots = 0;
+  while ((written < messages || bin_mail_status_decode(sender.read(kRegBinMailStatus)).tx_busy) && slots < 40L * messages) {
+    if (written < messages && !bin_mail_status_decode(sender.read(kRegBinMailStatus)).tx_busy) {
+      const uint32_t word = random();
+      refused += sender.apb(true, kRegBinMailTx, word).error;
+      words.push_back(word);
+      ++written;
+      // a cut of one to three slots now and then, starting anywhere in a frame
+      if (written % 15 == 7) {
+        const int64_t from = pair.now + static_cast<int64_t>(std::uniform_int_distribution<int>(0, 4 * 2560)(random)) * pair.period[0];
+        const int64_t length = static_cast<int64_t>(std::uniform_int_distribution<int>(300, 3 * 2560)(random)) * pair.period[0];
+        pair.modem[0].cuts.push_back({from, from + length});
+      }
+    }
+    const BinMailStatus status = bin_mail_status_decode(receiver.read(kRegBinMailStatus));
+    if (status.rx_valid) read_back.push_back({status.rx_num, receiver.read(kRegBinMailRx)});
+    sender.run(kBinSlotCycles / 2);
+    ++slots;
+  }
+  pair.modem[0].loss_rate = 0.0;
+  pair.modem[0].error_rate = 0.0;
+  receiver.run_slots(12);
+  BinMailStatus status = bin_mail_status_decode(receiver.read(kRegBinMailStatus));
+  if (status.rx_valid) read_back.push_back({status.rx_num, receiver.read(kRegBinMailRx)});
+  status = bin_mail_status_decode(receiver.read(kRegBinMailStatus));
+  print_cover(pair);
+
+  // the model over the frames the receiver was given
+  BinMailModel model;
+  long breaks_by_position[4] = {};
+  std::set<uint32_t> sent(words.begin(), words.end());
+  for (auto& frame : receiver.far_frames) {
+    if (frame.strobe_cycle < enable_cycle) continue;
+    if (frame.good) model.good(frame.fields);
+    else model.bad();
+  }
+  // which byte positions lost a frame or had it broken: frames the sender sent that arrived not good
+  const auto& arrived = receiver.far_frames;
+  for (auto& frame : sender.own_frames) {
+    if (!frame.fields.mail_valid) continue;
+    const int64_t expected = frame.start_time + pair.modem[0].delay;
+    bool good = false;
+    for (auto it = arrived.rbegin(); it != arrived.rend(); ++it) {
+      const double gap = std::fabs(static_cast<double>(it->start_time - expected)) / static_cast<double>(pair.period[0]);
+      if (gap < 200.0) {
+        good = it->good;
+        break;
+      }
+      if (it->start_time < expected - 3 * 2560 * pair.period[0]) break;
+    }
+    if (!good) ++breaks_by_position[frame.fields.mail_pos & 3];
+  }
+  long started = 0;
+  for (auto& frame : sender.own_frames) started += frame.fields.mail_valid && frame.fields.mail_pos == 0;
+
+  long delivered_ok = 0;
+  long unknown = 0;
+  for (auto& entry : read_back) {
+    if (sent.count(entry.second)) ++delivered_ok;
+    else ++unknown;
+  }
+  std::set<uint32_t> unique;
+  for (auto& entry : read_back) unique.insert(entry.second);
+  const long duplicates = static_cast<long>(read_back.size() - unique.size());
+  std::printf("bin_mailbox: %d words written (%ld refused), %ld messages started, %ld delivered and read, %ld counted lost "
+              "(model: %zu delivered, %ld lost), frames not arriving good by byte position %ld %ld %ld %ld\n",
+              written, refused, started, static_cast<long>(read_back.size()), static_cast<long>(status.lost), model.delivered.size(),
+              model.lost, breaks_by_position[0], breaks_by_position[1], breaks_by_position[2], breaks_by_position[3]);
+  h.expect(refused == 0, "every mailbox write while not busy is accepted");
+  h.expect(unknown == 0 && duplicates == 0, "every delivered word is a word that was sent, and none twice");
+  h.expect(static_cast<long>(read_back.size()) + status.lost == started,
+           "every message started is delivered once or counted lost");
+  h.expect(static_cast<long>(read_back.size()) == static_cast<long>(model.delivered.size()) && status.lost == model.lost,
+           "deliveries and LOST as the model counts them from the frames received");
+  long order_errors = 0;
+  for (size_t k = 0; k < read_back.size() && k < model.delivered.size(); ++k)
+    order_errors += read_back[k].second != model.delivered[k].word || read_back[k].first != model.delivered[k].number;
+  h.expect(order_errors == 0, "words and numbers delivered in the model's order");
+  for (int p = 0; p < 4; ++p)
+    h.expect(breaks_by_position[p] > 0, "a frame with byte " + std::to_string(p) + " was lost, broken or cut");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Link loss: down within DOWN_SLOTS + 1 missed frames
+
+int test_bin_link_loss(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  long checked = 0;
+  for (int down_slots : {1, 4}) {
+    run.down_slots = down_slots;
+    BinPair pair(h, pair_options(h, run));
+    if (!bring_up(h, pair, run)) return 1;
+    const uint64_t enable_cycle = pair.follower().cycle;
+    const uint64_t leader_enable = pair.leader().cycle;
+    enable_link(pair, run);
+    StatusLog log;
+    run_polling(pair, 40, log, 1);
+    // the line goes quiet in both directions in the middle of a frame
+    const int64_t cut = pair.now + 1111 * pair.period[0];
+    pair.modem[0].cuts.push_back({cut, INT64_MAX});
+    pair.modem[1].cuts.push_back({cut, INT64_MAX});
+    const uint64_t cut_cycle = pair.follower().cycle;
+    StatusLog after;
+    const uint64_t end = pair.follower().cycle + static_cast<uint64_t>(down_slots + 6) * kBinSlotCycles;
+    while (pair.follower().cycle < end)
+      for (int i = 0; i < 2; ++i) {
+        const ApbResult result = pair.sides[i]->apb(false, kRegBinStatus, 0, 0);
+        after.side[i].push_back({result.done_cycle, bin_status_decode(result.data)});
+      }
+    for (int i = 0; i < 2; ++i) {
+      BinSide& side = *pair.sides[i];
+      const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
+      ModelReplay model = replay_link(side, i, down_slots, i == 0 ? leader_enable : enable_cycle, errors);
+      uint64_t dut_down = 0;
+      for (auto& poll : after.side[i])
+        if (!dut_down && poll.second.state == kBinDown) dut_down = poll.first;
+      const uint64_t model_down = model.down_cycle > cut_cycle ? model.down_cycle : 0;
+      std::printf("bin_link_loss: DOWN_SLOTS %d, %s reads down %.2f slots after the cut, model %.2f slots\n", down_slots,
+                  side.name.c_str(), dut_down ? (static_cast<double>(dut_down) - cut_cycle) / 2560.0 : -1.0,
+                  model_down ? (static_cast<double>(model_down) - cut_cycle) / 2560.0 : -1.0);
+      h.expect(model_down != 0 && dut_down != 0, side.name + ": link loss detected");
+      h.expect(dut_down >= model_down && dut_down <= model_down + 8 + 40,
+               side.name + ": STATE reads down by the eighth cycle after the (DOWN_SLOTS + 2)-th slot tick after the last good "
+                           "strobe, and not before");
+      ++checked;
+      const uint32_t irq = side.read(kRegIrqStatus);
+      h.expect(irq & kIrqBinChange, side.name + ": IRQ_STATUS.BIN_CHANGE set by the fall to down");
+      h.expect(side.top->mute_o == 1, side.name + ": the muted side stays muted, a binaural loss changes no mute");
+    }
+  }
+  h.expect(checked == 4, "both sides checked at two DOWN_SLOTS values");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Soft reset and block reset of one side in mid-traffic, with an access in the first cycle after each
+
+int test_bin_resets(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  h.expect(follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles),
+           "the follower locks");
+  h.expect(leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles), "the leader locks");
+
+  // soft reset of the follower while the leader sends a message
+  leader.write(kRegBinMailTx, 0xC0FFEE01u);
+  follower.run(3 * kBinSlotCycles + 700);
+  const uint32_t count_before = follower.read(kRegBinSharedCount);
+  follower.write(kRegCtrl, kCtrlRun | kCtrlHostMute | kCtrlSoftReset);
+  const bool soft_done = follower.run_until([&] { return !(follower.apb(false, kRegCtrl, 0, 0).data & kCtrlSoftReset); }, 200);
+  h.expect(soft_done, "the soft reset ends");
+  const ApbResult first = follower.apb(false, kRegBinStatus, 0, 0);
+  const BinStatus after_soft = bin_status_decode(first.data);
+  h.expect(!first.error && after_soft.state == kBinLocked && after_soft.count_valid,
+           "the first access after the soft reset reads the link still locked with a valid count");
+  const uint32_t count_after = follower.read(kRegBinSharedCount);
+  h.expect(count_after - count_before <= 2, "the shared count runs on through the soft reset");
+  const bool delivered = follower.run_until(
+      [&] { return bin_mail_status_decode(follower.apb(false, kRegBinMailStatus, 0, 0).data).rx_valid; }, 12 * kBinSlotCycles);
+  h.expect(delivered && follower.read(kRegBinMailRx) == 0xC0FFEE01u, "the message sent across the soft reset is delivered whole");
+
+  // block reset of the leader in the middle of a frame
+  leader.run(1300);
+  leader.hold_reset(8);
+  leader.release_reset();
+  leader.run(2);
+  const ApbResult first_write = leader.apb(true, kRegBinTiming, bin_timing_word(run.modem_delay, run.offset), 0);
+  h.expect(!first_write.error, "a binaural write in the first cycle after the block reset is served");
+  const uint32_t ctrl = leader.read(kRegBinCtrl);
+  h.expect(ctrl == 0, "BIN_CTRL reads 0 after the block reset");
+  h.expect(leader.read(kRegBinTiming) == bin_timing_word(run.modem_delay, run.offset), "BIN_TIMING holds the first write");
+  h.expect(leader.bin_tx() == 0, "bin_tx_o low while the link is disabled after the block reset");
+
+  // the follower goes down after DOWN_SLOTS + 1 missed frames and holds its count
+  const bool down = follower.run_until([&] { return follower.status().state == kBinDown; }, (run.down_slots + 4) * kBinSlotCycles);
+  h.expect(down, "the follower goes down after the leader's block reset");
+  const BinStatus holdover = follower.status();
+  h.expect(holdover.count_valid, "the follower keeps COUNT_VALID in holdover");
+  const uint32_t hold_a = follower.read(kRegBinSharedCount);
+  follower.run_slots(10);
+  const uint32_t hold_b = follower.read(kRegBinSharedCount);
+  h.expect(hold_b - hold_a >= 9 && hold_b - hold_a <= 11, "the held shared count runs on by one per slot");
+
+  // the leader comes back and the pair locks again
+  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
+  const bool relocked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 80 * kBinSlotCycles);
+  h.expect(relocked, "the follower locks again after the leader returns");
+  const uint32_t shared_follower = follower.read(kRegBinSharedCount);
+  const uint32_t shared_leader = leader.read(kRegBinSharedCount);
+  const uint32_t timestamp = leader.read(kRegTimestamp);
+  h.expect(shared_leader == timestamp || shared_leader + 1 == timestamp, "the leader's shared count is its TIMESTAMP");
+  h.expect(static_cast<int32_t>(shared_follower - shared_leader) >= -2 && static_cast<int32_t>(shared_follower - shared_leader) <= 2,
+           "after the re-lock the follower counts with the leader's new count");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Timed commit agreed through the mailbox
+
+struct SwapSeen {
+  bool found = false;
+  uint32_t shared = 0;
+};
+
+// the shared count of the side's SwapCompute record, from its TIMESTAMP and the count offset
+SwapSeen swap_of(BinSide& side) {
+  SwapSeen seen;
+  const int count = static_cast<int>(side.read(kRegEventCount) & 0x3F);
+  const uint32_t offset = side.read(kRegBinSharedCount) - side.read(kRegTimestamp);
+  for (int i = 0; i < count; ++i) {
+    const uint32_t time = side.read(kRegEventTime);
+    const uint32_t data = side.read(kRegEventData);
+    if (static_cast<int>(data >> 24) == kEvSwapComputeCode && !seen.found) {
+      seen.found = true;
+      seen.shared = time + offset;
+    }
+  }
+  return seen;
+}
+
+bool stage_timed(BinSide& side, const MapDesc& map, uint32_t slot) {
+  const MapImage image = side.map_image(map);
+  for (int i = 0; i < kMapWords; ++i) side.apb(true, kRegMapStaging + 4u * i, image[i], 0);
+  side.write(kRegBinCommitSlot, slot);
+  side.write(kRegBinCommitCtrl, kBinCommitArm);
+  side.write(kRegMapCommit, kCommitKey);
+  uint32_t status = 0;
+  side.run_until(
+      [&] {
+        status = side.read(kRegMapStatus);
+        return !(status & kMapStatusBusy);
+      },
+      200000);
+  return status & kMapStatusAccepted;
+}
+
+int test_bin_timed_commit(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  h.expect(follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
+               leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles),
+           "both sides lock");
+  for (BinSide* side : {&leader, &follower}) swap_of(*side);
+
+  // the leader proposes S through the mailbox, the follower takes it
+  MapSpec next_spec = bin_spec();
+  next_spec.t_level = 50;
+  const MapDesc next_map = make_map(next_spec);
+  const int frame_slots = next_map.frame_slots;
+  const uint32_t proposed = leader.read(kRegBinSharedCount) + 120;
+  leader.write(kRegBinMailTx, proposed);
+  const bool heard = follower.run_until(
+      [&] { return bin_mail_status_decode(follower.apb(false, kRegBinMailStatus, 0, 0).data).rx_valid; }, 20 * kBinSlotCycles);
+  const uint32_t agreed = heard ? follower.read(kRegBinMailRx) : 0;
+  h.expect(heard && agreed == proposed, "S arrives through the mailbox");
+  const bool accepted_leader = stage_timed(leader, next_map, agreed);
+  const bool accepted_follower = stage_timed(follower, next_map, agreed);
+  h.expect(accepted_leader && accepted_follower, "the timed commit is accepted on both sides");
+  h.expect((leader.read(kRegBinCommitCtrl) & kBinCommitPending) && (follower.read(kRegBinCommitCtrl) & kBinCommitPending),
+           "PENDING on both sides");
+
+  // a fade of the link between agreement and S: the count goes on in holdover
+  const int64_t fade = pair.now;
+  for (auto& modem : pair.modem) modem.cuts.push_back({fade, fade + 12LL * 2560 * pair.period[0]});
+  const bool swapped = follower.run_until(
+      [&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending) && !(leader.read(kRegBinCommitCtrl) & kBinCommitPending); },
+      200 * kBinSlotCycles);
+  h.expect(swapped, "the timed commit swaps on both sides");
+  for (BinSide* side : {&leader, &follower}) {
+    const SwapSeen seen = swap_of(*side);
+    const uint32_t ctrl = side->read(kRegBinCommitCtrl);
+    std::printf("bin_timed_commit: %s swapped at shared count %u for S = %u (F = %d)\n", side->name.c_str(), seen.shared, agreed,
+                frame_slots);
+    h.expect(seen.found && bin_at_or_after(seen.shared, agreed) && seen.shared - agreed < static_cast<uint32_t>(frame_slots) + 1,
+             side->name + ": swap at the first compute tick at or after S");
+    h.expect(!(ctrl & kBinCommitLate) && (side->read(kRegIrqStatus) & kIrqTimedDone), side->name + ": on time, TIMED_DONE set");
+  }
+
+  // S out of range is rejected with RejCommitSlot
+  const uint32_t far_slot = follower.read(kRegBinSharedCount) + 70000;
+  const bool accepted_far = stage_timed(follower, make_map(bin_spec()), far_slot);
+  const uint32_t status = follower.read(kRegMapStatus);
+  h.expect(!accepted_far && static_cast<int>((status >> 2) & 0x1F) == kRejCommitSlot,
+           "S 70,000 slots ahead rejected with RejCommitSlot");
+
+  // S in the past swaps at the next compute tick, late
+  const uint32_t past = follower.read(kRegBinSharedCount) - 50;
+  h.expect(stage_timed(follower, make_map(bin_spec()), past), "S 50 slots back is accepted late");
+  h.expect(follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 20 * kBinSlotCycles),
+           "the late commit swaps");
+  h.expect(follower.read(kRegBinCommitCtrl) & kBinCommitLate, "LATE set after S in the past");
+
+  // a cancel drops a pending commit
+  const uint32_t later = follower.read(kRegBinSharedCount) + 400;
+  h.expect(stage_timed(follower, next_map, later), "a commit for S 400 slots ahead is accepted");
+  follower.write(kRegBinCommitCtrl, kBinCommitArm | kBinCommitCancel);
+  const uint32_t after_cancel = follower.read(kRegBinCommitCtrl);
+  h.expect(!(after_cancel & kBinCommitPending) && (after_cancel & kBinCommitCancelled), "CANCEL drops the pending commit");
+  h.expect(!(follower.read(kRegStatus) & kStatusSwapPending), "no swap pending after the cancel");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Auxiliary tone from a codec 300 ppm off through the resampler
+
+int test_bin_aux_resampler(Harness& h) {
+  BinRun run = run_from_args(h);
+  run.two_sides = false;
+  BinPair pair(h, pair_options(h, run));
+  BinSide& side = pair.leader();
+  const double codec_ppm = std::stod(h.arg("codec_ppm", "300"));
+  const double seconds = std::stod(h.arg("seconds", "3"));
+  const double hz = 1000.0;
+  const double amplitude = 0.9;
+  side.use_free_codec = true;
+  side.free_codec.ppm = codec_ppm;
+  side.free_codec.source.set_tone(amplitude, hz);
+  std::vector<std::pair<uint64_t, int64_t>> aux;
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    if (event.point == kProbeAux) {
+      int64_t value = event.a & 0xFFFFFF;
+      if (value & 0x800000) value -= 0x1000000;
+      aux.push_back({side.cycle, value});
+    }
+  });
+  place_and_boot(pair, run);
+  side.run(static_cast<uint64_t>(seconds * 61.44e6));
+
+  // least-squares fit of the tone over the samples after the buffer settled
+  const size_t skip = aux.size() / 5;
+  double sums[3][3] = {};
+  double rhs[3] = {};
+  std::vector<std::array<double, 4>> rows;
+  for (size_t k = skip; k < aux.size(); ++k) {
+    const double t = static_cast<double>(aux[k].first) / 61.44e6;
+    const double y = static_cast<double>(aux[k].second) / 8388607.0;
+    const double basis[3] = {std::sin(2 * kPi * hz * t), std::cos(2 * kPi * hz * t), 1.0};
+    for (int a = 0; a < 3; ++a) {
+      rhs[a] += basis[a] * y;
+      for (int b = 0; b < 3; ++b) sums[a][b] += basis[a] * basis[b];
+    }
+    rows.push_back({basis[0], basis[1], basis[2], y});
+  }
+  h.expect(rows.size() > 1000, "auxiliary samples delivered (" + std::to_string(aux.size()) + ")");
+  if (rows.size() <= 1000) return 1;
+  // solve the 3 x 3 normal equations
+  double m[3][4];
+  for (int a = 0; a < 3; ++a) {
+    for (int b = 0; b < 3; ++b) m[a][b] = sums[a][b];
+    m[a][3] = rhs[a];
+  }
+  for (int p = 0; p < 3; ++p)
+    for (int r = 0; r < 3; ++r) {
+      if (r == p) continue;
+      const double f = m[r][p] / m[p][p];
+      for (int c = 0; c < 4; ++c) m[r][c] -= f * m[p][c];
+    }
+  const double coef[3] = {m[0][3] / m[0][0], m[1][3] / m[1][1], m[2][3] / m[2][2]};
+  double residual = 0.0;
+  for (auto& row : rows) {
+    const double fit = coef[0] * row[0] + coef[1] * row[1] + coef[2] * row[2];
+    residual += (row[3] - fit) * (row[3] - fit);
+  }
+  const double tone_rms = std::hypot(coef[0], coef[1]) / std::sqrt(2.0);
+  const double error_db = 20.0 * std::log10(std::sqrt(residual / static_cast<double>(rows.size())) / tone_rms);
+  // the codec's clock is slower by the ppm, so the block sees the tone lower by the same share
+  std::printf("bin_aux_resampler: codec %+.0f ppm, %.1f s, %zu samples, fitted amplitude %.4f, error %.1f dB\n", codec_ppm, seconds,
+              aux.size(), std::hypot(coef[0], coef[1]), error_db);
+
+  long slips = 0;
+  const int count = static_cast<int>(side.read(kRegEventCount) & 0x3F);
+  for (int i = 0; i < count; ++i) {
+    side.read(kRegEventTime);
+    slips += static_cast<int>(side.read(kRegEventData) >> 24) == kLogI2sSlipCode;
+  }
+  h.expect(slips == 0, "no I2sSlip logged with a codec " + std::to_string(static_cast<int>(codec_ppm)) + " ppm off");
+  h.expect(error_db <= -70.0, "resampled tone within -70 dB of the ideal resampling");
+  return 0;
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& binaural_test_table() {
+  static const std::vector<TestEntry> table = {
+      {"bin_model_selftest", test_bin_model_selftest, 1000},
+      {"bin_disabled_alone", test_bin_disabled_alone, 20000000},
+      {"bin_align_stim", test_bin_align_stim, 30000000},
+      {"bin_align_quiet", test_bin_align_quiet, 20000000},
+      {"bin_agc_link", test_bin_agc_link, 20000000},
+      {"bin_equal_roles", test_bin_equal_roles, 20000000},
+      {"bin_mailbox", test_bin_mailbox, 30000000},
+      {"bin_link_loss", test_bin_link_loss, 20000000},
+      {"bin_resets", test_bin_resets, 20000000},
+      {"bin_timed_commit", test_bin_timed_commit, 20000000},
+      {"bin_aux_resampler", test_bin_aux_resampler, 400000000},
+  };
+  return table;
+}
+
+}  // namespace blw
