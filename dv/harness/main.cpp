@@ -9,6 +9,7 @@
 #include "tests.h"
 #include "tests_accuracy.h"
 #include "tests_audit.h"
+#include "tests_binaural.h"
 #include "tests_host.h"
 
 int main(int argc, char** argv) {
@@ -28,6 +29,7 @@ int main(int argc, char** argv) {
   entries.insert(entries.end(), blw::accuracy_test_table().begin(), blw::accuracy_test_table().end());
   entries.insert(entries.end(), blw::audit_test_table().begin(), blw::audit_test_table().end());
   entries.insert(entries.end(), blw::host_test_table().begin(), blw::host_test_table().end());
+  entries.insert(entries.end(), blw::binaural_test_table().begin(), blw::binaural_test_table().end());
   for (auto& entry : entries) {
     if (options.test != entry.name) continue;
     options.max_cycles = entry.watchdog_cycles;
