@@ -170,6 +170,40 @@ void BinSide::edge(int64_t time, int rx_line) {
     top->i2s_sd_i = i2s.sd;
   }
   drive_bin_rx(*top, rx_line, 0);
+  if (replay) {
+    while (replay_position < replay->size() && (*replay)[replay_position].cycle <= cycle) {
+      const HostPins& pins = (*replay)[replay_position++];
+      if (pins.rst_n && !top->rst_ni) {
+        in_reset = false;
+        receiver.resync();
+        own_line.resync();
+        far_line.resync();
+        safety.reset_history();
+      } else if (!pins.rst_n && top->rst_ni) {
+        in_reset = true;
+      }
+      if (!pins.rst_n) context->assertOn(true);
+      top->rst_ni = pins.rst_n;
+      top->psel_i = pins.psel;
+      top->penable_i = pins.penable;
+      top->pwrite_i = pins.pwrite;
+      top->paddr_i = pins.paddr;
+      top->pwdata_i = pins.pwdata;
+      top->pstrb_i = pins.pstrb;
+      top->pprot_i = pins.pprot;
+    }
+  }
+  HostPins pins;
+  pins.cycle = cycle;
+  pins.rst_n = top->rst_ni;
+  pins.psel = top->psel_i;
+  pins.penable = top->penable_i;
+  pins.pwrite = top->pwrite_i;
+  pins.paddr = top->paddr_i;
+  pins.pwdata = top->pwdata_i;
+  pins.pstrb = top->pstrb_i;
+  pins.pprot = top->pprot_i;
+  if (host_changes.empty() || !host_changes.back().same(pins)) host_changes.push_back(pins);
 
   top->clk_i = 0;
   top->eval();
@@ -396,7 +430,9 @@ BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harne
   clear_probe_listeners();
   period[0] = static_cast<int64_t>(kUnitsPerCycle);
   period[1] = static_cast<int64_t>(std::llround(kUnitsPerCycle / (1.0 + options.ppm * 1e-6)));
-  sides[0] = std::make_unique<BinSide>(*this, 0, "LEFT", options.seed * 2 + 1);
+  if (options.follower_alone) period[0] = period[1];
+  sides[0] = options.follower_alone ? std::make_unique<BinSide>(*this, 0, "RIGHT", options.seed * 2 + 2)
+                                    : std::make_unique<BinSide>(*this, 0, "LEFT", options.seed * 2 + 1);
   sides[1] = std::make_unique<BinSide>(*this, 1, "RIGHT", options.seed * 2 + 2);
   active[1] = options.two_sides;
   for (int i = 0; i < 2; ++i) {

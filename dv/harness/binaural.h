@@ -66,6 +66,23 @@ struct FreeI2sCodec {
   void update(double seconds);
 };
 
+// The host and reset pins of one block in one cycle
+struct HostPins {
+  uint64_t cycle = 0;
+  int rst_n = 0;
+  int psel = 0;
+  int penable = 0;
+  int pwrite = 0;
+  uint32_t paddr = 0;
+  uint32_t pwdata = 0;
+  int pstrb = 0;
+  int pprot = 0;
+  bool same(const HostPins& other) const {
+    return rst_n == other.rst_n && psel == other.psel && penable == other.penable && pwrite == other.pwrite &&
+           paddr == other.paddr && pwdata == other.pwdata && pstrb == other.pstrb && pprot == other.pprot;
+  }
+};
+
 class BinPair;
 
 class BinSide {
@@ -121,6 +138,10 @@ class BinSide {
   std::vector<std::pair<uint64_t, int>> agc_samples;
   bool in_reset = true;
   int64_t last_edge_time = 0;
+  // every change of the host and reset pins, and a recording to drive them from instead of the test
+  std::vector<HostPins> host_changes;
+  const std::vector<HostPins>* replay = nullptr;
+  size_t replay_position = 0;
 
  private:
   int sampled_ready_ = 0;
@@ -176,6 +197,8 @@ struct BinPairOptions {
   int modem_delay = 0;
   bool two_sides = true;
   uint32_t seed = 1;
+  // a pair of one block that is the follower of a two-block run, with its name, seed and clock
+  bool follower_alone = false;
 };
 
 class BinPair {
