@@ -264,6 +264,12 @@ whose pass started on time is complete at its boundary. A pass that the testbenc
 on purpose is exempt from the second assertion, and the scheduler's overrun rule
 reports it instead (:doc:`interface`, Scheduling and pulse checks).
 
+The phases in the table were measured with the 18-bit samples of release 1.0. With the
+24-bit samples the envelope stage takes one cycle more (:doc:`units/frame`). In the
+accuracy entries of ``make test-top``, run with the 24-bit samples, every list was
+complete by phase 2,250 and every tree write done by phase 565, but the whole list has
+not been run again for this table.
+
 Fixed-point chain
 -----------------
 
@@ -272,14 +278,15 @@ The chain is summarized in the table. The unit documents give each step bit for 
 =====================  ================================================================  ==================
 Step                   Format and rounding                                               Document
 =====================  ================================================================  ==================
-Samples                18-bit signed, full scale +/-2^17                                 :doc:`units/audio`
+Samples                24-bit signed, full scale +/-2^23                                 :doc:`units/audio`
 Coefficients           16-bit signed Q1.15, complex {im, re}, SECDED protected           :doc:`units/filterbank`
-MAC                    42-bit accumulators, arithmetic shift right by 10 with round      :doc:`units/filterbank`
-                       half up, saturated to 30 bits (a full-scale tone gives about
-                       2^23)
-Envelope               0.5 log2(re^2 + im^2) of the 30-bit results, Q6.12 log2 units,    :doc:`units/frame`
-                       0 to 29.5 (about 23.0 for a full-scale tone), then a one-pole
-                       smoother (``env_alpha``, Q0.16)
+MAC                    48-bit accumulators, arithmetic shift right by 14 with round      :doc:`units/filterbank`
+                       half up, saturated to 31 bits with 2 fraction bits (a
+                       full-scale tone gives about 2^25, that is 2^23 whole)
+Envelope               0.5 log2(re^2 + im^2) of the 31-bit results, less 2.0 for the     :doc:`units/frame`
+                       fraction bits, Q6.12 log2 units, 0 to 28.5 (about 23.0 for a
+                       full-scale tone), then a one-pole smoother (``env_alpha``,
+                       Q0.16)
 Noise reduction        gain in Q6.12 log2 units, slope Q1.8 dB per dB, product rounded   :doc:`units/frame`
                        half up, slew limited
 Window                 x = env + gain + ``gain_offset``, u = clamp(((x - base) x         :doc:`units/frame`
@@ -332,54 +339,90 @@ Budget, a third of a step                   0.3333
 
 The log-domain chain takes about half of the budget. The rest is left for the rounding
 in front of the level chain, which matters only at small filter outputs. The samples are
-18 bits wide and are rounded at the decimator output and again at the 12 and 6 kHz
+24 bits wide and are rounded at the decimator output and again at the 12 and 6 kHz
 streams of the tree, and the band filters carry that rounding to their results. The
-script derives it from the committed filters and tree taps as 5.6 to 7.3 LSB RMS on the
-24 kHz channels, 6.7 to 9.5 on the 12 kHz ones and 5.1 to 10.1 on the 6 kHz ones, in
-line with the 5 to 8 LSB RMS that the accuracy tests of ``make test-top`` measured. It
-takes four times the largest RMS, 40.4 LSB, as its bound, and adds the rounding of re
-and im to integers (0.71 LSB), which alone is far smaller. The filterbank results are 30
-bits wide and a full-scale tone at a channel's centre gives an envelope of about 23.0.
-``make budget`` printed these totals at a few envelopes:
+results keep 2 fraction bits, which the envelope takes off after the log2, so the
+magnitudes in this section are counted in whole results, the envelope's unit. A
+full-scale tone at a channel's centre gives a magnitude of about 2^23 (envelope 23.0).
+
+The script derives the samples' rounding from the committed filters and tree taps as
+0.087 to 0.114 LSB RMS on the 24 kHz channels, 0.105 to 0.149 on the 12 kHz ones and
+0.080 to 0.158 on the 6 kHz ones. The accuracy tests of ``make test-top`` measured 0.13
+to 0.17 LSB RMS between the design's results and the double-precision ones, a figure
+that also holds the rounding of re and im. The script takes four times the largest RMS,
+0.63 LSB, as its bound, and adds the rounding of re and im to quarters (0.18 LSB at
+most). ``make budget`` printed these totals at a few envelopes:
 
 ================================  ===================  ============
 Envelope                          Rounding (steps)     Total
 ================================  ===================  ============
-23.00, full-scale tone            0.0020               0.1765
-20.00                             0.0164               0.1908
-17.00                             0.1309               0.3053
-14.00                             1.0480               1.2224, over
-11.37, 70 dB below full scale     6.5152               6.6897, over
+23.00, full-scale tone            0.0000               0.1745
+20.00                             0.0003               0.1748
+17.00                             0.0026               0.1770
+14.00                             0.0206               0.1950
+11.37, 70 dB below full scale     0.1271               0.3015
+10.00                             0.3293               0.5037, over
+8.00                              1.3187               1.4931, over
 ================================  ===================  ============
 
-At the slope bound the level therefore holds a third of a step only down to a filter
-output of 107,952 (envelope 16.72, 37.8 dB below a full-scale tone), and the budget of
-a third of a step does not hold over the whole 70 dB range. The script reports this as
-a known failure. The bound is a worst case, though, and the smoother averages the
-rounding of successive frames. ``accuracy_bound_low`` (``make test-top``) places a
-window at the slope bound at the bottom of the range, and every level stayed within
-0.81 steps of the double-precision chain, inside the one-step target, with noise
-reduction off.
+At the slope bound the level therefore holds a third of a step down to a filter output
+of 2,122 (envelope 11.05, 71.9 dB below a full-scale tone), which covers the whole
+70 dB range, and the budget's check ``level_range`` passes. ``accuracy_bound_low``
+(``make test-top``) places a window at the slope bound at the bottom of the range, with
+noise reduction off, and every level stayed within 0.53 steps of the double-precision
+chain. Half a step of that is the rounding of the level to an integer.
 
-For the envelope target alone, a third of 0.5 dB, the same bound holds from a filter
-output of 2,200 (envelope 11.10), so a full-scale tone at a channel's centre must give
-an envelope of 22.73 or more to cover 70 dB below it, and the designed coefficients give
-about 23.0 (:doc:`units/filterbank`). The accuracy tests found the measured envelope
-error within 0.04 dB at envelope 11.37 and up, and past 0.5 dB below a magnitude of
-about 256 (envelope 8). The requirement's 70 dB input range applies at the input, so
-weaker bands of a quiet input, such as the upper channels of speech-shaped noise at
--82 dBFS RMS, fall below that and miss 0.5 dB (:doc:`interface`, Resolution).
+Below the range the bound grows quickly, and it passes a third of a step under
+envelope 11. The bound is a worst case, though, and the smoother averages the rounding
+of successive frames. Speech-shaped noise at -82 dBFS RMS puts the 12 and 24 kHz bands
+at envelopes of 5.9 to 8.6, where the bound is past a third of a step at the slope bound.
+``accuracy_noise`` (``make test-top``) measured every scored envelope of that input
+within 0.021 dB of the double-precision chain and every level within 0.50 steps. Note
+that the check ``level_range`` covers a tone at the band centre, so for weak bands of a
+quiet input only the tests show that the targets hold.
+
+For the envelope target alone, a third of 0.5 dB, the log domain takes 0.0027 dB and
+the same bound holds from a filter output of 43.2 (envelope 5.43). A full-scale tone at
+a channel's centre must therefore give an envelope of 17.06 or more to cover 70 dB
+below it, and the designed coefficients give about 23.0 (:doc:`units/filterbank`). The
+accuracy tests score envelopes down to a filter output of 38 (envelope 5.25), where the
+bound is 0.19 dB and so above a third of the target. The budget does not cover the
+tests' lowest outputs, even though the errors measured there stay within 0.021 dB
+(:doc:`verification`, Accuracy).
 
 We first rounded the results to 24 bits with a shift by 16, which put the limit of the
-result rounding alone 37 dB below a full-scale tone. The six extra bits moved it down by
-36 dB, below the limit that the sample rounding now sets. Samples about 4 bits wider
-would move that limit down by 24 dB.
+result rounding alone 37 dB below a full-scale tone. Release 1.0 kept six more bits
+(30-bit results after a shift by 10), but its samples were 18 bits wide, and their
+rounding reached the results as 5 to 10 LSB RMS. The level at the slope bound then held
+a third of a step only in the top 38 dB of the range, and envelopes below a filter
+output of about 128 missed 0.5 dB. The 24-bit samples cut that noise by a factor of 64.
+Once it is that small, the rounding of re and im matters again, and the number of
+result fraction bits was chosen from the budget's total at the bottom of the range
+(``make budget``):
 
-The script takes its widths from the RTL parameters: a 64-segment log2 table with 16
+=====================  ===================
+Result fraction bits   Total (steps)
+=====================  ===================
+0                      0.3849, over
+1                      0.3293
+2                      0.3015
+3                      0.2876
+=====================  ===================
+
+One bit leaves too little margin to the third of a step (0.3333), and a third bit gains
+little, so the results keep two.
+
+The script's widths are those of the RTL parameters: a 64-segment log2 table with 16
 fraction bits and 12 interpolation bits, an envelope halved by truncation, a smoother
 state with 8 bits below the envelope LSB that truncates its update and its output, a
 noise-reduction product rounded half up, a window fraction truncated to Q0.16 (taken at
 the widest window, 96 dB), a loudness interpolation that truncates to Q1.15, and
-filterbank results of 30 bits after a shift by 10. The smoother term uses the smallest
-``env_alpha`` that still passes 200 Hz at 4,000 frames per second (0.2696). A smaller
-coefficient widens its dead band in proportion.
+filterbank results of 31 bits after a shift by 14, 2 of them fraction bits. The smoother
+term uses the smallest ``env_alpha`` that still passes 200 Hz at 4,000 frames per second
+(0.2696). A smaller coefficient widens its dead band in proportion.
+
+The script also checks the MAC. The largest channel sum, 2^45, fits the 48-bit
+accumulator (2^47). On 4,000 channels of random and extreme taps and samples the paired
+sums equal the full 128-tap sums of the mirrored taps, so the pre-add adds nothing to
+the budget. ``make budget`` passes all five of its checks (``log_chain``,
+``level_range``, ``envelope_range``, ``mac_headroom`` and ``pre_add``).

@@ -400,9 +400,11 @@ the harness read 1,150 records. 572 of them had codes that the model predicts, a
 one matched a prediction in code, argument, order and time. 15 predictions were missing
 where ``DROPPED`` had grown, 175 fault records came from planted faults, and 403 had codes
 that the model does not predict. ``irq_o`` was compared in 132,929,650 cycles and left
-open in 1,491, with no mismatch. The two failures of that run are ``accuracy_resolved``
-and its chain-model entry, one level 1.18 steps from the double-precision chain, which
-the bit-true model matches in every frame and stage.
+open in 1,491, with no mismatch. That run was made with the 18-bit samples of release
+1.0, and its two failures were ``accuracy_resolved`` and its chain-model entry, one level
+1.18 steps from the double-precision chain, which the bit-true model matched in every
+frame and stage. With the 24-bit samples both pass (Accuracy, below). The record and
+``irq_o`` counts above are those of the 18-bit run.
 
 When a frame differs, the report gives the slot, the expected and the actual fields, the
 list, position and channel that the model played there, the model's stage values of that
@@ -482,8 +484,11 @@ The accuracy tests hold the design against a double-precision model of the chain
 through the CIC and both half-bands without rounding or saturation (carried by the audio model), the
 beamformer in omni mode and the AGC at slope 0 (both pass the sample unchanged), the tree with
 ``TreeHb``, the 128-tap filters of the committed coefficient set, and the envelope smoother with the
-map's ``env_alpha``. As in the design, the log domain ends at one result LSB. Each test runs CIS on the
-12 odd channels (seven on the 6 kHz stream, three on 12 kHz, two on 24 kHz) at F = 12. The filterbank
+map's ``env_alpha``. The model works on the envelope's scale, on which a full-scale sample is 2^17
+and a filterbank result has no fraction bits, so it scales the exact samples by 2^-6 and the design's
+results by 2^-2 before it compares them. As in the design, the envelope stops at zero, a whole result
+of one. Each test runs CIS on the 12 odd channels (seven on the 6 kHz stream, three on 12 kHz, two
+on 24 kHz) at F = 12. The filterbank
 computes all 24 envelopes, and the probe reports them. Every STIM level on the link is scored against
 ``level_double`` of the model's envelope of the list's pass, except in the first 12 passes after RUN,
 while the smoother still starts from zero on a partly filled history.
@@ -497,12 +502,14 @@ level must hold for the smoother's whole memory.
 
 In the range tests an envelope is scored when every pass that still weighs in it (the last 12, after
 which an input's weight falls below 2^-12 at ``env_alpha`` one half) gave a double-precision filter
-output of magnitude 38 or more (envelope 5.25). Below that, the rounding of re and im alone (0.71 LSB
-at worst) can take more than a third of the envelope target (Error budget in :doc:`design`), so the
-result format itself would decide. The rule leaves out only such outputs, for example the channels far
-from a quiet tone and the short dips of a noise envelope. Every input level must leave at least four
-scored envelopes on each stream that the input reaches (the tone's own stream, all three for the
-noise), so a test cannot pass on its loud levels alone.
+output of magnitude 38 or more (envelope 5.25). The floor dates from the 30-bit results of release
+1.0, below which the rounding of re and im to integers alone (0.71 LSB at worst) could take more than
+a third of the envelope target, and it was not changed when the samples were widened. With the 2
+fraction bits that rounding is 0.18 LSB, but the error budget's bound on the samples' rounding
+still reaches 0.19 dB at 38 (Error budget in :doc:`design`). The rule leaves out only outputs below
+the floor, for example the channels far from a quiet tone and the short dips of a noise envelope.
+Every input level must leave at least four scored envelopes on each stream that the input reaches
+(the tone's own stream, all three for the noise), so a test cannot pass on its loud levels alone.
 
 ``accuracy_resolved`` scores the range in which the design states that its envelopes hold 0.5 dB
 (Resolution in :doc:`interface`): an envelope counts when every pass in its memory gave an output of
@@ -524,24 +531,24 @@ applies the same rule and limits, in the ``chain_model`` rows that follow the te
 that the input itself comes from the audio model, so the NumPy model checks everything after the
 decimators.
 
-``make test-top`` gave, on seed 1:
+``make test-top`` gave, on seed 1, with the 24-bit samples:
 
 ==================  ======================  ======================  ==============  ==============
 Test                Input                   Envelopes (limit        Within 70 dB    Levels (limit
                                             0.5 dB)                 of full scale   1 step)
 ==================  ======================  ======================  ==============  ==============
-accuracy_tone_6k    740 Hz, -6 to           1,577 scored, worst     1,000, worst    929, worst
-                    -76 dBFS                0.748 dB, 1 beyond      0.026 dB        0.67 steps
-accuracy_tone_12k   3,137 Hz, -6 to         1,681, worst 0.934 dB,  879, worst      929, worst
-                    -76 dBFS                4 beyond                0.031 dB        0.65 steps
-accuracy_tone_24k   6,459 Hz, -6 to         1,646, worst 0.756 dB,  601, worst      929, worst
-                    -76 dBFS                6 beyond                0.018 dB        0.68 steps
-accuracy_noise      speech-shaped noise,    1,727, worst 1.041 dB,  1,344, worst    929, worst
-                    -12 to -82 dBFS RMS     2 beyond                0.038 dB        0.52 steps
-accuracy_bound_low  740 Hz, -70 dBFS,       216, worst 0.896 dB,    none            529, worst
-                    slope bound             10 beyond                               0.81 steps
-accuracy_resolved   noise and three tones,  2,352, worst 0.016 dB,  2,352, worst    1,529, worst
-                    -6 to -66 dBFS          none beyond             0.016 dB        0.90 steps
+accuracy_tone_6k    740 Hz, -6 to           1,595 scored, worst     996, worst      929, worst
+                    -76 dBFS                0.015 dB, none beyond   0.003 dB        0.50 steps
+accuracy_tone_12k   3,137 Hz, -6 to         1,686, worst 0.015 dB,  880, worst      929, worst
+                    -76 dBFS                none beyond             0.002 dB        0.50 steps
+accuracy_tone_24k   6,459 Hz, -6 to         1,639, worst 0.015 dB,  603, worst      929, worst
+                    -76 dBFS                none beyond             0.002 dB        0.50 steps
+accuracy_noise      speech-shaped noise,    1,738, worst 0.021 dB,  1,344, worst    929, worst
+                    -12 to -82 dBFS RMS     none beyond             0.002 dB        0.50 steps
+accuracy_bound_low  740 Hz, -70 dBFS,       329, worst 0.018 dB,    none            529, worst
+                    slope bound             none beyond                             0.53 steps
+accuracy_resolved   noise and three tones,  2,352, worst 0.002 dB,  2,352, worst    1,529, worst
+                    -6 to -66 dBFS          none beyond             0.002 dB        0.50 steps
 ==================  ======================  ======================  ==============  ==============
 
 The column "within 70 dB of full scale" counts the scored envelopes whose memory lies within 70 dB of
@@ -550,37 +557,50 @@ split per input step. The ``chain_model`` rows give the same counts and worst fi
 recording. The map's window in all but ``accuracy_bound_low`` (T = 20, C = 200 over 70 dB) gives 2.6
 steps per dB, so 0.5 dB of envelope is already 1.3 steps.
 
-Every level is within one step, also at the slope bound, and ``accuracy_resolved`` passes. The
-envelope check of the other five tests fails, and each envelope beyond 0.5 dB remembers a filter
-output below about 128. The design's filter outputs differ from the double-precision ones by 5.1 to
-8.4 LSB RMS on every stream. That is the rounding of the 18-bit samples at the decimator output and in
-the tree, which the band filters carry to the results. Over the five tests, every settled envelope
-grouped by the lowest filter output in its memory shows it:
+All six tests and their ``chain_model`` rows pass. Over the range tests and ``accuracy_bound_low``
+6,987 envelopes were scored, the worst 0.021 dB from the double-precision chain, and with
+``accuracy_resolved`` 5,774 levels, the worst 0.53 steps. A level is an integer and the model's level
+is not, so half a step of each of these errors is the level's own rounding. The design's filter
+outputs differ from the double-precision ones by 0.13 to 0.17 LSB RMS (in whole results) on every
+stream, the rounding of the 24-bit samples at the decimator output and in the tree, which the band
+filters carry to the results. Release 1.0, with 18-bit samples, gave 5.1 to 8.4 LSB RMS here, and the
+envelope check of five of these tests failed. The tests also print every settled envelope, scored or
+not, grouped by the lowest filter output in its memory. Over the range tests and
+``accuracy_bound_low`` they gave:
 
 =============================================  ============
 Lowest filter output in the smoother's memory  Worst error
 =============================================  ============
-32 to 64                                       1.41 dB
-64 to 128                                      0.76 dB
-128 to 256                                     0.43 dB
-256 to 512                                     0.19 dB
-2,653 and more (within 70 dB of full scale)    0.038 dB
+below 2                                        1.17 dB
+2 to 4                                         0.39 dB
+4 to 8                                         0.35 dB
+8 to 16                                        0.17 dB
+16 to 32                                       0.064 dB
+32 to 64                                       0.031 dB
+64 to 128                                      0.020 dB
+128 to 256                                     0.013 dB
+256 to 512                                     0.006 dB
+2,653 and more (within 70 dB of full scale)    0.003 dB
 =============================================  ============
 
-So the envelopes hold 0.5 dB from an output of about 128 (envelope 7) up. Speech-shaped noise at
--82 dBFS RMS puts the 12 and 24 kHz bands at envelopes of 5.9 to 8.6, and the channels next to a tone
-at -66 or -76 dBFS lie there too, so the requirement's 70 dB input range is not met for those bands.
-The five tests and their ``chain_model`` rows stay in the list as known failures.
+So the envelopes hold 0.5 dB from an output of about 2 up, far below the scoring floor of 38.
+Speech-shaped noise at -82 dBFS RMS puts the 12 and 24 kHz bands at envelopes of 5.9 to 8.6, and the
+channels next to a tone at -66 or -76 dBFS lie there too. They lie above the scoring floor, and every
+scored one held 0.5 dB.
 
-``make budget`` counts the same rounding. From the committed filters it computes 5.1 to 10.1 LSB RMS
-at the results and takes four times the largest as its bound. With that term the envelope target (a
-third of 0.5 dB) holds from an output of 2,200 (envelope 11.10), still within 70 dB of a full-scale
-tone. The level at the slope bound, however, stays within a third of a step only in the top 38 dB,
-where the design claims the whole 70 dB, so the check ``level_range`` fails. It is listed as a known
-failure in ``dv/tests/known_failures_budget.txt``, which the script reads. A listed check that fails
-is printed with its reason and figure, and the budget fails only on an unlisted failure or on a
-listed name that is no check. ``accuracy_bound_low`` measures 0.81 steps there, within the one-step
-target.
+``make budget`` counts the same rounding. From the committed filters it computes 0.080 to 0.158 LSB
+RMS at the results and takes four times the largest, 0.63 LSB, as its bound, with 0.18 LSB for the
+rounding of re and im to quarters. With that term the level at the slope bound stays within a third
+of a step down to an output of 2,122 (envelope 11.05, 71.9 dB below a full-scale tone), so the check
+``level_range`` passes, with 0.3015 steps at the bottom of the 70 dB range. ``accuracy_bound_low``
+measures 0.53 steps there, within the one-step target. The envelope target (a third of 0.5 dB) holds
+in the budget from an output of 43.2 (envelope 5.43), and ``envelope_range`` passes. At the tests'
+scoring floor of 38, though, the budget's bound is 0.19 dB, beyond a third of the target. The tests
+measure every scored envelope within 0.021 dB, so the bound is pessimistic there, but the budget
+alone does not show that the lowest scored outputs meet their share (Known issues, below). No check
+is listed in ``dv/tests/known_failures_budget.txt``, which the script reads. A listed check that
+fails would be printed with its reason and figure, and the budget fails on an unlisted failure or on
+a listed name that is no check.
 
 Tests
 -----
@@ -1326,8 +1346,9 @@ the regular list as it then stood, simulated 48 million cycles and took 315 s on
 and ``cmd_retry_ack`` were measured after the timing rework, and the rows of
 ``latency_onset``, ``multirate_latency``, ``faults`` and ``midpass_no_overrun`` after the
 CIC dump was moved past the registered integrators and the scoreboard fix was merged.
-Each came from its entries of the regular list, run with the list's seeds and arguments
-by the list runner on a list of those entries only, not from a full run of the list.
+The row of ``accuracy_bound`` was measured with the 24-bit samples. Each came from its
+entries of the regular list, run with the list's seeds and arguments by the list runner
+on a list of those entries only, not from a full run of the list.
 
 The latency entries simulate the following. The times were taken on a machine shared with
 many other jobs and are several times those of an idle core. The harness ran about
@@ -1357,7 +1378,7 @@ largest entry took 537 s.
 Quantity                                 Target                      Measured
 =======================================  ==========================  ==============================
 Levels against the chain (cis_basic)     within one step             599 scored, none outside
-Levels at the slope bound, 0.03 dB       within one step             395 scored, worst 0.07 step
+Levels at the slope bound, 0.03 dB       within one step             400 scored, worst 0.10 step
 margin (accuracy_bound)                                              beyond the model range
 Levels on the rear alone, dead front     within one step             294 scored, none outside,
 capsule (mic_health)                                                 mean 120 against T = 40
@@ -1441,7 +1462,23 @@ Known issues
 
 No top-level test is listed in ``dv/tests/known_failures_top.txt``. The scoreboard now
 closes a list whose last frame a soft reset cut without checking its length, so
-``midpass_no_overrun`` passes.
+``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
+widened to 24 bits.
+
+The error budget does not cover the lowest filter outputs that the accuracy tests score.
+At an output of 38 (envelope 5.25) its bound of four times the samples' RMS rounding
+gives 0.19 dB, above the third of the 0.5 dB target that the budget allows the
+fixed-point chain (``make budget``). The measured errors there stay within 0.021 dB
+(``make test-top``), so only the budget's margin is missing, not the target. In the
+same way the budget's level check covers a tone at the band centre only. Weak bands of
+quiet noise, at envelopes of 5.9 to 8.6, lie below the envelope of 11.05 down to which
+it holds a third of a step at the slope bound, and for them only the measured levels
+(0.50 steps at worst in ``accuracy_noise``) show the target met.
+
+The scoreboard's record, ``irq_o`` and frame counts and the rows of Results other than
+``accuracy_bound`` were measured with the 18-bit samples, and this document does not yet
+give them for the 24-bit ones. With the 24-bit samples, only the accuracy entries of
+``make test-top`` and ``accuracy_bound`` were run for it.
 
 Not yet checked
 ---------------
