@@ -24,8 +24,9 @@ BAND_LOW_HZ = 250.0
 BAND_HIGH_HZ = 8000.0
 
 # A real tone of amplitude A at a band centre gives a complex result of
-# magnitude A: the analytic filter passes half the tone and the MAC output
-# drops one bit (shift by 16 of a Q1.15 product), so the taps carry gain 4.
+# magnitude A in whole result units: the analytic filter passes half the tone,
+# and the MAC's shift by 14 into results with 2 fraction bits drops one bit
+# more than the taps' 15 fraction bits, so the taps carry gain 4.
 BP_GAIN = 4.0
 
 # Stream codes and rates, with the highest band edge each stream may carry.
