@@ -171,13 +171,6 @@ figures and the commit are recorded in `doc/signoff.rst`.
 - The top-level test on the synthesized netlist compares every frame with the
   reference model but not the audio samples and pass stages, because a netlist
   build has no testbench probe.
-- The tests `host_back_to_back`, `host_register_classes` and
-  `host_read_after_write` fail and are listed in
-  `dv/tests/known_failures_top.txt`: a `FAULT_CLEAR` of bit 5 while the link
-  has never locked makes `FAULT_TIME[5]` read the slot of the clear, where the
-  specification records only a new link-loss fault and the lost state after
-  reset is none. `host_reset_access` fails there too, because a soft reset of
-  a locked link leaves `FAULT_TIME[5]` at 0 instead of recording the fault.
 - The reference model does not predict `RamCorrected` and `ScrubCorrected`
   (a test that plants a single-bit error does not tell it when a read finds
   the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ`,
