@@ -702,6 +702,14 @@ and both are offered to the log in the cycle after that tick.
 Both banks in use are read continuously by a CRC-32 sweep. A sweep that does not match
 word 127 raises the map CRC fault. The sweep starts only once a map is in use.
 
+The sweep reads one word a cycle and restarts at every bank switch and at every write to
+``FAULT_CLEAR`` with a bit set. Take r as the cycle of the restart, which is the
+compute tick or playout boundary of the switch, or the access cycle of the write. The
+sweep counts as clean for release (`Mute and release`_) from cycle r + 132 when both
+sides use the same bank, and from r + 262 when they use different banks, provided that
+no word mismatches. From cycle r + 1 until then it does not count as clean, so
+``STATUS.RELEASE_ARMED`` reads 0.
+
 Audio inputs
 ------------
 

@@ -242,7 +242,10 @@ When the scheduler raises ``release_ok`` at a playout boundary while all of that
 The CRC sweep reads the compute-side bank one word a cycle, then the playout-side bank
 when it differs, and compares each CRC-32 with the bank's word 127. A mismatch raises
 EvFaultMapCrc with the bank number, once until the next restart, so a stuck bit cannot
-flood the log.
+flood the log. A restart is registered one cycle after its cause, and ``clean`` falls
+with the registered restart itself rather than one cycle later. Otherwise a compute tick
+in the cycle after a FAULT_CLEAR would find the sweep from before the clear still clean
+and arm its list.
 
 Event log
 ---------
@@ -344,7 +347,9 @@ and after the soft reset, back-to-back writes and reads of every read-write regi
 over three random rounds against the testbench's own register model, each read in the
 transfer right after its write, the disable mask in the map views from the cycle after
 its write, the write-one-to-clear, keyed and command registers and refused accesses,
-and every word of both map banks written and read back to back. The worst time from a
+and every word of both map banks written and read back to back. The fault case also
+times RELEASE_ARMED after a FAULT_CLEAR with one bank in use against the 132 cycles of
+the interface specification. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both

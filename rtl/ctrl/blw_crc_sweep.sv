@@ -136,6 +136,8 @@ module blw_crc_sweep
   assign read_bank_o = bank_q;
   assign read_word_o = word_q;
   assign mismatch_o  = mismatch_q;
-  assign clean_o     = clean_q;
+  // The clean flag falls with the restart itself, so a compute tick in the cycle after a
+  // fault clear cannot arm a list on the sweep from before the clear
+  assign clean_o     = clean_q && !restart_i;
 
 endmodule

@@ -8,6 +8,8 @@ module tb_control;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int PollLimit = 200_000;
   localparam int NumUnitSources = 7;
+  // A restarted CRC sweep of one bank ends this many cycles after the restart
+  localparam int SweepOneBankCycles = 132;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -169,6 +171,19 @@ module tb_control;
     if (release_cycle >= 0 && cycle == release_cycle + 1 && mute_out !== 1'b0) begin
       errors++;
       $error("mute still high in the cycle after release_ok");
+    end
+  end
+
+  // FAULT_CLEAR to RELEASE_ARMED, counted from the clear's access cycle
+  longint clear_cycle = -1;
+  int clear_to_armed = -1;
+  always @(posedge clk) begin
+    if (psel && penable && pready && pwrite && (paddr == RegFaultClear) &&
+        (pwdata[NumFaults-1:0] != '0)) begin
+      clear_cycle <= cycle;
+      clear_to_armed <= -1;
+    end else if (clear_cycle >= 0 && clear_to_armed < 0 && mute.release_armed) begin
+      clear_to_armed <= int'(cycle - clear_cycle);
     end
   end
 
@@ -1085,6 +1100,9 @@ module tb_control;
     write_reg(RegFaultClear, 32'h4, 1'b0);
     check_reg(RegFaultStatus, '1, 32'h0);
     wait_mute_release();
+    read_reg(RegMapStatus, data);
+    expect_equal("one bank in use", data[16], data[17]);
+    expect_equal("FAULT_CLEAR to RELEASE_ARMED", clear_to_armed, SweepOneBankCycles);
     // Host mute
     write_reg(RegCtrl, 32'h3, 1'b0);
     wait_cycles(2);
