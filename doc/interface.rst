@@ -432,7 +432,7 @@ Link registers (0x080 to 0x088)
 Reg     Bits    Field              Meaning
 ======  ======  =================  ==========================================================
 LINK    1:0     ``STATE``          0 lost, 1 relocking, 2 locked
-LINK    7:4     ``LAST_SEQ``       sequence number of the last finished command
+LINK    7:4     ``LAST_SEQ``       as ``STATUS.LAST_SEQ`` (a RELOCK does not change it)
 LINK    15:8    ``VALID_FRAMES``   consecutive valid back frames, saturating at 255
 PUSH    23:0    ``ARG``            command argument
 PUSH    27:24   ``OPCODE``         command opcode (`Command frames`_)
@@ -1028,6 +1028,11 @@ mute sooner, never later.
 
 After any reset the supervisor stays quiet for 36 slots before it sends its first
 RELOCK, so that replies the implant queued before the reset have arrived or been lost.
+It counts the slot ticks from its first cycle out of reset, that cycle included, and
+offers the first RELOCK at the 37th. After the block reset the first cycle is the slot
+tick of slot 0, so the first RELOCK goes in slot 36. The soft reset ends in the cycle
+in which ``CTRL.SOFT_RESET`` first reads 0 again. When that cycle falls inside slot su
+(not at its slot tick), the first RELOCK goes in slot su + 37.
 While the link is lost it sends a RELOCK frame in the next idle slot, with a new number,
 and repeats it every 36 slots until a relock ack carrying the number of the last RELOCK
 arrives while that RELOCK still waits for its answer. That ack moves the supervisor to
@@ -1064,6 +1069,14 @@ that carries no pulse. While every slot carries a pulse (P equal to F) the comma
 waits and ``CMD_STATUS.WAITING`` and ``STATUS.CMD_WAITING`` read 1. It goes out once a
 slot is idle, for instance after the host sets ``HOST_MUTE``. RELOCK never waits,
 because it is sent while the block is muted and every slot is idle.
+
+A push whose access cycle is a enters the queue at the end of cycle a + 1, and
+``CMD_STATUS.LEVEL`` counts it from cycle a + 2. A read in the next transfer therefore
+sees it, and a push in the next transfer never finds the previous push still waiting
+(error case 12). The head can go out from the first slot tick in cycle a + 2 or later.
+When a command ends, the next one in the queue can go out from the first slot tick after
+the cycle of the end. A command acknowledged in slot s is followed in slot s + 1 at the
+earliest, and so is one that fails at the slot tick of slot s.
 
 A command is done when an ack with its number and opcode echo arrives in the locked
 state. An ack with another number or opcode is ignored. The timeout counts slot ticks,

@@ -303,7 +303,10 @@ failure, a command waiting behind pulses, a coil taken off three times (``bt_tim
 failed commands in a row, late acks, 400 slots of random traffic, saturating counts and
 an event burst against a stalled event port. It checks that the lock drops at exactly the
 ``bt_timeout``-th slot tick after the last valid strobe, that every unanswered RELOCK
-repeats exactly 36 slots after it while all slots are idle, and every command number,
+repeats exactly 36 slots after it while all slots are idle, that the first RELOCK after
+every reset goes at the 37th slot tick counted from the first cycle out of reset, that a
+queued command goes out in the first idle slot whose tick follows the end of the one
+before it, and every command number,
 retry, ack, status field and event against its own bookkeeping.
 
 The three testbenches run on seeds 1, 2 and 3 under the simulator and under Verilator

@@ -485,6 +485,49 @@ module tb_link_super;
     end
   end
 
+  // First RELOCK after a reset: the 37th slot tick, the first cycle out of reset counted
+  int ticks_out_of_reset = 0;
+  bit first_relock_due = 1'b1;
+  int first_relocks_timed = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ticks_out_of_reset <= 0;
+      first_relock_due   <= 1'b1;
+    end else begin
+      if (tick.slot_tick) ticks_out_of_reset <= ticks_out_of_reset + 1;
+      if (cmd.valid && cmd.ready && cmd.cmd.opcode == CmdRelock && first_relock_due) begin
+        first_relock_due <= 1'b0;
+        if (stim_percent == 0) begin
+          check(ticks_out_of_reset == QuietSlots, $sformatf(
+                "first RELOCK at slot tick %0d after reset, expected %0d",
+                ticks_out_of_reset + 1,
+                QuietSlots + 1
+                ));
+          first_relocks_timed++;
+        end
+      end
+    end
+  end
+
+  // After a command ends, the next queued one goes out in the first idle slot whose tick
+  // comes after the cycle of the end (cmd_end is high in the cycle after it)
+  bit next_due = 1'b0;
+  int next_commands_timed = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_due <= 1'b0;
+    end else if ((link_ctrl.cmd_end || next_due) && cmd.ready) begin
+      if (link_ctrl.locked && link_ctrl.queue_level != '0) begin
+        check(cmd.valid && cmd.cmd.opcode != CmdRelock,
+              "queued command not sent in the first idle slot after the end of the last");
+        next_commands_timed++;
+      end
+      next_due <= 1'b0;
+    end else if (link_ctrl.cmd_end) begin
+      next_due <= 1'b1;
+    end
+  end
+
   // Events, with random backpressure
   int lost_events = 0;
   int locked_events = 0;
@@ -1025,6 +1068,8 @@ module tb_link_super;
     check(reports_seen == reports_sent, "reports lost");
     check(count_checks > 400, $sformatf("only %0d valid frame count checks", count_checks));
     check(relock_repeats > 0, "no unanswered RELOCK was repeated");
+    check(first_relocks_timed > 1, "no first RELOCK after a reset was timed");
+    check(next_commands_timed > 0, "no command after the end of another was timed");
     check(
         done_events + failed_events == head_issue - (issues - head_issue > 0 ? 0 : 0) -
               count_dropped(),
@@ -1032,6 +1077,8 @@ module tb_link_super;
     $display(
         "frames %0d valid %0d bad, relocks %0d (%0d repeats timed), host frames %0d, duplicates %0d",
         frames_valid, frames_corrupt, relocks_sent, relock_repeats, host_frames, duplicates);
+    $display("first RELOCKs timed %0d, commands timed after an end %0d", first_relocks_timed,
+             next_commands_timed);
     $display("commands %0d: %0d done, %0d failed; checks %0d, errors %0d", issues, done_events,
              failed_events, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
