@@ -1086,7 +1086,10 @@ unless the valid strobe of its ack falls in that cycle or earlier. At that tick 
 command is sent again with the same number if it has had fewer than ``cmd_retries``
 retries, in the first slot without a pulse from slot s + ``cmd_timeout`` + 1 on, and
 its timeout then counts from that slot. Otherwise it fails at that tick. An ack that
-arrives after the timeout but before the retry goes out still completes the command.
+arrives after the timeout still completes the command. The retry is taken at its slot
+tick, so when the ack's valid strobe falls in that cycle or later, the retry frame
+still goes out with the same number. The implant acknowledges it again without
+executing it, and the supervisor ignores that second ack.
 For example, with ``cmd_timeout`` = 40 and ``cmd_retries`` = 1, a command sent in slot
 100 and never answered is sent again in slot 141 at the earliest, and then fails at the
 slot tick of slot 181.
