@@ -39,6 +39,12 @@ bool read_bank(vpiHandle handle, std::vector<s_vpi_vecval>& words) {
 
 }  // namespace
 
+namespace {
+long flips_done = 0;
+}  // namespace
+
+long ram_flips() { return flips_done; }
+
 bool flip_ram_bit(const RamScope& ram, int address, int bit, std::string& reason) {
   if (!flip_bit) {
     reason = "the design exports no flip_bit";
@@ -51,6 +57,7 @@ bool flip_ram_bit(const RamScope& ram, int address, int bit, std::string& reason
   }
   svSetScope(scope);
   flip_bit(address, bit);
+  ++flips_done;
   return true;
 }
 

@@ -6,6 +6,8 @@
 #include <cstdlib>
 #include <map>
 
+#include "fault_inject.h"
+
 // The audio comparison reads the testbench probe, which a netlist build does not bind
 #if __has_include("audio_check.h") && !defined(BLW_NETLIST)
 #include "audio_check.h"
@@ -131,6 +133,10 @@ void Harness::step() {
     receiver.sample(top->link_tx_o, cycle);
     if (probe_hooks() & kHookFilterbankHold) reference.mac_hold(cycle);
     if (probe_hooks() & kHookEventStall) reference.event_stall(cycle);
+    if (ram_flips() != ram_flips_seen_) {
+      ram_flips_seen_ = ram_flips();
+      reference.declare_log_open(cycle);
+    }
     if (implant.options.coil_off || implant.options.telemetry_loss) reference.back_line_off(cycle);
     reference.clock(cycle, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
   }
@@ -223,6 +229,7 @@ ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int s
   ApbResult result;
   top->penable_i = 1;
   const uint64_t sample_cycle = cycle;
+  if (!write_access) reference.access_started(address, sample_cycle);
   RegisterPrediction expected = reference.predict_read(address, sample_cycle);
   reference.predict_response(expected, write_access, address, data, strobe, sample_cycle);
   for (;;) {
@@ -236,7 +243,8 @@ ApbResult Harness::apb(bool write_access, uint32_t address, uint32_t data, int s
   // the datapath reset starts in the cycle after the write
   if (write_access && address == kRegCtrl && (data & kCtrlSoftReset) && !result.error) soft_reset_start_ = cycle;
   if (!in_reset_ && reference.block_resets == resets_before)
-    reference.compare_access(expected, write_access, result.data, result.error, result.waits, sample_cycle);
+    reference.compare_access(expected, write_access, write_access ? data : result.data, result.error, result.waits,
+                             sample_cycle);
   reference.apb(sample_cycle, write_access, address, data, result.error);
   if (!write_access) reference.apb_read(sample_cycle, address, result.data, result.error);
   top->psel_i = 0;

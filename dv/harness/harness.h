@@ -169,6 +169,7 @@ class Harness {
   uint64_t soft_reset_start_ = 0;
   void drain_log_for_model();
   int last_mute_ = 0;
+  long ram_flips_seen_ = 0;
   bool sampled_ready_ = false;
   bool sampled_error_ = false;
   uint32_t sampled_data_ = 0;

@@ -109,6 +109,15 @@ void RecordPrediction::stall(uint64_t cycle) {
     if (record.earliest <= cycle && record.latest >= cycle) ++record.latest;
 }
 
+int RecordPrediction::level_state(uint64_t cycle) const {
+  bool possible = false;
+  for (auto& record : pending_) {
+    if (!record.optional && record.latest + 2 < cycle) return 1;
+    possible = possible || record.earliest <= cycle + 2;
+  }
+  return possible ? -1 : 0;
+}
+
 int RecordPrediction::certain_before(uint64_t cycle) const {
   int count = 0;
   for (auto& record : pending_) count += !record.optional && record.latest < cycle;
@@ -765,10 +774,13 @@ void IrqModel::reset() {
 
 void IrqModel::cause(int bit, uint64_t from, uint64_t to) {
   Bit& b = bits_[bit];
+  // a cause that is still to come, such as a check verdict behind a busy commit, is kept, so a
+  // clear before it cannot leave the bit known clear
+  const bool later_pending = b.set && b.cause_from > from;
   b.set = true;
   b.known = true;
-  b.cause_from = from;
-  b.cause_to = to;
+  if (!later_pending) b.cause_from = from;
+  b.cause_to = std::max(b.cause_to, to);
   b.settle = std::max(b.settle, to + 2);
 }
 
@@ -793,6 +805,7 @@ void IrqModel::write_enable(uint64_t edge, uint32_t data) {
 }
 
 void IrqModel::status(uint64_t cycle, RegisterPrediction& prediction) const {
+  if (event_state >= 0) prediction.exact(1u << kIrqBitEvent, static_cast<uint32_t>(event_state));
   for (int bit = kIrqBitFault; bit < kIrqBitCount; ++bit) {
     const Bit& b = bits_[bit];
     if (b.known && cycle >= b.settle) prediction.exact(1u << bit, b.set ? 1 : 0);
@@ -815,6 +828,16 @@ std::string IrqModel::check(uint64_t cycle, int irq) {
   for (int bit = 0; bit < kIrqBitCount; ++bit) {
     if (!((enable_ >> bit) & 1)) continue;
     const Bit& b = bits_[bit];
+    if (bit == kIrqBitEvent) {
+      if (event_state < 0) {
+        all_zero = false;
+      } else if (event_state == 1) {
+        one = true;
+        all_zero = false;
+        one_bit = bit;
+      }
+      continue;
+    }
     if (!b.known || cycle < b.settle) {
       all_zero = false;
     } else if (b.set) {

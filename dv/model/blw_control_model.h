@@ -89,6 +89,8 @@ class DropHistory {
   void read(uint64_t cycle, uint32_t dropped) { reads_.push_back({cycle, dropped}); }
   // whether DROPPED has grown since the last read at or before this cycle
   bool dropped_since(uint64_t cycle) const;
+  // whether any read has found a dropped event
+  bool any() const { return !reads_.empty() && reads_.back().second != 0; }
 
  private:
   std::vector<std::pair<uint64_t, uint32_t>> reads_;
@@ -105,6 +107,9 @@ class RecordPrediction {
   int certain_before(uint64_t cycle) const;
   // the control unit takes no event in this cycle, so every record that waits is taken later
   void stall(uint64_t cycle);
+  // 1 when a record not yet read has surely been taken by this cycle, 0 when none can have
+  // been, -1 open
+  int level_state(uint64_t cycle) const;
   // every record taken before this cycle has been read, so an older prediction is missing
   std::string settle(uint64_t before_cycle, const DropHistory& drops);
   uint64_t signature(uint64_t hash) const;
@@ -344,6 +349,8 @@ class IrqModel {
   void write_enable(uint64_t edge, uint32_t data);
   // irq_o as sampled in this cycle; empty when it fits
   std::string check(uint64_t cycle, int irq);
+  // IRQ_STATUS.EVENT as the log level gives it in this cycle: 1, 0 or -1 when open
+  int event_state = -1;
   // IRQ_STATUS bits 6:1 and IRQ_ENABLE as a read in this cycle returns them
   void status(uint64_t cycle, RegisterPrediction& prediction) const;
   void enable(uint64_t cycle, RegisterPrediction& prediction) const;

@@ -807,10 +807,7 @@ int PlayoutModel::refusal(uint64_t access, bool write, uint32_t address, uint32_
     const int fields = address == 0x048 ? 16 : kNumChannels - 16;
     for (int i = 0; i < fields; ++i)
       if (((data >> (2 * i)) & 3) == 3) return 1;
-    // the upper half of STREAM_SEL1 holds no field, so a 3 there is not covered
-    if (address == 0x04C)
-      for (int i = fields; i < 16; ++i)
-        if (((data >> (2 * i)) & 3) == 3) return -1;
+    // the upper half of STREAM_SEL1 holds no field and is not checked
     return 0;
   }
   if (address == 0x084) return access < datapath_reset_until_ ? 1 : 0;

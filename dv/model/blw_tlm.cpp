@@ -378,6 +378,8 @@ void ReferenceModel::block_reset(uint64_t first_cycle) {
   impedance_ = {};
   mute_history_.clear();
   level_pops_left_ = 0;
+  log_open_from_ = UINT64_MAX;
+  event_read_until_ = 0;
   ++block_resets;
   if (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer)) irq_.open(kIrqBitFault);
   drops_.clear();
@@ -541,6 +543,7 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
   }
   watchdog_.settle(cycle);
   if (phase == 0) watchdog_.slot_tick(cycle);
+  irq_.event_state = event_level(cycle);
   const std::string irq_text = irq_.check(cycle, irq_o);
   if (!irq_text.empty()) {
     if (!irq_failing_) {
@@ -698,6 +701,7 @@ void ReferenceModel::apb_read(uint64_t sample_cycle, uint32_t address, uint32_t 
     return;
   }
   if (address == 0x058) {
+    event_read_until_ = sample_cycle + 4;
     if (data == 0) {
       if (level_pops_left_ > 0) {
         ++log_order.compared;
@@ -931,6 +935,21 @@ void intersect(RegisterPrediction& into, const RegisterPrediction& other) {
 
 }  // namespace
 
+int ReferenceModel::event_level(uint64_t cycle) const {
+  if (hypotheses_.empty() || cycle < event_read_until_ || cycle >= log_open_from_ || !use_audio) return -1;
+  // planted faults, an open link state or a dropped event leave records the model cannot place
+  const unsigned planted = kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer;
+  for (int fault_class = 0; fault_class < 6; ++fault_class)
+    if (((planted >> fault_class) & 1) && cause_from_[fault_class] <= cycle) return -1;
+  if (!supervisor_.certain() || drops_.any()) return -1;
+  int state = -2;
+  for (auto& hypothesis : hypotheses_) {
+    const int own = hypothesis.records.level_state(cycle);
+    state = state == -2 || state == own ? own : -1;
+  }
+  return state;
+}
+
 RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sample_cycle) const {
   RegisterPrediction prediction;
   const RegisterInfo* info = register_at(address & 0xFFF);
@@ -981,6 +1000,8 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
     }
     case 0x00C:
       irq_.status(sample_cycle, prediction);
+      prediction.open(1u << kIrqBitEvent);
+      if (event_level(sample_cycle) >= 0) prediction.exact(1u << kIrqBitEvent, static_cast<uint32_t>(event_level(sample_cycle)));
       prediction.exact(0xFFFFFF80u, 0);
       break;
     case 0x010:
@@ -1105,6 +1126,9 @@ void ReferenceModel::compare_access(RegisterPrediction& prediction, bool write, 
     if (before >= 0 && still) prediction.exact(1u << 2, static_cast<uint32_t>(before));
   }
   const std::string text = prediction.check(write, data, error);
+  if (std::getenv("BLW_MODEL_DEBUG") && !prediction.name.empty())
+    std::printf("MODEL DEBUG: %s %s in cycle %llu, data 0x%08X%s\n", write ? "write to" : "read of", prediction.name.c_str(),
+                static_cast<unsigned long long>(sample_cycle), data, error ? ", refused" : "");
   if (!prediction.error_known) {
     ++responses_open;
     if (std::getenv("BLW_MODEL_DEBUG"))

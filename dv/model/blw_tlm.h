@@ -143,6 +143,16 @@ class ReferenceModel {
   void mac_hold(uint64_t cycle) {
     for (auto& hypothesis : hypotheses_) hypothesis.mac_hold(cycle);
   }
+  // IRQ_STATUS.EVENT in this cycle: 1 when the log surely holds an entry, 0 when it surely
+  // holds none, -1 open
+  int event_level(uint64_t cycle) const;
+  // a read of this register starts its first access cycle now
+  void access_started(uint32_t address, uint64_t cycle) {
+    (void)cycle;
+    if (address == 0x058) event_read_until_ = UINT64_MAX;
+  }
+  // a single-bit RAM error was planted, so RamCorrected or ScrubCorrected can reach the log
+  void declare_log_open(uint64_t cycle) { log_open_from_ = std::min(log_open_from_, cycle); }
   // the testbench hook that stops the event log from taking events, for one cycle
   void event_stall(uint64_t cycle) {
     for (auto& hypothesis : hypotheses_) hypothesis.records.stall(cycle);
@@ -243,6 +253,8 @@ class ReferenceModel {
   };
   std::array<Impedance, kNumElectrodes> impedance_{};
   uint64_t level_cycle_ = 0;
+  uint64_t log_open_from_ = UINT64_MAX;
+  uint64_t event_read_until_ = 0;
   int level_pops_left_ = 0;
   DropHistory drops_;
   bool irq_failing_ = false;
