@@ -173,9 +173,10 @@ figures and the commit are recorded in `doc/signoff.rst`.
   build has no testbench probe.
 - The reference model does not predict `RamCorrected` and `ScrubCorrected`
   (a test that plants a single-bit error does not tell it when a read finds
-  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ`,
-  `STATUS.RELEASE_ARMED` and `IRQ_STATUS.EVENT`, so `irq_o` is open while
-  `EVENT` is enabled. It keeps hypotheses where the specification leaves a
+  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ` and
+  `STATUS.RELEASE_ARMED`. `IRQ_STATUS.EVENT`, and with it `irq_o`, is left
+  open from a planted fault or RAM bit flip on, after a dropped event and
+  while an `EVENT_DATA` read is in flight. It keeps hypotheses where the specification leaves a
   cycle or a slot of play: the end of a held pass, the CRC sweep after a
   restart, an impedance auto-disable, the first `RELOCK` after a reset and the
   push of a host command into its queue. Tests that plant faults declare them
