@@ -322,6 +322,8 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
   schedule_known_ = true;
   command_due_ = Due();
   relock_due_ = Due();
+  late_retry_ = LateRetry();
+  skip_command_frame_ = false;
   make_due(relock_due_, until, slot_at_or_after(until) + 36, until == first_cycle ? 1 : 2);
   relock_seq_ = -1;
   relock_waiting_ = false;
@@ -404,10 +406,18 @@ std::string SupervisorModel::check_due(Due& due, const char* what, long slot, ui
   return "";
 }
 
-std::string SupervisorModel::slot_frame(long slot, bool command, bool relock, bool free) {
+std::string SupervisorModel::slot_frame(long slot, bool command, bool relock, bool free, int seq, int opcode) {
+  const uint64_t tick = first_cycle_ + static_cast<uint64_t>(slot) * kSlotCycles;
+  if (late_retry_.active && tick > late_retry_.ack) late_retry_.active = false;
+  if (late_retry_.active && command && !relock && seq == late_retry_.seq && opcode == late_retry_.opcode &&
+      slot >= late_retry_.low) {
+    late_retry_.active = false;
+    skip_command_frame_ = true;
+    ++command_slots_checked;
+    return "";
+  }
   if (!certain_) schedule_known_ = false;
   if (!schedule_known_) return "";
-  const uint64_t tick = first_cycle_ + static_cast<uint64_t>(slot) * kSlotCycles;
   std::string error = check_due(relock_due_, "RELOCK", slot, tick, command && relock, free);
   const std::string host = check_due(command_due_, "host command", slot, tick, command && !relock, free);
   return error.empty() ? host : error;
@@ -450,6 +460,13 @@ void SupervisorModel::finish_command(bool done, int seq, int opcode, uint64_t fr
   last_known_ = true;
   finish_from_ = from;
   finish_to_ = to;
+  if (done && command_due_.active && command_due_.retry) {
+    late_retry_.active = true;
+    late_retry_.seq = seq;
+    late_retry_.opcode = opcode;
+    late_retry_.low = command_due_.low;
+    late_retry_.ack = from + 1;
+  }
   command_due_ = Due();
   if (queue_level_ > 0) host_due(from, 1);
 }
@@ -560,7 +577,14 @@ void SupervisorModel::command_frame(int seq, int opcode, long slot, uint64_t cyc
   const bool retry = command_.active && seq == command_.seq && opcode == command_.opcode;
   const bool retry_left = (retry ? command_.sends + 1 : 1) <= settings_.cmd_retries;
   command_due_ = Due();
-  if (retry_left) make_due(command_due_, cycle, slot + settings_.cmd_timeout + 1);
+  if (retry_left) {
+    make_due(command_due_, cycle, slot + settings_.cmd_timeout + 1);
+    command_due_.retry = true;
+  }
+  if (skip_command_frame_) {
+    skip_command_frame_ = false;
+    return;
+  }
   if (command_.active && seq == command_.seq && opcode == command_.opcode) {
     ++command_.sends;
     command_.last_send_slot = slot;

@@ -223,7 +223,7 @@ class SupervisorModel {
   // The forward frame of a slot against the command schedule: whether a RELOCK, a host command
   // or a retry was due in it. A slot is free when the scheduler had no pulse for it. Empty when
   // it fits. Call it before command_frame().
-  std::string slot_frame(long slot, bool command, bool relock, bool free);
+  std::string slot_frame(long slot, bool command, bool relock, bool free, int seq = -1, int opcode = -1);
   long command_slots_checked = 0;
   std::function<void(int fault_class, uint64_t from, uint64_t to)> on_fault;
   // an impedance report that changes IMPEDANCE[electrode] at the end of this cycle, or may
@@ -283,7 +283,19 @@ class SupervisorModel {
     long high = 0;
     uint64_t from = 0;
     uint64_t cancel = UINT64_MAX;
+    bool retry = false;
   };
+  // A retry is taken at its slot tick, so one whose ack came in that cycle or later still goes
+  // out, and its second ack is ignored.
+  struct LateRetry {
+    bool active = false;
+    int seq = 0;
+    int opcode = 0;
+    long low = 0;
+    uint64_t ack = 0;
+  };
+  LateRetry late_retry_;
+  bool skip_command_frame_ = false;
   long slot_at_or_after(uint64_t cycle) const;
   void make_due(Due& due, uint64_t cycle, long low, long play = 0);
   void host_due(uint64_t cycle, long play = 0);

@@ -738,7 +738,8 @@ void ReferenceModel::on_frame(const FwdFrame& frame) {
   if (frame.crc_ok) {
     const bool command = frame.kind() == kFrameCmd;
     const bool free = frame.kind() != kFrameStim && hypotheses_.front().slot_free(slot);
-    const std::string text = supervisor_.slot_frame(slot, command, command && frame.cmd_opcode() == kCmdRelock, free);
+    const std::string text = supervisor_.slot_frame(slot, command, command && frame.cmd_opcode() == kCmdRelock, free,
+                                                    frame.cmd_seq(), frame.cmd_opcode());
     if (!text.empty()) {
       ++command_slot_errors;
       fail("command schedule: " + text);
