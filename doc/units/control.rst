@@ -348,8 +348,9 @@ over three random rounds against the testbench's own register model, each read i
 transfer right after its write, the disable mask in the map views from the cycle after
 its write, the write-one-to-clear, keyed and command registers and refused accesses,
 and every word of both map banks written and read back to back. The fault case also
-times RELEASE_ARMED after a FAULT_CLEAR with one bank in use against the 132 cycles of
-the interface specification. The worst time from a
+times RELEASE_ARMED after a FAULT_CLEAR with one bank in use, and a case after the
+scrubber times it after a clear between the compute and playout switches of a swap,
+against the 132 and 262 cycles of the interface specification. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
 against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both

@@ -8,8 +8,9 @@ module tb_control;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int PollLimit = 200_000;
   localparam int NumUnitSources = 7;
-  // A restarted CRC sweep of one bank ends this many cycles after the restart
+  // A restarted CRC sweep of one or two banks ends this many cycles after the restart
   localparam int SweepOneBankCycles = 132;
+  localparam int SweepTwoBankCycles = 262;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -1129,6 +1130,32 @@ module tb_control;
     drain_log();
   endtask
 
+  // A clear while the two sides use different banks waits for the sweep of both
+  task automatic test_sweep_two_banks();
+    logic [31:0] data;
+    int ticks;
+    expect_equal("unmuted before the swap", mute_out, 0);
+    load_map(0);
+    commit_and_wait(0);
+    ticks = 0;
+    do begin
+      wait_compute_tick();
+      wait_cycles(2);
+      read_reg(RegMapStatus, data);
+      ticks++;
+    end while (data[16] == data[17] && ticks < 4);
+    expect_equal("banks differ after the compute switch", data[16] != data[17], 1);
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    wait_cycles(400);
+    read_reg(RegMapStatus, data);
+    expect_equal("banks still differ", data[16] != data[17], 1);
+    expect_equal("FAULT_CLEAR to RELEASE_ARMED, two banks", clear_to_armed, SweepTwoBankCycles);
+    wait_playout_tick();
+    wait_cycles(400);
+    expect_equal("unmuted after the swap", mute_out, 0);
+    drain_log();
+  endtask
+
   // Upset one flop of a bank in use, as a particle would
   task automatic flip_bank_bit(input logic bank);
     @(negedge clk);
@@ -1623,6 +1650,7 @@ module tb_control;
     test_event_log();
     test_impedance();
     test_scrubber();
+    test_sweep_two_banks();
     test_reset_link_lost();
     test_host_port();
 
