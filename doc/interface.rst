@@ -432,7 +432,7 @@ Link registers (0x080 to 0x088)
 Reg     Bits    Field              Meaning
 ======  ======  =================  ==========================================================
 LINK    1:0     ``STATE``          0 lost, 1 relocking, 2 locked
-LINK    7:4     ``LAST_SEQ``       as ``STATUS.LAST_SEQ`` (a RELOCK does not change it)
+LINK    7:4     ``LAST_SEQ``       as ``CMD_STATUS.LAST_SEQ`` (a RELOCK does not change it)
 LINK    15:8    ``VALID_FRAMES``   consecutive valid back frames, saturating at 255
 PUSH    23:0    ``ARG``            command argument
 PUSH    27:24   ``OPCODE``         command opcode (`Command frames`_)
