@@ -454,7 +454,7 @@ Link registers (0x080 to 0x088)
 Reg     Bits    Field              Meaning
 ======  ======  =================  ==========================================================
 LINK    1:0     ``STATE``          0 lost, 1 relocking, 2 locked
-LINK    7:4     ``LAST_SEQ``       sequence number of the last finished command
+LINK    7:4     ``LAST_SEQ``       as ``CMD_STATUS.LAST_SEQ`` (a RELOCK does not change it)
 LINK    15:8    ``VALID_FRAMES``   consecutive valid back frames, saturating at 255
 PUSH    23:0    ``ARG``            command argument
 PUSH    27:24   ``OPCODE``         command opcode (`Command frames`_)
@@ -726,6 +726,14 @@ and both are offered to the log in the cycle after that tick.
 
 Both banks in use are read continuously by a CRC-32 sweep. A sweep that does not match
 word 127 raises the map CRC fault. The sweep starts only once a map is in use.
+
+The sweep reads one word a cycle and restarts at every bank switch and at every write to
+``FAULT_CLEAR`` with a bit set. Take r as the cycle of the restart, which is the
+compute tick or playout boundary of the switch, or the access cycle of the write. The
+sweep counts as clean for release (`Mute and release`_) from cycle r + 132 when both
+sides use the same bank, and from r + 262 when they use different banks, provided that
+no word mismatches. From cycle r + 1 until then it does not count as clean, so
+``STATUS.RELEASE_ARMED`` reads 0.
 
 Audio inputs
 ------------
@@ -1071,6 +1079,11 @@ mute sooner, never later.
 
 After any reset the supervisor stays quiet for 36 slots before it sends its first
 RELOCK, so that replies the implant queued before the reset have arrived or been lost.
+It counts the slot ticks from its first cycle out of reset, that cycle included, and
+offers the first RELOCK at the 37th. After the block reset the first cycle is the slot
+tick of slot 0, so the first RELOCK goes in slot 36. The soft reset ends in the cycle
+in which ``CTRL.SOFT_RESET`` first reads 0 again. When that cycle falls inside slot su
+(not at its slot tick), the first RELOCK goes in slot su + 37.
 While the link is lost it sends a RELOCK frame in the next idle slot, with a new number,
 and repeats it every 36 slots until a relock ack carrying the number of the last RELOCK
 arrives while that RELOCK still waits for its answer. That ack moves the supervisor to
@@ -1108,6 +1121,14 @@ waits and ``CMD_STATUS.WAITING`` and ``STATUS.CMD_WAITING`` read 1. It goes out 
 slot is idle, for instance after the host sets ``HOST_MUTE``. RELOCK never waits,
 because it is sent while the block is muted and every slot is idle.
 
+A push whose access cycle is a enters the queue at the end of cycle a + 1, and
+``CMD_STATUS.LEVEL`` counts it from cycle a + 2. A read in the next transfer therefore
+sees it, and a push in the next transfer never finds the previous push still waiting
+(error case 12). The head can go out from the first slot tick in cycle a + 2 or later.
+When a command ends, the next one in the queue can go out from the first slot tick after
+the cycle of the end. A command acknowledged in slot s is followed in slot s + 1 at the
+earliest, and so is one that fails at the slot tick of slot s.
+
 A command is done when an ack with its number and opcode echo arrives in the locked
 state. An ack with another number or opcode is ignored. The timeout counts slot ticks,
 and the slot in which the frame was sent is the first of the ``cmd_timeout`` slots. A
@@ -1116,7 +1137,10 @@ unless the valid strobe of its ack falls in that cycle or earlier. At that tick 
 command is sent again with the same number if it has had fewer than ``cmd_retries``
 retries, in the first slot without a pulse from slot s + ``cmd_timeout`` + 1 on, and
 its timeout then counts from that slot. Otherwise it fails at that tick. An ack that
-arrives after the timeout but before the retry goes out still completes the command.
+arrives after the timeout still completes the command. The retry is taken at its slot
+tick, so when the ack's valid strobe falls in that cycle or later, the retry frame
+still goes out with the same number. The implant acknowledges it again without
+executing it, and the supervisor ignores that second ack.
 For example, with ``cmd_timeout`` = 40 and ``cmd_retries`` = 1, a command sent in slot
 100 and never answered is sent again in slot 141 at the earliest, and then fails at the
 slot tick of slot 181.

@@ -8,6 +8,9 @@ module tb_control;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int PollLimit = 200_000;
   localparam int NumUnitSources = 7;
+  // A restarted CRC sweep of one or two banks ends this many cycles after the restart
+  localparam int SweepOneBankCycles = 132;
+  localparam int SweepTwoBankCycles = 262;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -169,6 +172,19 @@ module tb_control;
     if (release_cycle >= 0 && cycle == release_cycle + 1 && mute_out !== 1'b0) begin
       errors++;
       $error("mute still high in the cycle after release_ok");
+    end
+  end
+
+  // FAULT_CLEAR to RELEASE_ARMED, counted from the clear's access cycle
+  longint clear_cycle = -1;
+  int clear_to_armed = -1;
+  always @(posedge clk) begin
+    if (psel && penable && pready && pwrite && (paddr == RegFaultClear) &&
+        (pwdata[NumFaults-1:0] != '0)) begin
+      clear_cycle <= cycle;
+      clear_to_armed <= -1;
+    end else if (clear_cycle >= 0 && clear_to_armed < 0 && mute.release_armed) begin
+      clear_to_armed <= int'(cycle - clear_cycle);
     end
   end
 
@@ -1085,6 +1101,9 @@ module tb_control;
     write_reg(RegFaultClear, 32'h4, 1'b0);
     check_reg(RegFaultStatus, '1, 32'h0);
     wait_mute_release();
+    read_reg(RegMapStatus, data);
+    expect_equal("one bank in use", data[16], data[17]);
+    expect_equal("FAULT_CLEAR to RELEASE_ARMED", clear_to_armed, SweepOneBankCycles);
     // Host mute
     write_reg(RegCtrl, 32'h3, 1'b0);
     wait_cycles(2);
@@ -1108,6 +1127,32 @@ module tb_control;
     wait_cycles(2);
     check_reg(RegFaultStatus, '1, 32'h0);
     wait_mute_release();
+    drain_log();
+  endtask
+
+  // A clear while the two sides use different banks waits for the sweep of both
+  task automatic test_sweep_two_banks();
+    logic [31:0] data;
+    int ticks;
+    expect_equal("unmuted before the swap", mute_out, 0);
+    load_map(0);
+    commit_and_wait(0);
+    ticks = 0;
+    do begin
+      wait_compute_tick();
+      wait_cycles(2);
+      read_reg(RegMapStatus, data);
+      ticks++;
+    end while (data[16] == data[17] && ticks < 4);
+    expect_equal("banks differ after the compute switch", data[16] != data[17], 1);
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    wait_cycles(400);
+    read_reg(RegMapStatus, data);
+    expect_equal("banks still differ", data[16] != data[17], 1);
+    expect_equal("FAULT_CLEAR to RELEASE_ARMED, two banks", clear_to_armed, SweepTwoBankCycles);
+    wait_playout_tick();
+    wait_cycles(400);
+    expect_equal("unmuted after the swap", mute_out, 0);
     drain_log();
   endtask
 
@@ -1605,6 +1650,7 @@ module tb_control;
     test_event_log();
     test_impedance();
     test_scrubber();
+    test_sweep_two_banks();
     test_reset_link_lost();
     test_host_port();
 

@@ -171,18 +171,12 @@ figures and the commit are recorded in `doc/signoff.rst`.
 - The top-level test on the synthesized netlist compares every frame with the
   reference model but not the audio samples and pass stages, because a netlist
   build has no testbench probe.
-- The tests `host_back_to_back`, `host_register_classes` and
-  `host_read_after_write` fail and are listed in
-  `dv/tests/known_failures_top.txt`: a `FAULT_CLEAR` of bit 5 while the link
-  has never locked makes `FAULT_TIME[5]` read the slot of the clear, where the
-  specification records only a new link-loss fault and the lost state after
-  reset is none. `host_reset_access` fails there too, because a soft reset of
-  a locked link leaves `FAULT_TIME[5]` at 0 instead of recording the fault.
 - The reference model does not predict `RamCorrected` and `ScrubCorrected`
   (a test that plants a single-bit error does not tell it when a read finds
-  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ`,
-  `STATUS.RELEASE_ARMED` and `IRQ_STATUS.EVENT`, so `irq_o` is open while
-  `EVENT` is enabled. It keeps hypotheses where the specification leaves a
+  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ` and
+  `STATUS.RELEASE_ARMED`. `IRQ_STATUS.EVENT`, and with it `irq_o`, is left
+  open from a planted fault or RAM bit flip on, after a dropped event and
+  while an `EVENT_DATA` read is in flight. It keeps hypotheses where the specification leaves a
   cycle or a slot of play: the end of a held pass, the CRC sweep after a
   restart, an impedance auto-disable, the first `RELOCK` after a reset and the
   push of a host command into its queue. Tests that plant faults declare them
