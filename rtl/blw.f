@@ -1,4 +1,5 @@
 pkg/blw_pkg.sv
+pkg/blw_bin_pkg.sv
 pkg/blw_current_pkg.sv
 pkg/blw_coef_pkg.sv
 frame/blw_fb_pkg.sv
@@ -13,6 +14,7 @@ if/blw_slot_if.sv
 if/blw_cmd_if.sv
 if/blw_mute_if.sv
 if/blw_link_ctrl_if.sv
+if/blw_bin_if.sv
 -F lib/blw_lib.f
 audio/blw_timebase.sv
 audio/blw_pdm_rx.sv
@@ -41,11 +43,14 @@ link/blw_scheduler.sv
 link/blw_link_framer.sv
 link/blw_bt_rx.sv
 link/blw_link_super.sv
+-F bin/blw_bin.f
 ctrl/blw_coef_port.sv
+ctrl/blw_bin_regs.sv
 ctrl/blw_apb_regs.sv
 ctrl/blw_map_banks.sv
 ctrl/blw_map_checker.sv
 ctrl/blw_map_swap.sv
+ctrl/blw_timed_commit.sv
 ctrl/blw_crc_sweep.sv
 ctrl/blw_fault_ctrl.sv
 ctrl/blw_event_log.sv

@@ -1,6 +1,7 @@
 chk/blw_agc_chk.sv
 chk/blw_apb_regs_chk.sv
 chk/blw_beamformer_chk.sv
+chk/blw_bin_link_chk.sv
 chk/blw_chan_select_chk.sv
 chk/blw_chan_stream_chk.sv
 chk/blw_cic_chk.sv

@@ -2,16 +2,21 @@
 // selected input's magnitude goes through blw_log2, each detector moves toward it
 // by a right shift (attack when rising, release when falling), and each detector
 // level above the threshold gives an attenuation of slope times the excess. The
-// larger attenuation is applied through blw_exp2 and one multiplier.
+// larger attenuation is applied through blw_exp2 and one multiplier. With AGC linking
+// on and the binaural link pairing, we apply the pair's linked attenuation instead, and
+// after the pairing ends we hold the last linked value and let it decay at the slow
+// release rate, applying whichever of it and our own attenuation is larger.
 
 module blw_agc
   import blw_pkg::*;
+  import blw_bin_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
     blw_map_if.unit map,
     blw_sample_if.rx mic,
     blw_sample_if.rx aux,
+    blw_bin_if.agc bin,
     blw_sample_if.tx out
 );
 
@@ -207,11 +212,55 @@ module blw_agc
       slow_excess_q
   );
 
+  // Linked attenuation and the hold after the pairing ends
+  logic [AgcAttenW-1:0] own_atten;
+  logic [AgcAttenW-1:0] applied_atten;
+  logic [AgcAttenW-1:0] hold_q;
+  logic hold_active_q;
+  logic linked;
+  logic hold_larger;
+  logic signed [LogW-1:0] applied_gain;
+
+  assign own_atten = AgcAttenW'(-gain);
+  assign linked = bin.link_active && map.fields.agc_link;
+  assign hold_larger = hold_active_q && map.fields.agc_link && (hold_q > own_atten);
+
+  always_comb begin
+    if (linked) begin
+      applied_atten = bin.linked_atten;
+    end else if (hold_larger) begin
+      applied_atten = hold_q;
+    end else begin
+      applied_atten = own_atten;
+    end
+  end
+
+  assign applied_gain = -LogW'(applied_atten);
+
+  // The hold ends once our own attenuation reaches it, so the gain never steps up.
+  // H >> shift stops moving a small H, which then stays until that happens.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      hold_active_q <= 1'b0;
+    end else if (excess_valid_q) begin
+      if (linked) begin
+        hold_q <= bin.linked_atten;
+        hold_active_q <= 1'b1;
+      end else if (!hold_larger) begin
+        hold_q <= '0;
+        hold_active_q <= 1'b0;
+      end else begin
+        hold_q <= hold_q - (hold_q >> map.fields.agc_slow_release);
+      end
+    end
+  end
+
   blw_exp2 u_exp2 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(excess_valid_q),
-      .x_i    (gain),
+      .x_i    (applied_gain),
       .valid_o(gain_valid),
       .mant_o (gain_mant),
       .shift_o(gain_shift)
@@ -248,6 +297,11 @@ module blw_agc
       end
     end
   end
+
+  // Own attenuation to the binaural link
+  assign bin.own_valid = excess_valid_q;
+  assign bin.own_atten = own_atten;
+  assign bin.agc_link  = map.fields.agc_link;
 
   assign out.valid = out_valid_q;
   assign out.data  = out_q;

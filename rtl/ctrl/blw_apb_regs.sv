@@ -8,6 +8,7 @@
 
 module blw_apb_regs
   import blw_pkg::*;
+  import blw_bin_pkg::*;
 (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -95,10 +96,18 @@ module blw_apb_regs
     output cmd_opcode_e                                     cmd_opcode_o,
     output logic        [             23:0]                 cmd_arg_o,
     output logic                                            imp_disable_o,
-    output logic        [        ElecW-1:0]                 imp_disable_elec_o
+    output logic        [        ElecW-1:0]                 imp_disable_elec_o,
+    output logic                                            timed_arm_o,
+    output logic        [    BinCountW-1:0]                 timed_slot_o,
+    output logic                                            timed_cancel_o,
+    input  logic                                            timed_pending_i,
+    input  logic                                            timed_late_i,
+    input  logic                                            timed_cancelled_i,
+    input  logic                                            timed_done_i,
+           blw_bin_if.ctrl                                  bin
 );
 
-  localparam int unsigned IrqW = 7;
+  localparam int unsigned IrqW = IrqTimedDone + 1;
   localparam int unsigned IrqEvent = 0;
   localparam int unsigned IrqFault = 1;
   localparam int unsigned IrqMapDone = 2;
@@ -153,6 +162,7 @@ module blw_apb_regs
   logic hit_event_data, hit_fault_time, hit_link_status, hit_cmd_push, hit_cmd_status;
   logic hit_scrub_ctrl, hit_scrub_status, hit_impedance, hit_staging, hit_active;
   logic mapped, read_only;
+  logic hit_bin, bin_read_only;
 
   always_comb begin
     hit_id = aligned && (addr_q == RegId);
@@ -196,8 +206,8 @@ module blw_apb_regs
         hit_stream0 || hit_stream1 || hit_event_count || hit_event_time ||
         hit_event_data || hit_fault_time || hit_link_status || hit_cmd_push ||
         hit_cmd_status || hit_scrub_ctrl || hit_scrub_status || hit_impedance ||
-        hit_staging || hit_active;
-    read_only = hit_id || hit_status || hit_fault_status || hit_map_status ||
+        hit_staging || hit_active || hit_bin;
+    read_only = bin_read_only || hit_id || hit_status || hit_fault_status || hit_map_status ||
         hit_timestamp || hit_frame_count || hit_event_count || hit_event_time ||
         hit_event_data || hit_fault_time || hit_link_status || hit_cmd_status ||
         hit_scrub_status || hit_impedance || hit_active;
@@ -246,6 +256,7 @@ module blw_apb_regs
   logic cmd_full;
   logic cmd_error;
   logic error;
+  logic bin_error;
   logic soft_reset_busy;
 
   assign soft_reset_busy = (soft_count_q != '0);
@@ -285,7 +296,7 @@ module blw_apb_regs
 
   assign error = fixed_error || (hit_coef_data && coef_error) ||
       ((hit_stream0 || hit_stream1) && write_q && stream_error) ||
-      (hit_cmd_push && write_q && cmd_error) ||
+      (hit_cmd_push && write_q && cmd_error) || (hit_bin && bin_error) ||
       (hit_staging && write_q && (check_busy_i || swap_pending_i));
 
   // Access sequence. The first access cycle decides every error and performs a write.
@@ -341,6 +352,33 @@ module blw_apb_regs
     irq_pending[IrqW-1:IrqFault] = irq_flags_q;
     irq_pending[IrqEvent] = !event_empty_i;
   end
+
+  // Binaural registers
+  logic [31:0] bin_read_value;
+  logic [IrqTimedDone:IrqBinChange] bin_irq_set;
+
+  blw_bin_regs u_bin_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .addr_i           (addr_q),
+      .wdata_i          (wdata_q),
+      .write_i          (write_q),
+      .write_ok_i       (write_ok),
+      .read_ok_i        (read_start && !error),
+      .hit_o            (hit_bin),
+      .read_only_o      (bin_read_only),
+      .error_o          (bin_error),
+      .read_value_o     (bin_read_value),
+      .irq_set_o        (bin_irq_set),
+      .arm_o            (timed_arm_o),
+      .commit_slot_o    (timed_slot_o),
+      .cancel_o         (timed_cancel_o),
+      .timed_pending_i  (timed_pending_i),
+      .timed_late_i     (timed_late_i),
+      .timed_cancelled_i(timed_cancelled_i),
+      .timed_done_i     (timed_done_i),
+      .bin              (bin)
+  );
 
   // Read mux, sampled in the first access cycle
   logic [31:0] read_value;
@@ -418,6 +456,7 @@ module blw_apb_regs
     end
     if (hit_staging) read_value = staging_rdata_i;
     if (hit_active) read_value = active_rdata_i;
+    if (hit_bin) read_value = bin_read_value;
   end
 
   always_ff @(posedge clk_i) begin
@@ -480,6 +519,7 @@ module blw_apb_regs
     irq_set[IrqCmdDone] = link_cmd_end_i;
     irq_set[IrqLinkChange] = (link_state_i != link_state_q);
     irq_set[IrqImpReport] = report_valid_i && report_in_range;
+    irq_set[IrqTimedDone:IrqBinChange] = bin_irq_set;
   end
 
   // Link and command state are taken over in reset, so leaving reset raises no interrupt

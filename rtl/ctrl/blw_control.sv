@@ -1,10 +1,11 @@
 // Control unit: registers, map banks and checker, swap, CRC sweep, scrubber, watchdog,
 // event log and the fault and mute state. The host reaches everything through the APB
-// completer. Seven unit event ports and our own internal events share one log, and
+// completer. Eight unit event ports and our own internal events share one log, and
 // the fault controller watches the events the log takes.
 
 module blw_control
   import blw_pkg::*;
+  import blw_bin_pkg::*;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -34,6 +35,8 @@ module blw_control
            blw_event_if.sink                            scheduler_event,
            blw_event_if.sink                            framer_event,
            blw_event_if.sink                            supervisor_event,
+           blw_event_if.sink                            binaural_event,
+           blw_bin_if.ctrl                              bin,
     output logic                                        dp_rst_no,
     output logic                                        running_o,
     output logic                 [NumChannels-1:0][1:0] stream_sel_o,
@@ -48,19 +51,22 @@ module blw_control
   localparam int unsigned SrcScheduler = 4;
   localparam int unsigned SrcFramer = 5;
   localparam int unsigned SrcSupervisor = 6;
-  localparam int unsigned NumUnitSources = 7;
-  localparam int unsigned SrcVerdict = 7;
-  localparam int unsigned SrcBusyReject = 8;
-  localparam int unsigned SrcSwapCompute = 9;
-  localparam int unsigned SrcSwapPlayout = 10;
-  localparam int unsigned SrcWdogFirst = 11;
-  localparam int unsigned SrcWdogFault = 12;
-  localparam int unsigned SrcMapCrc = 13;
-  localparam int unsigned SrcScrubCorrected = 14;
-  localparam int unsigned SrcScrubDouble = 15;
-  localparam int unsigned SrcImpDisable = 16;
-  localparam int unsigned SrcResetLinkLost = 17;
-  localparam int unsigned NumSources = 18;
+  localparam int unsigned SrcBinaural = 7;
+  localparam int unsigned NumUnitSources = 8;
+  localparam int unsigned SrcVerdict = 8;
+  localparam int unsigned SrcBusyReject = 9;
+  localparam int unsigned SrcSwapCompute = 10;
+  localparam int unsigned SrcSwapPlayout = 11;
+  localparam int unsigned SrcWdogFirst = 12;
+  localparam int unsigned SrcWdogFault = 13;
+  localparam int unsigned SrcMapCrc = 14;
+  localparam int unsigned SrcScrubCorrected = 15;
+  localparam int unsigned SrcScrubDouble = 16;
+  localparam int unsigned SrcImpDisable = 17;
+  localparam int unsigned SrcResetLinkLost = 18;
+  localparam int unsigned SrcTimedLate = 19;
+  localparam int unsigned SrcTimedCancel = 20;
+  localparam int unsigned NumSources = 21;
   localparam int unsigned EventDepth = 32;
   localparam int unsigned EventLevelW = $clog2(EventDepth) + 1;
   localparam int unsigned EventLostSumW = 7;
@@ -112,6 +118,23 @@ module blw_control
   logic verdict_accepted;
   reject_e verdict_reason;
   logic [7:0] verdict_index;
+  logic check_pass;
+
+  // Timed commit
+  logic timed_arm;
+  logic [BinCountW-1:0] timed_slot;
+  logic timed_cancel_write;
+  logic timed_slot_reject;
+  logic [7:0] timed_reject_index;
+  logic timed_swap_allow;
+  logic timed_cancel;
+  logic timed_pending;
+  logic timed_late;
+  logic timed_cancelled;
+  logic timed_done;
+  logic timed_late_event;
+  timed_late_e timed_late_reason;
+  logic timed_cancel_event;
 
   // Sweep, scrubber, watchdog
   logic sweep_bank;
@@ -237,10 +260,19 @@ module blw_control
       .cmd_opcode_o       (link.cmd_opcode),
       .cmd_arg_o          (link.cmd_arg),
       .imp_disable_o      (imp_disable),
-      .imp_disable_elec_o (imp_disable_elec)
+      .imp_disable_elec_o (imp_disable_elec),
+      .timed_arm_o        (timed_arm),
+      .timed_slot_o       (timed_slot),
+      .timed_cancel_o     (timed_cancel_write),
+      .timed_pending_i    (timed_pending),
+      .timed_late_i       (timed_late),
+      .timed_cancelled_i  (timed_cancelled),
+      .timed_done_i       (timed_done),
+      .bin                (bin)
   );
 
   assign running_o = run;
+
 
   assign host_mem.req   = host_req;
   assign host_mem.we    = host_we;
@@ -287,11 +319,44 @@ module blw_control
     end
   end
 
+  // The slot of a timed commit is judged after every checker rule
+  blw_timed_commit u_timed (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_start_i  (commit && !check_busy && !swap_pending),
+      .arm_i           (timed_arm),
+      .slot_i          (timed_slot),
+      .check_done_i    (check_done),
+      .check_accepted_i(check_accepted),
+      .count_valid_i   (bin.count_valid),
+      .shared_count_i  (bin.shared_count),
+      .count_jump_i    (bin.count_jump),
+      .compute_switch_i(compute_switch),
+      .cancel_i        (timed_cancel_write),
+      .slot_reject_o   (timed_slot_reject),
+      .reject_index_o  (timed_reject_index),
+      .swap_allow_o    (timed_swap_allow),
+      .cancel_o        (timed_cancel),
+      .pending_o       (timed_pending),
+      .late_o          (timed_late),
+      .cancelled_o     (timed_cancelled),
+      .done_o          (timed_done),
+      .late_event_o    (timed_late_event),
+      .late_reason_o   (timed_late_reason),
+      .cancel_event_o  (timed_cancel_event)
+  );
+
+  reject_e check_verdict_reason;
+  logic [7:0] check_verdict_index;
+
   always_comb begin
+    check_pass = check_done && check_accepted && !timed_slot_reject;
+    check_verdict_reason = timed_slot_reject ? RejCommitSlot : check_reason;
+    check_verdict_index = timed_slot_reject ? timed_reject_index : check_index;
     verdict = check_done || busy_reject || busy_reject_late_q;
-    verdict_accepted = check_done && check_accepted;
-    verdict_reason = check_done ? check_reason : RejBusy;
-    verdict_index = check_done ? check_index : '0;
+    verdict_accepted = check_pass;
+    verdict_reason = check_done ? check_verdict_reason : RejBusy;
+    verdict_index = check_done ? check_verdict_index : '0;
   end
 
   blw_map_swap u_swap (
@@ -299,7 +364,9 @@ module blw_control
       .rst_ni          (rst_ni),
       .compute_tick_i  (tick.compute_tick),
       .playout_tick_i  (tick.playout_tick),
-      .commit_pass_i   (check_done && check_accepted),
+      .commit_pass_i   (check_pass),
+      .swap_allow_i    (timed_swap_allow),
+      .cancel_i        (timed_cancel),
       .staging_bank_o  (staging_bank),
       .compute_bank_o  (compute_bank),
       .playout_bank_o  (playout_bank),
@@ -321,7 +388,7 @@ module blw_control
       .write_i        (staging_write),
       .write_word_i   (map_word),
       .write_data_i   (staging_wdata),
-      .derived_write_i(check_done && check_accepted),
+      .derived_write_i(check_pass),
       .derived_i      (check_derived),
       .elec_disable_i (elec_disable),
       .read_word_i    (map_word),
@@ -422,13 +489,16 @@ module blw_control
   assign src_valid[SrcSupervisor] = supervisor_event.valid;
   assign src_evt[SrcSupervisor]   = supervisor_event.evt;
   assign supervisor_event.ready   = src_ready[SrcSupervisor];
+  assign src_valid[SrcBinaural]   = binaural_event.valid;
+  assign src_evt[SrcBinaural]     = binaural_event.evt;
+  assign binaural_event.ready     = src_ready[SrcBinaural];
 
   // Events the sources dropped because one of the same kind still waited
   always_comb begin
     lost_sum = EventLostSumW'(frontend_event.lost) + EventLostSumW'(beamformer_event.lost) +
         EventLostSumW'(filterbank_event.lost) + EventLostSumW'(loudness_event.lost) +
         EventLostSumW'(scheduler_event.lost) + EventLostSumW'(framer_event.lost) +
-        EventLostSumW'(supervisor_event.lost);
+        EventLostSumW'(supervisor_event.lost) + EventLostSumW'(binaural_event.lost);
     for (int s = NumUnitSources; s < NumSources; s++) begin
       lost_sum = lost_sum + EventLostSumW'(internal_lost[s]);
     end
@@ -459,8 +529,8 @@ module blw_control
     for (int s = 0; s < NumSources; s++) internal_evt[s] = '0;
 
     internal_set[SrcVerdict] = check_done;
-    internal_evt[SrcVerdict].code = check_accepted ? EvMapAccepted : EvMapRejected;
-    internal_evt[SrcVerdict].arg = {11'd0, check_reason, check_index};
+    internal_evt[SrcVerdict].code = check_pass ? EvMapAccepted : EvMapRejected;
+    internal_evt[SrcVerdict].arg = {11'd0, check_verdict_reason, check_verdict_index};
 
     internal_set[SrcBusyReject] = busy_reject;
     internal_evt[SrcBusyReject].code = EvMapRejected;
@@ -498,6 +568,13 @@ module blw_control
 
     internal_set[SrcResetLinkLost] = reset_link_lost;
     internal_evt[SrcResetLinkLost].code = EvLinkLost;
+
+    internal_set[SrcTimedLate] = timed_late_event;
+    internal_evt[SrcTimedLate].code = EvTimedLate;
+    internal_evt[SrcTimedLate].arg = EventArgW'(timed_late_reason);
+
+    internal_set[SrcTimedCancel] = timed_cancel_event;
+    internal_evt[SrcTimedCancel].code = EvTimedCancel;
   end
 
   for (genvar s = NumUnitSources; s < NumSources; s++) begin : g_internal

@@ -2,7 +2,8 @@
 // A passing commit marks the staging bank pending. The compute side takes it on the
 // next compute tick and the playout side on the playout boundary that follows, so the
 // list already playing finishes under its own map. With no map in use both sides switch
-// together on the compute tick.
+// together on the compute tick. A timed commit holds the compute tick off until its
+// slot comes, and a cancelled one drops the pending swap before the compute side moves.
 
 module blw_map_swap (
     input  logic clk_i,
@@ -10,6 +11,8 @@ module blw_map_swap (
     input  logic compute_tick_i,
     input  logic playout_tick_i,
     input  logic commit_pass_i,
+    input  logic swap_allow_i,
+    input  logic cancel_i,
     output logic staging_bank_o,
     output logic compute_bank_o,
     output logic playout_bank_o,
@@ -29,7 +32,7 @@ module blw_map_swap (
   logic compute_switch;
   logic playout_switch;
 
-  assign compute_switch = compute_tick_i && pending_q && !playout_wait_q;
+  assign compute_switch = compute_tick_i && pending_q && !playout_wait_q && swap_allow_i;
   assign playout_switch = (playout_tick_i && playout_wait_q) ||
       (compute_switch && !compute_valid_q);
 
@@ -44,6 +47,8 @@ module blw_map_swap (
     end else begin
       if (commit_pass_i) begin
         pending_q <= 1'b1;
+      end else if (cancel_i) begin
+        pending_q <= 1'b0;
       end
 
       if (compute_switch) begin

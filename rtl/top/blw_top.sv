@@ -27,7 +27,9 @@ module blw_top
     input  logic        i2s_sd_i,
     output logic        link_tx_o,
     output logic        mute_o,
-    input  logic        bt_rx_i
+    input  logic        bt_rx_i,
+    output logic        bin_tx_o,
+    input  logic        bin_rx_i
 );
 
   // Resets
@@ -73,6 +75,10 @@ module blw_top
   blw_event_if ev_scheduler ();
   blw_event_if ev_framer ();
   blw_event_if ev_super ();
+  blw_event_if ev_binaural ();
+
+  // One binaural view shared by the link, the timebase, the AGC and the control unit
+  blw_bin_if bin ();
 
   logic [            1:0]      mic_excluded;
   logic                        running;
@@ -80,12 +86,19 @@ module blw_top
   logic                        pass_busy;
   logic [NumChannels-1:0][1:0] stream_sel;
 
+  // A side stimulates whenever it is not muted
+  logic stimulating;
+
+  assign stimulating = !mute_o;
+
   // Timebase stays on the block reset, so timestamps run on through a soft reset
   blw_timebase u_timebase (
-      .clk_i (clk_i),
-      .rst_ni(blk_rst_n),
-      .tick  (tick),
-      .map   (compute_map)
+      .clk_i        (clk_i),
+      .rst_ni       (blk_rst_n),
+      .stimulating_i(stimulating),
+      .tick         (tick),
+      .map          (compute_map),
+      .bin          (bin)
   );
 
   // Audio half
@@ -124,6 +137,7 @@ module blw_top
       .map   (compute_map),
       .mic   (beam),
       .aux   (aux),
+      .bin   (bin),
       .out   (agc_out)
   );
 
@@ -215,6 +229,19 @@ module blw_top
       .events   (ev_super)
   );
 
+  // Binaural link
+  // It stays on the block reset like the timebase, because the shared count, the
+  // mailbox and a pending timed commit outlive a soft datapath reset.
+  blw_bin_link u_bin_link (
+      .clk_i   (clk_i),
+      .rst_ni  (blk_rst_n),
+      .tick    (tick),
+      .bin     (bin),
+      .bin_tx_o(bin_tx_o),
+      .bin_rx_i(bin_rx_i),
+      .events  (ev_binaural)
+  );
+
   // Control
   blw_control u_control (
       .clk_i           (clk_i),
@@ -245,6 +272,8 @@ module blw_top
       .scheduler_event (ev_scheduler),
       .framer_event    (ev_framer),
       .supervisor_event(ev_super),
+      .binaural_event  (ev_binaural),
+      .bin             (bin),
       .dp_rst_no       (soft_rst_n),
       .running_o       (running),
       .stream_sel_o    (stream_sel),

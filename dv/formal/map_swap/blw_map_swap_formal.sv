@@ -31,6 +31,8 @@ module blw_map_swap_formal
       .compute_tick_i  (compute_tick_i),
       .playout_tick_i  (playout_tick_i),
       .commit_pass_i   (commit_pass_i),
+      .swap_allow_i    (1'b1),
+      .cancel_i        (1'b0),
       .staging_bank_o  (staging_bank),
       .compute_bank_o  (compute_bank),
       .playout_bank_o  (playout_bank),

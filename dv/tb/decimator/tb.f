@@ -1,10 +1,12 @@
 ../../../rtl/pkg/blw_pkg.sv
 ../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/pkg/blw_coef_pkg.sv
+../../../rtl/pkg/blw_bin_pkg.sv
 ../../../rtl/if/blw_tick_if.sv
 ../../../rtl/if/blw_map_if.sv
 ../../../rtl/if/blw_sample_if.sv
 ../../../rtl/if/blw_event_if.sv
+../../../rtl/if/blw_bin_if.sv
 ../../../rtl/lib/blw_sync.sv
 ../../../rtl/audio/blw_timebase.sv
 ../../../rtl/audio/blw_pdm_rx.sv

@@ -23,11 +23,17 @@ module tb_decimator;
   logic pdm_data;
   logic [1:0] mic_excluded;
 
+  blw_bin_if bin ();
+  assign bin.adjust = blw_bin_pkg::AdjNone;
+  assign bin.adjust_cycles = '0;
+
   blw_timebase u_timebase (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .tick  (tick),
-      .map   (map)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .stimulating_i(1'b0),
+      .tick         (tick),
+      .map          (map),
+      .bin          (bin)
   );
 
   blw_frontend u_dut (
