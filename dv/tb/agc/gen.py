@@ -49,10 +49,17 @@ def sat(value, width):
     return max(-top - 1, min(top, value))
 
 
+ATTEN_MAX = 1 << 17
+
+
 class Agc:
     def __init__(self):
         self.fast = 0
         self.slow = 0
+        self.hold = 0
+        self.holding = False
+        self.own = 0
+        self.held = 0
 
     @staticmethod
     def track(state, target, attack, release):
@@ -82,7 +89,23 @@ class Agc:
         self.slow = self.track(self.slow, level, p["sa"], p["sr"])
         fast_excess = self.excess(self.fast, p["thr"], p["slope"])
         slow_excess = self.excess(self.slow, p["thr"], p["slope"])
-        gain = self.attenuation(max(fast_excess, slow_excess))
+        own = -self.attenuation(max(fast_excess, slow_excess))
+        self.own = own
+        # linked attenuation while paired, then the last linked value decaying at the
+        # slow release rate for as long as it stays above our own
+        if p["link"] and p["agc_link"]:
+            applied = p["linked"]
+            self.hold = applied
+            self.holding = True
+        elif self.holding and p["agc_link"] and self.hold > own:
+            applied = self.hold
+            self.held += 1
+            self.hold -= self.hold >> p["sr"]
+        else:
+            applied = own
+            self.hold = 0
+            self.holding = False
+        gain = -applied
         mant, shift = exp2_q612(gain)
         out_shift = MAX_SHIFT if shift < -(MAX_SHIFT - MANT_FRAC) else MANT_FRAC - shift
         return sat((x * mant + (1 << (out_shift - 1))) >> out_shift, SAMPLE_W)
@@ -96,7 +119,9 @@ def main():
     out_dir = args.out_dir
     out_dir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    base = dict(src=0, weight=64, thr=14 << LOG_FRAC, slope=128, fa=2, fr=8, sa=6, sr=11)
+    base = dict(src=0, weight=64, thr=14 << LOG_FRAC, slope=128, fa=2, fr=8, sa=6, sr=11,
+                link=0, agc_link=0, linked=0)
+    linked = dict(base, agc_link=1, link=1, sr=3)
     segments = [
         (400, dict(base), "steps"),
         (300, dict(base, src=1), "steps"),
@@ -106,17 +131,33 @@ def main():
         (300, dict(base, thr=-(20 << LOG_FRAC) & 0x3FFFF, slope=255, fa=1, fr=1), "noise"),
         (300, dict(base, thr=(3 << LOG_FRAC) + 1234, slope=37, fa=4, fr=14, sa=9, sr=20), "noise"),
         (200, dict(base, thr=-(1 << LOG_FRAC) & 0x3FFFF, slope=200, fa=0, fr=3), "quiet"),
+        # linked AGC: pairing, loss with decay, re-lock, linking off in the map, no lock
+        (150, linked, "linked"),
+        (120, dict(linked, link=0), "steps"),
+        (100, linked, "linked"),
+        (60, dict(linked, link=0, sr=0), "steps"),
+        (100, dict(linked, sr=6), "linked"),
+        (20, dict(linked, link=0, sr=6), "steps"),
+        (100, dict(linked, agc_link=0), "linked"),
+        (100, dict(linked, link=1, sr=31), "linked"),
+        (200, dict(linked, link=0, sr=31), "quiet"),
+        (100, dict(base, link=1), "linked"),
     ]
     model = Agc()
     lines = []
     expected = []
+    own = []
     n = 0
     for count, params, kind in segments:
         thr = params["thr"]
         signed_thr = thr - (1 << 18) if thr >= (1 << 17) else thr
         p = dict(params, thr=signed_thr)
         for i in range(count):
-            if kind == "steps":
+            if kind == "linked":
+                # the link hands over decoded codes, the top code standing for 2^17
+                code = int(rng.integers(0, 2048)) if i % 7 else 2047
+                p = dict(p, linked=ATTEN_MAX if code == 2047 else code << 6)
+            if kind in ("steps", "linked"):
                 amp = [0.003, 0.05, 0.7, 0.01, 0.9][(i // 60) % 5]
                 mic = sat(int(round(amp * FULL_SCALE * math.sin(2 * math.pi * 1000 * n / 24000))), SAMPLE_W)
                 aux = sat(int(round(0.3 * FULL_SCALE * math.sin(2 * math.pi * 450 * n / 24000))), SAMPLE_W)
@@ -128,17 +169,20 @@ def main():
                 mic = int(rng.integers(-FULL_SCALE, FULL_SCALE))
                 aux = int(rng.integers(-FULL_SCALE, FULL_SCALE))
             expected.append(model.step(mic, aux, p))
+            own.append(model.own)
             lines.append(f"{mic & SAMPLE_MASK:06x} {aux & SAMPLE_MASK:06x} {p['src']:x} {p['weight']:02x} "
                          f"{thr & 0x3FFFF:05x} {p['slope']:02x} {p['fa']:02x} {p['fr']:02x} "
-                         f"{p['sa']:02x} {p['sr']:02x}\n")
+                         f"{p['sa']:02x} {p['sr']:02x} {p['link']:x} {p['agc_link']:x} "
+                         f"{p['linked']:05x}\n")
             n += 1
     (out_dir / "stim.mem").write_text("".join(lines))
     (out_dir / "expected.mem").write_text("".join(f"{y & SAMPLE_MASK:06x}\n" for y in expected))
+    (out_dir / "own.mem").write_text("".join(f"{a:05x}\n" for a in own))
     (out_dir / "counts.txt").write_text(f"{len(lines)}\n")
     mics = [int(line[:6], 16) for line in lines]
     mics = [m - (1 << SAMPLE_W) if m >= FULL_SCALE else m for m in mics]
     attenuated = sum(1 for m, y in zip(mics, expected) if abs(y) < abs(m))
-    print(f"model: {len(lines)} samples, {attenuated} attenuated")
+    print(f"model: {len(lines)} samples, {attenuated} attenuated, {model.held} on the held linked value")
 
 
 if __name__ == "__main__":

@@ -2,6 +2,7 @@
 
 module tb_agc;
   import blw_pkg::*;
+  import blw_bin_pkg::*;
 
   localparam int unsigned MaxSamples = 4096;
   localparam int unsigned SampleSpacing = 100;
@@ -15,6 +16,7 @@ module tb_agc;
   blw_sample_if mic ();
   blw_sample_if aux ();
   blw_sample_if out ();
+  blw_bin_if bin ();
 
   blw_agc u_dut (
       .clk_i (clk),
@@ -22,6 +24,7 @@ module tb_agc;
       .map   (map),
       .mic   (mic),
       .aux   (aux),
+      .bin   (bin),
       .out   (out)
   );
 
@@ -48,6 +51,12 @@ module tb_agc;
   logic [7:0] stim_slope[MaxSamples];
   logic [4:0] stim_shift[MaxSamples][4];
   logic [SampleW-1:0] expected[MaxSamples];
+  logic stim_link[MaxSamples];
+  logic stim_agc_link[MaxSamples];
+  logic [AgcAttenW-1:0] stim_linked[MaxSamples];
+  logic [AgcAttenW-1:0] expected_own[MaxSamples];
+  int unsigned owns;
+  int unsigned linked_samples;
   int unsigned num_samples;
 
   int unsigned outputs;
@@ -75,10 +84,32 @@ module tb_agc;
     end
   end
 
+  // Own attenuation handed to the link, once per sample
+  always @(posedge clk) begin
+    if (rst_n && bin.own_valid) begin
+      checks++;
+      if (owns >= num_samples) begin
+        errors++;
+        $error("extra own attenuation");
+      end else if (bin.own_atten !== expected_own[owns]) begin
+        errors++;
+        if (errors < 20) begin
+          $error("sample %0d: own attenuation %0d, expected %0d", owns, bin.own_atten,
+                 expected_own[owns]);
+        end
+      end
+      if (bin.agc_link !== stim_agc_link[owns]) begin
+        errors++;
+        $error("sample %0d: agc_link %0b, map bit %0b", owns, bin.agc_link, stim_agc_link[owns]);
+      end
+      owns++;
+    end
+  end
+
   initial begin
     int fd;
     int got;
-    int unsigned m, a, s, w, t, sl, fa, fr, sa, sr;
+    int unsigned m, a, s, w, t, sl, fa, fr, sa, sr, lk, al, la;
     rst_n = 1'b0;
     mic.valid = 1'b0;
     aux.valid = 1'b0;
@@ -86,6 +117,12 @@ module tb_agc;
     aux.data = '0;
     fields = '0;
     outputs = 0;
+    owns = 0;
+    linked_samples = 0;
+    bin.sample_index = '0;
+    bin.link_active = 1'b0;
+    bin.linked_atten = '0;
+    bin.remote_atten = '0;
     errors = 0;
     checks = 0;
     changed = 0;
@@ -96,10 +133,16 @@ module tb_agc;
     $fclose(fd);
     if (got != 1 || num_samples > MaxSamples) $fatal(1, "bad counts");
     $readmemh("expected.mem", expected);
+    $readmemh("own.mem", expected_own);
     fd = $fopen("stim.mem", "r");
     for (int unsigned n = 0; n < num_samples; n++) begin
-      got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h", m, a, s, w, t, sl, fa, fr, sa, sr);
-      if (got != 10) $fatal(1, "stim.mem line %0d unreadable", n);
+      got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h", m, a, s, w, t, sl, fa, fr, sa, sr,
+                    lk, al, la);
+      if (got != 13) $fatal(1, "stim.mem line %0d unreadable", n);
+      stim_link[n] = lk[0];
+      stim_agc_link[n] = al[0];
+      stim_linked[n] = AgcAttenW'(la);
+      if (lk[0] && al[0]) linked_samples++;
       stim_mic[n] = SampleW'(m);
       stim_aux[n] = SampleW'(a);
       stim_src[n] = 2'(s);
@@ -126,6 +169,9 @@ module tb_agc;
       fields.agc_fast_release <= stim_shift[n][1];
       fields.agc_slow_attack <= stim_shift[n][2];
       fields.agc_slow_release <= stim_shift[n][3];
+      fields.agc_link <= stim_agc_link[n];
+      bin.link_active <= stim_link[n];
+      bin.linked_atten <= stim_linked[n];
       aux.valid <= 1'b1;
       aux.data <= $signed(stim_aux[n]);
       @(posedge clk);
@@ -143,6 +189,11 @@ module tb_agc;
     if (outputs != num_samples) begin
       errors++;
       $error("%0d outputs for %0d samples", outputs, num_samples);
+    end
+    if (owns != num_samples || linked_samples == 0) begin
+      errors++;
+      $error("%0d own attenuations for %0d samples, %0d linked samples", owns, num_samples,
+             linked_samples);
     end
     if (changed == 0) begin
       errors++;
