@@ -91,7 +91,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     : pair(owner), index(side_index), name(side_name), random(seed), implant(seed * 7919u + 13u) {
   context = std::make_unique<VerilatedContext>();
   std::vector<std::string> plusargs = {"blw_harness", "+verilator+seed+" + std::to_string(seed),
-                                       "+verilator+rand+reset+2"};
+                                       "+verilator+rand+reset+" + owner.h.arg("rand_reset", "2")};
   std::vector<const char*> argv;
   for (auto& text : plusargs) argv.push_back(text.c_str());
   context->commandArgs(static_cast<int>(argv.size()), argv.data());
@@ -228,9 +228,10 @@ void BinSide::edge(int64_t time, int rx_line) {
   current_side() = nullptr;
 
   if (context->gotFinish()) pair.h.abort_test(name + ": $finish called inside the design");
+  // every assertion fails the test, and the first few are named
   if (context->errorCount() != errors_reported_) {
     errors_reported_ = context->errorCount();
-    pair.h.expect(false, name + ": assertion or $error in the design at cycle " + std::to_string(cycle));
+    if (errors_reported_ <= 5) pair.h.expect(false, name + ": assertion or $error in the design at cycle " + std::to_string(cycle));
   }
   if (cycle >= pair.h.options.max_cycles) pair.h.abort_test(name + ": cycle watchdog expired at " + std::to_string(cycle));
 }
@@ -413,6 +414,7 @@ int BinModem::output(int64_t time) {
     read_ = 0;
   }
   int value = value_at_read_;
+  if (!pattern.empty()) value = pattern[static_cast<size_t>(std::max<int64_t>(at, 0) / chip_time) % pattern.size()];
   for (auto& cut : cuts)
     if (at >= cut.first && at < cut.second) return 0;
   for (auto& window : windows_)
@@ -442,7 +444,14 @@ BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harne
   }
 }
 
-BinPair::~BinPair() = default;
+BinPair::~BinPair() {
+  for (int i = 0; i < 2; ++i)
+    if (sides[i] && sides[i]->context->errorCount() > 5)
+      h.expect(false, sides[i]->name + ": " + std::to_string(sides[i]->context->errorCount()) + " assertions or $error in all");
+  for (int i = 0; i < 2; ++i)
+    if (sides[i] && !sides[i]->in_reset)
+      h.expect(sides[i]->safety.errors.empty(), sides[i]->name + ": every forward frame passes the implant's safety checks");
+}
 
 void BinPair::step_until(int index, uint64_t target) {
   while (sides[index]->cycle < target) {

@@ -165,6 +165,8 @@ class BinModem {
   std::vector<long> lose_frames;
   std::vector<long> break_frames;
   std::vector<std::pair<int64_t, int64_t>> cuts;
+  // when set, the modem sends these chips over and over instead of the sender's line
+  std::vector<uint8_t> pattern;
 
   void input(int64_t time, int value);
   int output(int64_t time);

@@ -73,6 +73,8 @@ MapSpec bin_spec() {
 // leader's grid plus OFFSET, and boots them
 void place_and_boot(BinPair& pair, const BinRun& run) {
   BinSide& leader = pair.leader();
+  leader.pdm.source.set_tone(run.leader_tone, 1000.0);
+  pair.follower().pdm.source.set_tone(run.follower_tone, 1000.0);
   leader.hold_reset(16);
   leader.release_reset();
   const uint64_t leader_slot_zero = leader.cycle + 2;
@@ -90,8 +92,7 @@ void place_and_boot(BinPair& pair, const BinRun& run) {
 }
 
 // Loads the filterbank and a map, and runs the block, muted by HOST_MUTE when it must not stimulate
-void start_side(BinSide& side, bool stimulate, double tone, bool agc_link) {
-  side.pdm.source.set_tone(tone, 1000.0);
+void start_side(BinSide& side, bool stimulate, bool agc_link) {
   static const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   side.load_coefficients(bank.words(), std::vector<int>(bank.stream.begin(), bank.stream.end()));
   side.map_agc_link = agc_link;
@@ -101,8 +102,8 @@ void start_side(BinSide& side, bool stimulate, double tone, bool agc_link) {
 
 bool bring_up(Harness& h, BinPair& pair, const BinRun& run) {
   place_and_boot(pair, run);
-  start_side(pair.leader(), run.leader_stim, run.leader_tone, run.agc_link);
-  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.follower_tone, run.agc_link);
+  start_side(pair.leader(), run.leader_stim, run.agc_link);
+  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.agc_link);
   bool ok = true;
   for (int i = 0; i < 2; ++i) {
     if (!pair.active[i]) continue;
@@ -122,12 +123,14 @@ bool bring_up(Harness& h, BinPair& pair, const BinRun& run) {
 bool bring_up_follower_first(Harness& h, BinPair& pair, const BinRun& run) {
   BinSide& leader = pair.leader();
   BinSide& follower = pair.follower();
+  leader.pdm.source.set_tone(run.leader_tone, 1000.0);
+  follower.pdm.source.set_tone(run.follower_tone, 1000.0);
   pair.active[0] = false;
   follower.hold_reset(16);
   follower.release_reset();
   const uint64_t follower_slot_zero = follower.cycle + 2;
   follower.boot(false);
-  start_side(follower, run.follower_stim, run.follower_tone, run.agc_link);
+  start_side(follower, run.follower_stim, run.agc_link);
   if (run.follower_stim) {
     const bool started = follower.run_until([&] { return follower.top->mute_o == 0; }, 80 * kMsCycles);
     h.expect(started, "RIGHT: stimulation starts before the link is enabled");
@@ -295,6 +298,20 @@ long interval_violations(BinPair& pair, int index, const MapDesc& map, uint64_t 
   return violations;
 }
 
+// Forward frames between two cycles whose start is not 2,560 cycles after the one before
+long odd_slots(const BinSide& side, uint64_t from, uint64_t to, uint64_t* first = nullptr) {
+  long odd = 0;
+  for (size_t k = 1; k < side.frames.size(); ++k) {
+    const FwdFrame& frame = side.frames[k];
+    if (frame.start_cycle < from || frame.start_cycle >= to || side.frames[k - 1].start_cycle < from) continue;
+    if (frame.start_cycle - side.frames[k - 1].start_cycle != static_cast<uint64_t>(kBinSlotCycles)) {
+      if (!odd && first) *first = frame.start_cycle;
+      ++odd;
+    }
+  }
+  return odd;
+}
+
 // ------------------------------------------------------------------------------------------
 // Hand-worked values of the specification against the model
 
@@ -387,9 +404,17 @@ int test_bin_disabled_alone(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
   BinPair pair(h, pair_options(h, run));
+  // each side hears good leader frames all the time, which a disabled link must ignore
+  std::vector<uint8_t> frames;
+  for (uint32_t count = 0; count < 16; ++count) {
+    const std::vector<uint8_t> chips = bin_chips(bin_fields(kBinLeader, kBinLocked, 0x1000 + count, 5000, 0));
+    frames.insert(frames.end(), chips.begin(), chips.end());
+  }
+  pair.modem[0].pattern = frames;
+  pair.modem[1].pattern = frames;
   place_and_boot(pair, run);
-  start_side(pair.leader(), true, run.leader_tone, false);
-  start_side(pair.follower(), true, run.follower_tone, false);
+  start_side(pair.leader(), true, false);
+  start_side(pair.follower(), true, false);
   bool quiet = true;
   const uint64_t end = pair.leader().cycle + 600ull * kBinSlotCycles;
   while (pair.leader().cycle < end) {
@@ -397,6 +422,22 @@ int test_bin_disabled_alone(Harness& h) {
     quiet = quiet && pair.leader().bin_tx() == 0 && pair.follower().bin_tx() == 0;
   }
   h.expect(quiet, "bin_tx_o stays low on both sides with the link disabled");
+  for (int i = 0; i < 2; ++i) {
+    uint64_t first = 0;
+    const long odd = odd_slots(*pair.sides[i], 0, UINT64_MAX, &first);
+    if (odd) std::printf("NOTE: %s: %ld slots not 2,560 cycles long with the link disabled, the first ending at cycle %llu\n",
+                         pair.sides[i]->name.c_str(), odd, static_cast<unsigned long long>(first));
+    h.expect(odd == 0, pair.sides[i]->name + ": every slot lasts 2,560 cycles with the link disabled");
+  }
+  for (int i = 0; i < 2; ++i) {
+    long good = 0;
+    for (auto& frame : pair.sides[i]->far_frames) good += frame.good;
+    h.expect(good > 500, pair.sides[i]->name + ": good binaural frames arrived on bin_rx_i while disabled");
+    const BinStatus status = pair.sides[i]->status();
+    h.expect(status.state == kBinDown && !status.count_valid, pair.sides[i]->name + ": STATE down and no count while disabled");
+    h.expect(!(pair.sides[i]->read(kRegIrqStatus) & (kIrqBinChange | kIrqMailRx | kIrqMailTxDone | kIrqTimedDone)),
+             pair.sides[i]->name + ": no binaural interrupt while disabled");
+  }
 
   // each block again on its own, its host pins replayed cycle by cycle
   for (int i = 0; i < 2; ++i) {
@@ -408,6 +449,8 @@ int test_bin_disabled_alone(Harness& h) {
     BinSide& alone = solo.leader();
     alone.pdm.source.set_tone(i == 0 ? run.leader_tone : run.follower_tone, 1000.0);
     alone.replay = &together.host_changes;
+    alone.safety.maps = together.safety.maps;
+    alone.safety.map_cycles = together.safety.map_cycles;
     alone.run(together.cycle);
     const size_t count = std::min(together.frames.size(), alone.frames.size());
     long differ = 0;
@@ -418,8 +461,10 @@ int test_bin_disabled_alone(Harness& h) {
       stim += b.kind() == kFrameStim;
       const bool same = a.start_cycle == b.start_cycle && a.nibble == b.nibble && a.body == b.body && a.crc_ok == b.crc_ok;
       if (!same && differ++ < 3)
-        std::printf("NOTE: %s frame %zu differs: cycle %llu, alone %llu\n", together.name.c_str(), k,
-                    static_cast<unsigned long long>(a.start_cycle), static_cast<unsigned long long>(b.start_cycle));
+        std::printf("NOTE: %s frame %zu differs: cycle %llu, kind %d electrode %d level %d, alone cycle %llu, kind %d electrode %d "
+                    "level %d\n",
+                    together.name.c_str(), k, static_cast<unsigned long long>(a.start_cycle), a.kind(), a.electrode(), a.level(),
+                    static_cast<unsigned long long>(b.start_cycle), b.kind(), b.electrode(), b.level());
     }
     std::printf("bin_disabled_alone: %s compared %zu frames (%ld STIM) with the block alone, %ld differ\n", together.name.c_str(),
                 count, stim, differ);
@@ -442,6 +487,12 @@ int alignment(Harness& h, bool stimulating) {
   if (!bring_up_follower_first(h, pair, run)) return 1;
 
   const uint64_t enable_cycle = pair.follower().cycle;
+  uint64_t first_odd = 0;
+  const long odd = odd_slots(pair.follower(), 0, enable_cycle, &first_odd);
+  if (odd) std::printf("NOTE: RIGHT: %ld slots not 2,560 cycles long before the link was enabled, the first ending at cycle %llu\n", odd,
+                       static_cast<unsigned long long>(first_odd));
+  std::printf("%s: %zu forward frames of the follower before its link was enabled\n", h.options.test.c_str(), pair.follower().frames.size());
+  h.expect(odd == 0, "every slot of the follower lasts 2,560 cycles before its link is enabled");
   enable_link(pair, run);
   StatusLog log;
   const long limit_slots = stimulating ? 1440 + 200 : 24 + 80;
