@@ -1377,9 +1377,17 @@ locks, and ``BIN_SHARED_COUNT`` is its ``TIMESTAMP`` plus that offset. The offse
 leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that lines up
 with the leader's slot c, the one whose frame starts nearest to t_L + ``OFFSET``, not
 the slot in which the frame arrives. The follower's slot that starts within 40 cycles of
-the leader's slot plus ``OFFSET`` therefore has the leader's count from the lock on. A
-follower that stays locked through a block reset of the leader keeps its old offset
-(:doc:`protocol`, reset_in_window).
+the leader's slot plus ``OFFSET`` therefore has the leader's count from the lock on.
+
+While it is locked with ``COUNT_VALID`` at 1, a follower checks every good frame from
+the leader. When the frame's ``count_low`` differs from bits 3:0 of the follower's shared
+count of the slot lined up with that frame, the link is no longer locked and ``STATE``
+falls to up, so the next lock learns the offset again. This catches a leader that was
+reset while its new grid fell inside the lock window and all of its frames while down
+were lost (:doc:`protocol`, reset_in_window). For example, with ``DOWN_SLOTS`` at 15 and
+the leader's frames cut for six slots, the follower falls to up in the second slot
+after the cut, locks again and logs ``BinCountJump`` once the four frames of a whole
+count are in.
 
 The whole 32-bit count c comes from a frame and the three good frames before it. These
 four must have ``count_low`` rising by one from frame to frame, with no bad frame
@@ -1529,11 +1537,12 @@ numbers from wrapping: while we cannot hear the far side, it starts at most
 (``DOWN_SLOTS`` + 1 + 2) / 4 + 1, at most 6, messages before it sees our state go down,
 fewer than 15. A message that the far side started and whose sender was reset before
 we saw any frame of it is neither delivered nor counted, and its sender's host sees
-its own reset. When we miss every frame with number 0 after such a reset, the restarted
-numbers are counted as lost, and the first bytes of an old message and the last bytes
-of a new one with the same number are delivered as one word if their ``count_low``
-happen to follow on (:doc:`protocol`, unseen_sender_reset). The hosts' own protocol
-retries.
+its own reset. A byte continues a message only if the frame before it came at most two
+slot ticks earlier, the same limit as for a whole far count, so the first bytes of an
+old message and the last bytes of a new one with the same number are never joined
+(:doc:`protocol`, unseen_sender_reset). When we miss every frame with number 0 after a
+sender's reset, the restarted numbers are still counted as lost. The hosts' own
+protocol retries.
 
 Events and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
