@@ -95,7 +95,8 @@ Run                         Numbers     Frames to    States      Time
 ==========================  ==========  ===========  ==========  =========
 
 The times were taken on the shared build machine while other jobs ran (a load of about
-30 on 8 cores). The whole of ``make model``, every copy included, took 2 min 1 s.
+30 on 8 cores). Before the binaural models were added, the whole of ``make model``, every
+copy included, took 2 min 1 s.
 
 Both runs have one retry, two frames per channel and four ghost issue numbers. Four
 sequence numbers collide the same way as sixteen: every counterexample below needs a
@@ -442,7 +443,9 @@ Run                 States       Time        Sizes
 ``binaural_mail``   4,157,304    94 s        numbers 1 to 5, 2 bytes, counts mod 4
 ==================  ===========  ==========  ======================================
 
-More than half of each time is rumur's proof of the liveness property.
+More than half of each time is rumur's proof of the liveness property. A second run at
+a load of about 8 took 47 s and 79 s, and the whole of ``make model``, every copy of
+every model included, took 8 min 42 s.
 
 The models leave out:
 
