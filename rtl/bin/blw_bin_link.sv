@@ -200,6 +200,7 @@ module blw_bin_link
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enable_i        (bin.enable),
+      .slot_tick_i     (bin.slot_tick),
       .both_up_i       (both_up),
       .tx_valid_i      (bin.mail_tx_valid),
       .tx_ready_o      (bin.mail_tx_ready),

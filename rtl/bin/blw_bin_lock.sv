@@ -102,6 +102,7 @@ module blw_bin_lock
   logic                                          complementary;
   logic                                          from_leader;
   logic                                          locked_now;
+  logic                                          count_mismatch;
 
   // Link state
   bin_state_e                                    state_q;
@@ -282,9 +283,14 @@ module blw_bin_lock
   assign from_leader = (frame_role_q == BinLeader);
   assign aligned = (final_q <= LockLimit) && (final_q >= -LockLimit);
 
+  // A locked follower whose learned offset no longer fits the leader's count bits has
+  // missed a restart of the leader's count, so it falls back to up and learns again
+  assign count_mismatch = count_valid_q && !learn_pending_q && (state_q == BinLocked) &&
+      (new_offset_q[BinCountLowW-1:0] != count_offset_q[BinCountLowW-1:0]);
+
   always_comb begin
     if (role_i == BinFollower) begin
-      locked_now = complementary && aligned &&
+      locked_now = complementary && aligned && !count_mismatch &&
           (frame_state_q == BinUp || frame_state_q == BinLocked);
     end else begin
       locked_now = complementary && (frame_state_q == BinLocked);

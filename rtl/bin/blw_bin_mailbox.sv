@@ -14,6 +14,7 @@ module blw_bin_mailbox
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    enable_i,
+    input  logic                    slot_tick_i,
     input  logic                    both_up_i,
     // Send side
     input  logic                    tx_valid_i,
@@ -46,6 +47,10 @@ module blw_bin_mailbox
 );
 
   localparam logic [BinMailPosW-1:0] LastPos = BinMailPosW'(BinMailBytes - 1);
+  // Bytes of one message also follow each other in time, at most two slot ticks apart,
+  // so a sender that restarted its numbers and its count cannot join two messages
+  localparam int unsigned AsmTicksW = 2;
+  localparam logic [AsmTicksW-1:0] AsmTicksMax = AsmTicksW'(2);
   localparam logic [BinMailNumW-1:0] NumLast = BinMailNumW'(BinMailNumLast);
   // Numbers run 1 to 15 and back to 1, so distances between them are taken mod 15
   localparam logic [BinMailNumW-1:0] NumCycle = BinMailNumW'(BinMailNumLast);
@@ -67,6 +72,7 @@ module blw_bin_mailbox
   logic [BinCountLowW-1:0]      asm_last_count_q;
   logic [BinMailBytes-2:0][7:0] asm_bytes_q;
   logic                         continues;
+  logic [   AsmTicksW-1:0]      asm_ticks_q;
   logic                         deliver;
 
   // Receive side: numbers
@@ -159,7 +165,8 @@ module blw_bin_mailbox
   assign field_byte_o = field_valid_o ? send_word_q[send_pos_q] : '0;
 
   // Assembly
-  assign continues = assembling_q && rx_mail_valid_i && (rx_num_i == asm_num_q) &&
+  assign continues = assembling_q && (asm_ticks_q <= AsmTicksMax) && rx_mail_valid_i &&
+      (rx_num_i == asm_num_q) &&
       (rx_pos_i == asm_next_pos_q) && (rx_count_i == asm_last_count_q + 1'b1);
   assign deliver = rx_frame_valid_i && continues && (rx_pos_i == LastPos);
 
@@ -185,6 +192,16 @@ module blw_bin_mailbox
       end else begin
         assembling_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      asm_ticks_q <= '0;
+    end else if (rx_frame_valid_i) begin
+      asm_ticks_q <= '0;
+    end else if (slot_tick_i && asm_ticks_q != '1) begin
+      asm_ticks_q <= asm_ticks_q + 1'b1;
     end
   end
 
