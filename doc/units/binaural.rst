@@ -188,6 +188,13 @@ offset through one more adder, so it takes a new offset in the cycle in which
 ``COUNT_VALID`` rises. A new offset that differs from the old one by more than one raises
 ``BinCountJump`` with the difference.
 
+While a follower is locked with a learned offset, every frame from the leader is checked
+against it: the low four bits of the offset that the frame gives must equal those of
+the learned one. A leader that was reset can come back with its grid inside our lock
+window, and if we lose its frames of state down we would otherwise stay locked on an
+offset that no longer holds. A frame that fails the check breaks the lock, the state
+falls to up, and the next lock learns the offset again.
+
 AGC pairing
 ~~~~~~~~~~~
 
@@ -219,7 +226,9 @@ message as sent, and the end of that frame clears ``TX_BUSY`` and gives
 message dropped before its first byte takes no number.
 
 The receive side assembles from a byte at position 0 and takes each next byte only with
-the same number, the next position and ``count_low`` one higher. The fourth byte
+the same number, the next position, ``count_low`` one higher, and at most two slot ticks
+since the good frame before it. The time limit keeps a sender that was reset, and whose
+frames with number 0 we all missed, from joining the halves of two messages. The fourth byte
 delivers the word. Apart from the assembly we keep e, the next number neither delivered
 nor counted, and the last number seen, and every good frame counts the numbers it skips
 past e as the specification's three cases say. The count of one frame (at most 15, with
