@@ -318,13 +318,13 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
                  pending_.end());
   for (auto& frame : pending_)
     if (frame.last_chip < until + frame_span) frame.partial = true;
-  // the first RELOCK follows 36 quiet slots, and which slot ends them is left a slot of play
+  // the first RELOCK goes at the 37th slot tick counted from the first cycle out of reset
   schedule_known_ = true;
   command_due_ = Due();
   relock_due_ = Due();
   late_retry_ = LateRetry();
   skip_command_frame_ = false;
-  make_due(relock_due_, until, slot_at_or_after(until) + 36, until == first_cycle ? 1 : 2);
+  make_due(relock_due_, until, slot_at_or_after(until) + 36);
   relock_seq_ = -1;
   relock_waiting_ = false;
   valid_count_ = 0;
@@ -441,9 +441,9 @@ void SupervisorModel::count_valid(bool valid, uint64_t cycle, bool certain) {
 }
 
 void SupervisorModel::push(uint64_t edge) {
-  // the push reaches the queue a few cycles after its write
-  if (queue_level_ == 0 && !command_.active)
-    host_due(edge + 1, slot_at_or_after(edge + kPushCycles) - slot_at_or_after(edge + 1));
+  // the push enters the queue at the end of the cycle after its access, and the head can go
+  // from the first slot tick after that
+  if (queue_level_ == 0 && !command_.active) host_due(edge + 2);
   ++queue_level_;
   last_push_ = edge;
 }
@@ -467,8 +467,9 @@ void SupervisorModel::finish_command(bool done, int seq, int opcode, uint64_t fr
     late_retry_.low = command_due_.low;
     late_retry_.ack = from + 1;
   }
+  // the next command can go from the first slot tick after the cycle of the end
   command_due_ = Due();
-  if (queue_level_ > 0) host_due(from, 1);
+  if (queue_level_ > 0) host_due(from + 2);
 }
 
 bool SupervisorModel::near_change(uint64_t cycle) const {
@@ -483,6 +484,9 @@ void SupervisorModel::link_status(uint64_t cycle, RegisterPrediction& prediction
   if (!certain_ || cycle < first_cycle_ || near_change(cycle)) return;
   prediction.exact(0x3, state_ == State::kLost ? 0 : state_ == State::kRelocking ? 1 : 2);
   prediction.range(0xFF00, static_cast<uint32_t>(valid_low_), static_cast<uint32_t>(valid_high_));
+  // LAST_SEQ follows the host commands only
+  if (last_known_ && !(cycle >= finish_from_ && cycle <= finish_to_ + 2))
+    prediction.exact(0xF0, static_cast<uint32_t>(last_seq_));
 }
 
 void SupervisorModel::cmd_status(uint64_t cycle, RegisterPrediction& prediction) const {

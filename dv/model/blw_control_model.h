@@ -257,7 +257,8 @@ class SupervisorModel {
   // a valid or refused back frame, or with certain false one that may be either or missed
   void count_valid(bool valid, uint64_t cycle, bool certain = true);
   void finish_command(bool done, int seq, int opcode, uint64_t from, uint64_t to);
-  static constexpr uint64_t kPushCycles = 16;
+  // a push counts in CMD_STATUS.LEVEL from the second cycle after its access
+  static constexpr uint64_t kPushCycles = 1;
   void record(int code, uint32_t arg, uint64_t from, uint64_t to, bool optional = false);
   void irq(int bit, uint64_t from, uint64_t to);
 

@@ -75,12 +75,19 @@ bool PlayoutModel::release_armed_possible() const {
   return run_ && !host_mute_ && map_in_use_ && link_ != LinkState::kLost;
 }
 
-// The CRC sweep reads one word a cycle, 128 per bank and both banks while they differ, so it
-// is surely clean a few hundred cycles after its restart and surely not within 128.
-int PlayoutModel::sweep_clean(uint64_t cycle) const {
-  if (cycle < sweep_restart_ + 128) return 0;
-  if (cycle >= sweep_restart_ + 320) return 1;
-  return -1;
+// The CRC sweep counts as clean from 132 cycles after its restart while both sides use one
+// bank and from 262 while they differ. In the cycle of the restart itself it keeps the state
+// from before.
+bool PlayoutModel::sweep_clean(uint64_t cycle) const {
+  if (cycle == sweep_restart_) return cycle >= sweep_clean_before_;
+  return cycle >= sweep_clean_from_;
+}
+
+void PlayoutModel::restart_sweep(uint64_t cycle) {
+  if (!map_in_use_) return;
+  sweep_clean_before_ = cycle == sweep_restart_ ? sweep_clean_before_ : sweep_clean_from_;
+  sweep_restart_ = cycle;
+  sweep_clean_from_ = cycle + (compute_bank_ == playout_bank_ ? 132 : 262);
 }
 
 bool PlayoutModel::release_armed_certain() const {
@@ -205,7 +212,7 @@ void PlayoutModel::apb_write(uint64_t edge, uint32_t address, uint32_t data, std
   } else if (address == 0x028) {
     change_mask(edge, disable_mask_, auto_mask_ & ~(data & 0xFFFFFF), forks);
   } else if (address == 0x018) {
-    if (data & 0x3F) sweep_restart_ = edge;
+    if (data & 0x3F) restart_sweep(edge);
   } else if (address == 0x01C) {
     if (data == kCommitKey) commit(edge);
   } else if (address == 0x040) {
@@ -434,7 +441,7 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
     if (map_in_use_) {
       compute_bank_ = staging;
       swap_compute_done_ = true;
-      sweep_restart_ = cycle;
+      restart_sweep(cycle);
       swap_list_ = list_number;
       ++cover["model compute-side switch"];
       predict(kLogSwapCompute, static_cast<uint32_t>(compute_bank_), cycle);
@@ -442,7 +449,7 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
       compute_bank_ = staging;
       playout_bank_ = staging;
       map_in_use_ = true;
-      sweep_restart_ = cycle;
+      restart_sweep(cycle);
       swap_pending_ = false;
       ++cover["model first map"];
       // the first map switches both sides at once and logs both switches
@@ -495,10 +502,9 @@ void PlayoutModel::compute_tick(uint64_t cycle, long slot, std::vector<PlayoutMo
 
   // release_armed on the tick: certain, impossible, or one hypothesis each way while muted
   PulseList& opened = lists_[index];
-  const int sweep = sweep_clean(cycle);
-  if (!release_armed_possible() || sweep == 0) {
+  if (!release_armed_possible() || !sweep_clean(cycle)) {
     opened.armed = false;
-  } else if (release_armed_certain() && sweep == 1) {
+  } else if (release_armed_certain()) {
     opened.armed = true;
   } else if (muted_) {
     PlayoutModel armed = *this;
@@ -533,7 +539,7 @@ void PlayoutModel::boundary(uint64_t cycle, long slot, PulseList& list, std::vec
   const int list_number = boundaries_[slot];
   if (swap_pending_ && swap_compute_done_ && swap_list_ == list_number) {
     playout_bank_ = compute_bank_;
-    sweep_restart_ = cycle;
+    restart_sweep(cycle);
     swap_pending_ = false;
     swap_compute_done_ = false;
     ++cover["model playout-side switch"];

@@ -176,8 +176,9 @@ class PlayoutModel {
   bool running() const { return run_; }
   bool release_armed_possible() const;
   bool release_armed_certain() const;
-  // the CRC sweep has completed clean since its last restart: 1 surely, 0 surely not, -1 open
-  int sweep_clean(uint64_t cycle) const;
+  // the CRC sweep counts as clean for release in this cycle
+  bool sweep_clean(uint64_t cycle) const;
+  void restart_sweep(uint64_t cycle);
   void slot_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void compute_tick(uint64_t cycle, long slot, std::vector<PlayoutModel>& forks);
   void boundary(uint64_t cycle, long slot, PulseList& list, std::vector<PlayoutModel>& forks);
@@ -222,6 +223,8 @@ class PlayoutModel {
   int playout_bank_ = 0;
   bool map_in_use_ = false;
   uint64_t sweep_restart_ = 0;
+  uint64_t sweep_clean_before_ = UINT64_MAX;
+  uint64_t sweep_clean_from_ = UINT64_MAX;
   bool check_running_ = false;
   uint64_t check_start_ = 0;
   bool check_accepts_ = false;
