@@ -173,15 +173,14 @@ figures and the commit are recorded in `doc/signoff.rst`.
   build has no testbench probe.
 - The reference model does not predict `RamCorrected` and `ScrubCorrected`
   (a test that plants a single-bit error does not tell it when a read finds
-  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS`, `LINK_STATUS.LAST_SEQ` and
-  `STATUS.RELEASE_ARMED`. `IRQ_STATUS.EVENT`, and with it `irq_o`, is left
-  open from a planted fault or RAM bit flip on, after a dropped event and
-  while an `EVENT_DATA` read is in flight. It keeps hypotheses where the specification leaves a
-  cycle or a slot of play: the end of a held pass, the CRC sweep after a
-  restart, an impedance auto-disable, the first `RELOCK` after a reset and the
-  push of a host command into its queue. Tests that plant faults declare them
-  from the cycle of injection, and from then on accept a fault mute and a
-  `ListPoisoned` record that the model cannot foresee.
+  the word), `EVENT_COUNT.DROPPED`, `SCRUB_STATUS` and `STATUS.RELEASE_ARMED`.
+  `IRQ_STATUS.EVENT`, and with it `irq_o`, is left open from a planted fault
+  or RAM bit flip on, after a dropped event and while an `EVENT_DATA` read is
+  in flight. It keeps a hypothesis each way only for the end of a pass held by
+  the testbench and for the cycle in which an impedance auto-disable lands.
+  Tests that plant faults declare them from the cycle of injection, and from
+  then on accept a fault mute and a `ListPoisoned` record that the model
+  cannot foresee.
 - The list handover proof reads internal register names of the scheduler in
   its helper invariants, so a rename there breaks the proof (it then fails, it
   does not pass).
