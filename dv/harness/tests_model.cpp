@@ -23,9 +23,9 @@ FwdFrame make_frame(long slot, int nibble, uint64_t body) {
 }
 
 // The hand-worked stream: a 4-channel CIS map at F = 6 committed after the first compute tick,
-// RUN set, and the link assumed locked from the list of the compute tick in slot 60, when the
-// supervisor may first be locked. With zero coefficients every envelope is 0, the window puts u
-// at 0, so every level is T = 40.
+// RUN set, and the link locked by the back frames of the lock example below, in slot 69. The
+// first list armed is then that of the compute tick in slot 72, which plays from slot 73. With
+// zero coefficients every envelope is 0, the window puts u at 0, so every level is T = 40.
 //
 // The host enables MAP_DONE at cycle 100. The commit lands at cycle 900, so the verdict comes in
 // cycle 900 + 649 = 1,549, in slot 0 after its tick, where TIMESTAMP reads 1. irq_o follows the
@@ -57,9 +57,11 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
 
   // compute ticks fall in slots 0, 6, 12 and so on, each list playing from the slot after its tick
   const long first_boundary = timing.playout_delay_slots;
-  const long release_slot = 60 + first_boundary;
+  const long release_slot = 72 + first_boundary;
   const uint64_t release_cycle = static_cast<uint64_t>(release_slot) * kSlotCycles + 1 + (fault == Fault::kLateRelease);
-  const long last_slot = 80;
+  const long last_slot = release_slot + 19;
+  const uint64_t ack_start = 100000;
+  const uint64_t frame_cycles = static_cast<uint64_t>(kBtFrameChips) * kBtChipCycles;
   const uint64_t commit_cycle = static_cast<uint64_t>(timing.compute_phase) + 300;
   int word = 0;
   for (uint64_t cycle = 0; cycle < static_cast<uint64_t>(last_slot + 1) * kSlotCycles + 20; ++cycle) {
@@ -67,6 +69,10 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
     if (fault == Fault::kIrqEarly && cycle >= 500 && cycle < 510) irq = 1;
     if (fault == Fault::kIrqStuck && cycle >= 1551) irq = 1;
     model.clock(cycle, cycle < release_cycle ? 1 : 0, irq, 0, 0, 0, 0);
+    // the relock ack for the RELOCK of slot 36, then locked heartbeats back to back
+    if (cycle == ack_start) model.back_frame(static_cast<uint32_t>(kBtRelockAck) << 20, false, cycle);
+    if (cycle > ack_start && (cycle - ack_start) % frame_cycles == 0)
+      model.back_frame(static_cast<uint32_t>(kBtStatus) << 20 | 1, false, cycle);
     if (cycle == 100) model.apb(cycle, true, 0x010, 1u << 2, false);
     if (cycle == 3000) model.apb(cycle, true, 0x00C, 1u << 2, false);
     if (cycle == 2000) {
@@ -101,6 +107,11 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
       nibble |= kFrameStim;
       body = stim_body(electrode, level, 20, 4);
     }
+    // the first RELOCK goes at the 37th slot tick after the reset
+    if (slot == 36) {
+      nibble |= kFrameCmd;
+      body = static_cast<uint64_t>(kCmdRelock) << 28;
+    }
     if (fault == Fault::kExtraPulse && slot == release_slot + 4) {
       nibble |= kFrameStim;
       body = stim_body(19, 40, 20, 4);
@@ -112,7 +123,7 @@ int run_stream(Fault fault, long* stim_scored = nullptr) {
   return model.errors();
 }
 
-// The link locks from back frames worked out by hand. RELOCK seq 0 goes out in slot 30, and
+// The link locks from back frames worked out by hand. RELOCK seq 0 goes out in slot 36, and
 // its relock ack starts on bt_rx_i in cycle 100,000, followed back to back (15,360 cycles
 // each) by four locked heartbeats. The fourth starts in cycle 161,440, so its last chip
 // starts in cycle 176,640. Cycle 176,642 lies 2 past a multiple of 10, so d = 8 and the
@@ -123,13 +134,13 @@ int run_lock(uint32_t read_time) {
   model.quiet = true;
   model.use_audio = false;
   model.block_reset(0);
-  const uint64_t relock_start = 30ull * kSlotCycles + kFrameStartPhase + 1;
+  const uint64_t relock_start = 36ull * kSlotCycles + kFrameStartPhase + 1;
   const uint64_t ack_start = 100000;
   const uint64_t frame_cycles = static_cast<uint64_t>(kBtFrameChips) * kBtChipCycles;
   for (uint64_t cycle = 0; cycle < 180000; ++cycle) {
     model.clock(cycle, 1, 0, 0, 0, 0, 0);
     if (cycle == relock_start + kSlotCycles) {
-      FwdFrame relock = make_frame(30, kFrameCmd, static_cast<uint64_t>(kCmdRelock) << 28);
+      FwdFrame relock = make_frame(36, kFrameCmd, static_cast<uint64_t>(kCmdRelock) << 28);
       model.on_frame(relock);
     }
     if (cycle == ack_start) model.back_frame(static_cast<uint32_t>(kBtRelockAck) << 20, false, cycle);
@@ -203,11 +214,11 @@ int test_reference_selftest(Harness& h) {
   // the whole model on a hand-worked stream, and the same stream with one fault each
   long stim_scored = 0;
   const int clean = run_stream(Fault::kNone, &stim_scored);
-  // slots 61 to 80 hold the frames from the release on, four pulses in every six slots
+  // slots 73 to 92 hold the frames from the release on, four pulses in every six slots
   std::printf("reference_selftest: %d mismatches on the hand-worked stream, %ld STIM frames scored\n", clean,
               stim_scored);
   h.expect(clean == 0, "reference model accepts the hand-worked stream");
-  h.expect(stim_scored == 14, "the hand-worked stream has 14 STIM frames from the release to slot 80");
+  h.expect(stim_scored == 14, "the hand-worked stream has 14 STIM frames from the release to slot 92");
   h.expect(run_stream(Fault::kLevel) > 0, "a level one step off is a mismatch");
   h.expect(run_stream(Fault::kExtraPulse) > 0, "a pulse in an idle CIS slot is a mismatch");
   h.expect(run_stream(Fault::kLateRelease) > 0, "mute_o falling one cycle late is a mismatch");
