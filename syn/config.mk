@@ -20,9 +20,9 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 
 # Corners
 export CORNERS = slow fast
-# Routed wires took up to 0.22 ns off the hold slack that repair left on the paths from
-# pwdata_i into the map banks at the slow corner, so repair keeps 0.3 ns in hand
-export HOLD_SLACK_MARGIN = 0.3
+# Hold repair keeps the flow's usual 0.2 ns in hand; no port reaches a map bank or
+# register flop through logic any more
+export HOLD_SLACK_MARGIN = 0.2
 
 # Floorplan, about half full; the macros sit in a row along the top edge, pins facing down
 export DIE_AREA = 0 0 2800 2800
