@@ -96,7 +96,9 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
   for (auto& text : plusargs) argv.push_back(text.c_str());
   context->commandArgs(static_cast<int>(argv.size()), argv.data());
   context->fatalOnError(false);
-  context->errorLimit(1000);
+  // a checker that fires in every slot would end the run at the usual limit before the
+  // figures are taken, so the run goes on and every failure still fails the test
+  context->errorLimit(1 << 30);
   context->assertOn(false);
   top = std::make_unique<Vblw_top>(context.get(), name.c_str());
 

@@ -513,7 +513,9 @@ int alignment(Harness& h, bool stimulating) {
     if (std::fabs(errors[k].error) > kBinAlignCycles) break;
     aligned_cycle = errors[k].follower_cycle;
   }
-  const double pull_in_ms = aligned_cycle ? (static_cast<double>(aligned_cycle) - model.up_cycle) / kMsCycles : -1.0;
+  // a grid already within one link bit at link up counts as no pull-in
+  const double pull_in_ms =
+      aligned_cycle ? std::max(0.0, (static_cast<double>(aligned_cycle) - static_cast<double>(model.up_cycle)) / kMsCycles) : -1.0;
   double worst_locked = 0.0;
   for (auto& point : errors)
     if (aligned_cycle && point.follower_cycle >= aligned_cycle) worst_locked = std::max(worst_locked, std::fabs(point.error));
@@ -556,9 +558,14 @@ int alignment(Harness& h, bool stimulating) {
     }
     if (near || poll.first < enable_cycle) continue;
     ++compared;
-    if (poll.second.state != expected && differ++ < 3)
-      std::printf("NOTE: follower STATE %s at cycle %llu, model %s\n", bin_state_name(poll.second.state).c_str(),
-                  static_cast<unsigned long long>(poll.first), bin_state_name(expected).c_str());
+    if (poll.second.state != expected && differ++ < 3) {
+      double true_error = 0.0;
+      for (auto& point : errors)
+        if (point.follower_cycle <= poll.first) true_error = point.error;
+      std::printf("NOTE: follower STATE %s with PHASE_ERROR %d at cycle %llu, model %s with E %.1f\n",
+                  bin_state_name(poll.second.state).c_str(), poll.second.phase_error, static_cast<unsigned long long>(poll.first),
+                  bin_state_name(expected).c_str(), true_error);
+    }
   }
   std::printf("%s: follower state compared with the model at %ld polls, %ld differ\n", h.options.test.c_str(), compared, differ);
   h.expect(compared > 10 && differ == 0, "the follower's STATE follows the model's link rules");
