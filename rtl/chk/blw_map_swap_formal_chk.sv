@@ -6,6 +6,8 @@ module blw_map_swap_formal_chk (
     input logic compute_tick_i,
     input logic playout_tick_i,
     input logic commit_pass_i,
+    input logic swap_allow_i,
+    input logic cancel_i,
     input logic compute_bank_o,
     input logic playout_bank_o,
     input logic compute_valid_o,
@@ -36,7 +38,7 @@ module blw_map_swap_formal_chk (
   always_ff @(posedge clk_i) begin
     if (!rst_ni || playout_tick_i) begin
       compute_taken_q <= 1'b0;
-    end else if (compute_tick_i && swap_pending_o && compute_valid_o) begin
+    end else if (compute_tick_i && swap_pending_o && swap_allow_i && compute_valid_o) begin
       compute_taken_q <= 1'b1;
     end
   end
@@ -48,7 +50,7 @@ module blw_map_swap_formal_chk (
 
   swap_compute_at_tick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) compute_moved |-> $past(
-      compute_tick_i && swap_pending_o
+      compute_tick_i && swap_pending_o && swap_allow_i
   ))
   else $error("%m: compute side switched outside a compute tick");
 
@@ -73,8 +75,13 @@ module blw_map_swap_formal_chk (
 
   swap_compute_progress_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      compute_tick_i && swap_pending_o && !compute_taken_q |=> compute_moved)
+      compute_tick_i && swap_pending_o && swap_allow_i && !compute_taken_q |=> compute_moved)
   else $error("%m: compute side missed a pending swap");
+
+  swap_cancel_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cancel_i |-> !compute_taken_q ##1 !swap_pending_o && !compute_moved)
+  else $error("%m: a cancelled swap stayed pending or moved a bank");
 
   swap_playout_progress_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -89,6 +96,8 @@ bind blw_map_swap blw_map_swap_formal_chk u_map_swap_formal_chk (
     .compute_tick_i (compute_tick_i),
     .playout_tick_i (playout_tick_i),
     .commit_pass_i  (commit_pass_i),
+    .swap_allow_i   (swap_allow_i),
+    .cancel_i       (cancel_i),
     .compute_bank_o (compute_bank_o),
     .playout_bank_o (playout_bank_o),
     .compute_valid_o(compute_valid_o),

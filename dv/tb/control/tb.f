@@ -1,4 +1,5 @@
 ../../../rtl/pkg/blw_pkg.sv
+../../../rtl/pkg/blw_bin_pkg.sv
 ../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/pkg/blw_current_pkg.sv
 ../../../rtl/if/blw_tick_if.sv
@@ -7,9 +8,11 @@
 ../../../rtl/if/blw_mem_if.sv
 ../../../rtl/if/blw_link_ctrl_if.sv
 ../../../rtl/if/blw_event_if.sv
+../../../rtl/if/blw_bin_if.sv
 ../../../rtl/lib/blw_crc32.sv
 ../../../rtl/ctrl/blw_map_checker.sv
 ../../../rtl/ctrl/blw_map_swap.sv
+../../../rtl/ctrl/blw_timed_commit.sv
 ../../../rtl/ctrl/blw_map_banks.sv
 ../../../rtl/ctrl/blw_crc_sweep.sv
 ../../../rtl/ctrl/blw_event_log.sv
@@ -17,6 +20,7 @@
 ../../../rtl/ctrl/blw_watchdog.sv
 ../../../rtl/ctrl/blw_scrubber.sv
 ../../../rtl/ctrl/blw_coef_port.sv
+../../../rtl/ctrl/blw_bin_regs.sv
 ../../../rtl/ctrl/blw_apb_regs.sv
 ../../../rtl/ctrl/blw_control.sv
 ../../../rtl/chk/blw_map_checker_chk.sv

@@ -2,12 +2,13 @@
 
 module tb_control;
   import blw_pkg::*;
+  import blw_bin_pkg::*;
 
   localparam int ExpectWords = 5 + 2 * NumChannels;
   localparam int NumMaps = 6;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int PollLimit = 200_000;
-  localparam int NumUnitSources = 7;
+  localparam int NumUnitSources = 8;
   // A restarted CRC sweep of one or two banks ends this many cycles after the restart
   localparam int SweepOneBankCycles = 132;
   localparam int SweepTwoBankCycles = 262;
@@ -65,6 +66,8 @@ module tb_control;
   blw_event_if ev_scheduler ();
   blw_event_if ev_framer ();
   blw_event_if ev_supervisor ();
+  blw_event_if ev_binaural ();
+  blw_bin_if bin ();
 
   blw_control dut (
       .clk_i           (clk),
@@ -95,6 +98,8 @@ module tb_control;
       .scheduler_event (ev_scheduler),
       .framer_event    (ev_framer),
       .supervisor_event(ev_supervisor),
+      .binaural_event  (ev_binaural),
+      .bin             (bin),
       .dp_rst_no       (dp_rst_n),
       .running_o       (running),
       .stream_sel_o    (stream_sel),
@@ -340,6 +345,63 @@ module tb_control;
   assign ev_supervisor.valid = ev_valid[6];
   assign ev_supervisor.evt = ev_evt[6];
   assign ev_ready[6] = ev_supervisor.ready;
+  assign ev_binaural.valid = ev_valid[7];
+  assign ev_binaural.evt = ev_evt[7];
+  assign ev_binaural.lost = ev_lost[7];
+  assign ev_ready[7] = ev_binaural.ready;
+
+  // Binaural link model
+  bin_state_e bin_state = BinDown;
+  bin_role_e bin_far_role = BinLeader;
+  logic bin_mismatch = 1'b0;
+  logic bin_agc_linked = 1'b0;
+  logic signed [BinPhaseErrW-1:0] bin_phase_error = '0;
+  logic bin_state_change = 1'b0;
+  logic bin_count_valid = 1'b0;
+  logic [31:0] bin_offset = '0;
+  logic bin_count_jump = 1'b0;
+  logic bin_tx_busy = 1'b0;
+  logic [3:0] bin_tx_num = '0;
+  logic bin_tx_done = 1'b0;
+  logic bin_rx_valid = 1'b0;
+  logic [31:0] bin_rx_word = '0;
+  logic [3:0] bin_rx_num = '0;
+  logic bin_rx_new = 1'b0;
+  logic [15:0] bin_lost = '0;
+  int bin_mail_writes = 0;
+  logic [31:0] bin_mail_word = '0;
+  int bin_rx_reads = 0;
+
+  assign bin.state = bin_state;
+  assign bin.far_role = bin_far_role;
+  assign bin.role_mismatch = bin_mismatch;
+  assign bin.agc_linked = bin_agc_linked;
+  assign bin.phase_error = bin_phase_error;
+  assign bin.state_change = bin_state_change;
+  assign bin.count_valid = bin_count_valid;
+  assign bin.shared_count = slot_count + bin_offset;
+  assign bin.count_jump = bin_count_jump;
+  assign bin.mail_tx_ready = bin.enable && !bin_tx_busy;
+  assign bin.mail_tx_busy = bin_tx_busy;
+  assign bin.mail_tx_num = bin_tx_num;
+  assign bin.mail_tx_done = bin_tx_done;
+  assign bin.mail_rx_valid = bin_rx_valid;
+  assign bin.mail_rx_word = bin_rx_word;
+  assign bin.mail_rx_num = bin_rx_num;
+  assign bin.mail_rx_new = bin_rx_new;
+  assign bin.mail_lost = bin_lost;
+
+  always @(posedge clk) begin
+    if (bin.mail_tx_valid) begin
+      bin_mail_writes <= bin_mail_writes + 1;
+      bin_mail_word <= bin.mail_tx_word;
+      if (!bin.mail_tx_ready) begin
+        errors++;
+        $error("mailbox word offered while the sender cannot take it");
+      end
+    end
+    if (bin.mail_rx_read) bin_rx_reads <= bin_rx_reads + 1;
+  end
 
   // Fault to mute latency, measured from the first cycle a fault event is offered
   longint fault_offered = -1;
@@ -695,7 +757,7 @@ module tb_control;
 
     // Read-write registers
     write_reg(RegIrqEnable, 32'hFFFF_FFFF, 1'b0);
-    check_reg(RegIrqEnable, '1, 32'h7F);
+    check_reg(RegIrqEnable, '1, 32'h7FF);
     write_reg(RegIrqEnable, 32'h0, 1'b0);
     write_reg(RegElecDisable, 32'hFF12_3456, 1'b0);
     check_reg(RegElecDisable, '1, 32'h0012_3456);
@@ -1416,9 +1478,10 @@ module tb_control;
     logic [31:0] keep;
   } port_reg_t;
 
-  port_reg_t port_regs[8] = '{
+  port_reg_t port_regs[9] = '{
       '{RegCtrl, 32'h0000_001B},
-      '{RegIrqEnable, 32'h0000_007F},
+      '{RegIrqEnable, 32'h0000_07FF},
+      '{RegBinCommitSlot, 32'hFFFF_FFFF},
       '{RegElecDisable, 32'h00FF_FFFF},
       '{RegWdogLoad, 32'h0000_FFFF},
       '{RegScrubCtrl, 32'hFFFF_0001},
@@ -1625,6 +1688,279 @@ module tb_control;
     expect_equal("IRQ_ENABLE after the soft reset", data, 32'h55);
   endtask
 
+  // Binaural registers
+  task automatic pulse_bin(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  task automatic check_irq_bit(input string what, input int bit_index);
+    check_reg(RegIrqStatus, 32'(1) << bit_index, 32'(1) << bit_index);
+    write_reg(RegIrqStatus, 32'(1) << bit_index, 1'b0);
+    check_reg(RegIrqStatus, 32'(1) << bit_index, 32'd0);
+  endtask
+
+  task automatic test_bin_registers();
+    logic [31:0] data;
+    logic [23:0] arg;
+    int writes;
+
+    // Values the block holds itself, untouched since the last block reset
+    check_reg(RegBinCtrl, '1, 32'd0);
+    check_reg(RegBinTiming, '1, 32'd0);
+    check_reg(RegBinStatus, '1, 32'd0);
+    check_reg(RegBinMailTx, '1, 32'd0);
+    check_reg(RegBinCommitCtrl, '1, 32'd0);
+
+    // Timing: limits, and refused while enabled
+    write_reg(RegBinTiming, {4'd0, 12'(-1280), 4'd0, 12'd2560}, 1'b0);
+    check_reg(RegBinTiming, '1, {4'd0, 12'(-1280), 4'd0, 12'd2560});
+    expect_equal("modem delay on the link", bin.modem_delay, 2560);
+    expect_equal("offset on the link", bin.offset, -1280);
+    write_reg(RegBinTiming, {4'd0, 12'd0, 4'd0, 12'd2561}, 1'b1);
+    write_reg(RegBinTiming, {4'd0, 12'd1281, 4'd0, 12'd0}, 1'b1);
+    write_reg(RegBinTiming, {4'd0, 12'(-1281), 4'd0, 12'd0}, 1'b1);
+    check_reg(RegBinTiming, '1, {4'd0, 12'(-1280), 4'd0, 12'd2560});
+    write_reg(RegBinTiming, {4'd0, 12'd1280, 4'd0, 12'd300}, 1'b0);
+
+    // Control: enable as follower, then role and down-count changes while enabled
+    write_reg(RegBinCtrl, 32'h0000_0503, 1'b0);
+    check_reg(RegBinCtrl, '1, 32'h0000_0503);
+    expect_equal("enable on the link", bin.enable, 1);
+    expect_equal("role on the link", bin.role, BinFollower);
+    expect_equal("down slots on the link", bin.down_slots, 5);
+    write_reg(RegBinCtrl, 32'h0000_0501, 1'b1);
+    write_reg(RegBinCtrl, 32'h0000_0603, 1'b1);
+    write_reg(RegBinCtrl, 32'h0000_0503, 1'b0);
+    write_reg(RegBinTiming, 32'd0, 1'b1);
+    check_reg(RegBinTiming, '1, {4'd0, 12'd1280, 4'd0, 12'd300});
+
+    // Read-only registers refuse writes
+    write_reg(RegBinStatus, 32'd0, 1'b1);
+    write_reg(RegBinSharedCount, 32'd0, 1'b1);
+    write_reg(RegBinMailRx, 32'd0, 1'b1);
+    write_reg(RegBinMailStatus, 32'd0, 1'b1);
+
+    // Status fields from the link
+    bin_state = BinLocked;
+    bin_far_role = BinLeader;
+    bin_count_valid = 1'b1;
+    bin_agc_linked = 1'b1;
+    bin_phase_error = -12'sd5;
+    bin_offset = 32'h1000_0000;
+    @(negedge clk);
+    check_reg(RegBinStatus, '1, {4'd0, 12'hFFB, 10'd0, 1'b1, 1'b1, 1'b0, 1'b0, 2'd2});
+    read_reg(RegBinSharedCount, data);
+    expect_equal("shared count", data - slot_count, 32'h1000_0000);
+
+    // Mailbox send: taken in the access cycle, refused while busy or disabled
+    writes = bin_mail_writes;
+    write_reg(RegBinMailTx, 32'hCAFE_F00D, 1'b0);
+    @(negedge clk);
+    expect_equal("mailbox words offered", bin_mail_writes, writes + 1);
+    expect_equal("mailbox word", bin_mail_word, 32'hCAFE_F00D);
+    check_reg(RegBinMailTx, '1, 32'd0);
+    bin_tx_busy = 1'b1;
+    bin_tx_num = 4'd7;
+    write_reg(RegBinMailTx, 32'h1111_1111, 1'b1);
+    expect_equal("no word offered while busy", bin_mail_writes, writes + 1);
+    bin_rx_valid = 1'b1;
+    bin_rx_word = 32'h1234_ABCD;
+    bin_rx_num = 4'd9;
+    bin_lost = 16'd3;
+    @(negedge clk);
+    check_reg(RegBinMailStatus, '1, {16'd3, 4'd0, 4'd9, 4'd7, 2'd0, 1'b1, 1'b1});
+
+    // Reading the received word tells the mailbox once
+    writes = bin_rx_reads;
+    check_reg(RegBinMailRx, '1, 32'h1234_ABCD);
+    expect_equal("received word reads", bin_rx_reads, writes + 1);
+    check_reg(RegBinMailStatus, '1, {16'd3, 4'd0, 4'd9, 4'd7, 2'd0, 1'b1, 1'b1});
+    expect_equal("status read is no word read", bin_rx_reads, writes + 1);
+    bin_tx_busy = 1'b0;
+    bin_rx_valid = 1'b0;
+
+    // Interrupt causes, bits 7 to 10
+    write_reg(RegIrqStatus, 32'h7FF, 1'b0);
+    pulse_bin(bin_state_change);
+    check_irq_bit("state change", IrqBinChange);
+    @(negedge clk);
+    bin_mismatch = 1'b1;
+    @(negedge clk);
+    check_irq_bit("role mismatch", IrqBinChange);
+    check_reg(RegBinStatus, 32'h8, 32'h8);
+    bin_mismatch = 1'b0;
+    pulse_bin(bin_rx_new);
+    check_irq_bit("mail received", IrqMailRx);
+    pulse_bin(bin_tx_done);
+    check_irq_bit("mail sent", IrqMailTxDone);
+    write_reg(RegIrqEnable, 32'(1) << IrqMailRx, 1'b0);
+    pulse_bin(bin_rx_new);
+    wait_cycles(3);
+    expect_equal("irq_o from MAIL_RX", irq, 1);
+    write_reg(RegIrqStatus, 32'(1) << IrqMailRx, 1'b0);
+    wait_cycles(3);
+    expect_equal("irq_o after the clear", irq, 0);
+    write_reg(RegIrqEnable, 32'd0, 1'b0);
+
+    // The link's events reach the log after the supervisor's
+    drain_log();
+    raise_event(7, EvBinState, 24'h6);
+    find_event("binaural event", EvBinState, arg);
+    expect_equal("binaural event arg", arg, 24'h6);
+
+    // Disabled again: the mailbox refuses, timing writes are allowed
+    write_reg(RegBinCtrl, 32'h0000_0000, 1'b0);
+    write_reg(RegBinMailTx, 32'h2222_2222, 1'b1);
+    write_reg(RegBinTiming, {4'd0, 12'd0, 4'd0, 12'd100}, 1'b0);
+    bin_state = BinDown;
+    bin_agc_linked = 1'b0;
+    bin_phase_error = '0;
+  endtask
+
+  // Timed commit
+  int timed_map = 0;
+
+  task automatic timed_commit(input string what, input logic [31:0] slot, input bit want_accept,
+                              input logic [7:0] want_index);
+    logic [31:0] data;
+    int waited = 0;
+    load_map(timed_map);
+    write_reg(RegBinCommitSlot, slot, 1'b0);
+    write_reg(RegBinCommitCtrl, 32'h1, 1'b0);
+    write_reg(RegMapCommit, CommitKey, 1'b0);
+    do begin
+      read_reg(RegMapStatus, data);
+      waited++;
+      if (waited > 2000) $fatal(1, "map check never finished");
+    end while (data[0]);
+    expect_equal({what, " accepted"}, data[1], want_accept);
+    if (!want_accept) begin
+      expect_equal({what, " reason"}, data[6:2], RejCommitSlot);
+      expect_equal({what, " index"}, data[15:8], want_index);
+    end
+  endtask
+
+  // Follow compute ticks and check that the bank moves exactly at the first one whose
+  // shared count is S or later, or at the first one after the commit went late
+  task automatic expect_timed_swap(input string what, input logic [31:0] slot, input bit late);
+    logic bank;
+    logic [31:0] count;
+    bit due;
+    for (int t = 0; t < 20; t++) begin
+      bank = compute_map.bank;
+      wait_compute_tick();
+      count = bin.shared_count;
+      due = late || ((count - slot) < 32'h8000_0000);
+      @(negedge clk);
+      expect_equal($sformatf("%s, compute tick %0d at count %0d", what, t, count - slot),
+                   compute_map.bank != bank, due);
+      if (due) begin
+        check_reg(RegBinCommitCtrl, 32'h700, {21'd0, 1'b0, late, 1'b0, 8'd0});
+        check_irq_bit({what, " TIMED_DONE"}, IrqTimedDone);
+        wait_playout_tick();
+        @(negedge clk);
+        check_reg(RegStatus, 32'h2, 32'h0);
+        timed_map = 1 - timed_map;
+        return;
+      end
+      check_reg(RegBinCommitCtrl, 32'h100, 32'h100);
+    end
+    errors++;
+    $error("%s: no swap", what);
+  endtask
+
+  task automatic test_timed_commit();
+    logic [31:0] count;
+    logic [23:0] arg;
+    logic bank;
+    drain_log();
+    write_reg(RegIrqStatus, 32'h7FF, 1'b0);
+
+    // No valid shared count, then S too far ahead or too far behind
+    bin_count_valid = 1'b0;
+    timed_commit("no shared count", bin.shared_count + 5, 1'b0, 8'd1);
+    bin_count_valid = 1'b1;
+    bin_offset = 32'hFFFF_FF00;
+    @(negedge clk);
+    timed_commit("S too far ahead", bin.shared_count + 32'd70_000, 1'b0, 8'd0);
+    timed_commit("S too far behind", bin.shared_count - 32'd70_000, 1'b0, 8'd0);
+    find_event("slot reject", EvMapRejected, arg);
+    expect_equal("slot reject arg", arg, {11'd0, 5'(RejCommitSlot), 8'd1});
+
+    // S a few frames ahead, across the wrap of the shared count
+    bin_offset = -slot_count - 32'd10;
+    @(negedge clk);
+    count = bin.shared_count + 32'd30;
+    timed_commit("S ahead", count, 1'b1, 8'd0);
+    check_reg(RegBinCommitCtrl, 32'h701, 32'h101);
+    check_reg(RegStatus, 32'h2, 32'h2);
+    write_reg(RegMapStaging, 32'h0, 1'b1);
+    expect_timed_swap("S ahead", count, 1'b0);
+
+    // S just passed at the check
+    drain_log();
+    count = bin.shared_count - 32'd40;
+    timed_commit("S passed", count, 1'b1, 8'd0);
+    check_reg(RegBinCommitCtrl, 32'h700, 32'h300);
+    expect_timed_swap("S passed", count, 1'b1);
+    find_event("late at the check", EvTimedLate, arg);
+    expect_equal("late at the check arg", arg, TimedLateAtCheck);
+
+    // A count jump makes a waiting commit late
+    drain_log();
+    count = bin.shared_count + 32'd5000;
+    timed_commit("count jump", count, 1'b1, 8'd0);
+    check_reg(RegBinCommitCtrl, 32'h700, 32'h100);
+    bin_offset = bin_offset + 32'd7;
+    pulse_bin(bin_count_jump);
+    check_reg(RegBinCommitCtrl, 32'h700, 32'h300);
+    expect_timed_swap("count jump", count, 1'b1);
+    find_event("count jump", EvTimedLate, arg);
+    expect_equal("count jump arg", arg, TimedLateJump);
+
+    // A shared count that is no longer valid makes it late too
+    drain_log();
+    count = bin.shared_count + 32'd5000;
+    timed_commit("count lost", count, 1'b1, 8'd0);
+    bin_count_valid = 1'b0;
+    @(negedge clk);
+    expect_timed_swap("count lost", count, 1'b1);
+    find_event("count lost", EvTimedLate, arg);
+    expect_equal("count lost arg", arg, TimedLateInvalid);
+    bin_count_valid = 1'b1;
+
+    // Cancel: the old map stays, the banks are free, no later tick swaps
+    drain_log();
+    count = bin.shared_count + 32'd5000;
+    timed_commit("cancel", count, 1'b1, 8'd0);
+    bank = compute_map.bank;
+    write_reg(RegBinCommitCtrl, 32'h3, 1'b0);
+    check_reg(RegBinCommitCtrl, 32'h703, 32'h401);
+    check_reg(RegStatus, 32'h2, 32'h0);
+    check_irq_bit("cancel TIMED_DONE", IrqTimedDone);
+    write_reg(RegMapStaging + 12'h10, 32'h0, 1'b0);
+    find_event("cancel", EvTimedCancel, arg);
+    wait_compute_tick();
+    @(negedge clk);
+    wait_compute_tick();
+    @(negedge clk);
+    expect_equal("bank kept after the cancel", compute_map.bank, bank);
+    write_reg(RegBinCommitCtrl, 32'h2, 1'b0);
+    check_reg(RegBinCommitCtrl, 32'h701, 32'h400);
+
+    // Without ARM a commit swaps at the next compute tick, whatever S says
+    load_map(timed_map);
+    write_reg(RegBinCommitSlot, bin.shared_count + 32'd9000, 1'b0);
+    commit_and_wait(timed_map);
+    bank = compute_map.bank;
+    wait_compute_tick();
+    @(negedge clk);
+    expect_equal("unarmed commit swaps", compute_map.bank, !bank);
+  endtask
+
   initial begin
     $readmemh("ctrl_maps.hex", map_words);
     $readmemh("ctrl_expect.hex", map_expect);
@@ -1653,6 +1989,8 @@ module tb_control;
     test_sweep_two_banks();
     test_reset_link_lost();
     test_host_port();
+    test_bin_registers();
+    test_timed_commit();
 
     expect_equal("fault events muted within one slot", worst_mute_latency <= int'(SlotCycles), 1);
     $display("worst fault-to-mute latency %0d cycles", worst_mute_latency);
