@@ -440,6 +440,28 @@ Q0.8, the fraction of the excess above the threshold that is removed (a slope of
 a 2:1 compression). The exact ``blw_log2`` and ``blw_exp2`` functions are given in the
 library document. The output follows the ``mic`` sample by exactly 12 cycles.
 
+The AGC hands its own attenuation A = -g of every sample to the binaural link on
+``blw_bin_if`` (``own_valid``, ``own_atten``), together with the map's ``agc_link``
+bit. While ``agc_link`` is set and the link pairs (``link_active``), we apply the
+link's ``linked_atten`` instead of A, which is the larger of the two decoded codes of
+sample j - K and so the same value on both sides. The link changes it only at the slot
+tick, so it is steady when our sample arrives. When the pairing ends with ``agc_link``
+still set, we keep H, the last linked value, and for every later sample apply the
+larger of H and A and then lower H by ``H >> agc_slow_release``. The hold ends at the
+first sample whose own attenuation is at least H, so the gain never steps up. Note that
+a small H stops moving once ``H >> agc_slow_release`` is 0, and it then stays until the
+own attenuation reaches it. With ``agc_link`` at 0 the hold is dropped and A is applied
+at once, as in release 1.0. The choice sits in the gain stage in front of
+``blw_exp2``, so the 12-cycle latency is unchanged.
+
+.. code-block:: text
+
+   A = -g
+   linked:            applied = linked_atten,        H = linked_atten
+   else H > A, held:  applied = H,                   H = H - (H >> agc_slow_release)
+   otherwise:         applied = A,                   hold ends
+   g' = -applied                                     into blw_exp2 in place of g
+
 Events and timing summary
 -------------------------
 

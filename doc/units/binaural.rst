@@ -9,6 +9,12 @@ leader's, gives both sides the leader's slot count, pairs the two AGC attenuatio
 delivers mailbox words. The behaviour at the ports and registers is given in the
 interface specification (Binaural link).
 
+In ``blw_top`` one ``blw_bin_if`` instance joins the link, the timebase, the AGC and the
+control unit. The link and the timebase run on the block reset, so the shared count, the
+mailbox and a pending timed commit outlive a soft datapath reset, while the AGC restarts
+with the datapath. The timebase's ``stimulating_i`` is ``mute_o`` low. The link's event
+port is the eighth unit source of the event log, after the supervisor.
+
 Working as a pair
 -----------------
 
@@ -295,9 +301,8 @@ is taken on the upper half of the 32-bit circle, so a count that skips S after a
 still swaps. A jump of the shared count by more than one slot or a fall of
 ``COUNT_VALID`` makes a pending commit swap at the next compute tick and log
 ``TimedLate``. The link only supplies the count, ``COUNT_VALID`` and the jump strobe on
-``blw_bin_if``. The rest belongs to the control unit, and neither the control unit's
-binaural registers nor the timed commit are built yet, and the link is not yet
-connected in ``blw_top``.
+``blw_bin_if``. The rest belongs to the control unit (:doc:`control`, Binaural registers
+and timed commit).
 
 For example, a host that agrees on S = 0x0002_0000 with the far host while the shared
 count reads 0x0001_FF00 is accepted (d = 256). With F = 6 and compute ticks at shared

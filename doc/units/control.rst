@@ -15,10 +15,13 @@ Module                 Job
 =====================  ==============================================================
 ``blw_apb_regs``       APB4 completer, register file, soft reset, host command push,
                        impedance registers, interrupt
+``blw_bin_regs``       binaural registers 0x0A0 to 0x0C0 and their interrupt causes
 ``blw_coef_port``      COEF_ADDR and the COEF_DATA access sequence on the host port
 ``blw_map_banks``      two 128 x 32 banks with their derived values, map views
 ``blw_map_checker``    CRC-32 and rule check of the staging bank, derived values
 ``blw_map_swap``       bank roles and the pending swap
+``blw_timed_commit``   verdict on the slot of a timed commit, its wait, late swap
+                       and cancel
 ``blw_crc_sweep``      continuous CRC-32 check of the banks in use
 ``blw_fault_ctrl``     sticky faults, first timestamps, mute and release
 ``blw_event_log``      32-entry event FIFO, fault-first arbitration taking turns
@@ -44,8 +47,11 @@ Port                         Direction  Meaning
 ``mute``                     ctrl       mute handshake with the scheduler
 ``host_mem``, ``scrub_mem``  req_side   host and scrubber access to the SECDED RAMs
 ``link``                     ctrl       host commands, link state, telemetry reports
-``*_event`` (seven)          sink       frontend, beamformer, filterbank, loudness,
-                                        scheduler, framer and supervisor events
+``*_event`` (eight)          sink       frontend, beamformer, filterbank, loudness,
+                                        scheduler, framer, supervisor and binaural
+                                        link events
+``bin``                      ctrl       binaural configuration, status, shared count
+                                        and mailbox
 ``dp_rst_no``                out        soft datapath reset, low for 16 cycles
 ``running_o``                out        CTRL.RUN
 ``stream_sel_o``             out        stream of each filterbank channel
@@ -136,6 +142,41 @@ first map that passes switches both sides together at the next compute tick. For
 example, with an F = 6 map in use and an F = 10 map committed, the compute side switches
 at compute tick k, compute tick k+1 comes 10 slots later, and the playout side switches
 at the first slot tick after tick k.
+
+Binaural registers and timed commit
+-----------------------------------
+
+``blw_bin_regs`` decodes the nine binaural registers from the same request register as
+the rest of the host port and answers with a hit, a read value and the refusals of
+write errors 15 to 17, which the host port folds into its own decode. The registers
+drive the link's configuration on ``bin`` directly. A BIN_MAIL_TX write is handed to
+the mailbox as a one-cycle ``mail_tx_valid`` in its access cycle, which the mailbox
+always takes because the write is refused unless ``TX_BUSY`` is 0 and ``ENABLE`` is 1. A
+read of BIN_MAIL_RX that ends without an error pulses ``mail_rx_read``. IRQ bits 7 to
+10 are set by the link's ``state_change``, a rise of ``role_mismatch`` while enabled,
+``mail_rx_new``, ``mail_tx_done`` and the timed commit's done strobe.
+
+``blw_timed_commit`` takes ARM and BIN_COMMIT_SLOT in the cycle in which a commit starts
+its check. When the checker accepts a timed map, it judges S in the verdict cycle from
+d = S - C, with C the shared count of that cycle. ``COUNT_VALID`` at 0 gives
+RejCommitSlot with index 1, d below 65,536 makes the swap pending and waiting, d of
+2^32 - 65,536 or more makes it pending and late (TimedLate 0), and any other d gives
+RejCommitSlot with index 0. The verdict mux puts RejCommitSlot after every checker
+reason, so MAP_STATUS, MAP_DONE and the MapRejected record see it like any rule.
+
+While the timed commit waits, ``blw_map_swap`` gets ``swap_allow`` low and skips the
+compute ticks. It goes high at the first compute tick whose shared count C has
+(C - S) mod 2^32 below 2^31, or at once when the commit is late. A ``count_jump`` from
+the link or a fall of ``COUNT_VALID`` while waiting makes it late (TimedLate 1 or 2).
+The compute switch clears PENDING and sets TIMED_DONE. A CANCEL write while PENDING
+drops the swap in ``blw_map_swap`` and frees the banks from the next cycle, sets
+CANCELLED and TIMED_DONE, and logs TimedCancel, unless the compute tick of that cycle
+swaps. LATE and CANCELLED clear when the next timed commit is accepted. For example,
+with S = 0x0000_0014 and the shared count at 0xFFFF_FFF6, d is 30, and an F = 6 map
+swaps at the first compute tick at a count of 0x14 to 0x19.
+
+Both subtractions are one 32-bit add each, in the verdict cycle and the compute tick
+cycle, with only a compare and a mux behind them.
 
 Map checker
 -----------
@@ -254,7 +295,7 @@ The log holds 32 records of timestamp, code and argument. In every cycle it take
 pending event. A fault event goes first, unless the log took a fault in the cycle
 before and some other event waits, in which case that event goes first. Faults and
 other events each keep the index of the source they served last, and the next grant of
-that class goes to the first waiting source above it, wrapping round to index 0. Every source is served within 2 x 18 - 1 = 35 cycles of offering an event,
+that class goes to the first waiting source above it, wrapping round to index 0. Every source is served within 2 x 21 - 1 = 41 cycles of offering an event,
 which the log's checker asserts, and a fault within 11 cycles, since only six sources
 can offer faults. A taken event is always acknowledged. It is
 stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
@@ -269,23 +310,26 @@ the log is empty.
 ================  ================  =============================================
 Source index      Code              Argument
 ================  ================  =============================================
-0 to 6            from the unit     from the unit (frontend first, supervisor last)
-7                 EvMapAccepted,    reason in [12:8], index in [7:0]
+0 to 7            from the unit     from the unit (frontend first, binaural link
+                                    last)
+8                 EvMapAccepted,    reason in [12:8], index in [7:0]
                   EvMapRejected
-8                 EvMapRejected     RejBusy, for a commit while busy
-9                 EvSwapCompute     new compute bank
-10                EvSwapPlayout     new playout bank
-11                EvWatchdogFirst   0
-12                EvFaultWatchdog   0
-13                EvFaultMapCrc     bank
-14                EvScrubCorrected  RAM in [23:22], word address in [11:0]
-15                EvFaultRamDed     RAM in [23:22], word address in [11:0]
-16                EvImpDisable      electrode
-17                EvLinkLost        0, for a soft reset of a locked link
+9                 EvMapRejected     RejBusy, for a commit while busy
+10                EvSwapCompute     new compute bank
+11                EvSwapPlayout     new playout bank
+12                EvWatchdogFirst   0
+13                EvFaultWatchdog   0
+14                EvFaultMapCrc     bank
+15                EvScrubCorrected  RAM in [23:22], word address in [11:0]
+16                EvFaultRamDed     RAM in [23:22], word address in [11:0]
+17                EvImpDisable      electrode
+18                EvLinkLost        0, for a soft reset of a locked link
+19                EvTimedLate       0 late at the check, 1 count jump, 2 count lost
+20                EvTimedCancel     0
 ================  ================  =============================================
 
 The supervisor is in the datapath reset, and a soft reset clears its pending events
-with it. Source 17 therefore logs the loss of the lock when ``link.locked`` falls while
+with it. Source 18 therefore logs the loss of the lock when ``link.locked`` falls while
 the soft reset is asserted, so that a soft reset of a locked link leaves a record of the
 fault interrupt it causes.
 
@@ -324,7 +368,8 @@ check the priority between the new rules and the older ones. The generator stops
 any reason other than RejBusy never comes out of the Python checker.
 
 ``tb_control`` drives the unit through APB with models of the timebase, the scheduler's
-release handshake, both RAM ports, the supervisor and the seven event sources. It covers
+release handshake, both RAM ports, the supervisor, the binaural link and the eight event
+sources. It covers
 every PSLVERR case, the register fields, the coefficient port with auto increment, the
 soft reset length and an access in the first cycle after it and after the block reset,
 a soft reset of a locked link (one ``LinkLost``) and of a lost one (no entry),
@@ -352,7 +397,15 @@ times RELEASE_ARMED after a FAULT_CLEAR with one bank in use, and a case after t
 scrubber times it after a clear between the compute and playout switches of a swap,
 against the 132 and 262 cycles of the interface specification. The worst time from a
 fault event to ``mute_o`` that ``make test-unit TESTS=control`` measured was 1 cycle,
-against the limit of one slot (2,560 cycles). The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
+against the limit of one slot (2,560 cycles). The binaural case checks the limits and refusals of BIN_TIMING, BIN_CTRL and BIN_MAIL_TX
+(errors 15 to 17), writes to the read-only binaural registers, every status field, the
+mailbox handover and the single ``mail_rx_read`` of a BIN_MAIL_RX read, IRQ bits 7 to 9
+and ``irq_o``, and a binaural event in the log. The timed commit case checks the three
+rejections, a commit across the wrap of the shared count that must swap exactly at the
+first compute tick at or after S, a late commit at the check, a count jump and a lost
+count while waiting (each with its TimedLate argument), a cancel that keeps the bank
+through two compute ticks and frees the staging bank, and an unarmed commit. The expected
+swap tick comes from the testbench's own rule on the shared count it drives. The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both
 testbenches.
 

@@ -210,6 +210,18 @@ figures and the commit are recorded in `doc/signoff.rst`.
   frame in flight per channel: each run explored about 7 million states in
   200 s without an error, on a loaded machine. It has to be cut down further
   (fewer messages, or the counts of the mailbox run) before it can pass.
-- The binaural link's design note in the unit documents is not written yet,
-  and none of the tests that the design review names for findings 18 to 22
-  have run.
+- None of the tests that the design review names for findings 18 to 22 have
+  run against the integrated block. The top-level list was run with the link
+  disabled only, where the block must behave as before.
+- The I2S fractional resampler (`blw_i2s_resamp`) is not wired into the I2S
+  path yet. The front end still reads the two-entry buffer of release 1.0, so a
+  follower whose codec runs on its own crystal slips and logs `I2sSlip`, and the
+  no-slip target for a codec 300 ppm off is not met.
+- The event log now has 21 sources (the binaural link and the two timed-commit
+  events joined), so an event can wait up to 2 x 21 - 1 = 41 cycles for the
+  log. The interface specification (Event log) still gives 18 sources and 35
+  cycles.
+- After the AGC pairing ends, the held linked attenuation H decays by
+  H >> `agc_slow_release`, which stops moving once that shift gives 0. The
+  specification does not say when the decay ends; the AGC ends it when its own
+  attenuation reaches H, so a small H can stay until then.
