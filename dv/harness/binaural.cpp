@@ -122,7 +122,8 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     BinSeen seen;
     seen.start_cycle = frame.start_cycle;
     seen.start_time = pair.time_of(index, frame.start_cycle);
-    seen.strobe_cycle = cycle;
+    // the block decides the same chip two cycles later, behind its synchronizer
+    seen.strobe_cycle = cycle + 2;
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
     far_frames.push_back(seen);

@@ -28,7 +28,7 @@ module blw_bin_probe
     tick_seen <= slot_tick_i;
     if (tick_seen) begin
       blw_bin_probe(0, {31'd0, count_valid_i, 32'(shared_count_i)},
-                    {23'd0, link_active_i, 4'(sample_index_i), 32'(linked_atten_i)}, 64'(remote_atten_i));
+                    {23'd0, link_active_i, 4'd0, 4'(sample_index_i), 32'(linked_atten_i)}, 64'(remote_atten_i));
     end
     if (own_valid_i) begin
       blw_bin_probe(1, 64'(own_atten_i), 0, 0);

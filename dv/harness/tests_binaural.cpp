@@ -546,7 +546,31 @@ int alignment(Harness& h, bool stimulating) {
   }
   h.expect(worst_locked <= kBinAlignCycles, "alignment stays within one link bit once pulled in");
 
-  // the follower's polled state matches the model at polls clear of its transitions
+  // PHASE_ERROR while locked: 3 cycles for the estimate, 2 for the drift since its frame and
+  // one for a tracking move made after the follower's last frame started
+  long estimate_checked = 0;
+  long estimate_wrong = 0;
+  for (auto& poll : log.side[1]) {
+    if (poll.second.state != kBinLocked) continue;
+    double true_error = 0.0;
+    bool seen = false;
+    for (auto& point : errors)
+      if (point.follower_cycle <= poll.first) {
+        true_error = point.error;
+        seen = true;
+      }
+    if (!seen) continue;
+    ++estimate_checked;
+    if (std::fabs(poll.second.phase_error - true_error) > 6.0 && estimate_wrong++ < 3)
+      std::printf("NOTE: PHASE_ERROR %d at cycle %llu, grid error %.1f\n", poll.second.phase_error,
+                  static_cast<unsigned long long>(poll.first), true_error);
+  }
+  std::printf("%s: PHASE_ERROR compared with the grid error at %ld locked polls, %ld more than 6 cycles off\n",
+              h.options.test.c_str(), estimate_checked, estimate_wrong);
+  h.expect(estimate_checked > 10 && estimate_wrong == 0, "PHASE_ERROR within 6 cycles of the grid error while locked");
+
+  // the follower's polled state matches the model at polls clear of its transitions; where the
+  // grid error is within 6 cycles of the lock window's edge the estimate decides, so either state is right
   long compared = 0;
   long differ = 0;
   for (auto& poll : log.side[1]) {
@@ -557,6 +581,11 @@ int alignment(Harness& h, bool stimulating) {
       near = near || (poll.first + 3 * kBinSlotCycles > change.first && poll.first < change.first + 3 * kBinSlotCycles);
     }
     if (near || poll.first < enable_cycle) continue;
+    double grid_error = 0.0;
+    for (auto& point : errors)
+      if (point.follower_cycle <= poll.first) grid_error = point.error;
+    const bool edge = std::fabs(std::fabs(grid_error) - kBinLockWindow) <= 6.0;
+    if (edge && expected != kBinDown && poll.second.state != kBinDown) continue;
     ++compared;
     if (poll.second.state != expected && differ++ < 3) {
       double true_error = 0.0;
@@ -987,6 +1016,9 @@ bool stage_timed(BinSide& side, const MapDesc& map, uint32_t slot) {
         return !(status & kMapStatusBusy);
       },
       200000);
+  const int reason = static_cast<int>((status >> 2) & 0x1F);
+  std::printf("NOTE: %s timed commit for S = %u at shared count %u: MAP_STATUS 0x%X (reason %d), BIN_COMMIT_CTRL 0x%X\n",
+              side.name.c_str(), slot, side.read(kRegBinSharedCount), status, reason, side.read(kRegBinCommitCtrl));
   return status & kMapStatusAccepted;
 }
 
@@ -1039,6 +1071,11 @@ int test_bin_timed_commit(Harness& h) {
     h.expect(!(ctrl & kBinCommitLate) && (side->read(kRegIrqStatus) & kIrqTimedDone), side->name + ": on time, TIMED_DONE set");
   }
 
+  // the swap finishes at the playout boundary after the compute tick, and staging is refused until then
+  for (BinSide* side : {&leader, &follower})
+    h.expect(side->run_until([&] { return !(side->read(kRegStatus) & kStatusSwapPending); }, 20 * kBinSlotCycles),
+             side->name + ": the timed swap completes");
+
   // S out of range is rejected with RejCommitSlot
   const uint32_t far_slot = follower.read(kRegBinSharedCount) + 70000;
   const bool accepted_far = stage_timed(follower, make_map(bin_spec()), far_slot);
@@ -1052,6 +1089,8 @@ int test_bin_timed_commit(Harness& h) {
   h.expect(follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 20 * kBinSlotCycles),
            "the late commit swaps");
   h.expect(follower.read(kRegBinCommitCtrl) & kBinCommitLate, "LATE set after S in the past");
+  h.expect(follower.run_until([&] { return !(follower.read(kRegStatus) & kStatusSwapPending); }, 20 * kBinSlotCycles),
+           "the late swap completes");
 
   // a cancel drops a pending commit
   const uint32_t later = follower.read(kRegBinSharedCount) + 400;
@@ -1103,6 +1142,10 @@ int test_bin_aux_resampler(Harness& h) {
       for (int b = 0; b < 3; ++b) sums[a][b] += basis[a] * basis[b];
     }
     rows.push_back({basis[0], basis[1], basis[2], y});
+  }
+  if (FILE* file = std::fopen((h.options.out_dir + "/aux.csv").c_str(), "w")) {
+    for (auto& sample : aux) std::fprintf(file, "%llu,%lld\n", static_cast<unsigned long long>(sample.first), static_cast<long long>(sample.second));
+    std::fclose(file);
   }
   h.expect(rows.size() > 1000, "auxiliary samples delivered (" + std::to_string(aux.size()) + ")");
   if (rows.size() <= 1000) return 1;
