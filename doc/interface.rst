@@ -1746,9 +1746,9 @@ The event log is a 32-entry FIFO. Each entry holds the slot timestamp, an 8-bit 
 and a 24-bit argument. The control unit takes at most one event per cycle. Fault
 events go first, but when a fault was taken in the previous cycle and another event
 waits, that event goes first. Within each of the two classes the sources take turns,
-starting after the source that class served last. Of the 18 sources, 6 can offer a
+starting after the source that class served last. Of the 21 sources, 6 can offer a
 fault (filterbank, loudness, framer, watchdog fault, map CRC and scrub double error),
-so an event on a source's port in cycle t is taken by cycle t + 35 at the latest, and a
+so an event on a source's port in cycle t is taken by cycle t + 41 at the latest, and a
 fault event by cycle t + 11. A flood of fault events therefore delays each other event
 by at most one cycle per fault taken ahead of it. The last four entries are kept for
 fault records. A non-fault event that arrives with 28 or more entries in the log is
