@@ -14,6 +14,9 @@ module tb_bin_link;
   localparam int MailPhase = 1000;
   localparam int SweepChip = 40;
   localparam int SweepDownCount = 8;
+  localparam int WindowDownCount = 15;
+  localparam int WindowResetHold = 50;
+  localparam int EnableOffSlots = 6;
 
   // Run parameters written by gen.py
   int stimulating_pull_in;
@@ -84,6 +87,7 @@ module tb_bin_link;
   logic signed [BinOffsetW-1:0] offset;
   logic stimulating_a;
   logic stimulating_b;
+  logic agc_link;
   logic line_a;
   logic line_b;
   logic rx_a;
@@ -100,6 +104,7 @@ module tb_bin_link;
       .modem_delay(modem_delay),
       .offset     (offset),
       .stimulating(stimulating_a),
+      .agc_link   (agc_link),
       .rx_i       (rx_a),
       .line_o     (line_a)
   );
@@ -115,6 +120,7 @@ module tb_bin_link;
       .modem_delay(modem_delay),
       .offset     (offset),
       .stimulating(stimulating_b),
+      .agc_link   (agc_link),
       .rx_i       (rx_b),
       .line_o     (line_b)
   );
@@ -188,15 +194,17 @@ module tb_bin_link;
     return time_span / board.period[0] / CyclesPerMs;
   endfunction
 
-  function automatic void set_roles(input bin_role_e first, input bin_role_e second);
-    role_a = first;
-    role_b = second;
+  // Register inputs change with nonblocking assignments, so that no flop of a side
+  // sees the old value while another sees the new one at the same edge
+  task automatic set_roles(input bin_role_e first, input bin_role_e second);
+    role_a <= first;
+    role_b <= second;
     board.role[0] = first;
     board.role[1] = second;
     // Either side hears of the change only with the far frames, so both settle again
     side_a.slots_since_config = 0;
     side_b.slots_since_config = 0;
-  endfunction
+  endtask
 
   // Waits until the follower has been locked for a number of slots
   task automatic wait_lock(input real limit_ms, output bit reached);
@@ -416,6 +424,124 @@ module tb_bin_link;
     end
   endtask
 
+  // Leader reset whose new grid lands inside the lock window, with its frames cut until
+  // it is up again, so that only count_low can tell the follower that the count restarted.
+  // The reset falls in a slot whose count is 8 modulo 16, so the restarted count differs
+  // from the old one in count_low.
+  task automatic reset_in_window();
+    int shift;
+    int jumps_before;
+    int follower_up_slots;
+    int follower_down_slots;
+    int waited;
+    bit reached;
+    shift = $urandom_range(20, 0) - 10;
+    jumps_before = side_b.count_jumps;
+    down_slots <= BinDownSlotsW'(WindowDownCount);
+    board.down_slots[0] = WindowDownCount;
+    board.down_slots[1] = WindowDownCount;
+    @(posedge clk_a iff side_a.tick.slot_tick && side_a.count % 16 == 7);
+    side_a.line_off = 1;
+    @(posedge clk_a iff side_a.phase == int'(SlotCycles) - WindowResetHold + shift);
+    rst_a_n <= 0;
+    board.side_reset(0);
+    repeat (WindowResetHold) @(posedge clk_a);
+    rst_a_n <= 1;
+    waited = 0;
+    while (side_a.bin.state !== BinUp && side_a.bin.state !== BinLocked && waited < 16) begin
+      slots_a(1);
+      waited++;
+    end
+    slots_a(1);
+    side_a.line_off = 0;
+    board.check(waited < 16, "leader not up again behind the cut");
+    board.check(side_b.bin.state == BinLocked,
+                $sformatf("follower state %0d at the end of the cut, the lock should hold", side_b.bin.state));
+
+    // The first leader frames show the new count, and the follower falls to up, not down
+    follower_up_slots = 0;
+    follower_down_slots = 0;
+    repeat (4) begin
+      slots_b(1);
+      if (side_b.bin.state == BinUp) follower_up_slots++;
+      if (side_b.bin.state == BinDown) follower_down_slots++;
+    end
+    board.check(follower_up_slots > 0 && follower_down_slots == 0,
+                $sformatf("follower kept its lock on a restarted leader count (up in %0d, down in %0d of 4 slots)",
+                          follower_up_slots, follower_down_slots));
+    down_slots <= BinDownSlotsW'(down_count);
+    board.down_slots[0] = down_count;
+    board.down_slots[1] = down_count;
+    wait_lock(PullInStimulatingMs, reached);
+    board.check(reached, "no lock after the leader reset inside the window");
+    board.check(side_b.count_jumps == jumps_before + 1,
+                $sformatf("follower gave %0d count jumps after the leader reset inside the window, expected 1",
+                          side_b.count_jumps - jumps_before));
+  endtask
+
+  // Two messages numbered 1 on either side of a leader reset, lined up so that the
+  // second one's bytes 2 and 3 follow the first one's bytes 0 and 1 in count_low. The
+  // line is cut from the first one's byte 2 to the second one's byte 1, so the follower
+  // hears none of the leader's frames with number 0. The leader must have started no
+  // message since its last reset.
+  task automatic mail_splice();
+    longint first_count;
+    int delivered_before;
+    bit reached;
+    delivered_before = board.delivered[1];
+    down_slots <= BinDownSlotsW'(WindowDownCount);
+    board.down_slots[0] = WindowDownCount;
+    board.down_slots[1] = WindowDownCount;
+    @(posedge clk_a iff side_a.count % 16 == 7 && side_a.phase == MailPhase &&
+                        side_a.bin.mail_tx_busy === 1'b0);
+    first_count = side_a.count + 1;
+    side_a.write_mail($urandom);
+    @(posedge clk_a iff side_a.tick.slot_tick && side_a.count == first_count + 1);
+    side_a.line_off = 1;
+    board.check(side_a.last_mail_start_count == first_count,
+                $sformatf("splice: first message started at count %0d, wanted %0d",
+                          side_a.last_mail_start_count, first_count));
+    @(posedge clk_a iff side_a.phase == int'(SlotCycles) - WindowResetHold);
+    rst_a_n <= 0;
+    board.side_reset(0);
+    repeat (WindowResetHold) @(posedge clk_a);
+    rst_a_n <= 1;
+    @(posedge clk_a iff side_a.count == 7 && side_a.phase == MailPhase);
+    side_a.write_mail($urandom);
+    @(posedge clk_a iff side_a.tick.slot_tick && side_a.count == 9);
+    side_a.line_off = 0;
+    slots_a(6);
+    board.check(side_a.last_mail_start_count == 8,
+                $sformatf("splice: second message started at count %0d, wanted 8",
+                          side_a.last_mail_start_count));
+    board.check(board.delivered[1] == delivered_before,
+                "splice: the follower delivered a word joined from two messages numbered 1");
+    down_slots <= BinDownSlotsW'(down_count);
+    board.down_slots[0] = down_count;
+    board.down_slots[1] = down_count;
+    wait_lock(PullInStimulatingMs, reached);
+    board.check(reached, "no lock after the mailbox splice");
+  endtask
+
+  // ENABLE cleared on the follower with a message under way, then set again so that it
+  // reads 1 first either in the phase 8 cycle of a slot or in the cycle after it
+  task automatic enable_toggle();
+    int set_phase;
+    bit reached;
+    @(posedge clk_b iff side_b.phase == MailPhase && side_b.bin.mail_tx_busy === 1'b0);
+    side_b.write_mail($urandom);
+    slots_b($urandom_range(4, 0));
+    @(posedge clk_b iff side_b.phase == $urandom_range(SlotCycles - 1, 1));
+    enable_b <= 0;
+    slots_b(EnableOffSlots);
+    set_phase = int'(FrameStartPhase) - 1 + $urandom_range(1, 0);
+    @(posedge clk_b iff side_b.phase == set_phase);
+    enable_b <= 1;
+    phase_mark($sformatf("follower enabled again, ENABLE reads 1 from phase %0d", set_phase + 1));
+    wait_lock(PullInStimulatingMs, reached);
+    board.check(reached, "no lock after ENABLE was set again");
+  endtask
+
   // Two leaders, then two followers
   task automatic role_mismatch();
     int events_a;
@@ -477,8 +603,9 @@ module tb_bin_link;
              board.sent[1], board.delivered[1], board.delivered[0], board.rx_lost[1], board.rx_lost[0]);
     $display("linked AGC slots %0d, samples good on both sides %0d, pairs compared across sides %0d, sweep cases %0d",
              board.agc_linked_slots, board.agc_good_samples, board.agc_pairs, sweep_cases);
-    $display("follower requests: extend %0d, shorten %0d, step %0d; count jumps %0d",
-             side_b.adjust_extend, side_b.adjust_shorten, side_b.adjust_step, side_b.count_jumps);
+    $display("follower requests: extend %0d, shorten %0d, step %0d, checked against the rule %0d; count jumps %0d",
+             side_b.adjust_extend, side_b.adjust_shorten, side_b.adjust_step,
+             side_b.requests_checked, side_b.count_jumps);
   endfunction
 
   initial begin
@@ -510,6 +637,7 @@ module tb_bin_link;
     offset = BinOffsetW'(offset_cycles);
     stimulating_a = 1;
     stimulating_b = stimulating_pull_in != 0;
+    agc_link = 1;
     side_a.flip_permille = flip_permille;
     side_b.flip_permille = flip_permille;
     repeat (5) @(posedge clk_a);
@@ -527,11 +655,11 @@ module tb_bin_link;
     side_b.flip_permille = 0;
     // A cut of four slots must not take the link down here
     phase_mark("mailbox sweep");
-    down_slots = BinDownSlotsW'(SweepDownCount);
+    down_slots <= BinDownSlotsW'(SweepDownCount);
     board.down_slots[0] = SweepDownCount;
     board.down_slots[1] = SweepDownCount;
     mail_sweep(sweep_side);
-    down_slots = BinDownSlotsW'(down_count);
+    down_slots <= BinDownSlotsW'(down_count);
     board.down_slots[0] = down_count;
     board.down_slots[1] = down_count;
     slots_b(down_count + 8);
@@ -546,8 +674,12 @@ module tb_bin_link;
     board.check(side_b.count_jumps == 0, "count jump after a fade that kept the offset");
     traffic(40);
 
+    phase_mark("enable cleared and set");
+    enable_toggle();
+    traffic(40);
+
     // A quiet follower steps, then tracks once stimulating
-    stimulating_b = 0;
+    stimulating_b <= 0;
     if (mismatch) begin
       phase_mark("role mismatch");
       role_mismatch();
@@ -559,12 +691,16 @@ module tb_bin_link;
       pull_in("quiet pull-in after a leader reset", PullInQuietMs);
       board.check(side_b.count_jumps >= 1, "no count jump after the leader restarted its count");
     end
+    phase_mark("leader reset inside the lock window");
+    reset_in_window();
+    phase_mark("mailbox splice across a leader reset");
+    mail_splice();
     if (reset_follower) begin
       phase_mark("follower reset");
       reset_side(1);
       pull_in("quiet pull-in after a follower reset", PullInQuietMs);
     end
-    stimulating_b = 1;
+    stimulating_b <= 1;
     side_a.flip_permille = flip_permille;
     side_b.flip_permille = flip_permille;
     phase_mark("closing traffic");

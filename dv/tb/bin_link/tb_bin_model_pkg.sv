@@ -104,6 +104,9 @@ package tb_bin_model_pkg;
     bit up;
     int ticks_without;
     int last_low;
+    int last_good_epoch;
+    real last_good_start;
+    int whole_run;
 
     function new();
       clear();
@@ -114,17 +117,26 @@ package tb_bin_model_pkg;
       up = 0;
       ticks_without = 0;
       last_low = -10;
+      last_good_epoch = -1;
+      last_good_start = -1.0e30;
+      whole_run = 0;
     endfunction
 
-    function void frame(bit good, int count_low);
+    function void frame(bit good, int count_low, int epoch, real start_time);
       if (good) begin
+        // A whole far count also needs two slot ticks or less between two strobes
+        if (whole_run > 0 && count_low == (last_low + 1) % 16 && ticks_without <= 2) whole_run++;
+        else whole_run = 1;
         if (count_low != (last_low + 1) % 16) consecutive = 0;
         consecutive++;
         last_low = count_low;
         ticks_without = 0;
+        last_good_epoch = epoch;
+        last_good_start = start_time;
         if (consecutive >= BinUpFrames) up = 1;
       end else begin
         consecutive = 0;
+        whole_run = 0;
       end
     endfunction
 
@@ -139,6 +151,8 @@ package tb_bin_model_pkg;
 
   typedef struct {
     real          arrive_time;
+    real          start_time;
+    int           epoch;
     bit           good;
     longint       serial;
     longint       count;
@@ -170,6 +184,8 @@ package tb_bin_model_pkg;
     bit in_reset[NumSides];
     real listening_time[NumSides];
     real reset_time[NumSides];
+    int reset_epoch[NumSides];
+    longint slot_ticks[NumSides];
     int down_slots[NumSides];
     int offset[NumSides];
     bit agc_link;
@@ -218,12 +234,12 @@ package tb_bin_model_pkg;
     int rx_position[NumSides];
     logic [BinMailWordW-1:0] rx_word[NumSides];
     int rx_low[NumSides];
+    longint rx_previous_tick[NumSides];
     int rx_next[NumSides];
     bit rx_next_known[NumSides];
     int rx_last_seen[NumSides];
     int rx_lost[NumSides];
     int lost_events[NumSides];
-    int tx_assigned[NumSides];
     delivery_t expected[NumSides][$];
     int delivered[NumSides];
     int lost_reported[NumSides];
@@ -252,6 +268,8 @@ package tb_bin_model_pkg;
         enabled[side] = 0;
         in_reset[side] = 1;
         reset_time[side] = -1.0e30;
+        reset_epoch[side] = 0;
+        slot_ticks[side] = 0;
         down_slots[side] = 3;
         offset[side] = 0;
         last_tick_time[side] = -1.0;
@@ -292,7 +310,6 @@ package tb_bin_model_pkg;
     function void clear_sender(int side);
       tx_number[side] = 0;
       tx_position[side] = -1;
-      tx_assigned[side] = 0;
       writes[side].delete();
     endfunction
 
@@ -304,6 +321,7 @@ package tb_bin_model_pkg;
       mail_queue[side].delete();
       rx_number[side] = 0;
       rx_position[side] = -1;
+      rx_previous_tick[side] = -100;
       rx_next_known[side] = 0;
       rx_lost[side] = 0;
       lost_events[side] = 0;
@@ -319,6 +337,7 @@ package tb_bin_model_pkg;
     function void side_reset(int side);
       in_reset[side] = 1;
       reset_time[side] = $realtime;
+      reset_epoch[side]++;
       // Shared counts repeat after a reset, so the AGC records start again on both sides
       for (int each = 0; each < NumSides; each++) begin
         own_by_count[each].delete();
@@ -331,6 +350,25 @@ package tb_bin_model_pkg;
       end
       clear_sender(side);
       clear_receiver(side);
+    endfunction
+
+    // Clearing ENABLE makes the receiver forget e, and LOST and the last delivered word
+    // are kept. The sending side is settled after the frame in flight, see the testbench.
+    function void side_disable(int side);
+      enabled[side] = 0;
+      early[side].clear();
+      late[side].clear();
+      early_queue[side].delete();
+      late_queue[side].delete();
+      mail_queue[side].delete();
+      rx_position[side] = -1;
+      rx_next_known[side] = 0;
+      expected[side].delete();
+      model_up_seen[side] = 0;
+      count_expected[side] = 0;
+      holdover_known[side] = 0;
+      locked_ever[side] = 0;
+      complementary_lock_ever[side] = 0;
     endfunction
 
     // Frames leaving a sender, as the modem passes them on
@@ -347,6 +385,8 @@ package tb_bin_model_pkg;
         return;
       end
       arrival.arrive_time = end_time + delay_time[side];
+      arrival.start_time = end_time - FrameChips * LinkChipCycles * period[side];
+      arrival.epoch = reset_epoch[side];
       arrival.good = good;
       arrival.serial = slot;
       arrival.count = count;
@@ -366,13 +406,15 @@ package tb_bin_model_pkg;
         arrival_t arrival;
         arrival = early_queue[side].pop_front();
         was_up = early[side].up;
-        early[side].frame(arrival.good, int'(arrival.head.count_low));
+        early[side].frame(arrival.good, int'(arrival.head.count_low), arrival.epoch,
+                          arrival.start_time);
         if (!was_up && early[side].up) model_up_time[side] = arrival.arrive_time;
       end
       while (late_queue[side].size() > 0 && late_queue[side][0].arrive_time + margin_time <= now_time) begin
         arrival_t arrival;
         arrival = late_queue[side].pop_front();
-        late[side].frame(arrival.good, int'(arrival.head.count_low));
+        late[side].frame(arrival.good, int'(arrival.head.count_low), arrival.epoch,
+                         arrival.start_time);
       end
     endfunction
 
@@ -402,11 +444,15 @@ package tb_bin_model_pkg;
       bin_head_t head;
       int number;
       int lost_now;
+      bit recent;
       head = arrival.head;
       if (!arrival.good) begin
         rx_position[side] = -1;
         return;
       end
+      // A byte continues a message only two slot ticks or less after the frame before it
+      recent = slot_ticks[side] - rx_previous_tick[side] <= 2;
+      rx_previous_tick[side] = slot_ticks[side];
       number = int'(head.mail_num);
       lost_now = 0;
       if (!rx_next_known[side]) begin
@@ -441,7 +487,7 @@ package tb_bin_model_pkg;
         rx_word[side][7:0] = head.mail_byte;
         return;
       end
-      if (rx_position[side] >= 0 && int'(head.mail_pos) == rx_position[side] + 1 &&
+      if (recent && rx_position[side] >= 0 && int'(head.mail_pos) == rx_position[side] + 1 &&
           number == rx_number[side] && int'(head.count_low) == (rx_low[side] + 1) % 16) begin
         rx_position[side]++;
         rx_low[side] = int'(head.count_low);
@@ -506,18 +552,18 @@ package tb_bin_model_pkg;
       write.arrive_time = $realtime;
       write.word = word;
       writes[side].push_back(write);
-      tx_assigned[side] = next_mail_number(tx_assigned[side]);
     endfunction
 
-    function void mail_sent_field(int side, bin_head_t head, int assigned_at_start);
+    // Frames without a byte name the last message started, 0 before any since the reset
+    function void mail_sent_field(int side, bin_head_t head);
       if (!head.mail_valid) begin
         check(tx_position[side] < 0 || tx_position[side] == BinMailBytes - 1,
               $sformatf("side %0d stopped a message after byte %0d", side, tx_position[side]));
         tx_position[side] = -1;
         check(head.mail_byte == 0 && head.mail_pos == 0 &&
-              int'(head.mail_num) == assigned_at_start,
-              $sformatf("side %0d sent number %0d position %0d byte %02h without mail_valid, last number given %0d",
-                        side, head.mail_num, head.mail_pos, head.mail_byte, assigned_at_start));
+              int'(head.mail_num) == tx_number[side],
+              $sformatf("side %0d sent number %0d position %0d byte %02h without mail_valid, last message started %0d",
+                        side, head.mail_num, head.mail_pos, head.mail_byte, tx_number[side]));
         return;
       end
       if (tx_position[side] < 0 || tx_position[side] == BinMailBytes - 1) begin

@@ -16,6 +16,7 @@ module tb_bin_side
     input  logic        [BinModemDelayW-1:0] modem_delay,
     input  logic signed [    BinOffsetW-1:0] offset,
     input  logic                             stimulating,
+    input  logic                             agc_link,
     input  logic                             rx_i,
     output logic                             line_o
 );
@@ -24,7 +25,9 @@ module tb_bin_side
   localparam int CheckPhase = 1500;
   localparam real SampleToCheckCycles = 1492.0;
   localparam int SettleSlots = 4;
-  localparam int RequestSlack = 7;
+  localparam int PhaseErrorSlack = 7;
+  localparam int LockWindow = int'(BinLockWindow);
+  localparam int StateSettleCycles = 16;
   localparam int PositionSlot = 4096;
 
   blw_tick_if tick ();
@@ -58,6 +61,8 @@ module tb_bin_side
   bit phase_new;
   int frame_count;
   int compute_left;
+  int slot_moves;
+  real step_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,7 +100,7 @@ module tb_bin_side
                         (phase == int'(BinExtendPhase2) && extend_cycles >= 3))) begin
         hold = 1;
       end
-      if (phase == int'(BinStepPhase) && held < step_left) hold = 1;
+      if (phase == int'(BinStepPhase) && held < step_left && !stimulating) hold = 1;
       if (hold) begin
         next_phase = phase;
         held <= held + 1;
@@ -117,6 +122,8 @@ module tb_bin_side
     end
   end
 
+  assign slot_moves = extend_cycles - (shorten ? 1 : 0);
+
   // Strobes are given once per phase, never again in a held cycle
   assign phase_new = phase != phase_prev;
 
@@ -137,6 +144,7 @@ module tb_bin_side
     bin.slot_phase = tick.slot_phase;
     bin.slot_count = tick.slot_count;
     bin.stimulating = stimulating;
+    bin.agc_link = agc_link;
   end
 
   // Back-telemetry sampling runs on its own counter
@@ -179,6 +187,11 @@ module tb_bin_side
   assign bin.own_valid = own_valid;
   assign bin.own_atten = own_atten;
 
+  // Cycles since ENABLE was cleared, and a message to settle after the frame in flight
+  int disabled_cycles;
+  bit abandon_pending;
+  bit count_valid_before;
+
   // Event sink with random backpressure
   int events_taken;
   always @(posedge clk) begin
@@ -192,6 +205,11 @@ module tb_bin_side
         events_taken++;
         board.check(code inside {EvBinState, EvBinMismatch, EvBinCountJump, EvBinStep, EvBinMailLost},
                     $sformatf("side %0d logged event code %02h", Side, code));
+        if (!enable) begin
+          board.check(disabled_cycles < 64 && code != EvBinState,
+                      $sformatf("side %0d logged event %02h %0d cycles after ENABLE cleared", Side,
+                                code, disabled_cycles));
+        end
         if (board.events_of[Side].exists(int'(code))) board.events_of[Side][int'(code)]++;
         else board.events_of[Side][int'(code)] = 1;
       end
@@ -288,6 +306,7 @@ module tb_bin_side
   bit drop_frame[longint];
   longint cut_from;
   longint cut_to;
+  bit line_off;
   int flip_permille;
   int flips_done;
   int drops_done;
@@ -295,6 +314,7 @@ module tb_bin_side
   initial begin
     cut_from = -1;
     cut_to = -1;
+    line_off = 0;
     flip_permille = 0;
     flips_done = 0;
     drops_done = 0;
@@ -327,7 +347,7 @@ module tb_bin_side
   always_comb begin
     longint now;
     now = position_now();
-    line_cut = (now >= cut_from && now < cut_to);
+    line_cut = (now >= cut_from && now < cut_to) || line_off;
     if (phase > int'(FrameStartPhase) && drop_frame.exists(serial)) line_cut = 1;
     if (phase <= int'(FrameStartPhase) && drop_frame.exists(serial - 1)) line_cut = 1;
     line_flip = 0;
@@ -344,13 +364,15 @@ module tb_bin_side
   bit disabled_at_start;
   bin_state_e state_at_start[$];
   bit count_valid_at_start;
-  int assigned_at_start;
+  logic [BinMailNumW-1:0] tx_num_after_start;
+  logic [BinMailNumW-1:0] tx_num_before;
   bin_role_e role_at_start;
   longint count_at_start;
   int frames_sent;
   int frames_corrupted;
   int sent_mail_position[longint];
   longint last_mail_start;
+  longint last_mail_start_count;
 
   // Per-slot results for the checks at CheckPhase
   bin_state_e slot_state;
@@ -368,7 +390,7 @@ module tb_bin_side
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (frame_open) begin
+      if (frame_open && line_chips[FrameChips-1-:16] == tb_bin_model_pkg::SyncChips) begin
         bin_head_t none;
         none = '0;
         board.frame_sent(Side, serial, -1, 0, none, $realtime);
@@ -378,19 +400,25 @@ module tb_bin_side
       if (phase <= int'(FrameStartPhase) + 1) state_at_start.push_back(bin.state);
       if (phase == 0) state_at_start.delete();
       if (phase == int'(FrameStartPhase)) begin
+        if (abandon_pending && !frame_open) begin
+          board.tx_position[Side] = -1;
+          board.writes[Side].delete();
+          abandon_pending = 0;
+        end
         state_at_start.push_back(bin.state);
         frame_open <= enable;
         disabled_at_start = !enable;
         count_valid_at_start = bin.count_valid;
-        assigned_at_start = board.tx_assigned[Side];
         role_at_start = role;
         count_at_start = count;
         if (enable && flip_permille > 0 && $urandom_range(999, 0) < flip_permille) begin
           flip_chip[serial] = $urandom_range(FrameChips - 1, 0);
         end
       end
-      if (disabled_at_start && !enable && phase > 2 * int'(LinkChipCycles)) begin
-        board.check(bin_tx === 1'b0, $sformatf("side %0d drives the line while disabled", Side));
+      if (phase == int'(FrameStartPhase) + 1) tx_num_after_start = bin.mail_tx_num;
+      // No frame in a slot whose phase 8 cycle saw ENABLE at 0
+      if (disabled_at_start && phase > int'(FrameStartPhase) + 2) begin
+        board.check(bin_tx === 1'b0, $sformatf("side %0d sent in a slot that started disabled", Side));
       end
       if (frame_open && phase > int'(FrameStartPhase) &&
           (phase - int'(FrameStartPhase) - 1) % LinkChipCycles == LinkChipCycles / 2) begin
@@ -398,7 +426,6 @@ module tb_bin_side
         chip = (phase - int'(FrameStartPhase) - 1) / LinkChipCycles;
         clean_chips[FrameChips-1-chip] = bin_tx;
         line_chips[FrameChips-1-chip] = line_o;
-        if (!enable) frame_open <= 0;
         if (chip == FrameChips - 1) begin
           bin_head_t clean_head;
           bin_head_t line_head;
@@ -412,9 +439,17 @@ module tb_bin_side
           board.check(clean_good, $sformatf("side %0d sent a frame that does not decode: %032h",
                                             Side, clean_chips));
           frame_count = clean_good ? check_head(clean_head) : -1;
-          board.frame_sent(Side, serial, frame_count, clean_good && line_good, line_head,
-                           $realtime + (FrameStartPhase + 1) * board.period[Side]);
+          // Without its sync the far receiver sees no frame at all, not a bad one
+          if (line_chips[FrameChips-1-:16] == tb_bin_model_pkg::SyncChips) begin
+            board.frame_sent(Side, serial, frame_count, clean_good && line_good, line_head,
+                             $realtime + (FrameStartPhase + 1) * board.period[Side]);
+          end
           frame_open <= 0;
+          if (abandon_pending) begin
+            board.tx_position[Side] = -1;
+            board.writes[Side].delete();
+            abandon_pending = 0;
+          end
         end
       end
     end
@@ -448,15 +483,20 @@ module tb_bin_side
                             board.own_by_serial[Side][serial-1]));
     end
     sent_mail_position[serial] = head.mail_valid ? int'(head.mail_pos) : -1;
-    if (head.mail_valid && head.mail_pos == 0) last_mail_start = serial;
-    board.mail_sent_field(Side, head, assigned_at_start);
+    if (head.mail_valid && head.mail_pos == 0) begin
+      last_mail_start = serial;
+      last_mail_start_count = count_at_start;
+    end
+    board.mail_sent_field(Side, head);
+    board.check(int'(tx_num_after_start) == board.tx_number[Side],
+                $sformatf("side %0d TX_NUM %0d after a frame start, last message started %0d", Side,
+                          tx_num_after_start, board.tx_number[Side]));
     return want;
   endfunction
 
   // Slot length and the follower's requests, at every slot tick
   int alignment_error;
   bit alignment_valid;
-  longint alignment_serial;
   int locked_slots;
   int mismatch_slots;
   int holdover_slots;
@@ -485,6 +525,8 @@ module tb_bin_side
       slot_cycles <= 0;
       serial <= serial + (phase != 0 ? 1 : 0);
       board.in_reset[Side] = 1;
+      tx_num_before = 'x;
+      count_valid_before = 0;
       was_locked = 0;
       relock_pending = 0;
     end else begin
@@ -494,8 +536,20 @@ module tb_bin_side
       if (role != role_before || enable != enable_before) slots_since_config = 0;
       role_before <= role;
       enable_before <= enable;
+      if (enable_before && !enable) enable_cleared();
+      if (!enable_before && enable) board.enabled[Side] = 1;
+      if (!enable) check_disabled();
+      check_tx_num();
+      // Only the block reset and clearing ENABLE end the shared count
+      if (enable && enable_before) begin
+        board.check(!(count_valid_before && bin.count_valid === 1'b0),
+                    $sformatf("side %0d COUNT_VALID fell while the link stayed enabled (state %0d, role %0d)",
+                              Side, bin.state, role));
+      end
+      count_valid_before = bin.count_valid === 1'b1;
       if (bin.count_jump === 1'b1) count_jumps++;
       if (tick.slot_tick) begin
+        board.slot_ticks[Side]++;
         check_slot_start();
         slot_cycles <= 1;
         slot_stimulating <= stimulating;
@@ -505,6 +559,43 @@ module tb_bin_side
       if (phase_new && phase == CheckPhase) check_slot();
     end
   end
+
+  // Clearing ENABLE: down without BinState or BIN_CHANGE, COUNT_VALID and TX_BUSY clear
+  // without MAIL_TX_DONE, and no event once the pending ones are out. The frame being
+  // sent completes, so a message whose last byte is in it may still finish.
+
+  function automatic void enable_cleared();
+    board.side_disable(Side);
+    relock_pending = 0;
+    was_locked = 0;
+    disabled_cycles = 0;
+    abandon_pending = 1;
+  endfunction
+
+  function automatic void check_disabled();
+    disabled_cycles++;
+    board.check(bin.state_change !== 1'b1,
+                $sformatf("side %0d signalled a state change while disabled", Side));
+    if (abandon_pending && board.tx_position[Side] < BinMailBytes - 2) begin
+      board.check(bin.mail_tx_done !== 1'b1,
+                  $sformatf("side %0d finished an abandoned message", Side));
+    end
+    if (disabled_cycles == StateSettleCycles) begin
+      board.check(bin.state == BinDown && bin.count_valid === 1'b0 && bin.mail_tx_busy === 1'b0,
+                  $sformatf("side %0d disabled for %0d cycles: state %0d, COUNT_VALID %b, TX_BUSY %b",
+                            Side, disabled_cycles, bin.state, bin.count_valid, bin.mail_tx_busy));
+    end
+  endfunction
+
+  // TX_NUM moves only when a frame starts
+  function automatic void check_tx_num();
+    if (bin.mail_tx_num !== tx_num_before && tx_num_before !== 'x) begin
+      board.check(phase == int'(FrameStartPhase) || phase == int'(FrameStartPhase) + 1,
+                  $sformatf("side %0d TX_NUM went from %0d to %0d at phase %0d", Side,
+                            tx_num_before, bin.mail_tx_num, phase));
+    end
+    tx_num_before = bin.mail_tx_num;
+  endfunction
 
   function automatic void check_slot_start();
     bit follower;
@@ -562,45 +653,66 @@ module tb_bin_side
       end
       default: ;
     endcase
-    // What a follower must ask for, from the grid error of the slot before. Near the
-    // window edges the last good frame may be a slot older, so those are left open.
-    if (follower && enable && slots_since_config > SettleSlots && alignment_valid &&
-        alignment_serial == serial - 1 && board.early[Side].up && board.late[Side].up) begin
-      int magnitude;
-      int gap;
-      magnitude = alignment_error < 0 ? -alignment_error : alignment_error;
-      gap = (-alignment_error % int'(SlotCycles) + int'(SlotCycles)) % int'(SlotCycles);
-      if (stimulating && magnitude > BinAlignCycles + RequestSlack) begin
-        board.check(bin.adjust == AdjExtend && int'(bin.adjust_cycles) == BinExtendMax,
-                    $sformatf("side %0d grid error %0d while stimulating, asked for %s %0d", Side,
-                              alignment_error, bin.adjust.name(), bin.adjust_cycles));
-      end
-      if (!stimulating && bin.adjust == AdjStep) begin
-        int difference;
-        difference = int'(bin.adjust_cycles) - gap;
-        board.check(difference <= RequestSlack && difference >= -RequestSlack,
-                    $sformatf("side %0d stepped by %0d for grid error %0d", Side, bin.adjust_cycles,
-                              alignment_error));
-      end
-      if (bin.state == BinLocked && magnitude <= BinAlignCycles - RequestSlack) begin
-        if (alignment_error < -RequestSlack) begin
-          board.check(bin.adjust == AdjExtend && bin.adjust_cycles == 1,
-                      $sformatf("side %0d locked early by %0d, asked for %s %0d", Side,
-                                alignment_error, bin.adjust.name(), bin.adjust_cycles));
-        end
-        if (alignment_error > RequestSlack) begin
-          board.check(bin.adjust == AdjShorten,
-                      $sformatf("side %0d locked late by %0d, asked for %s", Side, alignment_error,
-                                bin.adjust.name()));
-        end
-      end
+    // What a follower must ask for, from PHASE_ERROR in this cycle
+    if (board.role[Side] == BinFollower && enable && slots_since_config > SettleSlots) begin
+      check_request();
     end
+    if (bin.adjust == AdjStep) step_time = $realtime;
 
     if (bin.adjust != AdjNone && slots_since_config > SettleSlots) begin
       board.check(follower && enable,
                   $sformatf("side %0d asked for a slot change without a leader", Side));
       board.check(board.early[Side].up || board.late[Side].up || board.early[Side].consecutive > 0,
                   $sformatf("side %0d asked for a slot change with the link down", Side));
+    end
+  endfunction
+
+  // Request rule of a follower, chosen from E = PHASE_ERROR in the slot tick cycle. A
+  // second step needs a good leader frame that started after the step before; when the
+  // two views of the model disagree on that, the step is left open.
+
+  int requests_checked;
+
+  function automatic void check_request();
+    int error;
+    int gap;
+    bit outside;
+    bit adjusting;
+    bit frame_after_early;
+    bit frame_after_late;
+    bin_adjust_e want;
+    int want_cycles;
+    error = int'(bin.phase_error);
+    gap = ((-error) % int'(SlotCycles) + int'(SlotCycles)) % int'(SlotCycles);
+    outside = error < -LockWindow || error > LockWindow;
+    adjusting = bin.state != BinDown && bin.far_role == BinLeader;
+    frame_after_early = board.early[Side].last_good_start > step_time;
+    frame_after_late = board.late[Side].last_good_start > step_time;
+    want = AdjNone;
+    want_cycles = 0;
+    if (adjusting && !stimulating && outside) begin
+      if (frame_after_early != frame_after_late) return;
+      if (frame_after_late) begin
+        want = AdjStep;
+        want_cycles = gap;
+      end
+    end else if (adjusting && stimulating && outside) begin
+      want = AdjExtend;
+      want_cycles = gap < BinExtendMax ? gap : BinExtendMax;
+    end else if (adjusting && bin.state == BinLocked && error != 0) begin
+      want = error < 0 ? AdjExtend : AdjShorten;
+      want_cycles = 1;
+    end
+    requests_checked++;
+    if (want == AdjShorten) begin
+      board.check(bin.adjust == AdjShorten,
+                  $sformatf("side %0d locked with phase error %0d, asked for %s", Side, error,
+                            bin.adjust.name()));
+    end else begin
+      board.check(bin.adjust == want && (want == AdjNone || int'(bin.adjust_cycles) == want_cycles),
+                  $sformatf("side %0d phase error %0d (state %0d, %sstimulating), asked for %s %0d, rule %s %0d",
+                            Side, error, bin.state, stimulating ? "" : "not ", bin.adjust.name(),
+                            bin.adjust_cycles, want.name(), want_cycles));
     end
   endfunction
 
@@ -616,6 +728,9 @@ module tb_bin_side
     slot_local = count;
     slot_link_active = bin.link_active;
     slot_linked = bin.linked_atten;
+    board.check(bin.agc_linked === (bin.link_active && agc_link),
+                $sformatf("side %0d AGC_LINKED %b with pairing %b and map bit %b", Side,
+                          bin.agc_linked, bin.link_active, agc_link));
     if (board.complementary() && role == BinLeader) board.leader_tick(slot_tick_time, count);
   endfunction
 
@@ -633,6 +748,11 @@ module tb_bin_side
     real sample_time;
     longint leader_count;
     int error;
+    int leader_epoch;
+    bit grid_seen;
+    bit grid_unsure;
+    bit learned;
+    bit learn_unsure;
     follower = board.is_follower(Side);
     leader = board.complementary() && role == BinLeader;
     settled = slots_since_config > SettleSlots &&
@@ -668,22 +788,34 @@ module tb_bin_side
       if (!board.complementary()) mismatch_slots++;
     end
 
-    // Grid of a follower
+    // Frames from the leader's present grid, as far as the unit has surely seen them
+    leader_epoch = board.reset_epoch[board.other(Side)];
+    grid_seen = board.late[Side].last_good_epoch == leader_epoch;
+    grid_unsure = board.early[Side].last_good_epoch == leader_epoch && !grid_seen;
+    // A new lock learns the offset only from a whole far count, four good frames with
+    // count_low rising, and until then the old offset holds
+    learned = grid_seen && board.late[Side].whole_run >= BinPieces;
+    learn_unsure = grid_unsure ||
+                   (grid_seen && board.early[Side].whole_run >= BinPieces && !learned);
+
+    // Grid of a follower. PHASE_ERROR at this phase already holds the moves made since
+    // the slot started.
+    alignment_valid = 0;
     if (follower && board.leader_slot(Side, slot_tick_time, leader_count, error)) begin
       alignment_valid = 1;
       alignment_error = error;
-      alignment_serial = serial;
-      if (settled && up_dut && board.late[Side].up && board.late[Side].ticks_without <= 1) begin
+      if (settled && up_dut && board.late[Side].up && board.late[Side].ticks_without <= 1 &&
+          grid_seen) begin
         int difference;
-        difference = wrap_cycles(real'(bin.phase_error) - real'(error));
-        board.check(difference <= RequestSlack && difference >= -RequestSlack,
-                    $sformatf("side %0d phase error %0d for a grid error of %0d", Side,
-                              bin.phase_error, error));
+        difference = wrap_cycles(real'(bin.phase_error) - real'(error + slot_moves));
+        board.check(difference <= PhaseErrorSlack && difference >= -PhaseErrorSlack,
+                    $sformatf("side %0d phase error %0d for a grid error of %0d and %0d cycles moved",
+                              Side, bin.phase_error, error, slot_moves));
       end
       if (slot_locked && settled) begin
         real magnitude;
         magnitude = error < 0 ? -error : error;
-        board.check(magnitude <= BinAlignCycles + 2,
+        board.check(magnitude <= BinAlignCycles,
                     $sformatf("side %0d locked with its grid %0d cycles off", Side, error));
         if (magnitude > board.worst_locked_alignment) board.worst_locked_alignment = magnitude;
         board.alignment_samples++;
@@ -716,7 +848,12 @@ module tb_bin_side
       longint want;
       bit known;
       known = 0;
-      if (!settled) begin
+      if (!settled || (slot_locked && learn_unsure)) begin
+        known = 0;
+      end else if (slot_locked && !learned && board.holdover_known[Side]) begin
+        want = slot_local + board.holdover_difference[Side];
+        known = 1;
+      end else if (slot_locked && !learned) begin
         known = 0;
       end else if (slot_locked && alignment_valid && (alignment_error < 0 ? -alignment_error : alignment_error) <= BinAlignCycles) begin
         want = leader_count;
@@ -761,7 +898,10 @@ module tb_bin_side
       end
     end
     link_active_before = slot_link_active;
-    if (expected_count_known.exists(serial) && board.own_by_serial[Side].exists(serial)) begin
+    // Counts repeat after a leader reset, so a follower files its samples by count only
+    // once it has learned the leader's present count
+    if (expected_count_known.exists(serial) && board.own_by_serial[Side].exists(serial) &&
+        (!follower || learned)) begin
       board.own_by_count[Side][expected_count[serial]] = board.own_by_serial[Side][serial];
       if (slot_link_active) begin
         board.linked_by_count[Side][expected_count[serial]] = slot_linked;
