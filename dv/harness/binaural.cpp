@@ -7,6 +7,9 @@
 
 #include "blw_crc.h"
 #include "probe.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace blw {
 
@@ -150,7 +153,10 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
 BinSide::~BinSide() {
   if (top) top->final();
 #if VM_COVERAGE
-  context->coveragep()->write(pair.h.options.out_dir + "/coverage_" + name + ".dat");
+  // A test can build several pairs, so every block gets its own numbered file. The numbers
+  // start at 100, clear of the files the single-block harness numbers from 1.
+  static int coverage_files = 100;
+  context->coveragep()->write(pair.h.options.out_dir + "/coverage_" + std::to_string(coverage_files++) + ".dat");
 #endif
 }
 
