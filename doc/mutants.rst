@@ -30,6 +30,13 @@ Id     File           Why it left the table
 1      blw_bt_rx.sv   The chip phase now restarts on an edge of the
                       majority-voted line instead of the raw sample, so the
                       line is gone. Row 31 was drawn in its place.
+6      blw_apb_regs   The address decode now reads the request register
+       .sv            captured in the setup cycle, not ``paddr_i``, so the line
+                      is gone. Row 32 was drawn in its place.
+26     blw_envelope   The envelope gained a register stage for the fraction
+       .sv            offset, and the row's reset line now stands seven times in
+                      the file, so it cannot be placed. Row 33 was drawn in its
+                      place.
 =====  =============  ===========================================================
 
 Run
