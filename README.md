@@ -195,6 +195,19 @@ figures and the commit are recorded in `doc/signoff.rst`.
 - In `ded_swap` the error found by the scrubber is only bounded to 40,000
   cycles from its injection, because the scrub position is not visible at the
   ports. The latency tests locate the worst onset within 20 cycles.
+- The binaural tests that pair two blocks (`bin_align_stim`, `bin_align_quiet`,
+  `bin_agc_link`, `bin_mailbox`, `bin_link_loss`, `bin_resets` and
+  `bin_timed_commit`) fail on the PDM receiver's checker alone and are listed
+  in `dv/tests/known_failures_top.txt`. The checker expects a fixed half period
+  from the rear to the front sample, and a follower's pull-in and tracking hold
+  a phase, which makes one PDM period 21 cycles long as the specification
+  allows. Their binaural checks pass.
+- The timed commit test has no re-lock with a new offset (a count jump with a
+  commit pending). The resampler test (`bin_aux_resampler`, a codec 300 ppm off
+  for 3 s) is only in the long list and has not been run, because the two-block
+  harness simulates about 30,000 cycles per second. A 0.1 s run misses -70 dB
+  (-27.2 dB), because the read ratio has not settled by then, and the
+  specification gives no settling time.
 - Some specified behaviour has no top-level check because it cannot be placed
   or seen from the ports; doc/verification.rst (Test plan) lists each item with
   its reason.
