@@ -206,8 +206,8 @@ figures and the commit are recorded in `doc/signoff.rst`.
   commit pending). The resampler test (`bin_aux_resampler`, a codec 300 ppm off
   for 3 s) is only in the long list and has not been run, because the two-block
   harness simulates about 30,000 cycles per second. A 0.1 s run misses -70 dB
-  (-27.2 dB), because the read ratio has not settled by then, and the
-  specification gives no settling time.
+  (-27.2 dB) because the resampler is not wired yet (below): the tone arrives
+  shifted by the codec's 300 ppm.
 - Some specified behaviour has no top-level check because it cannot be placed
   or seen from the ports; doc/verification.rst (Test plan) lists each item with
   its reason.
