@@ -1188,9 +1188,9 @@ Binaural frame
 
 While enabled, the block sends one frame per slot on ``bin_tx_o`` with the chip timing
 of the forward link (`Chip timing`_). The frame of slot s starts at phase 8 of slot s
-and holds 16 sync chips and 48 Manchester-coded bits. The sync pattern, the Manchester
-rule and the CRC-16 are those of `Frame format`_, and the CRC covers the 40 bits
-between the sync and the CRC, MSB first.
+and holds 16 sync chips and 56 Manchester-coded bits (40 data bits and the CRC-16).
+The sync pattern, the Manchester rule and the CRC-16 are those of `Frame format`_, and
+the CRC covers the 40 bits between the sync and the CRC, MSB first.
 
 ===============  =====  ===================================================================
 Field            Bits   Meaning
@@ -1233,7 +1233,7 @@ phase follows the edges of the line, as on the back-telemetry receiver, and each
 decided by a majority over its middle half, so a glitch of one cycle changes neither a
 chip nor the phase. The receiver takes chips of 19 to 21 cycles, the range that the far
 side's slot adjustments produce (`Slot length`_), and the implant must take the same
-range on the forward link. A frame is good when its sync was found, its 48 bits are
+range on the forward link. A frame is good when its sync was found, its 56 bits are
 Manchester-valid and its CRC matches. Any other frame is bad. The receiver decides a
 frame at the middle of its last chip and gives one good or bad strobe for it.
 
