@@ -14,39 +14,66 @@ behind each step and their versions are listed in ``tools/README.rst``.
 Results
 -------
 
-Every figure below comes from one commit of the RTL (a040e04), the last change to
-``rtl/`` in this release. We synthesized it, laid it out and ran each check on that same
-commit with one ``make pnr``, which passed as a whole. The synthesized netlist has
-200,829 cells, 26,213 of them registers (3.65 mm² of cells), plus the two SRAM macros.
-The routed netlist has 241,225 cells without the fill cells. The layout keeps 0.3 ns of
-hold slack in hand while it repairs (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) and
-added 26,186 hold buffers. With 0.2 ns, the first layout of this RTL ended with four paths
-from ``pwdata_i`` into the map banks 0.02 ns short of hold at the slow corner, because
-the routed wires took up to 0.22 ns off the slack that the repair had left.
+Every figure below comes from one commit (1677902) of the design files that synthesis
+reads, which has the 24-bit samples, the host port registered at the block edge and the
+binaural link. The one later change to ``rtl/`` (fb4f64e) is to a bound checker, which
+synthesis does not read. We synthesized it, laid it out and ran each check on
+that same commit with one ``make pnr``, which passed as a whole. The synthesized netlist
+has 218,858 cells, 29,004 of them registers (3.93 mm² of cells), plus the two SRAM
+macros. Release 1.0 had 200,829 cells, 26,213 registers and 3.65 mm². About two thirds
+of the growth is the binaural link (7,048 cells for the unit alone) and the timed commit,
+and the rest the wider samples and the request register of the host port.
 
 ==================================  =================================================  =======
 Check (make target)                 Figure                                             Result
 ==================================  =================================================  =======
-Synthesis (``synth``)               setup slack 0.040 ns by the layout estimate        pass
-Layout (``pnr``)                    setup slack 1.382 ns slow, 2.674 ns fast           pass
-                                    hold slack 0.250 ns slow, 0.218 ns fast
+Synthesis (``synth``)               setup slack 0.257 ns by the layout estimate        pass
+Layout (``pnr``)                    setup slack 3.057 ns slow, 7.188 ns fast           pass
+                                    hold slack 0.279 ns slow, 0.141 ns fast
                                     0 router DRC violations, 0 wiring faults
-Synthesized = RTL (``equiv``)       equivalent in 154 s                                pass
-Routed = synthesized                equivalent register by register in 15 s, 1.0 GB   pass
+Synthesized = RTL (``equiv``)       equivalent                                         pass
+Routed = synthesized                equivalent register by register in 7.3 s           pass
 (``equiv-layout``)
 Reset from X (``gate-reset``)       10,243 checks over 4 slots, seed 1                 pass
 ``boot_commit_run`` on the          480 frames, every one equal to the reference       pass
-synthesized netlist (``gate-top``)  model, 1.23 million cycles in 231 s
+synthesized netlist (``gate-top``)  model, 1.23 million cycles in 93 s
 Routed = RTL, direct                not run in this sign-off, see below                not in
 (``pnr-signoff-direct``)                                                                the pass
 ==================================  =================================================  =======
 
 ``make synth`` and the synthesis step of ``make pnr`` run the same recipe, and the
-figure above is from the latter. The other make targets are those of the sign-off make
-files in ``tools/``, started by ``make pnr``. On a build machine shared with other jobs
-(a load of about 16 on 8 cores) the whole of ``make pnr`` took 18 minutes. The previous
-commit of the RTL (3131708), which differs only in the names of some widths, gave the
-same cell count and the same figures.
+figure above is from the latter. The latest path of the synthesis estimate runs from
+the AGC's output shift register through the variable shift, the rounding add and the
+saturation into its output register (``u_agc.out_q``). In release 1.0 the worst path,
+at 0.040 ns, was in the frame half. On a build machine shared with other jobs the whole
+of ``make pnr`` took 17 minutes.
+
+Hold repair
+-----------
+
+The layout repairs hold at the fast corner with 0.2 ns kept in hand
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's usual margin. Release 1.0 kept
+0.3 ns, because routed wires took up to 0.22 ns off the repaired slack of four paths
+from ``pwdata_i`` into the map banks. The host port now loads the request into a
+register in the setup cycle, so no input port reaches a map bank or register flop
+through logic, and the 0.2 ns margin holds.
+
+The repair still inserts many buffers (both repair passes counted). We ran the layout
+three times on the way to this release:
+
+===========================================  =========  ==============  ============
+Layout                                       Margin     Hold buffers    Of the cells
+===========================================  =========  ==============  ============
+Wider samples and registered host port       0.3 ns     27,187          12.9 %
+Same RTL                                     0.2 ns     18,997          9.0 %
+This release, with the binaural link         0.2 ns     20,917          9.6 %
+===========================================  =========  ==============  ============
+
+Before repair the router's timer finds about 18,300 endpoints short of the margin. The
+largest shortfall (0.91 ns) is at the I2S pin synchronizer behind its input port, and
+the total of 21 ns over 26,000 endpoints means that nearly all of them are flop-to-flop
+paths a few picoseconds short of the margin at the fast corner. The hold buffers stay
+above the aim of 5 % of the cells, and the known issues in the README list this.
 
 Equivalence
 -----------
