@@ -277,10 +277,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        cycles per slot on different PDM periods and chips between phase 8 and L
        (1,012 slots, 42 ms, for the largest gap), and shortens by one cycle only to
        track once locked.
-     - ``bin_pullin`` in the planned two-block harness (both drift directions,
-       initial error 2,520 cycles, lock within 60 ms, no pulse interval below the map
-       on the leader's grid) and the unit cases ``pullin_extend_only`` and
-       ``track_one_cycle``. None of these exists yet.
+     - ``bin_align_stim`` in the two-block harness (both drift directions, a gap of
+       about 2,515 cycles and the literal error of 2,520, lock within 60 ms, no
+       pulse interval below the map on the leader's grid), the timebase unit test
+       (every request kind and random requests) and the binaural unit test.
    * - 19
      - A 0.7 ms fade dropped the link, the follower's shared count fell back to its
        local count and a commit agreed for S swapped 1 s early. In the other power-up
@@ -290,9 +290,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        ``COUNT_VALID``. S must lie within 65,536 slots ahead or the map is rejected, a
        count jump at re-lock swaps a pending timed commit at the next compute tick and
        logs it, and the host can cancel.
-     - Two-block harness cases ``commit_fade``, ``commit_relock_jump``,
-       ``commit_far_ahead`` and ``commit_cancel``, and the Murphi model's commit run.
-       The harness cases do not exist yet.
+     - ``bin_timed_commit`` in the two-block harness (S agreed through the mailbox,
+       a fade before S, S out of range, a late check and a cancel), the control unit
+       test and the Murphi lock and timed-commit model. A re-lock with a new offset
+       while a commit is pending is covered by the model only.
    * - 20
      - A four-slot carrier drop with no bad CRC left the far side bytes 0 and 1 of
        one word and 2 and 3 of the next, which it delivered as one word, and a cut
@@ -302,9 +303,9 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        consecutive slots of one number with consecutive counts, and gaps in the
        numbers count lost messages, decided at the first good frame after the last
        byte.
-     - Unit cases ``mail_drop_each_position``, ``mail_cut_whole_message``,
-       ``mail_splice_attempt`` and ``mail_sender_reset``, and the Murphi model's
-       mailbox run. The unit cases do not exist yet.
+     - The binaural unit test (drops and cuts at every byte position, a cut over
+       one whole message, the splice attempt across a sender's reset),
+       ``bin_mailbox`` in the two-block harness and the Murphi mailbox model.
    * - 21
      - Once the follower's sample tick followed the leader's crystal, its own codec
        ran up to 200 ppm off and the two-entry I2S buffer slipped every 208 ms.
@@ -312,8 +313,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
      - A 64-entry buffer read through a fractional resampler steered by its fill, so
        a codec within 300 ppm never slips, with its error stated in the
        specification.
-     - ``i2s_300ppm`` resampler test (a tone from a codec 300 ppm off for several
-       seconds, no slip, error measured). It does not exist yet.
+     - The resampler unit test (``i2s_resamp``, codecs 300 ppm fast and slow for
+       two to three seconds, no slip, error measured). The resampler is not yet
+       wired into the I2S path, so ``bin_aux_resampler`` at the top level misses
+       its bound and stays in the long list.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation
@@ -322,9 +325,9 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
      - AGCs link only while locked with complementary roles, the offset is at most
        half a slot, and K = 4 covers the modem delay, one frame, the largest offset,
        the alignment error and the decode with 1,683 cycles to spare.
-     - Two-block harness case ``agc_linked_worst`` (largest offset and modem delay,
-       gains compared sample by sample) and unit case ``agc_no_link_two_leaders``.
-       Neither exists yet.
+     - ``bin_agc_link`` in the two-block harness (largest offset and modem delay,
+       linked attenuation compared sample by sample on both sides) and
+       ``bin_equal_roles`` (no linking with two leaders or two followers).
 
 Findings after release 1.0
 --------------------------
