@@ -76,6 +76,19 @@ given rate, to corrupt back frames at a given rate (one inverted bit, so the CRC
 to drop its command acks, to lose its telemetry, or to have its coil off (it takes no
 forward frame and sends nothing).
 
+Binaural pair
+~~~~~~~~~~~~~
+
+The binaural tests use a second driver (``dv/harness/binaural.cpp``) that runs two blocks
+on one time axis. Each block has its own clock, up to 200 ppm from the other, and its own
+microphones, codec, implant and implant checks, from the same classes as above. The
+binaural lines of the two blocks are crossed through a modem model, which delays a frame
+by a fixed time of up to one slot and can lose frames, invert chips and cut the line. A
+probe bound to the binaural interface (``blw_bin_probe.sv``) reports the shared count and
+the linked attenuation at every slot tick. We measure the alignment as the grid error, the
+distance of each follower frame from the leader's slot grid plus the offset, in the
+leader's cycles.
+
 Implant checks
 --------------
 
@@ -173,9 +186,8 @@ Reference model
 
 The reference model (``ReferenceModel`` in ``blw_tlm.cpp``) predicts the forward link
 frame by frame from the same port stimuli as the design. The harness hands it the pin
-levels of ``pdm_data_i`` and the I2S lines in every cycle, every APB write that completed
-without an error response (and every ``COEF_DATA`` read, for the auto increment), the
-``CHECK_BUSY`` bit of every ``STATUS`` and ``MAP_STATUS`` read, every back frame that the
+levels of ``pdm_data_i`` and the I2S lines in every cycle, every APB access with the
+response, read data and completion cycle that the port gave it, every back frame that the
 implant model starts on ``bt_rx_i``, and the testbench hook that holds the filterbank MAC. It compares each decoded
 frame with its prediction for that slot, and it follows ``mute_o`` cycle by cycle.
 
@@ -252,7 +264,10 @@ CMD frame                              transaction level: only in a slot without
 Frames around a reset                  a frame in every slot, none before the first slot
                                        tick after a datapath reset, and the frame that a
                                        reset cuts is not scored
-Command slot                           not predicted, only checked as above
+Command slot                           the slot of every command frame
+Host access                            ``pslverr_o`` and the number of access cycles of
+                                       every access, see `Host port`_
+Register reads                         the known fields of every read, see `Host port`_
 Event log records                      see `Event log and interrupt`_
 ``irq_o``                              every cycle, see `Event log and interrupt`_
 =====================================  ======================================================
@@ -365,11 +380,12 @@ declaration, and only with an argument inside its fields (RAM 0
 or 1, a word below 1,536 or 1,024, a bank of 0 or 1, a channel or electrode below 24).
 Their time is not predicted. The tests compare it with ``FAULT_TIME``.
 
-These are not predicted, and records of them are read but not compared: ``MicFlags``,
-``MicsBothOut``, ``I2sSlip``, ``BfReset``, ``RamCorrected``, ``ScrubCorrected`` and
-``ListPoisoned``. Neither are the log level, the register reads (``FAULT_STATUS``,
-``FAULT_TIME``, ``LINK_STATUS``, ``CMD_STATUS``) nor the slot in which a command frame goes
-out. The model also leaves these open where :doc:`interface` does not settle them:
+The audio half gives the records ``MicFlags``, ``MicsBothOut``, ``I2sSlip`` and ``BfReset``,
+and the playout side gives ``ListPoisoned`` for the faults that the model raises itself.
+The model also predicts the log level at every ``EVENT_COUNT`` read and the order of the
+records. ``RamCorrected`` and ``ScrubCorrected`` are read but not compared, because a
+test that plants a single-bit error does not tell the model when a read finds the word.
+The model leaves these open where :doc:`interface` does not settle them:
 
 * whether the first map, which switches both sides at one tick, logs ``SwapCompute`` and
   ``SwapPlayout`` (either is accepted),
@@ -387,8 +403,9 @@ clear or open, from the causes above (``MAP_DONE`` at the verdict or a busy comm
 valid impedance report of an electrode below 24, ``FAULT`` at a link loss, the
 watchdog fault and a soft reset of a locked link) and from the writes to ``IRQ_STATUS``
 and ``IRQ_ENABLE``. A bit is open while its cause window lasts and for two cycles after
-it, because ``irq_o`` follows the bit one cycle later. ``EVENT`` is always open, because
-the log level is not predicted, and ``FAULT`` stays open in a test that declares a RAM,
+it, because ``irq_o`` follows the bit one cycle later. ``EVENT`` follows the predicted
+log level. It is left open from a planted fault or RAM bit flip on, after a dropped event
+and while an ``EVENT_DATA`` read is in flight, and ``FAULT`` stays open in a test that declares a RAM,
 map, loudness or framer fault. When an enabled bit is known to be set ``irq_o`` must be
 high, and when every enabled bit is known to be clear it must be low. With no bit enabled,
 as in most tests, ``irq_o`` must stay low throughout. The ``MODEL LOG`` line of every test
@@ -444,6 +461,52 @@ stream locks the link from hand-placed back frames: a relock ack for the RELOCK 
 starting in cycle 100,000 and four locked heartbeats back to back, the last of which has
 its strobe in cycle 176,761 (d = 8), so ``LinkLocked`` must read time 70, and time 69 must
 give a mismatch. None of these values comes from the design.
+
+Host port
+~~~~~~~~~
+
+The model keeps the registered timing of the host port. A write takes one access cycle
+and a read two, and a ``COEF_DATA`` access takes three or more, depending on the RAM and
+the pass that holds it. For every access the model predicts ``pslverr_o`` from the error
+cases of :doc:`interface` and the number of access cycles, and for every read the fields
+that it keeps:
+
+* ``ID``, ``CTRL``, ``STATUS``, ``IRQ_STATUS`` and ``IRQ_ENABLE``,
+* ``FAULT_STATUS`` and ``FAULT_TIME``, ``MAP_STATUS``, the disable masks and ``WDOG_LOAD``,
+* ``TIMESTAMP`` and ``FRAME_COUNT``, the coefficient registers, ``STREAM_SEL0`` and
+  ``STREAM_SEL1``,
+* ``LINK_STATUS``, ``CMD_STATUS``, ``SCRUB_CTRL`` and ``IMPEDANCE``,
+* every word of both map banks.
+
+``EVENT_COUNT.DROPPED``, ``SCRUB_STATUS`` and ``STATUS.RELEASE_ARMED`` are not predicted.
+Every test prints a ``MODEL HOST`` line with the responses, access
+cycles, log levels, log order, command slots and the reads of each register that were
+compared, each with the number that matched.
+
+Four tests aim at the port itself:
+
+=======================  ======================================================================
+Test                     What it does
+=======================  ======================================================================
+host_back_to_back        3,000 random accesses with no idle cycle between them, served and
+                         refused ones mixed, on seeds 1 to 3
+host_register_classes    a write to every register class and to every word of both map banks
+                         and the coefficient RAM, each read back
+host_read_after_write    a read in the cycle after each kind of write
+host_reset_access        an access in the first cycle after a soft reset in mid-traffic, and
+                         after each block reset
+=======================  ======================================================================
+
+Binaural model
+~~~~~~~~~~~~~~
+
+``blw_bin_model`` follows one block's binaural link from :doc:`units/binaural`: the slot
+count and its holdover, the lock window and the follower's pull-in, the link state and
+``ROLE_MISMATCH``, the mailbox with its losses, and the linked attenuation of the two
+AGCs. ``bin_model_selftest`` checks it against the worked examples of the specification
+without the design.
+The pair tests below replay each side's received binaural frames through it and compare
+its state and outputs with the register reads and the probe.
 
 Chain model
 ~~~~~~~~~~~
@@ -616,233 +679,256 @@ checker could only report noise.
 The test maps use ``bt_timeout`` = 36, the longest link loss timeout (:doc:`interface`,
 section "Link supervisor"). ``link_timeout`` measures the shorter ones.
 
-====================  ===========================================================================
-Test                  What it does and measures
-====================  ===========================================================================
-model_selftest        CRC check values, frame and map round trips, the checker rules of the
-                      model, and synthetic streams with a level above C, a repeated electrode
-                      and a missing pulse, each of which must be caught
-link_lock             after reset with no map, the supervisor sends RELOCK, the implant answers,
-                      LINK_STATUS reaches locked, the link-loss bit of FAULT_STATUS clears and
-                      ``LinkLocked`` is logged, with no back-telemetry CRC error
-boot_commit_run       reset values of the outputs, an ID read in the first cycle after reset,
-                      STATUS and FAULT_STATUS after reset, a coefficient access right after the
-                      RAM clearing (review finding 6), commit of an 8-channel CIS map, RUN, relock
-                      with the implant and 400 slots of scored frames
-cis_basic             filterbank coefficients loaded over APB, 12-channel CIS at F = 12, a 1 kHz
-                      tone at -20 dBFS, 600 slots of levels scored against the chain, and a
-                      recording for ``chain_model.py``
-aux_tone              the same on the I2S input alone (``input_src`` = 1), a tone at the centre
-                      of channel 4 of an 8-channel map
-nofm_basic            8-of-8 with tied envelopes (zero coefficients), then a swap to 4-of-10 where
-                      ties go to the lower electrode numbers
-rate_24k              6-channel CIS at F = 6, pulses counted over 50 ms (must be 1,200, which is
-                      24,000 per second) and overlaps counted (must be zero)
-accuracy_bound        review finding 3: a map at the loudness slope bound (15.9 steps per dB), a
-                      tone on a channel centre, levels scored with a margin of only 0.03 dB
-latency_onset         latency from the microphones (see below) for 6-channel CIS at F = 6,
-                      24-channel CIS at F = 24, 8-of-20 at F = 8, and 6-channel CIS at F = 6
-                      whose last channel has divider 8, one map per list entry (``+map`` =
-                      ``cis6``, ``cis24``, ``nofm8`` or ``divider8``). Worst case per map
-                      against 2F, the divider-8 channel against its own bound of
-                      (8F + P - 1) slots + 2,400 cycles, and D against 2,400 cycles
-map_swap              swap to a different map while one plays, a second commit while the check
-                      runs and a third while the swap is pending (each completes without an
-                      error, MAP_STATUS shows LAST_REASON 17 and ``MapRejected`` is logged with
-                      reason 17, and the swap goes on), a staging write refused while the
-                      check runs or the swap is pending, a write to MAP_ACTIVE and a wrong commit
-                      key refused, the staging bank writable again after the swap, then a swap in
-                      the same frame as a run-time disable of one of its electrodes
-swap_raise_c          review finding 14: 6-channel CIS at F = 6 (P = F) under a loud step, so
-                      every pulse is at C. Three swaps, twice to a map that raises C on the
-                      electrode of the first slot and enables a new electrode in the second.
-                      Every slot carries a pulse at the C of a map that enables its electrode,
-                      the first new list plays the raised C and the new electrode in its first
-                      two slots, and there is no fault, no mute edge, no ``PulseDropped`` and
-                      no frame start more than one link bit off the slot grid
-midpass_no_overrun    review finding 17: a soft datapath reset 700 cycles after a compute tick,
-                      then a map bank bit flip whose fault mute lands in the same pass. After
-                      each, stimulation resumes and no ``ListOverrun`` is logged
-late_pass             review finding 17: the testbench hook holds the filterbank MAC from 100 to
-                      1,300 cycles after a compute tick, so the pass ends after its boundary.
-                      Exactly one ``ListOverrun`` naming that list (``FRAME_COUNT``), its F
-                      slots idle with ``first_slot`` on the first, and the next list plays
-cmd_retry_ack         a status poll whose first acknowledgement the implant drops is sent again
-                      with its number at least ``cmd_timeout`` slots later, executed once and
-                      acknowledged (``LAST_DONE``, one ``CmdDone``)
-resets                block reset in mid-traffic with an access in the first cycle after it, no
-                      map and no pulse until a new commit, then a soft datapath reset in
-                      mid-traffic with accesses right after it ends (map kept, stimulation back
-                      after relock), then a soft reset while stopped (coefficients kept, a
-                      coefficient access served as soon as the history clearing allows)
-faults                single-bit errors in both RAMs (the link must equal a reference run of the
-                      same seed frame for frame), a double-bit error in the history RAM (mute,
-                      FAULT_STATUS, FAULT_TIME, the fault record) followed by an immediate clear,
-                      a bank bit flip in an unused map word (mute within one slot of a sweep, a
-                      logged map CRC fault), a C bit raised in the bank in use and cleared at once,
-                      and C lowered in the playout bank after a swap with word 127 rewritten to
-                      match, so only the framer's check can find it (mute within one slot of the
-                      pulse's slot, a logged framer fault naming the electrode, no map CRC fault,
-                      no STIM frame for that electrode). After each early clear, the first list
-                      that plays must come from a compute tick after the clear, and no level may
-                      exceed the committed C (review finding 7)
-coil_off              coil taken off in mid-traffic (mute within 2 ms) and put back (stimulation
-                      within 20 ms)
-commands              review finding 1 at P = F: a queued status poll waits visibly, no pulse is
-                      lost, impedance reports reach IMPEDANCE, the poll goes out after HOST_MUTE
-                      and is executed once, then with the acks lost the command is repeated with
-                      its number cmd_retries times, at least cmd_timeout slots apart, executed
-                      once and fails
-random                random legal maps (strategy, 4 to 24 channels, F, n, order, dividers,
-                      widths, levels, tight charge limits), speech-shaped noise, random swaps and
-                      disables, and on odd seeds one corrupted back frame in a hundred; zero
-                      overlaps and zero rate violations
-mic_health            review finding 8: a dead front capsule (a running modulator on zero input,
-                      about 50 % ones) and a tone on the rear, ``bf_mode`` omni. ``MicFlags`` must
-                      name the front excluded by the mismatch rule, the rear is never excluded,
-                      and the levels must follow the rear tone within one step (omni on the
-                      front would leave every level at T)
-i2s                   an aux tone through the codec model at -20 and -40 dBFS, levels scored
-                      at both and the tone channel's mean level lower at -40 dBFS, then one
-                      codec frame left out (``I2sSlip`` arg 0) and four extra frames
-                      (``I2sSlip`` arg 1)
-watchdog              a wrong kick key refused, kicks every half period hold the watchdog off,
-                      the first expiry one period after the last kick sets IRQ_STATUS.WDOG and
-                      raises ``irq_o`` without a mute, the second one period later mutes within
-                      one slot and logs the watchdog fault, and stimulation resumes after a clear
-event_log             review finding 9: corrupted back frames fill the log with link events (it
-                      stops at 28 and counts the dropped ones), then a double-bit error: the
-                      fault records take the reserved entries, the first names the history RAM
-                      with the timestamp of FAULT_TIME, and the sticky bit stays set
-impedance             an out-of-range report with IMP_AUTO_DISABLE clear only updates IMPEDANCE,
-                      with it set it disables exactly its electrode in ELEC_AUTO_DISABLE, logs
-                      ``ImpDisable``, and no STIM frame reaches the electrode from the next slot
-                      on. A write of 1 clears the bit and the electrode is stimulated again
-multirate_latency     second review, case 3: 6-channel CIS at F = 6 with channel 0 on the 6 kHz
-                      stream and channel 1 on the 12 kHz stream, placed in the last two slots of
-                      the frame where the worst case lies, measured like ``latency_onset``. Each
-                      stream is a list entry of its own (``+stream`` = 24, 12 or 6) that times
-                      the channels of that stream less its own group delays, aims the onsets
-                      at its latest channel and finds D from its own bisection. Every channel
-                      against 2F and D against 2,400 cycles
-cmd_after_soft_reset  second review, case 4: a command, a soft datapath reset, relock with a
-                      new RELOCK, then the same command. It must carry the number of the first
-                      one (so the hazard is met), and the implant must execute it
-p_equals_f_commands   review finding 1: with P = F and the implant's acks lost, a status poll
-                      waits for 2 x ``cmd_timeout`` + 20 slots while every slot carries its pulse,
-                      goes out once the host mutes, and its first retry comes at least
-                      ``cmd_timeout`` slots after the transmission. Then, with acks, a poll is
-                      executed once
-checker_rules         rules 17 and 18 at their edges: a charge limit of 100 x ``phase_width``
-                      - 1 and ``cmd_timeout`` = 31 are rejected with reasons 18 and 19 and the
-                      right REASON_INDEX, the values one above are accepted, all as the model
-                      decides
-bf_modes              a front target at 1,917 Hz and a rear interferer at 748 Hz (135 degrees)
-                      played through one capsule signal each, in omni, fixed and adaptive
-                      mode. Every beamformer sample must equal the reference model's, and the
-                      rejection of the interferer against omni is compared with the
-                      double-precision chain run on the beamformer output
-mic_stuck_adaptive    the front microphone stuck high, then the rear stuck low, in the middle of
-                      NLMS adaptation. Each must be flagged within ``mic_stuck_clocks`` plus one
-                      evaluation, the beamformer must run omni on the good microphone with
-                      cleared taps as the model predicts, ``MicFlags`` must be logged, and the
-                      map's mode must return after the recovery hold
-mic_saturated         the rear microphone driven into saturation (flagged, omni on the front),
-                      then both microphones excluded (zero input, every level at T,
-                      ``MicsBothOut`` logged once)
-bf_divergence         a forced divergence of the NLMS filter. Every guard reset must come in
-                      the slot of the model's reset and be logged as ``BfReset``
-ded_swap              a double-bit error in the coefficient RAM and in the history RAM, each
-                      with a swap pending and with the swap half done (compute side switched).
-                      Mute, a record naming the RAM and word, the swap completing, the
-                      half-done list logged as ``ListPoisoned``, no STIM frame until the clear,
-                      and the new map after it
-loudness_mismatch     the testbench hook forces loudness path B away from path A. ``mute_o``
-                      within one slot of the corrupted record and a ``FaultLoudness`` record
-                      naming the channel
-scrubber              SCRUB_CTRL enable and interval, the read rate, SCRUB_STATUS progress and
-                      counts, single-bit errors corrected, written back and counted once, and
-                      a double-bit error found by the scrubber alone muting and logging
-event_burst           coefficient and history corrections in the same cycle, 200 in all. Every
-                      one is either logged or counted in ``EVENT_COUNT.DROPPED``
-event_stall           the testbench hook stalls the log while back frames fail their CRC. One
-                      ``BtCrcError`` is logged and the others counted
-event_frontend_burst  a burst of front-end events (microphone flags and I2S slips) against a
-                      stalled log, every event logged or counted
-i2s_first_word        the codec starts and later restarts. The first left word after each is
-                      received and equals the model's sample
-bt_glitch             a one-sample inverted glitch in every chip of 40 back frames. No frame is
-                      lost and VALID_FRAMES counts every one
-audio_modes           every beamformer, AGC and input mode and every audio event, each map
-                      committed in turn, the five audio probe points against the reference
-                      model sample by sample
-accuracy_tone_6k,     envelopes within 0.5 dB and link levels within one step of the
-accuracy_tone_12k,    double-precision chain over a 70 dB input range, on channels of the 6, 12
-accuracy_tone_24k,    and 24 kHz streams, for tones and for speech-shaped noise (see below)
+======================  ===========================================================================
+Test                    What it does and measures
+======================  ===========================================================================
+model_selftest          CRC check values, frame and map round trips, the checker rules of the
+                        model, and synthetic streams with a level above C, a repeated electrode
+                        and a missing pulse, each of which must be caught
+link_lock               after reset with no map, the supervisor sends RELOCK, the implant answers,
+                        LINK_STATUS reaches locked, the link-loss bit of FAULT_STATUS clears and
+                        ``LinkLocked`` is logged, with no back-telemetry CRC error
+boot_commit_run         reset values of the outputs, an ID read in the first cycle after reset,
+                        STATUS and FAULT_STATUS after reset, a coefficient access right after the
+                        RAM clearing (review finding 6), commit of an 8-channel CIS map, RUN, relock
+                        with the implant and 400 slots of scored frames
+cis_basic               filterbank coefficients loaded over APB, 12-channel CIS at F = 12, a 1 kHz
+                        tone at -20 dBFS, 600 slots of levels scored against the chain, and a
+                        recording for ``chain_model.py``
+aux_tone                the same on the I2S input alone (``input_src`` = 1), a tone at the centre
+                        of channel 4 of an 8-channel map
+nofm_basic              8-of-8 with tied envelopes (zero coefficients), then a swap to 4-of-10 where
+                        ties go to the lower electrode numbers
+rate_24k                6-channel CIS at F = 6, pulses counted over 50 ms (must be 1,200, which is
+                        24,000 per second) and overlaps counted (must be zero)
+accuracy_bound          review finding 3: a map at the loudness slope bound (15.9 steps per dB), a
+                        tone on a channel centre, levels scored with a margin of only 0.03 dB
+latency_onset           latency from the microphones (see below) for 6-channel CIS at F = 6,
+                        24-channel CIS at F = 24, 8-of-20 at F = 8, and 6-channel CIS at F = 6
+                        whose last channel has divider 8, one map per list entry (``+map`` =
+                        ``cis6``, ``cis24``, ``nofm8`` or ``divider8``). Worst case per map
+                        against 2F, the divider-8 channel against its own bound of
+                        (8F + P - 1) slots + 2,400 cycles, and D against 2,400 cycles
+map_swap                swap to a different map while one plays, a second commit while the check
+                        runs and a third while the swap is pending (each completes without an
+                        error, MAP_STATUS shows LAST_REASON 17 and ``MapRejected`` is logged with
+                        reason 17, and the swap goes on), a staging write refused while the
+                        check runs or the swap is pending, a write to MAP_ACTIVE and a wrong commit
+                        key refused, the staging bank writable again after the swap, then a swap in
+                        the same frame as a run-time disable of one of its electrodes
+swap_raise_c            review finding 14: 6-channel CIS at F = 6 (P = F) under a loud step, so
+                        every pulse is at C. Three swaps, twice to a map that raises C on the
+                        electrode of the first slot and enables a new electrode in the second.
+                        Every slot carries a pulse at the C of a map that enables its electrode,
+                        the first new list plays the raised C and the new electrode in its first
+                        two slots, and there is no fault, no mute edge, no ``PulseDropped`` and
+                        no frame start more than one link bit off the slot grid
+midpass_no_overrun      review finding 17: a soft datapath reset 700 cycles after a compute tick,
+                        then a map bank bit flip whose fault mute lands in the same pass. After
+                        each, stimulation resumes and no ``ListOverrun`` is logged
+late_pass               review finding 17: the testbench hook holds the filterbank MAC from 100 to
+                        1,300 cycles after a compute tick, so the pass ends after its boundary.
+                        Exactly one ``ListOverrun`` naming that list (``FRAME_COUNT``), its F
+                        slots idle with ``first_slot`` on the first, and the next list plays
+cmd_retry_ack           a status poll whose first acknowledgement the implant drops is sent again
+                        with its number at least ``cmd_timeout`` slots later, executed once and
+                        acknowledged (``LAST_DONE``, one ``CmdDone``)
+resets                  block reset in mid-traffic with an access in the first cycle after it, no
+                        map and no pulse until a new commit, then a soft datapath reset in
+                        mid-traffic with accesses right after it ends (map kept, stimulation back
+                        after relock), then a soft reset while stopped (coefficients kept, a
+                        coefficient access served as soon as the history clearing allows)
+faults                  single-bit errors in both RAMs (the link must equal a reference run of the
+                        same seed frame for frame), a double-bit error in the history RAM (mute,
+                        FAULT_STATUS, FAULT_TIME, the fault record) followed by an immediate clear,
+                        a bank bit flip in an unused map word (mute within one slot of a sweep, a
+                        logged map CRC fault), a C bit raised in the bank in use and cleared at once,
+                        and C lowered in the playout bank after a swap with word 127 rewritten to
+                        match, so only the framer's check can find it (mute within one slot of the
+                        pulse's slot, a logged framer fault naming the electrode, no map CRC fault,
+                        no STIM frame for that electrode). After each early clear, the first list
+                        that plays must come from a compute tick after the clear, and no level may
+                        exceed the committed C (review finding 7)
+coil_off                coil taken off in mid-traffic (mute within 2 ms) and put back (stimulation
+                        within 20 ms)
+commands                review finding 1 at P = F: a queued status poll waits visibly, no pulse is
+                        lost, impedance reports reach IMPEDANCE, the poll goes out after HOST_MUTE
+                        and is executed once, then with the acks lost the command is repeated with
+                        its number cmd_retries times, at least cmd_timeout slots apart, executed
+                        once and fails
+random                  random legal maps (strategy, 4 to 24 channels, F, n, order, dividers,
+                        widths, levels, tight charge limits), speech-shaped noise, random swaps and
+                        disables, and on odd seeds one corrupted back frame in a hundred; zero
+                        overlaps and zero rate violations
+mic_health              review finding 8: a dead front capsule (a running modulator on zero input,
+                        about 50 % ones) and a tone on the rear, ``bf_mode`` omni. ``MicFlags`` must
+                        name the front excluded by the mismatch rule, the rear is never excluded,
+                        and the levels must follow the rear tone within one step (omni on the
+                        front would leave every level at T)
+i2s                     an aux tone through the codec model at -20 and -40 dBFS, levels scored
+                        at both and the tone channel's mean level lower at -40 dBFS, then one
+                        codec frame left out (``I2sSlip`` arg 0) and four extra frames
+                        (``I2sSlip`` arg 1)
+watchdog                a wrong kick key refused, kicks every half period hold the watchdog off,
+                        the first expiry one period after the last kick sets IRQ_STATUS.WDOG and
+                        raises ``irq_o`` without a mute, the second one period later mutes within
+                        one slot and logs the watchdog fault, and stimulation resumes after a clear
+event_log               review finding 9: corrupted back frames fill the log with link events (it
+                        stops at 28 and counts the dropped ones), then a double-bit error: the
+                        fault records take the reserved entries, the first names the history RAM
+                        with the timestamp of FAULT_TIME, and the sticky bit stays set
+impedance               an out-of-range report with IMP_AUTO_DISABLE clear only updates IMPEDANCE,
+                        with it set it disables exactly its electrode in ELEC_AUTO_DISABLE, logs
+                        ``ImpDisable``, and no STIM frame reaches the electrode from the next slot
+                        on. A write of 1 clears the bit and the electrode is stimulated again
+multirate_latency       second review, case 3: 6-channel CIS at F = 6 with channel 0 on the 6 kHz
+                        stream and channel 1 on the 12 kHz stream, placed in the last two slots of
+                        the frame where the worst case lies, measured like ``latency_onset``. Each
+                        stream is a list entry of its own (``+stream`` = 24, 12 or 6) that times
+                        the channels of that stream less its own group delays, aims the onsets
+                        at its latest channel and finds D from its own bisection. Every channel
+                        against 2F and D against 2,400 cycles
+cmd_after_soft_reset    second review, case 4: a command, a soft datapath reset, relock with a
+                        new RELOCK, then the same command. It must carry the number of the first
+                        one (so the hazard is met), and the implant must execute it
+p_equals_f_commands     review finding 1: with P = F and the implant's acks lost, a status poll
+                        waits for 2 x ``cmd_timeout`` + 20 slots while every slot carries its pulse,
+                        goes out once the host mutes, and its first retry comes at least
+                        ``cmd_timeout`` slots after the transmission. Then, with acks, a poll is
+                        executed once
+checker_rules           rules 17 and 18 at their edges: a charge limit of 100 x ``phase_width``
+                        - 1 and ``cmd_timeout`` = 31 are rejected with reasons 18 and 19 and the
+                        right REASON_INDEX, the values one above are accepted, all as the model
+                        decides
+bf_modes                a front target at 1,917 Hz and a rear interferer at 748 Hz (135 degrees)
+                        played through one capsule signal each, in omni, fixed and adaptive
+                        mode. Every beamformer sample must equal the reference model's, and the
+                        rejection of the interferer against omni is compared with the
+                        double-precision chain run on the beamformer output
+mic_stuck_adaptive      the front microphone stuck high, then the rear stuck low, in the middle of
+                        NLMS adaptation. Each must be flagged within ``mic_stuck_clocks`` plus one
+                        evaluation, the beamformer must run omni on the good microphone with
+                        cleared taps as the model predicts, ``MicFlags`` must be logged, and the
+                        map's mode must return after the recovery hold
+mic_saturated           the rear microphone driven into saturation (flagged, omni on the front),
+                        then both microphones excluded (zero input, every level at T,
+                        ``MicsBothOut`` logged once)
+bf_divergence           a forced divergence of the NLMS filter. Every guard reset must come in
+                        the slot of the model's reset and be logged as ``BfReset``
+ded_swap                a double-bit error in the coefficient RAM and in the history RAM, each
+                        with a swap pending and with the swap half done (compute side switched).
+                        Mute, a record naming the RAM and word, the swap completing, the
+                        half-done list logged as ``ListPoisoned``, no STIM frame until the clear,
+                        and the new map after it
+loudness_mismatch       the testbench hook forces loudness path B away from path A. ``mute_o``
+                        within one slot of the corrupted record and a ``FaultLoudness`` record
+                        naming the channel
+scrubber                SCRUB_CTRL enable and interval, the read rate, SCRUB_STATUS progress and
+                        counts, single-bit errors corrected, written back and counted once, and
+                        a double-bit error found by the scrubber alone muting and logging
+event_burst             coefficient and history corrections in the same cycle, 200 in all. Every
+                        one is either logged or counted in ``EVENT_COUNT.DROPPED``
+event_stall             the testbench hook stalls the log while back frames fail their CRC. One
+                        ``BtCrcError`` is logged and the others counted
+event_frontend_burst    a burst of front-end events (microphone flags and I2S slips) against a
+                        stalled log, every event logged or counted
+i2s_first_word          the codec starts and later restarts. The first left word after each is
+                        received and equals the model's sample
+bt_glitch               a one-sample inverted glitch in every chip of 40 back frames. No frame is
+                        lost and VALID_FRAMES counts every one
+audio_modes             every beamformer, AGC and input mode and every audio event, each map
+                        committed in turn, the five audio probe points against the reference
+                        model sample by sample
+accuracy_tone_6k,       envelopes within 0.5 dB and link levels within one step of the
+accuracy_tone_12k,      double-precision chain over a 70 dB input range, on channels of the 6, 12
+accuracy_tone_24k,      and 24 kHz streams, for tones and for speech-shaped noise (see below)
 accuracy_noise
-chain_model           ``chain_model.py`` on the recording of ``model_selftest`` and of
-                      ``cis_basic``
-noise_reduction       every noise-reduction field and two gain offsets set, under silence and a
-                      tone on one channel. Every gain of every channel against the floor,
-                      knee, slope, attenuation limit and slews of :doc:`units/frame`, and every
-                      level against the loudness function, from the probe's envelopes
-checker_reject        25 maps that break checker rules 1 to 16, a few of them two rules at
-                      once, committed while a map plays. Reason, index, ``MapRejected`` and
-                      ``MAP_DONE`` for each, and the playing map untouched in every slot.
-                      Then an image with its reserved bits set, refused until its CRC
-                      covers them and then played unchanged
-apb_errors            error cases 1, 2, 3, 7, 9, 10, 11 and 13, write-only registers reading 0,
-                      unlisted bits, the coefficient address range and auto increment, host
-                      reads of words with one and two flipped bits, and a coefficient read
-                      held until the end of a pass that was running when RUN was cleared
-status_events         the interrupt causes ``EVENT``, ``MAP_DONE``, ``LINK_CHANGE``,
-                      ``IMP_REPORT`` and ``CMD_DONE`` with ``irq_o``, the STATUS and
-                      MAP_STATUS fields, command numbers, ``PulseDropped`` for checks 2 and
-                      3, staging writes in the boundary cycle of a swap and the one after,
-                      and impedance reports at both edges of both limits
-disable_race          a run-time disable written from two cycles before to two cycles after
-                      the slot tick of a pulse on that electrode. The pulse is dropped, sent
-                      as IDLE without an event, or sent, as :doc:`interface` orders it
-long_overrun          the testbench hook holds a pass past the next compute tick. Both lists
-                      play idle with their ``first_slot`` flags, each logs its own
-                      ``ListOverrun`` with its ``FRAME_COUNT``, and the list after them plays
-reset_state           the counters, every register that the soft reset keeps, the ports and
-                      the exact length of the soft reset, ``CMD_PUSH`` and ``COEF_DATA``
-                      refused until the history clearing ends, two transfers that meet a
-                      block reset, and every register at its reset value
-reset_edges           accesses with their access phase in the last cycle of the block reset's
-                      RAM clearing and the cycle after, in the last cycle of a soft reset and
-                      the cycle after, and in the last cycle of the history clearing and the
-                      cycle after, each refused or served as :doc:`interface` gives
-link_timeout          ``bt_timeout`` of 12, 0 and 40 timed from the last valid back frame,
-                      with ``LinkLost``, ``FAULT_TIME[5]`` and both interrupt causes, a
-                      command pending at the loss that fails without a retry, and a status
-                      frame with the locked bit 0 that drops the link at once
-relock_period         RELOCK after 36 quiet slots and every 36 slots with a new number, while
-                      the implant cannot answer
-link_relock           four commands queued while the link is lost and sent in order after the
-                      lock, the relocking and locked states against the back frames that
-                      cause them, ``VALID_FRAMES`` after a CRC error and after eight silent
-                      slots, and the 36-slot loss timeout without a map
-command_queue         four commands queued at P = F and a fifth refused, the queue drained in
-                      order with the ``CmdDone`` arguments, and 15 failed commands in a row
-                      that drop the link, which then re-locks
-watchdog_edges        a period of 0, a kick after the first expiry, the count restarting when
-                      ``WDOG_ENABLE`` is set, and ``FAULT_TIME[4]`` kept after a clear and
-                      re-armed by it
-map_extremes          4 channels at F = 48 with a divider, 1 of 24 and 24 of 24, and
-                      ``input_src`` and ``bf_mode`` of 3
-i2s_format            codec words at the edges of the rounding and the saturation, each aux
-                      sample against ``saturate18((w + 32) >>> 6)``
-watchdog_race         a kick, an ``IRQ_STATUS`` clear and a ``FAULT_CLEAR`` placed one cycle
-                      before, in and after the cycle of the expiry or of the bit it sets.
-                      The cycle that sets a bit is taken from the first read that shows it,
-                      because the specification does not fix it
-commit_race           a commit whose verdict falls one cycle before a compute tick, and one
-                      whose verdict falls in the tick cycle, timed by the compute bank
-port_timing           ``pdm_clk_o`` cycle by cycle against the slot phase, and ``link_tx_o`` low
-                      from the reset to the first chip of the frame of slot 0
-====================  ===========================================================================
+chain_model             ``chain_model.py`` on the recording of ``model_selftest`` and of
+                        ``cis_basic``
+noise_reduction         every noise-reduction field and two gain offsets set, under silence and a
+                        tone on one channel. Every gain of every channel against the floor,
+                        knee, slope, attenuation limit and slews of :doc:`units/frame`, and every
+                        level against the loudness function, from the probe's envelopes
+checker_reject          25 maps that break checker rules 1 to 16, a few of them two rules at
+                        once, committed while a map plays. Reason, index, ``MapRejected`` and
+                        ``MAP_DONE`` for each, and the playing map untouched in every slot.
+                        Then an image with its reserved bits set, refused until its CRC
+                        covers them and then played unchanged
+apb_errors              error cases 1, 2, 3, 7, 9, 10, 11 and 13, write-only registers reading 0,
+                        unlisted bits, the coefficient address range and auto increment, host
+                        reads of words with one and two flipped bits, and a coefficient read
+                        held until the end of a pass that was running when RUN was cleared
+status_events           the interrupt causes ``EVENT``, ``MAP_DONE``, ``LINK_CHANGE``,
+                        ``IMP_REPORT`` and ``CMD_DONE`` with ``irq_o``, the STATUS and
+                        MAP_STATUS fields, command numbers, ``PulseDropped`` for checks 2 and
+                        3, staging writes in the boundary cycle of a swap and the one after,
+                        and impedance reports at both edges of both limits
+disable_race            a run-time disable written from two cycles before to two cycles after
+                        the slot tick of a pulse on that electrode. The pulse is dropped, sent
+                        as IDLE without an event, or sent, as :doc:`interface` orders it
+long_overrun            the testbench hook holds a pass past the next compute tick. Both lists
+                        play idle with their ``first_slot`` flags, each logs its own
+                        ``ListOverrun`` with its ``FRAME_COUNT``, and the list after them plays
+reset_state             the counters, every register that the soft reset keeps, the ports and
+                        the exact length of the soft reset, ``CMD_PUSH`` and ``COEF_DATA``
+                        refused until the history clearing ends, two transfers that meet a
+                        block reset, and every register at its reset value
+reset_edges             accesses with their access phase in the last cycle of the block reset's
+                        RAM clearing and the cycle after, in the last cycle of a soft reset and
+                        the cycle after, and in the last cycle of the history clearing and the
+                        cycle after, each refused or served as :doc:`interface` gives
+link_timeout            ``bt_timeout`` of 12, 0 and 40 timed from the last valid back frame,
+                        with ``LinkLost``, ``FAULT_TIME[5]`` and both interrupt causes, a
+                        command pending at the loss that fails without a retry, and a status
+                        frame with the locked bit 0 that drops the link at once
+relock_period           RELOCK after 36 quiet slots and every 36 slots with a new number, while
+                        the implant cannot answer
+link_relock             four commands queued while the link is lost and sent in order after the
+                        lock, the relocking and locked states against the back frames that
+                        cause them, ``VALID_FRAMES`` after a CRC error and after eight silent
+                        slots, and the 36-slot loss timeout without a map
+command_queue           four commands queued at P = F and a fifth refused, the queue drained in
+                        order with the ``CmdDone`` arguments, and 15 failed commands in a row
+                        that drop the link, which then re-locks
+watchdog_edges          a period of 0, a kick after the first expiry, the count restarting when
+                        ``WDOG_ENABLE`` is set, and ``FAULT_TIME[4]`` kept after a clear and
+                        re-armed by it
+map_extremes            4 channels at F = 48 with a divider, 1 of 24 and 24 of 24, and
+                        ``input_src`` and ``bf_mode`` of 3
+i2s_format              codec words at the edges of the rounding and the saturation, each aux
+                        sample against ``saturate18((w + 32) >>> 6)``
+watchdog_race           a kick, an ``IRQ_STATUS`` clear and a ``FAULT_CLEAR`` placed one cycle
+                        before, in and after the cycle of the expiry or of the bit it sets.
+                        The cycle that sets a bit is taken from the first read that shows it,
+                        because the specification does not fix it
+commit_race             a commit whose verdict falls one cycle before a compute tick, and one
+                        whose verdict falls in the tick cycle, timed by the compute bank
+port_timing             ``pdm_clk_o`` cycle by cycle against the slot phase, and ``link_tx_o`` low
+                        from the reset to the first chip of the frame of slot 0
+bin_align_stim          both blocks stimulating, the follower's clock 200 ppm fast or slow, from a
+                        gap of about 2,515 cycles (seeds 1 and 2) and from an initial error of
+                        2,520 cycles (seeds 3 and 4). Pull-in time against 60 ms, the worst grid
+                        error once locked against 40 cycles, ``PHASE_ERROR`` within 6 cycles of
+                        the grid error, the follower's state against the model, and no pulse
+                        interval below the map's on the leader's grid
+bin_align_quiet         the same with the follower muted, aligned within 1 ms
+bin_agc_link            linked AGC with an offset of +1,280 or -1,280 cycles and a modem delay of
+                        2,560 cycles. The linked attenuation must be equal on both sides and equal
+                        to the model's in every sample that both sides pair
+bin_equal_roles         two leaders, then two followers. Never locked or paired, and
+                        ``ROLE_MISMATCH`` set
+bin_mailbox             lost frames, inverted chips and cut frames at every byte position of a
+                        message. Deliveries and ``LOST`` against the model
+bin_link_loss           a cut line. The link reads down within ``DOWN_SLOTS`` + 2 slot ticks
+bin_resets              a soft reset keeps the lock, the count and a message in flight, a
+                        binaural write in the first cycle after the block reset is served, and the
+                        follower keeps its count through a reset of the leader and locks again
+bin_timed_commit        a commit slot S agreed through the mailbox, with a fade before S, an S out
+                        of range refused, a late check and a cancel
+bin_disabled_alone      with the link disabled, each block gives exactly the frames it gives alone,
+                        with every slot 2,560 cycles long
+bin_aux_resampler       long list only: a codec 300 ppm off for 3 s, the aux tone against -70 dB
+======================  ===========================================================================
 
 Latency is measured from the microphones, as the requirements define it. The filters
 of every channel are reduced to one linear-phase pair, taps 63 and 64 at one half (only
@@ -985,6 +1071,15 @@ Host port and registers
 ==================================  ==========================  ========================================
 Feature                             Tests                       Checked
 ==================================  ==========================  ========================================
+Response and access cycles          host_back_to_back,          PSLVERR and cycle count of every access
+                                    host_register_classes,      against the model, no idle cycle
+                                    host_read_after_write,
+                                    host_reset_access
+Read back of every register class   host_register_classes       known fields against the model, both
+                                                                map banks, coefficient RAM
+Read in the cycle after a write     host_read_after_write       every kind of write
+Access right after a reset          host_reset_access           soft reset in mid-traffic, each block
+                                                                reset
 Errors 1, 2, 3, 7, 9, 10, 11, 13    apb_errors                  PSLVERR, read data 0, nothing changed or
                                                                 popped
 Error cases 4 and 6                 map_swap, apb_errors        wrong commit key and busy staging bank
@@ -1231,6 +1326,27 @@ Commit against a compute tick       commit_race                 verdict in the t
                                                                 next tick
 ==================================  ==========================  ========================================
 
+Binaural link
+~~~~~~~~~~~~~
+
+==================================  ==========================  ========================================
+Feature                             Tests                       Checked
+==================================  ==========================  ========================================
+Follower pull-in and tracking       bin_align_stim,             pull-in time, grid error once locked,
+                                    bin_align_quiet             PHASE_ERROR, state against the model
+Pulse interval on the leader's      bin_align_stim              no interval below the map's minimum
+grid
+Roles                               bin_equal_roles             never locked or paired, ROLE_MISMATCH
+Linked AGC                          bin_agc_link                equal on both sides and to the model
+Mailbox                             bin_mailbox                 deliveries and LOST against the model
+Link loss                           bin_link_loss               down within DOWN_SLOTS + 2 slot ticks
+Resets                              bin_resets                  lock, count and message kept, relock
+Timed commit                        bin_timed_commit            agreed S, fade, range, late check, cancel
+Link disabled                       bin_disabled_alone          frames equal to the block alone
+Aux resampler                       bin_aux_resampler (long     tone error against -70 dB
+                                    list)
+==================================  ==========================  ========================================
+
 Not checked at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1460,9 +1576,15 @@ passed ``faults``, map bank injection included. The rest of the list was not run
 Known issues
 ~~~~~~~~~~~~
 
-No top-level test is listed in ``dv/tests/known_failures_top.txt``. The scoreboard now
-closes a list whose last frame a soft reset cut without checking its length, so
-``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
+The binaural tests that pair two blocks (``bin_align_stim``, ``bin_align_quiet``,
+``bin_agc_link``, ``bin_mailbox``, ``bin_link_loss``, ``bin_resets`` and
+``bin_timed_commit``) are listed in ``dv/tests/known_failures_top.txt``. They failed on the
+PDM receiver's bound checker alone, which expected a fixed half period from the rear to the
+front sample, while the follower's pull-in and tracking hold a phase and so make one PDM
+period 21 cycles long, as the specification allows. ``bin_aux_resampler`` fails its
+-70 dB bound while the resampler is not wired into the I2S path, and it is only in the long
+list. The scoreboard now closes a list whose last frame a soft reset cut without checking
+its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
 widened to 24 bits.
 
 The error budget does not cover the lowest filter outputs that the accuracy tests score.
@@ -1480,6 +1602,39 @@ The scoreboard's record, ``irq_o`` and frame counts and the rows of Results othe
 give them for the 24-bit ones. With the 24-bit samples, only the accuracy entries of
 ``make test-top`` and ``accuracy_bound`` were run for it.
 
+Binaural unit testbenches
+-------------------------
+
+The unit testbench ``dv/tb/bin_link`` runs two binaural units on two clocks 200 ppm apart.
+Each side has a timebase model that carries out the unit's requests and checks that every
+slot lasts 2,559 to 2,563 cycles, an AGC model, and a host and event sink that applies
+backpressure. A modem between them inverts chips, loses frames and cuts the line. The
+reference model ``tb_bin_model_pkg.sv`` was written from the specification, not from the
+RTL. The testbench checks:
+
+* every binaural frame, and the exact request that the follower makes in each slot,
+* ``PHASE_ERROR``, and that equal roles never lock,
+* the shared count and its holdover, and the count check that drops the link and brings it
+  up again after a leader reset inside the window,
+* at most two slots between the bytes of a mailbox message,
+* clearing ``ENABLE``, ``AGC_LINKED``, and the mailbox deliveries and lost counts.
+
+It has 14 cover properties. Seeds 1 and 2 pull in while stimulating, at +200 and -200 ppm,
+and seeds 3 and 4 add chip errors, role mismatches and resets. Seeds 3 and 4 fail and
+``bin_link`` is listed in ``dv/tests/known_failures.txt``. Those seeds change ``ROLE``
+while the link is enabled, and the unit then clears ``COUNT_VALID``, which the
+specification keeps until a block reset or a cleared ``ENABLE``.
+
+The timebase unit test now also sends every kind of request once, stimulating and not
+(extensions up to the largest, a shorten, and steps of 0, 1, 37 and the largest), a
+step that stimulation cuts short, a request withdrawn before its tick, and random
+requests while F changes.
+
+The I2S resampler unit test (``dv/tb/i2s_resamp``) plays codec tones 300 ppm fast and
+slow for two to three seconds and compares the output with a double-precision resampler.
+No slip is allowed. At 10 kHz ``make test-unit`` measured -78.9 and -79.0 dB against its
+bound of -66 dB.
+
 Not yet checked
 ---------------
 
@@ -1494,17 +1649,26 @@ Not yet checked
 * The reference model predicts CMD frames at transaction level only, and for the release
   of the mute it still takes the time of the link lock and an impedance auto disable from
   the hypothesis that the link confirms. The supervisor model that locks from the back
-  frames serves the event log and ``irq_o`` only. The model predicts no register read
-  except ``CHECK_BUSY`` and no record of the front end, the beamformer, the RAM
-  corrections or ``ListPoisoned``, and it takes a held filterbank pass to end after a
+  frames serves the event log, ``irq_o`` and the register reads only. The model does not
+  predict ``RamCorrected``, ``ScrubCorrected``, ``EVENT_COUNT.DROPPED``, ``SCRUB_STATUS``
+  or ``STATUS.RELEASE_ARMED``, and it takes a held filterbank pass to end after a
   nominal pass length that the specification does not fix.
 * The latency tests locate the worst onset phase within 20 cycles, so the worst case can
   be under-read by up to 20 cycles (0.008 slot). They time a step on the microphones, not
   a tone, and use one linear-phase pair instead of the band-pass filters of
   ``fb_coefs.hex``, whose group delay is the same 63.5 samples by the linear-phase rule.
-* ``irq_o`` is open while ``EVENT`` is enabled, because the log level is not predicted,
-  and only ``watchdog`` enables any bit.
+* ``irq_o`` is open while ``EVENT`` is enabled and the bit is left open (after a planted
+  fault or a dropped event, and during an ``EVENT_DATA`` read).
 * In ``ded_swap`` the error that the scrubber finds is bounded only by 40,000 cycles from
   the injection, because the scrub position cannot be seen at the ports.
 * Only the cover points that show on the link are counted, and no run merges the counts
   of all tests yet.
+* The binaural tests do not compare the binaural events in the log, nor any binaural
+  register read beyond the status fields.
+* Lock decisions are compared only away from the lock window's edge and away from state
+  changes, because the model decides from the true grid error and the unit from its own
+  estimate.
+* In ``bin_resets`` the access after the soft reset lands within about two cycles of its
+  end, not exactly in the first cycle.
+* A re-lock with a new offset while a timed commit is pending is not tested at the top
+  level.
