@@ -36,7 +36,7 @@ constexpr uint32_t kIrqWdog = 1u << 3;
 constexpr uint32_t kIrqCmdDone = 1u << 4;
 constexpr uint32_t kIrqLinkChange = 1u << 5;
 constexpr uint32_t kIrqImpReport = 1u << 6;
-constexpr uint32_t kIrqAll = 0x7F;
+constexpr uint32_t kIrqAll = 0x7FF;
 
 constexpr uint32_t kCmdLevelMask = 0x7;
 constexpr uint32_t kCmdWaiting = 1u << 4;
@@ -553,7 +553,7 @@ int test_apb_errors(Harness& h) {
 
   // unlisted bits read 0
   h.write(kRegIrqEnable, 0xFFFFFFFF);
-  h.expect(h.read(kRegIrqEnable) == kIrqAll, "IRQ_ENABLE keeps bits 6:0 only");
+  h.expect(h.read(kRegIrqEnable) == kIrqAll, "IRQ_ENABLE keeps bits 10:0 only");
   h.write(kRegIrqEnable, 0);
   h.write(kRegCoefAddr, 0x7FFFF005);
   h.expect(h.read(kRegCoefAddr) == 0x005, "COEF_ADDR keeps ADDRESS and AUTO_INCREMENT only");

@@ -178,12 +178,13 @@ int test_reference_selftest(Harness& h) {
   h.expect(crc16_bits(0, 40) == 0x110C && crc16_bits(uint64_t{0x8} << 36, 40) == 0x33DC, "IDLE frame CRCs");
 
   // a 24 kHz channel with stored tap 0 at 0.25, so taps 0 and 127 both 0.25, on a constant input of
-  // 1,024: re = 2^14, E = 2^28, half log2 = 14 x 4,096; with env_alpha = 0.5 the state goes 0,
+  // 65,536: re = 2^14 whole units, read 2^16 with its two fraction bits, E = 2^28 in whole units,
+  // half log2 = 14 x 4,096; with env_alpha = 0.5 the state goes 0,
   // 7,340,032, 11,010,048, so the envelope reads 28,672 then 43,008, and with win_base 0 and
   // win_width 8.0 (recip 8,192) w = 2 x env, so u is 57,344 then clamps at 65,536: L = P[28] = 28,672
   // gives 40 + (160 x 28,672 + 16,384) >> 15 = 180, and L = P[32] gives 200
   FrameModel frame;
-  for (int n = 0; n < 200; ++n) frame.push_sample(1024);
+  for (int n = 0; n < 200; ++n) frame.push_sample(65536);
   CoefficientRam coefs;
   coefs.stored_taps = 64;
   coefs.words[0] = 8192;
@@ -206,7 +207,7 @@ int test_reference_selftest(Harness& h) {
   std::array<int, kNumChannels> streams{};
   const PassResult first = frame.pass(map, derived, coefs, streams, 1, 0);
   const PassResult second = frame.pass(map, derived, coefs, streams, 2, 0);
-  h.expect(first.chan[0].re == 16384 && first.chan[0].im == 0, "filterbank result (16384, 0)");
+  h.expect(first.chan[0].re == 65536 && first.chan[0].im == 0, "filterbank result (65536, 0)");
   h.expect(first.chan[0].env == 28672 && second.chan[0].env == 43008, "envelope 28672 then 43008");
   h.expect(first.chan[0].level == 180 && second.chan[0].level == 200, "levels 180 then 200");
   h.expect(first.list[0].valid && first.list[0].electrode == 7 && first.count == 1, "CIS list holds electrode 7");

@@ -828,7 +828,7 @@ void IrqModel::write_status(uint64_t edge, uint32_t data) {
 }
 
 void IrqModel::write_enable(uint64_t edge, uint32_t data) {
-  enable_ = data & ((1u << kIrqBitCount) - 1);
+  enable_ = data & ((1u << kIrqEnableBits) - 1);
   enable_settle_ = edge + 3;
 }
 

@@ -44,10 +44,14 @@ enum LogCode : int {
 // Interrupt bits of IRQ_STATUS and IRQ_ENABLE
 enum IrqBit : int { kIrqBitEvent = 0, kIrqBitFault, kIrqBitMapDone, kIrqBitWdog, kIrqBitCmdDone, kIrqBitLinkChange, kIrqBitImpReport, kIrqBitCount };
 
-// The control unit takes an event within 35 cycles of its source offering it, and a fault record
+// IRQ_ENABLE also holds bits 7 to 10 of the binaural link, which this model keeps disabled, so
+// their pending bits never rise
+constexpr int kIrqEnableBits = 11;
+
+// The control unit takes an event within 41 cycles of its source offering it, and a fault record
 // within 11. A source with several places offers them one at a time, so an event that waits
 // behind another of its own source gets twice the time.
-constexpr uint64_t kTakeCycles = 36;
+constexpr uint64_t kTakeCycles = 42;
 constexpr uint64_t kFaultTakeCycles = 12;
 
 // TIMESTAMP in a cycle: it steps on the edge that ends each slot tick, so it reads s in the tick
