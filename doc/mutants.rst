@@ -77,7 +77,7 @@ proved by SAT induction of depth 2. Only a run that prints a pass and leaves eqy
 Outcome
 -------
 
-The table below gives the state of every row in ``make mutants``.
+The table below gives the state of every row in one run of ``make mutants`` on the final RTL.
 
 ====  =============  ==============================================================
 Id    Test           Outcome
@@ -86,7 +86,6 @@ Id    Test           Outcome
 3     map_checker    waived (see below)
 4     scheduler      killed
 5     map_checker    proved equivalent by ``equiv/5.eqy``
-6     control        killed
 7     chan_select    killed
 8     link_super     killed
 9     scheduler      killed
@@ -106,12 +105,13 @@ Id    Test           Outcome
 23    lib_exp2       killed
 24    loudness       killed
 25    filterbank     killed by the result spacing check of an always-ready pass
-26    envelope_nr    killed
 27    decimator      killed
 28    beamformer     killed
 29    filterbank     killed
 30    envelope_nr    proved equivalent by ``equiv/30.eqy``
 31    scheduler      killed
+32    control        killed
+33    agc            waived (see below)
 ====  =============  ==============================================================
 
 Rows 5, 22 and 30 turn a loop bound ``<`` into ``<=``. The extra step only reads
@@ -130,6 +130,13 @@ every channel loses a few cycles. The filterbank testbench now checks that an
 always-ready pass with no sample written during it delivers results exactly one
 channel length (64 cycles) apart. The testbench also runs two passes with the
 output ready held low for 512 cycles from the tick, which use up the MAC's credits.
+
+Row 33 is waived. It widens the negative saturation value of the AGC's output, so
+that the value would read 0. The AGC only attenuates, because its applied log gain is
+the negated attenuation, so the gain never scales a sample beyond its own magnitude and
+the rounded product never falls below the most negative sample. The saturation value is
+never returned, and no test can reach it. The partitioned equivalence check cannot carry
+the exp2 unit's bound on its mantissa and shift across the pipeline registers.
 
 Row 3 is waived. It sets the reset value of ``elec_enable_q`` in the map checker to
 one, but the register is only read in the second half of an electrode step, and
