@@ -12,12 +12,13 @@ module blw_pdm_rx_chk (
   localparam int unsigned PdmDiv = blw_pkg::PdmDiv;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(front_valid_o && rear_valid_o));
-  // Strobes alternate at least half a period apart. A binaural follower holds single
-  // slot phases and whole steps, so the exact spacing is left to the timebase checker.
+  // Strobes alternate at least half a period less one cycle apart. A binaural follower
+  // holds or skips single slot phases and holds whole steps, so the exact spacing is left
+  // to the timebase checker.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_valid_o |=> !rear_valid_o [* (PdmDiv / 2 - 1)]);
+    front_valid_o |=> !rear_valid_o [* (PdmDiv / 2 - 2)]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rear_valid_o |=> !front_valid_o [* (PdmDiv / 2 - 1)]);
+    rear_valid_o |=> !front_valid_o [* (PdmDiv / 2 - 2)]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     front_valid_o |=> (!front_valid_o until rear_valid_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
