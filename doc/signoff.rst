@@ -16,8 +16,8 @@ Results
 
 Every figure below comes from one commit (1677902) of the design files that synthesis
 reads, which has the 24-bit samples, the host port registered at the block edge and the
-binaural link. The one later change to ``rtl/`` (fb4f64e) is to a bound checker, which
-synthesis does not read. We synthesized it, laid it out and ran each check on
+binaural link. The two later changes to ``rtl/`` (fb4f64e and a9ac0dd) are to a bound
+checker, which synthesis does not read. We synthesized it, laid it out and ran each check on
 that same commit with one ``make pnr``, which passed as a whole. The synthesized netlist
 has 218,858 cells, 29,004 of them registers (3.93 mm² of cells), plus the two SRAM
 macros. Release 1.0 had 200,829 cells, 26,213 registers and 3.65 mm². About two thirds
