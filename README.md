@@ -231,7 +231,7 @@ The binaural synchronization link is not finished. What it still lacks:
   not found yet.
 - The PDM receiver's checker was corrected after the last full run, because a
   follower's held and skipped phases make a PDM period 19 to 21 cycles long.
-  The eight two-block tests it had failed (`bin_align_stim` 2 and 4,
+  The five two-block tests it had failed (`bin_align_stim` 2 and 4,
   `bin_align_quiet` 2 and 4, `bin_agc_link` 2) were run again in the plain
   build and pass; they have not run under coverage since.
 - The unit testbench `bin_link` fails on seeds 3 and 4 and is listed in
