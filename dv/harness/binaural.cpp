@@ -132,20 +132,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     far_frames.push_back(seen);
   };
 
-  top->clk_i = 0;
-  top->rst_ni = 0;
-  top->psel_i = 0;
-  top->penable_i = 0;
-  top->pwrite_i = 0;
-  top->paddr_i = 0;
-  top->pwdata_i = 0;
-  top->pstrb_i = 0;
-  top->pprot_i = 0;
-  top->pdm_data_i = 0;
-  top->i2s_sck_i = 0;
-  top->i2s_ws_i = 0;
-  top->i2s_sd_i = 0;
-  top->bt_rx_i = 0;
+  quiet_ports(*top);
   drive_bin_rx(*top, 0, 0);
   top->eval();
 }

@@ -41,20 +41,7 @@ Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed),
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
 
-  top->clk_i = 0;
-  top->rst_ni = 0;
-  top->psel_i = 0;
-  top->penable_i = 0;
-  top->pwrite_i = 0;
-  top->paddr_i = 0;
-  top->pwdata_i = 0;
-  top->pstrb_i = 0;
-  top->pprot_i = 0;
-  top->pdm_data_i = 0;
-  top->i2s_sck_i = 0;
-  top->i2s_ws_i = 0;
-  top->i2s_sd_i = 0;
-  top->bt_rx_i = 0;
+  quiet_ports(*top);
   top->eval();
   audio = reference.audio();
   probe_subscription = std::make_unique<ProbeSubscription>(

@@ -70,6 +70,24 @@ constexpr uint32_t kMapStatusAccepted = 1u << 1;
 enum FaultClass { kFaultRamDed = 0, kFaultMapCrc = 1, kFaultLoudness = 2, kFaultFramer = 3, kFaultWatchdog = 4, kFaultLinkLoss = 5 };
 enum EventCode { kEvFaultRamDed = 0x80, kEvFaultMapCrc = 0x81, kEvFaultLoudness = 0x82, kEvFaultFramer = 0x83 };
 
+// Every input of the block low, with the clock low and the reset asserted
+inline void quiet_ports(Vblw_top& top) {
+  top.clk_i = 0;
+  top.rst_ni = 0;
+  top.psel_i = 0;
+  top.penable_i = 0;
+  top.pwrite_i = 0;
+  top.paddr_i = 0;
+  top.pwdata_i = 0;
+  top.pstrb_i = 0;
+  top.pprot_i = 0;
+  top.pdm_data_i = 0;
+  top.i2s_sck_i = 0;
+  top.i2s_ws_i = 0;
+  top.i2s_sd_i = 0;
+  top.bt_rx_i = 0;
+}
+
 struct ApbResult {
   uint32_t data = 0;
   bool error = false;
