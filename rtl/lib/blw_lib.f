@@ -5,6 +5,7 @@ blw_ram_2p.sv
 blw_secded_enc.sv
 blw_secded_dec.sv
 blw_crc16.sv
+blw_chip_decoder.sv
 blw_crc32.sv
 blw_fifo.sv
 blw_event_hold.sv

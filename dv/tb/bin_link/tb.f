@@ -5,6 +5,7 @@
 ../../../rtl/if/blw_bin_if.sv
 ../../../rtl/lib/blw_sync.sv
 ../../../rtl/lib/blw_crc16.sv
+../../../rtl/lib/blw_chip_decoder.sv
 -F ../../../rtl/bin/blw_bin.f
 tb_bin_model_pkg.sv
 tb_bin_side.sv

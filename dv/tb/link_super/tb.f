@@ -7,6 +7,7 @@
 ../../../rtl/if/blw_event_if.sv
 ../../../rtl/lib/blw_sync.sv
 ../../../rtl/lib/blw_crc16.sv
+../../../rtl/lib/blw_chip_decoder.sv
 ../../../rtl/lib/blw_fifo.sv
 ../../../rtl/link/blw_bt_rx.sv
 ../../../rtl/link/blw_link_super.sv
