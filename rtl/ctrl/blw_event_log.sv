@@ -4,6 +4,7 @@
 // turn from the one after its last grant, so no flood can hold a source off for more
 // than 2 x NumSources - 1 cycles. The last FaultReserve entries only take fault records.
 // Sources report the events they had to drop themselves on lost_i, and those are counted.
+// Records sit in a two-port RAM, and the head record is read one cycle ahead.
 
 module blw_event_log
   import blw_pkg::*;
@@ -61,10 +62,10 @@ module blw_event_log
       fault_req[s] = src_valid_i[s] && is_fault(src_evt_i[s].code);
       other_req[s] = src_valid_i[s] && !is_fault(src_evt_i[s].code);
     end
-    any_fault = |fault_req;
-    any_other = |other_req;
+    any_fault   = |fault_req;
+    any_other   = |other_req;
     serve_fault = any_fault && !(fault_served_q && any_other);
-    class_req = serve_fault ? fault_req : other_req;
+    class_req   = serve_fault ? fault_req : other_req;
     last_source = serve_fault ? last_fault_source_q : last_other_source_q;
   end
 
@@ -109,30 +110,80 @@ module blw_event_log
   end
 
   // Storage
-  logic [TimestampW-1:0] time_q[Depth];
-  event_t evt_q[Depth];
-  logic [PtrW-1:0] write_ptr_q;
-  logic [PtrW-1:0] read_ptr_q;
-  logic [PtrW:0] count_q;
-  logic [15:0] dropped_q;
-  logic room;
-  logic push;
-  logic pop;
-  logic [16:0] dropped_sum;
+  typedef struct packed {
+    logic [TimestampW-1:0] time_stamp;
+    event_t                evt;
+  } record_t;
+
+  localparam int unsigned RecordW = $bits(record_t);
+
+  record_t            push_record;
+  record_t            ram_record;
+  record_t            head_record_q;
+  record_t            head_record;
+  record_t            unused_write_rdata;
+  logic               head_from_reg_q;
+  logic               head_write;
+  logic               head_fetch;
+  logic    [PtrW-1:0] write_ptr_q;
+  logic    [PtrW-1:0] read_ptr_q;
+  logic    [PtrW-1:0] next_read_ptr;
+  logic    [  PtrW:0] count_q;
+  logic    [    15:0] dropped_q;
+  logic               room;
+  logic               push;
+  logic               pop;
+  logic    [    16:0] dropped_sum;
 
   assign room = granted_fault ? (count_q < (PtrW + 1)'(Depth)) :
       (count_q < (PtrW + 1)'(Depth - FaultReserve));
   assign push = granted && room;
   assign pop = pop_i && (count_q != '0);
   assign dropped_sum = 17'(dropped_q) + 17'(lost_i) + 17'(granted && !room);
+  assign push_record = '{time_stamp: timestamp_i, evt: granted_evt};
+
+  // Head prefetch
+  // The RAM answers a read in the next cycle, so the record that will be at the head
+  // after this cycle is read now. A record pushed straight to the head is kept in a
+  // register instead, because its RAM write and a read of its address must not meet.
+  assign next_read_ptr = read_ptr_q + PtrW'(pop);
+  assign head_write = push && (count_q == (PtrW + 1)'(pop));
+  assign head_fetch = pop && (count_q > (PtrW + 1)'(1));
+
+  blw_ram_2p #(
+      .Depth(Depth),
+      .Width(RecordW)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .a_req_i  (push),
+      .a_we_i   (1'b1),
+      .a_addr_i (write_ptr_q),
+      .a_wdata_i(push_record),
+      .a_rdata_o(unused_write_rdata),
+      .b_req_i  (head_fetch),
+      .b_we_i   (1'b0),
+      .b_addr_i (next_read_ptr),
+      .b_wdata_i('0),
+      .b_rdata_o(ram_record)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      time_q[write_ptr_q] <= timestamp_i;
-      evt_q[write_ptr_q]  <= granted_evt;
+    if (!rst_ni) begin
+      head_from_reg_q <= 1'b0;
+      head_record_q   <= '0;
+    end else begin
+      if (head_write) begin
+        head_from_reg_q <= 1'b1;
+        head_record_q   <= push_record;
+      end else if (head_fetch) begin
+        head_from_reg_q <= 1'b0;
+      end
     end
   end
 
+  assign head_record = head_from_reg_q ? head_record_q : ram_record;
+
+  // Pointers and counts
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
@@ -146,7 +197,7 @@ module blw_event_log
       if (pop) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(pop);
+      count_q   <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(pop);
       dropped_q <= dropped_sum[16] ? '1 : dropped_sum[15:0];
     end
   end
@@ -155,8 +206,8 @@ module blw_event_log
   assign empty_o      = (count_q == '0);
   assign level_o      = count_q;
   assign dropped_o    = dropped_q;
-  assign head_time_o  = empty_o ? '0 : time_q[read_ptr_q];
-  assign head_evt_o   = empty_o ? '0 : evt_q[read_ptr_q];
+  assign head_time_o  = empty_o ? '0 : head_record.time_stamp;
+  assign head_evt_o   = empty_o ? '0 : head_record.evt;
   assign taken_o      = granted;
   assign taken_code_o = granted_evt.code;
 

@@ -237,8 +237,10 @@ module blw_event_log_formal
       assert (int'(u_log.last_fault_source_q) < NumSources &&
           int'(u_log.last_other_source_q) < NumSources);
       tracked_slot_a :
-      assert (!tracking_q ||
-          (u_log.evt_q[tracked_slot] == evt_q && u_log.time_q[tracked_slot] == time_q));
+      assert (!tracking_q || u_log.u_ram.g_flops.mem_q[tracked_slot] == {time_q, evt_q});
+      head_record_a :
+      assert (u_log.count_q == '0 ||
+          u_log.head_record == u_log.u_ram.g_flops.mem_q[u_log.read_ptr_q]);
     end
   end
 

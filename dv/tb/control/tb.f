@@ -10,6 +10,7 @@
 ../../../rtl/if/blw_event_if.sv
 ../../../rtl/if/blw_bin_if.sv
 ../../../rtl/lib/blw_crc32.sv
+../../../rtl/lib/blw_ram_2p.sv
 ../../../rtl/ctrl/blw_map_checker.sv
 ../../../rtl/ctrl/blw_map_swap.sv
 ../../../rtl/ctrl/blw_timed_commit.sv
@@ -28,6 +29,7 @@
 ../../../rtl/chk/blw_control_chk.sv
 ../../../rtl/chk/blw_fault_ctrl_chk.sv
 ../../../rtl/chk/blw_event_log_chk.sv
+../../../rtl/chk/blw_ram_2p_chk.sv
 tb_control.sv
 ../../../rtl/chk/blw_event_log_formal_chk.sv
 ../../../rtl/chk/blw_map_swap_formal_chk.sv
