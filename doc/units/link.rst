@@ -165,7 +165,11 @@ Link supervisor
 
 The supervisor is built around the back-telemetry receiver ``blw_bt_rx``, which gives
 one valid or one error strobe per back frame with its kind, number and payload. The
-rules at the ports are in the interface specification (Back telemetry, Link supervisor).
+receiver takes 16 samples per chip on ``bt_sample_en`` and leaves chip recovery, the
+sync search, the Manchester pairs and the CRC to the library's ``blw_chip_decoder``,
+which the binaural receiver shares. It only registers the strobes and the 24 head bits.
+The rules at the ports are in the interface specification (Back telemetry, Link
+supervisor).
 Inside, a few counters carry them, all stepped by the slot tick:
 
 ======================  ====================================================================
