@@ -307,6 +307,16 @@ which the log's grant empties, as do the places inside the other units. The log 
 saturating at 65,535. Reading EVENT_DATA pops the oldest record and returns zero when
 the log is empty.
 
+The records are kept in a 32 x 64 ``blw_ram_2p`` (timestamp above code and argument),
+which builds it from flops. Port a writes the taken record at the write pointer, and
+port b only reads. Because a RAM read returns its word in the next cycle, we read the
+record that will be the head after a pop in the cycle of the pop, so ``EVENT_TIME`` and
+``EVENT_DATA`` show the new head one cycle later, as they did with flops. A record that
+goes straight to the head (a push into an empty log, or into a log of one record that
+is popped in the same cycle) is written to the RAM and also kept in a head register,
+because the wrapper must never read a word in the cycle that writes it.
+The head register serves the head until the next pop reads from the RAM again.
+
 ================  ================  =============================================
 Source index      Code              Argument
 ================  ================  =============================================
