@@ -5,8 +5,8 @@
 // SamplesPerChip samples, and a chip is the majority of the samples of its middle
 // half. Chips are searched for the sync word, then the Manchester pairs are checked
 // and the data bits shifted in, with the CRC-16 running over the first PayloadBits.
-// The strobes come out combinationally on the sample that decides the last chip, so
-// each receiver registers its own results.
+// The strobes are combinational in the cycle that decides their chip, so each receiver
+// registers the results it keeps.
 
 module blw_chip_decoder
   import blw_pkg::*;
