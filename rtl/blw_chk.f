@@ -4,6 +4,7 @@ chk/blw_beamformer_chk.sv
 chk/blw_bin_link_chk.sv
 chk/blw_chan_select_chk.sv
 chk/blw_chan_stream_chk.sv
+chk/blw_chip_decoder_chk.sv
 chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
 chk/blw_cover_top.sv

@@ -7,6 +7,7 @@
 ../../../rtl/lib/blw_crc16.sv
 ../../../rtl/lib/blw_chip_decoder.sv
 -F ../../../rtl/bin/blw_bin.f
+../../../rtl/chk/blw_chip_decoder_chk.sv
 tb_bin_model_pkg.sv
 tb_bin_side.sv
 tb_bin_link.sv

@@ -13,5 +13,6 @@
 ../../../rtl/link/blw_link_super.sv
 ../../../rtl/chk/blw_fifo_chk.sv
 ../../../rtl/chk/blw_link_super_chk.sv
+../../../rtl/chk/blw_chip_decoder_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
 tb_link_super.sv
