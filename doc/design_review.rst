@@ -372,3 +372,28 @@ the host port was reworked. Each one was shown on a concrete case.
        and both banks, and an access in the first cycle after each reset. A cone
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
+   * - 25
+     - The binaural receiver repeated the back-telemetry receiver's chip sampler,
+       middle-half vote, Manchester pair check and CRC feed, so a fix to one could
+       miss the other.
+     - low
+     - Both receivers instantiate ``blw_chip_decoder``, with the chip length, the
+       payload length and the restart on a sync inside a frame as parameters. Each
+       keeps its own result registers.
+     - ``link_super`` and ``bin_link`` unit testbenches under both simulators, with
+       the decoder's bound checker (``bin_link`` seeds 3 and 4 fail on their known
+       ROLE change). A k-induction proof that each new receiver equals the old one
+       at its ports was run once on the change and is not kept.
+   * - 26
+     - The event log kept its 32 records in flop arrays outside the RAM wrapper.
+     - low
+     - The records are in a ``blw_ram_2p``. The record that becomes the head is read
+       in the cycle of its pop, and a record pushed straight to the head is also kept
+       in a register, so the head still changes in the cycle after a push or pop.
+     - The event log proof (``make formal``) checks the head against its model and
+       against the RAM word at the read pointer. The control testbench under both
+       simulators and the top-level tests ``event_log``, ``event_burst``,
+       ``event_stall``, ``event_frontend_burst``, ``status_events``, ``faults``,
+       ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
+       new log equals the old one at its ports (3 sources, 8 entries) was run once
+       on the change and is not kept.
