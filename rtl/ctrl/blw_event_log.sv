@@ -143,9 +143,10 @@ module blw_event_log
   assign push_record = '{time_stamp: timestamp_i, evt: granted_evt};
 
   // Head prefetch
-  // The RAM answers a read in the next cycle, so the record that will be at the head
-  // after this cycle is read now. A record pushed straight to the head is kept in a
-  // register instead, because its RAM write and a read of its address must not meet.
+  // The RAM answers a read in the next cycle, so a pop reads the record behind the
+  // head in its own cycle, and the read data then holds the head until the next read.
+  // A record pushed straight to the head is also kept in a register, because its RAM
+  // write and a read of its address must not meet.
   assign next_read_ptr = read_ptr_q + PtrW'(pop);
   assign head_write = push && (count_q == (PtrW + 1)'(pop));
   assign head_fetch = pop && (count_q > (PtrW + 1)'(1));
