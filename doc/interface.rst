@@ -1268,6 +1268,23 @@ nothing else. The count is in our own slot ticks whatever the length of the slot
 stepped slot of up to 5,119 cycles counts as one, and across a step the link can take
 up to one slot longer to go down.
 
+With two crystals a strobe can fall in the cycle of a slot tick. Such a strobe counts as
+coming after that tick, in the slot that the tick starts. The rule applies to the good
+and bad strobes and to the sync decision, and to every binaural rule that counts slot
+ticks or places a frame in a slot. For the down rule, the tick in the cycle of the last
+good strobe is therefore not one of the ticks after it. For example, with
+``DOWN_SLOTS`` = 1 and the last good strobe in the cycle of the tick of slot 40, the
+link goes down at the tick of slot 43. With that strobe one cycle earlier, at phase
+2,559 of slot 39, it goes down at the tick of slot 42. Two strobes have between them
+the ticks after the first and up to the second, so a tick in the cycle of the second
+strobe is counted and one in the cycle of the first is not.
+
+``ROLE`` and ``DOWN_SLOTS`` change only while ``ENABLE`` is 0, because the register
+block refuses a write that keeps ``ENABLE`` at 1 and changes either field (case 16 of
+`Error responses`_). To change the role, the host clears ``ENABLE``, writes the new
+role and sets ``ENABLE`` again. The link then starts from down with ``COUNT_VALID`` at
+0, as after any enable.
+
 A good frame changes ``STATE``, ``FAR_ROLE``, ``ROLE_MISMATCH``, ``PHASE_ERROR``,
 ``COUNT_VALID`` and ``BIN_SHARED_COUNT`` by the eighth cycle after its strobe at the
 latest.
@@ -1296,7 +1313,9 @@ The follower dates the leader's frame start as the cycle in which it decides the
 less ``MODEM_DELAY`` and its own fixed receive latency, and estimates E of that frame's
 slot s from it. The estimate is taken in cycles, with held cycles counted as cycles, so
 a sync that arrives while the timebase holds a phase (during a step, for instance) is
-measured as any other. ``PHASE_ERROR`` shows the estimate for the last good frame from a
+measured as any other. A sync decided in the cycle of a slot tick has phase 0 of the
+slot that this tick starts, so the estimate runs on without a step across the tick.
+``PHASE_ERROR`` shows the estimate for the last good frame from a
 leader, plus every cycle that the follower's timebase has held since its own frame of
 slot s started and less every cycle it has skipped since then, wrapped to -1,280 to
 1,279. It therefore follows each adjustment as the timebase makes it, and after a step
@@ -1378,6 +1397,10 @@ leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that l
 with the leader's slot c, the one whose frame starts nearest to t_L + ``OFFSET``, not
 the slot in which the frame arrives. The follower's slot that starts within 40 cycles of
 the leader's slot plus ``OFFSET`` therefore has the leader's count from the lock on.
+The lined-up slot does not depend on where in our slot the sync is decided. A sync in
+the cycle of a slot tick belongs to the slot that this tick starts, although
+``TIMESTAMP`` shows that slot's value only from the next cycle, and a frame whose sync
+falls one cycle before, on or one cycle after a tick is lined up with the same slot.
 
 While it is locked with ``COUNT_VALID`` at 1, a follower checks every good frame from
 the leader. When the frame's ``count_low`` differs from bits 3:0 of the follower's shared
@@ -1391,7 +1414,8 @@ count are in.
 
 The whole 32-bit count c comes from a frame and the three good frames before it. These
 four must have ``count_low`` rising by one from frame to frame, with no bad frame
-between them and at most two slot ticks between two of their strobes. A follower learns
+between them and at most two slot ticks between two of their strobes, counted as in
+`Link states and roles`_. A follower learns
 at the good frame that brings it to locked, which has such a count in normal operation.
 If it has none, the follower learns at the first later good frame that has one while
 the link stays locked. ``COUNT_VALID`` rises, and ``BIN_SHARED_COUNT`` takes the new
