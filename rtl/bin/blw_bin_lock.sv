@@ -96,6 +96,7 @@ module blw_bin_lock
   logic signed [       WideW-1:0]                wrap_in;
   logic signed [       WideW-1:0]                wrap_out;
   logic        [   BinCountW-1:0]                arrival_count_q;
+  logic                                          arrival_on_tick_q;
   bin_role_e                                     frame_role_q;
   bin_state_e                                    frame_state_q;
   logic                                          aligned;
@@ -132,6 +133,7 @@ module blw_bin_lock
   logic        [   BinCountW-1:0]                far_count_q;
   logic                                          far_count_ok_q;
   logic        [        RunW-1:0]                far_frames_q;
+  logic                                          far_in_time;
 
   // Shared count
   logic                                          count_valid_q;
@@ -144,9 +146,6 @@ module blw_bin_lock
   logic                                          count_jump_q;
   logic                                          count_learn_q;
   logic                                          learn_pending_q;
-  bin_role_e                                     role_q;
-  bin_role_e                                     role_last_q;
-  logic                                          role_changed;
   logic        [   EventArgW-1:0]                count_change_q;
   logic signed [       WideW-1:0]                arrival_time;
   logic signed [             2:0]                slot_skew;
@@ -249,6 +248,7 @@ module blw_bin_lock
       final_q <= '0;
       frame_shift_q <= '0;
       arrival_count_q <= '0;
+      arrival_on_tick_q <= 1'b0;
       frame_role_q <= BinLeader;
       frame_state_q <= BinDown;
     end else begin
@@ -256,6 +256,7 @@ module blw_bin_lock
       if (frame_valid_i) begin
         diff_q <= expected_mod_q - WideW'(arrival_phase_i);
         arrival_count_q <= arrival_count_i;
+        arrival_on_tick_q <= (arrival_phase_i == '0);
         frame_role_q <= far_role_i;
         frame_state_q <= far_state_i;
       end
@@ -275,11 +276,6 @@ module blw_bin_lock
   assign frame_clean = (sync_steps_q == steps_q) && !sync_open_q;
   assign complementary = (frame_role_q != role_i);
 
-  // The register block refuses a role change while enabled, but one that comes all the
-  // same ends the lock and the shared count until the next frames. We compare two
-  // registered copies, so the change is seen whole even when the role input moves right
-  // at a clock edge.
-  assign role_changed = (role_q != role_last_q);
   assign from_leader = (frame_role_q == BinLeader);
   assign aligned = (final_q <= LockLimit) && (final_q >= -LockLimit);
 
@@ -315,8 +311,6 @@ module blw_bin_lock
     state_d = state_q;
     if (!enable_i) begin
       state_d = BinDown;
-    end else if (role_changed && state_q == BinLocked) begin
-      state_d = BinUp;
     end else if (frame_valid_i && state_q == BinDown && run_d == RunW'(BinUpFrames)) begin
       state_d = BinUp;
     end else if (slot_tick_i && !frame_valid_i && (silent_q + 1'b1 >= down_tick)) begin
@@ -416,7 +410,8 @@ module blw_bin_lock
       far_count_ok_q <= 1'b0;
     end else if (frame_valid_i) begin
       pieces_q <= pieces_d;
-      far_count_ok_q <= (run_d == RunW'(BinUpFrames)) && (far_frames_q >= RunW'(BinUpFrames - 1));
+      far_count_ok_q <= (run_d == RunW'(BinUpFrames)) && far_in_time &&
+          (far_frames_q >= RunW'(BinUpFrames - 1));
       unique case (far_count_low_i[BinPieceSelW-1:0])
         2'd0: far_count_q <= far_raw + BinCountW'({far_carry, 11'd0});
         2'd1: far_count_q <= far_raw + BinCountW'({far_carry, 18'd0});
@@ -428,12 +423,17 @@ module blw_bin_lock
 
   // The four frames of a far count must also follow each other in time. Their count
   // bits alone would let a far side that restarted after a reset join pieces of its old
-  // count to its new one, one time in sixteen.
+  // count to its new one, one time in sixteen. A tick in the cycle of the strobe counts
+  // as one between the two frames.
+  assign far_in_time = (silent_q < SilentW'(2)) || (silent_q == SilentW'(2) && !slot_tick_i);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       far_frames_q <= '0;
-    end else if (!enable_i || frame_error_i || (slot_tick_i && silent_q >= SilentW'(2))) begin
+    end else if (!enable_i || frame_error_i) begin
       far_frames_q <= '0;
+    end else if (frame_valid_i && !far_in_time) begin
+      far_frames_q <= RunW'(1);
     end else if (frame_valid_i && far_frames_q != RunW'(BinUpFrames)) begin
       far_frames_q <= far_frames_q + 1'b1;
     end
@@ -464,8 +464,10 @@ module blw_bin_lock
       count_base_q <= '0;
       new_offset_q <= '0;
     end else begin
+      // A sync at phase 0 was decided in the tick cycle, while the slot count still held
+      // the slot before, so the count it came with is one short
       if (meas_q[1]) begin
-        slot_skew_q  <= slot_skew;
+        slot_skew_q  <= slot_skew - (arrival_on_tick_q ? 3'sd1 : 3'sd0);
         count_base_q <= far_count_q - arrival_count_q;
       end
       if (meas_q[2]) begin
@@ -478,19 +480,15 @@ module blw_bin_lock
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
       learn_pending_q <= 1'b0;
-      role_q <= BinLeader;
-      role_last_q <= BinLeader;
       count_offset_q <= '0;
       count_jump_q <= 1'b0;
       count_learn_q <= 1'b0;
       count_change_q <= '0;
     end else begin
-      count_jump_q <= 1'b0;
+      count_jump_q  <= 1'b0;
       count_learn_q <= 1'b0;
       // A follower learns from the first locked frame that has a whole far count
-      role_q <= role_i;
-      role_last_q <= role_q;
-      if (!enable_i || role_changed) begin
+      if (!enable_i) begin
         count_valid_q   <= 1'b0;
         learn_pending_q <= 1'b0;
       end else if (role_i == BinLeader) begin

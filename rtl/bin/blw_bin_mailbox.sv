@@ -73,6 +73,7 @@ module blw_bin_mailbox
   logic [BinMailBytes-2:0][7:0] asm_bytes_q;
   logic                         continues;
   logic [   AsmTicksW-1:0]      asm_ticks_q;
+  logic                         asm_in_time;
   logic                         deliver;
 
   // Receive side: numbers
@@ -164,8 +165,9 @@ module blw_bin_mailbox
   assign field_pos_o = field_valid_o ? send_pos_q : '0;
   assign field_byte_o = field_valid_o ? send_word_q[send_pos_q] : '0;
 
-  // Assembly
-  assign continues = assembling_q && (asm_ticks_q <= AsmTicksMax) && rx_mail_valid_i &&
+  // Assembly. A tick in the cycle of the new strobe lies between the two frames.
+  assign asm_in_time = (asm_ticks_q < AsmTicksMax) || (asm_ticks_q == AsmTicksMax && !slot_tick_i);
+  assign continues = assembling_q && asm_in_time && rx_mail_valid_i &&
       (rx_num_i == asm_num_q) &&
       (rx_pos_i == asm_next_pos_q) && (rx_count_i == asm_last_count_q + 1'b1);
   assign deliver = rx_frame_valid_i && continues && (rx_pos_i == LastPos);

@@ -44,14 +44,18 @@ module blw_bin_link_chk
   logic      [      GapW-1:0] since_hold_q;
   logic      [SlotPhaseW-1:0] last_phase_q;
 
-  // Link state
-  // The link drops its state two cycles after its own role changes
-  locked_roles_differ_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i == BinLocked && $stable(
+  // Configuration. The register block refuses a role change while enabled.
+  role_stable_while_enabled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i && $past(
+      enable_i
+  ) |-> $stable(
       role_i
-  ) && $past(
-      role_i, 2
-  ) == role_i |-> far_role_i != role_i);
+  ));
+
+  // Link state
+  locked_roles_differ_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_i == BinLocked |-> far_role_i != role_i);
   down_while_disabled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> state_i == BinDown);
   count_valid_from_lock_a :
