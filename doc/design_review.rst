@@ -372,3 +372,49 @@ the host port was reworked. Each one was shown on a concrete case.
        and both banks, and an access in the first cycle after each reset. A cone
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
+
+Binaural link
+-------------
+
+These faults were found in a review of the binaural link's RTL after release 1.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 25
+     - With two crystals a receive decision falls in the cycle of a slot tick from
+       time to time, and nothing said which slot it counted for. A sync decided in
+       that cycle came with the ``TIMESTAMP`` of the slot before, so a follower that
+       learned its offset from it was one slot off. A good strobe in a tick cycle fell
+       out of the run of a whole far count, and the far count and the mailbox did not
+       count the tick of the later strobe's cycle as one between two frames.
+     - medium
+     - A strobe in the cycle of a slot tick counts as after that tick, in the slot
+       that it starts, for every rule of the link (specification, Link states and
+       roles). The lock unit takes one slot off the count of a sync at phase 0, and
+       the two time limits count the tick of the later strobe's cycle.
+     - Seed 5 of the binaural unit testbench runs both sides at one clock rate and
+       sweeps ``MODEM_DELAY`` cycle by cycle around the delays that put the sync and
+       the strobe on the follower's tick, and in steps of 64 over the slot. It checks
+       ``STATE`` in every cycle, ``PHASE_ERROR`` after every good frame and the
+       learned shared count after every lock against the model. The rule for the
+       time between two frames is not swept.
+   * - 26
+     - ``bin_link_loss`` with a modem delay of one slot (2,560 cycles) read the
+       leader's ``STATE`` down one slot later than the two-block model, and the
+       result seemed to depend on the build.
+     - medium
+     - Every control flop of the link and of the timebase's adjustments is reset,
+       and the result is the same under three seeds of random initial values. At
+       this delay the leader's good strobes fall 3 to 4 cycles after its slot tick,
+       while the two-block harness dates them 1 to 2 cycles before its tick, so its
+       model counts one tick more. The harness must date the strobe with the
+       receiver's own latency and take a tick before a strobe of the same cycle.
+     - ``bin_link_loss`` with ``+delay=2560`` fails until the harness is changed.
+       The coverage build was not run again.

@@ -136,10 +136,19 @@ second counter counts slot ticks since the last good strobe, and the state goes 
 at the tick that makes it ``DOWN_SLOTS`` + 2, unless a good strobe falls in that cycle.
 Up and locked are decided when the corrected E is ready, four cycles after the good
 strobe, and a follower is aligned while the corrected E lies within -32 to 32. The
-register block refuses a role change while the link is enabled. Should the role change
-all the same, a locked link falls back to up at once and the shared count becomes
-invalid. We watch the role through two registers, so a role input that moves right at
-a clock edge is still seen as one change.
+register block refuses a role change while the link is enabled, so the lock unit takes
+the role as fixed while enabled and the checker asserts it.
+
+A strobe in the cycle of a slot tick counts as after that tick. The tick counter is
+cleared by the strobe and does not count the tick of the same cycle, so the down rule
+needs no special case. The two rules that allow at most two ticks between frames (a
+whole far count here, and the mailbox assembly) add the tick of the later strobe's
+cycle to the ticks counted since the earlier one. A sync decided in the tick cycle reads
+phase 0 of the new slot, but ``TIMESTAMP`` still holds the slot before until the next
+cycle, so the count that comes with a sync at phase 0 is one short. We take one off the
+slot skew for it. For example, a follower that expects the leader's sync at phase 0
+and decides it there, with ``TIMESTAMP`` still at 99, lines the frame up with slot 99
+and not 98.
 
 On a follower whose last good frame came from a leader, the request is formed in every
 cycle from the live estimate, the state and ``stimulating``, and the timebase takes it
@@ -181,7 +190,7 @@ that has a whole far count. The four frames of a far count must come in a row by
 count bits and also without three slot ticks between two of them, so a far side that
 was reset and happens to restart at the next count bits cannot join pieces of its old
 count to its new one. ``COUNT_VALID`` rises with the learned offset on a follower and
-with the lock on a leader, and it falls when ``ENABLE`` is cleared or the role changes.
+with the lock on a leader, and it falls when ``ENABLE`` is cleared.
 
 The frame was decided in our slot n, but it belongs to our aligned slot n - k, where k
 is the number of whole slots in its expected decision time (-1 to 2, depending on
@@ -253,8 +262,8 @@ is low, not even the fall to down that clearing it causes.
 Checker
 ~~~~~~~
 
-``blw_bin_link_chk``  is bound to the unit and asserts that a locked link has a far role
-unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
+``blw_bin_link_chk``  is bound to the unit and asserts that the role is stable while
+enabled, that a locked link has a far role unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
 when locked, that only an enabled follower requests, within the ranges of each request
 kind, and that a shorten request is made only when locked. It also checks the timebase
 as the link sees it: at most one held phase per PDM period outside the step, every slot
