@@ -31,6 +31,8 @@ module tb_bin_link;
   int mismatch;
   int sweep_side;
   int traffic_slots;
+  int tick_sweep;
+  int sweep_step;
 
   function automatic void read_parameters();
     int fd;
@@ -52,6 +54,8 @@ module tb_bin_link;
         "mismatch": mismatch = value;
         "sweep_side": sweep_side = value;
         "traffic_slots": traffic_slots = value;
+        "tick_sweep": tick_sweep = value;
+        "sweep_step": sweep_step = value;
         default: $fatal(1, "run.txt: unknown key %s", key);
       endcase
     end
@@ -69,9 +73,12 @@ module tb_bin_link;
     forever #(half_period[0]) clk_a = !clk_a;
   end
 
+  // In the tick sweep both clocks run at one rate, so the follower's edges are placed a
+  // quarter period after the leader's to keep the modem's output clear of them
   initial begin
     clk_b = 0;
     #1;
+    if (tick_sweep != 0) #(half_period[1] / 2);
     forever #(half_period[1]) clk_b = !clk_b;
   end
 
@@ -193,6 +200,22 @@ module tb_bin_link;
   function automatic real cycles_to_ms(input real time_span);
     return time_span / board.period[0] / CyclesPerMs;
   endfunction
+
+  // The register block takes a new role only while the link is disabled, so each side
+  // whose role changes is disabled for a few slots around the change
+  task automatic change_roles(input bin_role_e first, input bin_role_e second);
+    bit change_a;
+    bit change_b;
+    change_a = role_a != first;
+    change_b = role_b != second;
+    if (change_a) enable_a <= 0;
+    if (change_b) enable_b <= 0;
+    slots_a(2);
+    set_roles(first, second);
+    slots_a(1);
+    if (change_a) enable_a <= 1;
+    if (change_b) enable_b <= 1;
+  endtask
 
   // Register inputs change with nonblocking assignments, so that no flop of a side
   // sees the old value while another sees the new one at the same edge
@@ -553,7 +576,7 @@ module tb_bin_link;
       events_b = board.events_of[1].exists(int'(EvBinMismatch)) ? board.events_of[1][int'(EvBinMismatch)] : 0;
       side_a.mismatch_slots = 0;
       side_b.mismatch_slots = 0;
-      set_roles(both, both);
+      change_roles(both, both);
       slots_a(40);
       board.check(side_a.mismatch_slots > 0 && side_b.mismatch_slots > 0,
                   $sformatf("%s: link never up with the mismatch flag", round == 0 ? "two leaders" : "two followers"));
@@ -563,7 +586,7 @@ module tb_bin_link;
                   board.events_of[1][int'(EvBinMismatch)] == events_b + 1,
                   "role mismatch not logged once on each side");
     end
-    set_roles(BinLeader, BinFollower);
+    change_roles(BinLeader, BinFollower);
   endtask
 
   // Start of both sides, the follower placed for the wanted error at link up
@@ -590,6 +613,288 @@ module tb_bin_link;
              cycles_to_ms($realtime), name);
   endfunction
 
+
+  // Strobes on the slot tick. With one clock rate the testbench knows the exact cycle of
+  // every sync decision and frame strobe at the follower, and it sweeps the modem delay
+  // so that they fall on every phase around the follower's slot tick. The link state,
+  // PHASE_ERROR and the learned shared count are checked cycle by cycle against the
+  // model. Latencies count from the first clock edge that samples the frame's first chip
+  // high on bin_rx_i.
+  localparam int SyncLatency = 15 * LinkChipCycles + 16;
+  localparam int StrobeLatency = SyncLatency + (FrameChips - 16) * LinkChipCycles + 1;
+  localparam int FirstChipPhase = FrameStartPhase + 1;
+  localparam int QuietCycles = 2 * SlotCycles;
+  localparam int SweepFineWidth = 8;
+  localparam int SweepSettleSlots = 3;
+  localparam int SweepLockSlots = 40;
+  localparam int StateLagCycles = 8;
+  localparam int ErrorCheckLag = 8;
+  localparam int MoveFirstPhase = int'(BinExtendPhase0) - 5;
+  localparam int MoveLastPhase = int'(BinExtendPhase2) + 5;
+  localparam int TickSides = 3;
+  localparam int CheckPhaseSweep = 1500;
+
+  strobe_model follower_model;
+  bit sweep_on;
+  longint sweep_cycle;
+  int quiet_run;
+  bit grid_known;
+  longint first_chip;
+  logic [FrameChips-1:0] sweep_chips;
+  int sweep_expected;
+  int moves_b;
+  int sync_phase_now;
+  int sync_moves_now;
+  bit strobe_pending;
+  longint strobe_cycle;
+  bit strobe_good;
+  int strobe_low;
+  int strobe_sync_phase;
+  int strobe_sync_moves;
+  int last_good_phase;
+  int last_good_sync_phase;
+  bit error_check_pending;
+  longint error_check_cycle;
+  int error_check_value;
+  int error_check_sync_moves;
+  longint up_change_cycle;
+  bit model_up_before;
+  bit count_valid_before;
+  bit learn_check_pending;
+  int learn_sync_phase;
+  int sweep_points;
+  int sweep_state_checks;
+  int sweep_error_checks;
+  int sweep_learn_checks;
+  int sweep_down_checks;
+  // Coverage by phase -1, 0 and 1 around the tick
+  int sync_on_tick[TickSides];
+  int strobe_on_tick[TickSides];
+  int learn_on_tick[TickSides];
+  int down_on_tick[TickSides];
+  int error_on_tick[TickSides];
+
+  function automatic int tick_side(input int phase);
+    int signed_phase;
+    signed_phase = phase >= int'(SlotCycles) / 2 ? phase - int'(SlotCycles) : phase;
+    if (signed_phase < -1 || signed_phase > 1) return -1;
+    return signed_phase + 1;
+  endfunction
+
+  function automatic bit near_moves(input int phase);
+    return phase >= MoveFirstPhase && phase <= MoveLastPhase;
+  endfunction
+
+  function automatic void sweep_clear();
+    follower_model.clear();
+    follower_model.down_slots = down_count;
+    // The line has been quiet for the slots the sides were off
+    quiet_run = QuietCycles;
+    grid_known = 0;
+    strobe_pending = 0;
+    error_check_pending = 0;
+    learn_check_pending = 0;
+    up_change_cycle = -100;
+    model_up_before = 0;
+    count_valid_before = 0;
+    last_good_phase = -1;
+  endfunction
+
+  always @(posedge clk_b) begin
+    if (sweep_on && rst_b_n && enable_b) sweep_step_cycle();
+  end
+
+  function automatic void sweep_step_cycle();
+    bit tick;
+    bit good_now;
+    bit bad_now;
+    int change;
+    int side_index;
+    bit dut_up;
+    sweep_cycle++;
+    tick = side_b.tick.slot_tick;
+
+    // Grid moves of the follower's timebase, held cycles up and skipped phases down
+    if (side_b.phase == side_b.phase_prev) moves_b++;
+    else if (side_b.phase == side_b.phase_prev + 2) moves_b--;
+
+    // Leader frames at the follower's port, one every slot from the first
+    if (!grid_known) begin
+      if (rx_b === 1'b1 && quiet_run >= QuietCycles) begin
+        grid_known = 1;
+        first_chip = sweep_cycle;
+      end
+      quiet_run = rx_b === 1'b1 ? 0 : quiet_run + 1;
+    end
+    if (grid_known) begin
+      longint into;
+      into = (sweep_cycle - first_chip) % SlotCycles;
+      if (into % LinkChipCycles == LinkChipCycles / 2) begin
+        sweep_chips[FrameChips-1-into/LinkChipCycles] = rx_b;
+      end
+      if (into == SyncLatency) begin
+        sync_phase_now = side_b.phase;
+        sync_moves_now = moves_b;
+      end
+      if (into == (FrameChips - 1) * LinkChipCycles + LinkChipCycles / 2 &&
+          sweep_chips[FrameChips-1-:16] == tb_bin_model_pkg::SyncChips) begin
+        bin_head_t head;
+        strobe_good = frame_decode(sweep_chips, head);
+        strobe_low = int'(head.count_low);
+        strobe_cycle = sweep_cycle - into + StrobeLatency;
+        strobe_sync_phase = sync_phase_now;
+        strobe_sync_moves = sync_moves_now;
+        strobe_pending = 1;
+        side_index = tick_side(sync_phase_now);
+        if (side_index >= 0 && strobe_good) sync_on_tick[side_index]++;
+      end
+    end
+
+    // Receive rules, the tick of this cycle first
+    good_now = strobe_pending && sweep_cycle == strobe_cycle && strobe_good;
+    bad_now = strobe_pending && sweep_cycle == strobe_cycle && !strobe_good;
+    if (strobe_pending && sweep_cycle == strobe_cycle) strobe_pending = 0;
+    change = follower_model.cycle(tick, good_now, bad_now, strobe_low);
+    if (good_now) begin
+      last_good_phase = side_b.phase;
+      last_good_sync_phase = strobe_sync_phase;
+      side_index = tick_side(side_b.phase);
+      if (side_index >= 0) strobe_on_tick[side_index]++;
+      if (!near_moves(strobe_sync_phase) && !near_moves(side_b.phase) &&
+          !near_moves(side_b.phase + ErrorCheckLag)) begin
+        error_check_pending = 1;
+        error_check_cycle = sweep_cycle + ErrorCheckLag;
+        error_check_value = estimate(strobe_sync_phase);
+        error_check_sync_moves = strobe_sync_moves;
+      end
+    end
+    if (change == 2) up_change_cycle = sweep_cycle;
+
+    // STATE in this cycle shows the rules up to the cycle before. Going up may take
+    // until the eighth cycle after the strobe, going down is exact.
+    dut_up = side_b.bin.state != BinDown;
+    if (!(model_up_before && sweep_cycle <= up_change_cycle + StateLagCycles)) begin
+      sweep_state_checks++;
+      board.check(dut_up == model_up_before,
+                  $sformatf("tick sweep: follower STATE %0d, model %s, last good strobe at phase %0d",
+                            side_b.bin.state, model_up_before ? "up" : "down", last_good_phase));
+    end
+    if (change == 1) begin
+      sweep_down_checks++;
+      side_index = tick_side(last_good_phase);
+      if (side_index >= 0) down_on_tick[side_index]++;
+    end
+    model_up_before = follower_model.up;
+
+    // PHASE_ERROR of the last good frame, with the moves made since its sync
+    if (error_check_pending && sweep_cycle == error_check_cycle) begin
+      int want;
+      error_check_pending = 0;
+      want = wrap_slot(error_check_value + moves_b - error_check_sync_moves);
+      sweep_error_checks++;
+      side_index = tick_side(strobe_sync_phase);
+      if (side_index >= 0) error_on_tick[side_index]++;
+      board.check(int'(side_b.bin.phase_error) == want,
+                  $sformatf("tick sweep: PHASE_ERROR %0d, model %0d (sync at phase %0d)",
+                            side_b.bin.phase_error, want, strobe_sync_phase));
+    end
+
+    // The learned shared count, checked in the middle of the slot
+    if (side_b.bin.count_valid === 1'b1 && !count_valid_before) begin
+      learn_check_pending = 1;
+      learn_sync_phase = last_good_sync_phase;
+    end
+    count_valid_before = side_b.bin.count_valid === 1'b1;
+    if (learn_check_pending && side_b.phase == CheckPhaseSweep && side_b.phase_new) begin
+      longint leader_count;
+      int error;
+      learn_check_pending = 0;
+      if (board.leader_slot(1, board.last_tick_time[1], leader_count, error)) begin
+        sweep_learn_checks++;
+        side_index = tick_side(learn_sync_phase);
+        if (side_index >= 0) learn_on_tick[side_index]++;
+        board.check(longint'(side_b.bin.shared_count) == (leader_count & 64'hFFFF_FFFF),
+                    $sformatf("tick sweep: shared count %0d learned from a sync at phase %0d, model %0d (grid error %0d)",
+                              side_b.bin.shared_count, learn_sync_phase, leader_count, error));
+      end else begin
+        board.check(0, "tick sweep: no leader slot lines up with the follower's slot after the learn");
+      end
+    end
+  endfunction
+
+  function automatic int estimate(input int sync_phase);
+    return wrap_slot(sweep_expected - sync_phase);
+  endfunction
+
+  // One delay: both sides off until the line is quiet, then on again with the new delay,
+  // a lock, and a cut of the leader's line until the follower is down
+  task automatic sweep_point(input int delay);
+    bit locked;
+    int waited;
+    enable_a <= 0;
+    enable_b <= 0;
+    slots_a(SweepSettleSlots);
+    sweep_on = 1;
+    modem_delay <= BinModemDelayW'(delay);
+    delay_time = longint'(delay) * 2 * half_period[1];
+    board.delay_time[0] = delay_time;
+    board.delay_time[1] = delay_time;
+    sweep_expected = ((FirstChipPhase + SyncLatency + delay - offset_cycles) % int'(SlotCycles) +
+                      int'(SlotCycles)) % int'(SlotCycles);
+    sweep_clear();
+    @(posedge clk_a);
+    enable_a <= 1;
+    enable_b <= 1;
+    sweep_points++;
+    locked = 0;
+    waited = 0;
+    while (!locked && waited < SweepLockSlots) begin
+      slots_b(1);
+      waited++;
+      locked = side_b.bin.state == BinLocked && side_b.bin.count_valid === 1'b1;
+    end
+    board.check(locked, $sformatf("tick sweep: no lock with a modem delay of %0d", delay));
+    slots_b(3);
+    @(posedge clk_a iff side_a.phase == int'(FrameStartPhase) + 4);
+    side_a.line_off = 1;
+    slots_b(down_count + 4);
+    board.check(!follower_model.up && side_b.bin.state == BinDown,
+                $sformatf("tick sweep: follower not down after the cut with a modem delay of %0d", delay));
+    side_a.line_off = 0;
+  endtask
+
+  task automatic run_tick_sweep();
+    int fine_sync;
+    int fine_strobe;
+    // Delays that put the sync and the strobe on the tick of an aligned follower
+    fine_sync = ((int'(SlotCycles) - FirstChipPhase - SyncLatency + offset_cycles) % int'(SlotCycles) +
+                 int'(SlotCycles)) % int'(SlotCycles);
+    fine_strobe = ((int'(SlotCycles) - FirstChipPhase - StrobeLatency + offset_cycles) % int'(SlotCycles) +
+                   int'(SlotCycles)) % int'(SlotCycles);
+    follower_model = new();
+    for (int delay = fine_sync - SweepFineWidth; delay <= fine_sync + SweepFineWidth; delay++) begin
+      if (delay >= 0 && delay <= int'(BinModemDelayMax)) sweep_point(delay);
+    end
+    for (int delay = fine_strobe - SweepFineWidth; delay <= fine_strobe + SweepFineWidth; delay++) begin
+      if (delay >= 0 && delay <= int'(BinModemDelayMax)) sweep_point(delay);
+    end
+    for (int delay = 0; delay <= int'(BinModemDelayMax); delay += sweep_step) sweep_point(delay);
+    sweep_on = 0;
+    for (int side = 0; side < TickSides; side++) begin
+      board.check(sync_on_tick[side] > 0 && learn_on_tick[side] > 0 && error_on_tick[side] > 0,
+                  $sformatf("tick sweep: no sync decision at phase %0d with a learn and a PHASE_ERROR check",
+                            side - 1));
+      board.check(strobe_on_tick[side] > 0 && down_on_tick[side] > 0,
+                  $sformatf("tick sweep: no last good strobe at phase %0d before a fall to down", side - 1));
+    end
+    $display("tick sweep: %0d delays, %0d state checks, %0d PHASE_ERROR checks, %0d learned counts, %0d falls to down",
+             sweep_points, sweep_state_checks, sweep_error_checks, sweep_learn_checks, sweep_down_checks);
+    $display("tick sweep at phases -1, 0, 1: syncs %0d %0d %0d, strobes %0d %0d %0d, learns %0d %0d %0d, PHASE_ERROR checks %0d %0d %0d, falls %0d %0d %0d",
+             sync_on_tick[0], sync_on_tick[1], sync_on_tick[2], strobe_on_tick[0], strobe_on_tick[1],
+             strobe_on_tick[2], learn_on_tick[0], learn_on_tick[1], learn_on_tick[2], error_on_tick[0],
+             error_on_tick[1], error_on_tick[2], down_on_tick[0], down_on_tick[1], down_on_tick[2]);
+  endtask
+
   // Report
   function automatic void report();
     real worst;
@@ -613,7 +918,8 @@ module tb_bin_link;
     read_parameters();
     board = new();
     half_period[0] = LeaderHalfPeriod;
-    half_period[1] = longint'(real'(LeaderHalfPeriod) * (1.0 - real'(ppm) * 1.0e-6) + 0.5);
+    // The cast rounds to the nearest unit by itself
+    half_period[1] = longint'(real'(LeaderHalfPeriod) * (1.0 - real'(ppm) * 1.0e-6));
     board.period[0] = 2.0 * half_period[0];
     board.period[1] = 2.0 * half_period[1];
     delay_time = longint'(delay_cycles) * 2 * half_period[1];
@@ -647,6 +953,14 @@ module tb_bin_link;
     start(start_error);
     pull_in(stimulating_pull_in ? "stimulating pull-in" : "quiet pull-in",
             stimulating_pull_in ? PullInStimulatingMs : PullInQuietMs);
+    if (tick_sweep != 0) begin
+      phase_mark("tick sweep");
+      run_tick_sweep();
+      report();
+      if (board.errors == 0 && board.checks > 0) $display("TEST PASSED");
+      else $error("TEST FAILED with %0d errors", board.errors);
+      $finish;
+    end
     phase_mark("traffic");
     traffic(traffic_slots);
 

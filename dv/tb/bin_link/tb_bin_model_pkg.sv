@@ -149,6 +149,67 @@ package tb_bin_model_pkg;
     endfunction
   endclass
 
+  // The same receive rules taken cycle by cycle, for runs in which the testbench knows
+  // the exact cycle of every strobe. A strobe in the cycle of a slot tick counts as after
+  // that tick, so the tick is taken first.
+  class strobe_model;
+    int down_slots;
+    bit up;
+    int run;
+    int last_low;
+    int ticks_since_good;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      up = 0;
+      run = 0;
+      last_low = -1;
+      ticks_since_good = 0;
+    endfunction
+
+    // Returns 1 when the link goes down at this tick and 2 when it goes up at this strobe
+    function int cycle(bit tick, bit good, bit bad, int count_low);
+      int change;
+      change = 0;
+      if (tick) begin
+        ticks_since_good++;
+        if (up && !good && ticks_since_good >= down_slots + 2) begin
+          up = 0;
+          run = 0;
+          change = 1;
+        end
+      end
+      if (good) begin
+        if (last_low >= 0 && count_low == (last_low + 1) % 16) run++;
+        else run = 1;
+        last_low = count_low;
+        ticks_since_good = 0;
+        if (!up && run >= BinUpFrames) begin
+          up = 1;
+          change = 2;
+        end
+      end
+      if (bad) begin
+        run = 0;
+        last_low = -1;
+      end
+      return change;
+    endfunction
+  endclass
+
+  // Grid error estimate of a follower from the slot phase of its sync decision
+  // Cycles wrapped into -1,280 to 1,279, as PHASE_ERROR reads them
+  function automatic int wrap_slot(input int cycles);
+    int wrapped;
+    wrapped = cycles % int'(SlotCycles);
+    if (wrapped < 0) wrapped += int'(SlotCycles);
+    if (wrapped >= int'(SlotCycles) / 2) wrapped -= int'(SlotCycles);
+    return wrapped;
+  endfunction
+
   typedef struct {
     real          arrive_time;
     real          start_time;
@@ -378,12 +439,8 @@ package tb_bin_model_pkg;
       arrival_t arrival;
       int receiver;
       receiver = other(side);
-      if (!enabled[receiver] || in_reset[receiver]) return;
-      // A receiver that was not listening when the sync came cannot take the frame
-      if (end_time + delay_time[side] - (FrameChips * LinkChipCycles - 40) * period[side] <
-          listening_time[receiver]) begin
-        return;
-      end
+      // A frame sent while the receiver is off can still reach it after it is enabled,
+      // so whether it was listening is decided when the frame arrives
       arrival.arrive_time = end_time + delay_time[side];
       arrival.start_time = end_time - FrameChips * LinkChipCycles * period[side];
       arrival.epoch = reset_epoch[side];
@@ -391,10 +448,17 @@ package tb_bin_model_pkg;
       arrival.serial = slot;
       arrival.count = count;
       arrival.head = head;
-      if (count >= 0) good_by_count[receiver][count] = good;
+      if (count >= 0 && enabled[receiver] && !in_reset[receiver]) good_by_count[receiver][count] = good;
       early_queue[receiver].push_back(arrival);
       late_queue[receiver].push_back(arrival);
       mail_queue[receiver].push_back(arrival);
+    endfunction
+
+    // A receiver that was not listening when the sync came cannot take the frame
+    function bit heard(int side, arrival_t arrival);
+      return enabled[side] && !in_reset[side] &&
+             arrival.arrive_time - (FrameChips * LinkChipCycles - 40) * period[other(side)] >=
+             listening_time[side];
     endfunction
 
     // Arrivals up to now, in order
@@ -405,6 +469,7 @@ package tb_bin_model_pkg;
       while (early_queue[side].size() > 0 && early_queue[side][0].arrive_time - margin_time <= now_time) begin
         arrival_t arrival;
         arrival = early_queue[side].pop_front();
+        if (!heard(side, arrival)) continue;
         was_up = early[side].up;
         early[side].frame(arrival.good, int'(arrival.head.count_low), arrival.epoch,
                           arrival.start_time);
@@ -413,6 +478,7 @@ package tb_bin_model_pkg;
       while (late_queue[side].size() > 0 && late_queue[side][0].arrive_time + margin_time <= now_time) begin
         arrival_t arrival;
         arrival = late_queue[side].pop_front();
+        if (!heard(side, arrival)) continue;
         late[side].frame(arrival.good, int'(arrival.head.count_low), arrival.epoch,
                          arrival.start_time);
       end
@@ -422,7 +488,7 @@ package tb_bin_model_pkg;
       while (mail_queue[side].size() > 0 && mail_queue[side][0].arrive_time <= now_time) begin
         arrival_t arrival;
         arrival = mail_queue[side].pop_front();
-        mail_frame(side, arrival);
+        if (heard(side, arrival)) mail_frame(side, arrival);
       end
     endfunction
 

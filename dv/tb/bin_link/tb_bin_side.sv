@@ -189,6 +189,20 @@ module tb_bin_side
 
   // Cycles since ENABLE was cleared, and a message to settle after the frame in flight
   int disabled_cycles;
+  // Cycles since STATE last changed while enabled. A BinState raised then may still be
+  // waiting for the control unit when ENABLE clears, and is taken after it.
+  int enabled_change_age;
+  bin_state_e state_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enabled_change_age <= 1000;
+      state_seen <= BinDown;
+    end else begin
+      state_seen <= bin.state;
+      if (enable && bin.state != state_seen) enabled_change_age <= 0;
+      else if (enabled_change_age < 1000) enabled_change_age <= enabled_change_age + 1;
+    end
+  end
   bit abandon_pending;
   bit count_valid_before;
 
@@ -206,7 +220,8 @@ module tb_bin_side
         board.check(code inside {EvBinState, EvBinMismatch, EvBinCountJump, EvBinStep, EvBinMailLost},
                     $sformatf("side %0d logged event code %02h", Side, code));
         if (!enable) begin
-          board.check(disabled_cycles < 64 && code != EvBinState,
+          board.check(disabled_cycles < 64 &&
+                      (code != EvBinState || enabled_change_age <= disabled_cycles + 64),
                       $sformatf("side %0d logged event %02h %0d cycles after ENABLE cleared", Side,
                                 code, disabled_cycles));
         end
