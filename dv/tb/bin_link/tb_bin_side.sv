@@ -206,12 +206,16 @@ module tb_bin_side
   bit abandon_pending;
   bit count_valid_before;
 
-  // Event sink with random backpressure
+  // Event sink with random backpressure. It keeps its own count of disabled cycles,
+  // because the block that counts them for the other checks runs at the same edge.
   int events_taken;
+  int sink_disabled_cycles;
   always @(posedge clk) begin
     if (!rst_n) begin
       events.ready <= 0;
+      sink_disabled_cycles = 0;
     end else begin
+      sink_disabled_cycles = enable ? 0 : sink_disabled_cycles + 1;
       events.ready <= $urandom_range(3, 0) != 0;
       if (events.valid && events.ready) begin
         event_code_e code;
@@ -220,10 +224,11 @@ module tb_bin_side
         board.check(code inside {EvBinState, EvBinMismatch, EvBinCountJump, EvBinStep, EvBinMailLost},
                     $sformatf("side %0d logged event code %02h", Side, code));
         if (!enable) begin
-          board.check(disabled_cycles < 64 &&
-                      (code != EvBinState || enabled_change_age <= disabled_cycles + 64),
-                      $sformatf("side %0d logged event %02h %0d cycles after ENABLE cleared", Side,
-                                code, disabled_cycles));
+          board.check(sink_disabled_cycles < 64 &&
+                      (code != EvBinState || enabled_change_age <= sink_disabled_cycles + 64),
+                      $sformatf("side %0d logged event %02h argument %0h %0d cycles after ENABLE cleared (DUT enable %b, state %0d, last change %0d cycles ago)",
+                                Side, code, events.evt.arg, sink_disabled_cycles, bin.enable, bin.state,
+                                enabled_change_age));
         end
         if (board.events_of[Side].exists(int'(code))) board.events_of[Side][int'(code)]++;
         else board.events_of[Side][int'(code)] = 1;
