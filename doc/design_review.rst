@@ -411,10 +411,12 @@ These faults were found in a review of the binaural link's RTL after release 1.1
        result seemed to depend on the build.
      - medium
      - Every control flop of the link and of the timebase's adjustments is reset,
-       and the result is the same under three seeds of random initial values. At
-       this delay the leader's good strobes fall 3 to 4 cycles after its slot tick,
-       while the two-block harness dates them 1 to 2 cycles before its tick, so its
-       model counts one tick more. The harness must date the strobe with the
-       receiver's own latency and take a tick before a strobe of the same cycle.
-     - ``bin_link_loss`` with ``+delay=2560`` fails until the harness is changed.
-       The coverage build was not run again.
+       and the result is the same under three seeds of random initial values and
+       with every initial value at 0. The two-block harness dates each good strobe
+       exactly 5 cycles before the block gives it, on both sides. At this delay the
+       leader's strobes fall 0 to 4 cycles after its slot tick, mostly 3 or 4, so the
+       harness places the last one before the tick and its model counts one tick
+       more. The harness must date the strobe 5 cycles later and take a tick before
+       a strobe of the same cycle.
+     - ``bin_link_loss`` with ``+delay=2560`` fails until the harness is changed,
+       and passes with ``+delay=1000``. The coverage build was not run again.
