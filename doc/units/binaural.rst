@@ -263,7 +263,7 @@ Checker
 ~~~~~~~
 
 ``blw_bin_link_chk``  is bound to the unit and asserts that the role is stable while
-enabled, that a locked link has a far role unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
+enabled, that phase 0 comes exactly in the cycles of the slot tick, that a locked link has a far role unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
 when locked, that only an enabled follower requests, within the ranges of each request
 kind, and that a shorten request is made only when locked. It also checks the timebase
 as the link sees it: at most one held phase per PDM period outside the step, every slot

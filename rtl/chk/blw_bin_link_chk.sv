@@ -52,6 +52,11 @@ module blw_bin_link_chk
       role_i
   ));
 
+  // The lock unit places a sync at phase 0 in the slot that the tick of its cycle
+  // starts, which holds only while phase 0 is never held or skipped
+  phase_zero_is_tick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_tick_i == (slot_phase_i == '0));
+
   // Link state
   locked_roles_differ_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
