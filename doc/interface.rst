@@ -1234,8 +1234,19 @@ decided by a majority over its middle half, so a glitch of one cycle changes nei
 chip nor the phase. The receiver takes chips of 19 to 21 cycles, the range that the far
 side's slot adjustments produce (`Slot length`_), and the implant must take the same
 range on the forward link. A frame is good when its sync was found, its 56 bits are
-Manchester-valid and its CRC matches. Any other frame is bad. The receiver decides a
-frame at the middle of its last chip and gives one good or bad strobe for it.
+Manchester-valid and its CRC matches. Any other frame is bad. The receiver gives one
+good or bad strobe for every frame.
+
+A chip is decided 16 cycles after the cycle in which it starts on ``bin_rx_i`` (two
+synchronizer stages, one cycle of the median that follows the edges, and 13 cycles to
+the end of the chip's middle half). Let c be the cycle in which the frame's last chip
+starts on ``bin_rx_i``, which is the edge in the middle of its last bit. The good
+strobe, or the bad strobe of a frame whose CRC does not match, is high in cycle c + 17.
+The sync is decided in cycle s + 16, where s is the cycle in which the last sync chip
+starts, which is also an edge. With chips of 20 cycles the sync is decided 316 cycles
+and the strobe given 2,557 cycles after the frame's first chip starts on ``bin_rx_i``.
+A Manchester violation gives the bad strobe one cycle after the decision of the second
+chip of the bad pair.
 
 Link states and roles
 ~~~~~~~~~~~~~~~~~~~~~
