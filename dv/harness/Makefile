@@ -21,11 +21,22 @@ OBJ_DIR := $(BUILD_DIR)/$(SIM_NAME)
 BINARY := $(OBJ_DIR)/blw_harness
 
 VPI_FLAGS = $(if $(RTL_BUILD),--vpi $(PUBLIC_CONFIG))
+# Every step of a checker's sequence asks the Verilator runtime whether its assertion was
+# killed. That call took about a third of the run time, and link-time optimization with
+# constant-argument clones turns it into a load. Verilator would compile the harness and the
+# reference model at -Os. The other simulator keeps the plain flags.
+ifeq ($(SIM_NAME),verilator)
+CXX_OPT ?= -O2 -fipa-cp-clone -flto
+LINK_OPT ?= $(CXX_OPT) -flto=$(JOBS)
+MAKE_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+else
+CXX_OPT ?= -O2
+endif
 VFLAGS := --cc --exe --build --assert --timing -Wno-fatal \
   --top-module blw_top --x-assign unique --x-initial unique \
   -j $(JOBS) --Mdir $(OBJ_DIR) -o blw_harness \
-  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model -I$(ROOT)/dv/harness $(if $(RTL_BUILD),,-DBLW_NETLIST)" \
-  -LDFLAGS "-Wl,-u,flip_bit"
+  -CFLAGS "-std=c++17 $(CXX_OPT) -I$(ROOT)/dv/model -I$(ROOT)/dv/harness $(if $(RTL_BUILD),,-DBLW_NETLIST)" \
+  -LDFLAGS "$(LINK_OPT) -Wl,-u,flip_bit" $(MAKE_OPT)
 
 .PHONY: build run run-long clean
 
