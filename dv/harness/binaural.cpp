@@ -151,6 +151,10 @@ int BinSide::bin_tx() const { return read_bin_tx(*top, 0); }
 
 void BinSide::edge(int64_t time, int rx_line) {
   current_side() = this;
+  // The runtime counts $error and $finish in the thread's context, which is the last one
+  // built, so every edge names its own context and puts the previous one back after.
+  VerilatedContext* const thread_context = Verilated::threadContextp();
+  Verilated::threadContextp(context.get());
   last_edge_time = time;
   top->pdm_data_i = pdm.drive(cycle);
   top->bt_rx_i = implant.drive(cycle);
@@ -222,6 +226,7 @@ void BinSide::edge(int64_t time, int rx_line) {
   context->timeInc(1);
   ++cycle;
   current_side() = nullptr;
+  Verilated::threadContextp(thread_context);
 
   if (context->gotFinish()) pair.h.abort_test(name + ": $finish called inside the design");
   // every assertion fails the test, and the first few are named
@@ -441,6 +446,8 @@ BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harne
 }
 
 BinPair::~BinPair() {
+  std::printf("NOTE: pair cycles %llu (%s) and %llu (%s)\n", static_cast<unsigned long long>(sides[0]->cycle),
+              sides[0]->name.c_str(), static_cast<unsigned long long>(sides[1]->cycle), sides[1]->name.c_str());
   for (int i = 0; i < 2; ++i)
     if (sides[i] && sides[i]->context->errorCount() > 5)
       h.expect(false, sides[i]->name + ": " + std::to_string(sides[i]->context->errorCount()) + " assertions or $error in all");
@@ -452,13 +459,22 @@ BinPair::~BinPair() {
 void BinPair::step_until(int index, uint64_t target) {
   while (sides[index]->cycle < target) {
     int next = index;
-    if (active[0] && active[1]) {
-      next = time_of(0, sides[0]->cycle) <= time_of(1, sides[1]->cycle) ? 0 : 1;
-    }
+    const bool both = active[0] && active[1];
+    if (both) next = time_of(0, sides[0]->cycle) <= time_of(1, sides[1]->cycle) ? 0 : 1;
     const int64_t time = time_of(next, sides[next]->cycle);
     now = time;
     const int other = 1 - next;
-    const int rx = active[other] ? modem[other].output(time) : 0;
+
+    // When both blocks have an edge at the same time, the second one to be stepped must
+    // still see the line as it was before the first one's edge, as a flop would. Its
+    // value is read now and kept for that edge.
+    int rx = 0;
+    if (active[other]) rx = tie_time_[next] == time ? tie_rx_[next] : modem[other].output(time);
+    if (both && time_of(other, sides[other]->cycle) == time) {
+      tie_time_[other] = time;
+      tie_rx_[other] = modem[next].output(time);
+    }
+
     sides[next]->edge(time, rx);
     modem[next].input(time, sides[next]->bin_tx());
   }

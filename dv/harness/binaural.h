@@ -224,6 +224,10 @@ class BinPair {
   int64_t start[2] = {0, 0};
   BinModem modem[2];
   int64_t now = 0;
+
+ private:
+  int64_t tie_time_[2] = {-1, -1};
+  int tie_rx_[2] = {0, 0};
 };
 
 }  // namespace blw
