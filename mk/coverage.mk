@@ -41,7 +41,7 @@ coverage-top:
 	  VERILATE="$(COV_VERILATE)" DESIGN_FILES="$(COV_DESIGN_FILES)" JOBS=$(COV_JOBS) run \
 	  > $(COV_BUILD)/top.log 2>&1; \
 	  status=$$?; \
-	  sed -n '/^\(PASS\|FAIL\|KNOWN\|known failures\|[0-9]* passed\|    \)/p' $(COV_BUILD)/top.log; \
+	  sed -n '/^\(PASS\|FAIL\|KNOWN\|known failures\|processor time\|[0-9]* passed\|    \)/p' $(COV_BUILD)/top.log; \
 	  grep -q '^[0-9]* passed, ' $(COV_BUILD)/top.log || tail -n 30 $(COV_BUILD)/top.log; \
 	  echo $$status > $(COV_BUILD)/top.status; \
 	  exit $$status

@@ -22,21 +22,25 @@ run_one() {
   local out=$run_dir/${name}_$seed
   [ "$name" = chain_model ] && out=$run_dir/chain_model_${rest}_$seed
   mkdir -p "$out"
-  local start status
+  local start status cpu
   start=$(date +%s)
+  # the processor time, user and system, goes beside the wall-clock time, because on a
+  # shared machine only the first tells what a test costs
+  TIMEFORMAT='%U %S'
   if [ "$name" = chain_model ]; then
     # scores the levels that an earlier test of the list recorded
-    python3 "$root/dv/model/chain_model.py" "$run_dir/${rest}_$seed/$rest" > "$out/run.log" 2>&1
+    { time python3 "$root/dv/model/chain_model.py" "$run_dir/${rest}_$seed/$rest" > "$out/run.log" 2>&1; } 2> "$out/cpu"
   else
     # shellcheck disable=SC2086
-    timeout "$limit" "$binary" "$name" +seed="$seed" +outdir="$out" $rest > "$out/run.log" 2>&1
+    { time timeout "$limit" "$binary" "$name" +seed="$seed" +outdir="$out" $rest > "$out/run.log" 2>&1; } 2> "$out/cpu"
   fi
   status=$?
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/cpu" 2>/dev/null)
   [ $status -eq 124 ] && echo "wall-clock limit of $limit s reached" >> "$out/run.log"
   if [ $status -eq 0 ] && grep -q "^PASS" "$out/run.log"; then
-    echo "PASS $(( $(date +%s) - start ))" > "$out/result"
+    echo "PASS $(( $(date +%s) - start )) ${cpu:-0}" > "$out/result"
   else
-    echo "FAIL $(( $(date +%s) - start ))" > "$out/result"
+    echo "FAIL $(( $(date +%s) - start )) ${cpu:-0}" > "$out/result"
   fi
 }
 
@@ -72,33 +76,37 @@ fi
 passed=0
 failed=0
 known_failed=0
+cpu_total=0
 for entry in "${entries[@]}"; do
   IFS='|' read -r name seed rest <<< "$entry"
   out=$run_dir/${name}_$seed
   [ "$name" = chain_model ] && out=$run_dir/chain_model_${rest}_$seed
   verdict=FAIL
   seconds=0
-  [ -f "$out/result" ] && read -r verdict seconds < "$out/result"
+  cpu=0
+  [ -f "$out/result" ] && read -r verdict seconds cpu < "$out/result"
+  cpu_total=$((cpu_total + ${cpu:-0}))
   label="$name${rest:+ $rest} seed $seed"
   key="$name|$seed"
   [ "$name" = chain_model ] && key="chain_model_$rest|$seed"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "${known[$key]+set}" ]; then
-      echo "PASS $label (${seconds} s, listed as a known failure)"
+      echo "PASS $label (${seconds} s, ${cpu} s CPU, listed as a known failure)"
     else
-      echo "PASS $label (${seconds} s)"
+      echo "PASS $label (${seconds} s, ${cpu} s CPU)"
     fi
   elif [ -n "${known[$key]+set}" ]; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN FAILURE $label (${seconds} s, log $out/run.log): ${known[$key]}"
+    echo "KNOWN FAILURE $label (${seconds} s, ${cpu} s CPU, log $out/run.log): ${known[$key]}"
   else
     failed=$((failed + 1))
-    echo "FAIL $label (${seconds} s, log $out/run.log)"
+    echo "FAIL $label (${seconds} s, ${cpu} s CPU, log $out/run.log)"
     grep -E "CHECK FAILED|SCOREBOARD ERROR|IMPLANT CHECK|^ERROR|aborted|%Error|Assertion|FAIL chain" "$out/run.log" | head -5 | sed 's/^/    /'
   fi
 done
 
+echo "processor time of the list: $cpu_total s"
 [ "$known_failed" -gt 0 ] && echo "known failures, not counted below: $known_failed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
