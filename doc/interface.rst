@@ -1197,7 +1197,7 @@ Field            Bits   Meaning
 ===============  =====  ===================================================================
 Sync             8      16 raw chips 1110 0011 0101 0101 (0xE355)
 ``role``         1      sender's ``BIN_CTRL.ROLE``: 0 leader, 1 follower
-``state``        2      sender's ``BIN_STATUS.STATE``: 0 down, 1 up, 2 locked
+``state``        2      sender's link state: 0 down, 1 up, 2 locked, 3 locked with linking on
 ``count_low``    4      bits 3:0 of the sender's count c
 ``count_piece``  7      bits 4 + 7j + 6 to 4 + 7j of c, where j is c mod 4
 ``atten``        11     sender's AGC attenuation of the sample of slot c - 1
@@ -1220,6 +1220,13 @@ a = min(ceil(A / 64), 2,047). A code decodes to 64a, except 2,047, which decodes
 2^17, so a decoded code is never smaller than the attenuation it was taken from. A
 frame without a mailbox byte has ``mail_valid``, ``mail_pos`` and ``mail_byte`` at 0.
 The ``mail_num`` of every frame is given in `Mailbox`_.
+
+The ``state`` field is the sender's ``BIN_STATUS.STATE`` at the frame start, except that
+a sender sends 3 in place of 2 when, at the frame start, its shared count is the
+leader's and the map that its AGC uses has ``agc_link`` set. The count is the leader's
+on a leader while it is locked, and on a follower once it has learned its offset since
+it last locked (`Shared slot count`_). A receiver takes 3 as locked in every rule of
+`Link states and roles`_ and `Shared slot count`_, and only `Linked AGC`_ tells 3 from 2.
 
 For example, a leader with shared count 0x00012345 (j = 1), state locked, attenuation
 A = 1,000 (a = 16) and no mailbox byte since its reset sends the 40 bits 0x4A90080000
@@ -1409,41 +1416,100 @@ clearing ``ENABLE``. The event log keeps stamping its entries with ``TIMESTAMP``
 Linked AGC
 ~~~~~~~~~~
 
-With map bit ``agc_link`` set and the link locked, both sides apply, to the sample of
-shared index j, the larger of the two decoded attenuations of sample j - K, where K = 4.
-Each side takes its own attenuation through the same code as the link, so both sides
-compute the same maximum from the same two codes, and the linked attenuation is never
-smaller than either side's own attenuation of sample j - K.
+With map bit ``agc_link`` set on both sides and the link locked, both sides apply, to the
+sample of shared count j, the larger of the two decoded attenuations of sample j - K,
+where K = 4. Each side takes its own attenuation through the same code as the link, so
+both sides compute the same maximum from the same two codes, and the linked attenuation
+is never smaller than either side's own attenuation of sample j - K.
 
-Pairing starts at the sixth slot tick after the side locks, or on a follower after it
-learns its offset if that comes later, and ends at the first slot tick after the link
-leaves locked. The wait (K + 2 slots) keeps own codes stored under the old count out of
-the pairs. A far code is paired only when its frame shows role leader or state locked,
-because only those frames carry the shared count. Any other frame counts as missing.
-``AGC_LINKED`` reads 1 while the link pairs and the map that the AGC uses has
-``agc_link`` set. The AGC gives its map's bit to the link, which reports the result.
+The codes of sample i travel in the two frames of count i + 1, one sent by each side. At
+the slot tick that starts the slot of shared count j, a side looks at the frame it sent
+with count j - K + 1 and at the far frame with that count. It pairs sample j when both
+frames have ``state`` 3, and it then applies the decoded larger of their two ``atten``
+codes to sample j. Otherwise it does not pair sample j. Both sides decide from the same
+two frames, so they pair the same samples, the first and the last of every pairing
+included, and apply the same value to each of them. For example, when the follower's
+frames show 3 from count 101 on and the leader's from count 104 on, both sides pair
+from sample 107 on, whose pair travelled in the frames of count 104. A slot in which a
+side sent no frame counts as a frame without ``state`` 3.
 
-The leader locks a few slots after the follower, so the two sides start and stop
-pairing up to a few samples apart, and in those samples one side applies the linked
-attenuation while the other applies its own.
+A side applies the linked attenuation to every sample that it pairs, whatever the
+``agc_link`` bit of the map in use when that sample arrives, because the bit was taken
+when the frame was sent. Clearing ``agc_link`` on one side therefore ends the pairing on
+both sides at the same sample, the sample of the slot K - 1 slots after the first frame
+without 3.
+``AGC_LINKED`` reads 1 while the slot's sample is paired, from the slot tick that
+decides it to the next slot tick.
 
-K covers the longest time from the AGC computing the attenuation of sample i, at phase
-503 of slot i, to the far side needing it. The far frame that carries it starts in slot
-i + 1 of the far grid, at most 1,280 + 40 cycles after ours, passes the modem in at most
-2,560 cycles, lasts 2,560 cycles and is decided and decoded within 40 more. It is
-therefore available 9,048 cycles after the start of slot i at the latest, which is phase
-1,368 of slot i + 3. The AGC of slot i + K needs it by phase 491, so K = 4 leaves 1,683
-cycles of margin.
+Missing far frames
+^^^^^^^^^^^^^^^^^^
 
-A sample whose remote frame was bad or missing uses the last remote code received, so it
-can differ between the two sides. The bit-equal target applies to the samples that both
-sides pair and whose frames arrived good on both sides. When the lock is lost with
-linking on, the side holds H, starting at the last linked attenuation, applies the
-larger of H and its own undelayed attenuation, and lowers H in every sample by H >>
-``agc_slow_release``. The gain therefore never jumps up. With ``agc_link`` at 0 or no
-lock since the last decay ended, each side applies its own attenuation with no delay, as
-in release 1.0. Linking is only allowed while locked, so two leaders never pair their
-samples.
+A far frame counts for sample j when it arrived good with ``count_low`` equal to bits 3:0
+of j - K + 1 after the slot tick of sample j - 16 and before the slot tick of sample j.
+With the modem delay and the offset within their limits every good frame does. When the
+far frame of sample j is bad or missing, the side uses in its place the far ``atten``
+and ``state`` that it used for sample j - 1, as if that frame had come again. After a
+run of missing frames it therefore keeps the code and state of the last far frame that
+counted. After ``ENABLE`` is set no far frame from before counts, and until one does the
+side uses state 0. Our own frame is never missing while the link is enabled.
+
+A missing far frame on one side only makes the two sides differ in sample j alone, and
+only by the change of the far attenuation that the repeated code hides. With o our own
+code of sample j - K, r the far code that was lost and r' the code repeated in its
+place, the two sides apply dec(max(o, r)) and dec(max(o, r')), which differ by at most
+abs(dec(r) - dec(r')). For one missing frame r' is the far code of sample j - K - 1.
+
+The AGC's rates bound that change. With k the smallest of the far side's four detector
+shifts (``agc_fast_attack``, ``agc_fast_release``, ``agc_slow_attack`` and
+``agc_slow_release``), a detector moves by at most 2^-k of the level range per sample,
+and the level on the 18-bit scale is at most 69,632 (17.0 in Q6.12). The far side's own
+attenuation of two consecutive samples therefore differs by less than 69,632 x 2^-k + 2,
+and its decoded codes by less than 69,632 x 2^-k + 129. For one missing frame the two
+sides differ by at most 69,632 x 2^-k + 130 in Q6.12 units, so k = 2 gives 17,538
+(4.3 log2 units) and k = 6 gives 1,218 (0.3 log2 units). A map swap on the far side
+between the two samples can change its attenuation by any amount, and the bound does not
+cover that sample.
+
+The decisions of the two sides differ only when the missing frame carried another
+``state`` than the one repeated in its place, which needs the far side to start or stop
+sending 3 in exactly that slot. That sample is then paired on one side and not on the
+other, and the second side applies its hold or its own attenuation. While frames are
+missing in both directions each side goes on pairing with the last far code until its
+own frames stop showing 3, and the two sides can end the pairing at different samples.
+
+End of the pairing
+^^^^^^^^^^^^^^^^^^
+
+When a side stops pairing while the map of the sample has ``agc_link`` set, it keeps H,
+the linked attenuation of the last paired sample. For every later sample it applies the
+larger of H and its own undelayed attenuation A. After each sample in which H > A, H is
+lowered by max(H >> ``agc_slow_release``, 1). The hold ends at the first sample in which
+A >= H, and that sample gets A. It also ends as soon as the map of the sample has
+``agc_link`` at 0, or when the pairing starts again. The side then applies its own
+attenuation with no delay, as in release 1.0.
+
+Once H < 2^``agc_slow_release`` the shift gives 0, so H falls by exactly one per sample
+from there on, and with ``agc_slow_release`` of 17 or more it does so from the start.
+H therefore reaches 0, and the hold always ends, within 2^17 samples of the last paired
+sample. For example, with ``agc_slow_release`` = 11 and H = 2^17 the decay takes 9,682
+samples to bring H below 2,048 and 2,047 more to reach 0, 11,729 samples in all. The
+applied attenuation falls by at most max(H >> ``agc_slow_release``, 1) from one sample
+to the next, at the end of the hold included, and it does not fall at all when the
+pairing ends, so the gain never jumps up. With ``agc_link`` at 0 or no pairing since the
+last hold ended, each side applies its own attenuation with no delay. Linking is only
+allowed while locked, so two leaders never pair their samples.
+
+Pairing delay
+^^^^^^^^^^^^^
+
+K covers the longest time from the frames of count i + 1, which carry the codes of
+sample i, to the slot tick of sample i + K. Our own code of sample i is ready at phase
+501 of slot i, when the AGC takes its attenuation to the link, and our frame of slot
+i + 1 starts at phase 8. The far frame of the same count starts at most 1,280 + 40 cycles
+after ours, passes the modem in at most 2,560 cycles, lasts 2,560 cycles and is decided
+and decoded within 40 more. It is therefore available 9,048 cycles after the start of
+slot i at the latest, which is phase 1,368 of slot i + 3, and K = 4 leaves 1,192 cycles
+to the slot tick of slot i + 4, less one cycle for each shortened slot of a follower.
 
 Timed commit
 ~~~~~~~~~~~~
