@@ -125,9 +125,9 @@ counter:
   stages finish at phase 416. The front end holds the front, rear and aux samples until
   phase 424 and delivers all three there as one-cycle valids, so the decimators' length
   does not set the phase of the streams.
-* The beamformer answers at phase 491 and the AGC at 503. The half-band tree then
+* The beamformer answers at phase 491 and the AGC at 508. The half-band tree then
   writes the 24, 12 and 6 kHz streams into the history RAM, done by phase 565 in every
-  top-level test.
+  top-level test with the AGC at 503, so by 570 with its five added stages.
 * The compute tick falls at phase 600, by which time the slot's sample sits in the
   history RAM for all three streams. With a map, compute tick k + 1 comes F slots after
   tick k, with F read from the compute-side map view in the cycle after tick k. With no
@@ -241,10 +241,10 @@ Step                                                   Budget       Reached by p
 Last rear PDM bit sampled                              L = 259      259
 Decimators (CIC, two half-band stages)                              416 (decimator unit
                                                                     test), delivered 424
-Beamformer and AGC                                                  503 (fixed latencies
-                                                                    of 67 and 12 cycles)
-Half-band tree, three history writes                                565
-Sum of the audio steps, from L                         under 400    306 cycles
+Beamformer and AGC                                                  508 (fixed latencies
+                                                                    of 67 and 17 cycles)
+Half-band tree, three history writes                                570
+Sum of the audio steps, from L                         under 400    311 cycles
 Compute tick                                                        600
 Filterbank pass, 24 channels by 64 coefficient pairs   1,536 plus   2,142 (1,542 cycles,
 with pre-add, last result taken                        fill         filterbank unit test)
@@ -256,7 +256,7 @@ First frame starts                                                  2,568, D = 2
 
 The list is complete 299 cycles before its boundary in the worst top-level case, a
 margin that absorbs scrub write-backs, which hold the MAC for a cycle each, and
-backpressure from the scheduler. The tree is done 35 cycles before the compute tick,
+backpressure from the scheduler. The tree is done 30 cycles before the compute tick,
 at the same phase in every test without a held pass, because it runs outside the pass
 and nothing else delays it then. The top-level
 timing checker asserts that the tree is idle at every compute tick and that every list
@@ -264,7 +264,9 @@ whose pass started on time is complete at its boundary. A pass that the testbenc
 on purpose is exempt from the second assertion, and the scheduler's overrun rule
 reports it instead (:doc:`interface`, Scheduling and pulse checks).
 
-The phases in the table were measured with the 18-bit samples of release 1.0. With the
+The phases in the table were measured with the 18-bit samples of release 1.0, with the
+AGC at 12 cycles. Its 17 cycles since then move the tree writes by the same five cycles,
+a shift taken from the fixed latencies, not measured again. With the
 24-bit samples the envelope stage takes one cycle more (:doc:`units/frame`). In the
 accuracy entries of ``make test-top``, run with the 24-bit samples, every list was
 complete by phase 2,250 and every tree write done by phase 565, but the whole list has

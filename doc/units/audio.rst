@@ -5,7 +5,7 @@ The audio half turns the two PDM microphones and the I2S input into one 24 kHz s
 stream for the filterbank. Every stage runs once per slot of 2,560 cycles, so none of
 them needs more than one multiplier. The front end delivers the front, rear and
 auxiliary samples at phase 424 of each slot (``SamplePhase``), the beamformer answers 67
-cycles later (phase 491) and the AGC 12 cycles after that (phase 503), so the sample
+cycles later (phase 491) and the AGC 17 cycles after that (phase 508), so the sample
 reaches the filterbank's half-band tree before the compute tick at phase 600
 (``ComputePhase``). The interface specification (Timebase) gives these fixed points.
 
@@ -438,29 +438,65 @@ attack shift k of the detector (``agc_fast_attack`` or ``agc_slow_attack``) when
 and its release shift otherwise. ``agc_threshold`` is signed Q6.12 and ``agc_slope`` is
 Q0.8, the fraction of the excess above the threshold that is removed (a slope of 128 is
 a 2:1 compression). The exact ``blw_log2`` and ``blw_exp2`` functions are given in the
-library document. The output follows the ``mic`` sample by exactly 12 cycles.
+library document. The output follows the ``mic`` sample by exactly 17 cycles.
+
+Each wide add sits in a pipeline stage of its own. The AGC runs once per slot, so the
+extra stages cost only latency, and every output stays bit-equal to the formulas above.
+
+=====  ===========================================================  ==================
+Cycle  Stage                                                        Wide operation
+=====  ===========================================================  ==================
+0      input select and mix, registered                             mix multiply-add
+1-4    ``blw_log2`` of the magnitude                                (library)
+5      T - D for both detectors                                     subtract
+6      D + ((T - D) >>> k), k chosen by the sign of T - D           add
+7      (D >>> 16) - ``agc_threshold``                               subtract
+8      excess = over x ``agc_slope``, 0 when over <= 0              multiply
+9      min(round(excess, 8), 2^17) for both detectors, and the      add, compare
+       compare of the two excesses beside it
+10     own A to the link, applied attenuation chosen and negated    compare, negate
+11-13  ``blw_exp2``                                                 (library)
+14     x * m and the shift 15 - s                                   multiply
+15     add 2^(shift - 1)                                            add
+16     arithmetic shift, saturate to 24 bits                        none
+=====  ===========================================================  ==================
+
+Rounding keeps the order of two values, so choosing the detector by comparing the raw
+excesses in cycle 9 gives the same attenuation as comparing the rounded ones. In cycle
+10 the compare of H with A runs beside the three negations (of the linked value, of H
+and of A), and the choice only selects one of them.
 
 The AGC hands its own attenuation A = -g of every sample to the binaural link on
-``blw_bin_if`` (``own_valid``, ``own_atten``), together with the map's ``agc_link``
-bit. While ``agc_link`` is set and the link pairs (``link_active``), we apply the
-link's ``linked_atten`` instead of A, which is the larger of the two decoded codes of
-sample j - K and so the same value on both sides. The link changes it only at the slot
-tick, so it is steady when our sample arrives. When the pairing ends with ``agc_link``
-still set, we keep H, the last linked value, and for every later sample apply the
-larger of H and A and then lower H by ``H >> agc_slow_release``. The hold ends at the
-first sample whose own attenuation is at least H, so the gain never steps up. Note that
-a small H stops moving once ``H >> agc_slow_release`` is 0, and it then stays until the
-own attenuation reaches it. With ``agc_link`` at 0 the hold is dropped and A is applied
-at once, as in release 1.0. The choice sits in the gain stage in front of
-``blw_exp2``, so the 12-cycle latency is unchanged.
+``blw_bin_if`` (``own_valid``, ``own_atten``) in cycle 10, together with the map's
+``agc_link`` bit, which the link puts into the ``state`` of its frames. While the link
+pairs our sample (``link_active``), we apply the link's ``linked_atten`` instead of A.
+It is the larger of the two decoded codes of sample j - K and so the same value on both
+sides. We apply it whatever our map's ``agc_link`` says at that sample, because the link
+decided from frames sent K - 1 slots earlier and the far side applies it too. The link
+changes it only at the slot tick, so it is steady when our sample arrives.
+
+When the pairing ends with ``agc_link`` set, we keep H, the last linked value, and for
+every later sample apply the larger of H and A. Each held sample then lowers H by
+``H >> agc_slow_release``, but by at least one, so H keeps falling after the shift has
+run out and reaches 0 within 2^17 samples. The hold ends at the first sample whose own
+attenuation is at least H, which then gets A, so the gain never steps up. With
+``agc_link`` at 0 the hold is dropped and A is applied at once, as in release 1.0.
 
 .. code-block:: text
 
    A = -g
-   linked:            applied = linked_atten,        H = linked_atten
-   else H > A, held:  applied = H,                   H = H - (H >> agc_slow_release)
+   paired:            applied = linked_atten,        H = linked_atten
+   else H > A, held:  applied = H,                   H = H - max(H >> agc_slow_release, 1)
    otherwise:         applied = A,                   hold ends
    g' = -applied                                     into blw_exp2 in place of g
+
+For example, with ``agc_slow_release`` = 9, a last linked value of 448 (7/64 of a log2
+unit) and a quiet input whose own attenuation stays 0, H falls by one per sample from
+the first held sample, because 448 >> 9 is 0, and the hold ends 448 samples later.
+
+The bound checker asserts both latencies and, for every sample after a paired or held
+one that is not paired itself, that the applied attenuation is at most one decay step
+below the previous one.
 
 Events and timing summary
 -------------------------
@@ -470,7 +506,7 @@ Unit              Output                Latency          Event codes
 ================  ====================  ===============  =====================================
 front end         front, rear, aux      phase 424        ``MicFlags``, ``I2sSlip``
 beamformer        out                   67 cycles        ``MicsBothOut``, ``BfReset``
-AGC               out                   12 cycles        none
+AGC               out                   17 cycles        none
 ================  ====================  ===============  =====================================
 
 Every event source holds its events until the control unit takes them, and counts
@@ -501,10 +537,14 @@ beamformer    5,040 samples through omni, fixed, adaptive, tap-bound and   every
               scale noise, with a stalling event port, then a forced       divergence gives exactly one
               divergence (taps trained on an interferer at 30 degrees,     ``BfReset`` (power) in 600 samples
               which then jumps to 180), whose guard resets are counted     and none before it
-agc           2,200 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
-              0), instant and slowest detectors, extreme threshold and
-              slope with full-scale noise, and noise within a few LSBs
-              of the 18-bit scale, where the level clamps at zero
+agc           4,860 samples with level steps, aux, mix (weights 200 and    every sample, own attenuation and
+              0), instant and slowest detectors, extreme threshold and     latency (10 and 17 cycles) matches
+              slope with full-scale noise, noise within a few LSBs of      on seeds 1 to 3
+              the 18-bit scale, where the level clamps at zero, and the
+              linked AGC: pairing, pairing with ``agc_link`` cleared in
+              the map, holds that our own attenuation reaches, holds
+              that run down to zero one step at a time, and a hold
+              dropped by the map
 i2s           a codec model with locked, fast (19-cycle half bits) and     every read and slip matches on seeds 1
               slow (21) stretches, idle and stopped periods, full-scale    and 2, the first word after the start
               words, every read and slip against a behavioural model,      and after the restart included

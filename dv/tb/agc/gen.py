@@ -60,6 +60,7 @@ class Agc:
         self.holding = False
         self.own = 0
         self.held = 0
+        self.ends = {"reached": 0, "run down": 0, "map": 0}
 
     @staticmethod
     def track(state, target, attack, release):
@@ -91,17 +92,24 @@ class Agc:
         slow_excess = self.excess(self.slow, p["thr"], p["slope"])
         own = -self.attenuation(max(fast_excess, slow_excess))
         self.own = own
-        # linked attenuation while paired, then the last linked value decaying at the
-        # slow release rate for as long as it stays above our own
-        if p["link"] and p["agc_link"]:
+        # linked attenuation on every paired sample, whatever the map bit, then the last
+        # linked value decaying by at least one per sample while it stays above our own
+        if p["link"]:
             applied = p["linked"]
             self.hold = applied
             self.holding = True
         elif self.holding and p["agc_link"] and self.hold > own:
             applied = self.hold
             self.held += 1
-            self.hold -= self.hold >> p["sr"]
+            self.hold -= max(self.hold >> p["sr"], 1)
         else:
+            if self.holding:
+                if not p["agc_link"]:
+                    self.ends["map"] += 1
+                elif self.hold == 0:
+                    self.ends["run down"] += 1
+                else:
+                    self.ends["reached"] += 1
             applied = own
             self.hold = 0
             self.holding = False
@@ -142,6 +150,18 @@ def main():
         (100, dict(linked, link=1, sr=31), "linked"),
         (200, dict(linked, link=0, sr=31), "quiet"),
         (100, dict(base, link=1), "linked"),
+        # decay end: small linked values, then a quiet input whose own attenuation stays
+        # at zero, so the hold runs down one step per sample to zero and ends
+        (40, dict(linked, sr=20), "small"),
+        (400, dict(linked, link=0, sr=20), "quiet"),
+        (40, dict(linked, sr=9), "small"),
+        (300, dict(linked, link=0, sr=9), "quiet"),
+        # a hold that the full-range value starts, on the shortest step that still runs
+        (30, dict(linked, sr=5), "full"),
+        (700, dict(linked, link=0, sr=5), "quiet"),
+        # pairing goes on after the map clears agc_link, and the hold is dropped after it
+        (60, dict(linked, agc_link=0), "linked"),
+        (40, dict(linked, link=0, agc_link=0), "steps"),
     ]
     model = Agc()
     lines = []
@@ -153,6 +173,13 @@ def main():
         signed_thr = thr - (1 << 18) if thr >= (1 << 17) else thr
         p = dict(params, thr=signed_thr)
         for i in range(count):
+            if kind == "small":
+                p = dict(p, linked=int(rng.integers(2, 8)) << 6)
+            elif kind == "full":
+                p = dict(p, linked=ATTEN_MAX)
+            if kind in ("small", "full"):
+                mic = int(rng.integers(-160, 160))
+                aux = int(rng.integers(-160, 160))
             if kind == "linked":
                 # the link hands over decoded codes, the top code standing for 2^17
                 code = int(rng.integers(0, 2048)) if i % 7 else 2047
@@ -161,6 +188,8 @@ def main():
                 amp = [0.003, 0.05, 0.7, 0.01, 0.9][(i // 60) % 5]
                 mic = sat(int(round(amp * FULL_SCALE * math.sin(2 * math.pi * 1000 * n / 24000))), SAMPLE_W)
                 aux = sat(int(round(0.3 * FULL_SCALE * math.sin(2 * math.pi * 450 * n / 24000))), SAMPLE_W)
+            elif kind in ("small", "full"):
+                pass
             elif kind == "quiet":
                 # around one LSB of an 18-bit sample, where the level clamps at zero
                 mic = int(rng.integers(-160, 160))
@@ -182,7 +211,12 @@ def main():
     mics = [int(line[:6], 16) for line in lines]
     mics = [m - (1 << SAMPLE_W) if m >= FULL_SCALE else m for m in mics]
     attenuated = sum(1 for m, y in zip(mics, expected) if abs(y) < abs(m))
-    print(f"model: {len(lines)} samples, {attenuated} attenuated, {model.held} on the held linked value")
+    print(f"model: {len(lines)} samples, {attenuated} attenuated, {model.held} on the held linked value, "
+          f"holds ended: " + ", ".join(f"{count} {how}" for how, count in model.ends.items()))
+    # every way a hold can end must occur, or the stimulus no longer tests it
+    missing = [how for how, count in model.ends.items() if count == 0]
+    if missing:
+        raise SystemExit(f"gen.py: no hold ended by {', '.join(missing)}")
 
 
 if __name__ == "__main__":

@@ -4,10 +4,12 @@ module tb_agc;
   import blw_pkg::*;
   import blw_bin_pkg::*;
 
-  localparam int unsigned MaxSamples = 4096;
+  localparam int unsigned MaxSamples = 8192;
   localparam int unsigned SampleSpacing = 100;
   localparam int unsigned MicDelay = 40;
   localparam longint unsigned MaxCycles = 1_000_000;
+  localparam int unsigned OutLatency = 17;
+  localparam int unsigned OwnLatency = 10;
 
   logic clk;
   logic rst_n;
@@ -61,8 +63,36 @@ module tb_agc;
 
   int unsigned outputs;
   int unsigned errors;
+  longint unsigned cycle;
+  longint unsigned mic_cycle[$];
+  longint unsigned own_cycle[$];
   int unsigned checks;
   int unsigned changed;
+
+  // Latency of the split pipeline, from the mic sample to the own attenuation and out
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && mic.valid) begin
+      mic_cycle.push_back(cycle);
+      own_cycle.push_back(cycle);
+    end
+    if (rst_n && bin.own_valid) begin
+      checks++;
+      if (own_cycle.size() == 0 || cycle - own_cycle[0] != OwnLatency) begin
+        errors++;
+        $error("own attenuation not %0d cycles after its sample", OwnLatency);
+      end
+      if (own_cycle.size() != 0) void'(own_cycle.pop_front());
+    end
+    if (rst_n && out.valid) begin
+      checks++;
+      if (mic_cycle.size() == 0 || cycle - mic_cycle[0] != OutLatency) begin
+        errors++;
+        $error("output not %0d cycles after its sample", OutLatency);
+      end
+      if (mic_cycle.size() != 0) void'(mic_cycle.pop_front());
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && out.valid) begin
@@ -118,6 +148,7 @@ module tb_agc;
     fields = '0;
     outputs = 0;
     owns = 0;
+    cycle = 0;
     linked_samples = 0;
     bin.sample_index = '0;
     bin.link_active = 1'b0;
@@ -136,13 +167,28 @@ module tb_agc;
     $readmemh("own.mem", expected_own);
     fd = $fopen("stim.mem", "r");
     for (int unsigned n = 0; n < num_samples; n++) begin
-      got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h", m, a, s, w, t, sl, fa, fr, sa, sr,
-                    lk, al, la);
+      got = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h",
+          m,
+          a,
+          s,
+          w,
+          t,
+          sl,
+          fa,
+          fr,
+          sa,
+          sr,
+          lk,
+          al,
+          la
+      );
       if (got != 13) $fatal(1, "stim.mem line %0d unreadable", n);
       stim_link[n] = lk[0];
       stim_agc_link[n] = al[0];
       stim_linked[n] = AgcAttenW'(la);
-      if (lk[0] && al[0]) linked_samples++;
+      if (lk[0]) linked_samples++;
       stim_mic[n] = SampleW'(m);
       stim_aux[n] = SampleW'(a);
       stim_src[n] = 2'(s);
