@@ -42,8 +42,9 @@ muted, one step closes the whole gap in one slot. While it stimulates, it length
 slots by up to three cycles each, which closes the worst gap in about 42 ms. When
 ``PHASE_ERROR`` enters the lock window the follower locks, learns the offset and sets
 ``COUNT_VALID``. The leader locks at the next follower frame that shows locked. From
-then on the follower tracks with one-cycle moves, the AGCs start pairing K + 2 slots
-later, and the hosts can use the mailbox and the timed commit.
+then on the follower tracks with one-cycle moves, the AGCs start pairing with the first
+sample whose frames show linking on from both sides, and the hosts can use the mailbox
+and the timed commit.
 
 When frames stop arriving, each side goes down after ``DOWN_SLOTS`` + 1 missed frames.
 Nothing mutes. The shared count runs on with the last offset, the follower keeps its
@@ -204,20 +205,38 @@ falls to up, and the next lock learns the offset again.
 AGC pairing
 ~~~~~~~~~~~
 
-Own attenuations are coded as the link codes them and written into a 16-entry table at
-the low bits of the shared count of their slot. Far codes are written at their frame's
-count minus one, with a fresh bit that is cleared when the entry is paired, so an entry
-from a lost frame is never paired sixteen slots later. A far code counts only when its
-sender's count is the shared one (a leader, or a locked follower). At each slot tick we
-read both tables at j - K, where j is the slot that starts, take the larger code, or the
-last far code received when the entry is not fresh, and give the AGC its decoded value,
-which holds for the slot. The codes are compared, not the decoded values, so both sides
-reach the same maximum.
+``blw_bin_agc_pair`` keeps what the frames of both sides carried, in two 16-entry
+tables indexed by the frame's count minus one, the sample whose code the frame holds.
+At our own frame start we write the code that goes into the frame and whether its
+``state`` is 3 (locked, leader's count, linking on). The link top sends 3 while it is
+locked with ``COUNT_VALID``, the map bit is set and, on a follower, the offset was
+learned since the lock (the lock unit's learn pulse, which comes with the lock itself
+in normal operation). A good far frame writes its code and whether its ``state`` is 3,
+and marks the entry fresh.
 
-Pairing starts at the sixth slot tick after the lock, or after a follower learns its
-offset, because the own codes of the slots before were stored under the old count, and
-it ends at the first tick after the lock is lost. ``AGC_LINKED`` is ``link_active`` and the map bit
-``agc_link`` that the AGC hands over.
+At each slot tick we read both tables at j - K, where j is the slot that starts. We pair
+sample j when our entry says 3 and the far one does too, and give the AGC the decoded
+larger of the two codes, which holds for the slot. The codes are compared, not the
+decoded values, so both sides reach the same maximum. Both tables are written from the
+frames themselves, so both sides see the same pair of entries for every sample and
+need no other agreement on when to start or stop.
+
+Every read clears the own entry's state and the far entry's fresh bit, so each entry is
+used once and an entry from a lost frame is never paired sixteen slots later. When the
+far entry is not fresh we use the far code and state of the previous tick, which two
+registers keep. A far frame decided in the very tick that reads its entry is stored but
+not marked fresh, and a disabled link clears the entries and the repeated value. The
+lock unit sees a far ``state`` of 3 as locked, so the lock rules are those of release
+1.1.
+
+For example, a follower whose frames show 3 from count 101 and a leader whose frames do
+from count 104 both start pairing at the tick of slot 107. If the leader then misses the
+follower's frame of count 120, it pairs sample 123 with the follower's code of sample
+118 in place of that of sample 119, while the follower pairs the true codes, and the two
+sides differ in sample 123 only.
+
+``AGC_LINKED`` is ``link_active``. The AGC applies the linked value whenever
+``link_active`` is set, and keeps the map bit only for its hold.
 
 Mailbox
 ~~~~~~~

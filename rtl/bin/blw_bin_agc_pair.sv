@@ -1,12 +1,12 @@
 // Binaural AGC pairing
 //
-// We keep our own attenuation codes and the far side's, indexed by the shared count
-// of the sample's slot, in two small tables. At every slot tick we look up the pair of
-// the sample K slots back and hand the AGC the larger of the two decoded codes. Both
-// sides take their own attenuation through the link code, so they compare the same two
-// values. A far code that never arrived is replaced by the last one received. Pairing
-// waits K + 1 slots after the shared count starts or moves, so that no own code stored
-// under the old count is paired.
+// We keep what our own frames carried and what the far frames carried, code and
+// linking state, in two 16-entry tables indexed by the frame's count minus one, the
+// sample whose code it holds. At every slot tick we look up sample j - K and pair
+// sample j when both entries say locked with linking on, giving the AGC the larger of
+// the two decoded codes. Both sides decide from the same two frames, so they pair the
+// same samples. A far frame that never arrived is replaced by the far value that the
+// previous tick used.
 
 module blw_bin_agc_pair
   import blw_pkg::*;
@@ -14,17 +14,20 @@ module blw_bin_agc_pair
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    enable_i,
     input  logic                    slot_tick_i,
     input  logic [   BinIndexW-1:0] shared_low_i,
-    input  logic                    pair_enable_i,
-    input  logic                    count_restart_i,
     // Own attenuation, once per sample
     input  logic                    own_valid_i,
     input  logic [   AgcAttenW-1:0] own_atten_i,
     output logic [   BinAttenW-1:0] own_code_o,
-    // Far attenuation from a good frame, of the sample of its count minus one
+    // Our frame as the transmitter takes it
+    input  logic                    frame_start_i,
+    input  logic [BinCountLowW-1:0] frame_count_i,
+    input  logic                    frame_linked_i,
+    // Far frame, good, of the sample of its count minus one
     input  logic                    remote_valid_i,
-    input  logic                    remote_shared_i,
+    input  logic                    remote_linked_i,
     input  logic [BinCountLowW-1:0] remote_count_i,
     input  logic [   BinAttenW-1:0] remote_code_i,
     // To the AGC, changed at the slot tick only
@@ -35,77 +38,101 @@ module blw_bin_agc_pair
 );
 
   localparam int unsigned Entries = 1 << BinIndexW;
-  localparam int unsigned WarmW = $clog2(BinAgcPairDelay + 2);
-  localparam logic [WarmW-1:0] WarmSlots = WarmW'(BinAgcPairDelay + 1);
 
   logic [  Entries-1:0][BinAttenW-1:0] own_table_q;
+  logic [  Entries-1:0]                own_linked_q;
   logic [  Entries-1:0][BinAttenW-1:0] remote_table_q;
+  logic [  Entries-1:0]                remote_linked_q;
   logic [  Entries-1:0]                remote_fresh_q;
   logic [BinAttenW-1:0]                own_code_q;
-  logic [BinAttenW-1:0]                last_remote_q;
-  logic [BinAttenW-1:0]                own_code_d;
+  logic [BinAttenW-1:0]                far_code_q;
+  logic                                far_linked_q;
 
+  logic [BinIndexW-1:0]                own_index;
   logic [BinIndexW-1:0]                remote_index;
   logic [BinIndexW-1:0]                next_index;
   logic [BinIndexW-1:0]                pair_index;
+  logic                                remote_late;
+  logic                                far_fresh;
+  logic [BinAttenW-1:0]                far_code;
+  logic                                far_linked;
   logic [BinAttenW-1:0]                own_pair;
-  logic [BinAttenW-1:0]                remote_pair;
+  logic                                pair;
   logic [BinAttenW-1:0]                larger;
 
   logic [BinIndexW-1:0]                sample_index_q;
   logic                                link_active_q;
   logic [AgcAttenW-1:0]                linked_atten_q;
   logic [AgcAttenW-1:0]                remote_atten_q;
-  logic [    WarmW-1:0]                warm_q;
-  logic                                pair_active;
 
   // In the tick cycle the shared count still names the slot that ends
-  assign own_code_d = bin_atten_encode(own_atten_i);
+  assign own_index = frame_count_i[BinIndexW-1:0] - 1'b1;
   assign remote_index = remote_count_i[BinIndexW-1:0] - 1'b1;
   assign next_index = shared_low_i + 1'b1;
   assign pair_index = next_index - BinIndexW'(BinAgcPairDelay);
 
-  assign own_pair = own_table_q[pair_index];
-  assign remote_pair = remote_fresh_q[pair_index] ? remote_table_q[pair_index] : last_remote_q;
-  assign larger = (remote_pair > own_pair) ? remote_pair : own_pair;
+  // A far frame decided in the tick that reads its entry is too late for this pairing.
+  // It is stored but not marked fresh, so it cannot be paired sixteen slots later.
+  assign remote_late = slot_tick_i && (remote_index == pair_index);
 
-  // A far entry is fresh from its frame until it has been paired, so a frame that never
-  // arrived cannot pair a code sixteen slots old.
+  assign far_fresh = remote_fresh_q[pair_index];
+  assign far_code = far_fresh ? remote_table_q[pair_index] : far_code_q;
+  assign far_linked = far_fresh ? remote_linked_q[pair_index] : far_linked_q;
+  assign own_pair = own_table_q[pair_index];
+  assign pair = own_linked_q[pair_index] && far_linked;
+  assign larger = (far_code > own_pair) ? far_code : own_pair;
+
+  // Own code, as it goes into our next frame
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      own_code_q <= '0;
+    end else if (own_valid_i) begin
+      own_code_q <= bin_atten_encode(own_atten_i);
+    end
+  end
+
+  // Frame tables. Every entry is paired once, so an entry that no frame refreshed
+  // counts as missing sixteen slots later.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       own_table_q <= '0;
+      own_linked_q <= '0;
       remote_table_q <= '0;
+      remote_linked_q <= '0;
       remote_fresh_q <= '0;
-      own_code_q <= '0;
-      last_remote_q <= '0;
+    end else if (!enable_i) begin
+      own_linked_q   <= '0;
+      remote_fresh_q <= '0;
     end else begin
       if (slot_tick_i) begin
+        own_linked_q[pair_index]   <= 1'b0;
         remote_fresh_q[pair_index] <= 1'b0;
       end
-      if (own_valid_i) begin
-        own_code_q <= own_code_d;
-        own_table_q[shared_low_i] <= own_code_d;
+      if (frame_start_i) begin
+        own_table_q[own_index]  <= own_code_q;
+        own_linked_q[own_index] <= frame_linked_i;
       end
       if (remote_valid_i) begin
-        remote_table_q[remote_index] <= remote_code_i;
-        remote_fresh_q[remote_index] <= remote_shared_i;
-        last_remote_q <= remote_code_i;
+        remote_table_q[remote_index]  <= remote_code_i;
+        remote_linked_q[remote_index] <= remote_linked_i;
+        remote_fresh_q[remote_index]  <= !remote_late;
       end
     end
   end
 
-  // Warm-up after the count starts or moves
+  // Far value of the last pairing, repeated for a missing frame
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      warm_q <= '0;
-    end else if (!pair_enable_i || count_restart_i) begin
-      warm_q <= '0;
-    end else if (slot_tick_i && warm_q != WarmSlots) begin
-      warm_q <= warm_q + 1'b1;
+      far_code_q   <= '0;
+      far_linked_q <= 1'b0;
+    end else if (!enable_i) begin
+      far_code_q   <= '0;
+      far_linked_q <= 1'b0;
+    end else if (slot_tick_i) begin
+      far_code_q   <= far_code;
+      far_linked_q <= far_linked;
     end
   end
-
-  assign pair_active = pair_enable_i && (warm_q == WarmSlots);
 
   // AGC side
   always_ff @(posedge clk_i) begin
@@ -116,10 +143,10 @@ module blw_bin_agc_pair
       remote_atten_q <= '0;
     end else if (slot_tick_i) begin
       sample_index_q <= next_index;
-      link_active_q  <= pair_active;
-      if (pair_active) begin
+      link_active_q  <= enable_i && pair;
+      remote_atten_q <= bin_atten_decode(far_code);
+      if (enable_i && pair) begin
         linked_atten_q <= bin_atten_decode(larger);
-        remote_atten_q <= bin_atten_decode(remote_pair);
       end
     end
   end

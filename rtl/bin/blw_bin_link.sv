@@ -51,12 +51,14 @@ module blw_bin_link
   logic                           far_up;
   logic        [   EventArgW-1:0] count_change;
   logic                           both_up;
-  logic                           remote_shared;
   logic                           count_learn;
   logic                           step_taken;
   logic                           lost_event;
   logic        [ BinMailNumW-1:0] lost_inc;
-  logic                           pair_enable;
+  logic                           learned_q;
+  logic                           tx_linked;
+  bin_state_e                     far_state;
+  logic                           far_linked;
   bin_adjust_e                    adjust;
   logic        [    BinStepW-1:0] adjust_cycles;
   logic        [BinMailLostW-1:0] mail_lost;
@@ -69,7 +71,7 @@ module blw_bin_link
   always_comb begin
     tx_head = '0;
     tx_head.role = bin.role;
-    tx_head.state = state;
+    tx_head.state = tx_linked ? FrameLinked : bin_frame_state_e'(state);
     tx_head.count_low = tx_count[BinCountLowW-1:0];
     unique case (tx_count[BinPieceSelW-1:0])
       2'd0: tx_head.count_piece = tx_count[BinCountLowW+:BinPieceW];
@@ -120,6 +122,10 @@ module blw_bin_link
   assign rx_frame_valid = rx_valid && bin.enable;
   assign rx_frame_error = rx_error && bin.enable;
 
+  // A far side that sends linked is locked for every rule of the lock unit
+  assign far_linked = (rx_head.state == FrameLinked);
+  assign far_state = far_linked ? BinLocked : bin_state_e'(rx_head.state);
+
   // Link state, phase detector and shared count
   blw_bin_lock u_lock (
       .clk_i          (clk_i),
@@ -137,7 +143,7 @@ module blw_bin_link
       .frame_valid_i  (rx_frame_valid),
       .frame_error_i  (rx_frame_error),
       .far_role_i     (rx_head.role),
-      .far_state_i    (rx_head.state),
+      .far_state_i    (far_state),
       .far_count_low_i(rx_head.count_low),
       .far_piece_i    (rx_head.count_piece),
       .arrival_phase_i(arrival_phase),
@@ -166,23 +172,35 @@ module blw_bin_link
   assign bin.count_jump = count_jump;
   assign bin.state_change = bin.enable && (state != state_q);
 
-  // AGC pairing, only while locked with a valid shared count. A far frame carries the
-  // shared count when it comes from a leader or from a locked follower.
-  assign pair_enable = (state == BinLocked) && count_valid;
-  assign remote_shared = (rx_head.role == BinLeader) || (rx_head.state == BinLocked);
+  // AGC pairing. We send linked while locked with the leader's count, which a follower
+  // has once it learns its offset after the lock, and with agc_link set in the AGC's map.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      learned_q <= 1'b0;
+    end else if (count_learn) begin
+      learned_q <= 1'b1;
+    end else if (state != BinLocked) begin
+      learned_q <= 1'b0;
+    end
+  end
+
+  assign tx_linked = (state == BinLocked) && count_valid && bin.agc_link &&
+      ((bin.role == BinLeader) || learned_q || count_learn);
 
   blw_bin_agc_pair u_agc_pair (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .enable_i       (bin.enable),
       .slot_tick_i    (bin.slot_tick),
       .shared_low_i   (tx_count[BinIndexW-1:0]),
-      .pair_enable_i  (pair_enable),
-      .count_restart_i(count_learn),
       .own_valid_i    (bin.own_valid),
       .own_atten_i    (bin.own_atten),
       .own_code_o     (own_code),
+      .frame_start_i  (frame_start),
+      .frame_count_i  (tx_head.count_low),
+      .frame_linked_i (tx_linked),
       .remote_valid_i (rx_frame_valid),
-      .remote_shared_i(remote_shared),
+      .remote_linked_i(far_linked),
       .remote_count_i (rx_head.count_low),
       .remote_code_i  (rx_head.atten),
       .sample_index_o (bin.sample_index),
@@ -191,7 +209,7 @@ module blw_bin_link
       .remote_atten_o (bin.remote_atten)
   );
 
-  assign bin.agc_linked = bin.link_active && bin.agc_link;
+  assign bin.agc_linked = bin.link_active;
 
   // Mailbox
   assign both_up = (state != BinDown) && far_up;

@@ -15,6 +15,15 @@ package blw_bin_pkg;
     BinLocked = 2'd2
   } bin_state_e;
 
+  // Link state in a frame: the state itself, or FrameLinked from a locked side whose
+  // count is the leader's and whose AGC map has agc_link set
+  typedef enum logic [1:0] {
+    FrameDown   = 2'd0,
+    FrameUp     = 2'd1,
+    FrameLocked = 2'd2,
+    FrameLinked = 2'd3
+  } bin_frame_state_e;
+
   // Shared slot count. Every frame carries count bits 3:0 and one 7-bit piece of
   // bits 31:4, piece j = count[1:0], so four frames of one aligned group of four
   // slots give the whole count.
@@ -48,7 +57,7 @@ package blw_bin_pkg;
 
   typedef struct packed {
     bin_role_e               role;
-    bin_state_e              state;
+    bin_frame_state_e        state;
     logic [BinCountLowW-1:0] count_low;
     logic [BinPieceW-1:0]    count_piece;
     logic [BinAttenW-1:0]    atten;

@@ -607,6 +607,11 @@ package tb_bin_model_pkg;
         return;
       end
       agc_good_samples++;
+      // Both sides decide from the same two frames, so they pair the same samples
+      if (own_by_count[other(side)].exists(count)) begin
+        check(linked_by_count[other(side)].exists(count),
+              $sformatf("shared slot %0d paired on side %0d only", count, side));
+      end
       if (linked_by_count[other(side)].exists(count)) begin
         agc_pairs++;
         check(linked_by_count[other(side)][count] == linked_by_count[side][count],
@@ -628,6 +633,19 @@ package tb_bin_model_pkg;
         check(linked_by_count[side][count] >= own_by_count[side][sample],
               $sformatf("side %0d linked attenuation below its own", side));
       end
+    endfunction
+
+    // A sample that one side did not pair, with good frames on both sides, is paired on
+    // neither
+    function void check_agc_unpaired(int side, longint count);
+      longint sample;
+      sample = count - BinAgcPairDelay - AgcSampleLag;
+      if (!(good_by_count[0].exists(sample + 1) && good_by_count[0][sample+1] &&
+            good_by_count[1].exists(sample + 1) && good_by_count[1][sample+1])) begin
+        return;
+      end
+      check(!linked_by_count[other(side)].exists(count),
+            $sformatf("shared slot %0d paired on side %0d only", count, other(side)));
     endfunction
 
     // Follower grid against the leader grid plus the offset, in cycles

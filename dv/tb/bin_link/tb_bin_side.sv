@@ -461,7 +461,14 @@ module tb_bin_side
     bit state_seen;
     board.check(head.role == role_at_start, $sformatf("side %0d sent role %0d", Side, head.role));
     state_seen = 0;
-    foreach (state_at_start[i]) if (state_at_start[i] == head.state) state_seen = 1;
+    // A locked side with the leader's count and linking on sends 3 in place of 2
+    foreach (state_at_start[i]) begin
+      if (head.state == FrameLinked) begin
+        if (state_at_start[i] == BinLocked && agc_link && count_valid_at_start) state_seen = 1;
+      end else if (2'(state_at_start[i]) == 2'(head.state)) begin
+        state_seen = 1;
+      end
+    end
     board.check(state_seen, $sformatf("side %0d sent state %0d, state at frame start %0d", Side,
                                       head.state, bin.state));
     want = count_at_start;
@@ -728,9 +735,9 @@ module tb_bin_side
     slot_local = count;
     slot_link_active = bin.link_active;
     slot_linked = bin.linked_atten;
-    board.check(bin.agc_linked === (bin.link_active && agc_link),
-                $sformatf("side %0d AGC_LINKED %b with pairing %b and map bit %b", Side,
-                          bin.agc_linked, bin.link_active, agc_link));
+    board.check(bin.agc_linked === bin.link_active,
+                $sformatf("side %0d AGC_LINKED %b with pairing %b", Side, bin.agc_linked,
+                          bin.link_active));
     if (board.complementary() && role == BinLeader) board.leader_tick(slot_tick_time, count);
   endfunction
 
@@ -906,6 +913,8 @@ module tb_bin_side
       if (slot_link_active) begin
         board.linked_by_count[Side][expected_count[serial]] = slot_linked;
         board.check_agc(Side, expected_count[serial]);
+      end else begin
+        board.check_agc_unpaired(Side, expected_count[serial]);
       end
     end
   endfunction
