@@ -372,3 +372,53 @@ the host port was reworked. Each one was shown on a concrete case.
        and both banks, and an access in the first cycle after each reset. A cone
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
+
+Binaural link
+-------------
+
+These faults were found in the linked AGC of release 1.1 by reading the RTL against
+the bit-equal target of the specification (:doc:`interface`, Linked AGC).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 25
+     - Each side started and stopped pairing from its own lock state, and the leader
+       locks a few slots after the follower. In the samples between, one ear applied
+       the linked attenuation and the other its own.
+     - high
+     - A side sends ``state`` 3 while it is locked with the leader's count and
+       linking on, and pairs sample j only when its own frame and the far frame of
+       count j - K + 1 both show 3. Both sides decide from the same two frames.
+     - The AGC unit test (pairing regardless of the map bit), the binaural unit test
+       (every sample that one side pairs with good frames on both sides is paired on
+       the other, and the pair is bit-equal), and ``bin_agc_link`` in the two-block
+       harness.
+   * - 26
+     - A lost or bad far frame while locked replaced the far code by the last one
+       received, which could come from a later sample than the lost one, and the
+       difference this caused between the two sides was not specified.
+     - medium
+     - The side repeats the far code and state of the previous pairing, so only the
+       sample of the lost frame differs, by at most the change of the far code
+       between two samples. The specification gives that bound from the AGC's
+       detector shifts, 69,632 x 2^-k + 130 in Q6.12.
+     - ``bin_agc_link`` with bit errors in the two-block harness. The binaural unit
+       test only skips samples with a bad frame and does not check the bound.
+   * - 27
+     - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
+       is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0
+       the hold never ended, and with a shift of 17 or more it never moved at all.
+     - medium
+     - H falls by at least one per held sample, so the hold ends within 2^17 samples,
+       and the side returns to its own undelayed attenuation.
+     - The AGC unit test (holds that run down to zero, holds that our attenuation
+       reaches, a hold dropped by the map), the AGC checker's assertion that the gain
+       never rises by more than one decay step, and ``bin_agc_decay`` in the
+       two-block harness.
