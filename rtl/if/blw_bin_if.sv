@@ -21,8 +21,8 @@ interface blw_bin_if;
   // remote_atten only in the slot tick cycle, and they hold for the whole slot.
   // sample_index holds bits 3:0 of the shared count of the slot that the tick starts,
   // the sample j that linked_atten applies to, and both attenuations are those paired
-  // for sample j - K. agc_link is the bit of the map that the AGC uses, and the link
-  // ANDs it with link_active for AGC_LINKED.
+  // for sample j - K. agc_link is the bit of the map that the AGC uses, which the link
+  // sends in the state of its frames, and AGC_LINKED is link_active.
   logic                             own_valid;
   logic        [     AgcAttenW-1:0] own_atten;
   logic                             agc_link;
