@@ -386,6 +386,7 @@ module tb_bin_side
   logic [AgcAttenW-1:0] slot_linked;
   real slot_tick_time;
   bit expected_count_known[longint];
+  bit sent_linked[longint];
   longint expected_count[longint];
 
   always @(posedge clk) begin
@@ -439,6 +440,8 @@ module tb_bin_side
           board.check(clean_good, $sformatf("side %0d sent a frame that does not decode: %032h",
                                             Side, clean_chips));
           frame_count = clean_good ? check_head(clean_head) : -1;
+          sent_linked[serial] = clean_good && (clean_head.state == FrameLinked);
+          if (sent_linked.exists(serial - 64)) sent_linked.delete(serial - 64);
           // Without its sync the far receiver sees no frame at all, not a bad one
           if (line_chips[FrameChips-1-:16] == tb_bin_model_pkg::SyncChips) begin
             board.frame_sent(Side, serial, frame_count, clean_good && line_good, line_head,
@@ -899,9 +902,16 @@ module tb_bin_side
     // AGC pairing
     if (slot_link_active) begin
       linked_slots++;
+      // A pairing starts from frames sent K - 1 slots before, so the lock may already be
+      // gone, but this side must have sent linked in one of the last few slots
       if (!link_active_before) begin
-        board.check(slot_locked && board.complementary(),
-                    $sformatf("side %0d starts linking its AGC without a lock", Side));
+        bit linked_sent;
+        linked_sent = 0;
+        for (longint back = serial - BinAgcPairDelay - 1; back <= serial; back++) begin
+          if (sent_linked.exists(back) && sent_linked[back]) linked_sent = 1;
+        end
+        board.check(linked_sent && board.complementary(),
+                    $sformatf("side %0d starts linking its AGC without having sent linked", Side));
       end
     end
     link_active_before = slot_link_active;
