@@ -1423,37 +1423,44 @@ both sides compute the same maximum from the same two codes, and the linked atte
 is never smaller than either side's own attenuation of sample j - K.
 
 The codes of sample i travel in the two frames of count i + 1, one sent by each side. At
-the slot tick that starts the slot of shared count j, a side looks at the frame it sent
-with count j - K + 1 and at the far frame with that count. It pairs sample j when both
-frames have ``state`` 3, and it then applies the decoded larger of their two ``atten``
-codes to sample j. Otherwise it does not pair sample j. Both sides decide from the same
-two frames, so they pair the same samples, the first and the last of every pairing
-included, and apply the same value to each of them. For example, when the follower's
-frames show 3 from count 101 on and the leader's from count 104 on, both sides pair
-from sample 107 on, whose pair travelled in the frames of count 104. A slot in which a
-side sent no frame counts as a frame without ``state`` 3.
+the slot tick that starts a slot, a side takes the frame that it sent K - 1 slots
+earlier, of count c, and the far frame of the same count c. It pairs the sample of the
+slot that starts when both frames have ``state`` 3, and it then applies the decoded
+larger of their two ``atten`` codes to that sample. Otherwise it does not pair it.
+While the shared count runs on, c = j - K + 1 for the slot of count j, so sample j gets
+the pair of sample j - K. Both sides decide from the same two frames, so they pair the
+same samples, the first and the last of every pairing included, and apply the same value
+to each of them. For example, when the follower's frames show 3 from count 101 on and
+the leader's from count 104 on, both sides pair from sample 107 on, whose pair
+travelled in the frames of count 104. A slot in which a side sent no frame counts as a
+frame without ``state`` 3.
+
+The frames, not the shared count at the tick, decide, so a pairing whose frames were
+sent before a step, a new offset or a change of ``ROLE`` still pairs the same codes on
+both sides in its last K - 1 samples, even though the lock may be gone by then. Two
+sides with equal roles never lock, so their frames never show 3 and they start no
+pairing.
 
 A side applies the linked attenuation to every sample that it pairs, whatever the
 ``agc_link`` bit of the map in use when that sample arrives, because the bit was taken
 when the frame was sent. Clearing ``agc_link`` on one side therefore ends the pairing on
 both sides at the same sample, the sample of the slot K - 1 slots after the first frame
-without 3.
-``AGC_LINKED`` reads 1 while the slot's sample is paired, from the slot tick that
+without 3. ``AGC_LINKED`` reads 1 while the slot's sample is paired, from the slot tick that
 decides it to the next slot tick.
 
 Missing far frames
 ^^^^^^^^^^^^^^^^^^
 
-A far frame counts for sample j when it arrived good with ``count_low`` equal to bits 3:0
-of j - K + 1 after the slot tick of sample j - 16 and before the slot tick of sample j.
-With the modem delay and the offset within their limits every good frame does. When the
-far frame of sample j is bad or missing, the side uses in its place the far ``atten``
-and ``state`` that it used for sample j - 1, as if that frame had come again. After a
+A far frame counts for the tick when it arrived good with ``count_low`` equal to bits
+3:0 of c, after the slot tick sixteen ticks earlier and before this one. With the modem
+delay and the offset within their limits every good frame does. When the far frame of
+count c is bad or missing, the side uses in its place the far ``atten`` and ``state``
+that it used at the previous slot tick, as if that frame had come again. After a
 run of missing frames it therefore keeps the code and state of the last far frame that
 counted. After ``ENABLE`` is set no far frame from before counts, and until one does the
 side uses state 0. Our own frame is never missing while the link is enabled.
 
-A missing far frame on one side only makes the two sides differ in sample j alone, and
+A missing far frame on one side only makes the two sides differ in one sample, j, and
 only by the change of the far attenuation that the repeated code hides. With o our own
 code of sample j - K, r the far code that was lost and r' the code repeated in its
 place, the two sides apply dec(max(o, r)) and dec(max(o, r')), which differ by at most
@@ -1496,8 +1503,7 @@ samples to bring H below 2,048 and 2,047 more to reach 0, 11,729 samples in all.
 applied attenuation falls by at most max(H >> ``agc_slow_release``, 1) from one sample
 to the next, at the end of the hold included, and it does not fall at all when the
 pairing ends, so the gain never jumps up. With ``agc_link`` at 0 or no pairing since the
-last hold ended, each side applies its own attenuation with no delay. Linking is only
-allowed while locked, so two leaders never pair their samples.
+last hold ended, each side applies its own attenuation with no delay.
 
 Pairing delay
 ^^^^^^^^^^^^^

@@ -205,29 +205,35 @@ falls to up, and the next lock learns the offset again.
 AGC pairing
 ~~~~~~~~~~~
 
-``blw_bin_agc_pair`` keeps what the frames of both sides carried, in two 16-entry
-tables indexed by the frame's count minus one, the sample whose code the frame holds.
-At our own frame start we write the code that goes into the frame and whether its
-``state`` is 3 (locked, leader's count, linking on). The link top sends 3 while it is
+``blw_bin_agc_pair`` keeps our last K - 1 frames in a short pipe (code, ``count_low``
+and whether ``state`` was 3) and the far frames in a 16-entry table indexed by their
+count minus one, the sample whose code they hold. The link top sends 3 while it is
 locked with ``COUNT_VALID``, the map bit is set and, on a follower, the offset was
 learned since the lock (the lock unit's learn pulse, which comes with the lock itself
 in normal operation). A good far frame writes its code and whether its ``state`` is 3,
 and marks the entry fresh.
 
-At each slot tick we read both tables at j - K, where j is the slot that starts. We pair
-sample j when our entry says 3 and the far one does too, and give the AGC the decoded
-larger of the two codes, which holds for the slot. The codes are compared, not the
-decoded values, so both sides reach the same maximum. Both tables are written from the
-frames themselves, so both sides see the same pair of entries for every sample and
-need no other agreement on when to start or stop.
+At each slot tick we take the oldest frame of the pipe, sent K - 1 slots back, and the
+far entry of its count. We pair the sample of the slot that starts when both say 3, and
+give the AGC the decoded larger of the two codes, which holds for the slot. The codes
+are compared, not the decoded values, so both sides reach the same maximum. Both sides
+look at the same two frames for every sample and need no other agreement on when to
+start or stop. Keying the decision by our own frame rather than by the shared count at
+the tick keeps it right when a follower's count moves (a step or a new offset) while
+the last samples of a pairing are in flight.
 
-Every read clears the own entry's state and the far entry's fresh bit, so each entry is
-used once and an entry from a lost frame is never paired sixteen slots later. When the
-far entry is not fresh we use the far code and state of the previous tick, which two
-registers keep. A far frame decided in the very tick that reads its entry is stored but
-not marked fresh, and a disabled link clears the entries and the repeated value. The
-lock unit sees a far ``state`` of 3 as locked, so the lock rules are those of release
-1.1.
+Every tick clears the state of the frame it used and the far entry's fresh bit, so each
+entry is used once and an entry from a lost frame is never paired sixteen slots later.
+When the far entry is not fresh we use the far code and state of the previous tick,
+which two registers keep. A far frame decided in the very tick that reads its entry is
+stored but not marked fresh, and a disabled link clears the entries and the repeated
+value. The lock unit sees a far ``state`` of 3 as locked, so the lock rules are those
+of release 1.1.
+
+Note one gap. When our own count moves forward, the far entries of the counts we skip
+are never read, so they stay fresh until the far frames of those counts sixteen slots
+later overwrite them. If such a later frame is lost as well, its old entry is paired in
+its place.
 
 For example, a follower whose frames show 3 from count 101 and a leader whose frames do
 from count 104 both start pairing at the tick of slot 107. If the leader then misses the

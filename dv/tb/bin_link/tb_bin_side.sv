@@ -902,15 +902,16 @@ module tb_bin_side
     // AGC pairing
     if (slot_link_active) begin
       linked_slots++;
-      // A pairing starts from frames sent K - 1 slots before, so the lock may already be
-      // gone, but this side must have sent linked in one of the last few slots
+      // A pairing starts from frames sent K - 1 slots before, so the lock, and even the
+      // complementary roles, may already be gone, but this side must have sent linked in
+      // one of the last few slots
       if (!link_active_before) begin
         bit linked_sent;
         linked_sent = 0;
         for (longint back = serial - BinAgcPairDelay - 1; back <= serial; back++) begin
           if (sent_linked.exists(back) && sent_linked[back]) linked_sent = 1;
         end
-        board.check(linked_sent && board.complementary(),
+        board.check(linked_sent,
                     $sformatf("side %0d starts linking its AGC without having sent linked", Side));
       end
     end
