@@ -1473,9 +1473,9 @@ and the level on the 18-bit scale is at most 69,632 (17.0 in Q6.12). The far sid
 attenuation of two consecutive samples therefore differs by less than 69,632 x 2^-k + 2,
 and its decoded codes by less than 69,632 x 2^-k + 129. For one missing frame the two
 sides differ by at most 69,632 x 2^-k + 130 in Q6.12 units, so k = 2 gives 17,538
-(4.3 log2 units) and k = 6 gives 1,218 (0.3 log2 units). A map swap on the far side
-between the two samples can change its attenuation by any amount, and the bound does not
-cover that sample.
+(4.3 log2 units) and k = 6 gives 1,218 (0.3 log2 units). A map swap or a soft datapath
+reset on the far side between the two samples can change its attenuation by any amount,
+and the bound does not cover that sample.
 
 The decisions of the two sides differ only when the missing frame carried another
 ``state`` than the one repeated in its place, which needs the far side to start or stop
