@@ -17,7 +17,7 @@ struct AudioTiming {
   // phase at which front, rear and aux leave the front end, in every slot
   int sample_phase = 424;
   int beam_latency = 67;
-  int agc_latency = 12;
+  int agc_latency = 17;
   // cycles from the first high SCK level at the pin to the push of a completed word (two
   // synchronizer stages, the edge found without a further register)
   int i2s_push_delay = 2;
