@@ -126,8 +126,8 @@ counter:
   phase 424 and delivers all three there as one-cycle valids, so the decimators' length
   does not set the phase of the streams.
 * The beamformer answers at phase 491 and the AGC at 508. The half-band tree then
-  writes the 24, 12 and 6 kHz streams into the history RAM, done by phase 565 in every
-  top-level test with the AGC at 503, so by 570 with its five added stages.
+  writes the 24, 12 and 6 kHz streams into the history RAM, done by phase 570 in the
+  entries of ``make test-top`` that were run with the AGC at 508 (below).
 * The compute tick falls at phase 600, by which time the slot's sample sits in the
   history RAM for all three streams. With a map, compute tick k + 1 comes F slots after
   tick k, with F read from the compute-side map view in the cycle after tick k. With no
@@ -265,12 +265,14 @@ on purpose is exempt from the second assertion, and the scheduler's overrun rule
 reports it instead (:doc:`interface`, Scheduling and pulse checks).
 
 The phases in the table were measured with the 18-bit samples of release 1.0, with the
-AGC at 12 cycles. Its 17 cycles since then move the tree writes by the same five cycles,
-a shift taken from the fixed latencies, not measured again. With the
+AGC at 12 cycles. With its 17 cycles, the entries ``accuracy_tone_24k``,
+``audio_modes``, ``aux_tone``, ``bin_agc_link`` (both seeds) and ``bin_disabled_alone``
+of ``make test-top`` had every tree write done by phase 570, five cycles later than
+before, and the rest of the list has not been run on that change. With the
 24-bit samples the envelope stage takes one cycle more (:doc:`units/frame`). In the
 accuracy entries of ``make test-top``, run with the 24-bit samples, every list was
-complete by phase 2,250 and every tree write done by phase 565, but the whole list has
-not been run again for this table.
+complete by phase 2,250 and, with the AGC at 12 cycles, every tree write done by phase
+565, but the whole list has not been run again for this table.
 
 Fixed-point chain
 -----------------
