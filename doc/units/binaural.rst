@@ -244,6 +244,11 @@ sides differ in sample 123 only.
 ``AGC_LINKED`` is ``link_active``. The AGC applies the linked value whenever
 ``link_active`` is set, and keeps the map bit only for its hold.
 
+The pairing's bound checker asserts that its outputs to the AGC change only at a slot
+tick, that a disabled link pairs nothing, that a linked value is never below either
+decoded code of its pair, and that exactly one of our frames starts in a slot, away
+from the tick, which the pipe of our frames relies on.
+
 Mailbox
 ~~~~~~~
 
