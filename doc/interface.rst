@@ -1455,7 +1455,8 @@ A far frame counts for the tick when it arrived good with ``count_low`` equal to
 3:0 of c, after the slot tick sixteen ticks earlier and before this one. With the modem
 delay and the offset within their limits every good frame does. When the far frame of
 count c is bad or missing, the side uses in its place the far ``atten`` and ``state``
-that it used at the previous slot tick, as if that frame had come again. After a
+that it used at the previous slot tick, as if that frame had come again. A slot tick
+without a frame of our own from K - 1 slots back reads no far frame and pairs nothing. After a
 run of missing frames it therefore keeps the code and state of the last far frame that
 counted. After ``ENABLE`` is set no far frame from before counts, and until one does the
 side uses state 0. Our own frame is never missing while the link is enabled.

@@ -42,6 +42,7 @@ module blw_bin_agc_pair
 
   logic [    OwnDepth-1:0][   BinAttenW-1:0] own_code_q;
   logic [    OwnDepth-1:0][BinCountLowW-1:0] own_count_q;
+  logic [    OwnDepth-1:0]                   own_sent_q;
   logic [    OwnDepth-1:0]                   own_linked_q;
   logic [     Entries-1:0][   BinAttenW-1:0] remote_table_q;
   logic [     Entries-1:0]                   remote_linked_q;
@@ -51,8 +52,10 @@ module blw_bin_agc_pair
   logic                                      far_linked_q;
 
   logic [BinCountLowW-1:0]                   remote_index;
+  logic [BinCountLowW-1:0]                   stale_index;
   logic [BinCountLowW-1:0]                   pair_index;
   logic [   BinAttenW-1:0]                   own_pair;
+  logic                                      own_sent;
   logic                                      own_linked;
   logic                                      remote_late;
   logic                                      far_fresh;
@@ -68,18 +71,20 @@ module blw_bin_agc_pair
 
   // Our frame of K - 1 slots back and the far entry of its count
   assign own_pair = own_code_q[OwnDepth-1];
+  assign own_sent = own_sent_q[OwnDepth-1];
   assign own_linked = own_linked_q[OwnDepth-1];
   assign pair_index = own_count_q[OwnDepth-1] - 1'b1;
   assign remote_index = remote_count_i - 1'b1;
+  assign stale_index = remote_index + BinCountLowW'(Entries / 2);
 
   // A far frame decided in the tick that reads its entry is too late for this pairing.
   // It is stored but not marked fresh, so it cannot be paired sixteen slots later.
-  assign remote_late = slot_tick_i && (remote_index == pair_index);
+  assign remote_late = slot_tick_i && own_sent && (remote_index == pair_index);
 
   assign far_fresh = remote_fresh_q[pair_index];
   assign far_code = far_fresh ? remote_table_q[pair_index] : far_code_q;
   assign far_linked = far_fresh ? remote_linked_q[pair_index] : far_linked_q;
-  assign pair = enable_i && own_linked && far_linked;
+  assign pair = enable_i && own_sent && own_linked && far_linked;
   assign larger = (far_code > own_pair) ? far_code : own_pair;
 
   // Own code, as it goes into our next frame
@@ -92,25 +97,28 @@ module blw_bin_agc_pair
   end
 
   // Own frames. The tick uses the oldest one up, so a slot without a frame start cannot
-  // pair the same frame twice.
+  // pair the same frame twice, and without a frame of ours no far entry is read.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       own_code_q   <= '0;
       own_count_q  <= '0;
+      own_sent_q   <= '0;
       own_linked_q <= '0;
     end else if (!enable_i) begin
-      own_linked_q <= '0;
+      own_sent_q <= '0;
     end else if (frame_start_i) begin
       own_code_q   <= {own_code_q[OwnDepth-2:0], next_code_q};
       own_count_q  <= {own_count_q[OwnDepth-2:0], frame_count_i};
+      own_sent_q   <= {own_sent_q[OwnDepth-2:0], 1'b1};
       own_linked_q <= {own_linked_q[OwnDepth-2:0], frame_linked_i};
     end else if (slot_tick_i) begin
-      own_linked_q[OwnDepth-1] <= 1'b0;
+      own_sent_q[OwnDepth-1] <= 1'b0;
     end
   end
 
   // Far frames. Every entry is paired once, so an entry that no frame refreshed counts
-  // as missing sixteen slots later.
+  // as missing sixteen slots later. A far frame also retires the entry eight counts back,
+  // which was due long ago, because one that our moved count skipped is never read.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       remote_table_q  <= '0;
@@ -119,10 +127,11 @@ module blw_bin_agc_pair
     end else if (!enable_i) begin
       remote_fresh_q <= '0;
     end else begin
-      if (slot_tick_i) begin
+      if (slot_tick_i && own_sent) begin
         remote_fresh_q[pair_index] <= 1'b0;
       end
       if (remote_valid_i) begin
+        remote_fresh_q[stale_index]   <= 1'b0;
         remote_table_q[remote_index]  <= remote_code_i;
         remote_linked_q[remote_index] <= remote_linked_i;
         remote_fresh_q[remote_index]  <= !remote_late;
@@ -138,7 +147,7 @@ module blw_bin_agc_pair
     end else if (!enable_i) begin
       far_code_q   <= '0;
       far_linked_q <= 1'b0;
-    end else if (slot_tick_i) begin
+    end else if (slot_tick_i && own_sent) begin
       far_code_q   <= far_code;
       far_linked_q <= far_linked;
     end
@@ -154,7 +163,9 @@ module blw_bin_agc_pair
     end else if (slot_tick_i) begin
       sample_index_q <= shared_low_i + 1'b1;
       link_active_q  <= pair;
-      remote_atten_q <= bin_atten_decode(far_code);
+      if (own_sent) begin
+        remote_atten_q <= bin_atten_decode(far_code);
+      end
       if (pair) begin
         linked_atten_q <= bin_atten_decode(larger);
       end
