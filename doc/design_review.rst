@@ -396,10 +396,11 @@ the bit-equal target of the specification (:doc:`interface`, Linked AGC).
      - A side sends ``state`` 3 while it is locked with the leader's count and
        linking on, and pairs sample j only when its own frame and the far frame of
        count j - K + 1 both show 3. Both sides decide from the same two frames.
-     - The AGC unit test (pairing regardless of the map bit), the binaural unit test
-       (every sample that one side pairs with good frames on both sides is paired on
-       the other, and the pair is bit-equal), and ``bin_agc_link`` in the two-block
-       harness.
+     - The pairing unit test (``agc_pair``, two pairing units with lost frames and
+       staggered starts and stops against a model), the AGC unit test (pairing
+       regardless of the map bit), the binaural unit test (every sample that one side
+       pairs with good frames on both sides is paired on the other, and the pair is
+       bit-equal), and ``bin_agc_link`` in the two-block harness.
    * - 26
      - A lost or bad far frame while locked replaced the far code by the last one
        received, which could come from a later sample than the lost one, and the
@@ -409,8 +410,10 @@ the bit-equal target of the specification (:doc:`interface`, Linked AGC).
        sample of the lost frame differs, by at most the change of the far code
        between two samples. The specification gives that bound from the AGC's
        detector shifts, 69,632 x 2^-k + 130 in Q6.12.
-     - ``bin_agc_link`` with bit errors in the two-block harness. The binaural unit
-       test only skips samples with a bad frame and does not check the bound.
+     - The pairing unit test (``agc_pair``) checks the difference after every single
+       lost frame against abs(dec(r) - dec(r')), and ``bin_agc_link`` with bit errors
+       in the two-block harness. No test checks the bound from the detector shifts
+       on a real AGC.
    * - 27
      - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
        is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0
