@@ -406,6 +406,7 @@ module tb_bin_side
   logic [AgcAttenW-1:0] slot_linked;
   real slot_tick_time;
   bit expected_count_known[longint];
+  bit sent_linked[longint];
   longint expected_count[longint];
 
   always @(posedge clk) begin
@@ -459,6 +460,8 @@ module tb_bin_side
           board.check(clean_good, $sformatf("side %0d sent a frame that does not decode: %032h",
                                             Side, clean_chips));
           frame_count = clean_good ? check_head(clean_head) : -1;
+          sent_linked[serial] = clean_good && (clean_head.state == FrameLinked);
+          if (sent_linked.exists(serial - 64)) sent_linked.delete(serial - 64);
           // Without its sync the far receiver sees no frame at all, not a bad one
           if (line_chips[FrameChips-1-:16] == tb_bin_model_pkg::SyncChips) begin
             board.frame_sent(Side, serial, frame_count, clean_good && line_good, line_head,
@@ -481,7 +484,14 @@ module tb_bin_side
     bit state_seen;
     board.check(head.role == role_at_start, $sformatf("side %0d sent role %0d", Side, head.role));
     state_seen = 0;
-    foreach (state_at_start[i]) if (state_at_start[i] == head.state) state_seen = 1;
+    // A locked side with the leader's count and linking on sends 3 in place of 2
+    foreach (state_at_start[i]) begin
+      if (head.state == FrameLinked) begin
+        if (state_at_start[i] == BinLocked && agc_link && count_valid_at_start) state_seen = 1;
+      end else if (2'(state_at_start[i]) == 2'(head.state)) begin
+        state_seen = 1;
+      end
+    end
     board.check(state_seen, $sformatf("side %0d sent state %0d, state at frame start %0d", Side,
                                       head.state, bin.state));
     want = count_at_start;
@@ -748,9 +758,9 @@ module tb_bin_side
     slot_local = count;
     slot_link_active = bin.link_active;
     slot_linked = bin.linked_atten;
-    board.check(bin.agc_linked === (bin.link_active && agc_link),
-                $sformatf("side %0d AGC_LINKED %b with pairing %b and map bit %b", Side,
-                          bin.agc_linked, bin.link_active, agc_link));
+    board.check(bin.agc_linked === bin.link_active,
+                $sformatf("side %0d AGC_LINKED %b with pairing %b", Side, bin.agc_linked,
+                          bin.link_active));
     if (board.complementary() && role == BinLeader) board.leader_tick(slot_tick_time, count);
   endfunction
 
@@ -912,9 +922,17 @@ module tb_bin_side
     // AGC pairing
     if (slot_link_active) begin
       linked_slots++;
+      // A pairing starts from frames sent K - 1 slots before, so the lock, and even the
+      // complementary roles, may already be gone, but this side must have sent linked in
+      // one of the last few slots
       if (!link_active_before) begin
-        board.check(slot_locked && board.complementary(),
-                    $sformatf("side %0d starts linking its AGC without a lock", Side));
+        bit linked_sent;
+        linked_sent = 0;
+        for (longint back = serial - BinAgcPairDelay - 1; back <= serial; back++) begin
+          if (sent_linked.exists(back) && sent_linked[back]) linked_sent = 1;
+        end
+        board.check(linked_sent,
+                    $sformatf("side %0d starts linking its AGC without having sent linked", Side));
       end
     end
     link_active_before = slot_link_active;
@@ -926,6 +944,8 @@ module tb_bin_side
       if (slot_link_active) begin
         board.linked_by_count[Side][expected_count[serial]] = slot_linked;
         board.check_agc(Side, expected_count[serial]);
+      end else begin
+        board.check_agc_unpaired(Side, expected_count[serial]);
       end
     end
   endfunction
