@@ -198,50 +198,164 @@ I2S resampler
 ~~~~~~~~~~~~~
 
 ``blw_i2s_resamp`` lets the auxiliary input run on the codec's own crystal while the
-sample tick follows the binaural leader. It takes the receiver's samples (24 bits in the
-testbench) into a 64-entry buffer at the codec's rate and hands one sample out on every
-read, interpolated at a read position that advances by a ratio close to one. A
-proportional-integral loop on the buffer fill steers the ratio until the fill settles
-at 32 samples, so the input comes out 32 samples (1.33 ms) late for any codec offset
-within the loop's range. The unit is not yet connected in the front end.
+sample tick follows the binaural leader. It takes the receiver's words into a 64-entry
+buffer at the codec's rate and hands one sample out on every read, interpolated at a
+read position that advances by a ratio close to one. A proportional-integral loop on
+the buffer fill steers the ratio until the fill settles at 32 samples, so the input
+comes out 32 samples (1.33 ms) late for any codec offset within the loop's range. The
+unit is not yet connected in the front end.
 
-The read position is a write index (8 bits, modulo 256) plus a 32-bit fraction. Its
-top 6 fraction bits pick one of 64 kernel phases, and the next 16 bits blend the two
-neighbouring phases. The kernel is a windowed sinc over 32 input samples, cut off at
-half the sample rate, with a Kaiser window of beta 8, in 18-bit coefficients with 16
-fraction bits. It is even, so the ROM (``blw_resamp_rom``, written by
-``scripts/gen_resamp_table.py``) holds only its rising half, 1,025 points. With m the
-phase and c the blend fraction, the output for position i + (m + c) / 64 is
+The state is listed below. Both the block reset and the soft datapath reset return it
+to the values in the last column. The buffer itself (64 x 24 bits behind
+``blw_ram_2p``) is not cleared, and no entry is read before it has been written again.
 
-    y = (1 - c) y(m) + c y(m + 1),   y(r) = sum over k of h(r / 64 - 16 + k) x[i + 16 - k]
+=============  =====  ===========================================  ===========
+Name           Bits   Meaning                                      After reset
+=============  =====  ===========================================  ===========
+W              8      words written, modulo 256                    0
+T              13     cycles since the last write, saturating      7,680
+H              8      words written since the codec started        0
+R              1      running                                      0
+i              8      read position, integer part (modulo 256)     0
+f              32     read position, fraction                      0
+S              24     step, signed, in units of 2^-32 sample       0
+I              24     loop integral, signed, same unit             0
+y              24     output register                              0
+=============  =====  ===========================================  ===========
 
-where k runs from 0 to 31. One multiplier works through the 64 products of y(m) and
-y(m + 1) in turn, tap by tap, and a second one blends them. The sums keep 6 guard bits,
-and the result is rounded half up and saturated. A pass takes about 75 cycles and
-starts 4 cycles after each read, so the sample for the next read is ready long before
-it.
+Writes
+^^^^^^
 
-The fill at a read is measured in samples to a fraction of one. It is the number of
-writes minus the read position, plus the cycles since the last write divided by the
-nominal period of 2,560 cycles (a multiplication by a constant). With e the fill less 32,
-the loop computes
+We number the words from the reset as x[0], x[1], and so on. The word pushed in a cycle
+(the receiver's push, cycle c + 2 above) goes into entry W mod 64, and W counts up by
+one at the end of that cycle, so x[j] sits in entry j mod 64 until it is overwritten 64
+words later. T is 0 in the cycle after a push and counts up by one in every later
+cycle until it reaches 7,680 (three nominal periods), where it stays. T counts clock
+cycles, so held and skipped slot phases make no difference to it. The resampler counts
+as stopped in every cycle in which T is 7,680. H counts the pushes made while R is 0,
+up to 48, where it stays. In a stopped cycle H is set to 1 if there is a push and to 0
+otherwise, so it counts the words since the codec started.
 
-    step = I + e / 2^10,   I = I + e / 2^22,
+Reads
+^^^^^
 
-both clamped to +/-2^-10 (977 ppm), and the position advances by 1 + step at the next
-read. These gains make the loop critically damped with a time constant of about 2,000
-samples (85 ms). A codec 300 ppm off settles well within one second.
+A read is a cycle with ``read_i`` high. Every read outputs y as it stands in that
+cycle. A read uses W and T as they are in its own cycle, so a push in the read cycle
+counts from the next read on. What else a read does depends on the state.
 
-Before the first read the buffer needs 48 samples since the codec started, and until
-then reads return zero. The first read after that places the position 32 samples behind
-the newest write. A read whose fill lies outside 17 to 46 samples would use a sample
-not yet written or already overwritten, so it is reported as a slip (``slip_o``, with
-``slip_drop_o`` when the buffer was too full). The position then moves by the whole
-samples that bring the fill back to the nearer edge of the window, which is one sample
-unless the codec jumped, so a slip repeats or drops a sample as the specification
-says. The fraction and the loop state are kept, and a codec beyond the loop's range
-slips again each time the fill crosses the edge. When the codec writes nothing for three periods, the
-resampler stops, returns zero and waits for 48 new samples, and no slip is reported.
+=========================================  ==============================================
+Read in cycle t                            Action
+=========================================  ==============================================
+stopped                                    nothing (y is already 0 or clears now)
+R = 0 and H < 48                           nothing, the output is 0
+R = 0 and H = 48 (start)                   i = W - 32, f = 0, S = 0, I = 0, R = 1, then
+                                           the fill check and the pass
+R = 1                                      advance, then the fill check and the pass
+=========================================  ==============================================
+
+The advance adds one sample and the step to the 40-bit position (i, f), modulo 2^40:
+
+.. code-block:: text
+
+   (i, f) = (i, f) + 2^32 + S
+
+The fill check takes the new position and measures the fill F in whole samples and
+the error e in units of 2^-32 sample. The constant 1,677,722 is 2^32 / 2,560 rounded
+to nearest, so T times it is the fraction of a nominal period since the last write.
+e is exact in 44 bits and is not clamped, and T above 2,560 simply adds more than one
+sample.
+
+.. code-block:: text
+
+   F = (W - i) mod 256
+   e = (F - 32) * 2^32 + T * 1,677,722 - f
+
+With F from 17 to 46 the loop is updated as below, where ``>>>`` is an arithmetic
+shift (rounding toward minus infinity) and both right sides use the old I. The clamp
+limits to -2^22 and +2^22 inclusive (977 ppm).
+
+.. code-block:: text
+
+   S = clamp( I + (e >>> 10) )
+   I = clamp( I + (e >>> 22) )
+
+With F outside 17 to 46 a read would use a word not yet written or already
+overwritten, so the read slips instead. S, I and f are kept and only i moves:
+
+===========  =============  ====================================  ===========================
+Fill         New i          Effect                                Outputs (cycle t + 3)
+===========  =============  ====================================  ===========================
+F < 17       W - 17         a word is repeated                    ``slip_o``
+F > 46       W - 46         a word is dropped                     ``slip_o``, ``slip_drop_o``
+===========  =============  ====================================  ===========================
+
+W here is the count of the read cycle. A slip after a one-sample drift moves i by one,
+and a codec beyond the loop's range slips again each time its fill crosses an edge.
+The front end turns the slip into ``I2sSlip`` with argument 0 for a repeat and 1 for a
+drop.
+
+Interpolation
+^^^^^^^^^^^^^
+
+After the fill check, one pass computes the output for the next read at the position
+(i, f) as it now stands. The top 6 bits of f pick the kernel phase m, and the 16 bits
+below them are the blend fraction c. The low 10 bits of f are not used. Both phases m
+and m + 1 (m + 1 can be 64) are summed exactly in 47 bits, and then
+
+.. code-block:: text
+
+   m    = f[31:26]                      0 .. 63
+   c    = f[25:10]                      0 .. 65,535
+   A(r) = sum over k = 0..31 of h[64 k + r] * x[(i + 16 - k) mod 256]
+   B(r) = A(r) >>> 10                   6 guard bits below the sample LSB
+   y    = saturate24( round( B(m) + ((B(m+1) - B(m)) * c >>> 16), 6 ) )
+
+where ``round(v, 6)`` is ``(v + 32) >>> 6`` as everywhere in the audio half. The 32
+words run from x[i - 15] to x[i + 16], and at an integer position (f = 0) the kernel
+picks x[i] alone. The kernel h[n] is even about n = 1,024, so ``blw_resamp_rom`` holds
+h[0] to h[1,024] and h[n] = h[2,048 - n] above that. Its values (18-bit signed, 16
+fraction bits, h[1,024] = 65,536) are
+
+.. code-block:: text
+
+   t    = n / 64 - 16
+   h[n] = floor( 2^16 * sinc(t) * I0(8 sqrt(1 - (t / 16)^2)) / I0(8) + 0.5 )
+
+computed in double precision by ``scripts/gen_resamp_table.py``, which writes the ROM,
+and a model should take the table from the ROM or the script rather than compute it
+again. The pass takes 64 multiplier cycles plus its pipeline, and y holds the result
+from cycle t + 73 on, long before the next read. At the start read the output is still
+0, and the first interpolated sample comes at the read after it.
+
+Start, stop and resets
+^^^^^^^^^^^^^^^^^^^^^^
+
+After a reset or a stop, the first push makes T 0 and H 1, and the 48th push makes H
+48. The first read after that starts the resampler with i = W - 32, so at the start F
+is 32 and e is T * 1,677,722, and the pass reads x[W - 47] to x[W - 16], all of them
+written since the codec started.
+
+When the codec stops, the last push in cycle p makes T reach 7,680 in cycle p + 7,681.
+From that cycle on no read advances the position or starts a fill check or a pass, and
+a check or pass in flight is abandoned without a slip. R, H and y clear at the end of
+that cycle (H becomes 1 if a push falls in it), so a read in cycle p + 7,681 still
+outputs the last result and every later
+read outputs 0 until 48 new words have arrived and a read starts the resampler again.
+W and the buffer are kept across a stop.
+
+Both the block reset and the soft datapath reset put the resampler into the stopped
+state of the table above (T = 7,680, H = 0, W = 0), together with the receiver, so the
+first word after the reset is x[0] and the resampler starts at the first read after 48
+words.
+
+Loop behaviour
+^^^^^^^^^^^^^^
+
+The gains make the loop critically damped with a time constant of about 2,000 samples
+(85 ms), so a codec 300 ppm off settles well within one second. The read position can
+therefore move by at most 1 + 2^-10 samples per read in steady running. The read
+interval is whatever the timebase makes it (2,559 to 2,563 cycles, or 2,560 + G after a
+step), and the loop treats a longer slot like a slower tick.
 
 The unit testbench (``make test-unit TESTS=i2s_resamp``) drives a codec with a 128-cycle
 period, so that seconds of samples run quickly. It compares every output with the tone
