@@ -179,8 +179,8 @@ module blw_i2s_resamp
       end else if (!stopped) begin
         idle_q <= idle_q + 1'b1;
       end
-      if (stopped && !push_i) begin
-        history_q <= '0;
+      if (stopped) begin
+        history_q <= CountW'(push_i);
       end else if (push_i && !running_q && history_q != CountW'(StartCount)) begin
         history_q <= history_q + 1'b1;
       end
@@ -390,7 +390,7 @@ module blw_i2s_resamp
   assign data_o = result_q;
   assign running_o = running_q;
   assign fill_o = fill_q;
-  assign slip_o = check3_q && slip;
-  assign slip_drop_o = check3_q && over_q;
+  assign slip_o = check3_q && slip && !stopped;
+  assign slip_drop_o = check3_q && over_q && !stopped;
 
 endmodule
