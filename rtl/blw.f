@@ -21,6 +21,8 @@ audio/blw_pdm_rx.sv
 audio/blw_cic.sv
 audio/blw_halfband_dec.sv
 audio/blw_i2s_rx.sv
+audio/blw_resamp_rom.sv
+audio/blw_i2s_resamp.sv
 audio/blw_mic_health.sv
 audio/blw_frontend.sv
 audio/blw_beamformer.sv

@@ -20,6 +20,7 @@ chk/blw_frontend_chk.sv
 chk/blw_halfband_dec_chk.sv
 chk/blw_handover_formal_chk.sv
 chk/blw_i2s_rx_chk.sv
+chk/blw_i2s_resamp_chk.sv
 chk/blw_link_framer_chk.sv
 chk/blw_link_super_chk.sv
 chk/blw_loudness_chk.sv

@@ -1,9 +1,9 @@
 // Audio front end: PDM receiver, one CIC and half-band chain per microphone, the
-// I2S receiver and the microphone health monitor. The CIC dumps at four fixed slot
-// phases, the last one just after the sample's last PDM bit, so the decimators stay
-// aligned to the timebase. All three streams deliver at SamplePhase, a fixed delay
-// after that bit. Events from the health monitor and the I2S buffer wait in one
-// register each until the event port takes them.
+// I2S receiver with its resampler and the microphone health monitor. The CIC dumps at
+// four fixed slot phases, the last one just after the sample's last PDM bit, so the
+// decimators stay aligned to the timebase. All three streams deliver at SamplePhase,
+// where the resampler is read, and events from the health monitor and the resampler
+// wait in one register each until the event port takes them.
 
 module blw_frontend
   import blw_pkg::*;
@@ -49,6 +49,8 @@ module blw_frontend
   logic signed [SampleW-1:0] rear_q;
   logic sample_tick;
 
+  logic i2s_valid;
+  logic signed [SampleW-1:0] i2s_word;
   logic signed [SampleW-1:0] aux_data;
   logic slip;
   logic slip_drop;
@@ -186,11 +188,20 @@ module blw_frontend
 
   // Auxiliary input
   blw_i2s_rx u_i2s_rx (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .sck_i  (i2s_sck_i),
+      .ws_i   (i2s_ws_i),
+      .sd_i   (i2s_sd_i),
+      .valid_o(i2s_valid),
+      .data_o (i2s_word)
+  );
+
+  blw_i2s_resamp u_i2s_resamp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .sck_i      (i2s_sck_i),
-      .ws_i       (i2s_ws_i),
-      .sd_i       (i2s_sd_i),
+      .push_i     (i2s_valid),
+      .push_data_i(i2s_word),
       .read_i     (sample_tick),
       .data_o     (aux_data),
       .slip_o     (slip),

@@ -12,16 +12,14 @@ module blw_i2s_resamp
     parameter  int unsigned PeriodCycles = SlotCycles,
     localparam int unsigned CountW       = 8
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     push_i,
-    input  logic signed [ Width-1:0] push_data_i,
-    input  logic                     read_i,
-    output logic signed [ Width-1:0] data_o,
-    output logic                     running_o,
-    output logic        [CountW-1:0] fill_o,
-    output logic                     slip_o,
-    output logic                     slip_drop_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    push_i,
+    input  logic signed [Width-1:0] push_data_i,
+    input  logic                    read_i,
+    output logic signed [Width-1:0] data_o,
+    output logic                    slip_o,
+    output logic                    slip_drop_o
 );
 
   // Buffer and kernel
@@ -388,8 +386,6 @@ module blw_i2s_resamp
   end
 
   assign data_o = result_q;
-  assign running_o = running_q;
-  assign fill_o = fill_q;
   assign slip_o = check3_q && slip && !stopped;
   assign slip_drop_o = check3_q && over_q && !stopped;
 

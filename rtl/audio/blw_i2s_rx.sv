@@ -1,12 +1,9 @@
-// I2S receiver for the left channel with a two-entry elastic buffer. SCK, WS and SD
-// are oversampled on clk_i and the word is shifted in on rising SCK edges. The buffer
-// is read on every slot tick: an empty read repeats the last sample and a write into a
-// full buffer drops the new one, and both raise a slip. After two empty reads in a row
-// the codec counts as stopped and the output is zero until the next word.
-// An SCK that has not risen for IdleCycles counts as idle, and the next start
-// takes WS as high, so the first left word after a start is received. Rising
-// edges after an idle SCK count only from its first falling edge on, because the
-// codec drives WS and SD on falling edges.
+// I2S receiver for the left channel. SCK, WS and SD are oversampled on clk_i and the
+// word is shifted in on rising SCK edges, and each completed left word is pushed out
+// in the cycle its last edge is seen. An SCK that has not risen for IdleCycles counts
+// as idle, and the next start takes WS as high, so the first left word after a start
+// is received. Rising edges after an idle SCK count only from its first falling edge
+// on, because the codec drives WS and SD on falling edges.
 
 module blw_i2s_rx
   import blw_pkg::*;
@@ -16,15 +13,12 @@ module blw_i2s_rx
     input  logic                      sck_i,
     input  logic                      ws_i,
     input  logic                      sd_i,
-    input  logic                      read_i,
-    output logic signed [SampleW-1:0] data_o,
-    output logic                      slip_o,
-    output logic                      slip_drop_o
+    output logic                      valid_o,
+    output logic signed [SampleW-1:0] data_o
 );
 
   localparam int unsigned WordW = 24;
   localparam int unsigned BitCountW = $clog2(WordW);
-  localparam int unsigned Depth = 2;
   localparam int unsigned IdleCycles = 256;
   localparam int unsigned IdleCountW = $clog2(IdleCycles + 1);
 
@@ -49,19 +43,6 @@ module blw_i2s_rx
   logic [WordW-2:0] shift_q;
   logic word_valid;
   logic signed [WordW-1:0] word;
-  logic signed [SampleW-1:0] word_sample;
-
-  logic signed [SampleW-1:0] buffer_q[Depth];
-  logic wr_ptr_q;
-  logic rd_ptr_q;
-  logic [1:0] level_q;
-  logic started_q;
-  logic missed_q;
-  logic signed [SampleW-1:0] last_q;
-  logic push;
-  logic pop;
-  logic underflow;
-  logic overflow;
 
   // Pin synchronizer
   blw_sync #(
@@ -144,61 +125,9 @@ module blw_i2s_rx
   assign word_valid = sck_rise && !wait_fall_q && collecting_q && !(ws_q && !ws)
       && (bit_count_q == BitCountW'(WordW - 1));
   assign word = {shift_q, sd};
-  assign word_sample = word;
 
-  // Elastic buffer
-  assign push = word_valid;
-  assign pop = read_i;
-  assign underflow = pop && (level_q == '0);
-  assign overflow = push && !pop && (level_q == 2'(Depth));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= 1'b0;
-      rd_ptr_q <= 1'b0;
-      level_q <= '0;
-      started_q <= 1'b0;
-      missed_q <= 1'b0;
-      last_q <= '0;
-      for (int unsigned e = 0; e < Depth; e++) begin
-        buffer_q[e] <= '0;
-      end
-    end else begin
-      if (push && !overflow) begin
-        buffer_q[wr_ptr_q] <= word_sample;
-        wr_ptr_q <= ~wr_ptr_q;
-        started_q <= 1'b1;
-      end
-      if (pop && !underflow) begin
-        rd_ptr_q <= ~rd_ptr_q;
-        last_q   <= buffer_q[rd_ptr_q];
-        missed_q <= 1'b0;
-      end else if (underflow && !push) begin
-        missed_q <= 1'b1;
-        if (missed_q) begin
-          started_q <= 1'b0;
-          last_q <= '0;
-        end
-      end
-      if (push && !overflow && !(pop && !underflow)) begin
-        level_q <= level_q + 1'b1;
-      end else if (!(push && !overflow) && pop && !underflow) begin
-        level_q <= level_q - 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    if (!underflow) begin
-      data_o = buffer_q[rd_ptr_q];
-    end else if (started_q && !missed_q) begin
-      data_o = last_q;
-    end else begin
-      data_o = '0;
-    end
-  end
-
-  assign slip_o = (underflow && started_q && !missed_q) || overflow;
-  assign slip_drop_o = overflow;
+  // The whole word is the sample
+  assign valid_o = word_valid;
+  assign data_o = word;
 
 endmodule

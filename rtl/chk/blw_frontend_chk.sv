@@ -12,6 +12,8 @@ module blw_frontend_chk
     input logic                    front_valid_i,
     input logic                    rear_valid_i,
     input logic                    aux_valid_i,
+    input logic                    slip_i,
+    input logic                    slip_drop_i,
     input logic                    evt_valid_i,
     input logic                    evt_ready_i,
     input event_t                  evt_i
@@ -31,6 +33,12 @@ module blw_frontend_chk
     front_hb_valid_i |-> (int'(slot_phase_i) > SampleDumpPhase)
         && (int'(slot_phase_i) < SamplePhase));
 
+  // Resampler slips come three cycles after the read that found them
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slip_i |-> $past(aux_valid_i, 3));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slip_drop_i |-> slip_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_valid_i && (evt_i.code == EvI2sSlip) |-> evt_i.arg <= EventArgW'(1));
+
   // Event held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     evt_valid_i && !evt_ready_i |=> evt_valid_i && $stable(
@@ -42,16 +50,18 @@ module blw_frontend_chk
 endmodule
 
 bind blw_frontend blw_frontend_chk u_blw_frontend_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .running_i    (running_q),
-    .slot_phase_i (tick.slot_phase),
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .running_i       (running_q),
+    .slot_phase_i    (tick.slot_phase),
     .front_hb_valid_i(front_hb_valid),
-    .rear_hb_valid_i(rear_hb_valid),
-    .front_valid_i(front.valid),
-    .rear_valid_i (rear.valid),
-    .aux_valid_i  (aux.valid),
-    .evt_valid_i  (events.valid),
-    .evt_ready_i  (events.ready),
-    .evt_i        (events.evt)
+    .rear_hb_valid_i (rear_hb_valid),
+    .front_valid_i   (front.valid),
+    .rear_valid_i    (rear.valid),
+    .aux_valid_i     (aux.valid),
+    .slip_i          (slip),
+    .slip_drop_i     (slip_drop),
+    .evt_valid_i     (events.valid),
+    .evt_ready_i     (events.ready),
+    .evt_i           (events.evt)
 );

@@ -38,11 +38,13 @@ module tb_i2s_resamp;
       .push_data_i(push_data),
       .read_i     (read),
       .data_o     (data),
-      .running_o  (running),
-      .fill_o     (fill),
       .slip_o     (slip),
       .slip_drop_o(slip_drop)
   );
+
+  // Run state and whole fill, seen inside the unit
+  assign running = u_dut.running_q;
+  assign fill = u_dut.fill_q;
 
   initial begin
     clk = 1'b0;
