@@ -314,9 +314,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        a codec within 300 ppm never slips, with its error stated in the
        specification.
      - The resampler unit test (``i2s_resamp``, codecs 300 ppm fast and slow for
-       two to three seconds, no slip, error measured). The resampler is not yet
-       wired into the I2S path, so ``bin_aux_resampler`` at the top level misses
-       its bound and stays in the long list.
+       two to three seconds, no slip, error measured) and the I2S unit test
+       (``i2s``, the front end with the resampler wired, every auxiliary sample and
+       slip against a bit-true model). ``bin_aux_resampler`` at the top level
+       measures the error at the ports and stays in the long list.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation

@@ -102,11 +102,18 @@ Timebase, slot and frame counters        cleared      kept
 Stream selects                           cleared      kept
 Coefficient RAM contents                 zeroed       kept
 History RAM contents                     zeroed       zeroed
+I2S resampler buffer                     kept         kept
 Audio and frame-half state               cleared      cleared
 Pulse lists (scheduler)                  flushed      flushed
 Framer (frame in progress)               cleared      cleared
 Supervisor (link state, command queue)   cleared      cleared
 =======================================  ===========  ================
+
+The I2S resampler counts its words again from zero after either reset and reads no
+entry of its buffer before writing it again, so the kept contents never reach the
+auxiliary sample. A codec that runs on through a soft reset is taken up from its next
+left word, and the auxiliary sample is 0 until the resampler has started again
+(`I2S input`_).
 
 A frame that is being sent when the soft reset starts is cut short and
 ``link_tx_o`` goes to 0. Because the supervisor restarts in the lost state, the
@@ -788,8 +795,24 @@ settles at 32 samples. For a codec within 300 ppm the fill never leaves 17 to 46
 samples once settled, so no sample is repeated or dropped. For a full-scale tone up to
 8 kHz the resampled output stays within -70 dB of the tone (the RMS difference from
 ideal band-limited resampling of the same input). The buffer adds 32 samples (1.33 ms)
-of delay to the auxiliary input. A buffer that runs empty or full all the same repeats
-or drops a sample and logs ``I2sSlip``. The details are in :doc:`units/audio`.
+of delay to the auxiliary input.
+
+After the reset, or when the codec starts, the auxiliary sample stays 0 until 48
+words have arrived. The first read after that starts the resampler and still delivers
+0, and the next one delivers the first resampled sample. The sample returns to 0 once
+the codec has sent nothing for three sample periods (7,680 cycles). A fill that leaves the window all the same, because the codec
+is outside the range or jumped, makes the resampler repeat or drop a sample:
+
+=========================  ===========================  ====================
+Fill at a read             Effect                       ``I2sSlip`` argument
+=========================  ===========================  ====================
+below 17 samples           a sample is repeated         0
+above 46 samples           a sample is dropped          1
+=========================  ===========================  ====================
+
+A codec that stops raises no ``I2sSlip``. The exact arithmetic, from the cycle in
+which a word is written to the rounding of the output, is given in
+:doc:`units/audio`.
 
 Resolution
 ~~~~~~~~~~

@@ -174,25 +174,11 @@ taken as starting, and its first left word is the one after a WS edge. The sampl
 the word w itself, with no rounding, so the I2S and microphone samples share one full
 scale.
 
-The sample is pushed into a two-entry FIFO, which is read at phase 424 of every slot,
-when the front end delivers its samples. A word whose 24th rising SCK edge is first
-sampled high on ``i2s_sck_i`` in phase c is pushed in phase c + 2 (two synchronizer
-stages, the edge itself is found without a further register), so the read at phase 424
-takes it when c + 2 is 423 or earlier. A push in phase 424 meets the read as below.
-
-===========================================  ==========================================
-Case                                         Result
-===========================================  ==========================================
-read with at least one entry                 the oldest entry is output and removed
-read of an empty buffer, codec running       the last output repeats, ``I2sSlip`` arg 0
-second empty read in a row                   the codec counts as stopped, output is 0
-read while stopped                           output is 0, no event
-push into a full buffer without a read       the new sample is dropped, ``I2sSlip`` arg 1
-===========================================  ==========================================
-
-The codec counts as running from the first push after reset or after a stop. A push
-and a read in the same cycle on an empty buffer count as an empty read, and the pushed
-sample is kept, so the buffer settles at one entry.
+The word is pushed into the resampler (below) in cycle c + 2, where c is the cycle in
+which its 24th rising SCK edge is first sampled high on ``i2s_sck_i``. That is two
+synchronizer stages, and the edge itself is found without a further register. The
+front end reads the resampler at phase 424 of every slot, when it delivers its
+samples, and the resampler's output is the auxiliary sample.
 
 I2S resampler
 ~~~~~~~~~~~~~
@@ -202,8 +188,7 @@ sample tick follows the binaural leader. It takes the receiver's words into a 64
 buffer at the codec's rate and hands one sample out on every read, interpolated at a
 read position that advances by a ratio close to one. A proportional-integral loop on
 the buffer fill steers the ratio until the fill settles at 32 samples, so the input
-comes out 32 samples (1.33 ms) late for any codec offset within the loop's range. The
-unit is not yet connected in the front end.
+comes out 32 samples (1.33 ms) late for any codec offset within the loop's range.
 
 The state is listed below. Both the block reset and the soft datapath reset return it
 to the values in the last column. The buffer itself (64 x 24 bits behind
@@ -619,17 +604,21 @@ agc           2,200 samples with level steps, aux, mix (weights 200 and    every
               0), instant and slowest detectors, extreme threshold and
               slope with full-scale noise, and noise within a few LSBs
               of the 18-bit scale, where the level clamps at zero
-i2s           a codec model with locked, fast (19-cycle half bits) and     every read and slip matches on seeds 1
-              slow (21) stretches, idle and stopped periods, full-scale    and 2, the first word after the start
-              words, every read and slip against a behavioural model,      and after the restart included
-              and a start and a restart with WS low from the first bit
+i2s           ``blw_frontend`` with the timebase, and the receiver alone   720 words, 746 reads and 28 slips
+              on the same pins. A codec one cycle a frame slow (its last   (15 drops, 13 repeats) match on seeds
+              edge walks across the read cycle), 300 ppm fast and slow,    1 and 2, with pushes in and just
+              twice and half the rate, a stop and restart, and a soft      before a read cycle, three starts
+              datapath reset under a running codec. Every push, every      and 89 saturated outputs
+              auxiliary sample and every ``I2sSlip`` against a
+              behavioural model of the receiver and the resampler
 mic_health    stuck front, saturated rear, dead front capsule with a       5,800 slots and 10 flag events match
               toggling modulator, quiet rear, both stuck, map withdrawn,   on seeds 1 and 2
               exclusions and every event against a behavioural model
 ============  ===========================================================  =====================================
 
 The 70 dB SNR limit of the decimator test is the 70 dB input range of the accuracy
-target. The I2S and microphone-health testbenches drive ``blw_i2s_rx`` and
-``blw_mic_health`` alone, and inside ``blw_frontend`` both only see quiet inputs (the
-decimator test keeps the I2S pins idle and the map view invalid). No test covers the
-audio half after a soft datapath reset while the timebase keeps running.
+target. The microphone-health testbench drives ``blw_mic_health`` alone, and inside
+``blw_frontend`` it only sees quiet inputs (the decimator and I2S tests keep the map
+view invalid). The I2S test resets the front end while the timebase keeps running,
+but no test covers the decimators or the rest of the audio half after a soft datapath
+reset.
