@@ -799,9 +799,13 @@ of delay to the auxiliary input.
 
 After the reset, or when the codec starts, the auxiliary sample stays 0 until 48
 words have arrived. The first read after that starts the resampler and still delivers
-0, and the next one delivers the first resampled sample. The sample returns to 0 once
-the codec has sent nothing for three sample periods (7,680 cycles). A fill that leaves the window all the same, because the codec
-is outside the range or jumped, makes the resampler repeat or drop a sample:
+0. The next read delivers the first resampled sample, which is the word 32 places
+behind the word count at the start, unchanged. The count is normally 48, so that is
+the 17th word after the start, and the words before it enter the output only through
+the interpolation kernel. The sample returns to 0 once the codec has sent nothing for
+three sample periods (7,680 cycles). A fill that leaves the window all the same,
+because the codec is outside the range or jumped, makes the resampler repeat or drop
+a sample:
 
 =========================  ===========================  ====================
 Fill at a read             Effect                       ``I2sSlip`` argument
