@@ -324,9 +324,9 @@ When the codec stops, the last push in cycle p makes T reach 7,680 in cycle p + 
 From that cycle on no read advances the position or starts a fill check or a pass, and
 a check or pass in flight is abandoned without a slip. R, H and y clear at the end of
 that cycle (H becomes 1 if a push falls in it), so a read in cycle p + 7,681 still
-outputs the last result and every later
-read outputs 0 until 48 new words have arrived and a read starts the resampler again.
-W and the buffer are kept across a stop.
+outputs the last result and every later read outputs 0 until 48 new words have
+arrived and a read starts the resampler again. W and the buffer are kept across a
+stop.
 
 Both the block reset and the soft datapath reset put the resampler into the stopped
 state of the table above (T = 7,680, H = 0, W = 0), together with the receiver, so the
@@ -337,8 +337,8 @@ Loop behaviour
 ^^^^^^^^^^^^^^
 
 The gains make the loop critically damped with a time constant of about 2,000 samples
-(85 ms), so a codec 300 ppm off settles well within one second. The read position can
-therefore move by at most 1 + 2^-10 samples per read in steady running. The read
+(85 ms), so a codec 300 ppm off settles well within one second. Because of the clamp,
+the read position moves by 1 - 2^-10 to 1 + 2^-10 samples per read outside a slip. The read
 interval is whatever the timebase makes it (2,559 to 2,563 cycles, or 2,560 + G after a
 step), and the loop treats a longer slot like a slower tick.
 
