@@ -24,6 +24,7 @@
 ../../../rtl/chk/blw_halfband_dec_chk.sv
 ../../../rtl/chk/blw_i2s_rx_chk.sv
 ../../../rtl/chk/blw_i2s_resamp_chk.sv
+../../../rtl/chk/blw_cover_resamp.sv
 ../../../rtl/chk/blw_ram_2p_chk.sv
 ../../../rtl/chk/blw_mic_health_chk.sv
 ../../../rtl/chk/blw_frontend_chk.sv
