@@ -22,6 +22,8 @@ def parse_args():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.csv")
     parser.add_argument("--generated", default="dv/coverage/generated.csv",
                         help="generated constant tables, left out of the gated figure")
+    parser.add_argument("--new-rtl", default="dv/coverage/new_rtl.csv",
+                        help="new and changed RTL, gated on its own as well")
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.csv")
     parser.add_argument("--file-list", default="rtl/blw.f")
     parser.add_argument("--uncovered", help="write every unhit point to this file")
@@ -214,6 +216,29 @@ def read_generated(path, root, listed):
     return tables, problems
 
 
+def read_new_rtl(path, root, listed):
+    # Every listed file must be part of the design, so that a rename cannot drop it unseen
+    files = {}
+    problems = []
+    with open(path, newline="") as handle:
+        for number, row in enumerate(csv.DictReader(handle), start=2):
+            if None in row:
+                problems.append(f"{path}:{number}: too many fields, a reason with a comma must be quoted")
+                continue
+            source = (row.get("file") or "").strip()
+            reason = (row.get("reason") or "").strip()
+            if not source or not reason:
+                problems.append(f"{path}:{number}: a new or changed file needs a file and a reason")
+                continue
+            if source not in listed:
+                problems.append(f"{path}:{number}: {source} is not in the design's file list")
+                continue
+            files[source] = reason
+    if not files:
+        problems.append(f"{path}: no file listed")
+    return files, problems
+
+
 def main():
     args = parse_args()
     root = os.path.abspath(args.root)
@@ -309,6 +334,7 @@ def main():
     # Table per file. The gate applies to the total without the generated tables, and the
     # total with them is printed beside it.
     sources = sorted(set(line_hits) | set(branch_counts))
+    file_figures = {}
     total = [0, 0, 0, 0]
     total_all = [0, 0, 0, 0]
     folders = defaultdict(lambda: [0, 0, 0, 0])
@@ -319,6 +345,7 @@ def main():
         line_all = len(line_hits[source])
         branch_hit, branch_all = branch_counts[source]
         figures = [line_hit, line_all, branch_hit, branch_all]
+        file_figures[source] = figures
         total_all = [a + b for a, b in zip(total_all, figures)]
         mark = "  generated" if source in generated else ""
         print(f"{source:36} {percent(line_hit, line_all):>15} {percent(branch_hit, branch_all):>15}{mark}")
@@ -350,6 +377,28 @@ def main():
         failures.append(f"line coverage {percent(total[0], total[1])} is below {LINE_TARGET:.0f}%")
     if total[3] == 0 or 100.0 * total[2] / total[3] < BRANCH_TARGET:
         failures.append(f"branch coverage {percent(total[2], total[3])} is below {BRANCH_TARGET:.0f}%")
+
+    # New and changed RTL, whole files, with the same targets as the block
+    new_rtl, problems = read_new_rtl(os.path.join(root, args.new_rtl), root, listed)
+    failures.extend(problems)
+    new_total = [0, 0, 0, 0]
+    print()
+    print("New and changed RTL:")
+    for source, reason in sorted(new_rtl.items()):
+        if source not in file_figures:
+            failures.append(f"new RTL {source} has no coverage points")
+            print(f"  {source}: no coverage points ({reason})")
+            continue
+        new_total = [a + b for a, b in zip(new_total, file_figures[source])]
+        print(f"  {source}: {reason}")
+    print(f"{'new and changed RTL':36} {percent(new_total[0], new_total[1]):>15} "
+          f"{percent(new_total[2], new_total[3]):>15}")
+    if new_total[1] == 0 or 100.0 * new_total[0] / new_total[1] < LINE_TARGET:
+        failures.append(f"line coverage of the new and changed RTL {percent(new_total[0], new_total[1])} "
+                        f"is below {LINE_TARGET:.0f}%")
+    if new_total[3] == 0 or 100.0 * new_total[2] / new_total[3] < BRANCH_TARGET:
+        failures.append(f"branch coverage of the new and changed RTL {percent(new_total[2], new_total[3])} "
+                        f"is below {BRANCH_TARGET:.0f}%")
 
     # Cover points of the test plan
     user_hits = defaultdict(int)
