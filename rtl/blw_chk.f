@@ -8,9 +8,11 @@ chk/blw_chan_stream_chk.sv
 chk/blw_chip_decoder_chk.sv
 chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
+chk/blw_cover_agc.sv
 chk/blw_cover_bin.sv
 chk/blw_cover_resamp.sv
 chk/blw_cover_top.sv
+chk/blw_cover_timed.sv
 chk/blw_envelope_chk.sv
 chk/blw_event_hold_chk.sv
 chk/blw_event_log_chk.sv

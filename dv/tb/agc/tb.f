@@ -9,4 +9,5 @@
 ../../../rtl/lib/blw_exp2.sv
 ../../../rtl/audio/blw_agc.sv
 ../../../rtl/chk/blw_agc_chk.sv
+../../../rtl/chk/blw_cover_agc.sv
 tb_agc.sv

@@ -9,6 +9,7 @@
 -F ../../../rtl/bin/blw_bin.f
 ../../../rtl/chk/blw_chip_decoder_chk.sv
 ../../../rtl/chk/blw_bin_agc_pair_chk.sv
+../../../rtl/chk/blw_cover_bin.sv
 tb_bin_model_pkg.sv
 tb_bin_side.sv
 tb_bin_link.sv
