@@ -1421,6 +1421,61 @@ Retry timed from transmission after a long wait             p_equals_f_commands
 Checker rules 17 and 18 at their edges                      checker_rules
 ==========================================================  ===================================
 
+Binaural cover points
+~~~~~~~~~~~~~~~~~~~~~
+
+The points of the binaural link are cover properties in modules bound to the unit they
+watch, so that a unit testbench reaches them as well as the top-level tests:
+``blw_cover_bin`` in ``blw_bin_link``, ``blw_cover_timed`` in ``blw_timed_commit``,
+``blw_cover_agc`` in ``blw_agc`` and ``blw_cover_resamp`` in ``blw_i2s_resamp``. The
+follower's grid moves are seen on the timebase's slot phase, where each leaves its own
+mark. Only a step holds phase 2,559, only pull-in holds phase 140 (tracking adds its one
+cycle at phase 100), and a shortened slot skips phase 120. The resampler's rate point
+times a run of codec words of at least 131,072 cycles (52 words at the slot period, 1,024
+at the 128 cycles of the resampler testbench), so 100 ppm is at least 13 cycles there and
+the timing of one push cannot fake it.
+
+===========================================================  ==========================  ===============================
+Cover point                                                  Property                    Tests that reach it
+===========================================================  ==========================  ===============================
+Link up from down                                            ``cov_bin_up``              bin_align_stim, bin_mailbox, others
+Link locked from up                                          ``cov_bin_locked``          bin_align_stim, bin_mailbox, others
+Lock lost while enabled                                      ``cov_bin_lock_lost``       bin_link_loss, bin_mailbox
+``ROLE_MISMATCH`` rises                                      ``cov_bin_role_mismatch``   bin_equal_roles
+Follower step (phase 2,559 held while muted)                 ``cov_bin_step``            bin_align_quiet, bin_mailbox
+Pull-in (phase 140 held while stimulating)                   ``cov_bin_pull_in``         bin_align_stim
+Tracking by a skipped phase 120                              ``cov_bin_track_skip``      bin_align_stim (seed 4)
+Good or bad strobe in the cycle of a slot tick               ``cov_bin_strobe_on_tick``  bin_equal_roles
+``COUNT_VALID`` learned on a follower                        ``cov_bin_count_learned``   bin_align_stim, bin_mailbox, others
+Shared count jump                                            ``cov_bin_count_jump``      bin_resets
+Paired AGC sample (state 3 on both frames)                   ``cov_bin_agc_paired``      bin_agc_link
+Hold after the pairing runs out with ``agc_link`` set        ``cov_agc_hold_end``        agc unit testbench
+Mailbox message sent                                         ``cov_bin_mail_sent``       bin_mailbox
+Mailbox message delivered                                    ``cov_bin_mail_delivered``  bin_mailbox
+Lost mailbox messages counted                                ``cov_bin_mail_lost``       bin_mailbox
+Timed commit swaps at S                                      ``cov_timed_at_slot``       bin_timed_commit
+Late timed commit                                            ``cov_timed_late``          bin_timed_commit
+Timed commit cancelled                                       ``cov_timed_cancel``        bin_timed_commit
+Resampler start                                              ``cov_resamp_start``        every binaural test
+Slip-free run of codec words over 100 ppm off the read rate  ``cov_resamp_off_rate``     I2S unit testbenches
+===========================================================  ==========================  ===============================
+
+The binaural unit testbench reaches every point of ``blw_cover_bin`` except the role
+mismatch, because its two sides always take different roles. The AGC hold that runs out
+is reached only by the AGC unit testbench, and the slip-free rate point only by the I2S
+unit testbenches, because no top-level test of the regular list runs the codec off its
+nominal rate. ``bin_agc_link`` reaches the paired sample as well, but the report counts
+no run that failed.
+
+Coverage of the new and changed RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Beside the figure of the whole block, ``make coverage`` prints the line and branch figure
+of the RTL that the binaural link added or changed, and fails when either is below 90 %,
+the target of the block. The files are listed with a reason each in
+``dv/coverage/new_rtl.csv``. A changed file counts whole, not only its changed lines, and
+a listed file that is not in the design or has no coverage points fails the report.
+
 Running
 -------
 
