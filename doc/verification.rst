@@ -1460,12 +1460,11 @@ Resampler start                                              ``cov_resamp_start`
 Slip-free run of codec words over 100 ppm off the read rate  ``cov_resamp_off_rate``     I2S unit testbenches
 ===========================================================  ==========================  ===============================
 
-The binaural unit testbench reaches every point of ``blw_cover_bin`` except the role
-mismatch, because its two sides always take different roles. The AGC hold that runs out
-is reached only by the AGC unit testbench, and the slip-free rate point only by the I2S
-unit testbenches, because no top-level test of the regular list runs the codec off its
-nominal rate. ``bin_agc_link`` reaches the paired sample as well, but the report counts
-no run that failed.
+The binaural unit testbench reaches every point of ``blw_cover_bin`` as well. The AGC
+hold that runs out is reached only by the AGC unit testbench, and the slip-free rate point
+only by the I2S unit testbenches, because no top-level test of the regular list runs the
+codec off its nominal rate. ``bin_agc_link`` reaches the paired sample too, but the report
+counts no run that failed.
 
 Coverage of the new and changed RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
