@@ -316,8 +316,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
      - The resampler unit test (``i2s_resamp``, codecs 300 ppm fast and slow for
        two to three seconds, no slip, error measured) and the I2S unit test
        (``i2s``, the front end with the resampler wired, every auxiliary sample and
-       slip against a bit-true model). ``bin_aux_resampler`` at the top level
-       measures the error at the ports and stays in the long list.
+       slip against a bit-true model). At the top level ``bin_aux_resampler``
+       (``make test-top-long``) measured -93.3 dB at the ports for a 1 kHz tone
+       from a codec 300 ppm fast over three seconds, with no ``I2sSlip``, against
+       the bound of -70 dB. Its second entry, 300 ppm slow, has not been run.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation
