@@ -9,6 +9,8 @@ module blw_map_swap_formal
     input logic                        compute_tick_i,
     input logic                        playout_tick_i,
     input logic                        commit_pass_i,
+    input logic                        swap_allow_i,
+    input logic                        cancel_i,
     input logic                        write_i,
     input logic         [MapAddrW-1:0] write_word_i,
     input logic         [        31:0] write_data_i,
@@ -31,8 +33,8 @@ module blw_map_swap_formal
       .compute_tick_i  (compute_tick_i),
       .playout_tick_i  (playout_tick_i),
       .commit_pass_i   (commit_pass_i),
-      .swap_allow_i    (1'b1),
-      .cancel_i        (1'b0),
+      .swap_allow_i    (swap_allow_i),
+      .cancel_i        (cancel_i),
       .staging_bank_o  (staging_bank),
       .compute_bank_o  (compute_bank),
       .playout_bank_o  (playout_bank),
@@ -96,6 +98,8 @@ module blw_map_swap_formal
   logic compute_tick_q;
   logic playout_tick_q;
   logic commit_q;
+  logic allow_q;
+  logic cancel_q;
   logic compute_bank_q;
   logic playout_bank_q;
   logic compute_valid_q;
@@ -106,6 +110,8 @@ module blw_map_swap_formal
     compute_tick_q  <= compute_tick_i;
     playout_tick_q  <= playout_tick_i;
     commit_q        <= commit_pass_i;
+    allow_q         <= swap_allow_i;
+    cancel_q        <= cancel_i;
     compute_bank_q  <= compute_bank;
     playout_bank_q  <= playout_bank;
     compute_valid_q <= compute_valid;
@@ -125,8 +131,17 @@ module blw_map_swap_formal
   always_ff @(posedge clk_i) begin
     if (!rst_ni || playout_tick_i) begin
       compute_taken_q <= 1'b0;
-    end else if (compute_tick_i && swap_pending && compute_valid) begin
+    end else if (compute_tick_i && swap_pending && swap_allow_i && compute_valid) begin
       compute_taken_q <= 1'b1;
+    end
+  end
+
+  // The timed commit cancels only a swap that is pending and that the compute side
+  // has not taken, never in the cycle of a compute switch, and a commit cannot pass
+  // while a swap is pending
+  always_comb begin
+    if (rst_ni) begin
+      assume (!cancel_i || (swap_pending && !compute_taken_q && !(compute_tick_i && swap_allow_i)));
     end
   end
 
@@ -217,7 +232,7 @@ module blw_map_swap_formal
   // Switching order
   always_ff @(posedge clk_i) begin
     if (rst_ni && live_q) begin
-      compute_at_tick_a : assert (!compute_moved || (compute_tick_q && pending_q));
+      compute_at_tick_a : assert (!compute_moved || (compute_tick_q && pending_q && allow_q));
       playout_at_tick_a :
       assert (!playout_moved ||
           (playout_tick_q && compute_bank_q == playout_bank && compute_valid_q) ||
@@ -225,6 +240,7 @@ module blw_map_swap_formal
       playout_follows_a :
       assert (!playout_moved || (playout_bank == compute_bank && playout_valid == compute_valid));
       pending_set_a : assert (!commit_q || swap_pending);
+      cancel_a : assert (!cancel_q || (!swap_pending && !compute_moved));
     end
   end
 
@@ -232,7 +248,7 @@ module blw_map_swap_formal
   // side on the playout tick after it
   always_ff @(posedge clk_i) begin
     if (Alternate && rst_ni && live_q) begin
-      compute_progress_a : assert (!(compute_tick_q && pending_q) || compute_moved);
+      compute_progress_a : assert (!(compute_tick_q && pending_q && allow_q) || compute_moved);
       playout_progress_a :
       assert (!(playout_tick_q && compute_taken_q) || (!swap_pending && playout_moved));
     end
@@ -241,6 +257,8 @@ module blw_map_swap_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
       second_swap_c : cover (playout_switch && compute_valid_q && !compute_switch);
+      cancel_c : cover (cancel_q && compute_valid && !swap_pending);
+      held_off_c : cover (compute_tick_q && pending_q && !allow_q && compute_valid);
     end
   end
 
