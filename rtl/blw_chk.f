@@ -2,6 +2,8 @@ chk/blw_agc_chk.sv
 chk/blw_apb_regs_chk.sv
 chk/blw_beamformer_chk.sv
 chk/blw_bin_link_chk.sv
+chk/blw_bin_lock_formal_chk.sv
+chk/blw_bin_mailbox_formal_chk.sv
 chk/blw_chan_select_chk.sv
 chk/blw_chan_stream_chk.sv
 chk/blw_cic_chk.sv
@@ -33,5 +35,6 @@ chk/blw_ram_1p_chk.sv
 chk/blw_ram_2p_chk.sv
 chk/blw_scheduler_chk.sv
 chk/blw_scheduler_formal_chk.sv
+chk/blw_slot_bound_formal_chk.sv
 chk/blw_timebase_chk.sv
 chk/blw_top_timing_chk.sv

@@ -18,7 +18,13 @@ PROOFS := \
   mac_reads:prove \
   mac_reads:cover \
   handover:prove \
-  handover:cover
+  handover:cover \
+  slot_bound:prove \
+  slot_bound:cover \
+  slot_bound:requests \
+  slot_bound:requests_cover \
+  mailbox:prove \
+  mailbox:cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 

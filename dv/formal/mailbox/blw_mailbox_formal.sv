@@ -98,7 +98,7 @@ module blw_mailbox_formal
   } frame_t;
 
   frame_t [History-1:0] history_q;
-  logic   [1:0]         ticks_q;
+  logic   [        1:0] ticks_q;
   frame_t               current;
 
   always_comb begin
@@ -137,7 +137,7 @@ module blw_mailbox_formal
     whole = strobe && current.number != '0;
     for (int i = 0; i < BinMailBytes; i++) begin
       whole = whole && window[i].present && window[i].mail &&
-          window[i].number == current.number && window[i].position == LastPos - i;
+          window[i].number == current.number && window[i].position == LastPos - BinMailPosW'(i);
       if (i > 0) begin
         whole = whole && window[i].count + 1'b1 == window[i-1].count && window[i-1].close;
       end
@@ -145,14 +145,14 @@ module blw_mailbox_formal
   end
 
   // Next number neither delivered nor counted, kept as 0 to 14 for number 1 to 15
-  logic                next_valid_q;
-  logic [NumbersW-1:0] next_q;
-  logic                seen_valid_q;
-  logic [NumbersW-1:0] seen_q;
-  logic [NumbersW-1:0] number;
-  logic [NumbersW-1:0] expected;
-  logic [NumbersW-1:0] next;
-  logic                word_waiting_q;
+  logic                  next_valid_q;
+  logic [  NumbersW-1:0] next_q;
+  logic                  seen_valid_q;
+  logic [  NumbersW-1:0] seen_q;
+  logic [  NumbersW-1:0] number;
+  logic [  NumbersW-1:0] expected;
+  logic [  NumbersW-1:0] next;
+  logic                  word_waiting_q;
   logic [BinMailLostW:0] lost_q;
 
   function automatic logic [NumbersW-1:0] distance(input logic [NumbersW-1:0] from,

@@ -2,13 +2,13 @@ module blw_slot_bound_formal
   import blw_pkg::*;
   import blw_bin_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   stimulating_i,
-    input bin_adjust_e            adjust_i,
-    input logic  [  BinStepW-1:0] adjust_cycles_i,
-    input logic                   map_valid_i,
-    input logic  [FrameSlotsW-1:0] frame_slots_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          stimulating_i,
+    input bin_adjust_e                   adjust_i,
+    input logic        [   BinStepW-1:0] adjust_cycles_i,
+    input logic                          map_valid_i,
+    input logic        [FrameSlotsW-1:0] frame_slots_i
 );
 
   localparam int unsigned CountW = 13;
@@ -78,15 +78,15 @@ module blw_slot_bound_formal
 
   // Slot record
   // The request is the one taken in the slot tick cycle that starts the slot.
-  logic        [    CountW-1:0] cycles_q;
-  bin_adjust_e                  request_q;
-  logic        [  BinStepW-1:0] request_cycles_q;
-  logic                         tick_stimulating_q;
-  logic        [    CountW-1:0] step_held_q;
-  logic        [           1:0] extend_held_q;
-  logic                         skip_seen_q;
-  logic                         step_cut_q;
-  logic                         seen_slot_q;
+  logic        [  CountW-1:0] cycles_q;
+  bin_adjust_e                request_q;
+  logic        [BinStepW-1:0] request_cycles_q;
+  logic                       tick_stimulating_q;
+  logic        [  CountW-1:0] step_held_q;
+  logic        [         1:0] extend_held_q;
+  logic                       skip_seen_q;
+  logic                       step_cut_q;
+  logic                       seen_slot_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -138,8 +138,7 @@ module blw_slot_bound_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q && tick.slot_tick && seen_slot_q) begin
       length_min_a : assert (cycles_q >= CountW'(SlotCyclesMin));
-      length_stimulating_a :
-      assert (!tick_stimulating_q || cycles_q <= CountW'(SlotCyclesMax));
+      length_stimulating_a : assert (!tick_stimulating_q || cycles_q <= CountW'(SlotCyclesMax));
       length_plain_a : assert (request_q != AdjNone || cycles_q == CountW'(SlotCycles));
       length_sum_a : assert (cycles_q == expected_cycles);
       extend_a :
@@ -208,17 +207,16 @@ module blw_slot_bound_formal
       if (repeated) begin
         delay_held_q <= delay_held_q + 1'b1;
       end
-      if (phase == FrameStartPhase) begin
+      if (phase == SlotPhaseW'(FrameStartPhase)) begin
         delay_run_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && started_q && delay_run_q && phase == FrameStartPhase) begin
+    if (rst_ni && started_q && delay_run_q && phase == SlotPhaseW'(FrameStartPhase)) begin
       delay_a : assert (delay_q == CountW'(BitToFrameCycles) + delay_held_q);
-      delay_stimulating_a :
-      assert (!delay_stimulating_q || delay_q == CountW'(BitToFrameCycles));
+      delay_stimulating_a : assert (!delay_stimulating_q || delay_q == CountW'(BitToFrameCycles));
     end
   end
 
@@ -263,7 +261,7 @@ module blw_slot_bound_formal
       step_cut_h : assert (!step_cut_q || tick.slot_tick);
       delay_run_h : assert (phase <= SlotPhaseW'(LastBitPhase) || delay_run_q);
       delay_window_h :
-      assert (!delay_run_q || phase > SlotPhaseW'(LastBitPhase) || phase <= FrameStartPhase);
+      assert (!delay_run_q || phase > SlotPhaseW'(LastBitPhase) || phase <= SlotPhaseW'(FrameStartPhase));
       delay_stimulating_h : assert (!delay_run_q || !delay_stimulating_q || delay_held_q == '0);
       if (!tick.slot_tick) begin
         cycles_h :
@@ -280,7 +278,7 @@ module blw_slot_bound_formal
         delay_held_h : assert (delay_held_q == step_held_q);
         delay_tick_h : assert (delay_stimulating_q == tick_stimulating_q);
       end
-      if (delay_run_q && phase <= FrameStartPhase) begin
+      if (delay_run_q && phase <= SlotPhaseW'(FrameStartPhase)) begin
         delay_early_h :
         assert (delay_q == CountW'(SlotCycles - LastBitPhase) + CountW'(phase) + delay_held_q);
       end
@@ -292,8 +290,7 @@ module blw_slot_bound_formal
   // these stop in the middle of the first slot.
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q && !tick.slot_tick) begin
-      pull_in_c :
-      cover (phase == BinExtendPhase2 + 1'b1 && extend_held_q == 2'd3 && stimulating_i);
+      pull_in_c : cover (phase == BinExtendPhase2 + 1'b1 && extend_held_q == 2'd3 && stimulating_i);
       shorten_c : cover (phase == BinShortenPhase + 1'b1 && skipped);
     end
   end

@@ -6,6 +6,8 @@
 ../../../rtl/lib/blw_sync.sv
 ../../../rtl/lib/blw_crc16.sv
 -F ../../../rtl/bin/blw_bin.f
+../../../rtl/chk/blw_bin_lock_formal_chk.sv
+../../../rtl/chk/blw_bin_mailbox_formal_chk.sv
 tb_bin_model_pkg.sv
 tb_bin_side.sv
 tb_bin_link.sv

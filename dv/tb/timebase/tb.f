@@ -5,4 +5,5 @@
 ../../../rtl/if/blw_bin_if.sv
 ../../../rtl/audio/blw_timebase.sv
 ../../../rtl/chk/blw_timebase_chk.sv
+../../../rtl/chk/blw_slot_bound_formal_chk.sv
 tb_timebase.sv
