@@ -10,6 +10,7 @@ sys.path.insert(0, str(ROOT / "scripts"))
 import blw_coeffs  # noqa: E402
 import gen_current_table  # noqa: E402
 import gen_math_tables  # noqa: E402
+import gen_resamp_table  # noqa: E402
 
 
 def cpp_array(kind, name, values, per_line=12):
@@ -40,6 +41,8 @@ def main():
     lines += cpp_array("int32_t", "kLog2Points", log2)
     lines += ["", "// current code of every clinical level, 0.1 uA"]
     lines += cpp_array("int32_t", "kCurrentCode", current)
+    lines += ["", "// I2S resampler kernel h[0] to h[1,024], Q2.16, even about h[1,024]"]
+    lines += cpp_array("int32_t", "kResampKernel", gen_resamp_table.points())
     lines += ["", "}  // namespace blw::tables", ""]
     out = pathlib.Path(__file__).resolve().parent / "blw_model_tables.h"
     out.write_text("\n".join(lines))
