@@ -1,5 +1,6 @@
 // Bit-true model of the audio half, from the PDM and I2S pins to the filterbank input
 #include "blw_audio_model.h"
+#include "blw_model_tables.h"
 
 #include <algorithm>
 #include <cmath>
@@ -81,7 +82,7 @@ struct MathTables {
   }
 };
 
-const MathTables& tables() {
+const MathTables& math_tables() {
   static const MathTables instance;
   return instance;
 }
@@ -96,7 +97,7 @@ AudioModel::AudioModel(const AudioTiming& timing) : timing_(timing) {}
 
 int32_t AudioModel::log2_q12(uint64_t x) {
   if (x == 0) return 0;
-  const auto& t = tables();
+  const auto& t = math_tables();
   const int e = leading_one(x);
   const int64_t scaled = e <= 18 ? static_cast<int64_t>(x << (18 - e)) : static_cast<int64_t>(x >> (e - 18));
   const int64_t m = scaled - (int64_t{1} << 18);
@@ -107,7 +108,7 @@ int32_t AudioModel::log2_q12(uint64_t x) {
 }
 
 void AudioModel::exp2_q12(int32_t x, int32_t& mantissa, int32_t& shift) {
-  const auto& t = tables();
+  const auto& t = math_tables();
   shift = x >> 12;
   const int f = x & 0xFFF;
   const int i = f >> 6;
@@ -127,6 +128,7 @@ void AudioModel::reset() {
   fresh.on_sample = std::move(on_sample);
   fresh.on_event = std::move(on_event);
   fresh.on_reset = std::move(on_reset);
+  fresh.resamp_buffer_ = resamp_buffer_;
   *this = std::move(fresh);
   if (on_reset) on_reset();
 }
@@ -252,15 +254,18 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
     sck_idle_ = std::min(sck_idle_ + 1, kSckIdleCycles);
   }
 
-  // every sample phase delivers, except in the first cycle out of reset, and reads the elastic
-  // buffer before this cycle's push
+  // a slip leaves the resampler three cycles after its read, unless a stop abandons it first
+  if (resamp_idle_ == kResampStopCycles) resamp_slips_.clear();
+  while (!resamp_slips_.empty() && resamp_slips_.front().cycle <= cycle_) {
+    raise(kAudioI2sSlip, static_cast<uint32_t>(resamp_slips_.front().drop));
+    resamp_slips_.pop_front();
+  }
+
+  // every sample phase delivers, except in the first cycle out of reset, and reads the
+  // resampler with its counts as they stand before this cycle's push
   if (phase == timing_.sample_phase && !first_cycle) deliver(slot, phase);
 
-  if (pushed_this_cycle_) {
-    if (!codec_running_) codec_running_ = true;
-    if (fifo_.size() < 2) fifo_.push_back(pushed_value);
-    else raise(kAudioI2sSlip, 1);
-  }
+  i2s_cycle(pushed_this_cycle_, pushed_value);
 
   while (!in_flight_.empty() && in_flight_.front().cycle <= cycle_) {
     ready_.push_back(in_flight_.front().sample);
@@ -332,26 +337,106 @@ void AudioModel::i2s_edge(int ws, int sd) {
   ws_seen_high_ = ws != 0;
 }
 
+// I2S resampler
+
+namespace {
+
+constexpr int kResampSize = 64;
+constexpr uint32_t kResampCountMask = 255;
+constexpr int kResampStartWords = 48;
+constexpr int kResampTarget = 32;
+constexpr int kResampFillLow = 17;
+constexpr int kResampFillHigh = 46;
+constexpr int kResampTaps = 32;
+constexpr int kResampPhases = 64;
+constexpr int kResampKernelCentre = 1024;
+constexpr int64_t kResampCycleFraction = 1677722;  // 2^32 / 2,560, rounded
+constexpr int64_t kResampLimit = int64_t{1} << 22;
+
+// arithmetic shift right, rounding toward minus infinity
+int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (int64_t{1} << shift) - 1) >> shift);
+}
+
+int64_t clamp_loop(int64_t value) { return std::min(std::max(value, -kResampLimit), kResampLimit); }
+
+int64_t kernel(int n) {
+  const int folded = n <= kResampKernelCentre ? n : 2 * kResampKernelCentre - n;
+  return tables::kResampKernel[folded];
+}
+
+}  // namespace
+
+// One cycle of the write side, after any read of the cycle
+void AudioModel::i2s_cycle(bool pushed, int32_t value) {
+  const bool stopped = resamp_idle_ == kResampStopCycles;
+  if (pushed) {
+    resamp_buffer_[resamp_written_ % kResampSize] = value;
+    resamp_written_ = (resamp_written_ + 1) & kResampCountMask;
+  }
+  resamp_idle_ = pushed ? 0 : std::min(resamp_idle_ + 1, kResampStopCycles);
+  if (stopped) {
+    resamp_running_ = false;
+    resamp_output_ = 0;
+    resamp_heard_ = pushed ? 1 : 0;
+  } else if (pushed && !resamp_running_) {
+    resamp_heard_ = std::min(resamp_heard_ + 1, kResampStartWords);
+  }
+}
+
 int32_t AudioModel::i2s_read() {
-  if (!fifo_.empty()) {
-    aux_last_ = fifo_.front();
-    fifo_.pop_front();
-    last_read_empty_ = false;
-    return aux_last_;
+  const int32_t sample = resamp_output_;
+  if (resamp_idle_ == kResampStopCycles) return sample;
+  if (!resamp_running_) {
+    if (resamp_heard_ < kResampStartWords) return sample;
+    resamp_whole_ = (resamp_written_ - kResampTarget) & kResampCountMask;
+    resamp_fraction_ = 0;
+    resamp_step_ = 0;
+    resamp_integral_ = 0;
+    resamp_running_ = true;
+  } else {
+    // (i, f) + 2^32 + S, modulo 2^40
+    const int64_t position = (int64_t{resamp_whole_} << 32) + resamp_fraction_;
+    const int64_t moved = (position + (int64_t{1} << 32) + resamp_step_) & ((int64_t{1} << 40) - 1);
+    resamp_whole_ = static_cast<uint32_t>(moved >> 32);
+    resamp_fraction_ = static_cast<uint32_t>(moved & 0xFFFFFFFF);
   }
-  if (!codec_running_) {
-    aux_last_ = 0;
-    return 0;
+  i2s_loop();
+  i2s_pass();
+  return sample;
+}
+
+// Fill check, then either the loop update or a slip
+void AudioModel::i2s_loop() {
+  const int fill = static_cast<int>((resamp_written_ - resamp_whole_) & kResampCountMask);
+  if (fill < kResampFillLow || fill > kResampFillHigh) {
+    const bool drop = fill > kResampFillHigh;
+    resamp_whole_ = (resamp_written_ - (drop ? kResampFillHigh : kResampFillLow)) & kResampCountMask;
+    resamp_slips_.push_back({cycle_ + 3, drop ? 1 : 0});
+    return;
   }
-  if (!last_read_empty_) {
-    last_read_empty_ = true;
-    raise(kAudioI2sSlip, 0);
-    return aux_last_;
+  const int64_t error = (int64_t{fill - kResampTarget} << 32) + int64_t{resamp_idle_} * kResampCycleFraction -
+                        int64_t{resamp_fraction_};
+  const int64_t integral = resamp_integral_;
+  resamp_step_ = static_cast<int32_t>(clamp_loop(integral + floor_shift(error, 10)));
+  resamp_integral_ = static_cast<int32_t>(clamp_loop(integral + floor_shift(error, 22)));
+}
+
+// Output for the next read, at the position as it now stands
+void AudioModel::i2s_pass() {
+  const int phase = static_cast<int>(resamp_fraction_ >> 26);
+  const int64_t blend = (resamp_fraction_ >> 10) & 0xFFFF;
+  std::array<int64_t, 2> sum{};
+  for (int side = 0; side < 2; ++side) {
+    for (int k = 0; k < kResampTaps; ++k) {
+      const uint32_t word = (resamp_whole_ + 16 - static_cast<uint32_t>(k)) & kResampCountMask;
+      sum[side] += kernel(kResampPhases * k + phase + side) * int64_t{resamp_buffer_[word % kResampSize]};
+    }
   }
-  codec_running_ = false;
-  last_read_empty_ = false;
-  aux_last_ = 0;
-  return 0;
+  const int64_t low = floor_shift(sum[0], 10);
+  const int64_t high = floor_shift(sum[1], 10);
+  const int64_t value = low + floor_shift((high - low) * blend, 16);
+  resamp_output_ = static_cast<int32_t>(saturate(round_shift(value, 6), kSampleWidth));
 }
 
 void AudioModel::deliver(long slot, int phase) {
@@ -465,7 +550,7 @@ void AudioModel::health(int32_t front, int32_t rear) {
 
 int32_t AudioModel::beamform(int32_t front, int32_t rear, int& mode) {
   const Config& c = config_;
-  const auto& t = tables();
+  const auto& t = math_tables();
   std::copy_backward(front_history_.begin(), front_history_.end() - 1, front_history_.end());
   std::copy_backward(rear_history_.begin(), rear_history_.end() - 1, rear_history_.end());
   front_history_[0] = front;

@@ -33,7 +33,7 @@ struct AudioSample {
   uint64_t cycle = 0;     // model cycle of the AGC output (cycle 0 is the first clock() call)
   int32_t front = 0;      // decimator outputs, 24-bit
   int32_t rear = 0;
-  int32_t aux = 0;        // elastic buffer output
+  int32_t aux = 0;        // I2S resampler output
   int32_t beam = 0;       // beamformer output
   int32_t out = 0;        // AGC output, the filterbank input
   int bf_mode = 0;        // 0 omni, 1 fixed, 2 adaptive, as the beamformer ran it
@@ -152,6 +152,9 @@ class AudioModel {
   int32_t agc(int32_t mic, int32_t aux);
   void i2s_edge(int ws, int sd);
   int32_t i2s_read();
+  void i2s_loop();
+  void i2s_pass();
+  void i2s_cycle(bool pushed, int32_t value);
   void raise(int code, uint32_t arg);
 
   AudioTiming timing_;
@@ -169,17 +172,31 @@ class AudioModel {
   Decimator rear_;
   long sample_index_ = 0;
 
-  // I2S receiver and elastic buffer
+  // I2S receiver
   bool ws_seen_high_ = false;
   int sck_idle_ = 0;
   bool wait_fall_ = false;
   int word_bits_ = -1;
   int32_t word_ = 0;
-  std::deque<int32_t> fifo_;
   bool pushed_this_cycle_ = false;
-  bool codec_running_ = false;
-  bool last_read_empty_ = false;
-  int32_t aux_last_ = 0;
+
+  // I2S resampler, named as in its unit description. The buffer is not cleared by a reset.
+  static constexpr int kResampStopCycles = 7680;
+  struct SlipDue {
+    uint64_t cycle = 0;
+    int drop = 0;
+  };
+  std::array<int32_t, 64> resamp_buffer_{};
+  uint32_t resamp_written_ = 0;  // W, modulo 256
+  int resamp_idle_ = kResampStopCycles;  // T
+  int resamp_heard_ = 0;         // H
+  bool resamp_running_ = false;  // R
+  uint32_t resamp_whole_ = 0;    // i, modulo 256
+  uint32_t resamp_fraction_ = 0; // f
+  int32_t resamp_step_ = 0;      // S
+  int32_t resamp_integral_ = 0;  // I
+  int32_t resamp_output_ = 0;    // y
+  std::deque<SlipDue> resamp_slips_;
 
   // microphone health
   uint8_t flags_ = 0;
