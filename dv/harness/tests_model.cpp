@@ -1,7 +1,9 @@
 // Self-test of the reference model against values worked out by hand from the specification
 #include <cstdio>
 #include <string>
+#include <vector>
 
+#include "blw_audio_model.h"
 #include "blw_crc.h"
 #include "blw_frame_model.h"
 #include "tests.h"
@@ -153,6 +155,144 @@ int run_lock(uint32_t read_time) {
   return model.errors() + (model.supervisor().locks == 1 ? 0 : 1);
 }
 
+// A hand-worked run of the I2S resampler. The codec frames below are 64 bit clocks long, and
+// frame j of the steady parts starts its bit 0 (WS low) at cycle 2,021 + 2,560 j, so its
+// 24th data edge falls at 2,981 + 2,560 j and the word is pushed two cycles later, at phase
+// 423 of slot j + 1. Every read at phase 424 then sees T = 0, and with the fill at 32 the
+// loop error is 0, so f stays 0 and the kernel picks the word at i alone. The resampler
+// starts at the read of slot 48 (i = 48 - 32 = 16), which outputs 0, and slot s outputs the
+// word of frame s - 33 from slot 49 on.
+//
+// The codec stops after frame 59 (last push at phase 423 of slot 60). Slot 61 reads with
+// W - i = 31 and T = 2,560, so e = -2^32 + 2,560 x 1,677,722 = 1,024 and S = 1. Slot 62
+// moves to i = 30 with f = 1, still the word of frame 30 alone. T reaches 7,680 at phase 424
+// of slot 63, so that read still outputs frame 30 and every later one 0, and no slip is
+// raised. The codec comes back with frame 70. Its push is the first of a new start, the
+// 48th is frame 117, so slot 118 starts at i = 108 - 32 = 76, which is frame 70 + 16, and
+// slot s outputs frame s - 33 again from slot 119 on.
+//
+// From frame 130 the codec runs five times faster (8-cycle bits), so the fill grows by
+// about four words a read. Each read moves i by exactly one while f stays far below one
+// sample, so the first read whose count of pushed words less i exceeds 46 drops a word,
+// with I2sSlip argument 1 three cycles after it.
+struct CodecFrame {
+  long start = 0;
+  int period = 40;
+  int first_bit = 0;
+  int last_bit = 64;
+  int32_t word = 0;
+};
+
+int32_t frame_word(long frame) { return static_cast<int32_t>(4099 * frame - 100000); }
+
+int resampler_case(Harness& h) {
+  constexpr long kFirstStart = 2021;
+  constexpr long kBurstFrame = 130;
+  constexpr long kBurstFrames = 40;
+  std::vector<CodecFrame> frames;
+  for (long j = -1; j < kBurstFrame; ++j) {
+    if (j >= 60 && j < 69) continue;
+    CodecFrame frame;
+    frame.start = kFirstStart + kSlotCycles * j;
+    frame.word = frame_word(j);
+    if (j == 59) frame.last_bit = 40;
+    if (j == 69) frame.first_bit = 40;
+    frames.push_back(frame);
+  }
+  long burst_start = kFirstStart + kSlotCycles * kBurstFrame;
+  for (long j = 0; j < kBurstFrames; ++j) {
+    CodecFrame frame;
+    frame.start = burst_start + 8 * 64 * j;
+    frame.period = 8;
+    frame.word = frame_word(kBurstFrame + j);
+    frames.push_back(frame);
+  }
+  const long slots = 150;
+
+  // pushes as the receiver makes them, two cycles after the 24th data edge
+  std::vector<long> pushes;
+  for (auto& frame : frames) {
+    if (frame.first_bit == 0 && frame.last_bit > 24 && frame.start >= 0) pushes.push_back(frame.start + 24 * frame.period + 2);
+  }
+
+  AudioModel audio;
+  audio.reset();
+  std::vector<AudioEvent> slips;
+  audio.on_event = [&](const AudioEvent& event) {
+    if (event.code == kAudioI2sSlip) slips.push_back(event);
+  };
+  size_t sck_frame = 0;
+  size_t data_frame = 0;
+  for (long cycle = 0; cycle < slots * kSlotCycles; ++cycle) {
+    int sck = 0;
+    int ws = 1;
+    int sd = 0;
+    while (sck_frame < frames.size() &&
+           cycle >= frames[sck_frame].start + static_cast<long>(frames[sck_frame].last_bit) * frames[sck_frame].period)
+      ++sck_frame;
+    if (sck_frame < frames.size()) {
+      const CodecFrame& f = frames[sck_frame];
+      const long from = f.start + static_cast<long>(f.first_bit) * f.period;
+      if (cycle >= from) sck = (cycle - f.start) % f.period < f.period / 2;
+    }
+    // WS and SD change on the falling edge before their bit
+    while (data_frame < frames.size() &&
+           cycle + frames[data_frame].period / 2 >=
+               frames[data_frame].start + static_cast<long>(frames[data_frame].last_bit) * frames[data_frame].period)
+      ++data_frame;
+    if (data_frame < frames.size()) {
+      const CodecFrame& f = frames[data_frame];
+      const long offset = cycle + f.period / 2 - f.start;
+      const long bit = offset >= 0 ? offset / f.period : -1;
+      if (bit >= f.first_bit) {
+        ws = bit < 32 ? 0 : 1;
+        if (bit >= 1 && bit <= 24) sd = (f.word >> (24 - bit)) & 1;
+      }
+    }
+    audio.clock(cycle / kSlotCycles, static_cast<int>(cycle % kSlotCycles), 0, sck, ws, sd);
+  }
+  std::vector<int32_t> aux(slots, -1);
+  AudioSample sample;
+  while (audio.pop(sample)) {
+    if (sample.slot >= 0 && sample.slot < slots) aux[sample.slot] = sample.aux;
+  }
+
+  // expected outputs of the steady parts
+  int wrong = 0;
+  for (long s = 1; s <= 129; ++s) {
+    int32_t expected = 0;
+    if ((s >= 49 && s <= 63) || s >= 119) expected = frame_word(s - 33);
+    if (aux[s] != expected) {
+      if (wrong < 5) std::printf("reference_selftest: resampler slot %ld gives %d, hand-worked %d\n", s, aux[s], expected);
+      ++wrong;
+    }
+  }
+  h.expect(wrong == 0, "the resampler starts at slot 48, stops after slot 63 and starts again at slot 118 as worked by hand");
+
+  // the first drop of the burst
+  long first_slip = -1;
+  long start = -1;
+  long index = 0;
+  for (long s = 118; s < slots && first_slip < 0; ++s) {
+    const long read = s * kSlotCycles + 424;
+    long written = 0;
+    while (written < static_cast<long>(pushes.size()) && pushes[written] < read) ++written;
+    if (start < 0) {
+      start = s;
+      index = written - 32;
+    } else {
+      ++index;
+    }
+    if (written - index > 46) first_slip = s;
+  }
+  const bool slip_ok = !slips.empty() && first_slip > 0 && slips.front().arg == 1 &&
+                       slips.front().cycle == static_cast<uint64_t>(first_slip * kSlotCycles + 427);
+  std::printf("reference_selftest: resampler drops first at slot %ld by hand, the model raises %zu slips, first at cycle %llu\n",
+              first_slip, slips.size(), slips.empty() ? 0ull : static_cast<unsigned long long>(slips.front().cycle));
+  h.expect(slip_ok, "the first I2sSlip is a drop, three cycles after the read worked by hand, and none comes before it");
+  return wrong;
+}
+
 }  // namespace
 
 int test_reference_selftest(Harness& h) {
@@ -231,6 +371,7 @@ int test_reference_selftest(Harness& h) {
   h.expect(run_stream(Fault::kIrqStuck) > 0, "irq_o high after MAP_DONE is cleared is a mismatch");
   h.expect(run_lock(70) == 0, "LinkLocked at TIMESTAMP 70 after the hand-worked back frames");
   h.expect(run_lock(69) > 0, "LinkLocked a slot early is a mismatch");
+  resampler_case(h);
   return 0;
 }
 
