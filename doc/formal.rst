@@ -54,7 +54,18 @@ mac_reads prove             smtbmc yices, k-induction 4   2 s
 mac_reads cover             smtbmc yices, depth 80        12 s
 handover prove              smtbmc yices, k-induction 6   12 s
 handover cover              smtbmc yices, depth 30        5 s
+slot_bound prove            smtbmc yices, k-induction 4   7 s
+slot_bound cover            smtbmc yices, depth 190       296 s
+slot_bound requests         smtbmc yices, k-induction 2   2 s
+slot_bound requests_cover   smtbmc yices, depth 40        2 s
+mailbox prove               abc pdr                       77 s
+mailbox cover               smtbmc yices, depth 24        1 s
 ==========================  ============================  ==========
+
+The last six rows, and the map swap rows after the timed commit's inputs were freed
+(2 s, 1 s, 26 s and 5 s in table order), were measured by the ``proof-<task>`` targets
+of ``dv/formal/Makefile``, two at a time, at a load of about 12. They are not part of
+the 88 s above.
 
 FIFO
 ----
@@ -133,6 +144,13 @@ next compute tick, as the timebase produces them, and the progress properties ar
 The ``banks`` task adds the two 4096-bit banks and proves that the views in use hold
 still, with free tick order.
 
+The timed commit's two inputs are free in every task. ``swap_allow`` may be low on any
+compute tick, and a held-off tick must leave both sides where they are. ``cancel`` may
+come in any cycle in which the swap is pending and the compute side has not taken it,
+except the cycle of a compute tick that would swap, because the timed commit gates the
+host's cancel that way. The compute side and the progress rows therefore count only
+the compute ticks with ``swap_allow`` high.
+
 ================================================  =========  ===========================  ============================
 Property                                          Kind       Formal assertion             SVA assertion
 ================================================  =========  ===========================  ============================
@@ -145,20 +163,23 @@ use do not change until that side switches                   ``playout_word_a``,
 Both sides use one bank whenever no swap is in    unbounded  ``roles_a``                  ``swap_roles_a``
 progress
 The compute side switches only on a compute tick  unbounded  ``compute_at_tick_a``        ``swap_compute_at_tick_a``
-with a swap pending
+with a swap pending and the swap allowed
 The playout side switches only on a playout tick  unbounded  ``playout_at_tick_a``,       ``swap_playout_at_tick_a``,
 to the bank the compute side already uses, or                ``playout_follows_a``        ``swap_playout_follows_a``
 together with it while no map is in use
 A passing commit leaves a swap pending            unbounded  ``pending_set_a``            ``swap_pending_set_a``
+A cancel drops the pending swap and moves no      unbounded  ``cancel_a``                 ``swap_cancel_a``
+bank
 Progress: the compute side takes a pending swap   unbounded  ``compute_progress_a``       ``swap_compute_progress_a``
-on the next compute tick
+on the next compute tick that allows it
 Progress: the playout side takes it on the        unbounded  ``playout_progress_a``       ``swap_playout_progress_a``
 playout tick after that, and the swap is no
 longer pending
 ================================================  =========  ===========================  ============================
 
-The two progress properties bound a swap to one compute tick and one playout tick after
-the commit, that is at most F + 2 slots. Under free tick order they do not hold, because
+With ``swap_allow`` high, as for every untimed commit, the two progress properties
+bound a swap to one compute tick and one playout tick after the commit, that is at most
+F + 2 slots. Under free tick order they do not hold, because
 a playout tick lost to a soft reset delays the playout side until the next one. The
 swap then waits and stays safe, which ``order_free`` proves.
 
@@ -317,6 +338,116 @@ the other list.
 Note that this proof says "armed implies poisoned", and the scheduler proof's
 ``overrun_watched_a`` says the converse, that nothing else is logged as an overrun.
 
+Slot length
+-----------
+
+The harness drives ``blw_timebase`` with a free ``stimulating`` input and free slot-length
+requests, any ``adjust`` with any ``adjust_cycles`` in any cycle, and a free map view.
+It records, for every slot, the request and the stimulation that the slot tick saw, the
+cycles that the slot lasted, and how many phases it held, skipped or held at the last
+phase for a step. A slot is counted from one slot tick to the next, so the first slot
+after the reset is checked too. The timebase keeps only the low two bits of a pull-in
+or tracking request, and the link never asks for more than three (``requests`` task
+below).
+
+Helper assertions, whose names end in ``_h``, tie the records to the timebase's own
+counters: the PDM and bit sub-counters equal the slot phase modulo 20 and 40, the held
+cycle flag matches a repeated phase, the step cycles held plus those left equal the
+request, and the cycle count of the slot equals its phase plus the held cycles less the
+skipped one. With them k-induction with yices closes at length 4. Without them ``abc
+pdr`` ran into the 600 s time-out, because a slot is 2,560 steps deep.
+
+=================================================  =========  ===========================  ===================================
+Property                                           Kind       Formal assertion             SVA assertion
+=================================================  =========  ===========================  ===================================
+Every slot lasts at least 2,559 cycles             unbounded  ``length_min_a``             ``slot_length_min_a``
+A slot whose tick saw the block stimulate lasts    unbounded  ``length_stimulating_a``     ``slot_length_stimulating_a``
+at most 2,563 cycles
+A slot with no request lasts exactly 2,560 cycles  unbounded  ``length_plain_a``           ``slot_length_plain_a``
+The length is 2,560 plus the held cycles less the  unbounded  ``length_sum_a``,            ``slot_length_sum_a``,
+skipped one, a pull-in or tracking request holds              ``extend_a``,                ``slot_extend_a``,
+its cycles, and only a shortened slot skips                   ``shorten_a``                ``slot_shorten_a``
+A step holds the last phase for at most G cycles,  unbounded  ``step_bound_a``,            ``slot_step_bound_a``,
+for exactly G unless the block stimulates in that             ``step_whole_a``             ``slot_step_whole_a``
+phase, and not at all when refused
+Phases run 0 to 2,559 in order, repeating only     unbounded  ``phase_range_a``,           ``slot_phase_order_a``,
+100, 140 and 180 (once each, for a pull-in or                 ``phase_order_a``,           ``slot_extend_once_a``,
+tracking request) and 2,559 (for a step, never                ``extend_once_a``,           ``slot_extend_request_a``,
+after a stimulating cycle), and skipping only 120             ``extend_request_a``,        ``slot_step_request_a``,
+(for a shorten request)                                       ``step_request_a``,          ``slot_skip_request_a``
+                                                              ``skip_request_a``
+Slot tick, PDM clock and enables, chip and bit     unbounded  ``slot_tick_a``,             unnamed assertions of
+enables decode from the phase and fire only in                ``pdm_clk_a``,               ``blw_timebase_chk``
+the first cycle of a held phase, the compute tick             ``pdm_fall_a``,
+only at phase 600                                             ``pdm_rise_a``, ``chip_a``,
+                                                              ``bit_a``, ``compute_a``,
+                                                              ``playout_a``
+D is 2,309 cycles plus any step cycles held        unbounded  ``delay_a``,                 ``slot_delay_a``,
+between, and exactly 2,309 when the slot's tick               ``delay_stimulating_a``      ``slot_delay_stimulating_a``
+saw the block stimulate
+=================================================  =========  ===========================  ===================================
+
+Because no phase other than 100, 140, 180 and 2,559 is ever held and only 120 is
+skipped, phases 8, 249, 259, 424 and 600 each last exactly one cycle in every slot, so
+the frame start, the last front and rear bits, the sample tick that the front end
+decodes at phase 424 and the compute tick keep their phases. The front end itself is
+not part of this proof.
+
+The ``requests`` task proves on ``blw_bin_lock``, with every input free, that a leader
+or a disabled link asks for nothing, that a step is never asked while the block
+stimulates, that a pull-in or tracking request asks for at most three cycles and that a
+shorten request asks for one. Together with ``length_plain_a`` this gives the 2,560-cycle
+slot of a leader and of a disabled link. It is proved by k-induction of length 2,
+because the requests are decoded in the same cycle from the enable and the role. The
+SVA forms are ``lock_request_follower_a``, ``lock_request_step_a``,
+``lock_request_extend_a`` and ``lock_request_shorten_a`` in ``blw_bin_lock_formal_chk``.
+
+A whole slot is more than 2,560 steps from the reset, which the cover task does not
+reach within its time-out, so it stops in the first slot. It reaches a third held
+phase while stimulating and a skipped phase. The ``requests_cover`` task reaches a
+step and a shorten request.
+
+Mailbox
+-------
+
+The harness drives the receive side of ``blw_bin_mailbox`` with free good-frame
+strobes, free frame fields, free slot ticks, free enable and free host reads. The only
+assumption is the link's own gating, that a good frame strobe comes only while the link
+is enabled. ``blw_bin_mailbox_formal_chk`` turns it into the assertion
+``mail_strobe_enabled_a``.
+
+The monitor is written from `Mailbox` in :doc:`interface` alone. It keeps the last
+three good frames since the reset or the enable, each with its fields and a flag that
+at most two slot ticks fell strictly between its strobe and the one before it. A
+message is whole when the current good frame and those three carry ``mail_valid``, one
+nonzero number, positions 0 to 3 in order, and ``count_low`` rising by one, all four
+close. The monitor also keeps its own e (as 0 to 14 for numbers 1 to 15), the last
+number seen since a number 0, the unread word and the count of lost messages, and works
+out the number that each good frame counts from the three cases of the specification,
+modulo 15, plus one for an unread word that a delivery replaces.
+
+==================================================  =========  ======================  ============================
+Property                                            Kind       Formal assertion        SVA assertion
+==================================================  =========  ======================  ============================
+A message is delivered in the cycle after the good  unbounded  ``deliver_a``           ``mail_deliver_a``,
+frame that makes it whole, and at no other time                                        ``mail_deliver_only_a``
+The delivered word and number are the bytes and     unbounded  ``word_a``              ``mail_word_a``
+number of those four frames
+``RX_VALID`` follows the deliveries and the reads   unbounded  ``valid_a``             ``mail_rx_valid_a``
+A delivered number is e, the next number neither    unbounded  ``next_number_a``       ``mail_next_number_a``
+delivered nor counted
+Each good frame counts exactly the lost messages    unbounded  ``lost_inc_a``,         ``mail_lost_inc_a``,
+of the rule, in ``LOST`` (saturating) and in one               ``lost_event_a``,       ``mail_lost_event_a``,
+event                                                          ``lost_a``              ``mail_lost_a``
+==================================================  =========  ======================  ============================
+
+Since the four frames of a delivery are the last four good frames, with one number and
+rising counts, no delivery joins the bytes of two messages. Because a delivery always
+takes e, and e moves past every number it leaves behind by exactly the count added to
+``LOST``, each number is delivered once or counted once between two resets of the
+numbering. ``abc pdr`` proves all of it at full size. The cover task reaches a delivery
+that also replaces an unread word, and one frame that counts 14 lost messages.
+
 Simulation of the SVA assertions
 --------------------------------
 
@@ -327,6 +458,13 @@ The new checkers are bound in the unit testbenches: ``blw_fifo_formal_chk`` in
 simulator and under Verilator. ``blw_fb_mac_formal_chk`` and ``blw_handover_formal_chk``
 are bound through ``rtl/blw_chk.f`` and run in every top-level test, but in no unit
 testbench.
+
+``blw_slot_bound_formal_chk`` is bound in the ``timebase`` testbench, and
+``blw_bin_lock_formal_chk`` and ``blw_bin_mailbox_formal_chk`` in ``bin_link``. All
+three are also listed in ``rtl/blw_chk.f``. The ``timebase`` testbench and seeds 1 and 2
+of ``bin_link`` pass with them under the simulator and under Verilator. Seeds 3 and 4 of
+``bin_link`` fail as before on their known failure, and none of the new assertions
+fired in them. No deliberate bug was run against these three checkers in simulation.
 
 Deliberate test bugs
 --------------------
@@ -368,6 +506,24 @@ blw_scheduler   mute release tried before the overrun check         ``overrun_si
                                                                     fail
 blw_scheduler   level of the entry for position 3 stored with its   ``fill_entry_h`` fails
                 lowest bit inverted
+blw_timebase    step taken although the block stimulates at the     ``step_sum_h``,
+                slot tick                                           ``step_left_h`` fail
+blw_timebase    pull-in phases held again in their repeated cycle   ``extend_once_a``,
+                                                                    ``extend_h`` unproven
+blw_timebase    shortened slot skips phase 121 in place of 120      ``skip_phase_h`` unproven
+blw_timebase    PDM sub-counter runs on through a held phase        ``pdm_clk_a``,
+                                                                    ``pdm_phase_h`` unproven
+blw_bin_mailbox ``count_low`` not compared                          ``lost_a``, ``lost_inc_a``,
+                                                                    ``valid_a`` fail
+blw_bin_mailbox three slot ticks allowed between two bytes          ``lost_a``, ``lost_inc_a``,
+                                                                    ``lost_event_a`` fail
+blw_bin_mailbox e left at n after a delivery                        ``lost_a``, ``lost_inc_a``,
+                                                                    ``lost_event_a`` fail
+blw_bin_mailbox lost numbers counted modulo 16                      ``lost_a``, ``lost_inc_a``
+                                                                    fail
+blw_map_swap    compute side ignores ``swap_allow``                 ``compute_at_tick_a``,
+                                                                    ``cancel_a`` fail
+blw_map_swap    cancel ignored                                      ``cancel_a`` fails
 ==============  ==================================================  ===========================
 
 "Unproven" means the induction step failed while the base case, which is only as deep
@@ -381,6 +537,14 @@ entry data and at cycle 7 for the position 3 bug. The valid bit bug gave no trac
 24 cycles, because ``own_entry_a`` judges only the pulses that play, and a stale entry
 plays only in a later frame. The helpers catch it at once. The position 3 bug passes the
 proof with the position fixed at 1, as the former ``prove_later`` task had it.
+
+The timebase rows were run against the ``slot_bound`` ``prove`` task, the mailbox rows
+against ``mailbox`` ``prove`` and the map swap rows against ``order_free``. With the
+lost-count and ``RX_VALID`` assertions removed from a copy of the harness, the first two
+mailbox bugs also fail ``deliver_a``. In the first timebase row a helper fails first.
+The property it breaks, ``length_stimulating_a``, needs a whole slot of about 2,560
+steps to fail, beyond the depth of a bounded check in the time-out, so that property
+itself was not seen to fail on it.
 
 In simulation the head-word
 bug in ``lib_fifo`` fired ``fifo_head_a``, and the pending-swap bug in ``control`` fired
@@ -406,3 +570,15 @@ Limits
   entry for no reason would break only the helpers, and only where it loses the entry
   from its arrays.
 * The rest of control, the framer and the selector have no formal proof.
+* The slot-length proof covers the timebase with any request. That a follower's link
+  asks only what the follower alignment rules say, and when, is checked by the
+  binaural testbenches only. The ``requests`` task proves the request bounds alone.
+* The slot-length cover task stops in the first slot, so no cover reaches the end of a
+  held, stepped or shortened slot. The timebase testbench reaches them in simulation.
+* The mailbox proof assumes that a good frame strobe comes only while the link is
+  enabled. The link gates the strobe that way, and ``mail_strobe_enabled_a`` checks it
+  in simulation. Without the assumption the receiver would count lost messages from a
+  strobe in the cycle in which ``ENABLE`` falls.
+* The mailbox monitor reads "at most two slot ticks between strobes" as at most two slot
+  ticks in the cycles strictly between the two strobes, which is how the receiver
+  counts. A slot tick in the cycle of either strobe is not counted.
