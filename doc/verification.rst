@@ -460,7 +460,19 @@ cycle 1,549 of slot 0, after its tick, and ``MapAccepted`` must carry the time 1
 stream locks the link from hand-placed back frames: a relock ack for the RELOCK of slot 30
 starting in cycle 100,000 and four locked heartbeats back to back, the last of which has
 its strobe in cycle 176,761 (d = 8), so ``LinkLocked`` must read time 70, and time 69 must
-give a mismatch. None of these values comes from the design.
+give a mismatch.
+
+A third run drives the audio model alone with a codec whose words land at phase 423, one
+per slot, so every read sees T = 0, a fill of 32 and f = 0, and the kernel returns the word
+at i unchanged. The resampler must start at the read of slot 48 and output the word of
+frame s - 33 in slot s from slot 49 on. The codec stops after frame 59, so the read of
+slot 61 moves the step to 1 (e = 1,024) and slot 62 reads at f = 1, still frame 30
+alone. T reaches 7,680 at phase 424 of slot 63, so that read still gives frame 30 and the
+later ones 0. After the codec returns with frame 70, its 48th word starts the resampler
+again at slot 118, and slot s gives frame s - 33 from slot 119 on. A burst of frames with
+8-cycle bits from frame 130 must then give its first ``I2sSlip`` as a drop three cycles
+after the first read whose count of words less the read position exceeds 46, counted from
+the frames the test sends. None of these values comes from the design.
 
 Host port
 ~~~~~~~~~
@@ -526,7 +538,7 @@ Audio half model
 and take strobes, the fourth-order CIC with its 22-bit wrap, both half-band stages with their
 rounding and saturation, the microphone monitor with its runs and holds, the three beamformer
 modes with the NLMS step and both divergence checks, the two AGC detectors with the library's
-log2 and exp2, the input select, and the I2S receiver with its elastic buffer. The phases of the
+log2 and exp2, the input select, and the I2S receiver with the resampler behind it. The phases of the
 last CIC dump and of the delivery, and the beamformer and AGC latencies, are parameters of the
 model. Beside each decimator output it also carries the same filters evaluated in double
 precision, which the accuracy tests use.
