@@ -128,20 +128,27 @@ struct PdmPair {
   }
 };
 
-// I2S codec as clock master, 24-bit samples left-justified in 32-bit slots, locked to our clock
+// I2S codec as clock master, 24-bit samples left-justified in 32-bit slots, locked to our clock.
+// The rate is set by sck_half (20 is the nominal 24 kHz frame) and edge_offset moves every edge
+// later by that many cycles, so a test can place the words at any slot phase.
 struct I2sCodec {
   Source source;
   bool enabled = true;
   int sck_half = 20;
+  int edge_offset = 0;
   int sck = 0;
   int ws = 0;
   int sd = 0;
   long bit_index = 0;
   int32_t word = 0;
+  // called with every left word as the codec starts to send it
+  std::function<void(int32_t)> on_word;
 
   void step(uint64_t cycle) {
     if (!enabled) return;
-    if (cycle % static_cast<uint64_t>(sck_half) != 0) return;
+    const uint64_t half = static_cast<uint64_t>(sck_half);
+    const uint64_t offset = static_cast<uint64_t>(((edge_offset % sck_half) + sck_half) % sck_half);
+    if ((cycle + half - offset) % half != 0) return;
     sck = !sck;
     if (sck) return;
     // data and word select change on the falling edge, the MSB one clock after word select
@@ -151,6 +158,7 @@ struct I2sCodec {
     if (position % 32 == 1) {
       const double seconds = static_cast<double>(cycle) / kClockHz;
       word = static_cast<int32_t>(std::lround(std::clamp(source.value(seconds), -1.0, 0.9999999) * 8388607.0));
+      if (position == 1 && on_word) on_word(word);
     }
     sd = slot_bit < 24 ? (word >> (23 - slot_bit)) & 1 : 0;
     ++bit_index;
