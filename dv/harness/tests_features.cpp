@@ -1656,16 +1656,7 @@ int test_event_stall(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// The first left I2S word after the codec starts, and after it restarts
-
-namespace {
-
-int64_t i2s_sample_of(double value) {
-  const int64_t word = std::lround(std::clamp(value, -1.0, 0.9999999) * 8388607.0);
-  return word;
-}
-
-}  // namespace
+// The auxiliary sample after the codec starts and after it restarts
 
 int test_i2s_first_word(Harness& h) {
   if (!probe_available(h, "the first I2S word")) return 1;
@@ -1675,57 +1666,141 @@ int test_i2s_first_word(Harness& h) {
   ProbeSubscription watch([&](const ProbeEvent& event) {
     if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 24)});
   });
+
+  // boot holds rst_ni low for 16 cycles, and slot 0 starts two cycles after it rises
+  const uint64_t reset_start = h.cycle;
   h.boot();
+  const uint64_t slot_zero = reset_start + 18;
+  auto read_cycle = [&](long slot) { return slot_zero + static_cast<uint64_t>(slot) * kSlotCycles + 424; };
+  auto sample_in = [&](long slot, int64_t& value) {
+    const uint64_t from = slot_zero + static_cast<uint64_t>(slot) * kSlotCycles;
+    int found = 0;
+    for (auto& sample : aux)
+      if (sample.first >= from && sample.first < from + kSlotCycles) {
+        value = sample.second;
+        ++found;
+      }
+    return found == 1;
+  };
   h.run_slots(20);
 
+  // The start puts every push at phase 423, so each read sees T = 0 and the read position stays on
+  // whole words. The restart puts the pushes at phase 1,700, half a period before the read.
   struct Start {
     const char* name;
-    double first;
-    double later;
+    double amplitude;
+    double hz;
+    long push_phase;
+    long running_slots;
   };
-  const Start starts[2] = {{"start", 0.25, -0.125}, {"restart", -0.375, 0.0625}};
+  const Start starts[2] = {{"start", 0.25, 1000.0, 423, 40}, {"restart", 0.375, 1300.0, 1700, 120}};
+  // band-limited interpolation between two words of these tones stays this close to their span
+  constexpr int64_t kSpanMargin = 25000;
   for (const Start& start : starts) {
-    h.i2s.source.kind = Source::kDc;
-    h.i2s.source.amplitude = start.first;
+    // The first rising SCK edge comes at t0 and is not counted after the idle SCK. The next one sees
+    // WS low and starts the word, its 24th data edge is t0 + 1,000, and the push follows two cycles later.
+    const int64_t earliest = static_cast<int64_t>(h.cycle) + 1;
+    const int64_t wanted = static_cast<int64_t>(slot_zero) + start.push_phase - 1002;
+    const int64_t t0 = earliest + ((wanted - earliest) % kSlotCycles + kSlotCycles) % kSlotCycles;
+    std::vector<std::pair<uint64_t, int32_t>> sent;
+    h.i2s.on_word = [&](int32_t value) {
+      sent.push_back({static_cast<uint64_t>(t0) + 1002 + sent.size() * kSlotCycles, value});
+    };
+    h.i2s.source.set_tone(start.amplitude, start.hz);
+    h.i2s.edge_offset = static_cast<int>(t0 % h.i2s.sck_half);
     h.i2s.sck = 0;
     h.i2s.ws = 0;
     h.i2s.sd = 0;
-    // SCK idles low and starts with a rising edge; the first bit clock carries WS low and the MSB follows it
     h.i2s.bit_index = 0;
-    const uint64_t started = h.cycle;
+    h.run_until([&] { return h.cycle == static_cast<uint64_t>(t0); }, kSlotCycles);
     h.i2s.enabled = true;
-    // the first left word is taken at the second falling edge, the later ones from the next frame on
-    h.run_until([&] { return h.i2s.bit_index >= 3; }, 400);
-    h.i2s.source.amplitude = start.later;
-    h.run_slots(12);
-    int64_t first_seen = 0;
-    uint64_t first_cycle = 0;
-    for (auto& sample : aux)
-      if (sample.first >= started && sample.second != 0) {
-        first_seen = sample.second;
-        first_cycle = sample.first;
-        break;
-      }
-    const int64_t expected = i2s_sample_of(start.first);
-    std::printf("i2s_first_word: %s, first aux sample %lld at %.3f ms after the codec started, first word %lld, next %lld\n",
-                start.name, static_cast<long long>(first_seen),
-                first_cycle ? (first_cycle - started) / static_cast<double>(kMs) : -1.0, static_cast<long long>(expected),
-                static_cast<long long>(i2s_sample_of(start.later)));
-    h.expect(first_seen == expected, std::string(start.name) + ": the first left word reaches the aux stream");
-    long later = 0;
-    for (auto& sample : aux) later += sample.first > first_cycle && sample.second == i2s_sample_of(start.later);
-    h.expect(later >= 8, std::string(start.name) + ": the following words follow");
+    const long first_slot = static_cast<long>((static_cast<uint64_t>(t0) - slot_zero) / kSlotCycles);
+
+    // the start read is the first whose cycle follows the 48th push
+    h.run_until([&] { return sent.size() >= 48 && h.cycle > sent[47].first; }, 60L * kSlotCycles);
+    long start_slot = first_slot;
+    while (sent.size() >= 48 && read_cycle(start_slot) <= sent[47].first) ++start_slot;
+    h.run_until([&] { return h.cycle > read_cycle(start_slot + start.running_slots); },
+                (start.running_slots + 2) * kSlotCycles);
 
     // stop after the data bits of a left word, so the next start sees word select low throughout
     h.run_until([&] { return h.i2s.bit_index % 64 == 28; }, 4000);
     h.i2s.enabled = false;
+    h.i2s.on_word = nullptr;
+    const uint64_t last_push = sent.back().first;
     h.run_slots(8);
-    const size_t stopped_from = aux.size();
+    long words_at_start = 0;
+    while (words_at_start < static_cast<long>(sent.size()) && sent[words_at_start].first < read_cycle(start_slot))
+      ++words_at_start;
+    const long last_slot = static_cast<long>((h.cycle - slot_zero) / kSlotCycles) - 1;
+
+    long zeros_wrong = 0;
+    long missing = 0;
+    long compared = 0;
+    long wrong = 0;
+    long stop_wrong = 0;
+    int64_t first_sample = 0;
+    int64_t worst = 0;
+    for (long slot = first_slot + 1; slot <= last_slot; ++slot) {
+      int64_t value = 0;
+      if (!sample_in(slot, value)) {
+        ++missing;
+        continue;
+      }
+      const uint64_t read = read_cycle(slot);
+      if (slot <= start_slot) {
+        zeros_wrong += value != 0;
+        continue;
+      }
+      if (read > last_push + 7681) {
+        stop_wrong += value != 0;
+        continue;
+      }
+      const long word = words_at_start - 33 + (slot - start_slot);
+      const int64_t here = sent[static_cast<size_t>(word)].second;
+      if (slot == start_slot + 1) {
+        first_sample = value;
+        continue;
+      }
+      if (start.push_phase == 423) {
+        ++compared;
+        wrong += value != here;
+        worst = std::max<int64_t>(worst, std::llabs(value - here));
+      } else if (read < last_push) {
+        ++compared;
+        const int64_t next = sent[static_cast<size_t>(word + 1)].second;
+        const int64_t outside =
+            std::max<int64_t>({0, std::min(here, next) - value, value - std::max(here, next)});
+        wrong += outside > kSpanMargin;
+        worst = std::max(worst, outside);
+      }
+    }
+    const int64_t first_word = words_at_start >= 32 ? sent[static_cast<size_t>(words_at_start - 32)].second : 0;
+    std::printf("i2s_first_word: %s, pushes at phase %ld, resampler started at slot %ld after %ld words, first sample "
+                "%lld against word %ld (%lld), %ld later samples, %s %lld\n",
+                start.name, start.push_phase, start_slot, words_at_start, static_cast<long long>(first_sample),
+                words_at_start - 32, static_cast<long long>(first_word), compared,
+                start.push_phase == 423 ? "largest difference from the word" : "furthest outside the span",
+                static_cast<long long>(worst));
+    h.expect(missing == 0, std::string(start.name) + ": one aux sample in every slot");
+    h.expect(words_at_start == 48, std::string(start.name) + ": the resampler starts at the first read after 48 words");
+    h.expect(zeros_wrong == 0, std::string(start.name) + ": aux stays 0 up to the start read");
+    h.expect(first_sample == first_word && first_word != 0,
+             std::string(start.name) + ": the first resampled sample is word W - 32, unchanged");
+    h.expect(compared >= start.running_slots - 2, std::string(start.name) + ": the later samples are compared");
+    if (start.push_phase == 423)
+      h.expect(wrong == 0, std::string(start.name) + ": with T = 0 at every read, slot s gives the word 33 reads back");
+    else
+      h.expect(wrong == 0, std::string(start.name) + ": every later sample lies between its two words");
+    h.expect(stop_wrong == 0, std::string(start.name) + ": aux is 0 from the first read after 7,680 cycles without a word");
     h.run_slots(4);
-    long nonzero = 0;
-    for (size_t i = stopped_from; i < aux.size(); ++i) nonzero += aux[i].second != 0;
-    h.expect(nonzero == 0, std::string(start.name) + ": aux output is 0 while the codec is stopped");
   }
+
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  long slip_entries = 0;
+  for (const LogEntry& entry : log) slip_entries += entry.code == kAudioI2sSlip;
+  h.expect(slip_entries == 0, "a codec that starts and stops raises no I2sSlip");
 #endif
   return 0;
 }
