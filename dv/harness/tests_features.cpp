@@ -1549,10 +1549,20 @@ int test_event_burst(Harness& h) {
   return 0;
 }
 
-// Two events of the front end at one slot tick: a microphone flag change and an I2S slip. Each must be
-// logged, or dropped and counted, never lost.
+// Front-end events in bursts: the codec runs at twice and at half its rate, so the resampler drops or
+// repeats a word at every read or every other one, while a stuck front capsule sets and clears its
+// flag. Every MicFlags and I2sSlip that the model raises must be logged or counted as dropped.
 
 int test_event_frontend_burst(Harness& h) {
+  if (!h.audio) {
+    h.expect(false, "event_frontend_burst: no audio half model");
+    return 1;
+  }
+  std::vector<AudioEvent> raised;
+  h.audio->on_event = [&](const AudioEvent& event) {
+    if (event.code == kAudioMicFlags || event.code == kAudioI2sSlip) raised.push_back(event);
+  };
+
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   h.pdm.source.set_tone(0.1, 1000.0);
   h.i2s.source.set_tone(0.2, 700.0);
@@ -1562,53 +1572,98 @@ int test_event_frontend_burst(Harness& h) {
   map.mic_sat_level = 0;
   map.mic_mismatch = 0;
   if (!start_stimulation(h, bank, map)) return 1;
-  h.run_slots(20);
+  h.run_slots(60);
   std::vector<LogEntry> log;
   collect_log(h, log);
   log.clear();
+  const size_t raised_before = raised.size();
   const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
 
-  // The flag sets two to four slot ticks after the capsule sticks, so the slip is placed at each of them in turn.
-  // A stopped codec leaves one word in the buffer, so its one repeat slip comes two ticks after its last word.
+  // Each burst runs until the model raises its first slip, and the capsule then sticks while the
+  // slips go on. After a fast burst the fill stays near 46 and after a slow one near 17, so the
+  // bursts alternate and the codec returns to its own rate between them without a slip.
+  struct Burst {
+    const char* name;
+    int sck_half;
+    uint32_t arg;
+  };
+  const Burst bursts[2] = {{"fast", 10, 1}, {"slow", 40, 0}};
   const int episodes = 6;
+  long met = 0;
+  long flags = 0;
+  long slips = 0;
+  std::vector<bool> taken;
   for (int episode = 0; episode < episodes; ++episode) {
-    h.i2s.sck = 0;
-    h.i2s.ws = 0;
-    h.i2s.bit_index = 0;
-    h.i2s.enabled = true;
-    h.run_slots(6);
-    h.run_until([&] { return (h.cycle % kSlotCycles) > 200; }, kSlotCycles);
-    const uint32_t stuck_slot = h.read(kRegTimestamp);
+    const Burst& burst = bursts[episode % 2];
+    const size_t episode_from = raised.size();
+    h.i2s.sck_half = burst.sck_half;
+    auto slipped = [&] {
+      for (size_t i = episode_from; i < raised.size(); ++i)
+        if (raised[i].code == kAudioI2sSlip) return true;
+      return false;
+    };
+    const bool started = h.run_until(slipped, 120L * kSlotCycles);
+    h.expect(started, std::string(burst.name) + " codec: the resampler slips within 120 slots");
+    h.run_slots(episode % 3);
     h.pdm.front.stuck_level = 1;
     h.pdm.front.stuck = true;
-    const uint32_t slip_slot = stuck_slot + 2 + static_cast<uint32_t>(episode % 3);
-    h.run_until([&] { return h.read(kRegTimestamp) >= slip_slot - 1; }, 8L * kSlotCycles);
-    h.run_until([&] { return h.i2s.bit_index % 64 == 28; }, 2L * kSlotCycles);
-    h.i2s.enabled = false;
     h.run_slots(6);
     h.pdm.front.stuck = false;
-    h.run_slots(map.mic_recovery_hold + 8);
-    collect_log(h, log);
+    h.run_slots(map.mic_recovery_hold + 4);
+    h.i2s.sck_half = 20;
+    h.run_slots(4);
+
+    std::vector<LogEntry> entries;
+    collect_log(h, entries);
+    taken.resize(raised.size(), false);
+    long episode_slips = 0;
+    bool right_kind = true;
+    std::set<uint32_t> flag_times;
+    std::set<uint32_t> slip_times;
+    for (const LogEntry& entry : entries) {
+      if (entry.code != kEvMicFlags && entry.code != kAudioI2sSlip) continue;
+      log.push_back(entry);
+      if (entry.code == kEvMicFlags) {
+        ++flags;
+        flag_times.insert(entry.time);
+      } else {
+        ++episode_slips;
+        slip_times.insert(entry.time);
+        right_kind = right_kind && entry.arg == burst.arg;
+      }
+
+      // The log can hold a slot's slip ahead of that slot's flag change, so an entry is looked up
+      // among the raises of its own slot rather than in raise order.
+      size_t found = raised.size();
+      for (size_t i = raised_before; i < raised.size() && found == raised.size(); ++i)
+        if (!taken[i] && raised[i].code == entry.code && raised[i].arg == entry.arg &&
+            static_cast<long>(entry.time) == raised[i].slot + 1)
+          found = i;
+      char text[160];
+      std::snprintf(text, sizeof text, "log entry 0x%02X arg 0x%X at slot %u is raised by the model", entry.code,
+                    entry.arg, entry.time);
+      h.expect(found < raised.size(), text);
+      if (found < raised.size()) taken[found] = true;
+    }
+    for (uint32_t time : flag_times) met += slip_times.count(time);
+    slips += episode_slips;
+    std::printf("event_frontend_burst: episode %d, %s codec, %ld I2sSlip logged, %zu front-end events raised\n",
+                episode, burst.name, episode_slips, raised.size() - episode_from);
+    h.expect(episode_slips > 0, std::string(burst.name) + " codec: I2sSlip logged");
+    h.expect(right_kind, std::string(burst.name) + " codec: every I2sSlip has argument " + std::to_string(burst.arg));
   }
-  const uint32_t count = h.read(kRegEventCount);
-  collect_log(h, log);
-  const long flags = static_cast<long>(entries_of(log, kEvMicFlags).size());
-  const auto slips = entries_of(log, 0x12);
-  const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
-  bool repeats = true;
-  for (auto& entry : slips) repeats = repeats && entry.arg == 0;
-  std::printf("event_frontend_burst: %d episodes raise %d events, %ld MicFlags and %zu I2sSlip logged, %ld counted as "
-              "dropped\n",
-              episodes, 3 * episodes, flags, slips.size(), dropped);
+  h.audio->on_event = nullptr;
+
+  const long dropped = static_cast<long>(h.read(kRegEventCount) >> 16) - static_cast<long>(dropped_before);
+  const long predicted = static_cast<long>(raised.size() - raised_before);
+  std::printf("event_frontend_burst: %d episodes, the model raises %ld events, %ld MicFlags and %ld I2sSlip logged, "
+              "%ld counted as dropped, %ld slot ticks with both\n",
+              episodes, predicted, flags, slips, dropped, met);
   if (h.options.verbose) print_log("event_frontend_burst", log);
-  long met = 0;
-  for (auto& slip : slips)
-    for (auto& flag : entries_of(log, kEvMicFlags)) met += flag.time == slip.time;
-  std::printf("event_frontend_burst: %ld slot ticks with both a MicFlags change and an I2sSlip\n", met);
-  h.expect(repeats, "every I2sSlip is a repeat (argument 0)");
+  h.expect(flags >= 2L * episodes, "the stuck capsule sets and clears MicFlags in every episode");
   h.expect(met >= 1, "a MicFlags change and an I2sSlip met at one slot tick at least once");
-  h.expect(flags + static_cast<long>(slips.size()) + dropped == 3L * episodes,
-           "every front-end event is logged or counted in EVENT_COUNT.DROPPED");
+  h.expect(flags + slips + dropped == predicted,
+           "every front-end event that the model raises is logged or counted in EVENT_COUNT.DROPPED");
   return 0;
 }
 
@@ -1926,7 +1981,7 @@ const std::vector<TestEntry>& feature_test_table() {
       {"ded_swap", test_ded_swap, 8000000},
       {"scrubber", test_scrubber, 6000000},
       {"event_burst", test_event_burst, 3000000},
-      {"event_frontend_burst", test_event_frontend_burst, 3000000},
+      {"event_frontend_burst", test_event_frontend_burst, 4000000},
       {"event_stall", test_event_stall, 2000000},
       {"i2s_first_word", test_i2s_first_word, 2000000},
       {"bt_glitch", test_bt_glitch, 3000000},
