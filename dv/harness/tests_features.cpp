@@ -1844,7 +1844,7 @@ int test_i2s_first_word(Harness& h) {
              std::string(start.name) + ": the first resampled sample is word W - 32, unchanged");
     h.expect(compared >= start.running_slots - 2, std::string(start.name) + ": the later samples are compared");
     if (start.push_phase == 423)
-      h.expect(wrong == 0, std::string(start.name) + ": with T = 0 at every read, slot s gives the word 33 reads back");
+      h.expect(wrong == 0, std::string(start.name) + ": with T = 0 at every read, every word comes out 32 slots after its push");
     else
       h.expect(wrong == 0, std::string(start.name) + ": every later sample lies between its two words");
     h.expect(stop_wrong == 0, std::string(start.name) + ": aux is 0 from the first read after 7,680 cycles without a word");
