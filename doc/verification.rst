@@ -29,7 +29,9 @@ Clock and reset    61.44 MHz clock in cycles, ``rst_ni`` held low for a number o
 APB driver         blocking APB4 accesses with 0 to 3 random idle cycles between them,
                    random ``pprot_i``, a zero-gap mode for back-to-back accesses
 PDM microphones    a front and a rear second-order sigma-delta modulator on one data line
-I2S codec          the codec as clock master at 24 kHz frames, 24-bit left-justified data
+I2S codec          the codec as clock master at 24 kHz frames, 24-bit left-justified data,
+                   with the SCK half period (20 cycles nominal) and an edge offset that places
+                   its words at any slot phase, and each left word reported as it is sent
 Implant            link receiver, protocol side (acks, relock, reports), safety checks
 Scoreboard         compares every playing frame with the transaction-level model
 Cycle watchdog     ends a test with a failure when its cycle budget runs out
