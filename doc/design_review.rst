@@ -448,3 +448,41 @@ These faults were found in a review of the RTL, the tests and the results of rel
        ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
        new log equals the old one at its ports (3 sources, 8 entries) was run once
        on the change and is not kept.
+   * - 29
+     - Each side started and stopped pairing from its own lock state, and the leader
+       locks a few slots after the follower. In the samples between, one ear applied
+       the linked attenuation and the other its own.
+     - high
+     - A side sends ``state`` 3 while it is locked with the leader's count and
+       linking on, and pairs a sample only when its own frame of K - 1 slots back and
+       the far frame of the same count both show 3. Both sides decide from the same
+       two frames.
+     - The pairing unit test (``agc_pair``, two pairing units with lost frames and
+       staggered starts and stops against a model), the AGC unit test (pairing
+       regardless of the map bit), the binaural unit test (every sample that one side
+       pairs with good frames on both sides is paired on the other, and the pair is
+       bit-equal), and ``bin_agc_link`` in the two-block harness.
+   * - 30
+     - A lost or bad far frame while locked replaced the far code by the last one
+       received, which could come from a later sample than the lost one, and the
+       difference this caused between the two sides was not specified.
+     - medium
+     - The side repeats the far code and state of the previous pairing, so only the
+       sample of the lost frame differs, by at most the change of the far code
+       between two samples. The specification gives that bound from the AGC's
+       detector shifts, 69,632 x 2^-k + 130 in Q6.12.
+     - The pairing unit test (``agc_pair``) checks the difference after every single
+       lost frame against abs(dec(r) - dec(r')), and ``bin_agc_link`` with bit errors
+       in the two-block harness. No test checks the bound from the detector shifts
+       on a real AGC.
+   * - 31
+     - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
+       is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0
+       the hold never ended, and with a shift of 17 or more it never moved at all.
+     - medium
+     - H falls by at least one per held sample, so the hold ends within 2^17 samples,
+       and the side returns to its own undelayed attenuation.
+     - The AGC unit test (holds that run down to zero, holds that our attenuation
+       reaches, a hold dropped by the map), the AGC checker's assertion that the gain
+       never rises by more than one decay step, and ``bin_agc_decay`` in the
+       two-block harness.
