@@ -6,6 +6,7 @@
 #include <cstdio>
 
 #include "blw_crc.h"
+#include "fault_inject.h"
 #include "probe.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -107,7 +108,12 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
 
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
+  model.label = name;
+  implant.on_back_frame = [this](uint32_t head, bool corrupted, uint64_t start) {
+    if (model_live) model.back_frame(head, corrupted, start);
+  };
   receiver.on_frame = [this](FwdFrame& frame) {
+    if (model_live) model.on_frame(frame);
     safety.check(frame, 0);
     implant.receive(frame, cycle);
     frames.push_back(frame);
@@ -200,6 +206,7 @@ void BinSide::edge(int64_t time, int rx_line) {
   pins.pstrb = top->pstrb_i;
   pins.pprot = top->pprot_i;
   if (host_changes.empty() || !host_changes.back().same(pins)) host_changes.push_back(pins);
+  model_before_edge();
 
   top->clk_i = 0;
   top->eval();
@@ -212,6 +219,7 @@ void BinSide::edge(int64_t time, int rx_line) {
     own_line.sample(bin_tx(), cycle);
     far_line.sample(rx_line, cycle);
   }
+  model_sample();
   if (top->mute_o != last_mute_) {
     last_mute_ = top->mute_o;
     mute_edges.push_back({cycle, last_mute_});
@@ -222,6 +230,7 @@ void BinSide::edge(int64_t time, int rx_line) {
   context->timeInc(1);
   ++cycle;
   current_side() = nullptr;
+  model_after_edge();
 
   if (context->gotFinish()) pair.h.abort_test(name + ": $finish called inside the design");
   // every assertion fails the test, and the first few are named
@@ -230,6 +239,116 @@ void BinSide::edge(int64_t time, int rx_line) {
     if (errors_reported_ <= 5) pair.h.expect(false, name + ": assertion or $error in the design at cycle " + std::to_string(cycle));
   }
   if (cycle >= pair.h.options.max_cycles) pair.h.abort_test(name + ": cycle watchdog expired at " + std::to_string(cycle));
+}
+
+// Reference model feed
+
+// the first cycle of slot 0 follows the release of rst_ni through the two-stage reset synchronizer
+constexpr uint64_t kResetToSlotZero = 2;
+
+// The host port is followed at its pins, so a replayed run is fed the same way as a driven one
+void BinSide::model_before_edge() {
+  const int reset_released = top->rst_ni && !model_reset_level_;
+  model_reset_level_ = top->rst_ni;
+  if (reset_released) {
+    model.block_reset(cycle + kResetToSlotZero);
+    access_ = HostAccess();
+    agc_link_staged_ = false;
+    agc_link_committed_ = false;
+  }
+  const bool first_access_cycle = top->psel_i && top->penable_i && last_psel_ && !last_penable_;
+  last_psel_ = top->psel_i;
+  last_penable_ = top->penable_i;
+  if (!model_live || !first_access_cycle) return;
+  access_ = HostAccess();
+  access_.open = true;
+  access_.first_cycle = cycle;
+  access_.write = top->pwrite_i;
+  access_.address = top->paddr_i;
+  access_.data = top->pwdata_i;
+  access_.strobe = top->pstrb_i;
+  access_.resets = model.block_resets;
+  access_.in_reset = in_reset;
+  if (!access_.write) model.access_started(access_.address, cycle);
+  access_.expected = model.predict_read(access_.address, cycle);
+  model.predict_response(access_.expected, access_.write, access_.address, access_.data, access_.strobe, cycle);
+}
+
+void BinSide::model_sample() {
+  if (access_.open && !access_.done && top->pready_o) {
+    access_.done = true;
+    access_.waits = static_cast<int>(cycle - access_.first_cycle);
+    access_.error = top->pslverr_o;
+    if (!access_.write) access_.data = top->prdata_o;
+  }
+  if (!model_live || in_reset) return;
+  if (probe_hooks() & kHookFilterbankHold) model.mac_hold(cycle);
+  if (probe_hooks() & kHookEventStall) model.event_stall(cycle);
+  if (ram_flips() != ram_flips_seen_) {
+    ram_flips_seen_ = ram_flips();
+    model.declare_log_open(cycle);
+  }
+  if (implant.options.coil_off || implant.options.telemetry_loss) model.back_line_off(cycle);
+  model.clock(cycle, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
+}
+
+void BinSide::model_after_edge() {
+  if (!access_.done) return;
+  HostAccess done = access_;
+  access_ = HostAccess();
+  if (!model_live) return;
+  if (!done.in_reset && !in_reset && model.block_resets == done.resets)
+    model.compare_access(done.expected, done.write, done.data, done.error, done.waits, done.first_cycle);
+  model.apb(done.first_cycle, done.write, done.address, done.data, done.error);
+  if (!done.write) model.apb_read(done.first_cycle, done.address, done.data, done.error);
+  if (!done.write || done.error) return;
+
+  // where the model stops following this block
+  if (done.address == kRegMapStaging + 8u) agc_link_staged_ = (done.data >> 26) & 1u;
+  if (done.address == kRegMapCommit && done.data == kCommitKey) agc_link_committed_ = agc_link_committed_ || agc_link_staged_;
+  const bool enabled = model.bin_ctrl() & kBinCtrlEnable;
+  if (enabled && (model.bin_ctrl() & kBinCtrlFollower))
+    stop_model("the link runs as a follower, whose slot lengths the model does not follow");
+  else if (enabled && agc_link_committed_)
+    stop_model("the link runs with map bit agc_link set, and the model has no linked AGC");
+  else if (done.address == kRegMapCommit && done.data == kCommitKey && (model.bin_commit_ctrl() & kBinCommitArm))
+    stop_model("a timed commit was written, which the model does not follow");
+}
+
+void BinSide::stop_model(const std::string& reason) {
+  if (!model_live) return;
+  model_live = false;
+  model_stop_cycle = cycle;
+  model_stop_reason = reason;
+  std::printf("NOTE: %s: the reference model stops at cycle %llu, because %s\n", name.c_str(),
+              static_cast<unsigned long long>(cycle), reason.c_str());
+}
+
+void BinSide::finish_model() {
+  if (!model.active()) return;
+  model.finish();
+  const std::string& test = pair.h.options.test;
+  const unsigned seed = pair.h.options.seed;
+  std::printf("MODEL %s %s seed %u: frames compared %ld (stim %ld), stim frames with the level left open %ld, "
+              "model samples %ld, hypotheses forked %ld, dropped %ld, mismatches %d; probe: %ld passes and %ld "
+              "filterbank inputs compared, %ld stage and %ld input differences; %s\n",
+              test.c_str(), name.c_str(), seed, model.frames_compared, model.stim_compared, model.frames_level_free,
+              model.samples, model.forks, model.hypotheses_dropped, model.errors(), model.passes_compared,
+              model.inputs_compared, model.stage_mismatches, model.input_mismatches,
+              model_live ? "scored to the end of the run"
+                         : ("scored until cycle " + std::to_string(model_stop_cycle) + ", " + model_stop_reason).c_str());
+  std::printf("MODEL LOG %s %s seed %u: records read %ld, compared with a prediction %ld (matched %ld), codes not "
+              "predicted %ld; irq_o compared in %ld cycles, open in %ld, mismatches %ld\n",
+              test.c_str(), name.c_str(), seed, model.records_read, model.records_checked, model.records_matched(),
+              model.records_unchecked, model.irq_cycles_checked(), model.irq_cycles_open(), model.irq_mismatches);
+  std::printf("MODEL HOST %s %s seed %u: responses compared %ld (matched %ld), access cycles %ld (matched %ld), "
+              "responses open %ld\n",
+              test.c_str(), name.c_str(), seed, model.responses.compared, model.responses.matched,
+              model.wait_states.compared, model.wait_states.matched, model.responses_open);
+  pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");
+  // a block that made frames for a while before the model stopped must have had them compared
+  if (receiver.frames > 100 && (model_live || model_stop_cycle > 200ull * kSlotCycles))
+    pair.h.expect(model.frames_compared > 0, name + ": the reference model compared link frames");
 }
 
 void BinSide::advance() { pair.step_until(index, cycle + 1); }
@@ -426,6 +545,11 @@ int BinModem::output(int64_t time) {
 BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harness), options(pair_options) {
   // the harness's own model is not used here, and the probe events of both blocks would reach it
   clear_probe_listeners();
+  // the probe fires inside the edge of the block being stepped, so its events go to that block's model
+  probe_listener_ = add_probe_listener([](const ProbeEvent& event) {
+    BinSide* side = current_side();
+    if (side && side->model_live && !side->in_reset) side->model.probe(event.point, event.chan, event.a, event.b, side->cycle);
+  });
   period[0] = static_cast<int64_t>(kUnitsPerCycle);
   period[1] = static_cast<int64_t>(std::llround(kUnitsPerCycle / (1.0 + options.ppm * 1e-6)));
   if (options.follower_alone) period[0] = period[1];
@@ -441,6 +565,9 @@ BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harne
 }
 
 BinPair::~BinPair() {
+  remove_probe_listener(probe_listener_);
+  for (int i = 0; i < 2; ++i)
+    if (sides[i]) sides[i]->finish_model();
   for (int i = 0; i < 2; ++i)
     if (sides[i] && sides[i]->context->errorCount() > 5)
       h.expect(false, sides[i]->name + ": " + std::to_string(sides[i]->context->errorCount()) + " assertions or $error in all");

@@ -143,7 +143,42 @@ class BinSide {
   const std::vector<HostPins>* replay = nullptr;
   size_t replay_position = 0;
 
+  // The reference model of this block, fed from its own pins. It stops, with the reason kept,
+  // where the block starts to do what the model does not follow.
+  ReferenceModel model;
+  bool model_live = true;
+  uint64_t model_stop_cycle = 0;
+  std::string model_stop_reason;
+  void stop_model(const std::string& reason);
+  void finish_model();
+
  private:
+  // model feed around one clock edge
+  void model_before_edge();
+  void model_sample();
+  void model_after_edge();
+  struct HostAccess {
+    bool open = false;
+    bool done = false;
+    uint64_t first_cycle = 0;
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    int strobe = 0;
+    int waits = 0;
+    bool error = false;
+    long resets = 0;
+    bool in_reset = false;
+    RegisterPrediction expected;
+  };
+  HostAccess access_;
+  int model_reset_level_ = 0;
+  int last_psel_ = 0;
+  int last_penable_ = 0;
+  long ram_flips_seen_ = 0;
+  bool agc_link_staged_ = false;
+  bool agc_link_committed_ = false;
+
   int sampled_ready_ = 0;
   int sampled_error_ = 0;
   uint32_t sampled_data_ = 0;
@@ -224,6 +259,9 @@ class BinPair {
   int64_t start[2] = {0, 0};
   BinModem modem[2];
   int64_t now = 0;
+
+ private:
+  int probe_listener_ = 0;
 };
 
 }  // namespace blw

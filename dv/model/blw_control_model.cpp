@@ -796,6 +796,7 @@ void IrqModel::reset() {
   bits_ = {};
   enable_ = 0;
   enable_settle_ = 0;
+  binaural_open = false;
   // the log level is not predicted; the lost link that a reset starts with is not a new fault
   bits_[kIrqBitEvent].known = false;
 }
@@ -874,6 +875,7 @@ std::string IrqModel::check(uint64_t cycle, int irq) {
       one_bit = bit;
     }
   }
+  if (binaural_open && ((enable_ >> kIrqBitCount) & 0xFu)) all_zero = false;
   if (!one && !all_zero) {
     ++cycles_open;
     return "";

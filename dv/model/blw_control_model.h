@@ -373,6 +373,8 @@ class IrqModel {
   void enable(uint64_t cycle, RegisterPrediction& prediction) const;
   // bits that stay open after a clear, because a cause outside the model can set them at any time
   uint32_t open_after_clear = 0;
+  // the binaural link has run since the reset, so its bits 10:7 can be pending
+  bool binaural_open = false;
   long cycles_checked = 0;
   long cycles_open = 0;
 

@@ -340,7 +340,8 @@ long ReferenceModel::records_possibly_dropped() const {
 ReferenceModel::~ReferenceModel() = default;
 
 void ReferenceModel::fail(const std::string& text) {
-  if (errors_.size() < 10 && !quiet) std::printf("MODEL MISMATCH: %s\n", text.c_str());
+  if (errors_.size() < 10 && !quiet)
+    std::printf("MODEL MISMATCH%s%s: %s\n", label.empty() ? "" : " ", label.c_str(), text.c_str());
   errors_.push_back(text);
 }
 
@@ -375,6 +376,11 @@ void ReferenceModel::block_reset(uint64_t first_cycle) {
   ctrl_ = 0;
   wdog_load_ = 0;
   scrub_ctrl_ = 0;
+  bin_ctrl_ = 0;
+  bin_timing_ = 0;
+  bin_commit_slot_ = 0;
+  bin_commit_ctrl_ = 0;
+  bin_ran_ = false;
   impedance_ = {};
   mute_history_.clear();
   level_pops_left_ = 0;
@@ -657,6 +663,19 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
   if (address == 0x02C) watchdog_.load(data);
   if (address == 0x02C) wdog_load_ = data & 0xFFFF;
   if (address == 0x08C) scrub_ctrl_ = data & 0xFFFF0001u;
+  // The link's events and interrupts are not predicted here, so once it runs the log level
+  // and bits 10:7 stay open until the next block reset.
+  if (address == 0x0A0) {
+    bin_ctrl_ = data & 0xF03u;
+    if (data & 1u) {
+      bin_ran_ = true;
+      irq_.binaural_open = true;
+      log_open_from_ = std::min(log_open_from_, edge);
+    }
+  }
+  if (address == 0x0A4) bin_timing_ = data & 0x0FFF0FFFu;
+  if (address == 0x0BC) bin_commit_slot_ = data;
+  if (address == 0x0C0) bin_commit_ctrl_ = data & 1u;
   if (address == 0x018) faults_.clear(edge, data);
   if (address == 0x084) supervisor_.push(edge);
   if (address == 0x030) watchdog_.kick(edge);
@@ -913,6 +932,9 @@ const RegisterInfo kRegisters[] = {
     {0x084, 1, "CMD_PUSH", 'O'},     {0x088, 1, "CMD_STATUS", 'R'},    {0x08C, 1, "SCRUB_CTRL", 'W'},
     {0x090, 1, "SCRUB_STATUS", 'R'}, {0x100, 24, "IMPEDANCE", 'R'},    {0x200, 128, "MAP_STAGING", 'W'},
     {0x400, 128, "MAP_ACTIVE", 'R'},
+    {0x0A0, 1, "BIN_CTRL", 'W'},     {0x0A4, 1, "BIN_TIMING", 'W'},    {0x0A8, 1, "BIN_STATUS", 'R'},
+    {0x0AC, 1, "BIN_SHARED_COUNT", 'R'}, {0x0B0, 1, "BIN_MAIL_TX", 'O'}, {0x0B4, 1, "BIN_MAIL_RX", 'R'},
+    {0x0B8, 1, "BIN_MAIL_STATUS", 'R'}, {0x0BC, 1, "BIN_COMMIT_SLOT", 'W'}, {0x0C0, 1, "BIN_COMMIT_CTRL", 'W'},
 };
 
 const RegisterInfo* register_at(uint32_t address) {
@@ -1003,7 +1025,30 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       irq_.status(sample_cycle, prediction);
       prediction.open(1u << kIrqBitEvent);
       if (event_level(sample_cycle) >= 0) prediction.exact(1u << kIrqBitEvent, static_cast<uint32_t>(event_level(sample_cycle)));
-      prediction.exact(0xFFFFFF80u, 0);
+      prediction.exact(bin_ran_ ? 0xFFFFF800u : 0xFFFFFF80u, 0);
+      break;
+    case 0x0A0:
+      prediction.exact(0xFFFFFFFF, bin_ctrl_);
+      break;
+    case 0x0A4:
+      prediction.exact(0xFFFFFFFF, bin_timing_);
+      break;
+    case 0x0BC:
+      prediction.exact(0xFFFFFFFF, bin_commit_slot_);
+      break;
+    case 0x0C0:
+      prediction.exact(1u, bin_commit_ctrl_);
+      if (!bin_ran_) prediction.exact(0xFFFFFFFEu, 0);
+      break;
+    case 0x0B0:
+      prediction.exact(0xFFFFFFFF, 0);
+      break;
+    // a link that never ran since the reset holds every status at its reset value
+    case 0x0A8:
+    case 0x0AC:
+    case 0x0B4:
+    case 0x0B8:
+      if (!bin_ran_) prediction.exact(0xFFFFFFFF, 0);
       break;
     case 0x010:
       irq_.enable(sample_cycle, prediction);
@@ -1073,6 +1118,25 @@ void ReferenceModel::predict_response(RegisterPrediction& prediction, bool write
       prediction.respond(true);
       return;
     }
+  }
+  // cases 15 to 17, where the model knows ENABLE; TX_BUSY is left open
+  if (write && address == 0x0A4) {
+    const int delay = static_cast<int>(data & 0xFFF);
+    const int offset = static_cast<int>(static_cast<int32_t>(data << 4) >> 20);
+    prediction.respond((bin_ctrl_ & 1u) || delay > 2560 || offset < -1280 || offset > 1280);
+    return;
+  }
+  if (write && address == 0x0A0) {
+    prediction.respond((bin_ctrl_ & 1u) && (data & 1u) && (data & 0xF02u) != (bin_ctrl_ & 0xF02u));
+    return;
+  }
+  if (write && address == 0x0B0) {
+    if (!(bin_ctrl_ & 1u)) prediction.respond(true);
+    return;
+  }
+  if (write && (address == 0x0BC || address == 0x0C0)) {
+    prediction.respond(false);
+    return;
   }
   int refused = 0;
   if (write && address == 0x084) {

@@ -123,6 +123,8 @@ class ReferenceModel {
   TimingSpec timing;
   bool use_audio = true;
   bool quiet = false;
+  // names the block in mismatch lines where two blocks run
+  std::string label;
   int max_hypotheses = 16;
 
   // A test that plants faults, takes the link away or lets the watchdog fire declares those
@@ -189,6 +191,11 @@ class ReferenceModel {
   long command_slot_errors = 0;
   long block_resets = 0;
 
+  // the binaural link has been enabled since the reset, and the registers its writes set
+  bool binaural_ran() const { return bin_ran_; }
+  uint32_t bin_ctrl() const { return bin_ctrl_; }
+  uint32_t bin_commit_ctrl() const { return bin_commit_ctrl_; }
+
   long slot_of_frame(const FwdFrame& frame) const;
   int errors() const { return static_cast<int>(errors_.size()); }
   const std::vector<std::string>& error_list() const { return errors_; }
@@ -245,6 +252,12 @@ class ReferenceModel {
   uint32_t ctrl_ = 0;
   uint32_t wdog_load_ = 0;
   uint32_t scrub_ctrl_ = 0;
+  // binaural registers that the model only stores
+  uint32_t bin_ctrl_ = 0;
+  uint32_t bin_timing_ = 0;
+  uint32_t bin_commit_slot_ = 0;
+  uint32_t bin_commit_ctrl_ = 0;
+  bool bin_ran_ = false;
   std::deque<std::pair<uint64_t, int>> mute_history_;
   struct Impedance {
     uint32_t value = 0;
