@@ -110,10 +110,14 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
   i2s.source.kind = Source::kSilence;
   model.label = name;
   implant.on_back_frame = [this](uint32_t head, bool corrupted, uint64_t start) {
-    if (model_live) model.back_frame(head, corrupted, start);
+    if (model_live) model.back_frame(head, corrupted, grid_cycle(start));
   };
   receiver.on_frame = [this](FwdFrame& frame) {
-    if (model_live) model.on_frame(frame);
+    if (model_live) {
+      FwdFrame on_grid = frame;
+      on_grid.start_cycle = grid_cycle(frame.start_cycle);
+      model.on_frame(on_grid);
+    }
     safety.check(frame, 0);
     implant.receive(frame, cycle);
     frames.push_back(frame);
@@ -136,6 +140,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
     far_frames.push_back(seen);
+    timebase.far_frame(seen.start_cycle, seen.strobe_cycle, seen.good, seen.fields);
   };
 
   quiet_ports(*top);
@@ -251,6 +256,8 @@ void BinSide::model_before_edge() {
   const int reset_released = top->rst_ni && !model_reset_level_;
   model_reset_level_ = top->rst_ni;
   if (reset_released) {
+    grid_shift_ = 0;
+    timebase.reset(cycle + kResetToSlotZero);
     model.block_reset(cycle + kResetToSlotZero);
     access_ = HostAccess();
     agc_link_staged_ = false;
@@ -262,34 +269,52 @@ void BinSide::model_before_edge() {
   if (!model_live || !first_access_cycle) return;
   access_ = HostAccess();
   access_.open = true;
-  access_.first_cycle = cycle;
+  access_.first_cycle = grid_cycle(cycle);
+  access_.design_first_cycle = cycle;
   access_.write = top->pwrite_i;
   access_.address = top->paddr_i;
   access_.data = top->pwdata_i;
   access_.strobe = top->pstrb_i;
   access_.resets = model.block_resets;
   access_.in_reset = in_reset;
-  if (!access_.write) model.access_started(access_.address, cycle);
-  access_.expected = model.predict_read(access_.address, cycle);
-  model.predict_response(access_.expected, access_.write, access_.address, access_.data, access_.strobe, cycle);
+  if (!access_.write) model.access_started(access_.address, access_.first_cycle);
+  access_.expected = model.predict_read(access_.address, access_.first_cycle);
+  model.predict_response(access_.expected, access_.write, access_.address, access_.data, access_.strobe,
+                         access_.first_cycle);
 }
 
 void BinSide::model_sample() {
   if (access_.open && !access_.done && top->pready_o) {
     access_.done = true;
-    access_.waits = static_cast<int>(cycle - access_.first_cycle);
+    access_.waits = static_cast<int>(cycle - access_.design_first_cycle);
     access_.error = top->pslverr_o;
     if (!access_.write) access_.data = top->prdata_o;
   }
-  if (!model_live || in_reset) return;
-  if (probe_hooks() & kHookFilterbankHold) model.mac_hold(cycle);
-  if (probe_hooks() & kHookEventStall) model.event_stall(cycle);
-  if (ram_flips() != ram_flips_seen_) {
-    ram_flips_seen_ = ram_flips();
-    model.declare_log_open(cycle);
+  if (in_reset) return;
+
+  // A held cycle gives the model no cycle, and a skipped phase gives it two with the same pins.
+  const int worth = timebase.clock(cycle, top->mute_o);
+  grid_shift_ += worth - 1;
+  shift_history_[cycle % kGridHistory] = grid_shift_;
+  shift_cycle_[cycle % kGridHistory] = cycle;
+  if (!model_live) return;
+  for (int k = worth; k > 0; --k) {
+    const uint64_t at = cycle + static_cast<uint64_t>(grid_shift_) - static_cast<uint64_t>(k - 1);
+    if (probe_hooks() & kHookFilterbankHold) model.mac_hold(at);
+    if (probe_hooks() & kHookEventStall) model.event_stall(at);
+    if (ram_flips() != ram_flips_seen_) {
+      ram_flips_seen_ = ram_flips();
+      model.declare_log_open(at);
+    }
+    if (implant.options.coil_off || implant.options.telemetry_loss) model.back_line_off(at);
+    model.clock(at, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
   }
-  if (implant.options.coil_off || implant.options.telemetry_loss) model.back_line_off(cycle);
-  model.clock(cycle, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
+}
+
+uint64_t BinSide::grid_cycle(uint64_t at) const {
+  const size_t index = at % kGridHistory;
+  const int64_t shift = shift_cycle_[index] == at ? shift_history_[index] : grid_shift_;
+  return static_cast<uint64_t>(static_cast<int64_t>(at) + shift);
 }
 
 void BinSide::model_after_edge() {
@@ -301,18 +326,37 @@ void BinSide::model_after_edge() {
     model.compare_access(done.expected, done.write, done.data, done.error, done.waits, done.first_cycle);
   model.apb(done.first_cycle, done.write, done.address, done.data, done.error);
   if (!done.write) model.apb_read(done.first_cycle, done.address, done.data, done.error);
+  if (!done.write && !done.error && done.address == kRegBinStatus) compare_bin_status(done);
   if (!done.write || done.error) return;
+  if (done.address == kRegBinCtrl) timebase.write_ctrl(cycle, done.data);
+  if (done.address == kRegBinTiming) timebase.write_timing(done.data);
 
   // where the model stops following this block
   if (done.address == kRegMapStaging + 8u) agc_link_staged_ = (done.data >> 26) & 1u;
   if (done.address == kRegMapCommit && done.data == kCommitKey) agc_link_committed_ = agc_link_committed_ || agc_link_staged_;
   const bool enabled = model.bin_ctrl() & kBinCtrlEnable;
-  if (enabled && (model.bin_ctrl() & kBinCtrlFollower))
-    stop_model("the link runs as a follower, whose slot lengths the model does not follow");
-  else if (enabled && agc_link_committed_)
+  if (enabled && agc_link_committed_)
     stop_model("the link runs with map bit agc_link set, and the model has no linked AGC");
   else if (done.address == kRegMapCommit && done.data == kCommitKey && (model.bin_commit_ctrl() & kBinCommitArm))
     stop_model("a timed commit was written, which the model does not follow");
+}
+
+// STATE and PHASE_ERROR against the slot grid model, away from its frame takes and slot ticks
+void BinSide::compare_bin_status(const HostAccess& done) {
+  if (!(model.bin_ctrl() & kBinCtrlEnable) || !timebase.settled(done.design_first_cycle)) return;
+  const BinStatus seen = bin_status_decode(done.data);
+  const int state = timebase.link().status.state;
+  const int error = (model.bin_ctrl() & kBinCtrlFollower) ? timebase.phase_error() : 0;
+  ++status_compared;
+  if (seen.state == state && seen.phase_error == error) {
+    ++status_matched;
+    return;
+  }
+  char text[200];
+  std::snprintf(text, sizeof text, "BIN_STATUS read in cycle %llu shows STATE %d and PHASE_ERROR %d, the grid model %d and %d",
+                static_cast<unsigned long long>(done.design_first_cycle), seen.state, seen.phase_error, state, error);
+  if (status_compared - status_matched <= 5) std::printf("MODEL MISMATCH %s: %s\n", name.c_str(), text);
+  pair.h.expect(false, name + ": " + text);
 }
 
 void BinSide::stop_model(const std::string& reason) {
@@ -345,6 +389,11 @@ void BinSide::finish_model() {
               "responses open %ld\n",
               test.c_str(), name.c_str(), seed, model.responses.compared, model.responses.matched,
               model.wait_states.compared, model.wait_states.matched, model.responses_open);
+  std::printf("MODEL GRID %s %s seed %u: binaural frames measured %ld (%ld too old), steps %ld (%ld held cycles), "
+              "pull-in held cycles %ld, tracking slots lengthened %ld and shortened %ld; BIN_STATUS reads compared %ld "
+              "(matched %ld)\n",
+              test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
+              timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched);
   pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");
   // a block that made frames for a while before the model stopped must have had them compared
   if (receiver.frames > 100 && (model_live || model_stop_cycle > 200ull * kSlotCycles))
@@ -548,7 +597,7 @@ BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harne
   // the probe fires inside the edge of the block being stepped, so its events go to that block's model
   probe_listener_ = add_probe_listener([](const ProbeEvent& event) {
     BinSide* side = current_side();
-    if (side && side->model_live && !side->in_reset) side->model.probe(event.point, event.chan, event.a, event.b, side->cycle);
+    if (side && side->model_live && !side->in_reset) side->model.probe(event.point, event.chan, event.a, event.b, side->grid_cycle(side->cycle));
   });
   period[0] = static_cast<int64_t>(kUnitsPerCycle);
   period[1] = static_cast<int64_t>(std::llround(kUnitsPerCycle / (1.0 + options.ppm * 1e-6)));

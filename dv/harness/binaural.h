@@ -10,6 +10,7 @@
 
 #include "Vblw_top.h"
 #include "blw_bin_model.h"
+#include "blw_bin_timebase.h"
 #include "blw_link.h"
 #include "blw_map.h"
 #include "harness.h"
@@ -146,9 +147,15 @@ class BinSide {
   // The reference model of this block, fed from its own pins. It stops, with the reason kept,
   // where the block starts to do what the model does not follow.
   ReferenceModel model;
+  // The slot grid the model predicts for this block. The rest of the model runs on an
+  // unadjusted grid, and grid_cycle() maps a cycle of the block onto it.
+  BinTimebaseModel timebase;
+  uint64_t grid_cycle(uint64_t at) const;
   bool model_live = true;
   uint64_t model_stop_cycle = 0;
   std::string model_stop_reason;
+  long status_compared = 0;
+  long status_matched = 0;
   void stop_model(const std::string& reason);
   void finish_model();
 
@@ -161,6 +168,7 @@ class BinSide {
     bool open = false;
     bool done = false;
     uint64_t first_cycle = 0;
+    uint64_t design_first_cycle = 0;
     bool write = false;
     uint32_t address = 0;
     uint32_t data = 0;
@@ -172,10 +180,15 @@ class BinSide {
     RegisterPrediction expected;
   };
   HostAccess access_;
+  void compare_bin_status(const HostAccess& done);
   int model_reset_level_ = 0;
   int last_psel_ = 0;
   int last_penable_ = 0;
   long ram_flips_seen_ = 0;
+  static constexpr size_t kGridHistory = 16384;
+  int64_t grid_shift_ = 0;
+  std::vector<int64_t> shift_history_ = std::vector<int64_t>(kGridHistory, 0);
+  std::vector<uint64_t> shift_cycle_ = std::vector<uint64_t>(kGridHistory, UINT64_MAX);
   bool agc_link_staged_ = false;
   bool agc_link_committed_ = false;
 

@@ -1,0 +1,194 @@
+// Slot grid of one block of a binaural pair, with the follower's held and skipped phases
+#include "blw_bin_timebase.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+namespace blw {
+
+namespace {
+
+constexpr int kLastPhase = kBinSlotCycles - 1;
+constexpr int kShortenPhase = 120;
+constexpr int kHoldPhases[kBinPullInMax] = {100, 140, 180};
+
+}  // namespace
+
+void BinTimebaseModel::reset(uint64_t first_cycle) {
+  *this = BinTimebaseModel();
+  history_.assign(kHistory, Snapshot());
+  running_ = true;
+  first_cycle_ = first_cycle;
+}
+
+void BinTimebaseModel::write_ctrl(uint64_t cycle, uint32_t value) {
+  const bool was = ctrl_ & kBinCtrlEnable;
+  const bool now = value & kBinCtrlEnable;
+  ctrl_ = value & 0xF03u;
+  if (now && !was) {
+    enabled_from_ = cycle;
+    link_.role = (value & kBinCtrlFollower) ? kBinFollower : kBinLeader;
+    link_.down_slots = static_cast<int>((value >> 8) & 0xF);
+    link_.enable();
+    estimate_valid_ = false;
+    leader_heard_ = false;
+    step_wait_ = false;
+    pending_.clear();
+  } else if (!now && was) {
+    enabled_from_ = UINT64_MAX;
+    link_.disable();
+    estimate_valid_ = false;
+    leader_heard_ = false;
+    pending_.clear();
+  }
+}
+
+void BinTimebaseModel::write_timing(uint32_t value) { timing_ = value & 0x0FFF0FFFu; }
+
+// the phase at which the sync of a frame from an aligned leader is decided
+int BinTimebaseModel::expected_phase() const {
+  const int delay = static_cast<int>(timing_ & 0xFFF);
+  const int offset = static_cast<int>(static_cast<int32_t>(timing_ << 4) >> 20);
+  const int phase = kBinFirstChipPhase + kBinSyncDecision + delay - offset;
+  return ((phase % kBinSlotCycles) + kBinSlotCycles) % kBinSlotCycles;
+}
+
+void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bool good, const BinFields& fields) {
+  if (!running_ || enabled_from_ == UINT64_MAX || start_cycle < enabled_from_) return;
+  const uint64_t decided = start_cycle + kBinSyncDecision;
+  const Snapshot& seen = history_[decided % kHistory];
+  if (seen.cycle != decided) {
+    ++frames_unmeasured;
+    return;
+  }
+  Pending frame;
+  frame.take_cycle = strobe_cycle + kBinTakeCycles;
+  frame.good = good;
+  frame.fields = fields;
+  frame.raw_error = bin_wrap_error(static_cast<long>(expected_phase()) - seen.phase);
+  frame.moves_at_decision = seen.moves;
+  frame.during_step = seen.step;
+  frame.steps_at_decision = seen.steps_taken;
+  pending_.push_back(frame);
+}
+
+void BinTimebaseModel::take(const Pending& frame) {
+  if (!frame.good) {
+    link_.bad();
+    return;
+  }
+  ++frames_measured;
+  const bool from_leader = frame.fields.role == kBinLeader;
+  if (from_leader) {
+    estimate_valid_ = true;
+    estimate_ = frame.raw_error;
+    moves_at_decision_ = frame.moves_at_decision;
+    if (!frame.during_step && frame.steps_at_decision == steps_taken_) step_wait_ = false;
+  }
+  leader_heard_ = from_leader;
+  link_.good(frame.fields, phase_error());
+}
+
+void BinTimebaseModel::request(int mute) {
+  move_ = Move::kNone;
+  extra_ = 0;
+  extra_done_ = 0;
+  shorten_ = false;
+  const bool follower = (ctrl_ & kBinCtrlEnable) && (ctrl_ & kBinCtrlFollower);
+  if (!follower || link_.status.state == kBinDown || !leader_heard_ || !estimate_valid_) return;
+  const int error = phase_error();
+  const bool outside = std::abs(error) > kBinLockWindow;
+  const bool stimulating = !mute;
+  const int gap = bin_step_cycles(error);
+  if (!stimulating && outside && !step_wait_) {
+    move_ = Move::kStep;
+    extra_ = gap;
+    ++steps;
+    ++steps_taken_;
+    step_wait_ = true;
+  } else if (stimulating && outside) {
+    move_ = Move::kPullIn;
+    extra_ = std::min(kBinPullInMax, gap);
+  } else if (link_.status.state == kBinLocked && error != 0) {
+    move_ = Move::kTrack;
+    if (error < 0) {
+      extra_ = 1;
+      ++track_longer;
+    } else {
+      shorten_ = true;
+      ++track_shorter;
+    }
+  }
+}
+
+bool BinTimebaseModel::settled(uint64_t cycle) const {
+  constexpr uint64_t kMargin = 8;
+  if (last_take_ + kMargin >= cycle || last_tick_ + kMargin >= cycle) return false;
+  if (!pending_.empty() && pending_.front().take_cycle <= cycle + kMargin) return false;
+  return phase_ + static_cast<int>(kMargin) < kBinSlotCycles;
+}
+
+int BinTimebaseModel::clock(uint64_t cycle, int mute) {
+  if (!running_ || cycle < first_cycle_) return 1;
+
+  // worth of this cycle, from the move that led into it
+  int worth = 1;
+  if (held_cycles_ > 0) worth = 0;
+  if (phase_ == kShortenPhase + 1 && shorten_ && extra_done_ == 1) worth = 2;
+
+  // what a sync decided in this cycle notes, and the frames whose strobe has been taken
+  Snapshot& now = history_[cycle % kHistory];
+  now.cycle = cycle;
+  now.phase = phase_;
+  now.moves = moves_;
+  now.step = move_ == Move::kStep;
+  now.steps_taken = steps_taken_;
+  while (!pending_.empty() && pending_.front().take_cycle <= cycle) {
+    last_take_ = cycle;
+    take(pending_.front());
+    pending_.pop_front();
+  }
+
+  // slot tick: one request for the slot it starts, then the down count
+  if (phase_ == 0 && held_cycles_ == 0) {
+    last_tick_ = cycle;
+    request(mute);
+    link_.slot_tick();
+  }
+
+  // the phase of the next cycle
+  held_cycles_ = 0;
+  if (phase_ == kLastPhase) {
+    // a step ends its hold in the first cycle in which the block stimulates
+    if (move_ == Move::kStep && extra_done_ < extra_ && mute) {
+      ++extra_done_;
+      ++moves_;
+      ++step_cycles;
+      held_cycles_ = 1;
+      return worth;
+    }
+    phase_ = 0;
+    ++slot_;
+    return worth;
+  }
+  if (move_ == Move::kPullIn || (move_ == Move::kTrack && !shorten_)) {
+    for (int k = 0; k < kBinPullInMax; ++k) {
+      if (phase_ != kHoldPhases[k] || extra_done_ != k || k >= extra_) continue;
+      ++extra_done_;
+      ++moves_;
+      if (move_ == Move::kPullIn) ++pull_in_cycles;
+      held_cycles_ = 1;
+      return worth;
+    }
+  }
+  if (shorten_ && phase_ == kShortenPhase - 1 && extra_done_ == 0) {
+    extra_done_ = 1;
+    --moves_;
+    phase_ = kShortenPhase + 1;
+    return worth;
+  }
+  ++phase_;
+  return worth;
+}
+
+}  // namespace blw

@@ -1,0 +1,107 @@
+// Slot grid of one block of a binaural pair, with the follower's held and skipped phases
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "blw_bin_model.h"
+
+namespace blw {
+
+// The receiver decides the sync 316 cycles after the first chip reaches bin_rx_i, and a
+// frame from an aligned leader starts its first chip at phase 9.
+constexpr int kBinSyncDecision = 316;
+constexpr int kBinFirstChipPhase = 9;
+// the corrected grid error and the state follow a good strobe after four registered steps
+constexpr int kBinTakeCycles = 4;
+
+// Predicts, cycle by cycle, the slot phase of a block from its binaural settings, the frames it
+// receives and its mute line. A follower asks at every slot tick for one adjustment, chosen by the
+// rule of the specification from its own grid error estimate, and the model makes the same moves.
+// Each cycle of the block is worth 0 (a held phase), 1 or 2 (a skipped phase) cycles of an
+// unadjusted grid, which is the time the rest of the reference model runs on.
+class BinTimebaseModel {
+ public:
+  void reset(uint64_t first_cycle);
+  // BIN_CTRL and BIN_TIMING as a write that the block accepted leaves them
+  void write_ctrl(uint64_t cycle, uint32_t value);
+  void write_timing(uint32_t value);
+  // a frame the block will decide on bin_rx_i: its first chip and its strobe, both in our cycles
+  void far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bool good, const BinFields& fields);
+  // one cycle of the block, with mute_o as sampled in it; returns its worth in grid cycles
+  int clock(uint64_t cycle, int mute);
+
+  int phase() const { return phase_; }
+  long slot() const { return slot_; }
+  int phase_error() const { return estimate_valid_ ? bin_wrap_error(estimate_ + moves_ - moves_at_decision_) : 0; }
+  const BinLinkModel& link() const { return link_; }
+  // no frame is being taken and no slot tick is near, so STATE and PHASE_ERROR are steady
+  bool settled(uint64_t cycle) const;
+
+  long steps = 0;
+  long step_cycles = 0;
+  long pull_in_cycles = 0;
+  long track_longer = 0;
+  long track_shorter = 0;
+  long steps_refused = 0;
+  long frames_measured = 0;
+  // frames whose sync decision was older than the kept history, and so not measured
+  long frames_unmeasured = 0;
+
+ private:
+  enum class Move { kNone, kStep, kPullIn, kTrack };
+  struct Pending {
+    uint64_t take_cycle = 0;
+    bool good = false;
+    BinFields fields;
+    int raw_error = 0;
+    long moves_at_decision = 0;
+    bool during_step = false;
+    long steps_at_decision = 0;
+  };
+  // what a sync decision in one cycle would note, kept for the frame's strobe about a slot later
+  struct Snapshot {
+    uint64_t cycle = UINT64_MAX;
+    int phase = 0;
+    long moves = 0;
+    bool step = false;
+    long steps_taken = 0;
+  };
+  static constexpr size_t kHistory = 8192;
+  void request(int mute);
+  void take(const Pending& frame);
+  int expected_phase() const;
+
+  bool running_ = false;
+  uint64_t last_take_ = 0;
+  uint64_t last_tick_ = 0;
+  uint64_t first_cycle_ = 0;
+  int phase_ = 0;
+  long slot_ = 0;
+  bool holding_ = false;
+  uint32_t ctrl_ = 0;
+  uint32_t timing_ = 0;
+  uint64_t enabled_from_ = UINT64_MAX;
+  BinLinkModel link_;
+  std::vector<Snapshot> history_;
+  std::deque<Pending> pending_;
+
+  // adjustment of the current slot
+  Move move_ = Move::kNone;
+  int extra_ = 0;
+  int extra_done_ = 0;
+  bool shorten_ = false;
+  int held_cycles_ = 0;
+
+  // grid error estimate of the last good frame from a leader
+  bool estimate_valid_ = false;
+  bool leader_heard_ = false;
+  int estimate_ = 0;
+  long moves_ = 0;
+  long moves_at_decision_ = 0;
+  long steps_taken_ = 0;
+  bool step_wait_ = false;
+};
+
+}  // namespace blw
