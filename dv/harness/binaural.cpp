@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 #include "blw_crc.h"
 #include "fault_inject.h"
@@ -109,10 +110,12 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
   model.label = name;
+  timebase.debug = std::getenv("BLW_GRID_DEBUG") != nullptr;
   implant.on_back_frame = [this](uint32_t head, bool corrupted, uint64_t start) {
     if (model_live) model.back_frame(head, corrupted, grid_cycle(start));
   };
   receiver.on_frame = [this](FwdFrame& frame) {
+    check_frame_phase(frame.start_cycle, "forward");
     if (model_live) {
       FwdFrame on_grid = frame;
       on_grid.start_cycle = grid_cycle(frame.start_cycle);
@@ -123,6 +126,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     frames.push_back(frame);
   };
   own_line.on_frame = [this](FwdFrame& frame) {
+    check_frame_phase(frame.start_cycle, "binaural");
     BinSeen seen;
     seen.start_cycle = frame.start_cycle;
     seen.start_time = pair.time_of(index, frame.start_cycle);
@@ -258,6 +262,7 @@ void BinSide::model_before_edge() {
   if (reset_released) {
     grid_shift_ = 0;
     timebase.reset(cycle + kResetToSlotZero);
+    grid_first_cycle_ = cycle + kResetToSlotZero;
     model.block_reset(cycle + kResetToSlotZero);
     access_ = HostAccess();
     agc_link_staged_ = false;
@@ -346,9 +351,12 @@ void BinSide::compare_bin_status(const HostAccess& done) {
   if (!(model.bin_ctrl() & kBinCtrlEnable) || !timebase.settled(done.design_first_cycle)) return;
   const BinStatus seen = bin_status_decode(done.data);
   const int state = timebase.link().status.state;
-  const int error = (model.bin_ctrl() & kBinCtrlFollower) ? timebase.phase_error() : 0;
+  // PHASE_ERROR is given for the last good frame from a leader, so before the first one it is open
+  const bool follower = model.bin_ctrl() & kBinCtrlFollower;
+  const bool error_known = !follower || timebase.estimate_valid();
+  const int error = follower ? timebase.phase_error() : 0;
   ++status_compared;
-  if (seen.state == state && seen.phase_error == error) {
+  if (seen.state == state && (!error_known || seen.phase_error == error)) {
     ++status_matched;
     return;
   }
@@ -356,6 +364,22 @@ void BinSide::compare_bin_status(const HostAccess& done) {
   std::snprintf(text, sizeof text, "BIN_STATUS read in cycle %llu shows STATE %d and PHASE_ERROR %d, the grid model %d and %d",
                 static_cast<unsigned long long>(done.design_first_cycle), seen.state, seen.phase_error, state, error);
   if (status_compared - status_matched <= 5) std::printf("MODEL MISMATCH %s: %s\n", name.c_str(), text);
+  pair.h.expect(false, name + ": " + text);
+}
+
+// A frame's first chip leaves at phase 9 of the predicted grid. The receiver dates the start
+// back from the edge of the last sync chip, 300 cycles in, so that edge is what is placed.
+void BinSide::check_frame_phase(uint64_t start_cycle, const char* line) {
+  if (!model_live || start_cycle + kSyncEdge < grid_first_cycle_) return;
+  const uint64_t edge = grid_cycle(start_cycle + kSyncEdge);
+  const int phase = static_cast<int>((edge - grid_first_cycle_) % kSlotCycles);
+  ++frame_phases_compared;
+  if (phase == kFirstChipPhase + static_cast<int>(kSyncEdge)) return;
+  ++frame_phase_errors;
+  char text[200];
+  std::snprintf(text, sizeof text, "%s frame starting in cycle %llu has its last sync chip at phase %d of the predicted grid, not %d",
+                line, static_cast<unsigned long long>(start_cycle), phase, kFirstChipPhase + static_cast<int>(kSyncEdge));
+  if (frame_phase_errors <= 5) std::printf("MODEL MISMATCH %s: %s\n", name.c_str(), text);
   pair.h.expect(false, name + ": " + text);
 }
 
@@ -391,9 +415,10 @@ void BinSide::finish_model() {
               model.wait_states.compared, model.wait_states.matched, model.responses_open);
   std::printf("MODEL GRID %s %s seed %u: binaural frames measured %ld (%ld too old), steps %ld (%ld held cycles), "
               "pull-in held cycles %ld, tracking slots lengthened %ld and shortened %ld; BIN_STATUS reads compared %ld "
-              "(matched %ld)\n",
+              "(matched %ld); frame starts placed %ld (off the grid %ld)\n",
               test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
-              timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched);
+              timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
+              frame_phases_compared, frame_phase_errors);
   pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");
   // a block that made frames for a while before the model stopped must have had them compared
   if (receiver.frames > 100 && (model_live || model_stop_cycle > 200ull * kSlotCycles))

@@ -155,6 +155,8 @@ class BinSide {
   uint64_t model_stop_cycle = 0;
   std::string model_stop_reason;
   long status_compared = 0;
+  long frame_phases_compared = 0;
+  long frame_phase_errors = 0;
   long status_matched = 0;
   void stop_model(const std::string& reason);
   void finish_model();
@@ -181,6 +183,10 @@ class BinSide {
   };
   HostAccess access_;
   void compare_bin_status(const HostAccess& done);
+  static constexpr uint64_t kSyncEdge = 300;
+  static constexpr int kFirstChipPhase = 9;
+  void check_frame_phase(uint64_t start_cycle, const char* line);
+  uint64_t grid_first_cycle_ = 0;
   int model_reset_level_ = 0;
   int last_psel_ = 0;
   int last_penable_ = 0;

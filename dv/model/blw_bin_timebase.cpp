@@ -2,6 +2,7 @@
 #include "blw_bin_timebase.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <cstdlib>
 
 namespace blw {
@@ -15,7 +16,9 @@ constexpr int kHoldPhases[kBinPullInMax] = {100, 140, 180};
 }  // namespace
 
 void BinTimebaseModel::reset(uint64_t first_cycle) {
+  const bool keep_debug = debug;
   *this = BinTimebaseModel();
+  debug = keep_debug;
   history_.assign(kHistory, Snapshot());
   running_ = true;
   first_cycle_ = first_cycle;
@@ -57,7 +60,10 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
   if (!running_ || enabled_from_ == UINT64_MAX || start_cycle < enabled_from_) return;
   const uint64_t decided = start_cycle + kBinSyncDecision;
   const Snapshot& seen = history_[decided % kHistory];
-  if (seen.cycle != decided) {
+  // The move count is noted through a register, so the decision keeps the count of the cycle
+  // before it. A sync decided in a held cycle thus still counts that cycle's hold as to come.
+  const Snapshot& before = history_[(decided - 1) % kHistory];
+  if (seen.cycle != decided || before.cycle != decided - 1) {
     ++frames_unmeasured;
     return;
   }
@@ -66,7 +72,7 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
   frame.good = good;
   frame.fields = fields;
   frame.raw_error = bin_wrap_error(static_cast<long>(expected_phase()) - seen.phase);
-  frame.moves_at_decision = seen.moves;
+  frame.moves_at_decision = before.moves;
   frame.during_step = seen.step;
   frame.steps_at_decision = seen.steps_taken;
   pending_.push_back(frame);
@@ -87,6 +93,11 @@ void BinTimebaseModel::take(const Pending& frame) {
   }
   leader_heard_ = from_leader;
   link_.good(frame.fields, phase_error());
+  if (debug)
+    std::printf("GRID DEBUG: cycle %llu slot %ld phase %d, good frame taken, raw error %d, moves since %ld, "
+                "PHASE_ERROR %d, state %d\n",
+                static_cast<unsigned long long>(now_), slot_, phase_, frame.raw_error, moves_ - frame.moves_at_decision,
+                phase_error(), link_.status.state);
 }
 
 void BinTimebaseModel::request(int mute) {
@@ -143,6 +154,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   now.moves = moves_;
   now.step = move_ == Move::kStep;
   now.steps_taken = steps_taken_;
+  now_ = cycle;
   while (!pending_.empty() && pending_.front().take_cycle <= cycle) {
     last_take_ = cycle;
     take(pending_.front());

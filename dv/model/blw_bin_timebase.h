@@ -36,6 +36,7 @@ class BinTimebaseModel {
   long slot() const { return slot_; }
   int phase_error() const { return estimate_valid_ ? bin_wrap_error(estimate_ + moves_ - moves_at_decision_) : 0; }
   const BinLinkModel& link() const { return link_; }
+  bool estimate_valid() const { return estimate_valid_; }
   // no frame is being taken and no slot tick is near, so STATE and PHASE_ERROR are steady
   bool settled(uint64_t cycle) const;
 
@@ -46,6 +47,7 @@ class BinTimebaseModel {
   long track_shorter = 0;
   long steps_refused = 0;
   long frames_measured = 0;
+  bool debug = false;
   // frames whose sync decision was older than the kept history, and so not measured
   long frames_unmeasured = 0;
 
@@ -74,6 +76,7 @@ class BinTimebaseModel {
   int expected_phase() const;
 
   bool running_ = false;
+  uint64_t now_ = 0;
   uint64_t last_take_ = 0;
   uint64_t last_tick_ = 0;
   uint64_t first_cycle_ = 0;
