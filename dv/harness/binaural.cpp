@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "blw_audio_model.h"
 #include "blw_crc.h"
 #include "fault_inject.h"
 #include "probe.h"
@@ -110,6 +111,10 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
   model.label = name;
+  model.audio()->on_sample = [this](const AudioSample& sample) {
+    atten_by_slot_[sample.slot] = sample.atten;
+    if (atten_by_slot_.size() > 64) atten_by_slot_.erase(atten_by_slot_.begin());
+  };
   timebase.debug = std::getenv("BLW_GRID_DEBUG") != nullptr;
   implant.on_back_frame = [this](uint32_t head, bool corrupted, uint64_t start) {
     if (model_live) model.back_frame(head, corrupted, grid_cycle(start));
@@ -134,6 +139,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
     own_frames.push_back(seen);
+    compare_bin_frame(seen);
   };
   far_line.on_frame = [this](FwdFrame& frame) {
     BinSeen seen;
@@ -263,6 +269,11 @@ void BinSide::model_before_edge() {
     grid_shift_ = 0;
     timebase.reset(cycle + kResetToSlotZero);
     grid_first_cycle_ = cycle + kResetToSlotZero;
+    bin_predicted_.clear();
+    atten_by_slot_.clear();
+    mail_busy_ = false;
+    mail_started_ = false;
+    mail_number_ = 0;
     model.block_reset(cycle + kResetToSlotZero);
     access_ = HostAccess();
     agc_link_staged_ = false;
@@ -298,7 +309,13 @@ void BinSide::model_sample() {
   if (in_reset) return;
 
   // A held cycle gives the model no cycle, and a skipped phase gives it two with the same pins.
+  const int phase = timebase.phase();
+  const long slot = timebase.slot();
   const int worth = timebase.clock(cycle, top->mute_o);
+  if (model_live && phase == kFrameStartPhase && (model.bin_ctrl() & kBinCtrlEnable)) predict_bin_frame(slot, cycle);
+  // pairing can start six slot ticks after the lock, and the model has no linked AGC
+  if (agc_link_committed_ && timebase.link().status.state == kBinLocked)
+    stop_model("the link locked with map bit agc_link set, and the model has no linked AGC");
   grid_shift_ += worth - 1;
   shift_history_[cycle % kGridHistory] = grid_shift_;
   shift_cycle_[cycle % kGridHistory] = cycle;
@@ -334,15 +351,21 @@ void BinSide::model_after_edge() {
   if (!done.write && !done.error && done.address == kRegBinStatus) compare_bin_status(done);
   if (!done.write || done.error) return;
   if (done.address == kRegBinCtrl) timebase.write_ctrl(cycle, done.data);
+  if (done.address == kRegBinCtrl && !(done.data & kBinCtrlEnable)) {
+    mail_busy_ = false;
+    mail_started_ = false;
+  }
+  if (done.address == kRegBinMailTx) {
+    mail_busy_ = true;
+    mail_started_ = false;
+    mail_word_ = done.data;
+  }
   if (done.address == kRegBinTiming) timebase.write_timing(done.data);
 
   // where the model stops following this block
   if (done.address == kRegMapStaging + 8u) agc_link_staged_ = (done.data >> 26) & 1u;
   if (done.address == kRegMapCommit && done.data == kCommitKey) agc_link_committed_ = agc_link_committed_ || agc_link_staged_;
-  const bool enabled = model.bin_ctrl() & kBinCtrlEnable;
-  if (enabled && agc_link_committed_)
-    stop_model("the link runs with map bit agc_link set, and the model has no linked AGC");
-  else if (done.address == kRegMapCommit && done.data == kCommitKey && (model.bin_commit_ctrl() & kBinCommitArm))
+  if (done.address == kRegMapCommit && done.data == kCommitKey && (model.bin_commit_ctrl() & kBinCommitArm))
     stop_model("a timed commit was written, which the model does not follow");
 }
 
@@ -383,6 +406,83 @@ void BinSide::check_frame_phase(uint64_t start_cycle, const char* line) {
   pair.h.expect(false, name + ": " + text);
 }
 
+// The frame that starts at phase 8 of this slot, from the grid model, the audio model and the mailbox
+void BinSide::predict_bin_frame(long slot, uint64_t at) {
+  PredictedBinFrame frame;
+  const int state = timebase.link().status.state;
+  frame.state_open = timebase.last_take() + 8 >= at;
+  if (mail_busy_ && !mail_started_ && state >= kBinUp && timebase.far_state() >= kBinUp) {
+    mail_started_ = true;
+    mail_position_ = 0;
+    mail_number_ = mail_number_ % 15 + 1;
+  }
+  const auto atten = atten_by_slot_.find(slot - 1);
+  frame.atten_known = atten != atten_by_slot_.end();
+  frame.fields = bin_fields((model.bin_ctrl() & kBinCtrlFollower) ? kBinFollower : kBinLeader, state,
+                            timebase.slot_count(slot), frame.atten_known ? atten->second : 0, mail_number_);
+  if (mail_started_) {
+    frame.fields.mail_valid = 1;
+    frame.fields.mail_pos = mail_position_;
+    frame.fields.mail_byte = static_cast<int>((mail_word_ >> (8 * mail_position_)) & 0xFFu);
+    if (++mail_position_ == 4) mail_busy_ = mail_started_ = false;
+  }
+
+  // a frame two slots old that never came is missing
+  for (auto it = bin_predicted_.begin(); it != bin_predicted_.end() && it->first + 2 < slot;) {
+    ++bin_count.missing;
+    if (bin_count.errors() <= 5)
+      std::printf("MODEL MISMATCH %s: no binaural frame in slot %ld, where the link was enabled\n", name.c_str(), it->first);
+    pair.h.expect(false, name + ": a binaural frame in every slot with the link enabled");
+    it = bin_predicted_.erase(it);
+  }
+  bin_predicted_[slot] = frame;
+}
+
+void BinSide::compare_bin_frame(const BinSeen& seen) {
+  if (!model_live || seen.start_cycle + kSyncEdge < grid_first_cycle_) return;
+  const long slot = static_cast<long>((grid_cycle(seen.start_cycle + kSyncEdge) - grid_first_cycle_) / kSlotCycles);
+  const auto found = bin_predicted_.find(slot);
+  std::string text;
+  if (found == bin_predicted_.end()) {
+    ++bin_count.unexpected;
+    text = "a binaural frame where none was predicted";
+  } else {
+    const PredictedBinFrame& want = found->second;
+    const BinFields& got = seen.fields;
+    ++bin_count.compared;
+    bin_count.atten_known += want.atten_known;
+    bin_count.open_state += want.state_open;
+    auto field = [&](bool differs, long& count, const char* what, int seen_value, int model_value) {
+      if (!differs) return;
+      ++count;
+      text += std::string(text.empty() ? "" : ", ") + what + " " + std::to_string(seen_value) + " (model " +
+              std::to_string(model_value) + ")";
+    };
+    if (!seen.good) {
+      ++bin_count.bad_crc;
+      text = "CRC-16 or Manchester coding wrong";
+    } else {
+      field(got.role != want.fields.role, bin_count.role, "role", got.role, want.fields.role);
+      if (!want.state_open) {
+        field(got.state != want.fields.state, bin_count.state, "state", got.state, want.fields.state);
+        field(got.count_low != want.fields.count_low, bin_count.count, "count_low", got.count_low, want.fields.count_low);
+        field(got.count_piece != want.fields.count_piece, bin_count.count, "count_piece", got.count_piece,
+              want.fields.count_piece);
+      }
+      if (want.atten_known) field(got.atten != want.fields.atten, bin_count.atten, "atten", got.atten, want.fields.atten);
+      const bool mail_differs = got.mail_valid != want.fields.mail_valid || got.mail_num != want.fields.mail_num ||
+                                got.mail_pos != want.fields.mail_pos || got.mail_byte != want.fields.mail_byte;
+      field(mail_differs, bin_count.mail, "mail number", got.mail_num, want.fields.mail_num);
+    }
+    bin_predicted_.erase(found);
+  }
+  if (text.empty()) return;
+  if (bin_count.errors() <= 8)
+    std::printf("MODEL MISMATCH %s: binaural frame of slot %ld starting in cycle %llu: %s\n", name.c_str(), slot,
+                static_cast<unsigned long long>(seen.start_cycle), text.c_str());
+  pair.h.expect(false, name + ": binaural frame of slot " + std::to_string(slot) + ": " + text);
+}
+
 void BinSide::stop_model(const std::string& reason) {
   if (!model_live) return;
   model_live = false;
@@ -419,6 +519,12 @@ void BinSide::finish_model() {
               test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
               timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
               frame_phases_compared, frame_phase_errors);
+  std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (state and count open near a frame take %ld, "
+              "atten known %ld), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, state %ld, count %ld, "
+              "atten %ld, mailbox %ld\n",
+              test.c_str(), name.c_str(), seed, bin_count.compared, bin_count.open_state, bin_count.atten_known,
+              bin_count.missing, bin_count.unexpected, bin_count.bad_crc, bin_count.role, bin_count.state, bin_count.count,
+              bin_count.atten, bin_count.mail);
   pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");
   // a block that made frames for a while before the model stopped must have had them compared
   if (receiver.frames > 100 && (model_live || model_stop_cycle > 200ull * kSlotCycles))

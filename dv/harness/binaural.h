@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -154,6 +155,22 @@ class BinSide {
   bool model_live = true;
   uint64_t model_stop_cycle = 0;
   std::string model_stop_reason;
+  // binaural frames against the fields predicted from the models
+  struct BinFrameCount {
+    long compared = 0;
+    long missing = 0;
+    long unexpected = 0;
+    long bad_crc = 0;
+    long open_state = 0;
+    long atten_known = 0;
+    long role = 0;
+    long state = 0;
+    long count = 0;
+    long atten = 0;
+    long mail = 0;
+    long errors() const { return missing + unexpected + bad_crc + role + state + count + atten + mail; }
+  };
+  BinFrameCount bin_count;
   long status_compared = 0;
   long frame_phases_compared = 0;
   long frame_phase_errors = 0;
@@ -186,6 +203,21 @@ class BinSide {
   static constexpr uint64_t kSyncEdge = 300;
   static constexpr int kFirstChipPhase = 9;
   void check_frame_phase(uint64_t start_cycle, const char* line);
+  void predict_bin_frame(long slot, uint64_t at);
+  void compare_bin_frame(const BinSeen& seen);
+  struct PredictedBinFrame {
+    BinFields fields;
+    bool atten_known = false;
+    bool state_open = false;
+  };
+  std::map<long, PredictedBinFrame> bin_predicted_;
+  std::map<long, uint32_t> atten_by_slot_;
+  // the mailbox sender
+  bool mail_busy_ = false;
+  bool mail_started_ = false;
+  uint32_t mail_word_ = 0;
+  int mail_position_ = 0;
+  int mail_number_ = 0;
   uint64_t grid_first_cycle_ = 0;
   int model_reset_level_ = 0;
   int last_psel_ = 0;

@@ -377,6 +377,7 @@ void AudioModel::deliver(long slot, int phase) {
   excluded_ = saved;
 
   sample.out = agc(sample.beam, sample.aux);
+  sample.atten = agc_atten_;
   sample.cycle = cycle_ + static_cast<uint64_t>(timing_.beam_latency + timing_.agc_latency);
   in_flight_.push_back({sample.cycle, sample});
 }
@@ -577,6 +578,7 @@ int32_t AudioModel::agc(int32_t mic, int32_t aux) {
     return -std::min<int64_t>(round_shift(excess, 8), int64_t{1} << 17);
   };
   const int64_t g = std::min(detector_gain(fast_detector_), detector_gain(slow_detector_));
+  agc_atten_ = static_cast<uint32_t>(-g);
   int32_t mantissa = 0;
   int32_t shift = 0;
   exp2_q12(static_cast<int32_t>(g), mantissa, shift);

@@ -36,6 +36,7 @@ struct AudioSample {
   int32_t aux = 0;        // elastic buffer output
   int32_t beam = 0;       // beamformer output
   int32_t out = 0;        // AGC output, the filterbank input
+  uint32_t atten = 0;     // the AGC's own attenuation A = -g of this sample, Q6.12
   int bf_mode = 0;        // 0 omni, 1 fixed, 2 adaptive, as the beamformer ran it
   uint8_t excluded = 0;   // mic_excluded after this evaluation, bit 0 front, bit 1 rear
   uint8_t beam_excluded = 0;  // mic_excluded that the beamformer ran this sample with
@@ -201,6 +202,7 @@ class AudioModel {
   bool both_out_ = false;
 
   // AGC
+  uint32_t agc_atten_ = 0;
   int64_t fast_detector_ = 0;
   int64_t slow_detector_ = 0;
 

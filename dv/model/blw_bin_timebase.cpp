@@ -33,6 +33,10 @@ void BinTimebaseModel::write_ctrl(uint64_t cycle, uint32_t value) {
     link_.role = (value & kBinCtrlFollower) ? kBinFollower : kBinLeader;
     link_.down_slots = static_cast<int>((value >> 8) & 0xF);
     link_.enable();
+    assembler_.clear();
+    count_valid_ = false;
+    learned_in_lock_ = false;
+    far_state_ = 0;
     estimate_valid_ = false;
     leader_heard_ = false;
     step_wait_ = false;
@@ -40,6 +44,9 @@ void BinTimebaseModel::write_ctrl(uint64_t cycle, uint32_t value) {
   } else if (!now && was) {
     enabled_from_ = UINT64_MAX;
     link_.disable();
+    assembler_.clear();
+    count_valid_ = false;
+    learned_in_lock_ = false;
     estimate_valid_ = false;
     leader_heard_ = false;
     pending_.clear();
@@ -72,6 +79,9 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
   frame.good = good;
   frame.fields = fields;
   frame.raw_error = bin_wrap_error(static_cast<long>(expected_phase()) - seen.phase);
+  // our slot whose start lies nearest the leader's slot start plus OFFSET, before any later move
+  const long whole = (frame.raw_error - expected_phase() + seen.phase) / kBinSlotCycles;
+  frame.aligned_slot = seen.slot + whole;
   frame.moves_at_decision = before.moves;
   frame.during_step = seen.step;
   frame.steps_at_decision = seen.steps_taken;
@@ -81,6 +91,7 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
 void BinTimebaseModel::take(const Pending& frame) {
   if (!frame.good) {
     link_.bad();
+    assembler_.bad();
     return;
   }
   ++frames_measured;
@@ -92,7 +103,33 @@ void BinTimebaseModel::take(const Pending& frame) {
     if (!frame.during_step && frame.steps_at_decision == steps_taken_) step_wait_ = false;
   }
   leader_heard_ = from_leader;
+  far_state_ = frame.fields.state;
+  uint32_t far_count = 0;
+  const bool whole_count = assembler_.good(frame.fields, slot_, far_count);
+  const bool follower = ctrl_ & kBinCtrlFollower;
+  // A step moved after the decision shifts our numbering by one slot per wrap of the correction.
+  const long unwrapped = frame.raw_error + (moves_ - frame.moves_at_decision);
+  const long wraps = (unwrapped + kBinSlotCycles / 2 >= 0) ? (unwrapped + kBinSlotCycles / 2) / kBinSlotCycles
+                                                          : -((kBinSlotCycles / 2 - 1 - unwrapped) / kBinSlotCycles);
+  const long aligned = frame.aligned_slot - wraps;
+
+  // a locked follower falls back to up when the leader's count no longer fits the learned offset
+  const bool was_locked = link_.status.state == kBinLocked;
   link_.good(frame.fields, phase_error());
+  if (follower && was_locked && count_valid_ && from_leader && link_.status.state == kBinLocked &&
+      ((slot_count(aligned) ^ static_cast<uint32_t>(frame.fields.count_low)) & 0xFu)) {
+    link_.status.state = kBinUp;
+    ++count_falls;
+  }
+  if (link_.status.state != kBinLocked) learned_in_lock_ = false;
+  if (link_.status.state == kBinLocked) {
+    if (!follower) count_valid_ = true;
+    else if (!learned_in_lock_ && whole_count && from_leader) {
+      offset_ = far_count - static_cast<uint32_t>(aligned + 1);
+      count_valid_ = true;
+      learned_in_lock_ = true;
+    }
+  }
   if (debug)
     std::printf("GRID DEBUG: cycle %llu slot %ld phase %d, good frame taken, raw error %d, moves since %ld, "
                 "PHASE_ERROR %d, state %d\n",
@@ -154,6 +191,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   now.moves = moves_;
   now.step = move_ == Move::kStep;
   now.steps_taken = steps_taken_;
+  now.slot = slot_;
   now_ = cycle;
   while (!pending_.empty() && pending_.front().take_cycle <= cycle) {
     last_take_ = cycle;

@@ -37,8 +37,19 @@ class BinTimebaseModel {
   int phase_error() const { return estimate_valid_ ? bin_wrap_error(estimate_ + moves_ - moves_at_decision_) : 0; }
   const BinLinkModel& link() const { return link_; }
   bool estimate_valid() const { return estimate_valid_; }
+  // the count a frame starting in this slot carries: the shared count once it is valid, TIMESTAMP before
+  bool count_valid() const { return count_valid_; }
+  uint32_t slot_count(long slot) const {
+    const uint32_t timestamp = static_cast<uint32_t>(slot + 1);
+    return count_valid_ && (ctrl_ & kBinCtrlFollower) ? timestamp + offset_ : timestamp;
+  }
+  // state field of the last good far frame
+  int far_state() const { return far_state_; }
+  long count_falls = 0;
   // no frame is being taken and no slot tick is near, so STATE and PHASE_ERROR are steady
   bool settled(uint64_t cycle) const;
+  // the last cycle in which a far frame was taken
+  uint64_t last_take() const { return last_take_; }
 
   long steps = 0;
   long step_cycles = 0;
@@ -61,6 +72,7 @@ class BinTimebaseModel {
     long moves_at_decision = 0;
     bool during_step = false;
     long steps_at_decision = 0;
+    long aligned_slot = 0;
   };
   // what a sync decision in one cycle would note, kept for the frame's strobe about a slot later
   struct Snapshot {
@@ -69,6 +81,7 @@ class BinTimebaseModel {
     long moves = 0;
     bool step = false;
     long steps_taken = 0;
+    long slot = 0;
   };
   static constexpr size_t kHistory = 8192;
   void request(int mute);
@@ -105,6 +118,13 @@ class BinTimebaseModel {
   long moves_at_decision_ = 0;
   long steps_taken_ = 0;
   bool step_wait_ = false;
+
+  // shared count
+  BinCountAssembler assembler_;
+  bool count_valid_ = false;
+  bool learned_in_lock_ = false;
+  uint32_t offset_ = 0;
+  int far_state_ = 0;
 };
 
 }  // namespace blw
