@@ -270,14 +270,17 @@ void BinSide::model_before_edge() {
     timebase.reset(cycle + kResetToSlotZero);
     grid_first_cycle_ = cycle + kResetToSlotZero;
     bin_predicted_.clear();
+    own_sent_.clear();
+    tick_cycles_.clear();
+    far_state_used_ = 0;
+    far_atten_used_ = 0;
+    paired_now_ = false;
     atten_by_slot_.clear();
     mail_busy_ = false;
     mail_started_ = false;
     mail_number_ = 0;
     model.block_reset(cycle + kResetToSlotZero);
     access_ = HostAccess();
-    agc_link_staged_ = false;
-    agc_link_committed_ = false;
   }
   const bool first_access_cycle = top->psel_i && top->penable_i && last_psel_ && !last_penable_;
   last_psel_ = top->psel_i;
@@ -312,10 +315,8 @@ void BinSide::model_sample() {
   const int phase = timebase.phase();
   const long slot = timebase.slot();
   const int worth = timebase.clock(cycle, top->mute_o);
+  if (model_live && phase == 0 && worth > 0) decide_pairing(slot, cycle);
   if (model_live && phase == kFrameStartPhase && (model.bin_ctrl() & kBinCtrlEnable)) predict_bin_frame(slot, cycle);
-  // pairing can start six slot ticks after the lock, and the model has no linked AGC
-  if (agc_link_committed_ && timebase.link().status.state == kBinLocked)
-    stop_model("the link locked with map bit agc_link set, and the model has no linked AGC");
   grid_shift_ += worth - 1;
   shift_history_[cycle % kGridHistory] = grid_shift_;
   shift_cycle_[cycle % kGridHistory] = cycle;
@@ -346,11 +347,17 @@ void BinSide::model_after_edge() {
   if (!model_live) return;
   if (!done.in_reset && !in_reset && model.block_resets == done.resets)
     model.compare_access(done.expected, done.write, done.data, done.error, done.waits, done.first_cycle);
+  const bool was_enabled = model.bin_ctrl() & kBinCtrlEnable;
   model.apb(done.first_cycle, done.write, done.address, done.data, done.error);
   if (!done.write) model.apb_read(done.first_cycle, done.address, done.data, done.error);
   if (!done.write && !done.error && done.address == kRegBinStatus) compare_bin_status(done);
   if (!done.write || done.error) return;
   if (done.address == kRegBinCtrl) timebase.write_ctrl(cycle, done.data);
+  if (done.address == kRegBinCtrl && (done.data & kBinCtrlEnable) && !was_enabled) {
+    enabled_cycle_ = cycle;
+    far_state_used_ = 0;
+    far_atten_used_ = 0;
+  }
   if (done.address == kRegBinCtrl && !(done.data & kBinCtrlEnable)) {
     mail_busy_ = false;
     mail_started_ = false;
@@ -363,8 +370,6 @@ void BinSide::model_after_edge() {
   if (done.address == kRegBinTiming) timebase.write_timing(done.data);
 
   // where the model stops following this block
-  if (done.address == kRegMapStaging + 8u) agc_link_staged_ = (done.data >> 26) & 1u;
-  if (done.address == kRegMapCommit && done.data == kCommitKey) agc_link_committed_ = agc_link_committed_ || agc_link_staged_;
   if (done.address == kRegMapCommit && done.data == kCommitKey && (model.bin_commit_ctrl() & kBinCommitArm))
     stop_model("a timed commit was written, which the model does not follow");
 }
@@ -379,13 +384,15 @@ void BinSide::compare_bin_status(const HostAccess& done) {
   const bool error_known = !follower || timebase.estimate_valid();
   const int error = follower ? timebase.phase_error() : 0;
   ++status_compared;
-  if (seen.state == state && (!error_known || seen.phase_error == error)) {
+  if (seen.state == state && (!error_known || seen.phase_error == error) && seen.agc_linked == paired_now_) {
     ++status_matched;
     return;
   }
   char text[200];
-  std::snprintf(text, sizeof text, "BIN_STATUS read in cycle %llu shows STATE %d and PHASE_ERROR %d, the grid model %d and %d",
-                static_cast<unsigned long long>(done.design_first_cycle), seen.state, seen.phase_error, state, error);
+  std::snprintf(text, sizeof text,
+                "BIN_STATUS read in cycle %llu shows STATE %d, PHASE_ERROR %d and AGC_LINKED %d, the models %d, %d and %d",
+                static_cast<unsigned long long>(done.design_first_cycle), seen.state, seen.phase_error, seen.agc_linked, state,
+                error, paired_now_);
   if (status_compared - status_matched <= 5) std::printf("MODEL MISMATCH %s: %s\n", name.c_str(), text);
   pair.h.expect(false, name + ": " + text);
 }
@@ -409,7 +416,9 @@ void BinSide::check_frame_phase(uint64_t start_cycle, const char* line) {
 // The frame that starts at phase 8 of this slot, from the grid model, the audio model and the mailbox
 void BinSide::predict_bin_frame(long slot, uint64_t at) {
   PredictedBinFrame frame;
-  const int state = timebase.link().status.state;
+  // a locked sender whose count is the leader's and whose AGC map has agc_link sends 3
+  int state = timebase.link().status.state;
+  if (state == kBinLocked && timebase.count_is_leaders() && model.audio()->agc_link()) state = 3;
   frame.state_open = timebase.last_take() + 8 >= at;
   if (mail_busy_ && !mail_started_ && state >= kBinUp && timebase.far_state() >= kBinUp) {
     mail_started_ = true;
@@ -420,6 +429,8 @@ void BinSide::predict_bin_frame(long slot, uint64_t at) {
   frame.atten_known = atten != atten_by_slot_.end();
   frame.fields = bin_fields((model.bin_ctrl() & kBinCtrlFollower) ? kBinFollower : kBinLeader, state,
                             timebase.slot_count(slot), frame.atten_known ? atten->second : 0, mail_number_);
+  own_sent_[slot] = {frame.fields, timebase.slot_count(slot)};
+  if (own_sent_.size() > 32) own_sent_.erase(own_sent_.begin());
   if (mail_started_) {
     frame.fields.mail_valid = 1;
     frame.fields.mail_pos = mail_position_;
@@ -436,6 +447,31 @@ void BinSide::predict_bin_frame(long slot, uint64_t at) {
     it = bin_predicted_.erase(it);
   }
   bin_predicted_[slot] = frame;
+}
+
+// At the slot tick, the frame we sent K - 1 slots earlier and the far frame of its count decide
+// whether the sample of the slot that starts is paired
+void BinSide::decide_pairing(long slot, uint64_t tick) {
+  tick_cycles_[slot] = tick;
+  if (tick_cycles_.size() > 32) tick_cycles_.erase(tick_cycles_.begin());
+  bool paired = false;
+  uint32_t linked = 0;
+  const auto own = own_sent_.find(slot - (kBinAgcDelay - 1));
+  if ((model.bin_ctrl() & kBinCtrlEnable) && own != own_sent_.end()) {
+    const auto oldest = tick_cycles_.find(slot - 16);
+    const uint64_t after = std::max(enabled_cycle_, oldest == tick_cycles_.end() ? uint64_t{0} : oldest->second);
+    for (auto it = far_frames.rbegin(); it != far_frames.rend() && it->strobe_cycle > after; ++it) {
+      if (!it->good || it->strobe_cycle >= tick || it->fields.count_low != static_cast<int>(own->second.count & 0xFu)) continue;
+      far_state_used_ = it->fields.state;
+      far_atten_used_ = it->fields.atten;
+      break;
+    }
+    paired = own->second.fields.state == 3 && far_state_used_ == 3;
+    linked = bin_atten_decode(std::max(own->second.fields.atten, far_atten_used_));
+  }
+  paired_now_ = paired;
+  paired_samples += paired;
+  model.audio()->link_next(paired, linked);
 }
 
 void BinSide::compare_bin_frame(const BinSeen& seen) {
@@ -515,10 +551,10 @@ void BinSide::finish_model() {
               model.wait_states.compared, model.wait_states.matched, model.responses_open);
   std::printf("MODEL GRID %s %s seed %u: binaural frames measured %ld (%ld too old), steps %ld (%ld held cycles), "
               "pull-in held cycles %ld, tracking slots lengthened %ld and shortened %ld; BIN_STATUS reads compared %ld "
-              "(matched %ld); frame starts placed %ld (off the grid %ld)\n",
+              "(matched %ld); frame starts placed %ld (off the grid %ld); AGC samples paired %ld\n",
               test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
               timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
-              frame_phases_compared, frame_phase_errors);
+              frame_phases_compared, frame_phase_errors, paired_samples);
   std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (state and count open near a frame take %ld, "
               "atten known %ld), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, state %ld, count %ld, "
               "atten %ld, mailbox %ld\n",

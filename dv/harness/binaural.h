@@ -172,6 +172,7 @@ class BinSide {
   };
   BinFrameCount bin_count;
   long status_compared = 0;
+  long paired_samples = 0;
   long frame_phases_compared = 0;
   long frame_phase_errors = 0;
   long status_matched = 0;
@@ -212,6 +213,18 @@ class BinSide {
   };
   std::map<long, PredictedBinFrame> bin_predicted_;
   std::map<long, uint32_t> atten_by_slot_;
+  // linked AGC: our frames as sent, with their whole count, and the far frame used last
+  void decide_pairing(long slot, uint64_t tick);
+  struct SentFrame {
+    BinFields fields;
+    uint32_t count = 0;
+  };
+  std::map<long, SentFrame> own_sent_;
+  std::map<long, uint64_t> tick_cycles_;
+  uint64_t enabled_cycle_ = 0;
+  int far_state_used_ = 0;
+  int far_atten_used_ = 0;
+  bool paired_now_ = false;
   // the mailbox sender
   bool mail_busy_ = false;
   bool mail_started_ = false;
@@ -227,8 +240,6 @@ class BinSide {
   int64_t grid_shift_ = 0;
   std::vector<int64_t> shift_history_ = std::vector<int64_t>(kGridHistory, 0);
   std::vector<uint64_t> shift_cycle_ = std::vector<uint64_t>(kGridHistory, UINT64_MAX);
-  bool agc_link_staged_ = false;
-  bool agc_link_committed_ = false;
 
   int sampled_ready_ = 0;
   int sampled_error_ = 0;

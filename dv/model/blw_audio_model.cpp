@@ -577,8 +577,23 @@ int32_t AudioModel::agc(int32_t mic, int32_t aux) {
     const int64_t excess = std::max<int64_t>(0, (detector >> 16) - c.agc_threshold) * c.agc_slope;
     return -std::min<int64_t>(round_shift(excess, 8), int64_t{1} << 17);
   };
-  const int64_t g = std::min(detector_gain(fast_detector_), detector_gain(slow_detector_));
-  agc_atten_ = static_cast<uint32_t>(-g);
+  const int64_t own = -std::min(detector_gain(fast_detector_), detector_gain(slow_detector_));
+  agc_atten_ = static_cast<uint32_t>(own);
+
+  // a paired sample takes the linked value, and the hold after a pairing decays towards our own
+  uint32_t applied = agc_atten_;
+  if (link_paired_) {
+    applied = link_value_;
+    hold_ = link_value_;
+    holding_ = true;
+  } else if (holding_ && c.agc_link && hold_ > agc_atten_) {
+    applied = hold_;
+    hold_ -= std::max<uint32_t>(hold_ >> c.agc_slow_release, 1u);
+  } else {
+    holding_ = false;
+  }
+  link_paired_ = false;
+  const int64_t g = -static_cast<int64_t>(applied);
   int32_t mantissa = 0;
   int32_t shift = 0;
   exp2_q12(static_cast<int32_t>(g), mantissa, shift);

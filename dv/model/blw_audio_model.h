@@ -88,6 +88,16 @@ class AudioModel {
   // Events in the order they were raised (every raise, before the event register's coalescing)
   bool pop_event(AudioEvent& event);
 
+  // Linked AGC. The map bit comes with the map, and the pairing decision of the next sample
+  // comes from the link at the slot tick that starts its slot.
+  void set_agc_link(bool on) { config_.agc_link = on; }
+  bool agc_link() const { return config_.agc_link; }
+  void link_next(bool paired, uint32_t linked_atten) {
+    link_paired_ = paired;
+    link_value_ = linked_atten;
+  }
+  bool holding() const { return holding_; }
+
   // Observers called as a sample becomes ready or an event is raised, besides the queues
   std::function<void(const AudioSample&)> on_sample;
   std::function<void(const AudioEvent&)> on_event;
@@ -113,6 +123,7 @@ class AudioModel {
     int agc_fast_release = 0;
     int agc_slow_attack = 0;
     int agc_slow_release = 0;
+    bool agc_link = false;
     int mix_aux_weight = 0;
     int mic_stuck_clocks = 0;
     int mic_sat_level = 0;
@@ -203,6 +214,10 @@ class AudioModel {
 
   // AGC
   uint32_t agc_atten_ = 0;
+  bool link_paired_ = false;
+  uint32_t link_value_ = 0;
+  bool holding_ = false;
+  uint32_t hold_ = 0;
   int64_t fast_detector_ = 0;
   int64_t slow_detector_ = 0;
 

@@ -95,6 +95,13 @@ void BinTimebaseModel::take(const Pending& frame) {
     return;
   }
   ++frames_measured;
+  // a receiver takes state 3 (locked with linking on) as locked in every rule
+  Pending taken = frame;
+  taken.fields.state = std::min(taken.fields.state, static_cast<int>(kBinLocked));
+  take_good(taken);
+}
+
+void BinTimebaseModel::take_good(const Pending& frame) {
   const bool from_leader = frame.fields.role == kBinLeader;
   if (from_leader) {
     estimate_valid_ = true;

@@ -43,6 +43,12 @@ class BinTimebaseModel {
     const uint32_t timestamp = static_cast<uint32_t>(slot + 1);
     return count_valid_ && (ctrl_ & kBinCtrlFollower) ? timestamp + offset_ : timestamp;
   }
+  // the shared count is the leader's: on a leader while locked, on a follower once it learned
+  // its offset since it last locked
+  bool count_is_leaders() const {
+    if (link_.status.state != kBinLocked) return false;
+    return (ctrl_ & kBinCtrlFollower) ? learned_in_lock_ : true;
+  }
   // state field of the last good far frame
   int far_state() const { return far_state_; }
   long count_falls = 0;
@@ -86,6 +92,7 @@ class BinTimebaseModel {
   static constexpr size_t kHistory = 8192;
   void request(int mute);
   void take(const Pending& frame);
+  void take_good(const Pending& frame);
   int expected_phase() const;
 
   bool running_ = false;

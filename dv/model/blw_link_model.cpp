@@ -170,6 +170,7 @@ void PlayoutModel::finish_check() {
   const int staging = 1 - compute_bank_;
   bank_[staging].id = next_map_id_++;
   bank_[staging].desc = decode_image(image_[staging]);
+  bank_[staging].agc_link = (image_[staging][2] >> 26) & 1u;
   bank_[staging].derived = derive(bank_[staging].desc);
   bank_valid_[staging] = true;
   swap_pending_ = true;

@@ -100,6 +100,8 @@ struct PulseList {
 
 struct MapSlot {
   int id = -1;
+  // map bit agc_link, which the map description does not hold
+  bool agc_link = false;
   MapDesc desc;
   MapDerived derived;
 };
@@ -167,6 +169,7 @@ class PlayoutModel {
   const MapDesc* playout_desc() const { return map_in_use_ && playout_map() ? &playout_map()->desc : nullptr; }
   // a commit now would be refused as busy
   bool commit_busy() const { return check_running_ || swap_pending_; }
+  bool compute_agc_link() const { return map_in_use_ && compute_map() && compute_map()->agc_link; }
   int compute_map_id() const { return map_in_use_ && compute_map() ? compute_map()->id : -1; }
   std::deque<PassResult> recent_passes;
 

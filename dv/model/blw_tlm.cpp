@@ -576,6 +576,7 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
       const int map_id = lead.compute_map_id();
       if (map_id != audio_map_id_) {
         audio_->set_map(lead.compute_desc());
+        audio_->set_agc_link(lead.compute_agc_link());
         audio_map_id_ = map_id;
       }
       audio_->clock(slot, phase, pdm_data, i2s_sck, i2s_ws, i2s_sd);
