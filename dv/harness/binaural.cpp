@@ -429,6 +429,14 @@ void BinSide::predict_bin_frame(long slot, uint64_t at) {
   frame.atten_known = atten != atten_by_slot_.end();
   frame.fields = bin_fields((model.bin_ctrl() & kBinCtrlFollower) ? kBinFollower : kBinLeader, state,
                             timebase.slot_count(slot), frame.atten_known ? atten->second : 0, mail_number_);
+  if (frame.state_open) {
+    int before = timebase.state_before_take();
+    if (before == kBinLocked && timebase.count_was_leaders() && model.audio()->agc_link()) before = 3;
+    const uint32_t count = timebase.slot_count_before_take(slot);
+    frame.state_before = before;
+    frame.count_low_before = static_cast<int>(count & 0xFu);
+    frame.count_piece_before = bin_count_piece(count);
+  }
   own_sent_[slot] = {frame.fields, timebase.slot_count(slot)};
   if (own_sent_.size() > 32) own_sent_.erase(own_sent_.begin());
   if (mail_started_) {
@@ -488,6 +496,8 @@ void BinSide::compare_bin_frame(const BinSeen& seen) {
     ++bin_count.compared;
     bin_count.atten_known += want.atten_known;
     bin_count.open_state += want.state_open;
+    bin_count.took_before += want.state_open && got.state == want.state_before && got.count_low == want.count_low_before &&
+                             got.count_piece == want.count_piece_before;
     auto field = [&](bool differs, long& count, const char* what, int seen_value, int model_value) {
       if (!differs) return;
       ++count;
@@ -499,7 +509,10 @@ void BinSide::compare_bin_frame(const BinSeen& seen) {
       text = "CRC-16 or Manchester coding wrong";
     } else {
       field(got.role != want.fields.role, bin_count.role, "role", got.role, want.fields.role);
-      if (!want.state_open) {
+      // right after a frame take either the old or the new state and count may go out
+      const bool as_before = want.state_open && got.state == want.state_before &&
+                             got.count_low == want.count_low_before && got.count_piece == want.count_piece_before;
+      if (!as_before) {
         field(got.state != want.fields.state, bin_count.state, "state", got.state, want.fields.state);
         field(got.count_low != want.fields.count_low, bin_count.count, "count_low", got.count_low, want.fields.count_low);
         field(got.count_piece != want.fields.count_piece, bin_count.count, "count_piece", got.count_piece,
@@ -555,10 +568,11 @@ void BinSide::finish_model() {
               test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
               timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
               frame_phases_compared, frame_phase_errors, paired_samples);
-  std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (state and count open near a frame take %ld, "
+  std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (starting near a frame take %ld, of which %ld as before it, "
               "atten known %ld), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, state %ld, count %ld, "
               "atten %ld, mailbox %ld\n",
-              test.c_str(), name.c_str(), seed, bin_count.compared, bin_count.open_state, bin_count.atten_known,
+              test.c_str(), name.c_str(), seed, bin_count.compared, bin_count.open_state, bin_count.took_before,
+              bin_count.atten_known,
               bin_count.missing, bin_count.unexpected, bin_count.bad_crc, bin_count.role, bin_count.state, bin_count.count,
               bin_count.atten, bin_count.mail);
   pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");

@@ -162,6 +162,7 @@ class BinSide {
     long unexpected = 0;
     long bad_crc = 0;
     long open_state = 0;
+    long took_before = 0;
     long atten_known = 0;
     long role = 0;
     long state = 0;
@@ -208,6 +209,10 @@ class BinSide {
   void compare_bin_frame(const BinSeen& seen);
   struct PredictedBinFrame {
     BinFields fields;
+    // state and count as they stood before a frame take just before the start
+    int state_before = 0;
+    int count_low_before = 0;
+    int count_piece_before = 0;
     bool atten_known = false;
     bool state_open = false;
   };

@@ -178,7 +178,7 @@ void BinTimebaseModel::request(int mute) {
 
 bool BinTimebaseModel::settled(uint64_t cycle) const {
   constexpr uint64_t kMargin = 8;
-  if (last_take_ + kMargin >= cycle || last_tick_ + kMargin >= cycle) return false;
+  if (last_take_ + kMargin >= cycle || last_tick_ + kMargin >= cycle || last_move_ + kMargin >= cycle) return false;
   if (!pending_.empty() && pending_.front().take_cycle <= cycle + kMargin) return false;
   return phase_ + static_cast<int>(kMargin) < kBinSlotCycles;
 }
@@ -202,6 +202,10 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   now_ = cycle;
   while (!pending_.empty() && pending_.front().take_cycle <= cycle) {
     last_take_ = cycle;
+    state_before_take_ = link_.status.state;
+    count_valid_before_take_ = count_valid_;
+    offset_before_take_ = offset_;
+    count_was_leaders_ = count_is_leaders();
     take(pending_.front());
     pending_.pop_front();
   }
@@ -221,6 +225,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
       ++extra_done_;
       ++moves_;
       ++step_cycles;
+      last_move_ = cycle;
       held_cycles_ = 1;
       return worth;
     }
@@ -233,6 +238,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
       if (phase_ != kHoldPhases[k] || extra_done_ != k || k >= extra_) continue;
       ++extra_done_;
       ++moves_;
+      last_move_ = cycle;
       if (move_ == Move::kPullIn) ++pull_in_cycles;
       held_cycles_ = 1;
       return worth;
@@ -241,6 +247,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   if (shorten_ && phase_ == kShortenPhase - 1 && extra_done_ == 0) {
     extra_done_ = 1;
     --moves_;
+    last_move_ = cycle;
     phase_ = kShortenPhase + 1;
     return worth;
   }

@@ -43,6 +43,13 @@ class BinTimebaseModel {
     const uint32_t timestamp = static_cast<uint32_t>(slot + 1);
     return count_valid_ && (ctrl_ & kBinCtrlFollower) ? timestamp + offset_ : timestamp;
   }
+  // the same as they stood before the last frame take, for a frame that starts right after it
+  int state_before_take() const { return state_before_take_; }
+  uint32_t slot_count_before_take(long slot) const {
+    const uint32_t timestamp = static_cast<uint32_t>(slot + 1);
+    return count_valid_before_take_ && (ctrl_ & kBinCtrlFollower) ? timestamp + offset_before_take_ : timestamp;
+  }
+  bool count_was_leaders() const { return count_was_leaders_; }
   // the shared count is the leader's: on a leader while locked, on a follower once it learned
   // its offset since it last locked
   bool count_is_leaders() const {
@@ -98,6 +105,11 @@ class BinTimebaseModel {
   bool running_ = false;
   uint64_t now_ = 0;
   uint64_t last_take_ = 0;
+  uint64_t last_move_ = 0;
+  int state_before_take_ = 0;
+  bool count_valid_before_take_ = false;
+  uint32_t offset_before_take_ = 0;
+  bool count_was_leaders_ = false;
   uint64_t last_tick_ = 0;
   uint64_t first_cycle_ = 0;
   int phase_ = 0;
