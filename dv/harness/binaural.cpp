@@ -383,8 +383,13 @@ void BinSide::compare_bin_status(const HostAccess& done) {
   const bool follower = model.bin_ctrl() & kBinCtrlFollower;
   const bool error_known = !follower || timebase.estimate_valid();
   const int error = follower ? timebase.phase_error() : 0;
+  // The specification gives the estimate to within 3 cycles, so a read may differ from the
+  // model by that much. A difference that changes a move shows as a frame off the grid.
+  const int distance = error_known ? std::abs(bin_wrap_error(seen.phase_error - error)) : 0;
   ++status_compared;
-  if (seen.state == state && (!error_known || seen.phase_error == error) && seen.agc_linked == paired_now_) {
+  if (error_known && distance == 0) ++phase_exact;
+  if (error_known && distance > 0 && distance <= kPhaseErrorSlack) ++phase_near;
+  if (seen.state == state && distance <= kPhaseErrorSlack && seen.agc_linked == paired_now_) {
     ++status_matched;
     return;
   }
@@ -564,9 +569,11 @@ void BinSide::finish_model() {
               model.wait_states.compared, model.wait_states.matched, model.responses_open);
   std::printf("MODEL GRID %s %s seed %u: binaural frames measured %ld (%ld too old), steps %ld (%ld held cycles), "
               "pull-in held cycles %ld, tracking slots lengthened %ld and shortened %ld; BIN_STATUS reads compared %ld "
-              "(matched %ld); frame starts placed %ld (off the grid %ld); AGC samples paired %ld\n",
+              "(matched %ld, PHASE_ERROR equal in %ld and 1 to 3 cycles apart in %ld); frame starts placed %ld (off the grid "
+              "%ld); AGC samples paired %ld\n",
               test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
               timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
+              phase_exact, phase_near,
               frame_phases_compared, frame_phase_errors, paired_samples);
   std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (starting near a frame take %ld, of which %ld as before it, "
               "atten known %ld), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, state %ld, count %ld, "

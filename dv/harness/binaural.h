@@ -173,6 +173,9 @@ class BinSide {
   };
   BinFrameCount bin_count;
   long status_compared = 0;
+  long phase_exact = 0;
+  long phase_near = 0;
+  static constexpr int kPhaseErrorSlack = 3;
   long paired_samples = 0;
   long frame_phases_compared = 0;
   long frame_phase_errors = 0;

@@ -55,12 +55,16 @@ void BinTimebaseModel::write_ctrl(uint64_t cycle, uint32_t value) {
 
 void BinTimebaseModel::write_timing(uint32_t value) { timing_ = value & 0x0FFF0FFFu; }
 
-// the phase at which the sync of a frame from an aligned leader is decided
-int BinTimebaseModel::expected_phase() const {
+// the cycle, from the start of the aligned slot, at which the sync of a frame from an aligned
+// leader is decided, and that time reduced into one slot
+int BinTimebaseModel::expected_delay() const {
   const int delay = static_cast<int>(timing_ & 0xFFF);
   const int offset = static_cast<int>(static_cast<int32_t>(timing_ << 4) >> 20);
-  const int phase = kBinFirstChipPhase + kBinSyncDecision + delay - offset;
-  return ((phase % kBinSlotCycles) + kBinSlotCycles) % kBinSlotCycles;
+  return kBinFirstChipPhase + kBinSyncDecision + delay - offset;
+}
+
+int BinTimebaseModel::expected_phase() const {
+  return ((expected_delay() % kBinSlotCycles) + kBinSlotCycles) % kBinSlotCycles;
 }
 
 void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bool good, const BinFields& fields) {
@@ -79,9 +83,11 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
   frame.good = good;
   frame.fields = fields;
   frame.raw_error = bin_wrap_error(static_cast<long>(expected_phase()) - seen.phase);
-  // our slot whose start lies nearest the leader's slot start plus OFFSET, before any later move
+  // our slot whose start lies nearest the leader's slot start plus OFFSET, before any later move;
+  // a decision more than a slot after that start falls into a later slot of ours
   const long whole = (frame.raw_error - expected_phase() + seen.phase) / kBinSlotCycles;
-  frame.aligned_slot = seen.slot + whole;
+  const long later = (expected_delay() - expected_phase()) / kBinSlotCycles;
+  frame.aligned_slot = seen.slot + whole - later;
   frame.moves_at_decision = before.moves;
   frame.during_step = seen.step;
   frame.steps_at_decision = seen.steps_taken;

@@ -100,6 +100,7 @@ class BinTimebaseModel {
   void request(int mute);
   void take(const Pending& frame);
   void take_good(const Pending& frame);
+  int expected_delay() const;
   int expected_phase() const;
 
   bool running_ = false;
