@@ -500,6 +500,8 @@ void BinSide::compare_bin_frame(const BinSeen& seen) {
     const BinFields& got = seen.fields;
     ++bin_count.compared;
     bin_count.atten_known += want.atten_known;
+    bin_count.atten_nonzero += got.atten != 0;
+    bin_count.atten_max = std::max(bin_count.atten_max, got.atten);
     bin_count.open_state += want.state_open;
     bin_count.took_before += want.state_open && got.state == want.state_before && got.count_low == want.count_low_before &&
                              got.count_piece == want.count_piece_before;
@@ -576,10 +578,11 @@ void BinSide::finish_model() {
               phase_exact, phase_near,
               frame_phases_compared, frame_phase_errors, paired_samples);
   std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (starting near a frame take %ld, of which %ld as before it, "
-              "atten known %ld), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, state %ld, count %ld, "
+              "atten known %ld, nonzero %ld, largest %d), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, "
+              "state %ld, count %ld, "
               "atten %ld, mailbox %ld\n",
               test.c_str(), name.c_str(), seed, bin_count.compared, bin_count.open_state, bin_count.took_before,
-              bin_count.atten_known,
+              bin_count.atten_known, bin_count.atten_nonzero, bin_count.atten_max,
               bin_count.missing, bin_count.unexpected, bin_count.bad_crc, bin_count.role, bin_count.state, bin_count.count,
               bin_count.atten, bin_count.mail);
   pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");

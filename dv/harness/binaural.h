@@ -163,6 +163,8 @@ class BinSide {
     long bad_crc = 0;
     long open_state = 0;
     long took_before = 0;
+    long atten_nonzero = 0;
+    int atten_max = 0;
     long atten_known = 0;
     long role = 0;
     long state = 0;
