@@ -87,7 +87,8 @@ by a fixed time of up to one slot and can lose frames, invert chips and cut the 
 probe bound to the binaural interface (``blw_bin_probe.sv``) reports the shared count and
 the linked attenuation at every slot tick. We measure the alignment as the grid error, the
 distance of each follower frame from the leader's slot grid plus the offset, in the
-leader's cycles.
+leader's cycles. Each block is also scored against its own reference model
+(`Reference models in a pair`_).
 
 Implant checks
 --------------
@@ -507,6 +508,90 @@ AGCs. ``bin_model_selftest`` checks it against the worked examples of the specif
 without the design.
 The pair tests below replay each side's received binaural frames through it and compare
 its state and outputs with the register reads and the probe.
+
+Reference models in a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a two-block test every block has its own reference model, fed from its own pins as
+the single-block harness feeds the one model: the PDM and I2S levels, the back frames of
+its own implant model, its forward frames and ``mute_o``. The host port is followed at the
+pins rather than through the driver's access calls, so the runs that replay a recorded
+host pin sequence are scored in the same way. Each side prints its own ``MODEL``,
+``MODEL LOG`` and ``MODEL HOST`` lines, named after the side, and three more:
+
+=============  ======================================================================
+Line           Contents
+=============  ======================================================================
+MODEL GRID     binaural frames measured, the steps, pull-in and tracking moves the
+               grid model made, ``BIN_STATUS`` reads compared, and the frame starts
+               placed on the predicted grid
+MODEL BIN      binaural frames compared field by field, and per field the differences
+MODEL          as in a single-block run, plus the cycle where the model stopped and why
+=============  ======================================================================
+
+A follower holds and skips phases, so its slots are not 2,560 cycles long. We do not read
+its slot ticks. ``BinTimebaseModel`` (``blw_bin_timebase.cpp``) predicts the grid instead,
+from the settings the host wrote, the far frames as the testbench decodes them from
+``bin_rx_i``, and ``mute_o``. It dates each far frame's sync decision 316 cycles after its
+first chip, notes the phase and the move count there, takes the frame four cycles after
+its strobe, and applies the link state rules of ``blw_bin_model`` and the adjustment rule
+of the specification at every slot tick. Every cycle of the block is then worth 0 (a held
+cycle), 1 or 2 (a skipped phase) cycles of an unadjusted grid, and the rest of the
+reference model runs on that grid, so its slot arithmetic is unchanged. The model takes
+the move count of the cycle before the decision, because the count reaches the phase
+detector through a register. The specification does not fix this cycle. With the count
+of the decision cycle itself, a sync decided while a step was held gave an estimate one
+cycle below the block's in ``bin_align_quiet`` seed 3, so the model tracked one slot
+early, and the register reading of the unit document was taken instead.
+
+Two checks score the grid itself. The last sync chip of every forward and binaural frame
+must fall exactly at phase 309 of the predicted grid, so any move that the block makes
+differently from the model fails the test. Every ``BIN_STATUS`` read must show the
+predicted ``STATE`` and ``AGC_LINKED``, and on a follower a ``PHASE_ERROR`` within 3 cycles
+of the model's, the accuracy that the specification gives for the estimate. The
+``MODEL GRID`` line counts the reads that were equal and those 1 to 3 cycles apart. Reads
+within 8 cycles of a frame take, a slot tick or a move are not compared, because the
+specification leaves the change open by a few cycles there. ``PHASE_ERROR`` is not
+compared before the first leader frame after the link was enabled, because the
+specification gives no value for it there.
+
+The shared count that a follower learns takes the slot of ours that lines up with the
+leader's frame. The model finds it from the phase and slot noted at the decision, less the
+whole slots of the expected decision time 9 + 316 + ``MODEM_DELAY`` - ``OFFSET``, and less
+one slot for each wrap of the correction by a later step. With ``MODEM_DELAY`` = 2,560 and
+``OFFSET`` = -1,280 the decision falls one slot later than the aligned slot.
+
+The binaural frame of every slot with ``ENABLE`` set is predicted at phase 8 and compared
+with the frame decoded from ``bin_tx_o``: ``role`` from ``BIN_CTRL``, ``state`` from the grid
+model, the count from ``TIMESTAMP`` or, on a follower with a valid count, from the offset
+the grid model learned at the lock, ``atten`` from the AGC's own attenuation of the
+previous slot's sample in the audio model, and the mailbox fields from a model of the
+sender, which starts a message at the first frame with both states up or locked. The CRC
+must match. A missing frame, a frame in a slot with no prediction and each differing
+field fail the test. ``state`` and the count are left open for a frame that starts within
+8 cycles of a frame take.
+
+The linked AGC is decided at every slot tick as the specification gives it. The model
+takes the frame it predicted for its own side K - 1 slots earlier and the last good far
+frame of the same count that the testbench decoded from ``bin_rx_i`` after the tick of
+sample j - 16, or the far code and state it used for the sample before when there is
+none. When both frames show ``state`` 3, the audio model applies the decoded larger code
+to the sample of that slot in place of its own attenuation, and after the pairing it
+holds and decays H as the AGC does. A sender's predicted frame shows 3 where it is
+locked, its count is the leader's and the map its AGC uses has ``agc_link`` set. Every
+``BIN_STATUS`` read also compares ``AGC_LINKED`` with the pairing of the current slot.
+
+The model does not follow a timed commit. A side stops at a commit written with
+``BIN_COMMIT_CTRL.ARM`` set, and the model prints the cycle and the reason. Nothing of
+that side after the write is scored, so ``bin_timed_commit`` is scored up to it.
+
+While the link has run since the last block reset, the model leaves open the event log
+level, ``IRQ_STATUS`` bits 10:7 and ``irq_o`` while any of those bits is enabled, because
+it does not predict the link's events. The log records of the link are counted as codes
+not predicted. A write to ``BIN_MAIL_TX`` with ``ENABLE`` set is left open, because the model
+does not hold ``TX_BUSY``. The sample-by-sample audio comparison of the single-block
+harness is not attached to a pair. The filterbank inputs and pass stages are compared
+through the probe, which reports to the model of the block being stepped.
 
 Chain model
 ~~~~~~~~~~~
@@ -1343,6 +1428,8 @@ Link loss                           bin_link_loss               down within DOWN
 Resets                              bin_resets                  lock, count and message kept, relock
 Timed commit                        bin_timed_commit            agreed S, fade, range, late check, cancel
 Link disabled                       bin_disabled_alone          frames equal to the block alone
+Both blocks against their own       every two-block test        forward and binaural frames, mute,
+reference models                                                host port, grid, AGC pairing
 Aux resampler                       bin_aux_resampler (long     tone error against -70 dB
                                     list)
 ==================================  ==========================  ========================================
@@ -1573,15 +1660,74 @@ bound checkers it ran about five times slower than Verilator here, so the timing
 come from Verilator. With the configuration file and ``--vpi`` it built the harness and
 passed ``faults``, map bank injection included. The rest of the list was not run on it.
 
+Two-block runs against the reference models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every two-block entry of the regular list was run with its seed and arguments, one
+harness run per entry as the list runner starts it (the entries of ``make test-top``).
+The table gives the last pair of each test, per side (L leader, R follower or second
+block). Forward frames are those compared by the reference model, with the STIM frames in
+parentheses, and binaural frames are those compared field by field. No side showed a
+forward frame, stage value or host response that differed from its model, and no frame
+start fell off the predicted grid.
+
+==================  ====  ===============  =========  ==============  ======================
+Test                Side  Forward frames   Binaural   BIN_STATUS      Result
+                                                      reads (equal
+                                                      PHASE_ERROR)
+==================  ====  ===============  =========  ==============  ======================
+bin_align_stim 1    L     1,641 (0)        1,640      408             pass
+                    R     1,720 (1,641)    1,639      408 (406)
+bin_align_quiet 3   L     104 (0)          103        26              pass
+                    R     107 (0)          102        26
+bin_mailbox 1       L     493 (0)          486        4,813           pass
+                    R     492 (0)          485        0
+bin_resets 1        L     41 (0)           19         933             pass
+                    R     39 (0)           33         7,509
+bin_equal_roles 1   L     86 (0)           79         40              pass
+                    R     86 (0)           79         40
+bin_link_loss 1     L     56 (0)           49         5,121           pass
+                    R     55 (0)           48         5,114 (5,110)
+bin_timed_commit 1  L     21 (0)           14         982             pass, scored up to
+                    R     20 (0)           13         3,213 (2,226)   the timed commit
+bin_disabled_alone  L     606 (527)        0          0               pass
+                    R     606 (527)        0          0
+bin_agc_link 2      L     439 (360)        359        178             fails, state 3
+                    R     438 (0)          359        176             (below)
+==================  ====  ===============  =========  ==============  ======================
+
+The other seeds of ``bin_align_stim`` and ``bin_align_quiet`` gave the same counts within a
+frame and passed. ``bin_agc_link`` was also run against the RTL of the revised linked AGC,
+where both seeds agreed with the model in every field, every paired sample (347 and 346
+per side) and every stage value, and failed only the test's own check of the linked
+attenuation, which still follows the earlier pairing rule.
+
 Known issues
 ~~~~~~~~~~~~
 
-The binaural tests that pair two blocks (``bin_align_stim``, ``bin_align_quiet``,
-``bin_agc_link``, ``bin_mailbox``, ``bin_link_loss``, ``bin_resets`` and
-``bin_timed_commit``) are listed in ``dv/tests/known_failures_top.txt``. They failed on the
-PDM receiver's bound checker alone, which expected a fixed half period from the rear to the
-front sample, while the follower's pull-in and tracking hold a phase and so make one PDM
-period 21 cycles long, as the specification allows. ``bin_aux_resampler`` fails its
+The reference model follows the linked AGC as now specified, where a pairing needs
+``state`` 3 in the frames of both sides. The RTL of this release still sends 2 and pairs
+by the earlier rule, so ``bin_agc_link`` fails on every binaural frame of a locked side
+with map bit ``agc_link`` set and on ``AGC_LINKED``. Both seeds are in
+``dv/tests/known_failures_top.txt`` until that RTL is in.
+
+After a step, a follower's ``PHASE_ERROR`` reads 3 cycles below the model for the rest of
+that slot in ``bin_timed_commit`` and ``bin_link_loss`` (-4 where the model gives -1, in 71
+reads of the first and 1 of the second). In both, the frame in use was taken while phase 2,559 was held, and the
+difference looks like the held cycles made during the four cycles of the correction
+being left out of the live estimate. The next leader frame brings the two together. The
+check allows 3 cycles, so the tests pass, and the next step of the grid was not affected.
+
+In ``bin_align_stim`` 1 one read was 1 cycle apart, which the estimate's accuracy allows.
+
+The model was built to a few choices that the specification leaves to the design: the
+count of moves taken from the cycle before a sync decision, a frame taken four cycles
+after its strobe, and the decision 316 cycles after the first chip. Every binaural frame
+that started within 8 cycles of a frame take went out with the state and count of before
+the take (553 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
+specification allows.
+
+``bin_aux_resampler`` fails its
 -70 dB bound while the resampler is not wired into the I2S path, and it is only in the long
 list. The scoreboard now closes a list whose last frame a soft reset cut without checking
 its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
