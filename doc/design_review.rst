@@ -372,3 +372,76 @@ the host port was reworked. Each one was shown on a concrete case.
        and both banks, and an access in the first cycle after each reset. A cone
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
+
+Review after release 1.1
+------------------------
+
+These faults were found in a review of the RTL, the tests and the results of release
+1.1, most of them in the binaural link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 25
+     - With two crystals a receive decision falls in the cycle of a slot tick from
+       time to time, and nothing said which slot it counted for. A sync decided in
+       that cycle came with the ``TIMESTAMP`` of the slot before, so a follower that
+       learned its offset from it was one slot off. A good strobe in a tick cycle fell
+       out of the run of a whole far count, and the far count and the mailbox did not
+       count the tick of the later strobe's cycle as one between two frames.
+     - medium
+     - A strobe in the cycle of a slot tick counts as after that tick, in the slot
+       that it starts, for every rule of the link (specification, Link states and
+       roles). The lock unit takes one slot off the count of a sync at phase 0, and
+       the two time limits count the tick of the later strobe's cycle.
+     - Seed 5 of the binaural unit testbench runs both sides at one clock rate and
+       sweeps ``MODEM_DELAY`` cycle by cycle around the delays that put the sync and
+       the strobe on the follower's tick, and in steps of 64 over the slot. It checks
+       ``STATE`` in every cycle, ``PHASE_ERROR`` after every good frame and the
+       learned shared count after every lock against the model. The rule for the
+       time between two frames is not swept.
+   * - 26
+     - ``bin_link_loss`` with a modem delay of one slot (2,560 cycles) read the
+       leader's ``STATE`` down one slot later than the two-block model, and the
+       result seemed to depend on the build.
+     - medium
+     - Every control flop of the link and of the timebase's adjustments is reset,
+       and the result is the same under three seeds of random initial values and
+       with every initial value at 0. The two-block harness dates each good strobe
+       exactly 5 cycles before the block gives it, on both sides. At this delay the
+       leader's strobes fall 0 to 4 cycles after its slot tick, mostly 3 or 4, so the
+       harness places the last one before the tick and its model counts one tick
+       more. The harness must date the strobe 5 cycles later and take a tick before
+       a strobe of the same cycle.
+     - ``bin_link_loss`` with ``+delay=2560`` fails until the harness is changed,
+       and passes with ``+delay=1000``. The coverage build was not run again.
+   * - 27
+     - The binaural receiver repeated the back-telemetry receiver's chip sampler,
+       middle-half vote, Manchester pair check and CRC feed, so a fix to one could
+       miss the other.
+     - low
+     - Both receivers instantiate ``blw_chip_decoder``, with the chip length, the
+       payload length and the restart on a sync inside a frame as parameters. Each
+       keeps its own result registers.
+     - ``link_super`` and ``bin_link`` unit testbenches under both simulators, with
+       the decoder's bound checker. A k-induction proof that each new receiver equals the old one
+       at its ports was run once on the change and is not kept.
+   * - 28
+     - The event log kept its 32 records in flop arrays outside the RAM wrapper.
+     - low
+     - The records are in a ``blw_ram_2p``. The record that becomes the head is read
+       in the cycle of its pop, and a record pushed straight to the head is also kept
+       in a register, so the head still changes in the cycle after a push or pop.
+     - The event log proof (``make formal``) checks the head against its model and
+       against the RAM word at the read pointer. The control testbench under both
+       simulators and the top-level tests ``event_log``, ``event_burst``,
+       ``event_stall``, ``event_frontend_burst``, ``status_events``, ``faults``,
+       ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
+       new log equals the old one at its ports (3 sources, 8 entries) was run once
+       on the change and is not kept.
