@@ -1700,7 +1700,11 @@ The other seeds of ``bin_align_stim`` and ``bin_align_quiet`` gave the same coun
 frame and passed. ``bin_agc_link`` was also run against the RTL of the revised linked AGC,
 where both seeds agreed with the model in every field, every paired sample (347 and 346
 per side) and every stage value, and failed only the test's own check of the linked
-attenuation, which still follows the earlier pairing rule.
+attenuation, which still follows the earlier pairing rule. Note that every ``atten`` code
+in those runs was 0, because the AGC of the test's map never attenuates the tones it
+plays. The pairing decisions, ``state`` 3 and ``AGC_LINKED`` are therefore scored, but the
+linked value itself (the larger code, its decoding and the hold after a pairing) is only
+scored at 0, and no two-block test yet drives it.
 
 Known issues
 ~~~~~~~~~~~~

@@ -147,10 +147,12 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     seen.start_time = pair.time_of(index, frame.start_cycle);
     // the block decides the same chip two cycles later, behind its synchronizer
     seen.strobe_cycle = cycle + 2;
+    // the receiver here samples the last chip 10 cycles after it starts
+    seen.block_strobe_cycle = cycle - 10 + 17;
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
     far_frames.push_back(seen);
-    timebase.far_frame(seen.start_cycle, seen.strobe_cycle, seen.good, seen.fields);
+    timebase.far_frame(seen.start_cycle, seen.block_strobe_cycle, seen.good, seen.fields);
   };
 
   quiet_ports(*top);
@@ -473,8 +475,8 @@ void BinSide::decide_pairing(long slot, uint64_t tick) {
   if ((model.bin_ctrl() & kBinCtrlEnable) && own != own_sent_.end()) {
     const auto oldest = tick_cycles_.find(slot - 16);
     const uint64_t after = std::max(enabled_cycle_, oldest == tick_cycles_.end() ? uint64_t{0} : oldest->second);
-    for (auto it = far_frames.rbegin(); it != far_frames.rend() && it->strobe_cycle > after; ++it) {
-      if (!it->good || it->strobe_cycle >= tick || it->fields.count_low != static_cast<int>(own->second.count & 0xFu)) continue;
+    for (auto it = far_frames.rbegin(); it != far_frames.rend() && it->block_strobe_cycle > after; ++it) {
+      if (!it->good || it->block_strobe_cycle >= tick || it->fields.count_low != static_cast<int>(own->second.count & 0xFu)) continue;
       far_state_used_ = it->fields.state;
       far_atten_used_ = it->fields.atten;
       break;

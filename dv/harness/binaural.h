@@ -37,6 +37,8 @@ struct BinSeen {
   uint64_t start_cycle = 0;
   int64_t start_time = 0;
   uint64_t strobe_cycle = 0;
+  // the block's good or bad strobe, 17 cycles after the last chip starts on bin_rx_i
+  uint64_t block_strobe_cycle = 0;
   bool good = false;
   BinFields fields;
 };
