@@ -1682,18 +1682,18 @@ bin_align_quiet 3   L     104 (0)          103        26              pass
                     R     107 (0)          102        26
 bin_mailbox 1       L     493 (0)          486        4,813           pass
                     R     492 (0)          485        0
-bin_resets 1        L     41 (0)           19         933             pass
-                    R     39 (0)           33         7,509
+bin_resets 1        L     41 (0)           19         932             pass
+                    R     39 (0)           33         7,509 (6,657)
 bin_equal_roles 1   L     86 (0)           79         40              pass
                     R     86 (0)           79         40
 bin_link_loss 1     L     56 (0)           49         5,121           pass
                     R     55 (0)           48         5,114 (5,110)
-bin_timed_commit 1  L     21 (0)           14         982             pass, scored up to
-                    R     20 (0)           13         3,213 (2,226)   the timed commit
+bin_timed_commit 1  L     21 (0)           14         983             pass, scored up to
+                    R     20 (0)           13         3,210 (2,221)   the timed commit
 bin_disabled_alone  L     606 (527)        0          0               pass
                     R     606 (527)        0          0
-bin_agc_link 2      L     439 (360)        359        178             fails, state 3
-                    R     438 (0)          359        176             (below)
+bin_agc_link 2      L     439 (360)        359        178 (178)       fails on state 3
+                    R     438 (0)          359        176 (174)       and AGC_LINKED (below)
 ==================  ====  ===============  =========  ==============  ======================
 
 The other seeds of ``bin_align_stim`` and ``bin_align_quiet`` gave the same counts within a
@@ -1716,7 +1716,7 @@ with map bit ``agc_link`` set and on ``AGC_LINKED``. Both seeds are in
 ``dv/tests/known_failures_top.txt`` until that RTL is in.
 
 After a step, a follower's ``PHASE_ERROR`` reads 3 cycles below the model for the rest of
-that slot in ``bin_timed_commit`` and ``bin_link_loss`` (-4 where the model gives -1, in 71
+that slot in ``bin_timed_commit`` and ``bin_link_loss`` (-4 where the model gives -1, in 72
 reads of the first and 1 of the second). In both, the frame in use was taken while phase 2,559 was held, and the
 difference looks like the held cycles made during the four cycles of the correction
 being left out of the live estimate. The next leader frame brings the two together. The
@@ -1728,7 +1728,7 @@ The model was built to a few choices that the specification leaves to the design
 count of moves taken from the cycle before a sync decision, a frame taken four cycles
 after its strobe, and the decision 316 cycles after the first chip. Every binaural frame
 that started within 8 cycles of a frame take went out with the state and count of before
-the take (553 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
+the take (563 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
 specification allows.
 
 ``bin_aux_resampler`` fails its
