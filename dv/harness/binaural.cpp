@@ -4,8 +4,11 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
+#include "blw_audio_model.h"
 #include "blw_crc.h"
+#include "fault_inject.h"
 #include "probe.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -107,12 +110,28 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
 
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
+  model.label = name;
+  model.audio()->on_sample = [this](const AudioSample& sample) {
+    atten_by_slot_[sample.slot] = sample.atten;
+    if (atten_by_slot_.size() > 64) atten_by_slot_.erase(atten_by_slot_.begin());
+  };
+  timebase.debug = std::getenv("BLW_GRID_DEBUG") != nullptr;
+  implant.on_back_frame = [this](uint32_t head, bool corrupted, uint64_t start) {
+    if (model_live) model.back_frame(head, corrupted, grid_cycle(start));
+  };
   receiver.on_frame = [this](FwdFrame& frame) {
+    check_frame_phase(frame.start_cycle, "forward");
+    if (model_live) {
+      FwdFrame on_grid = frame;
+      on_grid.start_cycle = grid_cycle(frame.start_cycle);
+      model.on_frame(on_grid);
+    }
     safety.check(frame, 0);
     implant.receive(frame, cycle);
     frames.push_back(frame);
   };
   own_line.on_frame = [this](FwdFrame& frame) {
+    check_frame_phase(frame.start_cycle, "binaural");
     BinSeen seen;
     seen.start_cycle = frame.start_cycle;
     seen.start_time = pair.time_of(index, frame.start_cycle);
@@ -120,6 +139,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
     own_frames.push_back(seen);
+    compare_bin_frame(seen);
   };
   far_line.on_frame = [this](FwdFrame& frame) {
     BinSeen seen;
@@ -127,9 +147,12 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     seen.start_time = pair.time_of(index, frame.start_cycle);
     // the block decides the same chip two cycles later, behind its synchronizer
     seen.strobe_cycle = cycle + 2;
+    // the receiver here samples the last chip 10 cycles after it starts
+    seen.block_strobe_cycle = cycle - 10 + 17;
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
     far_frames.push_back(seen);
+    timebase.far_frame(seen.start_cycle, seen.block_strobe_cycle, seen.good, seen.fields);
   };
 
   quiet_ports(*top);
@@ -200,6 +223,7 @@ void BinSide::edge(int64_t time, int rx_line) {
   pins.pstrb = top->pstrb_i;
   pins.pprot = top->pprot_i;
   if (host_changes.empty() || !host_changes.back().same(pins)) host_changes.push_back(pins);
+  model_before_edge();
 
   top->clk_i = 0;
   top->eval();
@@ -212,6 +236,7 @@ void BinSide::edge(int64_t time, int rx_line) {
     own_line.sample(bin_tx(), cycle);
     far_line.sample(rx_line, cycle);
   }
+  model_sample();
   if (top->mute_o != last_mute_) {
     last_mute_ = top->mute_o;
     mute_edges.push_back({cycle, last_mute_});
@@ -222,6 +247,7 @@ void BinSide::edge(int64_t time, int rx_line) {
   context->timeInc(1);
   ++cycle;
   current_side() = nullptr;
+  model_after_edge();
 
   if (context->gotFinish()) pair.h.abort_test(name + ": $finish called inside the design");
   // every assertion fails the test, and the first few are named
@@ -230,6 +256,341 @@ void BinSide::edge(int64_t time, int rx_line) {
     if (errors_reported_ <= 5) pair.h.expect(false, name + ": assertion or $error in the design at cycle " + std::to_string(cycle));
   }
   if (cycle >= pair.h.options.max_cycles) pair.h.abort_test(name + ": cycle watchdog expired at " + std::to_string(cycle));
+}
+
+// Reference model feed
+
+// the first cycle of slot 0 follows the release of rst_ni through the two-stage reset synchronizer
+constexpr uint64_t kResetToSlotZero = 2;
+
+// The host port is followed at its pins, so a replayed run is fed the same way as a driven one
+void BinSide::model_before_edge() {
+  const int reset_released = top->rst_ni && !model_reset_level_;
+  model_reset_level_ = top->rst_ni;
+  if (reset_released) {
+    grid_shift_ = 0;
+    timebase.reset(cycle + kResetToSlotZero);
+    grid_first_cycle_ = cycle + kResetToSlotZero;
+    bin_predicted_.clear();
+    own_sent_.clear();
+    tick_cycles_.clear();
+    far_state_used_ = 0;
+    far_atten_used_ = 0;
+    paired_now_ = false;
+    atten_by_slot_.clear();
+    mail_busy_ = false;
+    mail_started_ = false;
+    mail_number_ = 0;
+    model.block_reset(cycle + kResetToSlotZero);
+    access_ = HostAccess();
+  }
+  const bool first_access_cycle = top->psel_i && top->penable_i && last_psel_ && !last_penable_;
+  last_psel_ = top->psel_i;
+  last_penable_ = top->penable_i;
+  if (!model_live || !first_access_cycle) return;
+  access_ = HostAccess();
+  access_.open = true;
+  access_.first_cycle = grid_cycle(cycle);
+  access_.design_first_cycle = cycle;
+  access_.write = top->pwrite_i;
+  access_.address = top->paddr_i;
+  access_.data = top->pwdata_i;
+  access_.strobe = top->pstrb_i;
+  access_.resets = model.block_resets;
+  access_.in_reset = in_reset;
+  if (!access_.write) model.access_started(access_.address, access_.first_cycle);
+  access_.expected = model.predict_read(access_.address, access_.first_cycle);
+  model.predict_response(access_.expected, access_.write, access_.address, access_.data, access_.strobe,
+                         access_.first_cycle);
+}
+
+void BinSide::model_sample() {
+  if (access_.open && !access_.done && top->pready_o) {
+    access_.done = true;
+    access_.waits = static_cast<int>(cycle - access_.design_first_cycle);
+    access_.error = top->pslverr_o;
+    if (!access_.write) access_.data = top->prdata_o;
+  }
+  if (in_reset) return;
+
+  // A held cycle gives the model no cycle, and a skipped phase gives it two with the same pins.
+  const int phase = timebase.phase();
+  const long slot = timebase.slot();
+  const int worth = timebase.clock(cycle, top->mute_o);
+  if (model_live && phase == 0 && worth > 0) decide_pairing(slot, cycle);
+  if (model_live && phase == kFrameStartPhase && (model.bin_ctrl() & kBinCtrlEnable)) predict_bin_frame(slot, cycle);
+  grid_shift_ += worth - 1;
+  shift_history_[cycle % kGridHistory] = grid_shift_;
+  shift_cycle_[cycle % kGridHistory] = cycle;
+  if (!model_live) return;
+  for (int k = worth; k > 0; --k) {
+    const uint64_t at = cycle + static_cast<uint64_t>(grid_shift_) - static_cast<uint64_t>(k - 1);
+    if (probe_hooks() & kHookFilterbankHold) model.mac_hold(at);
+    if (probe_hooks() & kHookEventStall) model.event_stall(at);
+    if (ram_flips() != ram_flips_seen_) {
+      ram_flips_seen_ = ram_flips();
+      model.declare_log_open(at);
+    }
+    if (implant.options.coil_off || implant.options.telemetry_loss) model.back_line_off(at);
+    model.clock(at, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
+  }
+}
+
+uint64_t BinSide::grid_cycle(uint64_t at) const {
+  const size_t index = at % kGridHistory;
+  const int64_t shift = shift_cycle_[index] == at ? shift_history_[index] : grid_shift_;
+  return static_cast<uint64_t>(static_cast<int64_t>(at) + shift);
+}
+
+void BinSide::model_after_edge() {
+  if (!access_.done) return;
+  HostAccess done = access_;
+  access_ = HostAccess();
+  if (!model_live) return;
+  if (!done.in_reset && !in_reset && model.block_resets == done.resets)
+    model.compare_access(done.expected, done.write, done.data, done.error, done.waits, done.first_cycle);
+  const bool was_enabled = model.bin_ctrl() & kBinCtrlEnable;
+  model.apb(done.first_cycle, done.write, done.address, done.data, done.error);
+  if (!done.write) model.apb_read(done.first_cycle, done.address, done.data, done.error);
+  if (!done.write && !done.error && done.address == kRegBinStatus) compare_bin_status(done);
+  if (!done.write || done.error) return;
+  if (done.address == kRegBinCtrl) timebase.write_ctrl(cycle, done.data);
+  if (done.address == kRegBinCtrl && (done.data & kBinCtrlEnable) && !was_enabled) {
+    enabled_cycle_ = cycle;
+    far_state_used_ = 0;
+    far_atten_used_ = 0;
+  }
+  if (done.address == kRegBinCtrl && !(done.data & kBinCtrlEnable)) {
+    mail_busy_ = false;
+    mail_started_ = false;
+  }
+  if (done.address == kRegBinMailTx) {
+    mail_busy_ = true;
+    mail_started_ = false;
+    mail_word_ = done.data;
+  }
+  if (done.address == kRegBinTiming) timebase.write_timing(done.data);
+
+  // where the model stops following this block
+  if (done.address == kRegMapCommit && done.data == kCommitKey && (model.bin_commit_ctrl() & kBinCommitArm))
+    stop_model("a timed commit was written, which the model does not follow");
+}
+
+// STATE and PHASE_ERROR against the slot grid model, away from its frame takes and slot ticks
+void BinSide::compare_bin_status(const HostAccess& done) {
+  if (!(model.bin_ctrl() & kBinCtrlEnable) || !timebase.settled(done.design_first_cycle)) return;
+  const BinStatus seen = bin_status_decode(done.data);
+  const int state = timebase.link().status.state;
+  // PHASE_ERROR is given for the last good frame from a leader, so before the first one it is open
+  const bool follower = model.bin_ctrl() & kBinCtrlFollower;
+  const bool error_known = !follower || timebase.estimate_valid();
+  const int error = follower ? timebase.phase_error() : 0;
+  // The specification gives the estimate to within 3 cycles, so a read may differ from the
+  // model by that much. A difference that changes a move shows as a frame off the grid.
+  const int distance = error_known ? std::abs(bin_wrap_error(seen.phase_error - error)) : 0;
+  ++status_compared;
+  if (error_known && distance == 0) ++phase_exact;
+  if (error_known && distance > 0 && distance <= kPhaseErrorSlack) ++phase_near;
+  if (seen.state == state && distance <= kPhaseErrorSlack && seen.agc_linked == paired_now_) {
+    ++status_matched;
+    return;
+  }
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "BIN_STATUS read in cycle %llu shows STATE %d, PHASE_ERROR %d and AGC_LINKED %d, the models %d, %d and %d",
+                static_cast<unsigned long long>(done.design_first_cycle), seen.state, seen.phase_error, seen.agc_linked, state,
+                error, paired_now_);
+  if (status_compared - status_matched <= 5) std::printf("MODEL MISMATCH %s: %s\n", name.c_str(), text);
+  pair.h.expect(false, name + ": " + text);
+}
+
+// A frame's first chip leaves at phase 9 of the predicted grid. The receiver dates the start
+// back from the edge of the last sync chip, 300 cycles in, so that edge is what is placed.
+void BinSide::check_frame_phase(uint64_t start_cycle, const char* line) {
+  if (!model_live || start_cycle + kSyncEdge < grid_first_cycle_) return;
+  const uint64_t edge = grid_cycle(start_cycle + kSyncEdge);
+  const int phase = static_cast<int>((edge - grid_first_cycle_) % kSlotCycles);
+  ++frame_phases_compared;
+  if (phase == kFirstChipPhase + static_cast<int>(kSyncEdge)) return;
+  ++frame_phase_errors;
+  char text[200];
+  std::snprintf(text, sizeof text, "%s frame starting in cycle %llu has its last sync chip at phase %d of the predicted grid, not %d",
+                line, static_cast<unsigned long long>(start_cycle), phase, kFirstChipPhase + static_cast<int>(kSyncEdge));
+  if (frame_phase_errors <= 5) std::printf("MODEL MISMATCH %s: %s\n", name.c_str(), text);
+  pair.h.expect(false, name + ": " + text);
+}
+
+// The frame that starts at phase 8 of this slot, from the grid model, the audio model and the mailbox
+void BinSide::predict_bin_frame(long slot, uint64_t at) {
+  PredictedBinFrame frame;
+  // a locked sender whose count is the leader's and whose AGC map has agc_link sends 3
+  int state = timebase.link().status.state;
+  if (state == kBinLocked && timebase.count_is_leaders() && model.audio()->agc_link()) state = 3;
+  frame.state_open = timebase.last_take() + 8 >= at;
+  if (mail_busy_ && !mail_started_ && state >= kBinUp && timebase.far_state() >= kBinUp) {
+    mail_started_ = true;
+    mail_position_ = 0;
+    mail_number_ = mail_number_ % 15 + 1;
+  }
+  const auto atten = atten_by_slot_.find(slot - 1);
+  frame.atten_known = atten != atten_by_slot_.end();
+  frame.fields = bin_fields((model.bin_ctrl() & kBinCtrlFollower) ? kBinFollower : kBinLeader, state,
+                            timebase.slot_count(slot), frame.atten_known ? atten->second : 0, mail_number_);
+  if (frame.state_open) {
+    int before = timebase.state_before_take();
+    if (before == kBinLocked && timebase.count_was_leaders() && model.audio()->agc_link()) before = 3;
+    const uint32_t count = timebase.slot_count_before_take(slot);
+    frame.state_before = before;
+    frame.count_low_before = static_cast<int>(count & 0xFu);
+    frame.count_piece_before = bin_count_piece(count);
+  }
+  own_sent_[slot] = {frame.fields, timebase.slot_count(slot)};
+  if (own_sent_.size() > 32) own_sent_.erase(own_sent_.begin());
+  if (mail_started_) {
+    frame.fields.mail_valid = 1;
+    frame.fields.mail_pos = mail_position_;
+    frame.fields.mail_byte = static_cast<int>((mail_word_ >> (8 * mail_position_)) & 0xFFu);
+    if (++mail_position_ == 4) mail_busy_ = mail_started_ = false;
+  }
+
+  // a frame two slots old that never came is missing
+  for (auto it = bin_predicted_.begin(); it != bin_predicted_.end() && it->first + 2 < slot;) {
+    ++bin_count.missing;
+    if (bin_count.errors() <= 5)
+      std::printf("MODEL MISMATCH %s: no binaural frame in slot %ld, where the link was enabled\n", name.c_str(), it->first);
+    pair.h.expect(false, name + ": a binaural frame in every slot with the link enabled");
+    it = bin_predicted_.erase(it);
+  }
+  bin_predicted_[slot] = frame;
+}
+
+// At the slot tick, the frame we sent K - 1 slots earlier and the far frame of its count decide
+// whether the sample of the slot that starts is paired
+void BinSide::decide_pairing(long slot, uint64_t tick) {
+  tick_cycles_[slot] = tick;
+  if (tick_cycles_.size() > 32) tick_cycles_.erase(tick_cycles_.begin());
+  bool paired = false;
+  uint32_t linked = 0;
+  const auto own = own_sent_.find(slot - (kBinAgcDelay - 1));
+  if ((model.bin_ctrl() & kBinCtrlEnable) && own != own_sent_.end()) {
+    const auto oldest = tick_cycles_.find(slot - 16);
+    const uint64_t after = std::max(enabled_cycle_, oldest == tick_cycles_.end() ? uint64_t{0} : oldest->second);
+    for (auto it = far_frames.rbegin(); it != far_frames.rend() && it->block_strobe_cycle > after; ++it) {
+      if (!it->good || it->block_strobe_cycle >= tick || it->fields.count_low != static_cast<int>(own->second.count & 0xFu)) continue;
+      far_state_used_ = it->fields.state;
+      far_atten_used_ = it->fields.atten;
+      break;
+    }
+    paired = own->second.fields.state == 3 && far_state_used_ == 3;
+    linked = bin_atten_decode(std::max(own->second.fields.atten, far_atten_used_));
+  }
+  paired_now_ = paired;
+  paired_samples += paired;
+  model.audio()->link_next(paired, linked);
+}
+
+void BinSide::compare_bin_frame(const BinSeen& seen) {
+  if (!model_live || seen.start_cycle + kSyncEdge < grid_first_cycle_) return;
+  const long slot = static_cast<long>((grid_cycle(seen.start_cycle + kSyncEdge) - grid_first_cycle_) / kSlotCycles);
+  const auto found = bin_predicted_.find(slot);
+  std::string text;
+  if (found == bin_predicted_.end()) {
+    ++bin_count.unexpected;
+    text = "a binaural frame where none was predicted";
+  } else {
+    const PredictedBinFrame& want = found->second;
+    const BinFields& got = seen.fields;
+    ++bin_count.compared;
+    bin_count.atten_known += want.atten_known;
+    bin_count.atten_nonzero += got.atten != 0;
+    bin_count.atten_max = std::max(bin_count.atten_max, got.atten);
+    bin_count.open_state += want.state_open;
+    bin_count.took_before += want.state_open && got.state == want.state_before && got.count_low == want.count_low_before &&
+                             got.count_piece == want.count_piece_before;
+    auto field = [&](bool differs, long& count, const char* what, int seen_value, int model_value) {
+      if (!differs) return;
+      ++count;
+      text += std::string(text.empty() ? "" : ", ") + what + " " + std::to_string(seen_value) + " (model " +
+              std::to_string(model_value) + ")";
+    };
+    if (!seen.good) {
+      ++bin_count.bad_crc;
+      text = "CRC-16 or Manchester coding wrong";
+    } else {
+      field(got.role != want.fields.role, bin_count.role, "role", got.role, want.fields.role);
+      // right after a frame take either the old or the new state and count may go out
+      const bool as_before = want.state_open && got.state == want.state_before &&
+                             got.count_low == want.count_low_before && got.count_piece == want.count_piece_before;
+      if (!as_before) {
+        field(got.state != want.fields.state, bin_count.state, "state", got.state, want.fields.state);
+        field(got.count_low != want.fields.count_low, bin_count.count, "count_low", got.count_low, want.fields.count_low);
+        field(got.count_piece != want.fields.count_piece, bin_count.count, "count_piece", got.count_piece,
+              want.fields.count_piece);
+      }
+      if (want.atten_known) field(got.atten != want.fields.atten, bin_count.atten, "atten", got.atten, want.fields.atten);
+      const bool mail_differs = got.mail_valid != want.fields.mail_valid || got.mail_num != want.fields.mail_num ||
+                                got.mail_pos != want.fields.mail_pos || got.mail_byte != want.fields.mail_byte;
+      field(mail_differs, bin_count.mail, "mail number", got.mail_num, want.fields.mail_num);
+    }
+    bin_predicted_.erase(found);
+  }
+  if (text.empty()) return;
+  if (bin_count.errors() <= 8)
+    std::printf("MODEL MISMATCH %s: binaural frame of slot %ld starting in cycle %llu: %s\n", name.c_str(), slot,
+                static_cast<unsigned long long>(seen.start_cycle), text.c_str());
+  pair.h.expect(false, name + ": binaural frame of slot " + std::to_string(slot) + ": " + text);
+}
+
+void BinSide::stop_model(const std::string& reason) {
+  if (!model_live) return;
+  model_live = false;
+  model_stop_cycle = cycle;
+  model_stop_reason = reason;
+  std::printf("NOTE: %s: the reference model stops at cycle %llu, because %s\n", name.c_str(),
+              static_cast<unsigned long long>(cycle), reason.c_str());
+}
+
+void BinSide::finish_model() {
+  if (!model.active()) return;
+  model.finish();
+  const std::string& test = pair.h.options.test;
+  const unsigned seed = pair.h.options.seed;
+  std::printf("MODEL %s %s seed %u: frames compared %ld (stim %ld), stim frames with the level left open %ld, "
+              "model samples %ld, hypotheses forked %ld, dropped %ld, mismatches %d; probe: %ld passes and %ld "
+              "filterbank inputs compared, %ld stage and %ld input differences; %s\n",
+              test.c_str(), name.c_str(), seed, model.frames_compared, model.stim_compared, model.frames_level_free,
+              model.samples, model.forks, model.hypotheses_dropped, model.errors(), model.passes_compared,
+              model.inputs_compared, model.stage_mismatches, model.input_mismatches,
+              model_live ? "scored to the end of the run"
+                         : ("scored until cycle " + std::to_string(model_stop_cycle) + ", " + model_stop_reason).c_str());
+  std::printf("MODEL LOG %s %s seed %u: records read %ld, compared with a prediction %ld (matched %ld), codes not "
+              "predicted %ld; irq_o compared in %ld cycles, open in %ld, mismatches %ld\n",
+              test.c_str(), name.c_str(), seed, model.records_read, model.records_checked, model.records_matched(),
+              model.records_unchecked, model.irq_cycles_checked(), model.irq_cycles_open(), model.irq_mismatches);
+  std::printf("MODEL HOST %s %s seed %u: responses compared %ld (matched %ld), access cycles %ld (matched %ld), "
+              "responses open %ld\n",
+              test.c_str(), name.c_str(), seed, model.responses.compared, model.responses.matched,
+              model.wait_states.compared, model.wait_states.matched, model.responses_open);
+  std::printf("MODEL GRID %s %s seed %u: binaural frames measured %ld (%ld too old), steps %ld (%ld held cycles), "
+              "pull-in held cycles %ld, tracking slots lengthened %ld and shortened %ld; BIN_STATUS reads compared %ld "
+              "(matched %ld, PHASE_ERROR equal in %ld and 1 to 3 cycles apart in %ld); frame starts placed %ld (off the grid "
+              "%ld); AGC samples paired %ld\n",
+              test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
+              timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
+              phase_exact, phase_near,
+              frame_phases_compared, frame_phase_errors, paired_samples);
+  std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (starting near a frame take %ld, of which %ld as before it, "
+              "atten known %ld, nonzero %ld, largest %d), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, "
+              "state %ld, count %ld, "
+              "atten %ld, mailbox %ld\n",
+              test.c_str(), name.c_str(), seed, bin_count.compared, bin_count.open_state, bin_count.took_before,
+              bin_count.atten_known, bin_count.atten_nonzero, bin_count.atten_max,
+              bin_count.missing, bin_count.unexpected, bin_count.bad_crc, bin_count.role, bin_count.state, bin_count.count,
+              bin_count.atten, bin_count.mail);
+  pair.h.expect(model.errors() == 0, name + ": every link frame, mute edge and host access agrees with the reference model");
+  // a block that made frames for a while before the model stopped must have had them compared
+  if (receiver.frames > 100 && (model_live || model_stop_cycle > 200ull * kSlotCycles))
+    pair.h.expect(model.frames_compared > 0, name + ": the reference model compared link frames");
 }
 
 void BinSide::advance() { pair.step_until(index, cycle + 1); }
@@ -426,6 +787,11 @@ int BinModem::output(int64_t time) {
 BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harness), options(pair_options) {
   // the harness's own model is not used here, and the probe events of both blocks would reach it
   clear_probe_listeners();
+  // the probe fires inside the edge of the block being stepped, so its events go to that block's model
+  probe_listener_ = add_probe_listener([](const ProbeEvent& event) {
+    BinSide* side = current_side();
+    if (side && side->model_live && !side->in_reset) side->model.probe(event.point, event.chan, event.a, event.b, side->grid_cycle(side->cycle));
+  });
   period[0] = static_cast<int64_t>(kUnitsPerCycle);
   period[1] = static_cast<int64_t>(std::llround(kUnitsPerCycle / (1.0 + options.ppm * 1e-6)));
   if (options.follower_alone) period[0] = period[1];
@@ -441,6 +807,9 @@ BinPair::BinPair(Harness& harness, const BinPairOptions& pair_options) : h(harne
 }
 
 BinPair::~BinPair() {
+  remove_probe_listener(probe_listener_);
+  for (int i = 0; i < 2; ++i)
+    if (sides[i]) sides[i]->finish_model();
   for (int i = 0; i < 2; ++i)
     if (sides[i] && sides[i]->context->errorCount() > 5)
       h.expect(false, sides[i]->name + ": " + std::to_string(sides[i]->context->errorCount()) + " assertions or $error in all");
