@@ -58,7 +58,7 @@ slot_bound prove            smtbmc yices, k-induction 4   7 s
 slot_bound cover            smtbmc yices, depth 190       296 s
 slot_bound requests         smtbmc yices, k-induction 2   2 s
 slot_bound requests_cover   smtbmc yices, depth 40        2 s
-mailbox prove               abc pdr                       77 s
+mailbox prove               abc pdr                       59 s
 mailbox cover               smtbmc yices, depth 24        1 s
 ==========================  ============================  ==========
 
@@ -418,7 +418,9 @@ is enabled. ``blw_bin_mailbox_formal_chk`` turns it into the assertion
 
 The monitor is written from `Mailbox` in :doc:`interface` alone. It keeps the last
 three good frames since the reset or the enable, each with its fields and a flag that
-at most two slot ticks fell strictly between its strobe and the one before it. A
+at most two slot ticks fell between the strobe before it and its own. As in
+`Binaural link` of :doc:`interface`, a tick in the cycle of the later strobe counts and
+one in the cycle of the earlier strobe does not. A
 message is whole when the current good frame and those three carry ``mail_valid``, one
 nonzero number, positions 0 to 3 in order, and ``count_low`` rising by one, all four
 close. The monitor also keeps its own e (as 0 to 14 for numbers 1 to 15), the last
@@ -461,10 +463,13 @@ testbench.
 
 ``blw_slot_bound_formal_chk`` is bound in the ``timebase`` testbench, and
 ``blw_bin_lock_formal_chk`` and ``blw_bin_mailbox_formal_chk`` in ``bin_link``. All
-three are also listed in ``rtl/blw_chk.f``. The ``timebase`` testbench and seeds 1 and 2
-of ``bin_link`` pass with them under the simulator and under Verilator. Seeds 3 and 4 of
-``bin_link`` fail as before on their known failure, and none of the new assertions
-fired in them. No deliberate bug was run against these three checkers in simulation.
+three are also listed in ``rtl/blw_chk.f``. The ``timebase`` testbench and all five
+seeds of ``bin_link`` pass with them under the simulator and under Verilator. With the
+mailbox bug that leaves e at n after a delivery, seed 1 of ``bin_link`` under Verilator
+stops on ``mail_lost_event_a``. With the mailbox bug that ignores ``count_low`` it
+passes, because no test frame sequence joins two messages. With the timebase bug that
+takes a step while stimulating, the ``timebase`` testbench stops on its own slot tick
+check before any of the new assertions fires.
 
 Deliberate test bugs
 --------------------
@@ -513,10 +518,11 @@ blw_timebase    pull-in phases held again in their repeated cycle   ``extend_onc
 blw_timebase    shortened slot skips phase 121 in place of 120      ``skip_phase_h`` unproven
 blw_timebase    PDM sub-counter runs on through a held phase        ``pdm_clk_a``,
                                                                     ``pdm_phase_h`` unproven
-blw_bin_mailbox ``count_low`` not compared                          ``lost_a``, ``lost_inc_a``,
-                                                                    ``valid_a`` fail
+blw_bin_mailbox ``count_low`` not compared                          ``deliver_a``, ``valid_a``
+                                                                    fail
 blw_bin_mailbox three slot ticks allowed between two bytes          ``lost_a``, ``lost_inc_a``,
-                                                                    ``lost_event_a`` fail
+                                                                    ``lost_event_a``,
+                                                                    ``valid_a`` fail
 blw_bin_mailbox e left at n after a delivery                        ``lost_a``, ``lost_inc_a``,
                                                                     ``lost_event_a`` fail
 blw_bin_mailbox lost numbers counted modulo 16                      ``lost_a``, ``lost_inc_a``
@@ -579,6 +585,6 @@ Limits
   enabled. The link gates the strobe that way, and ``mail_strobe_enabled_a`` checks it
   in simulation. Without the assumption the receiver would count lost messages from a
   strobe in the cycle in which ``ENABLE`` falls.
-* The mailbox monitor reads "at most two slot ticks between strobes" as at most two slot
-  ticks in the cycles strictly between the two strobes, which is how the receiver
-  counts. A slot tick in the cycle of either strobe is not counted.
+* The mailbox proof first ran on the receiver and the specification before a tick in
+  the cycle of the later strobe was counted between the two frames. It was run again
+  after that change, with the monitor counting that tick, and passed.

@@ -56,7 +56,8 @@ module blw_bin_mailbox_formal_chk
     current.position = rx_pos_i;
     current.data = rx_byte_i;
     current.count = rx_count_i;
-    current.close = ticks_q <= 2'd2;
+    // A slot tick in the cycle of the new strobe lies between the two frames
+    current.close = ticks_q + 3'(slot_tick_i) <= 3'd2;
   end
 
   always_ff @(posedge clk_i) begin

@@ -86,7 +86,8 @@ module blw_mailbox_formal
 
   // Last three good frames
   // Entry 0 is the newest. An entry's gap flag says that at most two slot ticks fell
-  // strictly between its strobe and the strobe of the entry before it.
+  // between the strobe of the entry before it and its own, counting a tick in the cycle
+  // of its own strobe and not one in the cycle of the earlier strobe.
   typedef struct packed {
     logic                    present;
     logic                    mail;
@@ -108,7 +109,8 @@ module blw_mailbox_formal
     current.position = rx_pos_i;
     current.data = rx_byte_i;
     current.count = rx_count_i;
-    current.close = ticks_q <= 2'd2;
+    // A slot tick in the cycle of the new strobe lies between the two frames
+    current.close = ticks_q + 3'(slot_tick_i) <= 3'd2;
   end
 
   always_ff @(posedge clk_i) begin
