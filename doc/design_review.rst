@@ -316,8 +316,10 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
      - The resampler unit test (``i2s_resamp``, codecs 300 ppm fast and slow for
        two to three seconds, no slip, error measured) and the I2S unit test
        (``i2s``, the front end with the resampler wired, every auxiliary sample and
-       slip against a bit-true model). ``bin_aux_resampler`` at the top level
-       measures the error at the ports and stays in the long list.
+       slip against a bit-true model). At the top level ``bin_aux_resampler``
+       (``make test-top-long``) measured -93.3 dB at the ports for a 1 kHz tone
+       from a codec 300 ppm fast over three seconds, with no ``I2sSlip``, against
+       the bound of -70 dB. Its second entry, 300 ppm slow, has not been run.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation
@@ -374,10 +376,11 @@ the host port was reworked. Each one was shown on a concrete case.
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
 
-Binaural link
--------------
+Review after release 1.1
+------------------------
 
-These faults were found in a review of the binaural link's RTL after release 1.1.
+These faults were found in a review of the RTL, the tests and the results of release
+1.1, most of them in the binaural link.
 
 .. list-table::
    :header-rows: 1
@@ -421,3 +424,27 @@ These faults were found in a review of the binaural link's RTL after release 1.1
        a strobe of the same cycle.
      - ``bin_link_loss`` with ``+delay=2560`` fails until the harness is changed,
        and passes with ``+delay=1000``. The coverage build was not run again.
+   * - 27
+     - The binaural receiver repeated the back-telemetry receiver's chip sampler,
+       middle-half vote, Manchester pair check and CRC feed, so a fix to one could
+       miss the other.
+     - low
+     - Both receivers instantiate ``blw_chip_decoder``, with the chip length, the
+       payload length and the restart on a sync inside a frame as parameters. Each
+       keeps its own result registers.
+     - ``link_super`` and ``bin_link`` unit testbenches under both simulators, with
+       the decoder's bound checker. A k-induction proof that each new receiver equals the old one
+       at its ports was run once on the change and is not kept.
+   * - 28
+     - The event log kept its 32 records in flop arrays outside the RAM wrapper.
+     - low
+     - The records are in a ``blw_ram_2p``. The record that becomes the head is read
+       in the cycle of its pop, and a record pushed straight to the head is also kept
+       in a register, so the head still changes in the cycle after a push or pop.
+     - The event log proof (``make formal``) checks the head against its model and
+       against the RAM word at the read pointer. The control testbench under both
+       simulators and the top-level tests ``event_log``, ``event_burst``,
+       ``event_stall``, ``event_frontend_burst``, ``status_events``, ``faults``,
+       ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
+       new log equals the old one at its ports (3 sources, 8 entries) was run once
+       on the change and is not kept.
