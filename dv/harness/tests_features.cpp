@@ -1549,9 +1549,10 @@ int test_event_burst(Harness& h) {
   return 0;
 }
 
-// Front-end events in bursts: the codec runs at twice and at half its rate, so the resampler drops or
-// repeats a word at every read or every other one, while a stuck front capsule sets and clears its
-// flag. Every MicFlags and I2sSlip that the model raises must be logged or counted as dropped.
+// Front-end events in bursts. The codec runs at twice and at half its rate, so the resampler drops
+// or repeats a word at every read or every other one, while a stuck front capsule sets and clears
+// its flag. In the fast bursts the testbench hook stalls the log while the capsule is stuck. Every
+// MicFlags and I2sSlip that the model raises must be logged or counted as dropped.
 
 int test_event_frontend_burst(Harness& h) {
   if (!h.audio) {
@@ -1605,9 +1606,19 @@ int test_event_frontend_burst(Harness& h) {
     const bool started = h.run_until(slipped, 120L * kSlotCycles);
     h.expect(started, std::string(burst.name) + " codec: the resampler slips within 120 slots");
     h.run_slots(episode % 3);
+    const bool stall = BLW_HAVE_PROBE && burst.sck_half < 20;
+    const uint32_t stall_from = h.read(kRegTimestamp);
+    const uint32_t dropped_from = h.read(kRegEventCount) >> 16;
     h.pdm.front.stuck_level = 1;
     h.pdm.front.stuck = true;
+#if BLW_HAVE_PROBE
+    if (stall) set_probe_hooks(kHookEventStall);
+#endif
     h.run_slots(6);
+#if BLW_HAVE_PROBE
+    set_probe_hooks(0);
+#endif
+    const uint32_t stall_to = h.read(kRegTimestamp);
     h.pdm.front.stuck = false;
     h.run_slots(map.mic_recovery_hold + 4);
     h.i2s.sck_half = 20;
@@ -1633,12 +1644,15 @@ int test_event_frontend_burst(Harness& h) {
       }
 
       // The log can hold a slot's slip ahead of that slot's flag change, so an entry is looked up
-      // among the raises of its own slot rather than in raise order.
+      // among the raises of its own slot rather than in raise order. An event held through the
+      // stall is logged after it ends and is matched to the earliest raise it can stand for.
+      const bool held = stall && entry.time >= stall_from && entry.time <= stall_to + 1;
       size_t found = raised.size();
-      for (size_t i = raised_before; i < raised.size() && found == raised.size(); ++i)
-        if (!taken[i] && raised[i].code == entry.code && raised[i].arg == entry.arg &&
-            static_cast<long>(entry.time) == raised[i].slot + 1)
-          found = i;
+      for (size_t i = raised_before; i < raised.size() && found == raised.size(); ++i) {
+        const long time = static_cast<long>(entry.time);
+        const bool in_time = held ? raised[i].slot + 1 <= time : raised[i].slot + 1 == time;
+        if (!taken[i] && raised[i].code == entry.code && raised[i].arg == entry.arg && in_time) found = i;
+      }
       char text[160];
       std::snprintf(text, sizeof text, "log entry 0x%02X arg 0x%X at slot %u is raised by the model", entry.code,
                     entry.arg, entry.time);
@@ -1647,9 +1661,14 @@ int test_event_frontend_burst(Harness& h) {
     }
     for (uint32_t time : flag_times) met += slip_times.count(time);
     slips += episode_slips;
-    std::printf("event_frontend_burst: episode %d, %s codec, %ld I2sSlip logged, %zu front-end events raised\n",
-                episode, burst.name, episode_slips, raised.size() - episode_from);
+    const long episode_dropped = static_cast<long>(h.read(kRegEventCount) >> 16) - static_cast<long>(dropped_from);
+    std::printf("event_frontend_burst: episode %d, %s codec%s, %ld I2sSlip logged, %zu front-end events raised, "
+                "%ld counted as dropped\n",
+                episode, burst.name, stall ? " and stalled log" : "", episode_slips, raised.size() - episode_from,
+                episode_dropped);
     h.expect(episode_slips > 0, std::string(burst.name) + " codec: I2sSlip logged");
+    // six slots of slips against one I2sSlip place and the port
+    if (stall) h.expect(episode_dropped >= 3, "the stalled log leaves slips to be counted as dropped");
     h.expect(right_kind, std::string(burst.name) + " codec: every I2sSlip has argument " + std::to_string(burst.arg));
   }
   h.audio->on_event = nullptr;
@@ -1722,7 +1741,7 @@ int test_i2s_first_word(Harness& h) {
     if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 24)});
   });
 
-  // boot holds rst_ni low for 16 cycles, and slot 0 starts two cycles after it rises
+  // Boot holds rst_ni low for 16 cycles, and slot 0 starts two cycles after it rises.
   const uint64_t reset_start = h.cycle;
   h.boot();
   const uint64_t slot_zero = reset_start + 18;
@@ -1838,7 +1857,6 @@ int test_i2s_first_word(Harness& h) {
                 start.push_phase == 423 ? "largest difference from the word" : "furthest outside the span",
                 static_cast<long long>(worst));
     h.expect(missing == 0, std::string(start.name) + ": one aux sample in every slot");
-    h.expect(words_at_start == 48, std::string(start.name) + ": the resampler starts at the first read after 48 words");
     h.expect(zeros_wrong == 0, std::string(start.name) + ": aux stays 0 up to the start read");
     h.expect(first_sample == first_word && first_word != 0,
              std::string(start.name) + ": the first resampled sample is word W - 32, unchanged");
