@@ -931,9 +931,10 @@ event_stall             the testbench hook stalls the log while back frames fail
                         ``BtCrcError`` is logged and the others counted
 event_frontend_burst    the codec runs at twice and at half its word rate in turn, so the resampler
                         drops words (``I2sSlip`` arg 1) and repeats them (arg 0) at most reads,
-                        while a stuck front capsule sets and clears ``MicFlags``. Every front-end
-                        event that the model raises is logged in its order or counted in
-                        ``EVENT_COUNT.DROPPED``
+                        while a stuck front capsule sets and clears ``MicFlags``. In the fast
+                        bursts the testbench hook stalls the log for six slots, and at least three
+                        slips must then be counted in ``EVENT_COUNT.DROPPED``. Every front-end
+                        event that the model raises is logged or counted there
 i2s_first_word          the codec starts with its pushes at phase 423 and restarts with them at
                         phase 1,700. Aux stays 0 up to the first read after 48 words, the next
                         sample is word W - 32 unchanged, and aux is 0 again from the first read
