@@ -1252,7 +1252,8 @@ MapAccepted, MapRejected            map_swap, checker_reject    reason and index
 SwapCompute, SwapPlayout            map_swap, ded_swap          once per swap, new bank
 Audio events 0x10 to 0x13           audio_modes, mic_health,    code, argument and time against the
                                     mic_stuck_adaptive, i2s,    audio model
-                                    bf_divergence
+                                    bf_divergence,
+                                    event_frontend_burst
 PulseDropped                        status_events,              checks 2 and 3 with the electrode
                                     disable_race
 ListOverrun, ListPoisoned           late_pass, long_overrun,    FRAME_COUNT argument, idle frames, one
