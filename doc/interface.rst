@@ -102,11 +102,18 @@ Timebase, slot and frame counters        cleared      kept
 Stream selects                           cleared      kept
 Coefficient RAM contents                 zeroed       kept
 History RAM contents                     zeroed       zeroed
+I2S resampler buffer                     kept         kept
 Audio and frame-half state               cleared      cleared
 Pulse lists (scheduler)                  flushed      flushed
 Framer (frame in progress)               cleared      cleared
 Supervisor (link state, command queue)   cleared      cleared
 =======================================  ===========  ================
+
+The I2S resampler counts its words again from zero after either reset and reads no
+entry of its buffer before writing it again, so the kept contents never reach the
+auxiliary sample. A codec that runs on through a soft reset is taken up from its next
+left word, and the auxiliary sample is 0 until the resampler has started again
+(`I2S input`_).
 
 A frame that is being sent when the soft reset starts is cut short and
 ``link_tx_o`` goes to 0. Because the supervisor restarts in the lost state, the
@@ -788,8 +795,28 @@ settles at 32 samples. For a codec within 300 ppm the fill never leaves 17 to 46
 samples once settled, so no sample is repeated or dropped. For a full-scale tone up to
 8 kHz the resampled output stays within -70 dB of the tone (the RMS difference from
 ideal band-limited resampling of the same input). The buffer adds 32 samples (1.33 ms)
-of delay to the auxiliary input. A buffer that runs empty or full all the same repeats
-or drops a sample and logs ``I2sSlip``. The details are in :doc:`units/audio`.
+of delay to the auxiliary input.
+
+After the reset, or when the codec starts, the auxiliary sample stays 0 until 48
+words have arrived. The first read after that starts the resampler and still delivers
+0. The next read delivers the first resampled sample, which is the word 32 places
+behind the word count at the start, unchanged. The count is normally 48, so that is
+the 17th word after the start, and the words before it enter the output only through
+the interpolation kernel. The sample returns to 0 once the codec has sent nothing for
+three sample periods (7,680 cycles). A fill that leaves the window all the same,
+because the codec is outside the range or jumped, makes the resampler repeat or drop
+a sample:
+
+=========================  ===========================  ====================
+Fill at a read             Effect                       ``I2sSlip`` argument
+=========================  ===========================  ====================
+below 17 samples           a sample is repeated         0
+above 46 samples           a sample is dropped          1
+=========================  ===========================  ====================
+
+A codec that stops raises no ``I2sSlip``. The exact arithmetic, from the cycle in
+which a word is written to the rounding of the output, is given in
+:doc:`units/audio`.
 
 Resolution
 ~~~~~~~~~~
@@ -1197,7 +1224,7 @@ Field            Bits   Meaning
 ===============  =====  ===================================================================
 Sync             8      16 raw chips 1110 0011 0101 0101 (0xE355)
 ``role``         1      sender's ``BIN_CTRL.ROLE``: 0 leader, 1 follower
-``state``        2      sender's ``BIN_STATUS.STATE``: 0 down, 1 up, 2 locked
+``state``        2      sender's link state: 0 down, 1 up, 2 locked, 3 locked with linking on
 ``count_low``    4      bits 3:0 of the sender's count c
 ``count_piece``  7      bits 4 + 7j + 6 to 4 + 7j of c, where j is c mod 4
 ``atten``        11     sender's AGC attenuation of the sample of slot c - 1
@@ -1221,6 +1248,13 @@ a = min(ceil(A / 64), 2,047). A code decodes to 64a, except 2,047, which decodes
 frame without a mailbox byte has ``mail_valid``, ``mail_pos`` and ``mail_byte`` at 0.
 The ``mail_num`` of every frame is given in `Mailbox`_.
 
+The ``state`` field is the sender's ``BIN_STATUS.STATE`` at the frame start, except that
+a sender sends 3 in place of 2 when, at the frame start, its shared count is the
+leader's and the map that its AGC uses has ``agc_link`` set. The count is the leader's
+on a leader while it is locked, and on a follower once it has learned its offset since
+it last locked (`Shared slot count`_). A receiver takes 3 as locked in every rule of
+`Link states and roles`_ and `Shared slot count`_, and only `Linked AGC`_ tells 3 from 2.
+
 For example, a leader with shared count 0x00012345 (j = 1), state locked, attenuation
 A = 1,000 (a = 16) and no mailbox byte since its reset sends the 40 bits 0x4A90080000
 (``count_piece`` holds bits 17:11 of the count, 0x24), and their CRC-16 is 0x29F4.
@@ -1234,8 +1268,19 @@ decided by a majority over its middle half, so a glitch of one cycle changes nei
 chip nor the phase. The receiver takes chips of 19 to 21 cycles, the range that the far
 side's slot adjustments produce (`Slot length`_), and the implant must take the same
 range on the forward link. A frame is good when its sync was found, its 56 bits are
-Manchester-valid and its CRC matches. Any other frame is bad. The receiver decides a
-frame at the middle of its last chip and gives one good or bad strobe for it.
+Manchester-valid and its CRC matches. Any other frame is bad. The receiver gives one
+good or bad strobe for every frame.
+
+A chip is decided 16 cycles after the cycle in which it starts on ``bin_rx_i`` (two
+synchronizer stages, one cycle of the median that follows the edges, and 13 cycles to
+the end of the chip's middle half). Let c be the cycle in which the frame's last chip
+starts on ``bin_rx_i``, which is the edge in the middle of its last bit. The good
+strobe, or the bad strobe of a frame whose CRC does not match, is high in cycle c + 17.
+The sync is decided in cycle s + 16, where s is the cycle in which the last sync chip
+starts, which is also an edge. With chips of 20 cycles the sync is decided 316 cycles
+and the strobe given 2,557 cycles after the frame's first chip starts on ``bin_rx_i``.
+A Manchester violation gives the bad strobe one cycle after the decision of the second
+chip of the bad pair.
 
 Link states and roles
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1268,6 +1313,23 @@ nothing else. The count is in our own slot ticks whatever the length of the slot
 stepped slot of up to 5,119 cycles counts as one, and across a step the link can take
 up to one slot longer to go down.
 
+With two crystals a strobe can fall in the cycle of a slot tick. Such a strobe counts as
+coming after that tick, in the slot that the tick starts. The rule applies to the good
+and bad strobes and to the sync decision, and to every binaural rule that counts slot
+ticks or places a frame in a slot. For the down rule, the tick in the cycle of the last
+good strobe is therefore not one of the ticks after it. For example, with
+``DOWN_SLOTS`` = 1 and the last good strobe in the cycle of the tick of slot 40, the
+link goes down at the tick of slot 43. With that strobe one cycle earlier, at phase
+2,559 of slot 39, it goes down at the tick of slot 42. Two strobes have between them
+the ticks after the first and up to the second, so a tick in the cycle of the second
+strobe is counted and one in the cycle of the first is not.
+
+``ROLE`` and ``DOWN_SLOTS`` change only while ``ENABLE`` is 0, because the register
+block refuses a write that keeps ``ENABLE`` at 1 and changes either field (case 16 of
+`Error responses`_). To change the role, the host clears ``ENABLE``, writes the new
+role and sets ``ENABLE`` again. The link then starts from down with ``COUNT_VALID`` at
+0, as after any enable.
+
 A good frame changes ``STATE``, ``FAR_ROLE``, ``ROLE_MISMATCH``, ``PHASE_ERROR``,
 ``COUNT_VALID`` and ``BIN_SHARED_COUNT`` by the eighth cycle after its strobe at the
 latest.
@@ -1296,7 +1358,9 @@ The follower dates the leader's frame start as the cycle in which it decides the
 less ``MODEM_DELAY`` and its own fixed receive latency, and estimates E of that frame's
 slot s from it. The estimate is taken in cycles, with held cycles counted as cycles, so
 a sync that arrives while the timebase holds a phase (during a step, for instance) is
-measured as any other. ``PHASE_ERROR`` shows the estimate for the last good frame from a
+measured as any other. A sync decided in the cycle of a slot tick has phase 0 of the
+slot that this tick starts, so the estimate runs on without a step across the tick.
+``PHASE_ERROR`` shows the estimate for the last good frame from a
 leader, plus every cycle that the follower's timebase has held since its own frame of
 slot s started and less every cycle it has skipped since then, wrapped to -1,280 to
 1,279. It therefore follows each adjustment as the timebase makes it, and after a step
@@ -1378,6 +1442,10 @@ leader's count c of a frame less the follower's ``TIMESTAMP`` of the slot that l
 with the leader's slot c, the one whose frame starts nearest to t_L + ``OFFSET``, not
 the slot in which the frame arrives. The follower's slot that starts within 40 cycles of
 the leader's slot plus ``OFFSET`` therefore has the leader's count from the lock on.
+The lined-up slot does not depend on where in our slot the sync is decided. A sync in
+the cycle of a slot tick belongs to the slot that this tick starts, although
+``TIMESTAMP`` shows that slot's value only from the next cycle, and a frame whose sync
+falls one cycle before, on or one cycle after a tick is lined up with the same slot.
 
 While it is locked with ``COUNT_VALID`` at 1, a follower checks every good frame from
 the leader. When the frame's ``count_low`` differs from bits 3:0 of the follower's shared
@@ -1391,7 +1459,8 @@ count are in.
 
 The whole 32-bit count c comes from a frame and the three good frames before it. These
 four must have ``count_low`` rising by one from frame to frame, with no bad frame
-between them and at most two slot ticks between two of their strobes. A follower learns
+between them and at most two slot ticks between two of their strobes, counted as in
+`Link states and roles`_. A follower learns
 at the good frame that brings it to locked, which has such a count in normal operation.
 If it has none, the follower learns at the first later good frame that has one while
 the link stays locked. ``COUNT_VALID`` rises, and ``BIN_SHARED_COUNT`` takes the new
@@ -1409,41 +1478,107 @@ clearing ``ENABLE``. The event log keeps stamping its entries with ``TIMESTAMP``
 Linked AGC
 ~~~~~~~~~~
 
-With map bit ``agc_link`` set and the link locked, both sides apply, to the sample of
-shared index j, the larger of the two decoded attenuations of sample j - K, where K = 4.
-Each side takes its own attenuation through the same code as the link, so both sides
-compute the same maximum from the same two codes, and the linked attenuation is never
-smaller than either side's own attenuation of sample j - K.
+With map bit ``agc_link`` set on both sides and the link locked, both sides apply, to the
+sample of shared count j, the larger of the two decoded attenuations of sample j - K,
+where K = 4. Each side takes its own attenuation through the same code as the link, so
+both sides compute the same maximum from the same two codes, and the linked attenuation
+is never smaller than either side's own attenuation of sample j - K.
 
-Pairing starts at the sixth slot tick after the side locks, or on a follower after it
-learns its offset if that comes later, and ends at the first slot tick after the link
-leaves locked. The wait (K + 2 slots) keeps own codes stored under the old count out of
-the pairs. A far code is paired only when its frame shows role leader or state locked,
-because only those frames carry the shared count. Any other frame counts as missing.
-``AGC_LINKED`` reads 1 while the link pairs and the map that the AGC uses has
-``agc_link`` set. The AGC gives its map's bit to the link, which reports the result.
+The codes of sample i travel in the two frames of count i + 1, one sent by each side. At
+the slot tick that starts a slot, a side takes the frame that it sent K - 1 slots
+earlier, of count c, and the far frame of the same count c. It pairs the sample of the
+slot that starts when both frames have ``state`` 3, and it then applies the decoded
+larger of their two ``atten`` codes to that sample. Otherwise it does not pair it.
+While the shared count runs on, c = j - K + 1 for the slot of count j, so sample j gets
+the pair of sample j - K. Both sides decide from the same two frames, so they pair the
+same samples, the first and the last of every pairing included, and apply the same value
+to each of them. For example, when the follower's frames show 3 from count 101 on and
+the leader's from count 104 on, both sides pair from sample 107 on, whose pair
+travelled in the frames of count 104. A slot in which a side sent no frame counts as a
+frame without ``state`` 3.
 
-The leader locks a few slots after the follower, so the two sides start and stop
-pairing up to a few samples apart, and in those samples one side applies the linked
-attenuation while the other applies its own.
+The frames, not the shared count at the tick, decide, so a pairing whose frames were
+sent before a step, a new offset or a change of ``ROLE`` still pairs the same codes on
+both sides in its last K - 1 samples, even though the lock may be gone by then. Two
+sides with equal roles never lock, so their frames never show 3 and they start no
+pairing.
 
-K covers the longest time from the AGC computing the attenuation of sample i, at phase
-503 of slot i, to the far side needing it. The far frame that carries it starts in slot
-i + 1 of the far grid, at most 1,280 + 40 cycles after ours, passes the modem in at most
-2,560 cycles, lasts 2,560 cycles and is decided and decoded within 40 more. It is
-therefore available 9,048 cycles after the start of slot i at the latest, which is phase
-1,368 of slot i + 3. The AGC of slot i + K needs it by phase 491, so K = 4 leaves 1,683
-cycles of margin.
+A side applies the linked attenuation to every sample that it pairs, whatever the
+``agc_link`` bit of the map in use when that sample arrives, because the bit was taken
+when the frame was sent. Clearing ``agc_link`` on one side therefore ends the pairing on
+both sides at the same sample, the sample of the slot K - 1 slots after the first frame
+without 3. ``AGC_LINKED`` reads 1 while the slot's sample is paired, from the slot tick that
+decides it to the next slot tick.
 
-A sample whose remote frame was bad or missing uses the last remote code received, so it
-can differ between the two sides. The bit-equal target applies to the samples that both
-sides pair and whose frames arrived good on both sides. When the lock is lost with
-linking on, the side holds H, starting at the last linked attenuation, applies the
-larger of H and its own undelayed attenuation, and lowers H in every sample by H >>
-``agc_slow_release``. The gain therefore never jumps up. With ``agc_link`` at 0 or no
-lock since the last decay ended, each side applies its own attenuation with no delay, as
-in release 1.0. Linking is only allowed while locked, so two leaders never pair their
-samples.
+Missing far frames
+^^^^^^^^^^^^^^^^^^
+
+A far frame counts for the tick when it arrived good with ``count_low`` equal to bits
+3:0 of c, after the slot tick sixteen ticks earlier and before this one. With the modem
+delay and the offset within their limits every good frame does. When the far frame of
+count c is bad or missing, the side uses in its place the far ``atten`` and ``state``
+that it used at the previous slot tick, as if that frame had come again. A slot tick
+without a frame of our own from K - 1 slots back reads no far frame and pairs nothing. After a
+run of missing frames it therefore keeps the code and state of the last far frame that
+counted. After ``ENABLE`` is set no far frame from before counts, and until one does the
+side uses state 0. Our own frame is never missing while the link is enabled.
+
+A missing far frame on one side only makes the two sides differ in one sample, j, and
+only by the change of the far attenuation that the repeated code hides. With o our own
+code of sample j - K, r the far code that was lost and r' the code repeated in its
+place, the two sides apply dec(max(o, r)) and dec(max(o, r')), which differ by at most
+abs(dec(r) - dec(r')). For one missing frame r' is the far code of sample j - K - 1.
+
+The AGC's rates bound that change. With k the smallest of the far side's four detector
+shifts (``agc_fast_attack``, ``agc_fast_release``, ``agc_slow_attack`` and
+``agc_slow_release``), a detector moves by at most 2^-k of the level range per sample,
+and the level on the 18-bit scale is at most 69,632 (17.0 in Q6.12). The far side's own
+attenuation of two consecutive samples therefore differs by less than 69,632 x 2^-k + 2,
+and its decoded codes by less than 69,632 x 2^-k + 129. For one missing frame the two
+sides differ by at most 69,632 x 2^-k + 130 in Q6.12 units, so k = 2 gives 17,538
+(4.3 log2 units) and k = 6 gives 1,218 (0.3 log2 units). A map swap or a soft datapath
+reset on the far side between the two samples can change its attenuation by any amount,
+and the bound does not cover that sample.
+
+The decisions of the two sides differ only when the missing frame carried another
+``state`` than the one repeated in its place, which needs the far side to start or stop
+sending 3 in exactly that slot. That sample is then paired on one side and not on the
+other, and the second side applies its hold or its own attenuation. While frames are
+missing in both directions each side goes on pairing with the last far code until its
+own frames stop showing 3, and the two sides can end the pairing at different samples.
+
+End of the pairing
+^^^^^^^^^^^^^^^^^^
+
+When a side stops pairing while the map of the sample has ``agc_link`` set, it keeps H,
+the linked attenuation of the last paired sample. For every later sample it applies the
+larger of H and its own undelayed attenuation A. After each sample in which H > A, H is
+lowered by max(H >> ``agc_slow_release``, 1). The hold ends at the first sample in which
+A >= H, and that sample gets A. It also ends as soon as the map of the sample has
+``agc_link`` at 0, or when the pairing starts again. The side then applies its own
+attenuation with no delay, as in release 1.0.
+
+Once H < 2^``agc_slow_release`` the shift gives 0, so H falls by exactly one per sample
+from there on, and with ``agc_slow_release`` of 17 or more it does so from the start.
+H therefore reaches 0, and the hold always ends, within 2^17 samples of the last paired
+sample. For example, with ``agc_slow_release`` = 11 and H = 2^17 the decay takes 9,682
+samples to bring H below 2,048 and 2,047 more to reach 0, 11,729 samples in all. The
+applied attenuation falls by at most max(H >> ``agc_slow_release``, 1) from one sample
+to the next, at the end of the hold included, and it does not fall at all when the
+pairing ends, so the gain never jumps up. With ``agc_link`` at 0 or no pairing since the
+last hold ended, each side applies its own attenuation with no delay.
+
+Pairing delay
+^^^^^^^^^^^^^
+
+K covers the longest time from the frames of count i + 1, which carry the codes of
+sample i, to the slot tick of sample i + K. Our own code of sample i is ready at phase
+501 of slot i, when the AGC takes its attenuation to the link, and our frame of slot
+i + 1 starts at phase 8. The far frame of the same count starts at most 1,280 + 40 cycles
+after ours, passes the modem in at most 2,560 cycles, lasts 2,560 cycles and is decided
+and decoded within 40 more. It is therefore available 9,048 cycles after the start of
+slot i at the latest, which is phase 1,368 of slot i + 3, and K = 4 leaves 1,192 cycles
+to the slot tick of slot i + 4, less one cycle for each shortened slot of a follower.
 
 Timed commit
 ~~~~~~~~~~~~

@@ -1,9 +1,13 @@
 chk/blw_agc_chk.sv
 chk/blw_apb_regs_chk.sv
+chk/blw_bin_agc_pair_chk.sv
 chk/blw_beamformer_chk.sv
 chk/blw_bin_link_chk.sv
+chk/blw_bin_lock_formal_chk.sv
+chk/blw_bin_mailbox_formal_chk.sv
 chk/blw_chan_select_chk.sv
 chk/blw_chan_stream_chk.sv
+chk/blw_chip_decoder_chk.sv
 chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
 chk/blw_cover_top.sv
@@ -20,6 +24,7 @@ chk/blw_frontend_chk.sv
 chk/blw_halfband_dec_chk.sv
 chk/blw_handover_formal_chk.sv
 chk/blw_i2s_rx_chk.sv
+chk/blw_i2s_resamp_chk.sv
 chk/blw_link_framer_chk.sv
 chk/blw_link_super_chk.sv
 chk/blw_loudness_chk.sv
@@ -33,5 +38,6 @@ chk/blw_ram_1p_chk.sv
 chk/blw_ram_2p_chk.sv
 chk/blw_scheduler_chk.sv
 chk/blw_scheduler_formal_chk.sv
+chk/blw_slot_bound_formal_chk.sv
 chk/blw_timebase_chk.sv
 chk/blw_top_timing_chk.sv

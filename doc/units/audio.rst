@@ -5,7 +5,7 @@ The audio half turns the two PDM microphones and the I2S input into one 24 kHz s
 stream for the filterbank. Every stage runs once per slot of 2,560 cycles, so none of
 them needs more than one multiplier. The front end delivers the front, rear and
 auxiliary samples at phase 424 of each slot (``SamplePhase``), the beamformer answers 67
-cycles later (phase 491) and the AGC 12 cycles after that (phase 503), so the sample
+cycles later (phase 491) and the AGC 17 cycles after that (phase 508), so the sample
 reaches the filterbank's half-band tree before the compute tick at phase 600
 (``ComputePhase``). The interface specification (Timebase) gives these fixed points.
 
@@ -174,74 +174,173 @@ taken as starting, and its first left word is the one after a WS edge. The sampl
 the word w itself, with no rounding, so the I2S and microphone samples share one full
 scale.
 
-The sample is pushed into a two-entry FIFO, which is read at phase 424 of every slot,
-when the front end delivers its samples. A word whose 24th rising SCK edge is first
-sampled high on ``i2s_sck_i`` in phase c is pushed in phase c + 2 (two synchronizer
-stages, the edge itself is found without a further register), so the read at phase 424
-takes it when c + 2 is 423 or earlier. A push in phase 424 meets the read as below.
-
-===========================================  ==========================================
-Case                                         Result
-===========================================  ==========================================
-read with at least one entry                 the oldest entry is output and removed
-read of an empty buffer, codec running       the last output repeats, ``I2sSlip`` arg 0
-second empty read in a row                   the codec counts as stopped, output is 0
-read while stopped                           output is 0, no event
-push into a full buffer without a read       the new sample is dropped, ``I2sSlip`` arg 1
-===========================================  ==========================================
-
-The codec counts as running from the first push after reset or after a stop. A push
-and a read in the same cycle on an empty buffer count as an empty read, and the pushed
-sample is kept, so the buffer settles at one entry.
+The word is pushed into the resampler (below) in cycle c + 2, where c is the cycle in
+which its 24th rising SCK edge is first sampled high on ``i2s_sck_i``. That is two
+synchronizer stages, and the edge itself is found without a further register. The
+front end reads the resampler at phase 424 of every slot, when it delivers its
+samples, and the resampler's output is the auxiliary sample.
 
 I2S resampler
 ~~~~~~~~~~~~~
 
 ``blw_i2s_resamp`` lets the auxiliary input run on the codec's own crystal while the
-sample tick follows the binaural leader. It takes the receiver's samples (24 bits in the
-testbench) into a 64-entry buffer at the codec's rate and hands one sample out on every
-read, interpolated at a read position that advances by a ratio close to one. A
-proportional-integral loop on the buffer fill steers the ratio until the fill settles
-at 32 samples, so the input comes out 32 samples (1.33 ms) late for any codec offset
-within the loop's range. The unit is not yet connected in the front end.
+sample tick follows the binaural leader. It takes the receiver's words into a 64-entry
+buffer at the codec's rate and hands one sample out on every read, interpolated at a
+read position that advances by a ratio close to one. A proportional-integral loop on
+the buffer fill steers the ratio until the fill settles at 32 samples, so the input
+comes out 32 samples (1.33 ms) late for any codec offset within the loop's range.
 
-The read position is a write index (8 bits, modulo 256) plus a 32-bit fraction. Its
-top 6 fraction bits pick one of 64 kernel phases, and the next 16 bits blend the two
-neighbouring phases. The kernel is a windowed sinc over 32 input samples, cut off at
-half the sample rate, with a Kaiser window of beta 8, in 18-bit coefficients with 16
-fraction bits. It is even, so the ROM (``blw_resamp_rom``, written by
-``scripts/gen_resamp_table.py``) holds only its rising half, 1,025 points. With m the
-phase and c the blend fraction, the output for position i + (m + c) / 64 is
+The state is listed below. Both the block reset and the soft datapath reset return it
+to the values in the last column. The buffer itself (64 x 24 bits behind
+``blw_ram_2p``) is not cleared, and no entry is read before it has been written again.
 
-    y = (1 - c) y(m) + c y(m + 1),   y(r) = sum over k of h(r / 64 - 16 + k) x[i + 16 - k]
+=============  =====  ===========================================  ===========
+Name           Bits   Meaning                                      After reset
+=============  =====  ===========================================  ===========
+W              8      words written, modulo 256                    0
+T              13     cycles since the last write, saturating      7,680
+H              8      words written since the codec started        0
+R              1      running                                      0
+i              8      read position, integer part (modulo 256)     0
+f              32     read position, fraction                      0
+S              24     step, signed, in units of 2^-32 sample       0
+I              24     loop integral, signed, same unit             0
+y              24     output register                              0
+=============  =====  ===========================================  ===========
 
-where k runs from 0 to 31. One multiplier works through the 64 products of y(m) and
-y(m + 1) in turn, tap by tap, and a second one blends them. The sums keep 6 guard bits,
-and the result is rounded half up and saturated. A pass takes about 75 cycles and
-starts 4 cycles after each read, so the sample for the next read is ready long before
-it.
+Writes
+^^^^^^
 
-The fill at a read is measured in samples to a fraction of one. It is the number of
-writes minus the read position, plus the cycles since the last write divided by the
-nominal period of 2,560 cycles (a multiplication by a constant). With e the fill less 32,
-the loop computes
+We number the words from the reset as x[0], x[1], and so on. The word pushed in a cycle
+(the receiver's push, cycle c + 2 above) goes into entry W mod 64, and W counts up by
+one at the end of that cycle, so x[j] sits in entry j mod 64 until it is overwritten 64
+words later. T is 0 in the cycle after a push and counts up by one in every later
+cycle until it reaches 7,680 (three nominal periods), where it stays. T counts clock
+cycles, so held and skipped slot phases make no difference to it. The resampler counts
+as stopped in every cycle in which T is 7,680. H counts the pushes made while R is 0,
+up to 48, where it stays. In a stopped cycle H is set to 1 if there is a push and to 0
+otherwise, so it counts the words since the codec started.
 
-    step = I + e / 2^10,   I = I + e / 2^22,
+Reads
+^^^^^
 
-both clamped to +/-2^-10 (977 ppm), and the position advances by 1 + step at the next
-read. These gains make the loop critically damped with a time constant of about 2,000
-samples (85 ms). A codec 300 ppm off settles well within one second.
+A read is a cycle with ``read_i`` high. Every read outputs y as it stands in that
+cycle. A read uses W and T as they are in its own cycle, so a push in the read cycle
+counts from the next read on. What else a read does depends on the state.
 
-Before the first read the buffer needs 48 samples since the codec started, and until
-then reads return zero. The first read after that places the position 32 samples behind
-the newest write. A read whose fill lies outside 17 to 46 samples would use a sample
-not yet written or already overwritten, so it is reported as a slip (``slip_o``, with
-``slip_drop_o`` when the buffer was too full). The position then moves by the whole
-samples that bring the fill back to the nearer edge of the window, which is one sample
-unless the codec jumped, so a slip repeats or drops a sample as the specification
-says. The fraction and the loop state are kept, and a codec beyond the loop's range
-slips again each time the fill crosses the edge. When the codec writes nothing for three periods, the
-resampler stops, returns zero and waits for 48 new samples, and no slip is reported.
+=========================================  ==============================================
+Read in cycle t                            Action
+=========================================  ==============================================
+stopped                                    nothing (y is already 0 or clears now)
+R = 0 and H < 48                           nothing, the output is 0
+R = 0 and H = 48 (start)                   i = W - 32, f = 0, S = 0, I = 0, R = 1, then
+                                           the fill check and the pass
+R = 1                                      advance, then the fill check and the pass
+=========================================  ==============================================
+
+The advance adds one sample and the step to the 40-bit position (i, f), modulo 2^40:
+
+.. code-block:: text
+
+   (i, f) = (i, f) + 2^32 + S
+
+The fill check takes the new position and measures the fill F in whole samples and
+the error e in units of 2^-32 sample. The constant 1,677,722 is 2^32 / 2,560 rounded
+to nearest, so T times it is the fraction of a nominal period since the last write.
+e is exact in 44 bits and is not clamped, and T above 2,560 simply adds more than one
+sample.
+
+.. code-block:: text
+
+   F = (W - i) mod 256
+   e = (F - 32) * 2^32 + T * 1,677,722 - f
+
+With F from 17 to 46 the loop is updated as below, where ``>>>`` is an arithmetic
+shift (rounding toward minus infinity) and both right sides use the old I. The clamp
+limits to -2^22 and +2^22 inclusive (977 ppm).
+
+.. code-block:: text
+
+   S = clamp( I + (e >>> 10) )
+   I = clamp( I + (e >>> 22) )
+
+With F outside 17 to 46 a read would use a word not yet written or already
+overwritten, so the read slips instead. S, I and f are kept and only i moves:
+
+===========  =============  ====================================  ===========================
+Fill         New i          Effect                                Outputs (cycle t + 3)
+===========  =============  ====================================  ===========================
+F < 17       W - 17         a word is repeated                    ``slip_o``
+F > 46       W - 46         a word is dropped                     ``slip_o``, ``slip_drop_o``
+===========  =============  ====================================  ===========================
+
+W here is the count of the read cycle. A slip after a one-sample drift moves i by one,
+and a codec beyond the loop's range slips again each time its fill crosses an edge.
+The front end turns the slip into ``I2sSlip`` with argument 0 for a repeat and 1 for a
+drop.
+
+Interpolation
+^^^^^^^^^^^^^
+
+After the fill check, one pass computes the output for the next read at the position
+(i, f) as it now stands. The top 6 bits of f pick the kernel phase m, and the 16 bits
+below them are the blend fraction c. The low 10 bits of f are not used. Both phases m
+and m + 1 (m + 1 can be 64) are summed exactly in 47 bits, and then
+
+.. code-block:: text
+
+   m    = f[31:26]                      0 .. 63
+   c    = f[25:10]                      0 .. 65,535
+   A(r) = sum over k = 0..31 of h[64 k + r] * x[(i + 16 - k) mod 256]
+   B(r) = A(r) >>> 10                   6 guard bits below the sample LSB
+   y    = saturate24( round( B(m) + ((B(m+1) - B(m)) * c >>> 16), 6 ) )
+
+where ``round(v, 6)`` is ``(v + 32) >>> 6`` as everywhere in the audio half. The 32
+words run from x[i - 15] to x[i + 16], and at an integer position (f = 0) the kernel
+picks x[i] alone. The kernel h[n] is even about n = 1,024, so ``blw_resamp_rom`` holds
+h[0] to h[1,024] and h[n] = h[2,048 - n] above that. Its values (18-bit signed, 16
+fraction bits, h[1,024] = 65,536) are
+
+.. code-block:: text
+
+   t    = n / 64 - 16
+   h[n] = floor( 2^16 * sinc(t) * I0(8 sqrt(1 - (t / 16)^2)) / I0(8) + 0.5 )
+
+computed in double precision by ``scripts/gen_resamp_table.py``, which writes the ROM,
+and a model should take the table from the ROM or the script rather than compute it
+again. The pass takes 64 multiplier cycles plus its pipeline, and y holds the result
+from cycle t + 73 on, long before the next read. At the start read the output is still
+0, and the first interpolated sample comes at the read after it.
+
+Start, stop and resets
+^^^^^^^^^^^^^^^^^^^^^^
+
+After a reset or a stop, the first push makes T 0 and H 1, and the 48th push makes H
+48. The first read after that starts the resampler with i = W - 32, so at the start F
+is 32 and e is T * 1,677,722, and the pass reads x[W - 47] to x[W - 16], all of them
+written since the codec started.
+
+When the codec stops, the last push in cycle p makes T reach 7,680 in cycle p + 7,681.
+From that cycle on no read advances the position or starts a fill check or a pass, and
+a check or pass in flight is abandoned without a slip. R, H and y clear at the end of
+that cycle (H becomes 1 if a push falls in it), so a read in cycle p + 7,681 still
+outputs the last result and every later read outputs 0 until 48 new words have
+arrived and a read starts the resampler again. W and the buffer are kept across a
+stop.
+
+Both the block reset and the soft datapath reset put the resampler into the stopped
+state of the table above (T = 7,680, H = 0, W = 0), together with the receiver, so the
+first word after the reset is x[0] and the resampler starts at the first read after 48
+words.
+
+Loop behaviour
+^^^^^^^^^^^^^^
+
+The gains make the loop critically damped with a time constant of about 2,000 samples
+(85 ms), so a codec 300 ppm off settles well within one second. Because of the clamp,
+the read position moves by 1 - 2^-10 to 1 + 2^-10 samples per read outside a slip. The read
+interval is whatever the timebase makes it (2,559 to 2,563 cycles, or 2,560 + G after a
+step), and the loop treats a longer slot like a slower tick.
 
 The unit testbench (``make test-unit TESTS=i2s_resamp``) drives a codec with a 128-cycle
 period, so that seconds of samples run quickly. It compares every output with the tone
@@ -438,29 +537,65 @@ attack shift k of the detector (``agc_fast_attack`` or ``agc_slow_attack``) when
 and its release shift otherwise. ``agc_threshold`` is signed Q6.12 and ``agc_slope`` is
 Q0.8, the fraction of the excess above the threshold that is removed (a slope of 128 is
 a 2:1 compression). The exact ``blw_log2`` and ``blw_exp2`` functions are given in the
-library document. The output follows the ``mic`` sample by exactly 12 cycles.
+library document. The output follows the ``mic`` sample by exactly 17 cycles.
+
+Each wide add sits in a pipeline stage of its own. The AGC runs once per slot, so the
+extra stages cost only latency, and every output stays bit-equal to the formulas above.
+
+=====  ===========================================================  ==================
+Cycle  Stage                                                        Wide operation
+=====  ===========================================================  ==================
+0      input select and mix, registered                             mix multiply-add
+1-4    ``blw_log2`` of the magnitude                                (library)
+5      T - D for both detectors                                     subtract
+6      D + ((T - D) >>> k), k chosen by the sign of T - D           add
+7      (D >>> 16) - ``agc_threshold``                               subtract
+8      excess = over x ``agc_slope``, 0 when over <= 0              multiply
+9      min(round(excess, 8), 2^17) for both detectors, and the      add, compare
+       compare of the two excesses beside it
+10     own A to the link, applied attenuation chosen and negated    compare, negate
+11-13  ``blw_exp2``                                                 (library)
+14     x * m and the shift 15 - s                                   multiply
+15     add 2^(shift - 1)                                            add
+16     arithmetic shift, saturate to 24 bits                        none
+=====  ===========================================================  ==================
+
+Rounding keeps the order of two values, so choosing the detector by comparing the raw
+excesses in cycle 9 gives the same attenuation as comparing the rounded ones. In cycle
+10 the compare of H with A runs beside the three negations (of the linked value, of H
+and of A), and the choice only selects one of them.
 
 The AGC hands its own attenuation A = -g of every sample to the binaural link on
-``blw_bin_if`` (``own_valid``, ``own_atten``), together with the map's ``agc_link``
-bit. While ``agc_link`` is set and the link pairs (``link_active``), we apply the
-link's ``linked_atten`` instead of A, which is the larger of the two decoded codes of
-sample j - K and so the same value on both sides. The link changes it only at the slot
-tick, so it is steady when our sample arrives. When the pairing ends with ``agc_link``
-still set, we keep H, the last linked value, and for every later sample apply the
-larger of H and A and then lower H by ``H >> agc_slow_release``. The hold ends at the
-first sample whose own attenuation is at least H, so the gain never steps up. Note that
-a small H stops moving once ``H >> agc_slow_release`` is 0, and it then stays until the
-own attenuation reaches it. With ``agc_link`` at 0 the hold is dropped and A is applied
-at once, as in release 1.0. The choice sits in the gain stage in front of
-``blw_exp2``, so the 12-cycle latency is unchanged.
+``blw_bin_if`` (``own_valid``, ``own_atten``) in cycle 10, together with the map's
+``agc_link`` bit, which the link puts into the ``state`` of its frames. While the link
+pairs our sample (``link_active``), we apply the link's ``linked_atten`` instead of A.
+It is the larger of the two decoded codes of sample j - K and so the same value on both
+sides. We apply it whatever our map's ``agc_link`` says at that sample, because the link
+decided from frames sent K - 1 slots earlier and the far side applies it too. The link
+changes it only at the slot tick, so it is steady when our sample arrives.
+
+When the pairing ends with ``agc_link`` set, we keep H, the last linked value, and for
+every later sample apply the larger of H and A. Each held sample then lowers H by
+``H >> agc_slow_release``, but by at least one, so H keeps falling after the shift has
+run out and reaches 0 within 2^17 samples. The hold ends at the first sample whose own
+attenuation is at least H, which then gets A, so the gain never steps up. With
+``agc_link`` at 0 the hold is dropped and A is applied at once, as in release 1.0.
 
 .. code-block:: text
 
    A = -g
-   linked:            applied = linked_atten,        H = linked_atten
-   else H > A, held:  applied = H,                   H = H - (H >> agc_slow_release)
+   paired:            applied = linked_atten,        H = linked_atten
+   else H > A, held:  applied = H,                   H = H - max(H >> agc_slow_release, 1)
    otherwise:         applied = A,                   hold ends
    g' = -applied                                     into blw_exp2 in place of g
+
+For example, with ``agc_slow_release`` = 9, a last linked value of 448 (7/64 of a log2
+unit) and a quiet input whose own attenuation stays 0, H falls by one per sample from
+the first held sample, because 448 >> 9 is 0, and the hold ends 448 samples later.
+
+The bound checker asserts both latencies and, for every sample after a paired or held
+one that is not paired itself, that the applied attenuation is at most one decay step
+below the previous one.
 
 Events and timing summary
 -------------------------
@@ -470,7 +605,7 @@ Unit              Output                Latency          Event codes
 ================  ====================  ===============  =====================================
 front end         front, rear, aux      phase 424        ``MicFlags``, ``I2sSlip``
 beamformer        out                   67 cycles        ``MicsBothOut``, ``BfReset``
-AGC               out                   12 cycles        none
+AGC               out                   17 cycles        none
 ================  ====================  ===============  =====================================
 
 Every event source holds its events until the control unit takes them, and counts
@@ -501,21 +636,29 @@ beamformer    5,040 samples through omni, fixed, adaptive, tap-bound and   every
               scale noise, with a stalling event port, then a forced       divergence gives exactly one
               divergence (taps trained on an interferer at 30 degrees,     ``BfReset`` (power) in 600 samples
               which then jumps to 180), whose guard resets are counted     and none before it
-agc           2,200 samples with level steps, aux, mix (weights 200 and    every sample matches on seeds 1 to 3
-              0), instant and slowest detectors, extreme threshold and
-              slope with full-scale noise, and noise within a few LSBs
-              of the 18-bit scale, where the level clamps at zero
-i2s           a codec model with locked, fast (19-cycle half bits) and     every read and slip matches on seeds 1
-              slow (21) stretches, idle and stopped periods, full-scale    and 2, the first word after the start
-              words, every read and slip against a behavioural model,      and after the restart included
-              and a start and a restart with WS low from the first bit
+agc           4,860 samples with level steps, aux, mix (weights 200 and    every sample, own attenuation and
+              0), instant and slowest detectors, extreme threshold and     latency (10 and 17 cycles) matches
+              slope with full-scale noise, noise within a few LSBs of      on seeds 1 to 3
+              the 18-bit scale, where the level clamps at zero, and the
+              linked AGC: pairing, pairing with ``agc_link`` cleared in
+              the map, holds that our own attenuation reaches, holds
+              that run down to zero one step at a time, and a hold
+              dropped by the map
+i2s           ``blw_frontend`` with the timebase, and the receiver alone   720 words, 746 reads and 28 slips
+              on the same pins. A codec one cycle a frame slow (its last   (15 drops, 13 repeats) match on seeds
+              edge walks across the read cycle), 300 ppm fast and slow,    1 and 2, with pushes in and just
+              twice and half the rate, a stop and restart, and a soft      before a read cycle, three starts
+              datapath reset under a running codec. Every push, every      and 89 saturated outputs
+              auxiliary sample and every ``I2sSlip`` against a
+              behavioural model of the receiver and the resampler
 mic_health    stuck front, saturated rear, dead front capsule with a       5,800 slots and 10 flag events match
               toggling modulator, quiet rear, both stuck, map withdrawn,   on seeds 1 and 2
               exclusions and every event against a behavioural model
 ============  ===========================================================  =====================================
 
 The 70 dB SNR limit of the decimator test is the 70 dB input range of the accuracy
-target. The I2S and microphone-health testbenches drive ``blw_i2s_rx`` and
-``blw_mic_health`` alone, and inside ``blw_frontend`` both only see quiet inputs (the
-decimator test keeps the I2S pins idle and the map view invalid). No test covers the
-audio half after a soft datapath reset while the timebase keeps running.
+target. The microphone-health testbench drives ``blw_mic_health`` alone, and inside
+``blw_frontend`` it only sees quiet inputs (the decimator and I2S tests keep the map
+view invalid). The I2S test resets the front end while the timebase keeps running,
+but no test covers the decimators or the rest of the audio half after a soft datapath
+reset.

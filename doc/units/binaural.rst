@@ -42,8 +42,9 @@ muted, one step closes the whole gap in one slot. While it stimulates, it length
 slots by up to three cycles each, which closes the worst gap in about 42 ms. When
 ``PHASE_ERROR`` enters the lock window the follower locks, learns the offset and sets
 ``COUNT_VALID``. The leader locks at the next follower frame that shows locked. From
-then on the follower tracks with one-cycle moves, the AGCs start pairing K + 2 slots
-later, and the hosts can use the mailbox and the timed commit.
+then on the follower tracks with one-cycle moves, the AGCs start pairing with the first
+sample whose frames show linking on from both sides, and the hosts can use the mailbox
+and the timed commit.
 
 When frames stop arriving, each side goes down after ``DOWN_SLOTS`` + 1 missed frames.
 Nothing mutes. The shared count runs on with the last offset, the follower keeps its
@@ -136,10 +137,19 @@ second counter counts slot ticks since the last good strobe, and the state goes 
 at the tick that makes it ``DOWN_SLOTS`` + 2, unless a good strobe falls in that cycle.
 Up and locked are decided when the corrected E is ready, four cycles after the good
 strobe, and a follower is aligned while the corrected E lies within -32 to 32. The
-register block refuses a role change while the link is enabled. Should the role change
-all the same, a locked link falls back to up at once and the shared count becomes
-invalid. We watch the role through two registers, so a role input that moves right at
-a clock edge is still seen as one change.
+register block refuses a role change while the link is enabled, so the lock unit takes
+the role as fixed while enabled and the checker asserts it.
+
+A strobe in the cycle of a slot tick counts as after that tick. The tick counter is
+cleared by the strobe and does not count the tick of the same cycle, so the down rule
+needs no special case. The two rules that allow at most two ticks between frames (a
+whole far count here, and the mailbox assembly) add the tick of the later strobe's
+cycle to the ticks counted since the earlier one. A sync decided in the tick cycle reads
+phase 0 of the new slot, but ``TIMESTAMP`` still holds the slot before until the next
+cycle, so the count that comes with a sync at phase 0 is one short. We take one off the
+slot skew for it. For example, a follower that expects the leader's sync at phase 0
+and decides it there, with ``TIMESTAMP`` still at 99, lines the frame up with slot 99
+and not 98.
 
 On a follower whose last good frame came from a leader, the request is formed in every
 cycle from the live estimate, the state and ``stimulating``, and the timebase takes it
@@ -181,7 +191,7 @@ that has a whole far count. The four frames of a far count must come in a row by
 count bits and also without three slot ticks between two of them, so a far side that
 was reset and happens to restart at the next count bits cannot join pieces of its old
 count to its new one. ``COUNT_VALID`` rises with the learned offset on a follower and
-with the lock on a leader, and it falls when ``ENABLE`` is cleared or the role changes.
+with the lock on a leader, and it falls when ``ENABLE`` is cleared.
 
 The frame was decided in our slot n, but it belongs to our aligned slot n - k, where k
 is the number of whole slots in its expected decision time (-1 to 2, depending on
@@ -204,20 +214,70 @@ falls to up, and the next lock learns the offset again.
 AGC pairing
 ~~~~~~~~~~~
 
-Own attenuations are coded as the link codes them and written into a 16-entry table at
-the low bits of the shared count of their slot. Far codes are written at their frame's
-count minus one, with a fresh bit that is cleared when the entry is paired, so an entry
-from a lost frame is never paired sixteen slots later. A far code counts only when its
-sender's count is the shared one (a leader, or a locked follower). At each slot tick we
-read both tables at j - K, where j is the slot that starts, take the larger code, or the
-last far code received when the entry is not fresh, and give the AGC its decoded value,
-which holds for the slot. The codes are compared, not the decoded values, so both sides
-reach the same maximum.
+``blw_bin_agc_pair`` keeps our last K - 1 frames in a short pipe (code, ``count_low``
+and whether ``state`` was 3) and the far frames in a 16-entry table indexed by their
+count minus one, the sample whose code they hold. The link top sends 3 while it is
+locked with ``COUNT_VALID``, the map bit is set and, on a follower, the offset was
+learned since the lock (the lock unit's learn pulse, which comes with the lock itself
+in normal operation). A good far frame writes its code and whether its ``state`` is 3,
+and marks the entry fresh.
 
-Pairing starts at the sixth slot tick after the lock, or after a follower learns its
-offset, because the own codes of the slots before were stored under the old count, and
-it ends at the first tick after the lock is lost. ``AGC_LINKED`` is ``link_active`` and the map bit
-``agc_link`` that the AGC hands over.
+At each slot tick we take the oldest frame of the pipe, sent K - 1 slots back, and the
+far entry of its count. We pair the sample of the slot that starts when both say 3, and
+give the AGC the decoded larger of the two codes, which holds for the slot. The codes
+are compared, not the decoded values, so both sides reach the same maximum. Both sides
+look at the same two frames for every sample and need no other agreement on when to
+start or stop. Keying the decision by our own frame rather than by the shared count at
+the tick keeps it right when a follower's count moves (a step or a new offset) while
+the last samples of a pairing are in flight.
+
+Every tick clears the state of the frame it used and the far entry's fresh bit, so each
+entry is used once and an entry from a lost frame is never paired sixteen slots later.
+When the far entry is not fresh we use the far code and state of the previous tick,
+which two registers keep. A far frame decided in the very tick that reads its entry is
+stored but not marked fresh, and a disabled link clears the entries and the repeated
+value. The lock unit sees a far ``state`` of 3 as locked, so the lock rules are those
+of release 1.1.
+
+When our own count moves forward, the far entries of the counts we skip are never read.
+Each far frame therefore also clears the fresh bit of the entry eight counts back, which
+was due about five slots before that frame can arrive. Note the gap that remains: if the
+far frames eight and sixteen counts after a skipped one are both lost, the old entry is
+paired in place of the second, where the specification asks for the repeated value.
+
+For example, a follower whose frames show 3 from count 101 and a leader whose frames do
+from count 104 both start pairing at the tick of slot 107. If the leader then misses the
+follower's frame of count 120, it pairs sample 123 with the follower's code of sample
+118 in place of that of sample 119, while the follower pairs the true codes, and the two
+sides differ in sample 123 only.
+
+``AGC_LINKED`` is ``link_active``. The AGC applies the linked value whenever
+``link_active`` is set, and keeps the map bit only for its hold.
+
+The pairing's bound checker asserts that its outputs to the AGC change only at a slot
+tick, that a disabled link pairs nothing, that a linked value is never below either
+decoded code of its pair, and that exactly one of our frames starts in a slot, away
+from the tick, which the pipe of our frames relies on.
+
+The ``agc_pair`` unit testbench joins two pairing units through a frame exchange that
+loses 6 % of the frames, sometimes three in a row, while each side starts and stops
+linking at its own slots and each side is disabled once. A model written from the
+specification gives every decision and linked value, and the two sides are compared as
+the specification promises: equal in every sample whose frames arrived on both sides,
+and within abs(dec(r) - dec(r')) after one lost frame. A directed loss sixteen counts
+after each re-enable checks that the entries a side skipped are retired.
+
+========================================  ============================================
+Run (``make test-unit``, seeds 1 to 3)    Result
+========================================  ============================================
+samples compared with good frames         5,113 to 5,125 per seed, all equal
+samples after one lost frame              766 to 785 per seed, all within the bound
+                                          (largest difference 51,200 to 70,272)
+pairings started on both sides            52 to 66 per seed, all in the same sample
+lost frames that hid a change of state    10 to 22 per seed, not compared
+========================================  ============================================
+
+The same seeds pass under ``make test-unit-verilator``.
 
 Mailbox
 ~~~~~~~
@@ -253,8 +313,8 @@ is low, not even the fall to down that clearing it causes.
 Checker
 ~~~~~~~
 
-``blw_bin_link_chk``  is bound to the unit and asserts that a locked link has a far role
-unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
+``blw_bin_link_chk``  is bound to the unit and asserts that the role is stable while
+enabled, that phase 0 comes exactly in the cycles of the slot tick, that a locked link has a far role unlike its own, that the state is down while disabled, that ``COUNT_VALID`` rises only
 when locked, that only an enabled follower requests, within the ranges of each request
 kind, and that a shorten request is made only when locked. It also checks the timebase
 as the link sees it: at most one held phase per PDM period outside the step, every slot

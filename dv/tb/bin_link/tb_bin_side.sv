@@ -189,15 +189,33 @@ module tb_bin_side
 
   // Cycles since ENABLE was cleared, and a message to settle after the frame in flight
   int disabled_cycles;
+  // Cycles since STATE last changed while enabled. A BinState raised then may still be
+  // waiting for the control unit when ENABLE clears, and is taken after it.
+  int enabled_change_age;
+  bin_state_e state_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enabled_change_age <= 1000;
+      state_seen <= BinDown;
+    end else begin
+      state_seen <= bin.state;
+      if (enable && bin.state != state_seen) enabled_change_age <= 0;
+      else if (enabled_change_age < 1000) enabled_change_age <= enabled_change_age + 1;
+    end
+  end
   bit abandon_pending;
   bit count_valid_before;
 
-  // Event sink with random backpressure
+  // Event sink with random backpressure. It keeps its own count of disabled cycles,
+  // because the block that counts them for the other checks runs at the same edge.
   int events_taken;
+  int sink_disabled_cycles;
   always @(posedge clk) begin
     if (!rst_n) begin
       events.ready <= 0;
+      sink_disabled_cycles = 0;
     end else begin
+      sink_disabled_cycles = enable ? 0 : sink_disabled_cycles + 1;
       events.ready <= $urandom_range(3, 0) != 0;
       if (events.valid && events.ready) begin
         event_code_e code;
@@ -206,9 +224,11 @@ module tb_bin_side
         board.check(code inside {EvBinState, EvBinMismatch, EvBinCountJump, EvBinStep, EvBinMailLost},
                     $sformatf("side %0d logged event code %02h", Side, code));
         if (!enable) begin
-          board.check(disabled_cycles < 64 && code != EvBinState,
-                      $sformatf("side %0d logged event %02h %0d cycles after ENABLE cleared", Side,
-                                code, disabled_cycles));
+          board.check(sink_disabled_cycles < 64 &&
+                      (code != EvBinState || enabled_change_age <= sink_disabled_cycles + 64),
+                      $sformatf("side %0d logged event %02h argument %0h %0d cycles after ENABLE cleared (DUT enable %b, state %0d, last change %0d cycles ago)",
+                                Side, code, events.evt.arg, sink_disabled_cycles, bin.enable, bin.state,
+                                enabled_change_age));
         end
         if (board.events_of[Side].exists(int'(code))) board.events_of[Side][int'(code)]++;
         else board.events_of[Side][int'(code)] = 1;
@@ -386,6 +406,7 @@ module tb_bin_side
   logic [AgcAttenW-1:0] slot_linked;
   real slot_tick_time;
   bit expected_count_known[longint];
+  bit sent_linked[longint];
   longint expected_count[longint];
 
   always @(posedge clk) begin
@@ -439,6 +460,8 @@ module tb_bin_side
           board.check(clean_good, $sformatf("side %0d sent a frame that does not decode: %032h",
                                             Side, clean_chips));
           frame_count = clean_good ? check_head(clean_head) : -1;
+          sent_linked[serial] = clean_good && (clean_head.state == FrameLinked);
+          if (sent_linked.exists(serial - 64)) sent_linked.delete(serial - 64);
           // Without its sync the far receiver sees no frame at all, not a bad one
           if (line_chips[FrameChips-1-:16] == tb_bin_model_pkg::SyncChips) begin
             board.frame_sent(Side, serial, frame_count, clean_good && line_good, line_head,
@@ -461,7 +484,14 @@ module tb_bin_side
     bit state_seen;
     board.check(head.role == role_at_start, $sformatf("side %0d sent role %0d", Side, head.role));
     state_seen = 0;
-    foreach (state_at_start[i]) if (state_at_start[i] == head.state) state_seen = 1;
+    // A locked side with the leader's count and linking on sends 3 in place of 2
+    foreach (state_at_start[i]) begin
+      if (head.state == FrameLinked) begin
+        if (state_at_start[i] == BinLocked && agc_link && count_valid_at_start) state_seen = 1;
+      end else if (2'(state_at_start[i]) == 2'(head.state)) begin
+        state_seen = 1;
+      end
+    end
     board.check(state_seen, $sformatf("side %0d sent state %0d, state at frame start %0d", Side,
                                       head.state, bin.state));
     want = count_at_start;
@@ -728,9 +758,9 @@ module tb_bin_side
     slot_local = count;
     slot_link_active = bin.link_active;
     slot_linked = bin.linked_atten;
-    board.check(bin.agc_linked === (bin.link_active && agc_link),
-                $sformatf("side %0d AGC_LINKED %b with pairing %b and map bit %b", Side,
-                          bin.agc_linked, bin.link_active, agc_link));
+    board.check(bin.agc_linked === bin.link_active,
+                $sformatf("side %0d AGC_LINKED %b with pairing %b", Side, bin.agc_linked,
+                          bin.link_active));
     if (board.complementary() && role == BinLeader) board.leader_tick(slot_tick_time, count);
   endfunction
 
@@ -892,9 +922,17 @@ module tb_bin_side
     // AGC pairing
     if (slot_link_active) begin
       linked_slots++;
+      // A pairing starts from frames sent K - 1 slots before, so the lock, and even the
+      // complementary roles, may already be gone, but this side must have sent linked in
+      // one of the last few slots
       if (!link_active_before) begin
-        board.check(slot_locked && board.complementary(),
-                    $sformatf("side %0d starts linking its AGC without a lock", Side));
+        bit linked_sent;
+        linked_sent = 0;
+        for (longint back = serial - BinAgcPairDelay - 1; back <= serial; back++) begin
+          if (sent_linked.exists(back) && sent_linked[back]) linked_sent = 1;
+        end
+        board.check(linked_sent,
+                    $sformatf("side %0d starts linking its AGC without having sent linked", Side));
       end
     end
     link_active_before = slot_link_active;
@@ -906,6 +944,8 @@ module tb_bin_side
       if (slot_link_active) begin
         board.linked_by_count[Side][expected_count[serial]] = slot_linked;
         board.check_agc(Side, expected_count[serial]);
+      end else begin
+        board.check_agc_unpaired(Side, expected_count[serial]);
       end
     end
   endfunction
