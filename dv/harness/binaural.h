@@ -335,6 +335,8 @@ class BinPair {
   int64_t now = 0;
 
  private:
+  int64_t tie_time_[2] = {-1, -1};
+  int tie_rx_[2] = {0, 0};
   int probe_listener_ = 0;
 };
 
