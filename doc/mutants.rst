@@ -11,7 +11,7 @@ Draw and table
 
 ``scripts/mutants.py draw`` lists every logic line of the files named in
 ``dv/mutants/units.csv``, shuffles the control and the datapath lines separately with
-``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 30
+``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 36
 rows. The first operator of a fixed list that changes a line gives its fault (for
 example ``==`` to ``!=``, ``<`` to ``<=``, ``1'b0`` to ``1'b1``, or a dropped ``!``).
 A line whose text stands more than once in its file is skipped, because it could not
@@ -19,10 +19,18 @@ be found again after an edit. The rows go into ``dv/mutants/mutants.csv`` with t
 old text, the new text and the test, and the table is committed before any run. A
 draw never changes or drops a row that is already there.
 
+The first 30 rows were drawn over the units of release 1.0. The binaural link added
+its own share of six rows, three in control logic and three in datapath logic, drawn
+from the link's files once its unit testbench first passed (rows 34 to 39). The draw
+for that share named only the link's units, so the rows of release 1.0 stayed as they
+were. Its control rows fell in the timed commit and the link's register block, which
+the control testbench checks, and its datapath rows in the I2S resampler, so no row
+lies in ``rtl/bin`` or runs the binaural link's own testbench yet.
+
 The RTL changes under the table, so ``scripts/mutants.py prune`` runs before a draw.
 A row whose text has moved gets its new line number. A row whose line is gone moves
 to ``dv/mutants/removed.csv`` with the reason, and the next draw brings the table
-back to 30. ``make mutants`` refuses a table of any other size.
+back to 36. ``make mutants`` refuses a table of any other size.
 
 =====  =============  ===========================================================
 Id     File           Why it left the table
@@ -71,13 +79,17 @@ Its gold design is read from an untouched copy of ``rtl`` in the same folder and
 gate design from the mutated one, both with ``read_slang``. The unit is the top of
 both, and a unit with interface ports is wrapped in a flat-port shell
 (``noise_red_flat.sv``). Registers are matched by name and every partition is
-proved by SAT induction of depth 2. Only a run that prints a pass and leaves eqy's
-``PASS`` file counts, and a proof is stopped after 30 minutes and then fails.
+proved by SAT induction, of depth 2 unless the script asks for more. A script can
+leave a few registers unmatched, and then both copies of each sit inside the
+partitions that read them (``39.eqy``). Only a run that prints a pass and leaves
+eqy's ``PASS`` file counts, and a proof is stopped after 30 minutes and then fails.
 
 Outcome
 -------
 
-The table below gives the state of every row in one run of ``make mutants`` on the final RTL.
+The table below gives the state of every row in one run of the whole table with the
+command of ``make mutants`` and ``--jobs 2``, on the RTL with the binaural link, its AGC
+pairing and the I2S resampler. It took 14 minutes of wall-clock time.
 
 ====  =============  ==============================================================
 Id    Test           Outcome
@@ -112,11 +124,29 @@ Id    Test           Outcome
 31    scheduler      killed
 32    control        killed
 33    agc            waived (see below)
+34    control        killed
+35    control        killed
+36    control        killed
+37    i2s_resamp     killed
+38    i2s_resamp     proved equivalent by ``equiv/38.eqy``
+39    i2s_resamp     proved equivalent by ``equiv/39.eqy``
 ====  =============  ==============================================================
 
 Rows 5, 22 and 30 turn a loop bound ``<`` into ``<=``. The extra step only reads
 and writes one element past the end of an array, and an out-of-range write does
 nothing in SystemVerilog, so the proofs show that the unit's ports do not change.
+
+Row 38 narrows the constant that folds the resampler's kernel index about the middle
+of its ROM. Twice the half length is 2048, and the folded index keeps only its low
+eleven bits, in which 2048 and the narrowed constant (0) are the same. The proof
+shows that the ROM index does not change.
+
+Row 39 sets the reset value of the resampler's first-tap flag in the fetch stage. The
+flag only matters to the accumulator together with the valid beside it, and the same
+reset clears that valid, so a changed reset value is never used. The proof leaves the
+first-tap flags and their valids of both stages unmatched and needs induction of
+depth 5 to reach back past the two stages. Run against a real fault in the same
+stages (the product valid reset to one), the proof fails, as it should.
 
 Row 20 sets the reset value of the MAC's first pipeline valid. The filterbank
 masks it at its own ports, because the history sweep after every reset holds off
