@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -10,6 +11,7 @@
 
 #include "Vblw_top.h"
 #include "blw_bin_model.h"
+#include "blw_bin_timebase.h"
 #include "blw_link.h"
 #include "blw_map.h"
 #include "harness.h"
@@ -35,6 +37,8 @@ struct BinSeen {
   uint64_t start_cycle = 0;
   int64_t start_time = 0;
   uint64_t strobe_cycle = 0;
+  // the block's good or bad strobe, 17 cycles after the last chip starts on bin_rx_i
+  uint64_t block_strobe_cycle = 0;
   bool good = false;
   BinFields fields;
 };
@@ -143,7 +147,112 @@ class BinSide {
   const std::vector<HostPins>* replay = nullptr;
   size_t replay_position = 0;
 
+  // The reference model of this block, fed from its own pins. It stops, with the reason kept,
+  // where the block starts to do what the model does not follow.
+  ReferenceModel model;
+  // The slot grid the model predicts for this block. The rest of the model runs on an
+  // unadjusted grid, and grid_cycle() maps a cycle of the block onto it.
+  BinTimebaseModel timebase;
+  uint64_t grid_cycle(uint64_t at) const;
+  bool model_live = true;
+  uint64_t model_stop_cycle = 0;
+  std::string model_stop_reason;
+  // binaural frames against the fields predicted from the models
+  struct BinFrameCount {
+    long compared = 0;
+    long missing = 0;
+    long unexpected = 0;
+    long bad_crc = 0;
+    long open_state = 0;
+    long took_before = 0;
+    long atten_nonzero = 0;
+    int atten_max = 0;
+    long atten_known = 0;
+    long role = 0;
+    long state = 0;
+    long count = 0;
+    long atten = 0;
+    long mail = 0;
+    long errors() const { return missing + unexpected + bad_crc + role + state + count + atten + mail; }
+  };
+  BinFrameCount bin_count;
+  long status_compared = 0;
+  long phase_exact = 0;
+  long phase_near = 0;
+  static constexpr int kPhaseErrorSlack = 3;
+  long paired_samples = 0;
+  long frame_phases_compared = 0;
+  long frame_phase_errors = 0;
+  long status_matched = 0;
+  void stop_model(const std::string& reason);
+  void finish_model();
+
  private:
+  // model feed around one clock edge
+  void model_before_edge();
+  void model_sample();
+  void model_after_edge();
+  struct HostAccess {
+    bool open = false;
+    bool done = false;
+    uint64_t first_cycle = 0;
+    uint64_t design_first_cycle = 0;
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    int strobe = 0;
+    int waits = 0;
+    bool error = false;
+    long resets = 0;
+    bool in_reset = false;
+    RegisterPrediction expected;
+  };
+  HostAccess access_;
+  void compare_bin_status(const HostAccess& done);
+  static constexpr uint64_t kSyncEdge = 300;
+  static constexpr int kFirstChipPhase = 9;
+  void check_frame_phase(uint64_t start_cycle, const char* line);
+  void predict_bin_frame(long slot, uint64_t at);
+  void compare_bin_frame(const BinSeen& seen);
+  struct PredictedBinFrame {
+    BinFields fields;
+    // state and count as they stood before a frame take just before the start
+    int state_before = 0;
+    int count_low_before = 0;
+    int count_piece_before = 0;
+    bool atten_known = false;
+    bool state_open = false;
+  };
+  std::map<long, PredictedBinFrame> bin_predicted_;
+  std::map<long, uint32_t> atten_by_slot_;
+  // linked AGC: our frames as sent, with their whole count, and the far frame used last
+  void decide_pairing(long slot, uint64_t tick);
+  struct SentFrame {
+    BinFields fields;
+    uint32_t count = 0;
+  };
+  std::map<long, SentFrame> own_sent_;
+  std::map<long, uint64_t> tick_cycles_;
+  uint64_t enabled_cycle_ = 0;
+  int far_state_used_ = 0;
+  int far_atten_used_ = 0;
+  bool paired_now_ = false;
+  // the mailbox sender
+  bool mail_busy_ = false;
+  bool mail_started_ = false;
+  uint32_t mail_word_ = 0;
+  int mail_position_ = 0;
+  int mail_number_ = 0;
+  uint64_t grid_first_cycle_ = 0;
+  int model_reset_level_ = 0;
+  int last_psel_ = 0;
+  int last_penable_ = 0;
+  long ram_flips_seen_ = 0;
+  static constexpr size_t kGridHistory = 16384;
+  int64_t grid_shift_ = 0;
+  std::vector<int64_t> shift_history_ = std::vector<int64_t>(kGridHistory, 0);
+  std::vector<uint64_t> shift_cycle_ = std::vector<uint64_t>(kGridHistory, UINT64_MAX);
+
   int sampled_ready_ = 0;
   int sampled_error_ = 0;
   uint32_t sampled_data_ = 0;
@@ -224,6 +333,9 @@ class BinPair {
   int64_t start[2] = {0, 0};
   BinModem modem[2];
   int64_t now = 0;
+
+ private:
+  int probe_listener_ = 0;
 };
 
 }  // namespace blw
