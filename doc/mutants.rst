@@ -11,7 +11,7 @@ Draw and table
 
 ``scripts/mutants.py draw`` lists every logic line of the files named in
 ``dv/mutants/units.csv``, shuffles the control and the datapath lines separately with
-``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 36
+``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 40
 rows. The first operator of a fixed list that changes a line gives its fault (for
 example ``==`` to ``!=``, ``<`` to ``<=``, ``1'b0`` to ``1'b1``, or a dropped ``!``).
 A line whose text stands more than once in its file is skipped, because it could not
@@ -24,13 +24,15 @@ its own share of six rows, three in control logic and three in datapath logic, d
 from the link's files once its unit testbench first passed (rows 34 to 39). The draw
 for that share named only the link's units, so the rows of release 1.0 stayed as they
 were. Its control rows fell in the timed commit and the link's register block, which
-the control testbench checks, and its datapath rows in the I2S resampler, so no row
-lies in ``rtl/bin`` or runs the binaural link's own testbench yet.
+the control testbench checks, and its datapath rows in the I2S resampler, so none of
+them lay in ``rtl/bin``. Two control and two datapath rows were then drawn from the
+files of ``rtl/bin`` alone (rows 40 to 43), so that the binaural link's own testbench
+is measured too, and the table holds 40 rows.
 
 The RTL changes under the table, so ``scripts/mutants.py prune`` runs before a draw.
 A row whose text has moved gets its new line number. A row whose line is gone moves
 to ``dv/mutants/removed.csv`` with the reason, and the next draw brings the table
-back to 36. ``make mutants`` refuses a table of any other size.
+back to 40. ``make mutants`` refuses a table of any other size.
 
 =====  =============  ===========================================================
 Id     File           Why it left the table
