@@ -14,39 +14,44 @@ behind each step and their versions are listed in ``tools/README.rst``.
 Results
 -------
 
-Every figure below comes from one commit (1677902) of the design files that synthesis
-reads, which has the 24-bit samples, the host port registered at the block edge and the
-binaural link. The two later changes to ``rtl/`` (fb4f64e and a9ac0dd) are to a bound
-checker, which synthesis does not read. We synthesized it, laid it out and ran each check on
-that same commit with one ``make pnr``, which passed as a whole. The synthesized netlist
-has 218,858 cells, 29,004 of them registers (3.93 mm² of cells), plus the two SRAM
-macros. Release 1.0 had 200,829 cells, 26,213 registers and 3.65 mm². About two thirds
-of the growth is the binaural link (7,048 cells for the unit alone) and the timed commit,
-and the rest the wider samples and the request register of the host port.
+Every figure below comes from one ``make pnr`` on the design files of commit 3b40c2d,
+which finishes the binaural link: the linked AGC paired from the state of both frames,
+the AGC with one wide add per pipeline stage, the I2S path read through the fractional
+resampler, the shared chip decoder of both receivers and the event log's records behind
+the RAM wrapper. The later changes to ``rtl/`` until this release add bound checkers and
+formal checkers only, which synthesis does not read. The run passed as a whole. The
+synthesized netlist has 234,044 cells, 31,277 of them registers (4.16 mm² of cells), plus
+the two SRAM macros. Release 1.1 had 218,858 cells and 29,004 registers. Most of the
+growth is in the front end (46,997 cells against 31,264), which now holds the resampler's
+64-word buffer in flops, its two multipliers and its loop.
 
 ==================================  =================================================  =======
 Check (make target)                 Figure                                             Result
 ==================================  =================================================  =======
-Synthesis (``synth``)               setup slack 0.257 ns by the layout estimate        pass
-Layout (``pnr``)                    setup slack 3.057 ns slow, 7.188 ns fast           pass
-                                    hold slack 0.279 ns slow, 0.141 ns fast
+Synthesis (``synth``)               setup slack 0.070 ns by the layout estimate        pass
+Layout (``pnr``)                    setup slack 3.462 ns slow, 7.296 ns fast           pass
+                                    hold slack 0.318 ns slow, 0.155 ns fast
                                     0 router DRC violations, 0 wiring faults
 Synthesized = RTL (``equiv``)       equivalent                                         pass
-Routed = synthesized                equivalent register by register in 7.3 s           pass
+Routed = synthesized                equivalent register by register in 18.3 s         pass
 (``equiv-layout``)
 Reset from X (``gate-reset``)       10,243 checks over 4 slots, seed 1                 pass
-``boot_commit_run`` on the          480 frames, every one equal to the reference       pass
-synthesized netlist (``gate-top``)  model, 1.23 million cycles in 93 s
+``boot_commit_run`` on the          every frame equal to the reference model,          pass
+synthesized netlist (``gate-top``)  150 s
 Routed = RTL, direct                not run in this sign-off, see below                not in
 (``pnr-signoff-direct``)                                                                the pass
 ==================================  =================================================  =======
 
-``make synth`` and the synthesis step of ``make pnr`` run the same recipe, and the
-figure above is from the latter. The latest path of the synthesis estimate runs from
-the AGC's output shift register through the variable shift, the rounding add and the
-saturation into its output register (``u_agc.out_q``). In release 1.0 the worst path,
-at 0.040 ns, was in the frame half. On a build machine shared with other jobs the whole
-of ``make pnr`` took 17 minutes.
+The latest path of the synthesis estimate in this run goes from the valid flag of the
+rear half-band decimator's product stage into its accumulator (``u_rear_hb.acc_q``), at
+0.070 ns. A separate ``make synth`` on the RTL with the split AGC, before the resampler
+was wired, gave 0.012 ns, with the latest path from the map swap's bank select through
+the map view, the variable shift of the AGC's slow detector and its add into
+``u_agc.slow_q``. The AGC's old latest path (variable shift, rounding add and saturation
+in one stage, 0.257 ns in release 1.1) is gone, because each of those operations now has
+its own stage. The estimate is pessimistic against the layout, which closes with 3.462 ns
+at the slow corner. On a build machine shared with other jobs the whole of ``make pnr``
+took 16 minutes.
 
 Hold repair
 -----------
@@ -59,17 +64,18 @@ register in the setup cycle, so no input port reaches a map bank or register flo
 through logic, and the 0.2 ns margin holds.
 
 The repair still inserts many buffers (both repair passes counted). We ran the layout
-three times on the way to this release:
+four times on the way to this release:
 
 ===========================================  =========  ==============  ============
 Layout                                       Margin     Hold buffers    Of the cells
 ===========================================  =========  ==============  ============
 Wider samples and registered host port       0.3 ns     27,187          12.9 %
 Same RTL                                     0.2 ns     18,997          9.0 %
-This release, with the binaural link         0.2 ns     20,917          9.6 %
+Release 1.1, with the binaural link          0.2 ns     20,917          9.6 %
+This release                                 0.2 ns     22,130          9.5 %
 ===========================================  =========  ==============  ============
 
-Before repair the router's timer finds about 18,300 endpoints short of the margin. The
+Before repair the router's timer finds about 21,600 endpoints short of the margin. The
 largest shortfall (0.91 ns) is at the I2S pin synchronizer behind its input port, and
 the total of 21 ns over 26,000 endpoints means that nearly all of them are flop-to-flop
 paths a few picoseconds short of the margin at the fast corner. The hold buffers stay
@@ -79,7 +85,7 @@ Equivalence
 -----------
 
 The reference is the RTL as synthesis reads it, written out unoptimized and without the
-assertions. The checker compares the 38 output bits and the 604 input pins of the two
+assertions. The checker compares the 39 output bits and the 604 input pins of the two
 SRAM macros, which are compared at their pins and not looked into. Registers are matched
 freely, not one to one, because synthesis merges and removes them (on the previous
 release 27,006 bits in the reference against 26,214 in the netlist). The claim is one way: every power-up state of
