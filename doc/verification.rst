@@ -29,7 +29,9 @@ Clock and reset    61.44 MHz clock in cycles, ``rst_ni`` held low for a number o
 APB driver         blocking APB4 accesses with 0 to 3 random idle cycles between them,
                    random ``pprot_i``, a zero-gap mode for back-to-back accesses
 PDM microphones    a front and a rear second-order sigma-delta modulator on one data line
-I2S codec          the codec as clock master at 24 kHz frames, 24-bit left-justified data
+I2S codec          the codec as clock master at 24 kHz frames, 24-bit left-justified data,
+                   with the SCK half period (20 cycles nominal) and an edge offset that places
+                   its words at any slot phase, and each left word reported as it is sent
 Implant            link receiver, protocol side (acks, relock, reports), safety checks
 Scoreboard         compares every playing frame with the transaction-level model
 Cycle watchdog     ends a test with a failure when its cycle budget runs out
@@ -87,7 +89,8 @@ by a fixed time of up to one slot and can lose frames, invert chips and cut the 
 probe bound to the binaural interface (``blw_bin_probe.sv``) reports the shared count and
 the linked attenuation at every slot tick. We measure the alignment as the grid error, the
 distance of each follower frame from the leader's slot grid plus the offset, in the
-leader's cycles.
+leader's cycles. Each block is also scored against its own reference model
+(`Reference models in a pair`_).
 
 Implant checks
 --------------
@@ -460,7 +463,19 @@ cycle 1,549 of slot 0, after its tick, and ``MapAccepted`` must carry the time 1
 stream locks the link from hand-placed back frames: a relock ack for the RELOCK of slot 30
 starting in cycle 100,000 and four locked heartbeats back to back, the last of which has
 its strobe in cycle 176,761 (d = 8), so ``LinkLocked`` must read time 70, and time 69 must
-give a mismatch. None of these values comes from the design.
+give a mismatch.
+
+A third run drives the audio model alone with a codec whose words land at phase 423, one
+per slot, so every read sees T = 0, a fill of 32 and f = 0, and the kernel returns the word
+at i unchanged. The resampler must start at the read of slot 48 and output the word of
+frame s - 33 in slot s from slot 49 on. The codec stops after frame 59, so the read of
+slot 61 moves the step to 1 (e = 1,024) and slot 62 reads at f = 1, still frame 30
+alone. T reaches 7,680 at phase 424 of slot 63, so that read still gives frame 30 and the
+later ones 0. After the codec returns with frame 70, its 48th word starts the resampler
+again at slot 118, and slot s gives frame s - 33 from slot 119 on. A burst of frames with
+8-cycle bits from frame 130 must then give its first ``I2sSlip`` as a drop three cycles
+after the first read whose count of words less the read position exceeds 46, counted from
+the frames the test sends. None of these values comes from the design.
 
 Host port
 ~~~~~~~~~
@@ -508,6 +523,90 @@ without the design.
 The pair tests below replay each side's received binaural frames through it and compare
 its state and outputs with the register reads and the probe.
 
+Reference models in a pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a two-block test every block has its own reference model, fed from its own pins as
+the single-block harness feeds the one model: the PDM and I2S levels, the back frames of
+its own implant model, its forward frames and ``mute_o``. The host port is followed at the
+pins rather than through the driver's access calls, so the runs that replay a recorded
+host pin sequence are scored in the same way. Each side prints its own ``MODEL``,
+``MODEL LOG`` and ``MODEL HOST`` lines, named after the side, and three more:
+
+=============  ======================================================================
+Line           Contents
+=============  ======================================================================
+MODEL GRID     binaural frames measured, the steps, pull-in and tracking moves the
+               grid model made, ``BIN_STATUS`` reads compared, and the frame starts
+               placed on the predicted grid
+MODEL BIN      binaural frames compared field by field, and per field the differences
+MODEL          as in a single-block run, plus the cycle where the model stopped and why
+=============  ======================================================================
+
+A follower holds and skips phases, so its slots are not 2,560 cycles long. We do not read
+its slot ticks. ``BinTimebaseModel`` (``blw_bin_timebase.cpp``) predicts the grid instead,
+from the settings the host wrote, the far frames as the testbench decodes them from
+``bin_rx_i``, and ``mute_o``. It dates each far frame's sync decision 316 cycles after its
+first chip, notes the phase and the move count there, takes the frame four cycles after
+its strobe, and applies the link state rules of ``blw_bin_model`` and the adjustment rule
+of the specification at every slot tick. Every cycle of the block is then worth 0 (a held
+cycle), 1 or 2 (a skipped phase) cycles of an unadjusted grid, and the rest of the
+reference model runs on that grid, so its slot arithmetic is unchanged. The model takes
+the move count of the cycle before the decision, because the count reaches the phase
+detector through a register. The specification does not fix this cycle. With the count
+of the decision cycle itself, a sync decided while a step was held gave an estimate one
+cycle below the block's in ``bin_align_quiet`` seed 3, so the model tracked one slot
+early, and the register reading of the unit document was taken instead.
+
+Two checks score the grid itself. The last sync chip of every forward and binaural frame
+must fall exactly at phase 309 of the predicted grid, so any move that the block makes
+differently from the model fails the test. Every ``BIN_STATUS`` read must show the
+predicted ``STATE`` and ``AGC_LINKED``, and on a follower a ``PHASE_ERROR`` within 3 cycles
+of the model's, the accuracy that the specification gives for the estimate. The
+``MODEL GRID`` line counts the reads that were equal and those 1 to 3 cycles apart. Reads
+within 8 cycles of a frame take, a slot tick or a move are not compared, because the
+specification leaves the change open by a few cycles there. ``PHASE_ERROR`` is not
+compared before the first leader frame after the link was enabled, because the
+specification gives no value for it there.
+
+The shared count that a follower learns takes the slot of ours that lines up with the
+leader's frame. The model finds it from the phase and slot noted at the decision, less the
+whole slots of the expected decision time 9 + 316 + ``MODEM_DELAY`` - ``OFFSET``, and less
+one slot for each wrap of the correction by a later step. With ``MODEM_DELAY`` = 2,560 and
+``OFFSET`` = -1,280 the decision falls one slot later than the aligned slot.
+
+The binaural frame of every slot with ``ENABLE`` set is predicted at phase 8 and compared
+with the frame decoded from ``bin_tx_o``: ``role`` from ``BIN_CTRL``, ``state`` from the grid
+model, the count from ``TIMESTAMP`` or, on a follower with a valid count, from the offset
+the grid model learned at the lock, ``atten`` from the AGC's own attenuation of the
+previous slot's sample in the audio model, and the mailbox fields from a model of the
+sender, which starts a message at the first frame with both states up or locked. The CRC
+must match. A missing frame, a frame in a slot with no prediction and each differing
+field fail the test. ``state`` and the count are left open for a frame that starts within
+8 cycles of a frame take.
+
+The linked AGC is decided at every slot tick as the specification gives it. The model
+takes the frame it predicted for its own side K - 1 slots earlier and the last good far
+frame of the same count that the testbench decoded from ``bin_rx_i`` after the tick of
+sample j - 16, or the far code and state it used for the sample before when there is
+none. When both frames show ``state`` 3, the audio model applies the decoded larger code
+to the sample of that slot in place of its own attenuation, and after the pairing it
+holds and decays H as the AGC does. A sender's predicted frame shows 3 where it is
+locked, its count is the leader's and the map its AGC uses has ``agc_link`` set. Every
+``BIN_STATUS`` read also compares ``AGC_LINKED`` with the pairing of the current slot.
+
+The model does not follow a timed commit. A side stops at a commit written with
+``BIN_COMMIT_CTRL.ARM`` set, and the model prints the cycle and the reason. Nothing of
+that side after the write is scored, so ``bin_timed_commit`` is scored up to it.
+
+While the link has run since the last block reset, the model leaves open the event log
+level, ``IRQ_STATUS`` bits 10:7 and ``irq_o`` while any of those bits is enabled, because
+it does not predict the link's events. The log records of the link are counted as codes
+not predicted. A write to ``BIN_MAIL_TX`` with ``ENABLE`` set is left open, because the model
+does not hold ``TX_BUSY``. The sample-by-sample audio comparison of the single-block
+harness is not attached to a pair. The filterbank inputs and pass stages are compared
+through the probe, which reports to the model of the block being stepped.
+
 Chain model
 ~~~~~~~~~~~
 
@@ -526,7 +625,7 @@ Audio half model
 and take strobes, the fourth-order CIC with its 22-bit wrap, both half-band stages with their
 rounding and saturation, the microphone monitor with its runs and holds, the three beamformer
 modes with the NLMS step and both divergence checks, the two AGC detectors with the library's
-log2 and exp2, the input select, and the I2S receiver with its elastic buffer. The phases of the
+log2 and exp2, the input select, and the I2S receiver with the resampler behind it. The phases of the
 last CIC dump and of the delivery, and the beamformer and AGC latencies, are parameters of the
 model. Beside each decimator output it also carries the same filters evaluated in double
 precision, which the accuracy tests use.
@@ -830,10 +929,19 @@ event_burst             coefficient and history corrections in the same cycle, 2
                         one is either logged or counted in ``EVENT_COUNT.DROPPED``
 event_stall             the testbench hook stalls the log while back frames fail their CRC. One
                         ``BtCrcError`` is logged and the others counted
-event_frontend_burst    a burst of front-end events (microphone flags and I2S slips) against a
-                        stalled log, every event logged or counted
-i2s_first_word          the codec starts and later restarts. The first left word after each is
-                        received and equals the model's sample
+event_frontend_burst    the codec runs at twice and at half its word rate in turn, so the resampler
+                        drops words (``I2sSlip`` arg 1) and repeats them (arg 0) at most reads,
+                        while a stuck front capsule sets and clears ``MicFlags``. In the fast
+                        bursts the testbench hook stalls the log for six slots, and at least three
+                        slips must then be counted in ``EVENT_COUNT.DROPPED``. Every front-end
+                        event that the model raises is logged or counted there
+i2s_first_word          the codec starts with its pushes at phase 423 and restarts with them at
+                        phase 1,700. Aux stays 0 up to the first read after 48 words, the next
+                        sample is word W - 32 unchanged, and aux is 0 again from the first read
+                        after 7,680 cycles without a word. After the start every word comes out
+                        unchanged 32 slots after its push, because every read sees T = 0, and
+                        after the restart every sample lies between its two words. No
+                        ``I2sSlip`` is raised
 bt_glitch               a one-sample inverted glitch in every chip of 40 back frames. No frame is
                         lost and VALID_FRAMES counts every one
 audio_modes             every beamformer, AGC and input mode and every audio event, each map
@@ -895,8 +1003,8 @@ watchdog_edges          a period of 0, a kick after the first expiry, the count 
                         re-armed by it
 map_extremes            4 channels at F = 48 with a divider, 1 of 24 and 24 of 24, and
                         ``input_src`` and ``bf_mode`` of 3
-i2s_format              codec words at the edges of the rounding and the saturation, each aux
-                        sample against ``saturate18((w + 32) >>> 6)``
+i2s_format              codec words at the edges of the sample range and near zero, each aux
+                        sample against its whole word
 watchdog_race           a kick, an ``IRQ_STATUS`` clear and a ``FAULT_CLEAR`` placed one cycle
                         before, in and after the cycle of the expiry or of the bit it sets.
                         The cycle that sets a bit is taken from the first read that shows it,
@@ -1144,7 +1252,8 @@ MapAccepted, MapRejected            map_swap, checker_reject    reason and index
 SwapCompute, SwapPlayout            map_swap, ded_swap          once per swap, new bank
 Audio events 0x10 to 0x13           audio_modes, mic_health,    code, argument and time against the
                                     mic_stuck_adaptive, i2s,    audio model
-                                    bf_divergence
+                                    bf_divergence,
+                                    event_frontend_burst
 PulseDropped                        status_events,              checks 2 and 3 with the electrode
                                     disable_race
 ListOverrun, ListPoisoned           late_pass, long_overrun,    FRAME_COUNT argument, idle frames, one
@@ -1212,7 +1321,7 @@ order                               map_swap, status_events,    slot of every ch
                                     random
 input_src 0 to 3                    audio_modes, aux_tone,      samples against the audio model, 3 as
                                     i2s, map_extremes           the microphones
-I2S word format                     i2s_first_word, i2s_format  first word, rounding half up, saturation
+I2S word format                     i2s_first_word, i2s_format  first word after a start, whole words
 bf_mode 0 to 3                      bf_modes, audio_modes,      samples against the model, rejection
                                     map_extremes                against the chain
 AGC fields                          audio_modes                 samples against the audio model
@@ -1343,6 +1452,8 @@ Link loss                           bin_link_loss               down within DOWN
 Resets                              bin_resets                  lock, count and message kept, relock
 Timed commit                        bin_timed_commit            agreed S, fade, range, late check, cancel
 Link disabled                       bin_disabled_alone          frames equal to the block alone
+Both blocks against their own       every two-block test        forward and binaural frames, mute,
+reference models                                                host port, grid, AGC pairing
 Aux resampler                       bin_aux_resampler (long     tone error against -70 dB
                                     list)
 ==================================  ==========================  ========================================
@@ -1409,7 +1520,7 @@ Back-telemetry CRC errors                                   random (odd seeds), 
 Single-bit and double-bit RAM errors                        faults, event_log
 Map bank bit flip, raised C, framer check failure alone     faults
 Front microphone excluded by the mismatch rule              mic_health
-I2S buffer empty (repeat) and full (drop)                   i2s
+I2S resampler repeat and drop (fill outside 17 to 46)       event_frontend_burst
 Watchdog first expiry and watchdog fault                    watchdog
 Full event log, fault record in the reserved entries        event_log
 Impedance auto-disable and its clear                        impedance
@@ -1518,7 +1629,8 @@ and ``cmd_retry_ack`` were measured after the timing rework, and the rows of
 CIC dump was moved past the registered integrators and the scoreboard fix was merged.
 The row of ``accuracy_bound`` was measured with the 24-bit samples. Each came from its
 entries of the regular list, run with the list's seeds and arguments by the list runner
-on a list of those entries only, not from a full run of the list.
+on a list of those entries only, not from a full run of the list. The row of ``i2s`` was
+measured with the I2S resampler in the path, from that entry run alone.
 
 The latency entries simulate the following. The times were taken on a machine shared with
 many other jobs and are several times those of an idle core. The harness ran about
@@ -1552,8 +1664,8 @@ Levels at the slope bound, 0.03 dB       within one step             400 scored,
 margin (accuracy_bound)                                              beyond the model range
 Levels on the rear alone, dead front     within one step             294 scored, none outside,
 capsule (mic_health)                                                 mean 120 against T = 40
-Aux levels at -20 and -40 dBFS (i2s)     within one step             474 scored, none outside,
-                                                                     mean 120 and 80
+Aux levels at -20 and -40 dBFS (i2s)     within one step             474 scored, 13 outside (all at
+                                                                     -40 dBFS), mean 120 and 80
 Aggregate rate, 6-channel CIS, F = 6     24,000 pulses per second    24,000 (1,200 in 50 ms)
 Overlaps and rate violations             zero                        zero in every test
 Latency from the microphones, 6-channel  2F = 12, 48, 16 slots       11.902, 47.902, 15.902 slots
@@ -1627,17 +1739,93 @@ bound checkers it ran about five times slower than Verilator here, so the timing
 come from Verilator. With the configuration file and ``--vpi`` it built the harness and
 passed ``faults``, map bank injection included. The rest of the list was not run on it.
 
+Two-block runs against the reference models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every two-block entry of the regular list was run with its seed and arguments, one
+harness run per entry as the list runner starts it (the entries of ``make test-top``).
+The table gives the last pair of each test, per side (L leader, R follower or second
+block). Forward frames are those compared by the reference model, with the STIM frames in
+parentheses, and binaural frames are those compared field by field. No side showed a
+forward frame, stage value or host response that differed from its model, and no frame
+start fell off the predicted grid.
+
+==================  ====  ===============  =========  ==============  ======================
+Test                Side  Forward frames   Binaural   BIN_STATUS      Result
+                                                      reads (equal
+                                                      PHASE_ERROR)
+==================  ====  ===============  =========  ==============  ======================
+bin_align_stim 1    L     1,641 (0)        1,640      408             pass
+                    R     1,720 (1,641)    1,639      408 (406)
+bin_align_quiet 3   L     104 (0)          103        26              pass
+                    R     107 (0)          102        26
+bin_mailbox 1       L     493 (0)          486        4,813           pass
+                    R     492 (0)          485        0
+bin_resets 1        L     41 (0)           19         932             pass
+                    R     39 (0)           33         7,509 (6,657)
+bin_equal_roles 1   L     86 (0)           79         40              pass
+                    R     86 (0)           79         40
+bin_link_loss 1     L     56 (0)           49         5,121           pass
+                    R     55 (0)           48         5,114 (5,110)
+bin_timed_commit 1  L     21 (0)           14         983             pass, scored up to
+                    R     20 (0)           13         3,210 (2,221)   the timed commit
+bin_disabled_alone  L     606 (527)        0          0               pass
+                    R     606 (527)        0          0
+bin_agc_link 2      L     439 (360)        359        178 (178)       fails on state 3
+                    R     438 (0)          359        176 (174)       and AGC_LINKED (below)
+==================  ====  ===============  =========  ==============  ======================
+
+The other seeds of ``bin_align_stim`` and ``bin_align_quiet`` gave the same counts within a
+frame and passed. ``bin_agc_link`` was also run against the RTL of the revised linked AGC,
+where both seeds agreed with the model in every field, every paired sample (347 and 346
+per side) and every stage value, and failed only the test's own check of the linked
+attenuation, which still follows the earlier pairing rule. Note that every ``atten`` code
+in those runs was 0, because the AGC of the test's map never attenuates the tones it
+plays. The pairing decisions, ``state`` 3 and ``AGC_LINKED`` are therefore scored, but the
+linked value itself (the larger code, its decoding and the hold after a pairing) is only
+scored at 0, and no two-block test yet drives it.
+
 Known issues
 ~~~~~~~~~~~~
 
-The binaural tests that pair two blocks (``bin_align_stim``, ``bin_align_quiet``,
-``bin_agc_link``, ``bin_mailbox``, ``bin_link_loss``, ``bin_resets`` and
-``bin_timed_commit``) are listed in ``dv/tests/known_failures_top.txt``. They failed on the
-PDM receiver's bound checker alone, which expected a fixed half period from the rear to the
-front sample, while the follower's pull-in and tracking hold a phase and so make one PDM
-period 21 cycles long, as the specification allows. ``bin_aux_resampler`` fails its
--70 dB bound while the resampler is not wired into the I2S path, and it is only in the long
-list. The scoreboard now closes a list whose last frame a soft reset cut without checking
+The reference model follows the linked AGC as now specified, where a pairing needs
+``state`` 3 in the frames of both sides. The RTL of this release still sends 2 and pairs
+by the earlier rule, so ``bin_agc_link`` fails on every binaural frame of a locked side
+with map bit ``agc_link`` set and on ``AGC_LINKED``. Both seeds are in
+``dv/tests/known_failures_top.txt`` until that RTL is in.
+
+After a step, a follower's ``PHASE_ERROR`` reads 3 cycles below the model for the rest of
+that slot in ``bin_timed_commit`` and ``bin_link_loss`` (-4 where the model gives -1, in 72
+reads of the first and 1 of the second). In both, the frame in use was taken while phase 2,559 was held, and the
+difference looks like the held cycles made during the four cycles of the correction
+being left out of the live estimate. The next leader frame brings the two together. The
+check allows 3 cycles, so the tests pass, and the next step of the grid was not affected.
+
+In ``bin_align_stim`` 1 one read was 1 cycle apart, which the estimate's accuracy allows.
+
+The model was built to a few choices that the specification leaves to the design: the
+count of moves taken from the cycle before a sync decision, a frame taken four cycles
+after its strobe, and the decision 316 cycles after the first chip. Every binaural frame
+that started within 8 cycles of a frame take went out with the state and count of before
+the take (563 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
+specification allows.
+
+``bin_aux_resampler`` is only in the long list, and it has not been run since the resampler
+was wired into the I2S path.
+
+``i2s``, ``i2s_format`` and ``audio_modes`` are listed in ``dv/tests/known_failures_top.txt``.
+In all three the reference model agrees with every aux sample and audio event, and each test
+fails on an expectation of the two-entry buffer that the resampler replaced. ``i2s`` expects a
+repeat from one missing codec frame and a drop from four extra frames, and the resampler
+absorbs both. It also scores the -40 dBFS levels 140 slots after the change at the codec,
+which the 32 samples of delay leave inside the decay of the envelopes, so 13 of its 239
+levels there lie outside one step. ``i2s_format`` expects each word as the aux sample four
+to seven slots after the codec starts to send it, while the resampler gives 0 until 48 words
+have arrived and each word 32 samples late after that. ``audio_modes``
+expects both kinds of ``I2sSlip`` from a codec that stops and then runs 5 % fast, and the
+resampler slips on neither.
+
+The scoreboard now closes a list whose last frame a soft reset cut without checking
 its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
 widened to 24 bits.
 

@@ -1549,10 +1549,21 @@ int test_event_burst(Harness& h) {
   return 0;
 }
 
-// Two events of the front end at one slot tick: a microphone flag change and an I2S slip. Each must be
-// logged, or dropped and counted, never lost.
+// Front-end events in bursts. The codec runs at twice and at half its rate, so the resampler drops
+// or repeats a word at every read or every other one, while a stuck front capsule sets and clears
+// its flag. In the fast bursts the testbench hook stalls the log while the capsule is stuck. Every
+// MicFlags and I2sSlip that the model raises must be logged or counted as dropped.
 
 int test_event_frontend_burst(Harness& h) {
+  if (!h.audio) {
+    h.expect(false, "event_frontend_burst: no audio half model");
+    return 1;
+  }
+  std::vector<AudioEvent> raised;
+  h.audio->on_event = [&](const AudioEvent& event) {
+    if (event.code == kAudioMicFlags || event.code == kAudioI2sSlip) raised.push_back(event);
+  };
+
   const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   h.pdm.source.set_tone(0.1, 1000.0);
   h.i2s.source.set_tone(0.2, 700.0);
@@ -1562,53 +1573,116 @@ int test_event_frontend_burst(Harness& h) {
   map.mic_sat_level = 0;
   map.mic_mismatch = 0;
   if (!start_stimulation(h, bank, map)) return 1;
-  h.run_slots(20);
+  h.run_slots(60);
   std::vector<LogEntry> log;
   collect_log(h, log);
   log.clear();
+  const size_t raised_before = raised.size();
   const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
 
-  // The flag sets two to four slot ticks after the capsule sticks, so the slip is placed at each of them in turn.
-  // A stopped codec leaves one word in the buffer, so its one repeat slip comes two ticks after its last word.
+  // Each burst runs until the model raises its first slip, and the capsule then sticks while the
+  // slips go on. After a fast burst the fill stays near 46 and after a slow one near 17, so the
+  // bursts alternate and the codec returns to its own rate between them without a slip.
+  struct Burst {
+    const char* name;
+    int sck_half;
+    uint32_t arg;
+  };
+  const Burst bursts[2] = {{"fast", 10, 1}, {"slow", 40, 0}};
   const int episodes = 6;
+  long met = 0;
+  long flags = 0;
+  long slips = 0;
+  std::vector<bool> taken;
   for (int episode = 0; episode < episodes; ++episode) {
-    h.i2s.sck = 0;
-    h.i2s.ws = 0;
-    h.i2s.bit_index = 0;
-    h.i2s.enabled = true;
-    h.run_slots(6);
-    h.run_until([&] { return (h.cycle % kSlotCycles) > 200; }, kSlotCycles);
-    const uint32_t stuck_slot = h.read(kRegTimestamp);
+    const Burst& burst = bursts[episode % 2];
+    const size_t episode_from = raised.size();
+    h.i2s.sck_half = burst.sck_half;
+    auto slipped = [&] {
+      for (size_t i = episode_from; i < raised.size(); ++i)
+        if (raised[i].code == kAudioI2sSlip) return true;
+      return false;
+    };
+    const bool started = h.run_until(slipped, 120L * kSlotCycles);
+    h.expect(started, std::string(burst.name) + " codec: the resampler slips within 120 slots");
+    h.run_slots(episode % 3);
+    const bool stall = BLW_HAVE_PROBE && burst.sck_half < 20;
+    const uint32_t stall_from = h.read(kRegTimestamp);
+    const uint32_t dropped_from = h.read(kRegEventCount) >> 16;
     h.pdm.front.stuck_level = 1;
     h.pdm.front.stuck = true;
-    const uint32_t slip_slot = stuck_slot + 2 + static_cast<uint32_t>(episode % 3);
-    h.run_until([&] { return h.read(kRegTimestamp) >= slip_slot - 1; }, 8L * kSlotCycles);
-    h.run_until([&] { return h.i2s.bit_index % 64 == 28; }, 2L * kSlotCycles);
-    h.i2s.enabled = false;
+#if BLW_HAVE_PROBE
+    if (stall) set_probe_hooks(kHookEventStall);
+#endif
     h.run_slots(6);
+#if BLW_HAVE_PROBE
+    set_probe_hooks(0);
+#endif
+    const uint32_t stall_to = h.read(kRegTimestamp);
     h.pdm.front.stuck = false;
-    h.run_slots(map.mic_recovery_hold + 8);
-    collect_log(h, log);
+    h.run_slots(map.mic_recovery_hold + 4);
+    h.i2s.sck_half = 20;
+    h.run_slots(4);
+
+    std::vector<LogEntry> entries;
+    collect_log(h, entries);
+    taken.resize(raised.size(), false);
+    long episode_slips = 0;
+    bool right_kind = true;
+    std::set<uint32_t> flag_times;
+    std::set<uint32_t> slip_times;
+    for (const LogEntry& entry : entries) {
+      if (entry.code != kEvMicFlags && entry.code != kAudioI2sSlip) continue;
+      log.push_back(entry);
+      if (entry.code == kEvMicFlags) {
+        ++flags;
+        flag_times.insert(entry.time);
+      } else {
+        ++episode_slips;
+        slip_times.insert(entry.time);
+        right_kind = right_kind && entry.arg == burst.arg;
+      }
+
+      // The log can hold a slot's slip ahead of that slot's flag change, so an entry is looked up
+      // among the raises of its own slot rather than in raise order. An event held through the
+      // stall is logged after it ends and is matched to the earliest raise it can stand for.
+      const bool held = stall && entry.time >= stall_from && entry.time <= stall_to + 1;
+      size_t found = raised.size();
+      for (size_t i = raised_before; i < raised.size() && found == raised.size(); ++i) {
+        const long time = static_cast<long>(entry.time);
+        const bool in_time = held ? raised[i].slot + 1 <= time : raised[i].slot + 1 == time;
+        if (!taken[i] && raised[i].code == entry.code && raised[i].arg == entry.arg && in_time) found = i;
+      }
+      char text[160];
+      std::snprintf(text, sizeof text, "log entry 0x%02X arg 0x%X at slot %u is raised by the model", entry.code,
+                    entry.arg, entry.time);
+      h.expect(found < raised.size(), text);
+      if (found < raised.size()) taken[found] = true;
+    }
+    for (uint32_t time : flag_times) met += slip_times.count(time);
+    slips += episode_slips;
+    const long episode_dropped = static_cast<long>(h.read(kRegEventCount) >> 16) - static_cast<long>(dropped_from);
+    std::printf("event_frontend_burst: episode %d, %s codec%s, %ld I2sSlip logged, %zu front-end events raised, "
+                "%ld counted as dropped\n",
+                episode, burst.name, stall ? " and stalled log" : "", episode_slips, raised.size() - episode_from,
+                episode_dropped);
+    h.expect(episode_slips > 0, std::string(burst.name) + " codec: I2sSlip logged");
+    // six slots of slips against one I2sSlip place and the port
+    if (stall) h.expect(episode_dropped >= 3, "the stalled log leaves slips to be counted as dropped");
+    h.expect(right_kind, std::string(burst.name) + " codec: every I2sSlip has argument " + std::to_string(burst.arg));
   }
-  const uint32_t count = h.read(kRegEventCount);
-  collect_log(h, log);
-  const long flags = static_cast<long>(entries_of(log, kEvMicFlags).size());
-  const auto slips = entries_of(log, 0x12);
-  const long dropped = static_cast<long>(count >> 16) - static_cast<long>(dropped_before);
-  bool repeats = true;
-  for (auto& entry : slips) repeats = repeats && entry.arg == 0;
-  std::printf("event_frontend_burst: %d episodes raise %d events, %ld MicFlags and %zu I2sSlip logged, %ld counted as "
-              "dropped\n",
-              episodes, 3 * episodes, flags, slips.size(), dropped);
+  h.audio->on_event = nullptr;
+
+  const long dropped = static_cast<long>(h.read(kRegEventCount) >> 16) - static_cast<long>(dropped_before);
+  const long predicted = static_cast<long>(raised.size() - raised_before);
+  std::printf("event_frontend_burst: %d episodes, the model raises %ld events, %ld MicFlags and %ld I2sSlip logged, "
+              "%ld counted as dropped, %ld slot ticks with both\n",
+              episodes, predicted, flags, slips, dropped, met);
   if (h.options.verbose) print_log("event_frontend_burst", log);
-  long met = 0;
-  for (auto& slip : slips)
-    for (auto& flag : entries_of(log, kEvMicFlags)) met += flag.time == slip.time;
-  std::printf("event_frontend_burst: %ld slot ticks with both a MicFlags change and an I2sSlip\n", met);
-  h.expect(repeats, "every I2sSlip is a repeat (argument 0)");
+  h.expect(flags >= 2L * episodes, "the stuck capsule sets and clears MicFlags in every episode");
   h.expect(met >= 1, "a MicFlags change and an I2sSlip met at one slot tick at least once");
-  h.expect(flags + static_cast<long>(slips.size()) + dropped == 3L * episodes,
-           "every front-end event is logged or counted in EVENT_COUNT.DROPPED");
+  h.expect(flags + slips + dropped == predicted,
+           "every front-end event that the model raises is logged or counted in EVENT_COUNT.DROPPED");
   return 0;
 }
 
@@ -1656,16 +1730,7 @@ int test_event_stall(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------------------------
-// The first left I2S word after the codec starts, and after it restarts
-
-namespace {
-
-int64_t i2s_sample_of(double value) {
-  const int64_t word = std::lround(std::clamp(value, -1.0, 0.9999999) * 8388607.0);
-  return word;
-}
-
-}  // namespace
+// The auxiliary sample after the codec starts and after it restarts
 
 int test_i2s_first_word(Harness& h) {
   if (!probe_available(h, "the first I2S word")) return 1;
@@ -1675,57 +1740,140 @@ int test_i2s_first_word(Harness& h) {
   ProbeSubscription watch([&](const ProbeEvent& event) {
     if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 24)});
   });
+
+  // Boot holds rst_ni low for 16 cycles, and slot 0 starts two cycles after it rises.
+  const uint64_t reset_start = h.cycle;
   h.boot();
+  const uint64_t slot_zero = reset_start + 18;
+  auto read_cycle = [&](long slot) { return slot_zero + static_cast<uint64_t>(slot) * kSlotCycles + 424; };
+  auto sample_in = [&](long slot, int64_t& value) {
+    const uint64_t from = slot_zero + static_cast<uint64_t>(slot) * kSlotCycles;
+    int found = 0;
+    for (auto& sample : aux)
+      if (sample.first >= from && sample.first < from + kSlotCycles) {
+        value = sample.second;
+        ++found;
+      }
+    return found == 1;
+  };
   h.run_slots(20);
 
+  // The start puts every push at phase 423, so each read sees T = 0 and the read position stays on
+  // whole words. The restart puts the pushes at phase 1,700, half a period before the read.
   struct Start {
     const char* name;
-    double first;
-    double later;
+    double amplitude;
+    double hz;
+    long push_phase;
+    long running_slots;
   };
-  const Start starts[2] = {{"start", 0.25, -0.125}, {"restart", -0.375, 0.0625}};
+  const Start starts[2] = {{"start", 0.25, 1000.0, 423, 40}, {"restart", 0.375, 1300.0, 1700, 120}};
+  // band-limited interpolation between two words of these tones stays this close to their span
+  constexpr int64_t kSpanMargin = 25000;
   for (const Start& start : starts) {
-    h.i2s.source.kind = Source::kDc;
-    h.i2s.source.amplitude = start.first;
+    // The first rising SCK edge comes at t0 and is not counted after the idle SCK. The next one sees
+    // WS low and starts the word, its 24th data edge is t0 + 1,000, and the push follows two cycles later.
+    const int64_t earliest = static_cast<int64_t>(h.cycle) + 1;
+    const int64_t wanted = static_cast<int64_t>(slot_zero) + start.push_phase - 1002;
+    const int64_t t0 = earliest + ((wanted - earliest) % kSlotCycles + kSlotCycles) % kSlotCycles;
+    std::vector<std::pair<uint64_t, int32_t>> sent;
+    h.i2s.on_word = [&](int32_t value) {
+      sent.push_back({static_cast<uint64_t>(t0) + 1002 + sent.size() * kSlotCycles, value});
+    };
+    h.i2s.source.set_tone(start.amplitude, start.hz);
+    h.i2s.edge_offset = static_cast<int>(t0 % h.i2s.sck_half);
     h.i2s.sck = 0;
     h.i2s.ws = 0;
     h.i2s.sd = 0;
-    // SCK idles low and starts with a rising edge; the first bit clock carries WS low and the MSB follows it
     h.i2s.bit_index = 0;
-    const uint64_t started = h.cycle;
+    h.run_until([&] { return h.cycle == static_cast<uint64_t>(t0); }, kSlotCycles);
     h.i2s.enabled = true;
-    // the first left word is taken at the second falling edge, the later ones from the next frame on
-    h.run_until([&] { return h.i2s.bit_index >= 3; }, 400);
-    h.i2s.source.amplitude = start.later;
-    h.run_slots(12);
-    int64_t first_seen = 0;
-    uint64_t first_cycle = 0;
-    for (auto& sample : aux)
-      if (sample.first >= started && sample.second != 0) {
-        first_seen = sample.second;
-        first_cycle = sample.first;
-        break;
-      }
-    const int64_t expected = i2s_sample_of(start.first);
-    std::printf("i2s_first_word: %s, first aux sample %lld at %.3f ms after the codec started, first word %lld, next %lld\n",
-                start.name, static_cast<long long>(first_seen),
-                first_cycle ? (first_cycle - started) / static_cast<double>(kMs) : -1.0, static_cast<long long>(expected),
-                static_cast<long long>(i2s_sample_of(start.later)));
-    h.expect(first_seen == expected, std::string(start.name) + ": the first left word reaches the aux stream");
-    long later = 0;
-    for (auto& sample : aux) later += sample.first > first_cycle && sample.second == i2s_sample_of(start.later);
-    h.expect(later >= 8, std::string(start.name) + ": the following words follow");
+    const long first_slot = static_cast<long>((static_cast<uint64_t>(t0) - slot_zero) / kSlotCycles);
+
+    // the start read is the first whose cycle follows the 48th push
+    h.run_until([&] { return sent.size() >= 48 && h.cycle > sent[47].first; }, 60L * kSlotCycles);
+    long start_slot = first_slot;
+    while (sent.size() >= 48 && read_cycle(start_slot) <= sent[47].first) ++start_slot;
+    h.run_until([&] { return h.cycle > read_cycle(start_slot + start.running_slots); },
+                (start.running_slots + 2) * kSlotCycles);
 
     // stop after the data bits of a left word, so the next start sees word select low throughout
     h.run_until([&] { return h.i2s.bit_index % 64 == 28; }, 4000);
     h.i2s.enabled = false;
+    h.i2s.on_word = nullptr;
+    const uint64_t last_push = sent.back().first;
     h.run_slots(8);
-    const size_t stopped_from = aux.size();
+    long words_at_start = 0;
+    while (words_at_start < static_cast<long>(sent.size()) && sent[words_at_start].first < read_cycle(start_slot))
+      ++words_at_start;
+    const long last_slot = static_cast<long>((h.cycle - slot_zero) / kSlotCycles) - 1;
+
+    long zeros_wrong = 0;
+    long missing = 0;
+    long compared = 0;
+    long wrong = 0;
+    long stop_wrong = 0;
+    int64_t first_sample = 0;
+    int64_t worst = 0;
+    for (long slot = first_slot + 1; slot <= last_slot; ++slot) {
+      int64_t value = 0;
+      if (!sample_in(slot, value)) {
+        ++missing;
+        continue;
+      }
+      const uint64_t read = read_cycle(slot);
+      if (slot <= start_slot) {
+        zeros_wrong += value != 0;
+        continue;
+      }
+      if (read > last_push + 7681) {
+        stop_wrong += value != 0;
+        continue;
+      }
+      const long word = words_at_start - 33 + (slot - start_slot);
+      const int64_t here = sent[static_cast<size_t>(word)].second;
+      if (slot == start_slot + 1) {
+        first_sample = value;
+        continue;
+      }
+      if (start.push_phase == 423) {
+        ++compared;
+        wrong += value != here;
+        worst = std::max<int64_t>(worst, std::llabs(value - here));
+      } else if (read < last_push) {
+        ++compared;
+        const int64_t next = sent[static_cast<size_t>(word + 1)].second;
+        const int64_t outside =
+            std::max<int64_t>({0, std::min(here, next) - value, value - std::max(here, next)});
+        wrong += outside > kSpanMargin;
+        worst = std::max(worst, outside);
+      }
+    }
+    const int64_t first_word = words_at_start >= 32 ? sent[static_cast<size_t>(words_at_start - 32)].second : 0;
+    std::printf("i2s_first_word: %s, pushes at phase %ld, resampler started at slot %ld after %ld words, first sample "
+                "%lld against word %ld (%lld), %ld later samples, %s %lld\n",
+                start.name, start.push_phase, start_slot, words_at_start, static_cast<long long>(first_sample),
+                words_at_start - 32, static_cast<long long>(first_word), compared,
+                start.push_phase == 423 ? "largest difference from the word" : "furthest outside the span",
+                static_cast<long long>(worst));
+    h.expect(missing == 0, std::string(start.name) + ": one aux sample in every slot");
+    h.expect(zeros_wrong == 0, std::string(start.name) + ": aux stays 0 up to the start read");
+    h.expect(first_sample == first_word && first_word != 0,
+             std::string(start.name) + ": the first resampled sample is word W - 32, unchanged");
+    h.expect(compared >= start.running_slots - 2, std::string(start.name) + ": the later samples are compared");
+    if (start.push_phase == 423)
+      h.expect(wrong == 0, std::string(start.name) + ": with T = 0 at every read, every word comes out 32 slots after its push");
+    else
+      h.expect(wrong == 0, std::string(start.name) + ": every later sample lies between its two words");
+    h.expect(stop_wrong == 0, std::string(start.name) + ": aux is 0 from the first read after 7,680 cycles without a word");
     h.run_slots(4);
-    long nonzero = 0;
-    for (size_t i = stopped_from; i < aux.size(); ++i) nonzero += aux[i].second != 0;
-    h.expect(nonzero == 0, std::string(start.name) + ": aux output is 0 while the codec is stopped");
   }
+
+  std::vector<LogEntry> log;
+  collect_log(h, log);
+  long slip_entries = 0;
+  for (const LogEntry& entry : log) slip_entries += entry.code == kAudioI2sSlip;
+  h.expect(slip_entries == 0, "a codec that starts and stops raises no I2sSlip");
 #endif
   return 0;
 }
@@ -1851,7 +1999,7 @@ const std::vector<TestEntry>& feature_test_table() {
       {"ded_swap", test_ded_swap, 8000000},
       {"scrubber", test_scrubber, 6000000},
       {"event_burst", test_event_burst, 3000000},
-      {"event_frontend_burst", test_event_frontend_burst, 3000000},
+      {"event_frontend_burst", test_event_frontend_burst, 4000000},
       {"event_stall", test_event_stall, 2000000},
       {"i2s_first_word", test_i2s_first_word, 2000000},
       {"bt_glitch", test_bt_glitch, 3000000},
