@@ -865,9 +865,10 @@ mic_health              review finding 8: a dead front capsule (a running modula
                         and the levels must follow the rear tone within one step (omni on the
                         front would leave every level at T)
 i2s                     an aux tone through the codec model at -20 and -40 dBFS, levels scored
-                        at both and the tone channel's mean level lower at -40 dBFS, then one
-                        codec frame left out (``I2sSlip`` arg 0) and four extra frames
-                        (``I2sSlip`` arg 1)
+                        at both from 172 slots after each change (140 plus the resampler's 32
+                        samples) and the tone channel's mean level lower at -40 dBFS, then the
+                        codec at half the rate for 60 slots (``I2sSlip`` arg 0 only) and at
+                        twice the rate for 60 slots (``I2sSlip`` arg 1 only)
 watchdog                a wrong kick key refused, kicks every half period hold the watchdog off,
                         the first expiry one period after the last kick sets IRQ_STATUS.WDOG and
                         raises ``irq_o`` without a mute, the second one period later mutes within
@@ -946,7 +947,8 @@ bt_glitch               a one-sample inverted glitch in every chip of 40 back fr
                         lost and VALID_FRAMES counts every one
 audio_modes             every beamformer, AGC and input mode and every audio event, each map
                         committed in turn, the five audio probe points against the reference
-                        model sample by sample
+                        model sample by sample. The codec stops, restarts at twice the rate
+                        (drops) and then runs at half the rate (repeats)
 accuracy_tone_6k,       envelopes within 0.5 dB and link levels within one step of the
 accuracy_tone_12k,      double-precision chain over a 70 dB input range, on channels of the 6, 12
 accuracy_tone_24k,      and 24 kHz streams, for tones and for speech-shaped noise (see below)
@@ -1003,8 +1005,10 @@ watchdog_edges          a period of 0, a kick after the first expiry, the count 
                         re-armed by it
 map_extremes            4 channels at F = 48 with a divider, 1 of 24 and 24 of 24, and
                         ``input_src`` and ``bf_mode`` of 3
-i2s_format              codec words at the edges of the sample range and near zero, each aux
-                        sample against its whole word
+i2s_format              codec words at the edges of the sample range and near zero, four frames
+                        each, with every push at phase 423 so that each read sees T = 0. Aux is
+                        0 up to the start read, and every later aux sample is the word sent 32
+                        places before it, whole
 watchdog_race           a kick, an ``IRQ_STATUS`` clear and a ``FAULT_CLEAR`` placed one cycle
                         before, in and after the cycle of the expiry or of the bit it sets.
                         The cycle that sets a bit is taken from the first read that shows it,
@@ -1610,8 +1614,8 @@ Levels at the slope bound, 0.03 dB       within one step             400 scored,
 margin (accuracy_bound)                                              beyond the model range
 Levels on the rear alone, dead front     within one step             294 scored, none outside,
 capsule (mic_health)                                                 mean 120 against T = 40
-Aux levels at -20 and -40 dBFS (i2s)     within one step             474 scored, 13 outside (all at
-                                                                     -40 dBFS), mean 120 and 80
+Aux levels at -20 and -40 dBFS (i2s)     within one step             474 scored, none outside,
+                                                                     mean 120 and 80
 Aggregate rate, 6-channel CIS, F = 6     24,000 pulses per second    24,000 (1,200 in 50 ms)
 Overlaps and rate violations             zero                        zero in every test
 Latency from the microphones, 6-channel  2F = 12, 48, 16 slots       11.902, 47.902, 15.902 slots
@@ -1758,18 +1762,6 @@ specification allows.
 
 ``bin_aux_resampler`` is only in the long list, and it has not been run since the resampler
 was wired into the I2S path.
-
-``i2s``, ``i2s_format`` and ``audio_modes`` are listed in ``dv/tests/known_failures_top.txt``.
-In all three the reference model agrees with every aux sample and audio event, and each test
-fails on an expectation of the two-entry buffer that the resampler replaced. ``i2s`` expects a
-repeat from one missing codec frame and a drop from four extra frames, and the resampler
-absorbs both. It also scores the -40 dBFS levels 140 slots after the change at the codec,
-which the 32 samples of delay leave inside the decay of the envelopes, so 13 of its 239
-levels there lie outside one step. ``i2s_format`` expects each word as the aux sample four
-to seven slots after the codec starts to send it, while the resampler gives 0 until 48 words
-have arrived and each word 32 samples late after that. ``audio_modes``
-expects both kinds of ``I2sSlip`` from a codec that stops and then runs 5 % fast, and the
-resampler slips on neither.
 
 The scoreboard now closes a list whose last frame a soft reset cut without checking
 its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were

@@ -2,6 +2,7 @@
 #include "tests.h"
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <fstream>
@@ -1781,7 +1782,8 @@ int test_mic_health(Harness& h) {
   return 0;
 }
 
-// Auxiliary input through the I2S codec: levels follow the aux tone, and both slip directions are logged
+// Auxiliary input through the I2S codec: levels follow the aux tone, and a codec far off the sample
+// rate makes the resampler repeat and drop samples
 int test_i2s(Harness& h) {
   FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   const int loud_chan = 4;
@@ -1797,38 +1799,49 @@ int test_i2s(Harness& h) {
   if (!h.commit(map)) return 1;
   h.start_run();
   h.expect(h.wait_for_stim(40 * kMs), "stimulation starts");
-  const uint64_t loud_from = h.cycle + 140 * kSlotCycles;
-  score_tone(h, bank, 0.1, hz, 140, 240, 200, "i2s at -20 dBFS");
+
+  // The resampler holds the aux input 32 samples back, so every level change at the codec
+  // reaches the envelope 32 slots later than at the microphones and needs that much more settling.
+  const long settle = 140 + 32;
+  const uint64_t loud_from = h.cycle + settle * kSlotCycles;
+  score_tone(h, bank, 0.1, hz, settle, 240, 200, "i2s at -20 dBFS");
   const double loud = mean_level(h, electrode, loud_from, h.cycle);
 
   h.i2s.source.amplitude = 0.01;
-  const uint64_t quiet_from = h.cycle + 140 * kSlotCycles;
-  score_tone(h, bank, 0.01, hz, 140, 240, 200, "i2s at -40 dBFS");
+  const uint64_t quiet_from = h.cycle + settle * kSlotCycles;
+  score_tone(h, bank, 0.01, hz, settle, 240, 200, "i2s at -40 dBFS");
   const double quiet = mean_level(h, electrode, quiet_from, h.cycle);
   std::printf("i2s: electrode %d mean level %.1f at -20 dBFS, %.1f at -40 dBFS\n", electrode, loud, quiet);
   h.expect(quiet >= 0.0 && loud > quiet + 5.0, "the level follows the aux tone down");
 
-  // one frame left out, then one frame too many
+  // A codec at half the rate lets the fill fall by half a sample per slot, from 32 to below 17
+  // within about 30 slots, and one at twice the rate then lifts it above 46 as fast. The first two
+  // fast slots are drained with the slow part because the fill only rises in them.
+  std::array<std::array<long, 2>, 2> slips{};
+  auto count_slips = [&](int part, const char* rate) {
+    for (auto& entry : drain_log(h)) {
+      if (entry.code != kEvI2sSlip) continue;
+      std::printf("i2s: I2sSlip arg %u at slot %u, codec at %s\n", entry.arg, entry.time, rate);
+      h.expect(entry.arg <= 1, "I2sSlip carries argument 0 or 1");
+      ++slips[part][entry.arg == 1 ? 1 : 0];
+    }
+  };
   drain_log(h);
-  h.i2s.enabled = false;
-  h.run(kSlotCycles);
-  h.i2s.enabled = true;
-  h.run_slots(10);
-  // four extra frames, because the buffer first fills its two entries
+  h.i2s.sck_half = 40;
+  h.run_slots(60);
   h.i2s.sck_half = 10;
-  h.run(4 * kSlotCycles);
+  h.run_slots(2);
+  count_slips(0, "half the rate");
+  h.run_slots(58);
   h.i2s.sck_half = 20;
-  h.run_slots(10);
-  bool repeat = false;
-  bool drop = false;
-  for (auto& entry : drain_log(h)) {
-    if (entry.code != kEvI2sSlip) continue;
-    std::printf("i2s: I2sSlip arg %u at slot %u\n", entry.arg, entry.time);
-    repeat |= entry.arg == 0;
-    drop |= entry.arg == 1;
-  }
-  h.expect(repeat, "a missing codec frame is logged as I2sSlip with arg 0");
-  h.expect(drop, "an extra codec frame is logged as I2sSlip with arg 1");
+  h.run_slots(2);
+  count_slips(1, "twice the rate");
+  std::printf("i2s: half rate %ld repeats and %ld drops, twice the rate %ld repeats and %ld drops\n", slips[0][0],
+              slips[0][1], slips[1][0], slips[1][1]);
+  h.expect(slips[0][0] > 0, "a codec at half the rate is logged as I2sSlip with arg 0");
+  h.expect(slips[0][1] == 0, "a codec at half the rate drops no sample");
+  h.expect(slips[1][1] > 0, "a codec at twice the rate is logged as I2sSlip with arg 1");
+  h.expect(slips[1][0] == 0, "a codec at twice the rate repeats no sample");
   h.run_slots(100);
   h.expect(stim_to(h, electrode, h.cycle - 80 * kSlotCycles) > 0, "stimulation goes on after the slips");
   return 0;

@@ -781,7 +781,10 @@ int test_audio_modes(Harness& h) {
          m.mic_recovery_hold = 2;
        },
        [](Harness& harness) { harness.pdm.rear.stuck = true; }},
-      {"codec stops, then runs fast",
+      // A codec that stops raises no slip. At twice the rate it refills the 48 words in 24 slots and
+      // then lifts the fill from 32 above 46 within about 15 more, so it drops. At half the rate the
+      // fill then falls from 46 below 17 in about 60 slots, so it repeats.
+      {"codec stops, then runs at twice the rate",
        [](MapDesc& m) {
          m.input_src = 2;
          m.mix_aux_weight = 200;
@@ -794,8 +797,18 @@ int test_audio_modes(Harness& h) {
        },
        [](Harness& harness) {
          harness.i2s.enabled = true;
-         harness.i2s.sck_half = 19;
-       }},
+         harness.i2s.sck_half = 10;
+       },
+       10},
+      {"codec at half the rate",
+       [](MapDesc& m) {
+         m.input_src = 2;
+         m.mix_aux_weight = 200;
+         m.mic_recovery_hold = 2;
+       },
+       [](Harness& harness) { harness.i2s.sck_half = 40; },
+       nullptr,
+       8},
       {"rear microphone saturated",
        [](MapDesc& m) {
          m.bf_mode = 1;

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <functional>
 #include <initializer_list>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -1835,37 +1836,114 @@ int test_link_relock(Harness& h) {
 // I2S words at the edges of the sample range and near zero
 
 int test_i2s_format(Harness& h) {
+  h.i2s.enabled = false;
   std::vector<std::pair<uint64_t, int64_t>> aux;
   ProbeSubscription watch([&](const ProbeEvent& event) {
     if (event.point == kProbeAux) aux.push_back({h.cycle, sign_extend(event.a, 24)});
   });
   h.i2s.source.kind = Source::kDc;
   h.i2s.source.amplitude = 0.0;
+
+  // Boot holds rst_ni low for 16 cycles, and slot 0 starts two cycles after it rises.
+  const uint64_t reset_start = h.cycle;
   h.boot();
+  const uint64_t slot_zero = reset_start + 18;
+  auto read_cycle = [&](long slot) { return slot_zero + static_cast<uint64_t>(slot) * kSlotCycles + 424; };
   h.run_slots(4);
+
+  // Every push goes in at phase 423, so each read sees T = 0, the loop never moves the read
+  // position off whole words, and every aux sample is one word taken whole. The first rising SCK
+  // edge comes at t0, the 24th data edge of the first word at t0 + 1,000 and its push two cycles later.
+  const int64_t earliest = static_cast<int64_t>(h.cycle) + 1;
+  const int64_t wanted = static_cast<int64_t>(slot_zero) + 423 - 1002;
+  const int64_t t0 = earliest + ((wanted - earliest) % kSlotCycles + kSlotCycles) % kSlotCycles;
+  std::vector<std::pair<uint64_t, int64_t>> sent;
+  h.i2s.on_word = [&](int32_t value) {
+    sent.push_back({static_cast<uint64_t>(t0) + 1002 + sent.size() * kSlotCycles, value});
+  };
+  h.i2s.edge_offset = static_cast<int>(t0 % h.i2s.sck_half);
+  h.i2s.sck = 0;
+  h.i2s.ws = 0;
+  h.i2s.sd = 0;
+  h.i2s.bit_index = 0;
+  h.run_until([&] { return h.cycle == static_cast<uint64_t>(t0); }, kSlotCycles);
+  h.i2s.enabled = true;
+  const long first_slot = static_cast<long>((static_cast<uint64_t>(t0) - slot_zero) / kSlotCycles);
+
+  // the start read is the first whose cycle follows the 48th push
+  h.run_until([&] { return sent.size() >= 48 && h.cycle > sent[47].first; }, 60L * kSlotCycles);
+  long start_slot = first_slot;
+  while (sent.size() >= 48 && read_cycle(start_slot) <= sent[47].first) ++start_slot;
+  long words_at_start = 0;
+  while (words_at_start < static_cast<long>(sent.size()) && sent[words_at_start].first < read_cycle(start_slot))
+    ++words_at_start;
+
   // 24-bit words w, each of which is its own sample. The codec model's largest word is
   // 8388606, because it clamps its signal just below full scale.
   const std::array<std::pair<long, long>, 8> words = {
       std::make_pair(8388606L, 8388606L), std::make_pair(8388575L, 8388575L), std::make_pair(8388574L, 8388574L),
       std::make_pair(32L, 32L),           std::make_pair(1L, 1L),             std::make_pair(-1L, -1L),
       std::make_pair(-33L, -33L),         std::make_pair(-8388607L, -8388607L)};
-  long wrong = 0;
   for (auto& word : words) {
     h.i2s.source.amplitude = static_cast<double>(word.first) / 8388607.0;
     h.run_slots(4);
-    const uint64_t from = h.cycle;
-    h.run_slots(3);
-    long seen = 0;
-    long right = 0;
-    for (auto& sample : aux)
-      if (sample.first >= from) {
-        ++seen;
-        right += sample.second == word.second;
-      }
-    std::printf("i2s_format: word %ld, %ld of %ld aux samples equal %ld\n", word.first, right, seen, word.second);
-    wrong += seen < 3 || right != seen;
   }
-  h.expect(wrong == 0, "every aux sample equals its whole word");
+
+  // the last words come out 32 slots after their push
+  h.i2s.source.amplitude = 0.0;
+  h.run_slots(36);
+  h.i2s.on_word = nullptr;
+  const long last_slot = static_cast<long>((h.cycle - slot_zero) / kSlotCycles) - 1;
+
+  // The read after the start delivers word W - 32 of the count at the start, and each later read
+  // the next word.
+  std::map<int64_t, std::pair<long, long>> by_word;
+  long missing = 0;
+  long zeros_wrong = 0;
+  long compared = 0;
+  long wrong = 0;
+  for (long slot = first_slot + 1; slot <= last_slot; ++slot) {
+    const uint64_t from = slot_zero + static_cast<uint64_t>(slot) * kSlotCycles;
+    int found = 0;
+    int64_t value = 0;
+    for (auto& sample : aux)
+      if (sample.first >= from && sample.first < from + kSlotCycles) {
+        value = sample.second;
+        ++found;
+      }
+    if (found != 1) {
+      ++missing;
+      continue;
+    }
+    if (slot <= start_slot) {
+      zeros_wrong += value != 0;
+      continue;
+    }
+    const long index = words_at_start - 33 + (slot - start_slot);
+    if (index < 0 || index >= static_cast<long>(sent.size())) {
+      ++missing;
+      continue;
+    }
+    const int64_t expected = sent[static_cast<size_t>(index)].second;
+    ++compared;
+    wrong += value != expected;
+    ++by_word[expected].first;
+    by_word[expected].second += value == expected;
+  }
+  std::printf("i2s_format: resampler started at slot %ld after %ld words, %ld aux samples compared, %ld wrong\n",
+              start_slot, words_at_start, compared, wrong);
+
+  long words_wrong = 0;
+  for (auto& word : words) {
+    const std::pair<long, long> count = by_word[word.second];
+    std::printf("i2s_format: word %ld, %ld of %ld aux samples equal %ld\n", word.first, count.second, count.first,
+                word.second);
+    words_wrong += count.first < 3 || count.second != count.first;
+  }
+  h.expect(missing == 0, "one aux sample in every slot");
+  h.expect(zeros_wrong == 0, "aux stays 0 up to the start read");
+  h.expect(wrong == 0, "every aux sample after the start is the word sent 32 slots before it, taken whole");
+  h.expect(words_wrong == 0, "every edge word comes out at least three times, each time whole");
   return 0;
 }
 
