@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 
+#include "blw_audio_model.h"
 #include "blw_link.h"
 
 namespace blw {
@@ -154,6 +155,7 @@ void BinLinkModel::disable() {
 void BinLinkModel::set_state(int next) {
   if (next == status.state) return;
   state_changes.push_back({status.state, next});
+  events.push_back({now, kEvBinState, static_cast<uint32_t>((status.state << 2) | next)});
   ++bin_change_irqs;
   status.state = next;
 }
@@ -171,6 +173,7 @@ void BinLinkModel::good(const BinFields& f, int phase_error) {
 
   const bool mismatch = f.role == role;
   if (mismatch && !status.role_mismatch) {
+    events.push_back({now, kEvBinMismatch, static_cast<uint32_t>(role & 1)});
     ++mismatch_events;
     ++bin_change_irqs;
   }
@@ -181,7 +184,7 @@ void BinLinkModel::good(const BinFields& f, int phase_error) {
     aligned = f.role == kBinLeader && f.state >= kBinUp && std::abs(phase_error) <= kBinLockWindow;
   } else {
     status.phase_error = 0;
-    aligned = f.role == kBinFollower && f.state == kBinLocked;
+    aligned = f.role == kBinFollower && f.state >= kBinLocked;
   }
   set_state(!mismatch && aligned ? kBinLocked : kBinUp);
   if (status.state == kBinLocked) status.count_valid = true;
@@ -268,6 +271,77 @@ void BinMailModel::good(const BinFields& f) {
     lost += counted;
     lost_events.push_back(counted);
   }
+}
+
+// Linked AGC
+
+void BinAgcPairModel::sent(uint32_t count, const BinFields& f) {
+  const uint32_t index = count & 15u;
+  own_code_[index] = f.atten;
+  own_state_[index] = f.state;
+  own_count_[index] = count;
+  own_seen_[index] = true;
+}
+
+void BinAgcPairModel::received(const BinFields& f) {
+  const int index = f.count_low & 15;
+  far_code_[index] = f.atten;
+  far_state_[index] = f.state;
+  far_fresh_[index] = true;
+}
+
+void BinAgcPairModel::enable() {
+  for (int i = 0; i < 16; ++i) {
+    far_fresh_[i] = false;
+    own_seen_[i] = false;
+  }
+  used_code_ = 0;
+  used_state_ = kBinDown;
+}
+
+BinAgcPairModel::Decision BinAgcPairModel::tick(uint32_t sample) {
+  const uint32_t count = sample - kBinAgcDelay + 1u;
+  const uint32_t index = count & 15u;
+  Decision decision;
+  decision.far_missing = !far_fresh_[index];
+  if (far_fresh_[index]) {
+    used_code_ = far_code_[index];
+    used_state_ = far_state_[index];
+    far_fresh_[index] = false;
+  }
+  const bool own_sent = own_seen_[index] && own_count_[index] == count;
+  decision.own_code = own_sent ? own_code_[index] : 0;
+  decision.far_code = used_code_;
+  decision.paired = own_sent && own_state_[index] == kBinLinking && used_state_ == kBinLinking;
+  decision.value = bin_linked_atten(decision.own_code, decision.far_code);
+  return decision;
+}
+
+uint32_t BinAgcHoldModel::sample(bool linked, uint32_t linked_value, uint32_t own, bool agc_link) {
+  if (linked) {
+    holding = true;
+    hold = linked_value;
+    return linked_value;
+  }
+  if (!agc_link) holding = false;
+  if (holding && hold > own) {
+    const uint32_t applied = hold;
+    hold -= std::max<uint32_t>(hold >> slow_release, 1u);
+    return applied;
+  }
+  holding = false;
+  return own;
+}
+
+int32_t bin_agc_output(int32_t x, uint32_t applied) {
+  int32_t mantissa = 0;
+  int32_t shift = 0;
+  AudioModel::exp2_q12(-static_cast<int32_t>(applied), mantissa, shift);
+  const int down = std::min(15 - shift, 24 + 18);
+  int64_t value = static_cast<int64_t>(x) * mantissa;
+  if (down > 0) value = (value + (int64_t{1} << (down - 1))) >> down;
+  const int64_t high = (int64_t{1} << 23) - 1;
+  return static_cast<int32_t>(std::clamp(value, -high - 1, high));
 }
 
 // Timed commit

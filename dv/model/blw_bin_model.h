@@ -19,7 +19,7 @@ constexpr int kBinSlotCycles = 2560;
 constexpr int kBinOffsetMax = 1280;
 constexpr int kBinModemDelayMax = 2560;
 
-enum BinState { kBinDown = 0, kBinUp = 1, kBinLocked = 2 };
+enum BinState { kBinDown = 0, kBinUp = 1, kBinLocked = 2, kBinLinking = 3 };
 enum BinRole { kBinLeader = 0, kBinFollower = 1 };
 
 // Register offsets and fields
@@ -120,6 +120,13 @@ class BinCountAssembler {
   uint32_t pieces_[4] = {};
 };
 
+// One event the model expects in the event log, with the cycle of its cause
+struct BinEvent {
+  uint64_t cycle = 0;
+  int code = 0;
+  uint32_t arg = 0;
+};
+
 // The receive rules of one side: up, down, locked, roles and the down count
 class BinLinkModel {
  public:
@@ -129,6 +136,9 @@ class BinLinkModel {
   std::vector<std::pair<int, int>> state_changes;
   long mismatch_events = 0;
   long bin_change_irqs = 0;
+  // BinState and BinMismatch as the log should show them; the caller sets now before each call
+  std::vector<BinEvent> events;
+  uint64_t now = 0;
 
   void enable();
   void disable();
@@ -175,6 +185,55 @@ class BinMailModel {
   int assembly_low_ = 0;
   uint32_t word_ = 0;
 };
+
+// Pairing of one side. The codes of sample i travel in the two frames of count i + 1. At the
+// tick of sample j the side pairs when its own frame and the far frame of count j - K + 1
+// both show state 3; a far frame that did not arrive good is replaced by the far code and
+// state used for sample j - 1.
+class BinAgcPairModel {
+ public:
+  struct Decision {
+    bool paired = false;
+    uint32_t value = 0;
+    int own_code = 0;
+    int far_code = 0;
+    bool far_missing = false;
+  };
+  // a frame this side sent, with the count it carries
+  void sent(uint32_t count, const BinFields& fields);
+  // a good far frame, in the order of the strobes
+  void received(const BinFields& fields);
+  // the slot tick that starts the slot of shared count j
+  Decision tick(uint32_t sample);
+  // ENABLE set: no far frame from before counts, and the repeated state is 0
+  void enable();
+
+ private:
+  int own_code_[16] = {};
+  int own_state_[16] = {};
+  uint32_t own_count_[16] = {};
+  bool own_seen_[16] = {};
+  int far_code_[16] = {};
+  int far_state_[16] = {};
+  bool far_fresh_[16] = {};
+  int used_code_ = 0;
+  int used_state_ = 0;
+};
+
+// The hold after a side stops pairing: H starts at the last linked attenuation, each sample
+// applies max(H, A), and after a sample with H > A, H falls by max(H >> agc_slow_release, 1).
+// The hold ends at the first sample with A >= H, which gets A.
+class BinAgcHoldModel {
+ public:
+  int slow_release = 0;
+  bool holding = false;
+  uint32_t hold = 0;
+  // one sample; linked tells whether the link paired it and gives its value
+  uint32_t sample(bool linked, uint32_t linked_value, uint32_t own, bool agc_link = true);
+};
+
+// AGC output of one sample x for an applied attenuation (Q6.12), bit-true as the AGC computes it
+int32_t bin_agc_output(int32_t x, uint32_t applied);
 
 // Timed commit verdict and its swap rule
 enum BinCommitVerdict { kBinCommitRejectedInvalid, kBinCommitPending_, kBinCommitLateNow, kBinCommitRejectedRange };
