@@ -63,6 +63,8 @@ extern "C" void blw_bin_probe(int kind, long long a, long long b, long long c) {
 
 namespace blw {
 
+BinSide* bin_side_in_edge() { return current_side(); }
+
 // Free-running codec
 
 void FreeI2sCodec::update(double seconds) {

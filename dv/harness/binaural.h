@@ -203,6 +203,10 @@ struct BinPairOptions {
   bool follower_alone = false;
 };
 
+// The side whose clock edge is being evaluated, so that a probe listener can tell the two
+// blocks apart (nullptr outside an edge)
+BinSide* bin_side_in_edge();
+
 class BinPair {
  public:
   BinPair(Harness& harness, const BinPairOptions& options);
