@@ -9,6 +9,7 @@
 #include <set>
 
 #include "binaural.h"
+#include "blw_audio_model.h"
 #include "blw_bin_model.h"
 #include "blw_chain.h"
 #include "probe.h"
@@ -23,6 +24,13 @@ constexpr uint64_t kMsCycles = 61440;
 constexpr uint64_t kTickToFrame = 9;
 constexpr int kEvSwapComputeCode = 0x03;
 constexpr int kLogI2sSlipCode = 0x12;
+// Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe: the last
+// chip starts 2,540 cycles in, and the synchronizer and the vote add 16, as for the sync
+constexpr int kBinRxStrobeLatency = 2540 + 16;
+// Soft datapath reset length in cycles
+constexpr int kSoftResetCycles = 16;
+// The block reset is released this many cycles after rst_ni rises
+constexpr int kResetReleaseCycles = 2;
 
 struct BinRun {
   double ppm = 0.0;
@@ -222,6 +230,7 @@ ModelReplay replay_link(BinSide& side, int role, int down_slots, uint64_t from, 
   double error = 0.0;
   for (auto& event : events) {
     const int before = replay.link.status.state;
+    replay.link.now = event.cycle;
     if (event.kind == 1) {
       replay.link.slot_tick();
     } else if (event.frame->good) {
@@ -858,6 +867,82 @@ int test_bin_mailbox(Harness& h) {
 // ------------------------------------------------------------------------------------------
 // Link loss: down within DOWN_SLOTS + 1 missed frames
 
+// Phase of every far strobe in the side's own slot, from the tick of the slot it falls in
+struct StrobePhases {
+  long on_tick = 0;
+  long before_tick = 0;
+  long after_tick = 0;
+  int lowest = kBinSlotCycles;
+  int highest = -1;
+  long frames = 0;
+};
+
+StrobePhases strobe_phases(const BinSide& side, uint64_t from) {
+  StrobePhases phases;
+  const auto& own = side.own_frames;
+  size_t k = 0;
+  for (auto& frame : side.far_frames) {
+    if (frame.strobe_cycle < from) continue;
+    while (k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame <= frame.strobe_cycle) ++k;
+    if (own.empty() || own[k].start_cycle - kTickToFrame > frame.strobe_cycle) continue;
+    const uint64_t tick = own[k].start_cycle - kTickToFrame;
+    const int phase = static_cast<int>(frame.strobe_cycle - tick);
+    ++phases.frames;
+    phases.lowest = std::min(phases.lowest, phase);
+    phases.highest = std::max(phases.highest, phase);
+    phases.on_tick += phase == 0;
+    phases.after_tick += phase == 1;
+    // the next tick is one cycle after the strobe
+    if (k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame == frame.strobe_cycle + 1) ++phases.before_tick;
+  }
+  return phases;
+}
+
+// Reads a side's event log until it is empty
+std::vector<LogEntry> drain_side_log(BinSide& side) {
+  std::vector<LogEntry> log;
+  for (int round = 0; round < 8; ++round) {
+    const int count = static_cast<int>(side.read(kRegEventCount) & 0x3F);
+    if (!count) break;
+    for (int i = 0; i < count; ++i) {
+      LogEntry entry;
+      entry.time = side.read(kRegEventTime);
+      const uint32_t data = side.read(kRegEventData);
+      entry.code = static_cast<int>(data >> 24);
+      entry.arg = data & 0xFFFFFF;
+      log.push_back(entry);
+    }
+  }
+  return log;
+}
+
+std::vector<LogEntry> with_code(const std::vector<LogEntry>& log, std::initializer_list<int> codes) {
+  std::vector<LogEntry> kept;
+  for (auto& entry : log)
+    if (std::find(codes.begin(), codes.end(), entry.code) != codes.end()) kept.push_back(entry);
+  return kept;
+}
+
+// The logged events of the given codes against the model's, in order with their arguments
+void compare_events(Harness& h, const std::string& what, const std::vector<LogEntry>& log, const std::vector<BinEvent>& model,
+                    std::initializer_list<int> codes) {
+  std::vector<BinEvent> expected;
+  for (auto& event : model)
+    if (std::find(codes.begin(), codes.end(), event.code) != codes.end()) expected.push_back(event);
+  const std::vector<LogEntry> got = with_code(log, codes);
+  long differ = 0;
+  for (size_t k = 0; k < std::max(got.size(), expected.size()); ++k) {
+    const bool same = k < got.size() && k < expected.size() && got[k].code == expected[k].code && got[k].arg == expected[k].arg;
+    if (!same && differ++ < 4)
+      std::printf("NOTE: %s event %zu: log 0x%02X arg 0x%06X, model 0x%02X arg 0x%06X\n", what.c_str(), k,
+                  k < got.size() ? got[k].code : 0, k < got.size() ? got[k].arg : 0u, k < expected.size() ? expected[k].code : 0,
+                  k < expected.size() ? expected[k].arg : 0u);
+  }
+  std::printf("%s: %zu binaural events logged, %zu expected by the model, %ld differ\n", what.c_str(), got.size(), expected.size(),
+              differ);
+  h.expect(differ == 0, what + ": the binaural events and their arguments are those the model expects");
+}
+
 int test_bin_link_loss(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
@@ -868,6 +953,7 @@ int test_bin_link_loss(Harness& h) {
     run.down_slots = down_slots;
     BinPair pair(h, pair_options(h, run));
     if (!bring_up(h, pair, run)) return 1;
+    for (int i = 0; i < 2; ++i) drain_side_log(*pair.sides[i]);
     const uint64_t enable_cycle = pair.follower().cycle;
     const uint64_t leader_enable = pair.leader().cycle;
     enable_link(pair, run);
@@ -887,6 +973,20 @@ int test_bin_link_loss(Harness& h) {
       }
     for (int i = 0; i < 2; ++i) {
       BinSide& side = *pair.sides[i];
+      // with the far grid on ours plus OFFSET, a far strobe comes at this phase of our slot
+      const int sign = i == 0 ? 1 : -1;
+      const int expected_phase =
+          ((static_cast<int>(kTickToFrame) + run.modem_delay + kBinRxStrobeLatency + sign * run.offset) % kBinSlotCycles +
+           kBinSlotCycles) % kBinSlotCycles;
+      const StrobePhases phases = strobe_phases(side, i == 0 ? leader_enable : enable_cycle);
+      long latency_seen = -1;
+      if (!side.far_frames.empty()) latency_seen = static_cast<long>(side.far_frames.back().strobe_cycle - side.far_frames.back().start_cycle);
+      std::printf("bin_link_loss: DOWN_SLOTS %d, %s: modem delay %d, model strobe phase %d, strobes seen at phases %d to %d, "
+                  "%ld on a slot tick, %ld one cycle before, %ld one cycle after, of %ld; strobe %ld cycles after the first chip\n",
+                  down_slots, side.name.c_str(), run.modem_delay, expected_phase, phases.lowest, phases.highest, phases.on_tick,
+                  phases.before_tick, phases.after_tick, phases.frames, latency_seen);
+      h.expect(phases.frames > 20, side.name + ": far strobes measured against the slot ticks");
+
       const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
       ModelReplay model = replay_link(side, i, down_slots, i == 0 ? leader_enable : enable_cycle, errors);
       uint64_t dut_down = 0;
@@ -904,78 +1004,11 @@ int test_bin_link_loss(Harness& h) {
       const uint32_t irq = side.read(kRegIrqStatus);
       h.expect(irq & kIrqBinChange, side.name + ": IRQ_STATUS.BIN_CHANGE set by the fall to down");
       h.expect(side.top->mute_o == 1, side.name + ": the muted side stays muted, a binaural loss changes no mute");
+      compare_events(h, "bin_link_loss DOWN_SLOTS " + std::to_string(down_slots) + " " + side.name, drain_side_log(side),
+                     model.link.events, {kEvBinState, kEvBinMismatch});
     }
   }
   h.expect(checked == 4, "both sides checked at two DOWN_SLOTS values");
-  return 0;
-}
-
-// ------------------------------------------------------------------------------------------
-// Soft reset and block reset of one side in mid-traffic, with an access in the first cycle after each
-
-int test_bin_resets(Harness& h) {
-  if (!require_ports(h)) return 1;
-  BinRun run = run_from_args(h);
-  run.follower_stim = false;
-  run.leader_stim = false;
-  BinPair pair(h, pair_options(h, run));
-  if (!bring_up(h, pair, run)) return 1;
-  enable_link(pair, run);
-  BinSide& leader = pair.leader();
-  BinSide& follower = pair.follower();
-  h.expect(follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles),
-           "the follower locks");
-  h.expect(leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles), "the leader locks");
-
-  // soft reset of the follower while the leader sends a message
-  leader.write(kRegBinMailTx, 0xC0FFEE01u);
-  follower.run(3 * kBinSlotCycles + 700);
-  const uint32_t count_before = follower.read(kRegBinSharedCount);
-  follower.write(kRegCtrl, kCtrlRun | kCtrlHostMute | kCtrlSoftReset);
-  const bool soft_done = follower.run_until([&] { return !(follower.apb(false, kRegCtrl, 0, 0).data & kCtrlSoftReset); }, 200);
-  h.expect(soft_done, "the soft reset ends");
-  const ApbResult first = follower.apb(false, kRegBinStatus, 0, 0);
-  const BinStatus after_soft = bin_status_decode(first.data);
-  h.expect(!first.error && after_soft.state == kBinLocked && after_soft.count_valid,
-           "the first access after the soft reset reads the link still locked with a valid count");
-  const uint32_t count_after = follower.read(kRegBinSharedCount);
-  h.expect(count_after - count_before <= 2, "the shared count runs on through the soft reset");
-  const bool delivered = follower.run_until(
-      [&] { return bin_mail_status_decode(follower.apb(false, kRegBinMailStatus, 0, 0).data).rx_valid; }, 12 * kBinSlotCycles);
-  h.expect(delivered && follower.read(kRegBinMailRx) == 0xC0FFEE01u, "the message sent across the soft reset is delivered whole");
-
-  // block reset of the leader in the middle of a frame
-  leader.run(1300);
-  leader.hold_reset(8);
-  leader.release_reset();
-  leader.run(2);
-  const ApbResult first_write = leader.apb(true, kRegBinTiming, bin_timing_word(run.modem_delay, run.offset), 0);
-  h.expect(!first_write.error, "a binaural write in the first cycle after the block reset is served");
-  const uint32_t ctrl = leader.read(kRegBinCtrl);
-  h.expect(ctrl == 0, "BIN_CTRL reads 0 after the block reset");
-  h.expect(leader.read(kRegBinTiming) == bin_timing_word(run.modem_delay, run.offset), "BIN_TIMING holds the first write");
-  h.expect(leader.bin_tx() == 0, "bin_tx_o low while the link is disabled after the block reset");
-
-  // the follower goes down after DOWN_SLOTS + 1 missed frames and holds its count
-  const bool down = follower.run_until([&] { return follower.status().state == kBinDown; }, (run.down_slots + 4) * kBinSlotCycles);
-  h.expect(down, "the follower goes down after the leader's block reset");
-  const BinStatus holdover = follower.status();
-  h.expect(holdover.count_valid, "the follower keeps COUNT_VALID in holdover");
-  const uint32_t hold_a = follower.read(kRegBinSharedCount);
-  follower.run_slots(10);
-  const uint32_t hold_b = follower.read(kRegBinSharedCount);
-  h.expect(hold_b - hold_a >= 9 && hold_b - hold_a <= 11, "the held shared count runs on by one per slot");
-
-  // the leader comes back and the pair locks again
-  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
-  const bool relocked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 80 * kBinSlotCycles);
-  h.expect(relocked, "the follower locks again after the leader returns");
-  const uint32_t shared_follower = follower.read(kRegBinSharedCount);
-  const uint32_t shared_leader = leader.read(kRegBinSharedCount);
-  const uint32_t timestamp = leader.read(kRegTimestamp);
-  h.expect(shared_leader == timestamp || shared_leader + 1 == timestamp, "the leader's shared count is its TIMESTAMP");
-  h.expect(static_cast<int32_t>(shared_follower - shared_leader) >= -2 && static_cast<int32_t>(shared_follower - shared_leader) <= 2,
-           "after the re-lock the follower counts with the leader's new count");
   return 0;
 }
 
@@ -1020,6 +1053,154 @@ bool stage_timed(BinSide& side, const MapDesc& map, uint32_t slot) {
   std::printf("NOTE: %s timed commit for S = %u at shared count %u: MAP_STATUS 0x%X (reason %d), BIN_COMMIT_CTRL 0x%X\n",
               side.name.c_str(), slot, side.read(kRegBinSharedCount), status, reason, side.read(kRegBinCommitCtrl));
   return status & kMapStatusAccepted;
+}
+
+// An access whose first access cycle is the given cycle of the side
+ApbResult access_at(BinSide& side, bool write, uint32_t address, uint32_t data, uint64_t access_cycle) {
+  if (side.cycle + 1 > access_cycle) side.pair.h.abort_test(side.name + ": access cycle " + std::to_string(access_cycle) + " already passed");
+  side.run(access_cycle - 1 - side.cycle);
+  return side.apb(write, address, data, 0);
+}
+
+// Soft reset by a write whose access cycle is returned
+uint64_t start_soft_reset(BinSide& side, uint32_t ctrl) {
+  const ApbResult write = side.apb(true, kRegCtrl, ctrl | kCtrlSoftReset, 0);
+  side.pair.h.expect(!write.error, side.name + ": SOFT_RESET write accepted");
+  return write.done_cycle - 1;
+}
+
+// ------------------------------------------------------------------------------------------
+// Soft reset and block reset of one side in mid-traffic, with an access in the first cycle after each
+
+int test_bin_resets(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  h.expect(follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles),
+           "the follower locks");
+  h.expect(leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles), "the leader locks");
+  follower.run_slots(8);
+  for (BinSide* side : {&leader, &follower}) drain_side_log(*side);
+
+  // both sides arm a timed commit for one S, so that it is pending through the resets
+  const MapDesc next_map = [] {
+    MapSpec spec = bin_spec();
+    spec.t_level = 50;
+    return make_map(spec);
+  }();
+  const uint32_t slot = follower.read(kRegBinSharedCount) + 160;
+  h.expect(stage_timed(follower, next_map, slot) && stage_timed(leader, next_map, slot), "a timed commit is pending on both sides");
+
+  // soft reset of the follower while the leader sends a message; the first access after the
+  // reset is a command push, which the datapath refuses while it is in reset
+  const uint32_t push = (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x000051;
+  leader.write(kRegBinMailTx, 0xC0FFEE01u);
+  follower.run(3 * kBinSlotCycles + 700);
+  const uint32_t count_before = follower.read(kRegBinSharedCount);
+  const uint64_t soft_write = start_soft_reset(follower, kCtrlRun | kCtrlHostMute);
+  const ApbResult first = access_at(follower, true, kRegCmdPush, push, soft_write + kSoftResetCycles + 1);
+  std::printf("bin_resets: soft reset written in cycle %llu, CMD_PUSH in access cycle %llu: %s, %d wait cycles\n",
+              static_cast<unsigned long long>(soft_write), static_cast<unsigned long long>(soft_write + kSoftResetCycles + 1),
+              first.error ? "PSLVERR" : "OKAY", first.waits);
+  h.expect(!first.error && first.waits == 0, "a command push in the first cycle after the soft reset is served");
+  const ApbResult soft_flag = follower.apb(false, kRegCtrl, 0, 0);
+  h.expect(!(soft_flag.data & kCtrlSoftReset), "SOFT_RESET reads 0 after the reset");
+  const BinStatus after_soft = follower.status();
+  h.expect(after_soft.state == kBinLocked && after_soft.count_valid, "the link is still locked with a valid count after the soft reset");
+  const uint32_t count_after = follower.read(kRegBinSharedCount);
+  h.expect(count_after - count_before <= 2, "the shared count runs on through the soft reset");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "the timed commit stays pending through the soft reset");
+  const bool delivered = follower.run_until(
+      [&] { return bin_mail_status_decode(follower.apb(false, kRegBinMailStatus, 0, 0).data).rx_valid; }, 12 * kBinSlotCycles);
+  h.expect(delivered && follower.read(kRegBinMailRx) == 0xC0FFEE01u, "the message sent across the soft reset is delivered whole");
+
+  // a second soft reset, with the push in its last cycle: refused
+  follower.run(5000);
+  const uint64_t second_write = start_soft_reset(follower, kCtrlRun | kCtrlHostMute);
+  const ApbResult last = access_at(follower, true, kRegCmdPush, push, second_write + kSoftResetCycles);
+  std::printf("bin_resets: CMD_PUSH in the last cycle of the soft reset (%llu): %s\n",
+              static_cast<unsigned long long>(second_write + kSoftResetCycles), last.error ? "PSLVERR" : "OKAY");
+  h.expect(last.error, "a command push in the last cycle of the soft reset ends with PSLVERR");
+  const ApbResult during = access_at(follower, false, kRegBinCommitCtrl, 0, follower.cycle + 1);
+  h.expect(!during.error, "the binaural registers stay readable around the soft reset");
+
+  // block reset of the leader in the middle of a frame and of a message, with a commit pending
+  leader.write(kRegBinMailTx, 0x5EED0002u);
+  leader.run(kBinSlotCycles + 1300);
+  leader.hold_reset(8);
+  leader.release_reset();
+  const uint64_t risen = leader.cycle;
+  const uint64_t first_free = risen + kResetReleaseCycles;
+  // the setup phase in the first cycle after the release, served as usual
+  const uint32_t timing = bin_timing_word(run.modem_delay, run.offset);
+  const ApbResult first_write = access_at(leader, true, kRegBinTiming, timing, first_free + 1);
+  std::printf("bin_resets: rst_ni high from cycle %llu, BIN_TIMING write with its setup in cycle %llu: %s, %d wait cycles\n",
+              static_cast<unsigned long long>(risen), static_cast<unsigned long long>(first_free), first_write.error ? "PSLVERR" : "OKAY",
+              first_write.waits);
+  h.expect(!first_write.error && first_write.waits == 0, "a binaural write set up in the first cycle after the block reset is served as usual");
+  h.expect(leader.read(kRegBinCtrl) == 0, "BIN_CTRL reads 0 after the block reset");
+  h.expect(leader.read(kRegBinTiming) == timing, "BIN_TIMING holds the first write");
+  h.expect(leader.read(kRegBinCommitCtrl) == 0, "the pending timed commit is gone with the block reset");
+  h.expect(leader.read(kRegBinMailStatus) == 0, "the mailbox restarts with the block reset");
+  const ApbResult shared_after = leader.apb(false, kRegBinSharedCount, 0, 0);
+  const BinStatus status_after = leader.status();
+  std::printf("bin_resets: after the block reset BIN_SHARED_COUNT reads %u in cycle %llu (%llu cycles after rst_ni rose), BIN_STATUS "
+              "COUNT_VALID %d, STATE %d\n",
+              shared_after.data, static_cast<unsigned long long>(shared_after.done_cycle),
+              static_cast<unsigned long long>(shared_after.done_cycle - risen), status_after.count_valid, status_after.state);
+  h.expect(!status_after.count_valid && status_after.state == kBinDown, "no valid count and STATE down after the block reset");
+  const uint32_t timestamp_after = leader.read(kRegTimestamp);
+  h.expect(shared_after.data == timestamp_after, "the leader's BIN_SHARED_COUNT reads its TIMESTAMP after the block reset (" +
+                                                     std::to_string(shared_after.data) + " and " + std::to_string(timestamp_after) + ")");
+  h.expect(leader.bin_tx() == 0, "bin_tx_o low while the link is disabled after the block reset");
+
+  // the follower goes down after DOWN_SLOTS + 1 missed frames and holds its count
+  const bool down = follower.run_until([&] { return follower.status().state == kBinDown; }, (run.down_slots + 4) * kBinSlotCycles);
+  h.expect(down, "the follower goes down after the leader's block reset");
+  const BinStatus holdover = follower.status();
+  h.expect(holdover.count_valid, "the follower keeps COUNT_VALID in holdover");
+  const uint32_t hold_a = follower.read(kRegBinSharedCount);
+  follower.run_slots(10);
+  const uint32_t hold_b = follower.read(kRegBinSharedCount);
+  h.expect(hold_b - hold_a >= 9 && hold_b - hold_a <= 11, "the held shared count runs on by one per slot");
+
+  // the follower's pending commit swaps on time at S in holdover
+  const bool swapped = follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 200 * kBinSlotCycles);
+  const SwapSeen seen = swap_of(follower);
+  const uint32_t commit_ctrl = follower.read(kRegBinCommitCtrl);
+  std::printf("bin_resets: the follower swapped at shared count %u for S = %u in holdover, BIN_COMMIT_CTRL 0x%X\n", seen.shared, slot,
+              commit_ctrl);
+  h.expect(swapped && seen.found && bin_at_or_after(seen.shared, slot) && seen.shared - slot <= 8u,
+           "the follower swaps its pending commit at the first compute tick at or after S");
+  h.expect(!(commit_ctrl & kBinCommitLate), "a link loss alone does not make the commit late");
+
+  // a second block reset, the write set up in its last cycle: held and then served a cycle late
+  leader.hold_reset(8);
+  leader.release_reset();
+  const ApbResult held = access_at(leader, true, kRegBinTiming, timing, leader.cycle + kResetReleaseCycles);
+  std::printf("bin_resets: BIN_TIMING write with its setup in the last cycle of the block reset: %s, %d wait cycles\n",
+              held.error ? "PSLVERR" : "OKAY", held.waits);
+  h.expect(!held.error && held.waits == 1, "a write set up in the block reset is held one cycle and then served");
+  h.expect(leader.read(kRegBinTiming) == timing, "BIN_TIMING holds the held write");
+
+  // the leader comes back and the pair locks again
+  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
+  h.expect(leader.read(kRegBinCtrl) == bin_ctrl_word(true, kBinLeader, run.down_slots), "BIN_CTRL reads back as written");
+  const bool relocked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 80 * kBinSlotCycles);
+  h.expect(relocked, "the follower locks again after the leader returns");
+  const uint32_t shared_follower = follower.read(kRegBinSharedCount);
+  const uint32_t shared_leader = leader.read(kRegBinSharedCount);
+  const uint32_t timestamp = leader.read(kRegTimestamp);
+  h.expect(shared_leader == timestamp || shared_leader + 1 == timestamp, "the leader's shared count is its TIMESTAMP");
+  h.expect(static_cast<int32_t>(shared_follower - shared_leader) >= -2 && static_cast<int32_t>(shared_follower - shared_leader) <= 2,
+           "after the re-lock the follower counts with the leader's new count");
+  return 0;
 }
 
 int test_bin_timed_commit(Harness& h) {
@@ -1099,6 +1280,127 @@ int test_bin_timed_commit(Harness& h) {
   const uint32_t after_cancel = follower.read(kRegBinCommitCtrl);
   h.expect(!(after_cancel & kBinCommitPending) && (after_cancel & kBinCommitCancelled), "CANCEL drops the pending commit");
   h.expect(!(follower.read(kRegStatus) & kStatusSwapPending), "no swap pending after the cancel");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Re-lock with a new offset, and COUNT_VALID falling, while a timed commit is pending
+
+// Counts of a side's frames from 'from' on, where four frames in a row give the whole count
+std::vector<std::pair<size_t, uint32_t>> frame_counts(const BinSide& side, uint64_t from) {
+  std::vector<std::pair<size_t, uint32_t>> counts;
+  BinCountAssembler assembler;
+  const auto& own = side.own_frames;
+  for (size_t k = 0; k < own.size(); ++k) {
+    if (own[k].start_cycle < from) continue;
+    uint32_t count = 0;
+    if (assembler.good(own[k].fields, static_cast<long>(k), count)) counts.push_back({k, count});
+  }
+  return counts;
+}
+
+// The change of a side's sent count, less one per slot, between two cycles
+bool count_change(const BinSide& side, uint64_t before, uint64_t after, int64_t& change) {
+  const auto counts = frame_counts(side, 0);
+  const std::pair<size_t, uint32_t>* first = nullptr;
+  const std::pair<size_t, uint32_t>* last = nullptr;
+  for (auto& entry : counts) {
+    if (side.own_frames[entry.first].start_cycle <= before) first = &entry;
+    if (side.own_frames[entry.first].start_cycle >= after && !last) last = &entry;
+  }
+  if (!first || !last) return false;
+  change = static_cast<int32_t>(last->second - first->second - static_cast<uint32_t>(last->first - first->first));
+  return true;
+}
+
+uint32_t signed24(int64_t value) { return static_cast<uint32_t>(value) & 0xFFFFFFu; }
+
+int test_bin_relock_commit(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  const bool locked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
+                      leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles);
+  h.expect(locked, "both sides lock");
+  if (!locked) return 1;
+  follower.run_slots(6);
+  const MapDesc map_a = make_map(bin_spec());
+  MapSpec spec_b = bin_spec();
+  spec_b.t_level = 50;
+  const MapDesc map_b = make_map(spec_b);
+  const int frame_slots = map_b.frame_slots;
+
+  // case 1: the leader is reset, so the follower learns another offset while its commit waits
+  const uint32_t slot = follower.read(kRegBinSharedCount) + 3000;
+  h.expect(stage_timed(follower, map_b, slot), "a timed commit 3,000 slots ahead is accepted");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "BIN_COMMIT_CTRL reads ARM and PENDING");
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
+  const uint64_t before_reset = follower.cycle;
+  leader.run(900);
+  leader.hold_reset(8);
+  leader.release_reset();
+  leader.run(2);
+  leader.write(kRegBinTiming, bin_timing_word(run.modem_delay, run.offset));
+  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
+  const bool swapped = follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 120 * kBinSlotCycles);
+  h.expect(swapped, "the pending commit swaps after the re-lock");
+  const uint64_t swap_cycle = follower.cycle;
+  follower.run_slots(6);
+  const uint32_t ctrl = follower.read(kRegBinCommitCtrl);
+  const uint32_t irq = follower.read(kRegIrqStatus);
+  const std::vector<LogEntry> log = drain_side_log(follower);
+  int64_t change = 0;
+  const bool measured = count_change(follower, before_reset, swap_cycle + kBinSlotCycles, change);
+  const std::vector<LogEntry> jumps = with_code(log, {kEvBinCountJump});
+  const std::vector<LogEntry> late = with_code(log, {kEvTimedLate});
+  const std::vector<LogEntry> swaps = with_code(log, {kEvSwapComputeCode});
+  std::printf("bin_relock_commit: count jump %lld slots in the follower's frames, BinCountJump logged %zu times (arg 0x%06X, "
+              "model 0x%06X), TimedLate %zu (arg %u), SwapCompute %zu, BIN_COMMIT_CTRL 0x%X, IRQ_STATUS 0x%X\n",
+              static_cast<long long>(change), jumps.size(), jumps.empty() ? 0u : jumps.front().arg, signed24(change), late.size(),
+              late.empty() ? 99u : late.front().arg, swaps.size(), ctrl, irq);
+  h.expect(measured && std::llabs(change) > 1, "the follower's sent count jumps by more than one slot at the re-lock");
+  h.expect(jumps.size() == 1 && jumps.front().arg == signed24(change), "one BinCountJump with the change of the shared count");
+  h.expect(late.size() == 1 && late.front().arg == 1, "TimedLate with argument 1 after the count jump");
+  h.expect(swaps.size() == 1, "the pending commit swaps once");
+  if (!jumps.empty() && !swaps.empty())
+    h.expect(swaps.front().time >= jumps.front().time && swaps.front().time - jumps.front().time <= static_cast<uint32_t>(frame_slots),
+             "the swap comes at the next compute tick after the jump");
+  h.expect(ctrl == (kBinCommitArm | kBinCommitLate), "BIN_COMMIT_CTRL reads ARM and LATE after the late swap");
+  h.expect((irq & kIrqTimedDone) && (irq & kIrqBinChange), "TIMED_DONE and BIN_CHANGE set");
+  h.expect(follower.run_until([&] { return !(follower.read(kRegStatus) & kStatusSwapPending); }, 20 * kBinSlotCycles),
+           "the late swap completes");
+
+  // case 2: COUNT_VALID falls when the follower's link is disabled
+  const uint32_t slot_2 = follower.read(kRegBinSharedCount) + 500;
+  h.expect(stage_timed(follower, map_a, slot_2), "a second timed commit is accepted");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "LATE clears when the next timed commit is accepted");
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
+  follower.write(kRegBinCtrl, bin_ctrl_word(false, kBinFollower, run.down_slots));
+  const BinStatus off = follower.status();
+  h.expect(!off.count_valid && off.state == kBinDown, "COUNT_VALID clears and the state is down once ENABLE is cleared");
+  const bool swapped_2 = follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 20 * kBinSlotCycles);
+  h.expect(swapped_2, "the pending commit swaps after COUNT_VALID falls");
+  follower.run_slots(2);
+  const uint32_t ctrl_2 = follower.read(kRegBinCommitCtrl);
+  const uint32_t irq_2 = follower.read(kRegIrqStatus);
+  const std::vector<LogEntry> log_2 = drain_side_log(follower);
+  const std::vector<LogEntry> late_2 = with_code(log_2, {kEvTimedLate});
+  const std::vector<LogEntry> states_2 = with_code(log_2, {kEvBinState});
+  std::printf("bin_relock_commit: ENABLE cleared with a commit pending: TimedLate %zu (arg %u), BinState %zu, BIN_COMMIT_CTRL 0x%X, "
+              "IRQ_STATUS 0x%X\n",
+              late_2.size(), late_2.empty() ? 99u : late_2.front().arg, states_2.size(), ctrl_2, irq_2);
+  h.expect(late_2.size() == 1 && late_2.front().arg == 2, "TimedLate with argument 2 when COUNT_VALID falls");
+  h.expect(states_2.empty() && !(irq_2 & kIrqBinChange), "clearing ENABLE logs no BinState and sets no BIN_CHANGE");
+  h.expect(ctrl_2 == (kBinCommitArm | kBinCommitLate) && (irq_2 & kIrqTimedDone), "LATE and TIMED_DONE after the swap");
+  h.expect(with_code(log_2, {kEvSwapComputeCode}).size() == 1, "the commit swaps once");
   return 0;
 }
 
@@ -1198,6 +1500,7 @@ const std::vector<TestEntry>& binaural_test_table() {
       {"bin_link_loss", test_bin_link_loss, 20000000},
       {"bin_resets", test_bin_resets, 20000000},
       {"bin_timed_commit", test_bin_timed_commit, 20000000},
+      {"bin_relock_commit", test_bin_relock_commit, 30000000},
       {"bin_aux_resampler", test_bin_aux_resampler, 400000000},
   };
   return table;
