@@ -41,6 +41,8 @@ struct BinRun {
   bool leader_stim = true;
   bool follower_stim = true;
   bool agc_link = false;
+  // the AGC's release shift of the slow detector and of the hold, with the AGC map
+  int agc_release = 8;
   bool two_sides = true;
   double leader_tone = 0.3;
   double follower_tone = 0.03;
@@ -99,19 +101,32 @@ void place_and_boot(BinPair& pair, const BinRun& run) {
   if (pair.active[1]) pair.follower().boot(false);
 }
 
+// The map with a working AGC: a 2:1 slope above a level of 12.0, so that a loud tone is
+// attenuated by a few log2 units and a quiet one not at all
+MapDesc agc_map(int slow_release) {
+  MapDesc map = make_map(bin_spec());
+  map.agc_threshold = 12 * 4096;
+  map.agc_slope = 128;
+  map.agc_fast_attack = 2;
+  map.agc_fast_release = 6;
+  map.agc_slow_attack = 4;
+  map.agc_slow_release = slow_release;
+  return map;
+}
+
 // Loads the filterbank and a map, and runs the block, muted by HOST_MUTE when it must not stimulate
-void start_side(BinSide& side, bool stimulate, bool agc_link) {
+void start_side(BinSide& side, bool stimulate, bool agc_link, int agc_release = 8) {
   static const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   side.load_coefficients(bank.words(), std::vector<int>(bank.stream.begin(), bank.stream.end()));
   side.map_agc_link = agc_link;
-  side.commit(make_map(bin_spec()));
+  side.commit(agc_link ? agc_map(agc_release) : make_map(bin_spec()));
   side.write(kRegCtrl, kCtrlRun | (stimulate ? 0u : kCtrlHostMute));
 }
 
 bool bring_up(Harness& h, BinPair& pair, const BinRun& run) {
   place_and_boot(pair, run);
-  start_side(pair.leader(), run.leader_stim, run.agc_link);
-  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.agc_link);
+  start_side(pair.leader(), run.leader_stim, run.agc_link, run.agc_release);
+  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.agc_link, run.agc_release);
   bool ok = true;
   for (int i = 0; i < 2; ++i) {
     if (!pair.active[i]) continue;
@@ -627,77 +642,286 @@ int test_bin_align_stim(Harness& h) { return alignment(h, true); }
 int test_bin_align_quiet(Harness& h) { return alignment(h, false); }
 
 // ------------------------------------------------------------------------------------------
-// Linked AGC: both sides give their AGC the same linked attenuation in every sample both pair
+// Linked AGC: both sides pair the same samples and apply the same linked attenuation
+
+// What one side did at the slot tick of sample j, next to what the model expects there
+struct PairSample {
+  bool paired = false;
+  uint32_t value = 0;
+  bool model_paired = false;
+  uint32_t model_value = 0;
+  bool far_missing = false;
+};
+
+// The model's pairing replayed over the frames one side sent and received, tick by tick
+std::map<uint32_t, PairSample> replay_pairing(BinSide& side, uint64_t enable_cycle) {
+  std::map<uint32_t, PairSample> samples;
+  if (side.pair.h.arg("trace_pairs", "0") == "1")
+    for (auto& frame : side.far_frames)
+      std::printf("TRACE %s far frame start %llu strobe %llu good %d count_low %d\n", side.name.c_str(),
+                  static_cast<unsigned long long>(frame.start_cycle), static_cast<unsigned long long>(frame.strobe_cycle), frame.good,
+                  frame.fields.count_low);
+  BinAgcPairModel model;
+  model.enable();
+  const auto& own = side.own_frames;
+  const auto& far = side.far_frames;
+  size_t next_own = 0;
+  size_t next_far = 0;
+  for (auto& tick : side.ticks) {
+    // the probe reads the link one cycle after the tick
+    if (tick.cycle <= enable_cycle) continue;
+    const uint64_t tick_cycle = tick.cycle - 1;
+    while (next_own < own.size() && own[next_own].start_cycle < tick_cycle) {
+      if (own[next_own].start_cycle >= enable_cycle) {
+        const BinFields& fields = own[next_own].fields;
+        // the latest count up to this tick's with the frame's low bits
+        model.sent(tick.shared_count - ((tick.shared_count - static_cast<uint32_t>(fields.count_low)) & 15u), fields);
+      }
+      ++next_own;
+    }
+    while (next_far < far.size() && far[next_far].strobe_cycle < tick_cycle) {
+      if (far[next_far].good && far[next_far].strobe_cycle >= enable_cycle) model.received(far[next_far].fields);
+      ++next_far;
+    }
+    const BinAgcPairModel::Decision decision = model.tick(tick.shared_count);
+    if (side.pair.h.arg("trace_pairs", "0") == "1")
+      std::printf("TRACE %s tick %llu j %u valid %d active %d linked %u | model paired %d value %u missing %d own %d far %d; far frames "
+                  "so far %zu, last count_low %d\n",
+                  side.name.c_str(), static_cast<unsigned long long>(tick_cycle), tick.shared_count, tick.count_valid,
+                  tick.link_active, tick.linked_atten, decision.paired, decision.value, decision.far_missing, decision.own_code,
+                  decision.far_code, next_far, next_far ? far[next_far - 1].fields.count_low : -1);
+    PairSample& sample = samples[tick.shared_count];
+    sample.paired = tick.link_active;
+    sample.value = tick.linked_atten;
+    sample.model_paired = decision.paired;
+    sample.model_value = decision.value;
+    sample.far_missing = decision.far_missing;
+  }
+  return samples;
+}
 
 int test_bin_agc_link(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
   run.agc_link = true;
   run.follower_stim = false;
+  const double loss = std::stod(h.arg("loss", "0"));
+  const double errors = std::stod(h.arg("errors", "0"));
   BinPair pair(h, pair_options(h, run));
   if (!bring_up(h, pair, run)) return 1;
+  const uint64_t enable_cycle[2] = {pair.leader().cycle, pair.follower().cycle};
   enable_link(pair, run);
   StatusLog log;
-  run_polling(pair, 120, log, 2);
+  run_polling(pair, 60, log, 2);
+  for (auto& modem : pair.modem) {
+    modem.loss_rate = loss;
+    modem.error_rate = errors;
+  }
+  run_polling(pair, 60, log, 2);
   // loudness changes on the leader so that the attenuations move while the sides pair
   pair.leader().pdm.source.set_tone(0.6, 1000.0);
   run_polling(pair, 120, log, 2);
   pair.leader().pdm.source.set_tone(0.05, 1000.0);
   run_polling(pair, 120, log, 2);
+  for (auto& modem : pair.modem) {
+    modem.loss_rate = 0.0;
+    modem.error_rate = 0.0;
+  }
+  run_polling(pair, 20, log, 2);
   print_cover(pair);
 
-  // codes each side sent, by the sample they describe (count c carries sample c - 1)
-  std::map<uint32_t, int> codes[2];
+  // each side against the model over its own frames
+  std::map<uint32_t, PairSample> samples[2];
   for (int i = 0; i < 2; ++i) {
-    BinCountAssembler assembler;
-    long tick = 0;
-    for (auto& frame : pair.sides[i]->own_frames) {
-      uint32_t count = 0;
-      if (frame.good && assembler.good(frame.fields, tick, count) && frame.fields.state == kBinLocked)
-        codes[i][count - 1] = frame.fields.atten;
-      ++tick;
-    }
-  }
-  std::map<uint32_t, uint32_t> linked[2];
-  long index_errors = 0;
-  for (int i = 0; i < 2; ++i)
-    for (auto& tick : pair.sides[i]->ticks)
-      if (tick.link_active && tick.count_valid) {
-        linked[i][tick.shared_count] = tick.linked_atten;
-        index_errors += (tick.shared_count & 0xF) != static_cast<uint32_t>(tick.sample_index);
+    samples[i] = replay_pairing(*pair.sides[i], enable_cycle[i]);
+    long paired = 0;
+    long model_paired = 0;
+    long pairing_wrong = 0;
+    long value_wrong = 0;
+    long missing = 0;
+    std::set<uint32_t> values;
+    for (auto& entry : samples[i]) {
+      const PairSample& sample = entry.second;
+      paired += sample.paired;
+      model_paired += sample.model_paired;
+      missing += sample.model_paired && sample.far_missing;
+      if (sample.paired) values.insert(sample.value);
+      if (sample.paired != sample.model_paired) {
+        if (pairing_wrong++ < 3)
+          std::printf("NOTE: %s sample %u: %s by the link, %s by the model\n", pair.sides[i]->name.c_str(), entry.first,
+                      sample.paired ? "paired" : "not paired", sample.model_paired ? "paired" : "not paired");
       }
-  long pairs = 0;
-  long unequal = 0;
-  long model_checked = 0;
-  long model_wrong = 0;
-  for (auto& entry : linked[0]) {
-    auto other = linked[1].find(entry.first);
-    if (other == linked[1].end()) continue;
-    ++pairs;
-    if (entry.second != other->second && unequal++ < 3)
-      std::printf("NOTE: sample %u linked attenuation %u on the leader, %u on the follower\n", entry.first, entry.second, other->second);
-    const uint32_t sample = entry.first - kBinAgcDelay;
-    auto own = codes[0].find(sample);
-    auto far = codes[1].find(sample);
-    if (own != codes[0].end() && far != codes[1].end()) {
-      ++model_checked;
-      const uint32_t expected = bin_linked_atten(own->second, far->second);
-      if (entry.second != expected && model_wrong++ < 3)
-        std::printf("NOTE: sample %u linked attenuation %u, model %u from codes %d and %d\n", entry.first, entry.second, expected,
-                    own->second, far->second);
+      if (sample.paired && sample.value != sample.model_value && value_wrong++ < 3) {
+        std::printf("NOTE: %s sample %u: linked attenuation %u, model %u\n", pair.sides[i]->name.c_str(), entry.first, sample.value,
+                    sample.model_value);
+      }
     }
+    std::printf("bin_agc_link: %s: %zu slot ticks, %ld paired (model %ld, %ld with the far frame missing), %ld decided otherwise "
+                "than the model, %ld linked values wrong, %zu distinct linked values up to %u\n",
+                pair.sides[i]->name.c_str(), samples[i].size(), paired, model_paired, missing, pairing_wrong, value_wrong,
+                values.size(), values.empty() ? 0u : *values.rbegin());
+    h.expect(pairing_wrong == 0, pair.sides[i]->name + ": pairs exactly the samples whose two frames show state 3");
+    h.expect(value_wrong == 0, pair.sides[i]->name + ": applies the larger decoded code of sample j - K, or of the repeated far code");
+    h.expect(values.size() >= 5 && *values.rbegin() > 2048, pair.sides[i]->name + ": the linked attenuation moves over more than one log2 unit");
   }
+
+  // the two sides against each other
+  const MapDesc map = agc_map(run.agc_release);
+  const int shift = std::min({map.agc_fast_attack, map.agc_fast_release, map.agc_slow_attack, map.agc_slow_release});
+  const double bound = 69632.0 * std::ldexp(1.0, -shift) + 130.0;
+  long both = 0;
+  long unequal = 0;
+  long unexplained = 0;
+  long over_bound = 0;
+  long one_sided = 0;
+  long missing = 0;
+  uint32_t first = 0;
+  uint32_t last = 0;
+  bool any = false;
+  for (auto& entry : samples[0]) {
+    auto other = samples[1].find(entry.first);
+    if (other == samples[1].end()) continue;
+    const PairSample& a = entry.second;
+    const PairSample& b = other->second;
+    const bool frame_missing = a.far_missing || b.far_missing;
+    if (a.paired != b.paired && !frame_missing && one_sided++ < 3)
+      std::printf("NOTE: sample %u paired on %s alone, with no far frame missing\n", entry.first, a.paired ? "LEFT" : "RIGHT");
+    if (!a.paired || !b.paired) continue;
+    if (!any) first = entry.first;
+    any = true;
+    last = entry.first;
+    ++both;
+    missing += frame_missing;
+    if (a.value == b.value) continue;
+    ++unequal;
+    const double difference = std::fabs(static_cast<double>(a.value) - static_cast<double>(b.value));
+    if (!frame_missing && unexplained++ < 3)
+      std::printf("NOTE: sample %u linked attenuation %u on the leader, %u on the follower, both far frames good\n", entry.first,
+                  a.value, b.value);
+    if (difference > bound && over_bound++ < 3)
+      std::printf("NOTE: sample %u linked attenuations %u and %u differ by more than %.0f\n", entry.first, a.value, b.value, bound);
+  }
+  const bool edges_equal = any && samples[0][first].value == samples[1][first].value && samples[0][last].value == samples[1][last].value;
   long linked_polls = 0;
   for (int i = 0; i < 2; ++i)
     for (auto& poll : log.side[i]) linked_polls += poll.second.agc_linked;
-  std::printf("bin_agc_link: ppm %+.0f, offset %d, modem delay %d: %ld samples paired on both sides, %ld unequal, %ld against "
-              "the model's pair of codes, %ld wrong, AGC_LINKED read 1 in %ld polls\n",
-              run.ppm, run.offset, run.modem_delay, pairs, unequal, model_checked, model_wrong, linked_polls);
-  h.expect(pairs >= 200, "at least 200 samples paired on both sides");
-  h.expect(unequal == 0, "bit-equal linked attenuation on both sides in every sample both pair");
-  h.expect(model_checked >= 150 && model_wrong == 0, "the linked attenuation is the larger decoded code of sample j - K");
-  h.expect(index_errors == 0, "sample_index is bits 3:0 of the shared count");
+  std::printf("bin_agc_link: ppm %+.0f, offset %d, modem delay %d, loss %.2f, errors %.2f: %ld samples paired on both sides, %ld of "
+              "them with a far frame missing on a side, %ld unequal (%.2f per missing frame, %ld with both far frames good), largest "
+              "allowed difference %.0f (%ld above it), %ld samples paired on one side only with no frame missing, first and last "
+              "paired samples %u and %u %s, AGC_LINKED read 1 in %ld polls\n",
+              run.ppm, run.offset, run.modem_delay, loss, errors, both, missing, unequal, missing ? static_cast<double>(unequal) / missing : 0.0,
+              unexplained, bound, over_bound, one_sided, first, last, edges_equal ? "equal on both sides" : "NOT equal", linked_polls);
+  h.expect(both >= 200, "at least 200 samples paired on both sides");
+  h.expect(unexplained == 0, "bit-equal linked attenuation in every sample both pair whose far frames arrived good on both sides");
+  h.expect(unequal <= missing, "at most one unequal sample per missing far frame");
+  h.expect(over_bound == 0, "a missing frame changes the linked attenuation by no more than the AGC's rates allow");
+  h.expect(one_sided == 0, "both sides pair the same samples where no far frame is missing");
+  h.expect(edges_equal, "the first and the last samples paired are bit-equal on both sides");
+  if (loss > 0.0 || errors > 0.0) h.expect(missing > 0, "far frames went missing while the sides paired");
   h.expect(linked_polls > 0, "AGC_LINKED reads 1 while the sides pair");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Linked AGC: the hold after the lock is lost, sample by sample
+
+int test_bin_agc_decay(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.agc_link = true;
+  run.follower_stim = false;
+  run.leader_tone = 0.6;
+  run.follower_tone = std::stod(h.arg("quiet", "0.03"));
+  run.agc_release = std::stoi(h.arg("release", "6"));
+  BinPair pair(h, pair_options(h, run));
+
+  // every sample's AGC input and output, and the attenuation the AGC gives the link
+  struct Trace {
+    std::vector<std::pair<uint64_t, int32_t>> input;
+    std::vector<std::pair<uint64_t, int32_t>> output;
+  };
+  Trace trace[2];
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    BinSide* side = bin_side_in_edge();
+    if (!side) return;
+    if (event.point == kProbeBeam) trace[side->index].input.push_back({side->cycle, static_cast<int32_t>(event.a)});
+    if (event.point == kProbeAgc) trace[side->index].output.push_back({side->cycle, static_cast<int32_t>(event.a)});
+  });
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& follower = pair.follower();
+  const bool paired = follower.run_until([&] { return !follower.ticks.empty() && follower.ticks.back().link_active; }, 80 * kBinSlotCycles);
+  h.expect(paired, "the follower pairs its AGC with the leader's");
+  if (!paired) return 1;
+  follower.run_slots(40);
+  const uint64_t cut_cycle = follower.cycle;
+  for (auto& modem : pair.modem) modem.cuts.push_back({pair.now, INT64_MAX});
+  const long slots = std::stol(h.arg("slots", "700"));
+  follower.run_slots(slots);
+
+  for (int i = 0; i < 2; ++i) {
+    BinSide& side = *pair.sides[i];
+    BinAgcHoldModel hold;
+    hold.slow_release = run.agc_release;
+    size_t next_input = 0;
+    size_t next_own = 0;
+    size_t next_tick = 0;
+    const BinTick* tick = nullptr;
+    long compared = 0;
+    long wrong = 0;
+    long held = 0;
+    long unmatched = 0;
+    uint32_t hold_start = 0;
+    uint64_t hold_end_cycle = 0;
+    uint64_t last_paired_cycle = 0;
+    long after_end = 0;
+    for (auto& output : trace[i].output) {
+      // the input 12 cycles before, and the attenuation the AGC handed the link for it
+      while (next_input + 1 < trace[i].input.size() && trace[i].input[next_input + 1].first + 12 <= output.first) ++next_input;
+      while (next_own + 1 < side.agc_samples.size() && side.agc_samples[next_own + 1].first <= output.first + 16) ++next_own;
+      // the probe can fire once in the reset, from registers that are not reset yet, so that tick is skipped
+      while (next_tick < side.ticks.size() && side.ticks[next_tick].cycle <= output.first) {
+        if (side.ticks[next_tick].cycle > static_cast<uint64_t>(kBinSlotCycles)) tick = &side.ticks[next_tick];
+        ++next_tick;
+      }
+      if (trace[i].input.empty() || side.agc_samples.empty()) break;
+      const auto& input = trace[i].input[next_input];
+      const auto& own = side.agc_samples[next_own];
+      if (input.first + 12 != output.first || own.first + 20 < output.first || own.first > output.first + 16) {
+        ++unmatched;
+        continue;
+      }
+      const bool linked = tick && tick->link_active;
+      const bool was_holding = hold.holding && !linked;
+      if (was_holding && !hold_start) hold_start = hold.hold;
+      const uint32_t applied = hold.sample(linked, tick ? tick->linked_atten : 0u, static_cast<uint32_t>(own.second));
+      if (linked) last_paired_cycle = output.first;
+      if (was_holding && output.first > cut_cycle) {
+        ++held;
+        if (!hold.holding && !hold_end_cycle) hold_end_cycle = output.first;
+      }
+      if (hold_end_cycle && output.first > hold_end_cycle) ++after_end;
+      const int32_t expected = bin_agc_output(input.second, applied);
+      ++compared;
+      if (expected != output.second && wrong++ < 4)
+        std::printf("NOTE: %s AGC output %d at cycle %llu, model %d (input %d, attenuation applied %u, own %d, %s)\n",
+                    side.name.c_str(), output.second, static_cast<unsigned long long>(output.first), expected, input.second, applied,
+                    own.second, linked ? "paired" : (hold.holding ? "held" : "own"));
+    }
+    const double hold_slots = hold_end_cycle && last_paired_cycle ? (hold_end_cycle - last_paired_cycle) / 2560.0 : -1.0;
+    std::printf("bin_agc_decay: %s, agc_slow_release %d: %ld samples compared with the model, %ld differ, %zu left unmatched; the "
+                "hold started at %u after the last paired sample and ended after %ld held samples (%.1f slots), %ld samples "
+                "compared after its end\n",
+                side.name.c_str(), run.agc_release, compared, wrong, static_cast<size_t>(unmatched), hold_start, held, hold_slots,
+                after_end);
+    h.expect(compared > slots / 2, side.name + ": AGC samples compared with the model");
+    h.expect(unmatched <= 4, side.name + ": every AGC output has its input and its own attenuation");
+    h.expect(wrong == 0, side.name + ": every AGC output equals the model's, paired, held or own");
+    if (i == 1) {
+      h.expect(hold_start > 4096 && held > 20, "the follower holds a linked attenuation well above its own after the loss");
+      h.expect(hold_end_cycle != 0 && after_end >= 20, "the follower's hold ends within the run, and 20 samples after its end are compared");
+    }
+  }
   return 0;
 }
 
@@ -1495,6 +1719,7 @@ const std::vector<TestEntry>& binaural_test_table() {
       {"bin_align_stim", test_bin_align_stim, 30000000},
       {"bin_align_quiet", test_bin_align_quiet, 20000000},
       {"bin_agc_link", test_bin_agc_link, 20000000},
+      {"bin_agc_decay", test_bin_agc_decay, 30000000},
       {"bin_equal_roles", test_bin_equal_roles, 20000000},
       {"bin_mailbox", test_bin_mailbox, 30000000},
       {"bin_link_loss", test_bin_link_loss, 20000000},
