@@ -27,6 +27,9 @@ constexpr int kLogI2sSlipCode = 0x12;
 // Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe: the last
 // chip starts 2,540 cycles in, and the synchronizer and the vote add 16, as for the sync
 constexpr int kBinRxStrobeLatency = 2540 + 16;
+// The strobe of a far frame as the link gives it, from the cycle in which its first chip
+// reached bin_rx_i
+uint64_t link_strobe(const BinSeen& frame) { return frame.start_cycle + kBinRxStrobeLatency; }
 // Soft datapath reset length in cycles
 constexpr int kSoftResetCycles = 16;
 // The block reset is released this many cycles after rst_ni rises
@@ -237,9 +240,10 @@ ModelReplay replay_link(BinSide& side, int role, int down_slots, uint64_t from, 
   for (auto& frame : side.own_frames)
     if (frame.start_cycle >= from + kTickToFrame) events.push_back({frame.start_cycle - kTickToFrame, 1, &frame});
   for (auto& frame : side.far_frames)
-    if (frame.strobe_cycle >= from) events.push_back({frame.strobe_cycle, 0, &frame});
+    if (link_strobe(frame) >= from) events.push_back({link_strobe(frame), 0, &frame});
+  // a strobe in the cycle of a slot tick counts as after that tick
   std::stable_sort(events.begin(), events.end(), [](const Event& a, const Event& b) {
-    return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind < b.kind;
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind > b.kind;
   });
   size_t error_index = 0;
   double error = 0.0;
@@ -336,6 +340,51 @@ long odd_slots(const BinSide& side, uint64_t from, uint64_t to, uint64_t* first 
   return odd;
 }
 
+// Reads a side's event log until it is empty
+std::vector<LogEntry> drain_side_log(BinSide& side) {
+  std::vector<LogEntry> log;
+  for (int round = 0; round < 8; ++round) {
+    const int count = static_cast<int>(side.read(kRegEventCount) & 0x3F);
+    if (!count) break;
+    for (int i = 0; i < count; ++i) {
+      LogEntry entry;
+      entry.time = side.read(kRegEventTime);
+      const uint32_t data = side.read(kRegEventData);
+      entry.code = static_cast<int>(data >> 24);
+      entry.arg = data & 0xFFFFFF;
+      log.push_back(entry);
+    }
+  }
+  return log;
+}
+
+std::vector<LogEntry> with_code(const std::vector<LogEntry>& log, std::initializer_list<int> codes) {
+  std::vector<LogEntry> kept;
+  for (auto& entry : log)
+    if (std::find(codes.begin(), codes.end(), entry.code) != codes.end()) kept.push_back(entry);
+  return kept;
+}
+
+// The logged events of the given codes against the model's, in order with their arguments
+void compare_events(Harness& h, const std::string& what, const std::vector<LogEntry>& log, const std::vector<BinEvent>& model,
+                    std::initializer_list<int> codes) {
+  std::vector<BinEvent> expected;
+  for (auto& event : model)
+    if (std::find(codes.begin(), codes.end(), event.code) != codes.end()) expected.push_back(event);
+  const std::vector<LogEntry> got = with_code(log, codes);
+  long differ = 0;
+  for (size_t k = 0; k < std::max(got.size(), expected.size()); ++k) {
+    const bool same = k < got.size() && k < expected.size() && got[k].code == expected[k].code && got[k].arg == expected[k].arg;
+    if (!same && differ++ < 4)
+      std::printf("NOTE: %s event %zu: log 0x%02X arg 0x%06X, model 0x%02X arg 0x%06X\n", what.c_str(), k,
+                  k < got.size() ? got[k].code : 0, k < got.size() ? got[k].arg : 0u, k < expected.size() ? expected[k].code : 0,
+                  k < expected.size() ? expected[k].arg : 0u);
+  }
+  std::printf("%s: %zu binaural events logged, %zu expected by the model, %ld differ\n", what.c_str(), got.size(), expected.size(),
+              differ);
+  h.expect(differ == 0, what + ": the binaural events and their arguments are those the model expects");
+}
+
 // ------------------------------------------------------------------------------------------
 // Hand-worked values of the specification against the model
 
@@ -396,6 +445,36 @@ int test_bin_model_selftest(Harness& h) {
   }
   h.expect(down_slot == 45, "DOWN_SLOTS 3 with the last good strobe in slot 40 goes down at slot 45 (model " +
                                 std::to_string(down_slot) + ")");
+
+  // a strobe in the tick cycle of slot 40 counts after that tick: DOWN_SLOTS 1 goes down at
+  // the tick of slot 43, and one cycle earlier, at phase 2,559 of slot 39, at slot 42
+  for (int on_tick = 1; on_tick >= 0; --on_tick) {
+    BinLinkModel edge;
+    edge.role = kBinFollower;
+    edge.down_slots = 1;
+    edge.enable();
+    int tick_slot = 35;
+    for (int k = 0; k < 4; ++k) {
+      edge.slot_tick();
+      ++tick_slot;
+      edge.good(bin_fields(kBinLeader, kBinUp, static_cast<uint32_t>(tick_slot), 0, 0), 0);
+    }
+    if (on_tick) {
+      edge.slot_tick();
+      ++tick_slot;
+      edge.good(bin_fields(kBinLeader, kBinUp, static_cast<uint32_t>(tick_slot), 0, 0), 0);
+    }
+    int edge_down = -1;
+    for (int k = 0; k < 6 && edge_down < 0; ++k) {
+      edge.slot_tick();
+      ++tick_slot;
+      if (edge.status.state == kBinDown) edge_down = tick_slot;
+    }
+    const int expected = on_tick ? 43 : 42;
+    h.expect(edge_down == expected, std::string("DOWN_SLOTS 1 with the last good strobe ") +
+                                        (on_tick ? "in the tick cycle of slot 40" : "at phase 2,559 of slot 39") +
+                                        " goes down at slot " + std::to_string(expected) + " (model " + std::to_string(edge_down) + ")");
+  }
 
   // lost count example: e = 14, idle frame number 2 counts four
   BinMailModel mail;
@@ -981,6 +1060,8 @@ int test_bin_mailbox(Harness& h) {
   BinSide& receiver = pair.follower();
   const bool up = sender.run_until([&] { return sender.status().state == kBinLocked; }, 40 * kBinSlotCycles);
   h.expect(up, "the link locks before the mailbox traffic starts");
+  drain_side_log(receiver);
+  std::vector<LogEntry> receiver_log;
 
   pair.modem[0].loss_rate = std::stod(h.arg("loss", "0.06"));
   pair.modem[0].error_rate = std::stod(h.arg("errors", "0.06"));
@@ -1013,6 +1094,11 @@ int test_bin_mailbox(Harness& h) {
     }
     sender.run(kBinSlotCycles / 2);
     ++slots;
+    // the log holds 28 events, so it is read as the traffic goes
+    if (slots % 16 == 0) {
+      const std::vector<LogEntry> part = drain_side_log(receiver);
+      receiver_log.insert(receiver_log.end(), part.begin(), part.end());
+    }
   }
   pair.modem[0].loss_rate = 0.0;
   pair.modem[0].error_rate = 0.0;
@@ -1083,6 +1169,23 @@ int test_bin_mailbox(Harness& h) {
   for (size_t k = 0; k < read_back.size() && k < model.delivered.size(); ++k)
     order_errors += read_back[k].second != model.delivered[k].word || read_back[k].first != model.delivered[k].number;
   h.expect(order_errors == 0, "words and numbers delivered in the model's order");
+
+  // BIN_MAIL_STATUS, the interrupts and BinMailLost against the model
+  const std::vector<LogEntry> rest = drain_side_log(receiver);
+  receiver_log.insert(receiver_log.end(), rest.begin(), rest.end());
+  std::vector<BinEvent> lost_events;
+  for (int counted : model.lost_events) lost_events.push_back({0, kEvBinMailLost, static_cast<uint32_t>(counted)});
+  compare_events(h, "bin_mailbox RIGHT", receiver_log, lost_events, {kEvBinMailLost});
+  const BinMailStatus sent_status = bin_mail_status_decode(sender.read(kRegBinMailStatus));
+  const int expected_tx_num = started ? static_cast<int>((started - 1) % 15 + 1) : 0;
+  std::printf("bin_mailbox: sender TX_NUM %d (model %d) TX_BUSY %d, receiver RX_NUM %d (model %d) RX_VALID %d\n", sent_status.tx_num,
+              expected_tx_num, sent_status.tx_busy, status.rx_num, model.delivered.empty() ? 0 : model.delivered.back().number,
+              status.rx_valid);
+  h.expect(sent_status.tx_num == expected_tx_num && !sent_status.tx_busy, "the sender's TX_NUM names the last message started");
+  h.expect(status.rx_num == (model.delivered.empty() ? 0 : model.delivered.back().number) && !status.rx_valid,
+           "the receiver's RX_NUM names the last message delivered, and its word was read");
+  h.expect(sender.read(kRegIrqStatus) & kIrqMailTxDone, "MAIL_TX_DONE set on the sender");
+  h.expect(receiver.read(kRegIrqStatus) & kIrqMailRx, "MAIL_RX set on the receiver");
   for (int p = 0; p < 4; ++p)
     h.expect(breaks_by_position[p] > 0, "a frame with byte " + std::to_string(p) + " was lost, broken or cut");
   return 0;
@@ -1099,72 +1202,31 @@ struct StrobePhases {
   int lowest = kBinSlotCycles;
   int highest = -1;
   long frames = 0;
+  // phase of the last good strobe, -1 for the cycle before a tick
+  int last_phase = -2;
 };
 
-StrobePhases strobe_phases(const BinSide& side, uint64_t from) {
+StrobePhases strobe_phases(const BinSide& side, uint64_t from, uint64_t to) {
   StrobePhases phases;
   const auto& own = side.own_frames;
   size_t k = 0;
   for (auto& frame : side.far_frames) {
-    if (frame.strobe_cycle < from) continue;
-    while (k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame <= frame.strobe_cycle) ++k;
-    if (own.empty() || own[k].start_cycle - kTickToFrame > frame.strobe_cycle) continue;
-    const uint64_t tick = own[k].start_cycle - kTickToFrame;
-    const int phase = static_cast<int>(frame.strobe_cycle - tick);
+    const uint64_t strobe = link_strobe(frame);
+    if (strobe < from || strobe >= to || !frame.good) continue;
+    while (k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame <= strobe) ++k;
+    if (own.empty() || own[k].start_cycle - kTickToFrame > strobe) continue;
+    const int phase = static_cast<int>(strobe - (own[k].start_cycle - kTickToFrame));
     ++phases.frames;
     phases.lowest = std::min(phases.lowest, phase);
     phases.highest = std::max(phases.highest, phase);
     phases.on_tick += phase == 0;
     phases.after_tick += phase == 1;
-    // the next tick is one cycle after the strobe
-    if (k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame == frame.strobe_cycle + 1) ++phases.before_tick;
+    // the next tick comes one cycle after the strobe
+    const bool before = k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame == strobe + 1;
+    phases.before_tick += before;
+    phases.last_phase = before ? -1 : phase;
   }
   return phases;
-}
-
-// Reads a side's event log until it is empty
-std::vector<LogEntry> drain_side_log(BinSide& side) {
-  std::vector<LogEntry> log;
-  for (int round = 0; round < 8; ++round) {
-    const int count = static_cast<int>(side.read(kRegEventCount) & 0x3F);
-    if (!count) break;
-    for (int i = 0; i < count; ++i) {
-      LogEntry entry;
-      entry.time = side.read(kRegEventTime);
-      const uint32_t data = side.read(kRegEventData);
-      entry.code = static_cast<int>(data >> 24);
-      entry.arg = data & 0xFFFFFF;
-      log.push_back(entry);
-    }
-  }
-  return log;
-}
-
-std::vector<LogEntry> with_code(const std::vector<LogEntry>& log, std::initializer_list<int> codes) {
-  std::vector<LogEntry> kept;
-  for (auto& entry : log)
-    if (std::find(codes.begin(), codes.end(), entry.code) != codes.end()) kept.push_back(entry);
-  return kept;
-}
-
-// The logged events of the given codes against the model's, in order with their arguments
-void compare_events(Harness& h, const std::string& what, const std::vector<LogEntry>& log, const std::vector<BinEvent>& model,
-                    std::initializer_list<int> codes) {
-  std::vector<BinEvent> expected;
-  for (auto& event : model)
-    if (std::find(codes.begin(), codes.end(), event.code) != codes.end()) expected.push_back(event);
-  const std::vector<LogEntry> got = with_code(log, codes);
-  long differ = 0;
-  for (size_t k = 0; k < std::max(got.size(), expected.size()); ++k) {
-    const bool same = k < got.size() && k < expected.size() && got[k].code == expected[k].code && got[k].arg == expected[k].arg;
-    if (!same && differ++ < 4)
-      std::printf("NOTE: %s event %zu: log 0x%02X arg 0x%06X, model 0x%02X arg 0x%06X\n", what.c_str(), k,
-                  k < got.size() ? got[k].code : 0, k < got.size() ? got[k].arg : 0u, k < expected.size() ? expected[k].code : 0,
-                  k < expected.size() ? expected[k].arg : 0u);
-  }
-  std::printf("%s: %zu binaural events logged, %zu expected by the model, %ld differ\n", what.c_str(), got.size(), expected.size(),
-              differ);
-  h.expect(differ == 0, what + ": the binaural events and their arguments are those the model expects");
 }
 
 int test_bin_link_loss(Harness& h) {
@@ -1202,13 +1264,14 @@ int test_bin_link_loss(Harness& h) {
       const int expected_phase =
           ((static_cast<int>(kTickToFrame) + run.modem_delay + kBinRxStrobeLatency + sign * run.offset) % kBinSlotCycles +
            kBinSlotCycles) % kBinSlotCycles;
-      const StrobePhases phases = strobe_phases(side, i == 0 ? leader_enable : enable_cycle);
+      const StrobePhases phases = strobe_phases(side, i == 0 ? leader_enable : enable_cycle, UINT64_MAX);
       long latency_seen = -1;
       if (!side.far_frames.empty()) latency_seen = static_cast<long>(side.far_frames.back().strobe_cycle - side.far_frames.back().start_cycle);
-      std::printf("bin_link_loss: DOWN_SLOTS %d, %s: modem delay %d, model strobe phase %d, strobes seen at phases %d to %d, "
-                  "%ld on a slot tick, %ld one cycle before, %ld one cycle after, of %ld; strobe %ld cycles after the first chip\n",
+      std::printf("bin_link_loss: DOWN_SLOTS %d, %s: modem delay %d, model strobe phase %d with no grid error, good strobes at "
+                  "phases %d to %d, %ld on a slot tick, %ld one cycle before, %ld one cycle after, of %ld, the last at phase %d; "
+                  "the testbench's receiver decides %ld cycles after the first chip, the link %d\n",
                   down_slots, side.name.c_str(), run.modem_delay, expected_phase, phases.lowest, phases.highest, phases.on_tick,
-                  phases.before_tick, phases.after_tick, phases.frames, latency_seen);
+                  phases.before_tick, phases.after_tick, phases.frames, phases.last_phase, latency_seen, kBinRxStrobeLatency);
       h.expect(phases.frames > 20, side.name + ": far strobes measured against the slot ticks");
 
       const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
@@ -1489,21 +1552,48 @@ int test_bin_timed_commit(Harness& h) {
            "S 70,000 slots ahead rejected with RejCommitSlot");
 
   // S in the past swaps at the next compute tick, late
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
   const uint32_t past = follower.read(kRegBinSharedCount) - 50;
   h.expect(stage_timed(follower, make_map(bin_spec()), past), "S 50 slots back is accepted late");
+  h.expect(follower.read(kRegBinCommitSlot) == past, "BIN_COMMIT_SLOT reads back S");
   h.expect(follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 20 * kBinSlotCycles),
            "the late commit swaps");
-  h.expect(follower.read(kRegBinCommitCtrl) & kBinCommitLate, "LATE set after S in the past");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitLate), "BIN_COMMIT_CTRL reads ARM and LATE after S in the past");
+  h.expect(follower.read(kRegIrqStatus) & kIrqTimedDone, "TIMED_DONE set by the late swap");
   h.expect(follower.run_until([&] { return !(follower.read(kRegStatus) & kStatusSwapPending); }, 20 * kBinSlotCycles),
            "the late swap completes");
+  const std::vector<LogEntry> late_log = with_code(drain_side_log(follower), {kEvTimedLate, kEvTimedCancel});
+  std::printf("bin_timed_commit: S in the past: %zu TimedLate or TimedCancel events, the first 0x%02X with argument %u\n",
+              late_log.size(), late_log.empty() ? 0 : late_log.front().code, late_log.empty() ? 99u : late_log.front().arg);
+  h.expect(late_log.size() == 1 && late_log.front().code == kEvTimedLate && late_log.front().arg == 0,
+           "one TimedLate with argument 0 for S passed at the check");
 
   // a cancel drops a pending commit
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
   const uint32_t later = follower.read(kRegBinSharedCount) + 400;
   h.expect(stage_timed(follower, next_map, later), "a commit for S 400 slots ahead is accepted");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "LATE clears when the next timed commit is accepted");
+  h.expect(!(follower.read(kRegIrqStatus) & kIrqTimedDone), "no TIMED_DONE while the commit waits");
   follower.write(kRegBinCommitCtrl, kBinCommitArm | kBinCommitCancel);
   const uint32_t after_cancel = follower.read(kRegBinCommitCtrl);
-  h.expect(!(after_cancel & kBinCommitPending) && (after_cancel & kBinCommitCancelled), "CANCEL drops the pending commit");
+  h.expect(after_cancel == (kBinCommitArm | kBinCommitCancelled), "CANCEL drops the pending commit, CANCELLED set and CANCEL reads 0");
   h.expect(!(follower.read(kRegStatus) & kStatusSwapPending), "no swap pending after the cancel");
+  h.expect(follower.read(kRegIrqStatus) & kIrqTimedDone, "TIMED_DONE set by the cancel");
+  const std::vector<LogEntry> cancel_log = with_code(drain_side_log(follower), {kEvTimedLate, kEvTimedCancel, kEvSwapComputeCode});
+  h.expect(cancel_log.size() == 1 && cancel_log.front().code == kEvTimedCancel && cancel_log.front().arg == 0,
+           "one TimedCancel with argument 0, and no swap");
+  // a cancel with nothing pending does nothing
+  follower.write(kRegBinCommitCtrl, kBinCommitArm | kBinCommitCancel);
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitCancelled), "a cancel with nothing pending changes nothing");
+  h.expect(with_code(drain_side_log(follower), {kEvTimedCancel}).empty(), "and logs nothing");
+
+  // the set-up registers read back
+  for (BinSide* side : {&leader, &follower}) {
+    const int role = side == &leader ? kBinLeader : kBinFollower;
+    h.expect(side->read(kRegBinCtrl) == bin_ctrl_word(true, role, run.down_slots), side->name + ": BIN_CTRL reads back as written");
+    h.expect(side->read(kRegBinTiming) == bin_timing_word(run.modem_delay, run.offset), side->name + ": BIN_TIMING reads back as written");
+  }
   return 0;
 }
 
