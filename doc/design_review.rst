@@ -292,8 +292,11 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        logs it, and the host can cancel.
      - ``bin_timed_commit`` in the two-block harness (S agreed through the mailbox,
        a fade before S, S out of range, a late check and a cancel), the control unit
-       test and the Murphi lock and timed-commit model. A re-lock with a new offset
-       while a commit is pending is covered by the model only.
+       test and the Murphi lock and timed-commit model. ``bin_relock_commit``
+       re-locks on a leader that was reset while the follower's commit waits
+       (``BinCountJump`` with the change, ``TimedLate`` 1) and clears ``ENABLE``
+       with a commit waiting (``TimedLate`` 2), and ``bin_resets`` swaps the
+       follower's commit at S in holdover after the leader's block reset.
    * - 20
      - A four-slot carrier drop with no bad CRC left the far side bytes 0 and 1 of
        one word and 2 and 3 of the next, which it delivered as one word, and a cut
@@ -305,7 +308,9 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        byte.
      - The binaural unit test (drops and cuts at every byte position, a cut over
        one whole message, the splice attempt across a sender's reset),
-       ``bin_mailbox`` in the two-block harness and the Murphi mailbox model.
+       ``bin_mailbox`` in the two-block harness (deliveries, ``LOST``,
+       ``BinMailLost``, ``TX_NUM`` and ``RX_NUM`` against the model) and the
+       Murphi mailbox model.
    * - 21
      - Once the follower's sample tick followed the leader's crystal, its own codec
        ran up to 200 ppm off and the two-entry I2S buffer slipped every 208 ms.
@@ -314,9 +319,9 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        a codec within 300 ppm never slips, with its error stated in the
        specification.
      - The resampler unit test (``i2s_resamp``, codecs 300 ppm fast and slow for
-       two to three seconds, no slip, error measured). The resampler is not yet
-       wired into the I2S path, so ``bin_aux_resampler`` at the top level misses
-       its bound and stays in the long list.
+       two to three seconds, no slip, error measured) and ``bin_aux_resampler`` at
+       the top level, 0.4 s in the CI list and 3 s in the long list. It passes
+       only once the resampler is wired into the I2S path.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation
@@ -326,8 +331,11 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        half a slot, and K = 4 covers the modem delay, one frame, the largest offset,
        the alignment error and the decode with 1,683 cycles to spare.
      - ``bin_agc_link`` in the two-block harness (largest offset and modem delay,
-       linked attenuation compared sample by sample on both sides) and
-       ``bin_equal_roles`` (no linking with two leaders or two followers).
+       each side's pairing and linked attenuation against the model, with and
+       without lost and broken frames, both sides compared sample by sample),
+       ``bin_agc_decay`` (the hold after the lock is lost, every AGC output
+       against the model) and ``bin_equal_roles`` (no linking with two leaders or
+       two followers).
 
 Findings after release 1.0
 --------------------------

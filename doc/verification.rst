@@ -506,7 +506,15 @@ count and its holdover, the lock window and the follower's pull-in, the link sta
 AGCs. ``bin_model_selftest`` checks it against the worked examples of the specification
 without the design.
 The pair tests below replay each side's received binaural frames through it and compare
-its state and outputs with the register reads and the probe.
+its state and outputs with the register reads and the probe. A far frame's strobe is
+placed 2,556 cycles after its first chip reached ``bin_rx_i`` (the sync's 316 cycles of
+:doc:`units/binaural` for the last chip), and a strobe in the cycle of a slot tick counts
+after the tick. The pairing model decides each sample from the frame a side sent and the
+far frame of the same count, and repeats the far code and state of the sample before when
+the far frame is missing. The hold model lowers H by max(H >> ``agc_slow_release``, 1)
+and ends it at the first sample whose own attenuation reaches H. The AGC tests commit a
+map whose AGC attenuates (threshold 12.0, slope 128), because the default map's slope of
+0 leaves every attenuation at 0.
 
 Chain model
 ~~~~~~~~~~~
@@ -913,21 +921,46 @@ bin_align_stim          both blocks stimulating, the follower's clock 200 ppm fa
                         interval below the map's on the leader's grid
 bin_align_quiet         the same with the follower muted, aligned within 1 ms
 bin_agc_link            linked AGC with an offset of +1,280 or -1,280 cycles and a modem delay of
-                        2,560 cycles. The linked attenuation must be equal on both sides and equal
-                        to the model's in every sample that both sides pair
+                        2,560 cycles, with 5 % of the frames lost and 5 % broken in both
+                        directions (seeds 3 and 4). Each side's pairing and linked attenuation
+                        against the model, slot tick by slot tick. Both sides must pair the same
+                        samples where no far frame is missing, be bit-equal in every sample whose
+                        far frames arrived good on both sides and at the first and last paired
+                        sample, differ in at most one sample per missing frame and by no more
+                        than the bound of the AGC's rates
+bin_agc_decay           the lock is lost with linking on and the quiet side holds the loud side's
+                        attenuation. Every AGC output of both sides against the model's hold,
+                        sample by sample, until 20 samples after the hold ends
 bin_equal_roles         two leaders, then two followers. Never locked or paired, and
                         ``ROLE_MISMATCH`` set
 bin_mailbox             lost frames, inverted chips and cut frames at every byte position of a
-                        message. Deliveries and ``LOST`` against the model
-bin_link_loss           a cut line. The link reads down within ``DOWN_SLOTS`` + 2 slot ticks
-bin_resets              a soft reset keeps the lock, the count and a message in flight, a
-                        binaural write in the first cycle after the block reset is served, and the
-                        follower keeps its count through a reset of the leader and locks again
+                        message. Deliveries, ``LOST``, ``TX_NUM``, ``RX_NUM``, ``BinMailLost``
+                        and the mailbox interrupts against the model
+bin_link_loss           a cut line. The link reads down within ``DOWN_SLOTS`` + 2 slot ticks, and
+                        ``BinState`` and ``BinMismatch`` are logged as the model expects. Modem
+                        delays of 1,000 and 2,560 cycles, and 2,554 to 2,556 cycles at 0 ppm,
+                        which put the good strobes one cycle before, on and one cycle after the
+                        follower's slot ticks (the test prints the phase it expects and the
+                        phases it sees)
+bin_resets              a soft reset keeps the lock, the count, a pending timed commit and a
+                        message in flight. A command push in the first cycle after the soft reset
+                        is served and one in its last cycle is refused. A binaural write set up in
+                        the first cycle after the block reset is served in one access cycle and
+                        one set up in the reset's last cycle in two. The follower keeps its count
+                        through a reset of the leader, swaps its commit at S and locks again
 bin_timed_commit        a commit slot S agreed through the mailbox, with a fade before S, an S out
-                        of range refused, a late check and a cancel
+                        of range refused, a late check with ``TimedLate`` 0, a cancel with
+                        ``TimedCancel``, and the set-up registers read back
+bin_relock_commit       the leader is reset while the follower's timed commit waits. The re-lock
+                        learns another offset, ``BinCountJump`` carries the change seen in the
+                        follower's frames, and the commit swaps at the next compute tick with
+                        ``TimedLate`` 1. Then ``ENABLE`` is cleared with a commit waiting, which
+                        swaps with ``TimedLate`` 2 and no ``BinState``
 bin_disabled_alone      with the link disabled, each block gives exactly the frames it gives alone,
                         with every slot 2,560 cycles long
-bin_aux_resampler       long list only: a codec 300 ppm off for 3 s, the aux tone against -70 dB
+bin_aux_resampler       a codec 300 ppm off, for 0.4 s in the CI list (more than two slip periods
+                        of a two-entry buffer) and for 3 s in the long list. No ``I2sSlip``, and the
+                        aux tone against -70 dB
 ======================  ===========================================================================
 
 Latency is measured from the microphones, as the requirements define it. The filters
@@ -1337,14 +1370,24 @@ Follower pull-in and tracking       bin_align_stim,             pull-in time, gr
 Pulse interval on the leader's      bin_align_stim              no interval below the map's minimum
 grid
 Roles                               bin_equal_roles             never locked or paired, ROLE_MISMATCH
-Linked AGC                          bin_agc_link                equal on both sides and to the model
-Mailbox                             bin_mailbox                 deliveries and LOST against the model
-Link loss                           bin_link_loss               down within DOWN_SLOTS + 2 slot ticks
-Resets                              bin_resets                  lock, count and message kept, relock
-Timed commit                        bin_timed_commit            agreed S, fade, range, late check, cancel
+Linked AGC                          bin_agc_link                pairing and value per side against the
+                                                                model, equal on both sides, lost and
+                                                                broken frames
+Hold after the pairing ends         bin_agc_decay               every AGC output against the model
+Mailbox                             bin_mailbox                 deliveries, LOST, TX_NUM, RX_NUM,
+                                                                BinMailLost against the model
+Link loss                           bin_link_loss               down within DOWN_SLOTS + 2 slot ticks,
+                                                                BinState against the model
+Strobe on a slot tick               bin_link_loss (seeds 3 to   strobes one cycle before, on and after
+                                    5)                          the tick, down tick against the model
+Resets                              bin_resets                  lock, count, commit and message kept,
+                                                                access in the first cycle after each
+                                                                reset, relock
+Timed commit                        bin_timed_commit            agreed S, fade, range, late check,
+                                                                cancel, TimedLate 0, TimedCancel
+Re-lock against a pending commit    bin_relock_commit           BinCountJump, TimedLate 1 and 2, LATE
 Link disabled                       bin_disabled_alone          frames equal to the block alone
-Aux resampler                       bin_aux_resampler (long     tone error against -70 dB
-                                    list)
+Aux resampler                       bin_aux_resampler           no I2sSlip, tone error against -70 dB
 ==================================  ==========================  ========================================
 
 Not checked at the top level

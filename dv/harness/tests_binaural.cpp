@@ -701,6 +701,17 @@ int alignment(Harness& h, bool stimulating) {
   }
   std::printf("%s: follower state compared with the model at %ld polls, %ld differ\n", h.options.test.c_str(), compared, differ);
   h.expect(compared > 10 && differ == 0, "the follower's STATE follows the model's link rules");
+  // BinStep: one step of G from the grid error at link up while muted, none while stimulating
+  const std::vector<LogEntry> steps = with_code(drain_side_log(pair.follower()), {kEvBinStep});
+  const int model_step = bin_step_cycles(static_cast<int>(std::lround(error_at_up)));
+  std::printf("%s: %zu BinStep events, the first with G = %d, model G = %d from the grid error at link up\n", h.options.test.c_str(),
+              steps.size(), steps.empty() ? -1 : static_cast<int>(steps.front().arg), model_step);
+  if (stimulating) {
+    h.expect(steps.empty(), "a stimulating follower logs no BinStep");
+  } else {
+    const int apart = steps.empty() ? kBinSlotCycles : std::abs(bin_wrap_error(static_cast<long>(steps.front().arg) - model_step));
+    h.expect(!steps.empty() && apart <= 6, "the muted follower's first BinStep carries G within 6 cycles of the model's");
+  }
   bool locked_at_end = !log.side[0].empty() && log.side[0].back().second.state == kBinLocked &&
                        !log.side[1].empty() && log.side[1].back().second.state == kBinLocked;
   h.expect(locked_at_end, "both sides read locked at the end");
