@@ -30,6 +30,11 @@ constexpr int kBinRxStrobeLatency = 2540 + 16;
 // The strobe of a far frame as the link gives it, from the cycle in which its first chip
 // reached bin_rx_i
 uint64_t link_strobe(const BinSeen& frame) { return frame.start_cycle + kBinRxStrobeLatency; }
+// The testbench's receiver dates a frame from its sync, so the held phases of a follower's
+// slot (all inside the sync chips) make a frame start read up to three cycles late
+constexpr uint64_t kHeldInSync = 3;
+// The AGC's output follows its input sample by this many cycles
+constexpr uint64_t kAgcLatency = 17;
 // Soft datapath reset length in cycles
 constexpr int kSoftResetCycles = 16;
 // The block reset is released this many cycles after rst_ni rises
@@ -218,6 +223,16 @@ std::vector<GridPoint> grid_errors(BinPair& pair, int offset, uint64_t from) {
   return points;
 }
 
+// The slot ticks of a side from 'from' on, from the probe, which reads one cycle after each
+// tick. The probe can also fire once in the reset, from registers not yet reset, so the
+// first slot is left out.
+std::vector<uint64_t> slot_ticks(const BinSide& side, uint64_t from) {
+  std::vector<uint64_t> cycles;
+  for (auto& tick : side.ticks)
+    if (tick.cycle > static_cast<uint64_t>(kBinSlotCycles) && tick.cycle - 1 >= from) cycles.push_back(tick.cycle - 1);
+  return cycles;
+}
+
 // The receive rules of the model replayed over what one block received, in its own cycles
 struct ModelReplay {
   BinLinkModel link;
@@ -237,8 +252,7 @@ ModelReplay replay_link(BinSide& side, int role, int down_slots, uint64_t from, 
     const BinSeen* frame;
   };
   std::vector<Event> events;
-  for (auto& frame : side.own_frames)
-    if (frame.start_cycle >= from + kTickToFrame) events.push_back({frame.start_cycle - kTickToFrame, 1, &frame});
+  for (uint64_t tick : slot_ticks(side, from)) events.push_back({tick, 1, nullptr});
   for (auto& frame : side.far_frames)
     if (link_strobe(frame) >= from) events.push_back({link_strobe(frame), 0, &frame});
   // a strobe in the cycle of a slot tick counts as after that tick
@@ -746,40 +760,39 @@ struct PairSample {
 // The model's pairing replayed over the frames one side sent and received, tick by tick
 std::map<uint32_t, PairSample> replay_pairing(BinSide& side, uint64_t enable_cycle) {
   std::map<uint32_t, PairSample> samples;
-  if (side.pair.h.arg("trace_pairs", "0") == "1")
-    for (auto& frame : side.far_frames)
-      std::printf("TRACE %s far frame start %llu strobe %llu good %d count_low %d\n", side.name.c_str(),
-                  static_cast<unsigned long long>(frame.start_cycle), static_cast<unsigned long long>(frame.strobe_cycle), frame.good,
-                  frame.fields.count_low);
+  const bool trace = side.pair.h.arg("trace_pairs", "0") == "1";
   BinAgcPairModel model;
   model.enable();
-  const auto& own = side.own_frames;
+  // our frame of each slot, by the cycle of the tick that starts the slot as the testbench dates it
+  std::map<uint64_t, const BinFields*> sent;
+  for (auto& frame : side.own_frames)
+    if (frame.start_cycle >= enable_cycle + kTickToFrame) sent[frame.start_cycle - kTickToFrame] = &frame.fields;
+  auto sent_in_slot = [&](uint64_t tick) -> const BinFields* {
+    auto found = sent.lower_bound(tick > 0 ? tick - 1 : 0);
+    return found != sent.end() && found->first <= tick + kHeldInSync ? found->second : nullptr;
+  };
   const auto& far = side.far_frames;
-  size_t next_own = 0;
   size_t next_far = 0;
+  std::vector<uint64_t> tick_cycles;
   for (auto& tick : side.ticks) {
     // the probe reads the link one cycle after the tick
     if (tick.cycle <= enable_cycle) continue;
     const uint64_t tick_cycle = tick.cycle - 1;
-    while (next_own < own.size() && own[next_own].start_cycle < tick_cycle) {
-      if (own[next_own].start_cycle >= enable_cycle) {
-        const BinFields& fields = own[next_own].fields;
-        // the latest count up to this tick's with the frame's low bits
-        model.sent(tick.shared_count - ((tick.shared_count - static_cast<uint32_t>(fields.count_low)) & 15u), fields);
-      }
-      ++next_own;
-    }
-    while (next_far < far.size() && far[next_far].strobe_cycle < tick_cycle) {
-      if (far[next_far].good && far[next_far].strobe_cycle >= enable_cycle) model.received(far[next_far].fields);
+    tick_cycles.push_back(tick_cycle);
+    while (next_far < far.size() && link_strobe(far[next_far]) < tick_cycle) {
+      if (far[next_far].good && link_strobe(far[next_far]) >= enable_cycle) model.received(far[next_far].fields);
       ++next_far;
     }
-    const BinAgcPairModel::Decision decision = model.tick(tick.shared_count);
-    if (side.pair.h.arg("trace_pairs", "0") == "1")
-      std::printf("TRACE %s tick %llu j %u valid %d active %d linked %u | model paired %d value %u missing %d own %d far %d; far frames "
-                  "so far %zu, last count_low %d\n",
+    const BinFields* own = nullptr;
+    if (tick_cycles.size() >= static_cast<size_t>(kBinAgcDelay)) {
+      own = sent_in_slot(tick_cycles[tick_cycles.size() - kBinAgcDelay]);
+    }
+    const BinAgcPairModel::Decision decision = model.tick(own);
+    if (trace)
+      std::printf("TRACE %s tick %llu j %u valid %d active %d linked %u | model paired %d value %u missing %d own %d far %d\n",
                   side.name.c_str(), static_cast<unsigned long long>(tick_cycle), tick.shared_count, tick.count_valid,
                   tick.link_active, tick.linked_atten, decision.paired, decision.value, decision.far_missing, decision.own_code,
-                  decision.far_code, next_far, next_far ? far[next_far - 1].fields.count_low : -1);
+                  decision.far_code);
     PairSample& sample = samples[tick.shared_count];
     sample.paired = tick.link_active;
     sample.value = tick.linked_atten;
@@ -966,8 +979,9 @@ int test_bin_agc_decay(Harness& h) {
     uint64_t last_paired_cycle = 0;
     long after_end = 0;
     for (auto& output : trace[i].output) {
-      // the input 12 cycles before, and the attenuation the AGC handed the link for it
-      while (next_input + 1 < trace[i].input.size() && trace[i].input[next_input + 1].first + 12 <= output.first) ++next_input;
+      // the input kAgcLatency cycles before, and the attenuation the AGC handed the link for it
+      while (next_input + 1 < trace[i].input.size() && trace[i].input[next_input + 1].first + kAgcLatency <= output.first)
+        ++next_input;
       while (next_own + 1 < side.agc_samples.size() && side.agc_samples[next_own + 1].first <= output.first + 16) ++next_own;
       // the probe can fire once in the reset, from registers that are not reset yet, so that tick is skipped
       while (next_tick < side.ticks.size() && side.ticks[next_tick].cycle <= output.first) {
@@ -977,7 +991,7 @@ int test_bin_agc_decay(Harness& h) {
       if (trace[i].input.empty() || side.agc_samples.empty()) break;
       const auto& input = trace[i].input[next_input];
       const auto& own = side.agc_samples[next_own];
-      if (input.first + 12 != output.first || own.first + 20 < output.first || own.first > output.first + 16) {
+      if (input.first + kAgcLatency != output.first || own.first + 20 < output.first || own.first > output.first + 16) {
         ++unmatched;
         continue;
       }
@@ -1219,21 +1233,21 @@ struct StrobePhases {
 
 StrobePhases strobe_phases(const BinSide& side, uint64_t from, uint64_t to) {
   StrobePhases phases;
-  const auto& own = side.own_frames;
+  const std::vector<uint64_t> ticks = slot_ticks(side, 0);
   size_t k = 0;
   for (auto& frame : side.far_frames) {
     const uint64_t strobe = link_strobe(frame);
     if (strobe < from || strobe >= to || !frame.good) continue;
-    while (k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame <= strobe) ++k;
-    if (own.empty() || own[k].start_cycle - kTickToFrame > strobe) continue;
-    const int phase = static_cast<int>(strobe - (own[k].start_cycle - kTickToFrame));
+    while (k + 1 < ticks.size() && ticks[k + 1] <= strobe) ++k;
+    if (ticks.empty() || ticks[k] > strobe) continue;
+    const int phase = static_cast<int>(strobe - ticks[k]);
     ++phases.frames;
     phases.lowest = std::min(phases.lowest, phase);
     phases.highest = std::max(phases.highest, phase);
     phases.on_tick += phase == 0;
     phases.after_tick += phase == 1;
     // the next tick comes one cycle after the strobe
-    const bool before = k + 1 < own.size() && own[k + 1].start_cycle - kTickToFrame == strobe + 1;
+    const bool before = k + 1 < ticks.size() && ticks[k + 1] == strobe + 1;
     phases.before_tick += before;
     phases.last_phase = before ? -1 : phase;
   }

@@ -275,14 +275,6 @@ void BinMailModel::good(const BinFields& f) {
 
 // Linked AGC
 
-void BinAgcPairModel::sent(uint32_t count, const BinFields& f) {
-  const uint32_t index = count & 15u;
-  own_code_[index] = f.atten;
-  own_state_[index] = f.state;
-  own_count_[index] = count;
-  own_seen_[index] = true;
-}
-
 void BinAgcPairModel::received(const BinFields& f) {
   const int index = f.count_low & 15;
   far_code_[index] = f.atten;
@@ -291,28 +283,24 @@ void BinAgcPairModel::received(const BinFields& f) {
 }
 
 void BinAgcPairModel::enable() {
-  for (int i = 0; i < 16; ++i) {
-    far_fresh_[i] = false;
-    own_seen_[i] = false;
-  }
+  for (bool& fresh : far_fresh_) fresh = false;
   used_code_ = 0;
   used_state_ = kBinDown;
 }
 
-BinAgcPairModel::Decision BinAgcPairModel::tick(uint32_t sample) {
-  const uint32_t count = sample - kBinAgcDelay + 1u;
-  const uint32_t index = count & 15u;
+BinAgcPairModel::Decision BinAgcPairModel::tick(const BinFields* own) {
   Decision decision;
-  decision.far_missing = !far_fresh_[index];
-  if (far_fresh_[index]) {
+  // without our own frame there is no count c; the far side's code is still taken in turn
+  const int index = own ? own->count_low & 15 : -1;
+  decision.far_missing = index < 0 || !far_fresh_[index];
+  if (index >= 0 && far_fresh_[index]) {
     used_code_ = far_code_[index];
     used_state_ = far_state_[index];
     far_fresh_[index] = false;
   }
-  const bool own_sent = own_seen_[index] && own_count_[index] == count;
-  decision.own_code = own_sent ? own_code_[index] : 0;
+  decision.own_code = own ? own->atten : 0;
   decision.far_code = used_code_;
-  decision.paired = own_sent && own_state_[index] == kBinLinking && used_state_ == kBinLinking;
+  decision.paired = own && own->state == kBinLinking && used_state_ == kBinLinking;
   decision.value = bin_linked_atten(decision.own_code, decision.far_code);
   return decision;
 }

@@ -186,10 +186,10 @@ class BinMailModel {
   uint32_t word_ = 0;
 };
 
-// Pairing of one side. The codes of sample i travel in the two frames of count i + 1. At the
-// tick of sample j the side pairs when its own frame and the far frame of count j - K + 1
-// both show state 3; a far frame that did not arrive good is replaced by the far code and
-// state used for sample j - 1.
+// Pairing of one side. At a slot tick the side takes the frame it sent K - 1 slots
+// earlier, of count c, and the far frame of count c, and pairs the sample of the slot that
+// starts when both show state 3. A far frame that did not arrive good is replaced by the
+// far code and state used at the previous tick.
 class BinAgcPairModel {
  public:
   struct Decision {
@@ -199,20 +199,14 @@ class BinAgcPairModel {
     int far_code = 0;
     bool far_missing = false;
   };
-  // a frame this side sent, with the count it carries
-  void sent(uint32_t count, const BinFields& fields);
   // a good far frame, in the order of the strobes
   void received(const BinFields& fields);
-  // the slot tick that starts the slot of shared count j
-  Decision tick(uint32_t sample);
+  // a slot tick, with the frame this side sent K - 1 slots earlier (nullptr when it sent none)
+  Decision tick(const BinFields* own_frame);
   // ENABLE set: no far frame from before counts, and the repeated state is 0
   void enable();
 
  private:
-  int own_code_[16] = {};
-  int own_state_[16] = {};
-  uint32_t own_count_[16] = {};
-  bool own_seen_[16] = {};
   int far_code_[16] = {};
   int far_state_[16] = {};
   bool far_fresh_[16] = {};
