@@ -1619,14 +1619,17 @@ passed ``faults``, map bank injection included. The rest of the list was not run
 Known issues
 ~~~~~~~~~~~~
 
-The binaural tests that pair two blocks (``bin_align_stim``, ``bin_align_quiet``,
-``bin_agc_link``, ``bin_mailbox``, ``bin_link_loss``, ``bin_resets`` and
-``bin_timed_commit``) are listed in ``dv/tests/known_failures_top.txt``. They failed on the
-PDM receiver's bound checker alone, which expected a fixed half period from the rear to the
-front sample, while the follower's pull-in and tracking hold a phase and so make one PDM
-period 21 cycles long, as the specification allows. ``bin_aux_resampler`` fails its
--70 dB bound while the resampler is not wired into the I2S path, and it is only in the long
-list. The scoreboard now closes a list whose last frame a soft reset cut without checking
+``bin_link_loss`` seeds 3 and 5 are listed in ``dv/tests/known_failures_top.txt``. In
+both, the good strobes of one side fall one cycle before its slot tick when they are
+dated 2,556 cycles after the frame's first chip on ``bin_rx_i``, and the link goes down
+one slot tick later than the model, as if those strobes fell in the tick cycle. Seed 4,
+whose strobes fall on the tick, and seed 6 of a trial run (2,553 cycles, two cycles
+before) agree with the model. The specification does not give the strobe's latency in
+cycles, so either the link's strobe comes one cycle later than the unit document's
+sync figure implies, or the figure must be stated. ``bin_aux_resampler`` seed 3 fails
+with ``I2sSlip`` and an error of -23 dB while the resampler is not wired into the I2S
+path.
+The scoreboard now closes a list whose last frame a soft reset cut without checking
 its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
 widened to 24 bits.
 
@@ -1706,12 +1709,19 @@ Not yet checked
   the injection, because the scrub position cannot be seen at the ports.
 * Only the cover points that show on the link are counted, and no run merges the counts
   of all tests yet.
-* The binaural tests do not compare the binaural events in the log, nor any binaural
-  register read beyond the status fields.
+* ``BinState`` and ``BinMismatch`` are compared with the model in ``bin_link_loss``
+  only, ``BinStep`` in the alignment tests only to within 6 cycles of G, and
+  ``BinCountJump`` only in ``bin_relock_commit``. The binaural interrupt bits are
+  checked as set after their causes, not in the cycle that sets them, and
+  ``AGC_LINKED`` only as read 1 while the sides pair.
+* ``bin_agc_link`` compares the pairing with the model slot tick by slot tick from the
+  probe, and ``bin_agc_decay`` compares every AGC output, but the samples at a map swap
+  or a soft reset of the far side, which the missing-frame bound leaves out, are not
+  exercised.
 * Lock decisions are compared only away from the lock window's edge and away from state
   changes, because the model decides from the true grid error and the unit from its own
   estimate.
-* In ``bin_resets`` the access after the soft reset lands within about two cycles of its
-  end, not exactly in the first cycle.
-* A re-lock with a new offset while a timed commit is pending is not tested at the top
-  level.
+* The two-block harness dates a far frame from its sync as its own receiver sees it. The
+  held phases of a tracking side fall inside the sync chips, so a frame start reads up
+  to three cycles late, and the pairing replay matches our own frames to slot ticks
+  within that window.
