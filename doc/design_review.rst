@@ -380,6 +380,31 @@ the host port was reworked. Each one was shown on a concrete case.
        and both banks, and an access in the first cycle after each reset. A cone
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
+   * - 25
+     - The binaural receiver repeated the back-telemetry receiver's chip sampler,
+       middle-half vote, Manchester pair check and CRC feed, so a fix to one could
+       miss the other.
+     - low
+     - Both receivers instantiate ``blw_chip_decoder``, with the chip length, the
+       payload length and the restart on a sync inside a frame as parameters. Each
+       keeps its own result registers.
+     - ``link_super`` and ``bin_link`` unit testbenches under both simulators, with
+       the decoder's bound checker (``bin_link`` seeds 3 and 4 fail on their known
+       ROLE change). A k-induction proof that each new receiver equals the old one
+       at its ports was run once on the change and is not kept.
+   * - 26
+     - The event log kept its 32 records in flop arrays outside the RAM wrapper.
+     - low
+     - The records are in a ``blw_ram_2p``. The record that becomes the head is read
+       in the cycle of its pop, and a record pushed straight to the head is also kept
+       in a register, so the head still changes in the cycle after a push or pop.
+     - The event log proof (``make formal``) checks the head against its model and
+       against the RAM word at the read pointer. The control testbench under both
+       simulators and the top-level tests ``event_log``, ``event_burst``,
+       ``event_stall``, ``event_frontend_burst``, ``status_events``, ``faults``,
+       ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
+       new log equals the old one at its ports (3 sources, 8 entries) was run once
+       on the change and is not kept.
 
 Binaural link
 -------------
@@ -397,7 +422,7 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
      - Severity
      - Fix or reason
      - Test or run
-   * - 25
+   * - 27
      - Each side started and stopped pairing from its own lock state, and the leader
        locks a few slots after the follower. In the samples between, one ear applied
        the linked attenuation and the other its own.
@@ -409,7 +434,7 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
        (every sample that one side pairs with good frames on both sides is paired on
        the other, and the pair is bit-equal), and ``bin_agc_link`` in the two-block
        harness.
-   * - 26
+   * - 28
      - A lost or bad far frame while locked replaced the far code by the last one
        received, which could come from a later sample than the lost one, and the
        difference this caused between the two sides was not specified.
@@ -420,7 +445,7 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
        detector shifts, 69,632 x 2^-k + 130 in Q6.12.
      - ``bin_agc_link`` with bit errors in the two-block harness. The binaural unit
        test only skips samples with a bad frame and does not check the bound.
-   * - 27
+   * - 29
      - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
        is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0
        the hold never ended, and with a shift of 17 or more it never moved at all.
@@ -431,7 +456,7 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
        reaches, a hold dropped by the map), the AGC checker's assertion that the gain
        never rises by more than one decay step, and ``bin_agc_decay`` in the
        two-block harness.
-   * - 28
+   * - 30
      - With two crystals a receive decision falls in the cycle of a slot tick from
        time to time, and nothing said which slot it counted for. A sync decided in
        that cycle came with the ``TIMESTAMP`` of the slot before, so a follower that
@@ -452,7 +477,7 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
        seeds 3 to 5 put the follower's good strobes one cycle before, on and one
        cycle after its slot tick and compare the tick at which the link goes down
        with the model.
-   * - 29
+   * - 31
      - ``bin_link_loss`` with a modem delay of one slot (2,560 cycles) read the
        leader's ``STATE`` down one slot later than the two-block model, and the
        result seemed to depend on the build.
