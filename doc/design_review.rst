@@ -489,6 +489,6 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
        model counts one tick more. The harness must date the strobe with the
        receiver's own latency and take a tick before a strobe of the same cycle.
      - ``bin_link_loss`` with ``+delay=2560`` (seed 2). The two-block harness now
-       dates each strobe 2,556 cycles after the frame's first chip on ``bin_rx_i``
+       dates each strobe 2,557 cycles after the frame's first chip on ``bin_rx_i``
        and counts a tick before a strobe of the same cycle. The coverage build was
        not run again.

@@ -507,9 +507,10 @@ AGCs. ``bin_model_selftest`` checks it against the worked examples of the specif
 without the design.
 The pair tests below replay each side's received binaural frames through it and compare
 its state and outputs with the register reads and the probe. A far frame's strobe is
-placed 2,556 cycles after its first chip reached ``bin_rx_i`` (the sync's 316 cycles of
-:doc:`units/binaural` for the last chip), and a strobe in the cycle of a slot tick counts
-after the tick. The pairing model decides each sample from the frame a side sent and the
+placed 2,557 cycles after its first chip reached ``bin_rx_i``. The last chip is decided
+2,556 cycles in, as the sync is decided 316 cycles in (:doc:`units/binaural`), and the
+receiver registers the chip decoder's strobe (:doc:`units/library`). A strobe in the cycle
+of a slot tick counts after the tick. The pairing model decides each sample from the frame a side sent and the
 far frame of the same count, and repeats the far code and state of the sample before when
 the far frame is missing. The hold model lowers H by max(H >> ``agc_slow_release``, 1)
 and ends it at the first sample whose own attenuation reaches H. The AGC tests commit a
@@ -938,7 +939,7 @@ bin_mailbox             lost frames, inverted chips and cut frames at every byte
                         and the mailbox interrupts against the model
 bin_link_loss           a cut line. The link reads down within ``DOWN_SLOTS`` + 2 slot ticks, and
                         ``BinState`` and ``BinMismatch`` are logged as the model expects. Modem
-                        delays of 1,000 and 2,560 cycles, and 2,554 to 2,556 cycles at 0 ppm,
+                        delays of 1,000 and 2,560 cycles, and 2,553 to 2,555 cycles at 0 ppm,
                         which put the good strobes one cycle before, on and one cycle after the
                         follower's slot ticks (the test prints the phase it expects and the
                         phases it sees)
@@ -1619,16 +1620,11 @@ passed ``faults``, map bank injection included. The rest of the list was not run
 Known issues
 ~~~~~~~~~~~~
 
-``bin_link_loss`` seeds 3 and 5 are listed in ``dv/tests/known_failures_top.txt``. In
-both, the good strobes of one side fall one cycle before its slot tick when they are
-dated 2,556 cycles after the frame's first chip on ``bin_rx_i``, and the link goes down
-one slot tick later than the model, as if those strobes fell in the tick cycle. Seed 4,
-whose strobes fall on the tick, and seed 6 of a trial run (2,553 cycles, two cycles
-before) agree with the model. The specification does not give the strobe's latency in
-cycles, so either the link's strobe comes one cycle later than the unit document's
-sync figure implies, or the figure must be stated. ``bin_aux_resampler`` seed 3 fails
-with ``I2sSlip`` and an error of -23 dB while the resampler is not wired into the I2S
-path.
+``bin_aux_resampler`` seed 3 (0.4 s) is listed in ``dv/tests/known_failures_top.txt``. With
+the resampler not wired into the I2S path it logs ``I2sSlip`` and its tone error is -23
+dB against -70 dB. On the resampler's own branch it logs no slip but its error is -35.6
+dB. The specification does not say how long the fill takes to settle, and the test
+fits the tone over the last 80 % of the run, so the settling may lie inside the fit.
 The scoreboard now closes a list whose last frame a soft reset cut without checking
 its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
 widened to 24 bits.

@@ -25,8 +25,9 @@ constexpr uint64_t kTickToFrame = 9;
 constexpr int kEvSwapComputeCode = 0x03;
 constexpr int kLogI2sSlipCode = 0x12;
 // Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe: the last
-// chip starts 2,540 cycles in, and the synchronizer and the vote add 16, as for the sync
-constexpr int kBinRxStrobeLatency = 2540 + 16;
+// chip starts 2,540 cycles in, the synchronizer and the vote add 16 as for the sync, and the
+// receiver registers the chip decoder's strobe
+constexpr int kBinRxStrobeLatency = 2540 + 16 + 1;
 // The strobe of a far frame as the link gives it, from the cycle in which its first chip
 // reached bin_rx_i
 uint64_t link_strobe(const BinSeen& frame) { return frame.start_cycle + kBinRxStrobeLatency; }
@@ -1260,6 +1261,7 @@ int test_bin_link_loss(Harness& h) {
   run.follower_stim = false;
   run.leader_stim = false;
   long checked = 0;
+  long near_tick = 0;
   for (int down_slots : {1, 4}) {
     run.down_slots = down_slots;
     BinPair pair(h, pair_options(h, run));
@@ -1298,6 +1300,7 @@ int test_bin_link_loss(Harness& h) {
                   down_slots, side.name.c_str(), run.modem_delay, expected_phase, phases.lowest, phases.highest, phases.on_tick,
                   phases.before_tick, phases.after_tick, phases.frames, phases.last_phase, latency_seen, kBinRxStrobeLatency);
       h.expect(phases.frames > 20, side.name + ": far strobes measured against the slot ticks");
+      near_tick += phases.on_tick + phases.before_tick + phases.after_tick;
 
       const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
       ModelReplay model = replay_link(side, i, down_slots, i == 0 ? leader_enable : enable_cycle, errors);
@@ -1321,6 +1324,8 @@ int test_bin_link_loss(Harness& h) {
     }
   }
   h.expect(checked == 4, "both sides checked at two DOWN_SLOTS values");
+  if (h.arg("near_tick", "0") == "1")
+    h.expect(near_tick > 0, "good strobes fell within one cycle of a slot tick (" + std::to_string(near_tick) + ")");
   return 0;
 }
 
