@@ -380,38 +380,12 @@ the host port was reworked. Each one was shown on a concrete case.
        and both banks, and an access in the first cycle after each reset. A cone
        search of the synthesis front end finds only the request flops behind the APB
        inputs and no output. Synthesis and layout have not been run on the change.
-   * - 25
-     - The binaural receiver repeated the back-telemetry receiver's chip sampler,
-       middle-half vote, Manchester pair check and CRC feed, so a fix to one could
-       miss the other.
-     - low
-     - Both receivers instantiate ``blw_chip_decoder``, with the chip length, the
-       payload length and the restart on a sync inside a frame as parameters. Each
-       keeps its own result registers.
-     - ``link_super`` and ``bin_link`` unit testbenches under both simulators, with
-       the decoder's bound checker (``bin_link`` seeds 3 and 4 fail on their known
-       ROLE change). A k-induction proof that each new receiver equals the old one
-       at its ports was run once on the change and is not kept.
-   * - 26
-     - The event log kept its 32 records in flop arrays outside the RAM wrapper.
-     - low
-     - The records are in a ``blw_ram_2p``. The record that becomes the head is read
-       in the cycle of its pop, and a record pushed straight to the head is also kept
-       in a register, so the head still changes in the cycle after a push or pop.
-     - The event log proof (``make formal``) checks the head against its model and
-       against the RAM word at the read pointer. The control testbench under both
-       simulators and the top-level tests ``event_log``, ``event_burst``,
-       ``event_stall``, ``event_frontend_burst``, ``status_events``, ``faults``,
-       ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
-       new log equals the old one at its ports (3 sources, 8 entries) was run once
-       on the change and is not kept.
 
-Binaural link
--------------
+Review after release 1.1
+------------------------
 
-These faults were found in a review of the binaural link's RTL after release 1.1, and
-in the linked AGC by reading the RTL against the bit-equal target of the specification
-(:doc:`interface`, Linked AGC).
+These faults were found in a review of the RTL, the tests and the results of release
+1.1, most of them in the binaural link.
 
 .. list-table::
    :header-rows: 1
@@ -422,41 +396,7 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
      - Severity
      - Fix or reason
      - Test or run
-   * - 27
-     - Each side started and stopped pairing from its own lock state, and the leader
-       locks a few slots after the follower. In the samples between, one ear applied
-       the linked attenuation and the other its own.
-     - high
-     - A side sends ``state`` 3 while it is locked with the leader's count and
-       linking on, and pairs sample j only when its own frame and the far frame of
-       count j - K + 1 both show 3. Both sides decide from the same two frames.
-     - The AGC unit test (pairing regardless of the map bit), the binaural unit test
-       (every sample that one side pairs with good frames on both sides is paired on
-       the other, and the pair is bit-equal), and ``bin_agc_link`` in the two-block
-       harness.
-   * - 28
-     - A lost or bad far frame while locked replaced the far code by the last one
-       received, which could come from a later sample than the lost one, and the
-       difference this caused between the two sides was not specified.
-     - medium
-     - The side repeats the far code and state of the previous pairing, so only the
-       sample of the lost frame differs, by at most the change of the far code
-       between two samples. The specification gives that bound from the AGC's
-       detector shifts, 69,632 x 2^-k + 130 in Q6.12.
-     - ``bin_agc_link`` with bit errors in the two-block harness. The binaural unit
-       test only skips samples with a bad frame and does not check the bound.
-   * - 29
-     - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
-       is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0
-       the hold never ended, and with a shift of 17 or more it never moved at all.
-     - medium
-     - H falls by at least one per held sample, so the hold ends within 2^17 samples,
-       and the side returns to its own undelayed attenuation.
-     - The AGC unit test (holds that run down to zero, holds that our attenuation
-       reaches, a hold dropped by the map), the AGC checker's assertion that the gain
-       never rises by more than one decay step, and ``bin_agc_decay`` in the
-       two-block harness.
-   * - 30
+   * - 25
      - With two crystals a receive decision falls in the cycle of a slot tick from
        time to time, and nothing said which slot it counted for. A sync decided in
        that cycle came with the ``TIMESTAMP`` of the slot before, so a follower that
@@ -474,21 +414,86 @@ in the linked AGC by reading the RTL against the bit-equal target of the specifi
        ``STATE`` in every cycle, ``PHASE_ERROR`` after every good frame and the
        learned shared count after every lock against the model. The rule for the
        time between two frames is not swept. At the top level ``bin_link_loss``
-       seeds 3 to 5 put the follower's good strobes one cycle before, on and one
-       cycle after its slot tick and compare the tick at which the link goes down
-       with the model.
-   * - 31
+       seeds 3 to 5 put one side's good strobes one cycle before, on and one cycle
+       after its slot tick and compare the tick at which the link goes down with
+       the model.
+   * - 26
      - ``bin_link_loss`` with a modem delay of one slot (2,560 cycles) read the
        leader's ``STATE`` down one slot later than the two-block model, and the
        result seemed to depend on the build.
      - medium
      - Every control flop of the link and of the timebase's adjustments is reset,
-       and the result is the same under three seeds of random initial values. At
-       this delay the leader's good strobes fall 3 to 4 cycles after its slot tick,
-       while the two-block harness dates them 1 to 2 cycles before its tick, so its
-       model counts one tick more. The harness must date the strobe with the
-       receiver's own latency and take a tick before a strobe of the same cycle.
-     - ``bin_link_loss`` with ``+delay=2560`` (seed 2). The two-block harness now
-       dates each strobe 2,557 cycles after the frame's first chip on ``bin_rx_i``
-       and counts a tick before a strobe of the same cycle. The coverage build was
-       not run again.
+       and the result is the same under three seeds of random initial values and
+       with every initial value at 0. The two-block harness dates each good strobe
+       exactly 5 cycles before the block gives it, on both sides. At this delay the
+       leader's strobes fall 0 to 4 cycles after its slot tick, mostly 3 or 4, so the
+       harness places the last one before the tick and its model counts one tick
+       more. The harness must date the strobe 5 cycles later and take a tick before
+       a strobe of the same cycle.
+     - ``bin_link_loss`` with ``+delay=2560`` (seed 2) passes. The two-block
+       harness now dates each strobe 2,557 cycles after the frame's first chip on
+       ``bin_rx_i`` and counts a tick before a strobe of the same cycle. The
+       coverage build was not run again.
+   * - 27
+     - The binaural receiver repeated the back-telemetry receiver's chip sampler,
+       middle-half vote, Manchester pair check and CRC feed, so a fix to one could
+       miss the other.
+     - low
+     - Both receivers instantiate ``blw_chip_decoder``, with the chip length, the
+       payload length and the restart on a sync inside a frame as parameters. Each
+       keeps its own result registers.
+     - ``link_super`` and ``bin_link`` unit testbenches under both simulators, with
+       the decoder's bound checker. A k-induction proof that each new receiver equals the old one
+       at its ports was run once on the change and is not kept.
+   * - 28
+     - The event log kept its 32 records in flop arrays outside the RAM wrapper.
+     - low
+     - The records are in a ``blw_ram_2p``. The record that becomes the head is read
+       in the cycle of its pop, and a record pushed straight to the head is also kept
+       in a register, so the head still changes in the cycle after a push or pop.
+     - The event log proof (``make formal``) checks the head against its model and
+       against the RAM word at the read pointer. The control testbench under both
+       simulators and the top-level tests ``event_log``, ``event_burst``,
+       ``event_stall``, ``event_frontend_burst``, ``status_events``, ``faults``,
+       ``resets`` and ``reproducible`` (seed 1) pass. A k-induction proof that the
+       new log equals the old one at its ports (3 sources, 8 entries) was run once
+       on the change and is not kept.
+   * - 29
+     - Each side started and stopped pairing from its own lock state, and the leader
+       locks a few slots after the follower. In the samples between, one ear applied
+       the linked attenuation and the other its own.
+     - high
+     - A side sends ``state`` 3 while it is locked with the leader's count and
+       linking on, and pairs a sample only when its own frame of K - 1 slots back and
+       the far frame of the same count both show 3. Both sides decide from the same
+       two frames.
+     - The pairing unit test (``agc_pair``, two pairing units with lost frames and
+       staggered starts and stops against a model), the AGC unit test (pairing
+       regardless of the map bit), the binaural unit test (every sample that one side
+       pairs with good frames on both sides is paired on the other, and the pair is
+       bit-equal), and ``bin_agc_link`` in the two-block harness.
+   * - 30
+     - A lost or bad far frame while locked replaced the far code by the last one
+       received, which could come from a later sample than the lost one, and the
+       difference this caused between the two sides was not specified.
+     - medium
+     - The side repeats the far code and state of the previous pairing, so only the
+       sample of the lost frame differs, by at most the change of the far code
+       between two samples. The specification gives that bound from the AGC's
+       detector shifts, 69,632 x 2^-k + 130 in Q6.12.
+     - The pairing unit test (``agc_pair``) checks the difference after every single
+       lost frame against abs(dec(r) - dec(r')), and ``bin_agc_link`` with lost and
+       broken frames in the two-block harness checks every unequal sample against
+       the bound from the detector shifts of its map (k = 2, 17,538 in Q6.12). A
+       map with larger shifts, where the bound is tight, is not run.
+   * - 31
+     - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
+       is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0
+       the hold never ended, and with a shift of 17 or more it never moved at all.
+     - medium
+     - H falls by at least one per held sample, so the hold ends within 2^17 samples,
+       and the side returns to its own undelayed attenuation.
+     - The AGC unit test (holds that run down to zero, holds that our attenuation
+       reaches, a hold dropped by the map), the AGC checker's assertion that the gain
+       never rises by more than one decay step, and ``bin_agc_decay`` in the
+       two-block harness.

@@ -1241,8 +1241,19 @@ decided by a majority over its middle half, so a glitch of one cycle changes nei
 chip nor the phase. The receiver takes chips of 19 to 21 cycles, the range that the far
 side's slot adjustments produce (`Slot length`_), and the implant must take the same
 range on the forward link. A frame is good when its sync was found, its 56 bits are
-Manchester-valid and its CRC matches. Any other frame is bad. The receiver decides a
-frame at the middle of its last chip and gives one good or bad strobe for it.
+Manchester-valid and its CRC matches. Any other frame is bad. The receiver gives one
+good or bad strobe for every frame.
+
+A chip is decided 16 cycles after the cycle in which it starts on ``bin_rx_i`` (two
+synchronizer stages, one cycle of the median that follows the edges, and 13 cycles to
+the end of the chip's middle half). Let c be the cycle in which the frame's last chip
+starts on ``bin_rx_i``, which is the edge in the middle of its last bit. The good
+strobe, or the bad strobe of a frame whose CRC does not match, is high in cycle c + 17.
+The sync is decided in cycle s + 16, where s is the cycle in which the last sync chip
+starts, which is also an edge. With chips of 20 cycles the sync is decided 316 cycles
+and the strobe given 2,557 cycles after the frame's first chip starts on ``bin_rx_i``.
+A Manchester violation gives the bad strobe one cycle after the decision of the second
+chip of the bad pair.
 
 Link states and roles
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1479,7 +1490,8 @@ A far frame counts for the tick when it arrived good with ``count_low`` equal to
 3:0 of c, after the slot tick sixteen ticks earlier and before this one. With the modem
 delay and the offset within their limits every good frame does. When the far frame of
 count c is bad or missing, the side uses in its place the far ``atten`` and ``state``
-that it used at the previous slot tick, as if that frame had come again. After a
+that it used at the previous slot tick, as if that frame had come again. A slot tick
+without a frame of our own from K - 1 slots back reads no far frame and pairs nothing. After a
 run of missing frames it therefore keeps the code and state of the last far frame that
 counted. After ``ENABLE`` is set no far frame from before counts, and until one does the
 side uses state 0. Our own frame is never missing while the link is enabled.

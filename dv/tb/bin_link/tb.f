@@ -8,6 +8,7 @@
 ../../../rtl/lib/blw_chip_decoder.sv
 -F ../../../rtl/bin/blw_bin.f
 ../../../rtl/chk/blw_chip_decoder_chk.sv
+../../../rtl/chk/blw_bin_agc_pair_chk.sv
 tb_bin_model_pkg.sv
 tb_bin_side.sv
 tb_bin_link.sv
