@@ -507,10 +507,10 @@ AGCs. ``bin_model_selftest`` checks it against the worked examples of the specif
 without the design.
 The pair tests below replay each side's received binaural frames through it and compare
 its state and outputs with the register reads and the probe. A far frame's strobe is
-placed 2,557 cycles after its first chip reached ``bin_rx_i``. The last chip is decided
-2,556 cycles in, as the sync is decided 316 cycles in (:doc:`units/binaural`), and the
-receiver registers the chip decoder's strobe (:doc:`units/library`). A strobe in the cycle
-of a slot tick counts after the tick. The pairing model decides each sample from the frame a side sent and the
+placed 17 cycles after its last chip starts on ``bin_rx_i``, 2,557 cycles after the
+first, as the specification gives it. The harness dates a frame from its sync, so a far
+side's held phases, which all fall in the sync chips, move the first and the last chip
+alike. A strobe in the cycle of a slot tick counts after the tick. The pairing model decides each sample from the frame a side sent and the
 far frame of the same count, and repeats the far code and state of the sample before when
 the far frame is missing. The hold model lowers H by max(H >> ``agc_slow_release``, 1)
 and ends it at the first sample whose own attenuation reaches H. The AGC tests commit a

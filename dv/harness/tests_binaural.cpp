@@ -24,10 +24,9 @@ constexpr uint64_t kMsCycles = 61440;
 constexpr uint64_t kTickToFrame = 9;
 constexpr int kEvSwapComputeCode = 0x03;
 constexpr int kLogI2sSlipCode = 0x12;
-// Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe: the last
-// chip starts 2,540 cycles in, the synchronizer and the vote add 16 as for the sync, and the
-// receiver registers the chip decoder's strobe
-constexpr int kBinRxStrobeLatency = 2540 + 16 + 1;
+// Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe, which
+// comes 17 cycles after the last chip starts 2,540 cycles in
+constexpr int kBinRxStrobeLatency = 2540 + 17;
 // The strobe of a far frame as the link gives it, from the cycle in which its first chip
 // reached bin_rx_i
 uint64_t link_strobe(const BinSeen& frame) { return frame.start_cycle + kBinRxStrobeLatency; }
@@ -489,6 +488,55 @@ int test_bin_model_selftest(Harness& h) {
     h.expect(edge_down == expected, std::string("DOWN_SLOTS 1 with the last good strobe ") +
                                         (on_tick ? "in the tick cycle of slot 40" : "at phase 2,559 of slot 39") +
                                         " goes down at slot " + std::to_string(expected) + " (model " + std::to_string(edge_down) + ")");
+  }
+
+  // pairing example: the follower's frames show 3 from count 101 on and the leader's from
+  // 104 on, so both sides pair from sample 107 on
+  {
+    BinAgcPairModel side_model[2];
+    int first_paired[2] = {-1, -1};
+    const uint32_t linking_from[2] = {104, 101};
+    for (auto& model : side_model) model.enable();
+    std::map<uint32_t, BinFields> sent[2];
+    for (uint32_t slot = 90; slot < 120; ++slot) {
+      for (int i = 0; i < 2; ++i) {
+        BinFields frame = bin_fields(i, slot >= linking_from[i] ? kBinLinking : kBinLocked, slot, 640u * (slot % 7), 0);
+        sent[i][slot] = frame;
+      }
+      // each side hears the far frame of the slot before the next tick
+      for (int i = 0; i < 2; ++i) {
+        const BinFields* own = slot >= 90 + kBinAgcDelay - 1 ? &sent[i][slot - (kBinAgcDelay - 1)] : nullptr;
+        const BinAgcPairModel::Decision decision = side_model[i].tick(own);
+        if (decision.paired && first_paired[i] < 0) first_paired[i] = static_cast<int>(slot);
+        side_model[i].received(sent[1 - i][slot]);
+      }
+    }
+    h.expect(first_paired[0] == 107 && first_paired[1] == 107,
+             "pairing starts at sample 107 on both sides (model " + std::to_string(first_paired[0]) + " and " +
+                 std::to_string(first_paired[1]) + ")");
+  }
+
+  // hold example: agc_slow_release 9, last linked 448, own attenuation 0, the hold ends 448 samples later
+  {
+    BinAgcHoldModel hold;
+    hold.slow_release = 9;
+    hold.sample(true, 448, 0);
+    long held = 0;
+    while (held < 1000 && hold.sample(false, 0, 0) > 0) ++held;
+    h.expect(held == 448, "a hold of 448 with agc_slow_release 9 ends after 448 samples (model " + std::to_string(held) + ")");
+    // 2^17 with agc_slow_release 11: 9,682 samples to fall below 2,048 and 11,729 in all
+    hold.slow_release = 11;
+    hold.sample(true, kBinAttenFull, 0);
+    long below = -1;
+    long total = 0;
+    while (total < 200000 && hold.hold > 0) {
+      hold.sample(false, 0, 0);
+      ++total;
+      if (below < 0 && hold.hold < 2048) below = total;
+    }
+    h.expect(below == 9682 && total == 11729, "a hold of 2^17 with agc_slow_release 11 falls below 2,048 after 9,682 samples and "
+                                              "reaches 0 after 11,729 (model " + std::to_string(below) + " and " +
+                                              std::to_string(total) + ")");
   }
 
   // lost count example: e = 14, idle frame number 2 counts four

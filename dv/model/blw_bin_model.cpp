@@ -279,24 +279,26 @@ void BinAgcPairModel::received(const BinFields& f) {
   const int index = f.count_low & 15;
   far_code_[index] = f.atten;
   far_state_[index] = f.state;
-  far_fresh_[index] = true;
+  far_arrival_[index] = ticks_;
 }
 
 void BinAgcPairModel::enable() {
-  for (bool& fresh : far_fresh_) fresh = false;
+  ticks_ = 0;
+  for (long& arrival : far_arrival_) arrival = -100;
   used_code_ = 0;
   used_state_ = kBinDown;
 }
 
 BinAgcPairModel::Decision BinAgcPairModel::tick(const BinFields* own) {
   Decision decision;
-  // without our own frame there is no count c; the far side's code is still taken in turn
+  const long now = ticks_++;
+  // without our own frame there is no count c, so no far entry is read
   const int index = own ? own->count_low & 15 : -1;
-  decision.far_missing = index < 0 || !far_fresh_[index];
-  if (index >= 0 && far_fresh_[index]) {
+  const bool counts = index >= 0 && far_arrival_[index] >= now - 15;
+  decision.far_missing = !counts;
+  if (counts) {
     used_code_ = far_code_[index];
     used_state_ = far_state_[index];
-    far_fresh_[index] = false;
   }
   decision.own_code = own ? own->atten : 0;
   decision.far_code = used_code_;

@@ -188,8 +188,8 @@ class BinMailModel {
 
 // Pairing of one side. At a slot tick the side takes the frame it sent K - 1 slots
 // earlier, of count c, and the far frame of count c, and pairs the sample of the slot that
-// starts when both show state 3. A far frame that did not arrive good is replaced by the
-// far code and state used at the previous tick.
+// starts when both show state 3. A far frame counts when it arrived good after the tick 16
+// ticks back; otherwise the far code and state used at the previous tick are repeated.
 class BinAgcPairModel {
  public:
   struct Decision {
@@ -209,7 +209,9 @@ class BinAgcPairModel {
  private:
   int far_code_[16] = {};
   int far_state_[16] = {};
-  bool far_fresh_[16] = {};
+  // ticks before each entry's frame arrived; an entry counts only within 16 ticks
+  long far_arrival_[16] = {};
+  long ticks_ = 0;
   int used_code_ = 0;
   int used_state_ = 0;
 };
