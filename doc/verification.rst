@@ -504,7 +504,9 @@ Binaural model
 count and its holdover, the lock window and the follower's pull-in, the link state and
 ``ROLE_MISMATCH``, the mailbox with its losses, and the linked attenuation of the two
 AGCs. ``bin_model_selftest`` checks it against the worked examples of the specification
-without the design.
+without the design, among them the strobe in a tick cycle (down at slot 43, and at slot 42
+one cycle earlier), the start of a pairing at sample 107, and the holds of 448 samples and
+of 11,729 samples.
 The pair tests below replay each side's received binaural frames through it and compare
 its state and outputs with the register reads and the probe. A far frame's strobe is
 placed 17 cycles after its last chip starts on ``bin_rx_i``, 2,557 cycles after the
