@@ -955,8 +955,10 @@ bin_timed_commit        a commit slot S agreed through the mailbox, with a fade 
                         of range refused, a late check with ``TimedLate`` 0, a cancel with
                         ``TimedCancel``, and the set-up registers read back
 bin_relock_commit       the leader is reset while the follower's timed commit waits. The re-lock
-                        learns another offset, ``BinCountJump`` carries the change seen in the
-                        follower's frames, and the commit swaps at the next compute tick with
+                        learns another offset, the follower's frames carry the leader's count of
+                        the lined-up slot before the reset and after the re-lock,
+                        ``BinCountJump`` carries the change between them, and the commit swaps
+                        at the next compute tick with
                         ``TimedLate`` 1. Then ``ENABLE`` is cleared with a commit waiting, which
                         swaps with ``TimedLate`` 2 and no ``BinState``
 bin_disabled_alone      with the link disabled, each block gives exactly the frames it gives alone,

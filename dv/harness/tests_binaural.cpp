@@ -1707,6 +1707,44 @@ bool count_change(const BinSide& side, uint64_t before, uint64_t after, int64_t&
 
 uint32_t signed24(int64_t value) { return static_cast<uint32_t>(value) & 0xFFFFFFu; }
 
+// The follower's sent counts against the leader's count of the lined-up slot, whose frame
+// starts nearest to the follower's less OFFSET, over the follower's frames in [from, to)
+struct CountMatch {
+  long compared = 0;
+  long differ = 0;
+};
+
+CountMatch follower_counts_match(BinPair& pair, int offset, uint64_t from, uint64_t to) {
+  CountMatch match;
+  const auto leader_counts = frame_counts(pair.leader(), 0);
+  const auto follower_counts = frame_counts(pair.follower(), 0);
+  const auto& leader = pair.leader().own_frames;
+  const auto& follower = pair.follower().own_frames;
+  std::map<size_t, uint32_t> leader_count;
+  for (auto& entry : leader_counts) leader_count[entry.first] = entry.second;
+  for (auto& entry : follower_counts) {
+    const BinSeen& frame = follower[entry.first];
+    if (frame.start_cycle < from || frame.start_cycle >= to || frame.fields.state < kBinLocked) continue;
+    const int64_t target = frame.start_time - static_cast<int64_t>(offset) * pair.period[0];
+    size_t best = leader.size();
+    int64_t best_gap = INT64_MAX;
+    for (size_t k = 0; k < leader.size(); ++k) {
+      const int64_t gap = std::llabs(leader[k].start_time - target);
+      if (gap < best_gap) {
+        best_gap = gap;
+        best = k;
+      }
+    }
+    auto found = leader_count.find(best);
+    if (found == leader_count.end() || best_gap > 40 * pair.period[0]) continue;
+    ++match.compared;
+    if (found->second != entry.second && match.differ++ < 3)
+      std::printf("NOTE: RIGHT sent count %u at cycle %llu, the leader's lined-up slot has %u\n", entry.second,
+                  static_cast<unsigned long long>(frame.start_cycle), found->second);
+  }
+  return match;
+}
+
 int test_bin_relock_commit(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
@@ -1758,6 +1796,15 @@ int test_bin_relock_commit(Harness& h) {
               static_cast<long long>(change), jumps.size(), jumps.empty() ? 0u : jumps.front().arg, signed24(change), late.size(),
               late.empty() ? 99u : late.front().arg, swaps.size(), ctrl, irq);
   h.expect(measured && std::llabs(change) > 1, "the follower's sent count jumps by more than one slot at the re-lock");
+  // the counts on both sides of the jump are the leader's, so the change is the leader's own
+  const CountMatch before_match = follower_counts_match(pair, run.offset, 0, before_reset);
+  const CountMatch after_match = follower_counts_match(pair, run.offset, swap_cycle, follower.cycle);
+  std::printf("bin_relock_commit: the follower's locked frames carry the leader's lined-up count in %ld of %ld frames before the "
+              "reset and %ld of %ld after the re-lock\n",
+              before_match.compared - before_match.differ, before_match.compared, after_match.compared - after_match.differ,
+              after_match.compared);
+  h.expect(before_match.compared >= 4 && before_match.differ == 0 && after_match.compared >= 2 && after_match.differ == 0,
+           "the follower sends the leader's count of the lined-up slot before the reset and after the re-lock");
   h.expect(jumps.size() == 1 && jumps.front().arg == signed24(change), "one BinCountJump with the change of the shared count");
   h.expect(late.size() == 1 && late.front().arg == 1, "TimedLate with argument 1 after the count jump");
   h.expect(swaps.size() == 1, "the pending commit swaps once");
