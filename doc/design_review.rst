@@ -319,9 +319,14 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        a codec within 300 ppm never slips, with its error stated in the
        specification.
      - The resampler unit test (``i2s_resamp``, codecs 300 ppm fast and slow for
-       two to three seconds, no slip, error measured) and ``bin_aux_resampler`` at
-       the top level, 0.4 s in the CI list and 3 s in the long list. It passes
-       only once the resampler is wired into the I2S path.
+       two to three seconds, no slip, error measured) and the I2S unit test
+       (``i2s``, the front end with the resampler wired, every auxiliary sample and
+       slip against a bit-true model). At the top level ``bin_aux_resampler``
+       (``make test-top-long``) measured -93.3 dB at the ports for a 1 kHz tone
+       from a codec 300 ppm fast over three seconds, with no ``I2sSlip``, against
+       the bound of -70 dB. Its second entry, 300 ppm slow, has not been run. A
+       0.4 s run (``bin_aux_resampler`` seed 3) is in the CI list and fails its
+       bound while the fill settles inside its fit.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation

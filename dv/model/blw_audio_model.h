@@ -36,6 +36,7 @@ struct AudioSample {
   int32_t aux = 0;        // elastic buffer output
   int32_t beam = 0;       // beamformer output
   int32_t out = 0;        // AGC output, the filterbank input
+  uint32_t atten = 0;     // the AGC's own attenuation A = -g of this sample, Q6.12
   int bf_mode = 0;        // 0 omni, 1 fixed, 2 adaptive, as the beamformer ran it
   uint8_t excluded = 0;   // mic_excluded after this evaluation, bit 0 front, bit 1 rear
   uint8_t beam_excluded = 0;  // mic_excluded that the beamformer ran this sample with
@@ -87,6 +88,16 @@ class AudioModel {
   // Events in the order they were raised (every raise, before the event register's coalescing)
   bool pop_event(AudioEvent& event);
 
+  // Linked AGC. The map bit comes with the map, and the pairing decision of the next sample
+  // comes from the link at the slot tick that starts its slot.
+  void set_agc_link(bool on) { config_.agc_link = on; }
+  bool agc_link() const { return config_.agc_link; }
+  void link_next(bool paired, uint32_t linked_atten) {
+    link_paired_ = paired;
+    link_value_ = linked_atten;
+  }
+  bool holding() const { return holding_; }
+
   // Observers called as a sample becomes ready or an event is raised, besides the queues
   std::function<void(const AudioSample&)> on_sample;
   std::function<void(const AudioEvent&)> on_event;
@@ -112,6 +123,7 @@ class AudioModel {
     int agc_fast_release = 0;
     int agc_slow_attack = 0;
     int agc_slow_release = 0;
+    bool agc_link = false;
     int mix_aux_weight = 0;
     int mic_stuck_clocks = 0;
     int mic_sat_level = 0;
@@ -201,6 +213,11 @@ class AudioModel {
   bool both_out_ = false;
 
   // AGC
+  uint32_t agc_atten_ = 0;
+  bool link_paired_ = false;
+  uint32_t link_value_ = 0;
+  bool holding_ = false;
+  uint32_t hold_ = 0;
   int64_t fast_detector_ = 0;
   int64_t slow_detector_ = 0;
 
