@@ -510,10 +510,8 @@ one cycle earlier), the start of a pairing at sample 107, and the holds of 448 s
 of 11,729 samples.
 The pair tests below replay each side's received binaural frames through it and compare
 its state and outputs with the register reads and the probe. A far frame's strobe is
-placed 17 cycles after its last chip starts on ``bin_rx_i``, 2,557 cycles after the
-first, as the specification gives it. The harness dates a frame from its sync, so a far
-side's held phases, which all fall in the sync chips, move the first and the last chip
-alike. A strobe in the cycle of a slot tick counts after the tick. The pairing model decides each sample from the frame a side sent and the
+placed 17 cycles after its last chip starts on ``bin_rx_i``, as the specification gives
+it. A strobe in the cycle of a slot tick counts after the tick. The pairing model decides each sample from the frame a side sent and the
 far frame of the same count, and repeats the far code and state of the sample before when
 the far frame is missing. The hold model lowers H by max(H >> ``agc_slow_release``, 1)
 and ends it at the first sample whose own attenuation reaches H. The AGC tests commit a

@@ -27,9 +27,8 @@ constexpr int kLogI2sSlipCode = 0x12;
 // Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe, which
 // comes 17 cycles after the last chip starts 2,540 cycles in
 constexpr int kBinRxStrobeLatency = 2540 + 17;
-// The strobe of a far frame as the link gives it, from the cycle in which its first chip
-// reached bin_rx_i
-uint64_t link_strobe(const BinSeen& frame) { return frame.start_cycle + kBinRxStrobeLatency; }
+// The strobe of a far frame as the link gives it, 17 cycles after its last chip started
+uint64_t link_strobe(const BinSeen& frame) { return frame.block_strobe_cycle; }
 // The testbench's receiver dates a frame from its sync, so the held phases of a follower's
 // slot (all inside the sync chips) make a frame start read up to three cycles late
 constexpr uint64_t kHeldInSync = 3;
@@ -1341,10 +1340,10 @@ int test_bin_link_loss(Harness& h) {
            kBinSlotCycles) % kBinSlotCycles;
       const StrobePhases phases = strobe_phases(side, i == 0 ? leader_enable : enable_cycle, UINT64_MAX);
       long latency_seen = -1;
-      if (!side.far_frames.empty()) latency_seen = static_cast<long>(side.far_frames.back().strobe_cycle - side.far_frames.back().start_cycle);
+      if (!side.far_frames.empty()) latency_seen = static_cast<long>(link_strobe(side.far_frames.back()) - side.far_frames.back().start_cycle);
       std::printf("bin_link_loss: DOWN_SLOTS %d, %s: modem delay %d, model strobe phase %d with no grid error, good strobes at "
                   "phases %d to %d, %ld on a slot tick, %ld one cycle before, %ld one cycle after, of %ld, the last at phase %d; "
-                  "the testbench's receiver decides %ld cycles after the first chip, the link %d\n",
+                  "the last strobe came %ld cycles after its first chip, %d with 20-cycle chips\n",
                   down_slots, side.name.c_str(), run.modem_delay, expected_phase, phases.lowest, phases.highest, phases.on_tick,
                   phases.before_tick, phases.after_tick, phases.frames, phases.last_phase, latency_seen, kBinRxStrobeLatency);
       h.expect(phases.frames > 20, side.name + ": far strobes measured against the slot ticks");
