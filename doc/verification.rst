@@ -1778,11 +1778,13 @@ the take (563 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
 specification allows.
 
 ``bin_aux_resampler`` seed 3 (0.4 s) is listed in ``dv/tests/known_failures_top.txt``.
-Before the resampler was wired it logged ``I2sSlip`` and its tone error was -23 dB. On
-the resampler's own branch it logged no slip, but its error was -35.6 dB against
--70 dB, while the 3 s run of the long list measures -93.3 dB. The specification does not
-say how long the fill takes to settle, and the test fits the tone over the last 80 % of
-the run, so the settling probably lies inside the fit of the short run. The scoreboard now closes a list whose last frame a soft reset cut without checking
+With the resampler wired it logs no ``I2sSlip``, but its tone error is -35.6 dB against
+-70 dB, while the 3 s run of the long list measures -93.3 dB. Fitted over later parts of
+the same 0.4 s the error falls to -51.4 dB (last half), -67.3 dB (last quarter) and
+-80.9 dB (last tenth), so the output is still settling. The specification does not say
+how long the fill takes to settle, so the test cannot place its fit after it. The
+reference model of the block also predicts an ``I2sSlip`` of the old two-entry buffer
+at slot 4,091, which the block does not log. The scoreboard now closes a list whose last frame a soft reset cut without checking
 its length, so ``midpass_no_overrun`` passes. The accuracy tests left the list when the samples were
 widened to 24 bits.
 
