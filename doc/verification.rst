@@ -1777,6 +1777,14 @@ that started within 8 cycles of a frame take went out with the state and count o
 the take (563 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
 specification allows.
 
+``bin_agc_decay`` and ``bin_link_loss`` seeds 3 to 5 pass every check of their own but
+fail on the reference model of each block in the two-block driver, and they are listed in
+``dv/tests/known_failures_top.txt``. In ``bin_link_loss`` at 0 ppm the models keep the
+link locked after the cut while both blocks read down at the tick that the binaural
+model gives. In ``bin_agc_decay`` the model expects ``state`` 3 in the leader's frame at
+the cut where the block sends 0, and STIM levels one step off once the hold starts,
+because it does not follow the AGC hold.
+
 ``bin_aux_resampler`` seed 3 (0.4 s) is listed in ``dv/tests/known_failures_top.txt``.
 With the resampler wired it logs no ``I2sSlip``, but its tone error is -35.6 dB against
 -70 dB, while the 3 s run of the long list measures -93.3 dB. Fitted over later parts of
