@@ -1807,8 +1807,8 @@ fail on the reference model of each block in the two-block driver, and they are 
 ``dv/tests/known_failures_top.txt``. In ``bin_link_loss`` at 0 ppm the models keep the
 link locked after the cut while both blocks read down at the tick that the binaural
 model gives. In ``bin_agc_decay`` the model expects ``state`` 3 in a leader's frame after
-the cut where the block sends 0 (before the last merge it also expected STIM levels one
-step off during the hold).
+the cut where the block sends 0, and STIM levels one step off during the hold, which it
+does not follow.
 
 ``bin_aux_resampler`` seed 3 (0.4 s) is listed in ``dv/tests/known_failures_top.txt``.
 With the resampler wired it logs no ``I2sSlip``, but its tone error is -35.6 dB against
