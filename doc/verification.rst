@@ -1815,9 +1815,8 @@ With the resampler wired it logs no ``I2sSlip``, but its tone error is -35.6 dB 
 -70 dB, while the 3 s run of the long list measures -93.3 dB. Fitted over later parts of
 the same 0.4 s the error falls to -51.4 dB (last half), -67.3 dB (last quarter) and
 -80.9 dB (last tenth), so the output is still settling. The specification does not say
-how long the fill takes to settle, so the test cannot place its fit after it. In that run,
-made before the reference model followed the resampler, the model also predicted an
-``I2sSlip`` of the old two-entry buffer at slot 4,091.
+how long the fill takes to settle, so the test cannot place its fit after it. The block's
+reference model agrees with the run, so the tone bound is its only failing check.
 
 ``i2s``, ``i2s_format`` and ``audio_modes`` are listed in ``dv/tests/known_failures_top.txt``.
 In all three the reference model agrees with every aux sample and audio event, and each test
