@@ -292,8 +292,11 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        logs it, and the host can cancel.
      - ``bin_timed_commit`` in the two-block harness (S agreed through the mailbox,
        a fade before S, S out of range, a late check and a cancel), the control unit
-       test and the Murphi lock and timed-commit model. A re-lock with a new offset
-       while a commit is pending is covered by the model only.
+       test and the Murphi lock and timed-commit model. ``bin_relock_commit``
+       re-locks on a leader that was reset while the follower's commit waits
+       (``BinCountJump`` with the change, ``TimedLate`` 1) and clears ``ENABLE``
+       with a commit waiting (``TimedLate`` 2), and ``bin_resets`` swaps the
+       follower's commit at S in holdover after the leader's block reset.
    * - 20
      - A four-slot carrier drop with no bad CRC left the far side bytes 0 and 1 of
        one word and 2 and 3 of the next, which it delivered as one word, and a cut
@@ -305,7 +308,9 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        byte.
      - The binaural unit test (drops and cuts at every byte position, a cut over
        one whole message, the splice attempt across a sender's reset),
-       ``bin_mailbox`` in the two-block harness and the Murphi mailbox model.
+       ``bin_mailbox`` in the two-block harness (deliveries, ``LOST``,
+       ``BinMailLost``, ``TX_NUM`` and ``RX_NUM`` against the model) and the
+       Murphi mailbox model.
    * - 21
      - Once the follower's sample tick followed the leader's crystal, its own codec
        ran up to 200 ppm off and the two-entry I2S buffer slipped every 208 ms.
@@ -319,7 +324,9 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        slip against a bit-true model). At the top level ``bin_aux_resampler``
        (``make test-top-long``) measured -93.3 dB at the ports for a 1 kHz tone
        from a codec 300 ppm fast over three seconds, with no ``I2sSlip``, against
-       the bound of -70 dB. Its second entry, 300 ppm slow, has not been run.
+       the bound of -70 dB. Its second entry, 300 ppm slow, has not been run. A
+       0.4 s run (``bin_aux_resampler`` seed 3) is in the CI list and fails its
+       bound while the fill settles inside its fit.
    * - 22
      - With K sized from the modem delay and one frame, a follower lagging 1,000
        cycles or an offset above about 650 cycles delivered the remote attenuation
@@ -329,8 +336,11 @@ from the next slot tick, so the worst case is (F + P - 1) slots plus D = 2,309 c
        half a slot, and K = 4 covers the modem delay, one frame, the largest offset,
        the alignment error and the decode with 1,683 cycles to spare.
      - ``bin_agc_link`` in the two-block harness (largest offset and modem delay,
-       linked attenuation compared sample by sample on both sides) and
-       ``bin_equal_roles`` (no linking with two leaders or two followers).
+       each side's pairing and linked attenuation against the model, with and
+       without lost and broken frames, both sides compared sample by sample),
+       ``bin_agc_decay`` (the hold after the lock is lost, every AGC output
+       against the model) and ``bin_equal_roles`` (no linking with two leaders or
+       two followers).
 
 Findings after release 1.0
 --------------------------
@@ -408,7 +418,10 @@ These faults were found in a review of the RTL, the tests and the results of rel
        the strobe on the follower's tick, and in steps of 64 over the slot. It checks
        ``STATE`` in every cycle, ``PHASE_ERROR`` after every good frame and the
        learned shared count after every lock against the model. The rule for the
-       time between two frames is not swept.
+       time between two frames is not swept. At the top level ``bin_link_loss``
+       seeds 3 to 5 put one side's good strobes one cycle before, on and one cycle
+       after its slot tick and compare the tick at which the link goes down with
+       the model.
    * - 26
      - ``bin_link_loss`` with a modem delay of one slot (2,560 cycles) read the
        leader's ``STATE`` down one slot later than the two-block model, and the
@@ -422,8 +435,10 @@ These faults were found in a review of the RTL, the tests and the results of rel
        harness places the last one before the tick and its model counts one tick
        more. The harness must date the strobe 5 cycles later and take a tick before
        a strobe of the same cycle.
-     - ``bin_link_loss`` with ``+delay=2560`` fails until the harness is changed,
-       and passes with ``+delay=1000``. The coverage build was not run again.
+     - ``bin_link_loss`` with ``+delay=2560`` (seed 2) passes. The two-block
+       harness now dates each strobe 2,557 cycles after the frame's first chip on
+       ``bin_rx_i`` and counts a tick before a strobe of the same cycle. The
+       coverage build was not run again.
    * - 27
      - The binaural receiver repeated the back-telemetry receiver's chip sampler,
        middle-half vote, Manchester pair check and CRC feed, so a fix to one could
@@ -472,9 +487,10 @@ These faults were found in a review of the RTL, the tests and the results of rel
        between two samples. The specification gives that bound from the AGC's
        detector shifts, 69,632 x 2^-k + 130 in Q6.12.
      - The pairing unit test (``agc_pair``) checks the difference after every single
-       lost frame against abs(dec(r) - dec(r')), and ``bin_agc_link`` with bit errors
-       in the two-block harness. No test checks the bound from the detector shifts
-       on a real AGC.
+       lost frame against abs(dec(r) - dec(r')), and ``bin_agc_link`` with lost and
+       broken frames in the two-block harness checks every unequal sample against
+       the bound from the detector shifts of its map (k = 2, 17,538 in Q6.12). A
+       map with larger shifts, where the bound is tight, is not run.
    * - 31
      - After a loss the held linked value decayed by H >> ``agc_slow_release``, which
        is 0 for every H below 2^``agc_slow_release``. With our own attenuation at 0

@@ -9,6 +9,7 @@
 #include <set>
 
 #include "binaural.h"
+#include "blw_audio_model.h"
 #include "blw_bin_model.h"
 #include "blw_chain.h"
 #include "probe.h"
@@ -23,6 +24,20 @@ constexpr uint64_t kMsCycles = 61440;
 constexpr uint64_t kTickToFrame = 9;
 constexpr int kEvSwapComputeCode = 0x03;
 constexpr int kLogI2sSlipCode = 0x12;
+// Cycles from the first chip of a far frame on bin_rx_i to its good or bad strobe, which
+// comes 17 cycles after the last chip starts 2,540 cycles in
+constexpr int kBinRxStrobeLatency = 2540 + 17;
+// The strobe of a far frame as the link gives it, 17 cycles after its last chip started
+uint64_t link_strobe(const BinSeen& frame) { return frame.block_strobe_cycle; }
+// The testbench's receiver dates a frame from its sync, so the held phases of a follower's
+// slot (all inside the sync chips) make a frame start read up to three cycles late
+constexpr uint64_t kHeldInSync = 3;
+// The AGC's output follows its input sample by this many cycles
+constexpr uint64_t kAgcLatency = 17;
+// Soft datapath reset length in cycles
+constexpr int kSoftResetCycles = 16;
+// The block reset is released this many cycles after rst_ni rises
+constexpr int kResetReleaseCycles = 2;
 
 struct BinRun {
   double ppm = 0.0;
@@ -33,6 +48,8 @@ struct BinRun {
   bool leader_stim = true;
   bool follower_stim = true;
   bool agc_link = false;
+  // the AGC's release shift of the slow detector and of the hold, with the AGC map
+  int agc_release = 8;
   bool two_sides = true;
   double leader_tone = 0.3;
   double follower_tone = 0.03;
@@ -91,19 +108,32 @@ void place_and_boot(BinPair& pair, const BinRun& run) {
   if (pair.active[1]) pair.follower().boot(false);
 }
 
+// The map with a working AGC: a 2:1 slope above a level of 12.0, so that a loud tone is
+// attenuated by a few log2 units and a quiet one not at all
+MapDesc agc_map(int slow_release) {
+  MapDesc map = make_map(bin_spec());
+  map.agc_threshold = 12 * 4096;
+  map.agc_slope = 128;
+  map.agc_fast_attack = 2;
+  map.agc_fast_release = 6;
+  map.agc_slow_attack = 4;
+  map.agc_slow_release = slow_release;
+  return map;
+}
+
 // Loads the filterbank and a map, and runs the block, muted by HOST_MUTE when it must not stimulate
-void start_side(BinSide& side, bool stimulate, bool agc_link) {
+void start_side(BinSide& side, bool stimulate, bool agc_link, int agc_release = 8) {
   static const FilterBank bank = design_filterbank(250.0, 7000.0, 2.0);
   side.load_coefficients(bank.words(), std::vector<int>(bank.stream.begin(), bank.stream.end()));
   side.map_agc_link = agc_link;
-  side.commit(make_map(bin_spec()));
+  side.commit(agc_link ? agc_map(agc_release) : make_map(bin_spec()));
   side.write(kRegCtrl, kCtrlRun | (stimulate ? 0u : kCtrlHostMute));
 }
 
 bool bring_up(Harness& h, BinPair& pair, const BinRun& run) {
   place_and_boot(pair, run);
-  start_side(pair.leader(), run.leader_stim, run.agc_link);
-  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.agc_link);
+  start_side(pair.leader(), run.leader_stim, run.agc_link, run.agc_release);
+  if (pair.active[1]) start_side(pair.follower(), run.follower_stim, run.agc_link, run.agc_release);
   bool ok = true;
   for (int i = 0; i < 2; ++i) {
     if (!pair.active[i]) continue;
@@ -192,6 +222,16 @@ std::vector<GridPoint> grid_errors(BinPair& pair, int offset, uint64_t from) {
   return points;
 }
 
+// The slot ticks of a side from 'from' on, from the probe, which reads one cycle after each
+// tick. The probe can also fire once in the reset, from registers not yet reset, so the
+// first slot is left out.
+std::vector<uint64_t> slot_ticks(const BinSide& side, uint64_t from) {
+  std::vector<uint64_t> cycles;
+  for (auto& tick : side.ticks)
+    if (tick.cycle > static_cast<uint64_t>(kBinSlotCycles) && tick.cycle - 1 >= from) cycles.push_back(tick.cycle - 1);
+  return cycles;
+}
+
 // The receive rules of the model replayed over what one block received, in its own cycles
 struct ModelReplay {
   BinLinkModel link;
@@ -211,17 +251,18 @@ ModelReplay replay_link(BinSide& side, int role, int down_slots, uint64_t from, 
     const BinSeen* frame;
   };
   std::vector<Event> events;
-  for (auto& frame : side.own_frames)
-    if (frame.start_cycle >= from + kTickToFrame) events.push_back({frame.start_cycle - kTickToFrame, 1, &frame});
+  for (uint64_t tick : slot_ticks(side, from)) events.push_back({tick, 1, nullptr});
   for (auto& frame : side.far_frames)
-    if (frame.strobe_cycle >= from) events.push_back({frame.strobe_cycle, 0, &frame});
+    if (link_strobe(frame) >= from) events.push_back({link_strobe(frame), 0, &frame});
+  // a strobe in the cycle of a slot tick counts as after that tick
   std::stable_sort(events.begin(), events.end(), [](const Event& a, const Event& b) {
-    return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind < b.kind;
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind > b.kind;
   });
   size_t error_index = 0;
   double error = 0.0;
   for (auto& event : events) {
     const int before = replay.link.status.state;
+    replay.link.now = event.cycle;
     if (event.kind == 1) {
       replay.link.slot_tick();
     } else if (event.frame->good) {
@@ -312,6 +353,51 @@ long odd_slots(const BinSide& side, uint64_t from, uint64_t to, uint64_t* first 
   return odd;
 }
 
+// Reads a side's event log until it is empty
+std::vector<LogEntry> drain_side_log(BinSide& side) {
+  std::vector<LogEntry> log;
+  for (int round = 0; round < 8; ++round) {
+    const int count = static_cast<int>(side.read(kRegEventCount) & 0x3F);
+    if (!count) break;
+    for (int i = 0; i < count; ++i) {
+      LogEntry entry;
+      entry.time = side.read(kRegEventTime);
+      const uint32_t data = side.read(kRegEventData);
+      entry.code = static_cast<int>(data >> 24);
+      entry.arg = data & 0xFFFFFF;
+      log.push_back(entry);
+    }
+  }
+  return log;
+}
+
+std::vector<LogEntry> with_code(const std::vector<LogEntry>& log, std::initializer_list<int> codes) {
+  std::vector<LogEntry> kept;
+  for (auto& entry : log)
+    if (std::find(codes.begin(), codes.end(), entry.code) != codes.end()) kept.push_back(entry);
+  return kept;
+}
+
+// The logged events of the given codes against the model's, in order with their arguments
+void compare_events(Harness& h, const std::string& what, const std::vector<LogEntry>& log, const std::vector<BinEvent>& model,
+                    std::initializer_list<int> codes) {
+  std::vector<BinEvent> expected;
+  for (auto& event : model)
+    if (std::find(codes.begin(), codes.end(), event.code) != codes.end()) expected.push_back(event);
+  const std::vector<LogEntry> got = with_code(log, codes);
+  long differ = 0;
+  for (size_t k = 0; k < std::max(got.size(), expected.size()); ++k) {
+    const bool same = k < got.size() && k < expected.size() && got[k].code == expected[k].code && got[k].arg == expected[k].arg;
+    if (!same && differ++ < 4)
+      std::printf("NOTE: %s event %zu: log 0x%02X arg 0x%06X, model 0x%02X arg 0x%06X\n", what.c_str(), k,
+                  k < got.size() ? got[k].code : 0, k < got.size() ? got[k].arg : 0u, k < expected.size() ? expected[k].code : 0,
+                  k < expected.size() ? expected[k].arg : 0u);
+  }
+  std::printf("%s: %zu binaural events logged, %zu expected by the model, %ld differ\n", what.c_str(), got.size(), expected.size(),
+              differ);
+  h.expect(differ == 0, what + ": the binaural events and their arguments are those the model expects");
+}
+
 // ------------------------------------------------------------------------------------------
 // Hand-worked values of the specification against the model
 
@@ -372,6 +458,85 @@ int test_bin_model_selftest(Harness& h) {
   }
   h.expect(down_slot == 45, "DOWN_SLOTS 3 with the last good strobe in slot 40 goes down at slot 45 (model " +
                                 std::to_string(down_slot) + ")");
+
+  // a strobe in the tick cycle of slot 40 counts after that tick: DOWN_SLOTS 1 goes down at
+  // the tick of slot 43, and one cycle earlier, at phase 2,559 of slot 39, at slot 42
+  for (int on_tick = 1; on_tick >= 0; --on_tick) {
+    BinLinkModel edge;
+    edge.role = kBinFollower;
+    edge.down_slots = 1;
+    edge.enable();
+    int tick_slot = 35;
+    for (int k = 0; k < 4; ++k) {
+      edge.slot_tick();
+      ++tick_slot;
+      edge.good(bin_fields(kBinLeader, kBinUp, static_cast<uint32_t>(tick_slot), 0, 0), 0);
+    }
+    if (on_tick) {
+      edge.slot_tick();
+      ++tick_slot;
+      edge.good(bin_fields(kBinLeader, kBinUp, static_cast<uint32_t>(tick_slot), 0, 0), 0);
+    }
+    int edge_down = -1;
+    for (int k = 0; k < 6 && edge_down < 0; ++k) {
+      edge.slot_tick();
+      ++tick_slot;
+      if (edge.status.state == kBinDown) edge_down = tick_slot;
+    }
+    const int expected = on_tick ? 43 : 42;
+    h.expect(edge_down == expected, std::string("DOWN_SLOTS 1 with the last good strobe ") +
+                                        (on_tick ? "in the tick cycle of slot 40" : "at phase 2,559 of slot 39") +
+                                        " goes down at slot " + std::to_string(expected) + " (model " + std::to_string(edge_down) + ")");
+  }
+
+  // pairing example: the follower's frames show 3 from count 101 on and the leader's from
+  // 104 on, so both sides pair from sample 107 on
+  {
+    BinAgcPairModel side_model[2];
+    int first_paired[2] = {-1, -1};
+    const uint32_t linking_from[2] = {104, 101};
+    for (auto& model : side_model) model.enable();
+    std::map<uint32_t, BinFields> sent[2];
+    for (uint32_t slot = 90; slot < 120; ++slot) {
+      for (int i = 0; i < 2; ++i) {
+        BinFields frame = bin_fields(i, slot >= linking_from[i] ? kBinLinking : kBinLocked, slot, 640u * (slot % 7), 0);
+        sent[i][slot] = frame;
+      }
+      // each side hears the far frame of the slot before the next tick
+      for (int i = 0; i < 2; ++i) {
+        const BinFields* own = slot >= 90 + kBinAgcDelay - 1 ? &sent[i][slot - (kBinAgcDelay - 1)] : nullptr;
+        const BinAgcPairModel::Decision decision = side_model[i].tick(own);
+        if (decision.paired && first_paired[i] < 0) first_paired[i] = static_cast<int>(slot);
+        side_model[i].received(sent[1 - i][slot]);
+      }
+    }
+    h.expect(first_paired[0] == 107 && first_paired[1] == 107,
+             "pairing starts at sample 107 on both sides (model " + std::to_string(first_paired[0]) + " and " +
+                 std::to_string(first_paired[1]) + ")");
+  }
+
+  // hold example: agc_slow_release 9, last linked 448, own attenuation 0, the hold ends 448 samples later
+  {
+    BinAgcHoldModel hold;
+    hold.slow_release = 9;
+    hold.sample(true, 448, 0);
+    long held = 0;
+    while (held < 1000 && hold.sample(false, 0, 0) > 0) ++held;
+    h.expect(held == 448, "a hold of 448 with agc_slow_release 9 ends after 448 samples (model " + std::to_string(held) + ")");
+    // 2^17 with agc_slow_release 11: 9,682 samples to fall below 2,048 and 11,729 in all
+    hold.slow_release = 11;
+    hold.sample(true, kBinAttenFull, 0);
+    long below = -1;
+    long total = 0;
+    while (total < 200000 && hold.hold > 0) {
+      hold.sample(false, 0, 0);
+      ++total;
+      if (below < 0 && hold.hold < 2048) below = total;
+    }
+    h.expect(below == 9682 && total == 11729, "a hold of 2^17 with agc_slow_release 11 falls below 2,048 after 9,682 samples and "
+                                              "reaches 0 after 11,729 (model " + std::to_string(below) + " and " +
+                                              std::to_string(total) + ")");
+  }
 
   // lost count example: e = 14, idle frame number 2 counts four
   BinMailModel mail;
@@ -598,6 +763,17 @@ int alignment(Harness& h, bool stimulating) {
   }
   std::printf("%s: follower state compared with the model at %ld polls, %ld differ\n", h.options.test.c_str(), compared, differ);
   h.expect(compared > 10 && differ == 0, "the follower's STATE follows the model's link rules");
+  // BinStep: one step of G from the grid error at link up while muted, none while stimulating
+  const std::vector<LogEntry> steps = with_code(drain_side_log(pair.follower()), {kEvBinStep});
+  const int model_step = bin_step_cycles(static_cast<int>(std::lround(error_at_up)));
+  std::printf("%s: %zu BinStep events, the first with G = %d, model G = %d from the grid error at link up\n", h.options.test.c_str(),
+              steps.size(), steps.empty() ? -1 : static_cast<int>(steps.front().arg), model_step);
+  if (stimulating) {
+    h.expect(steps.empty(), "a stimulating follower logs no BinStep");
+  } else {
+    const int apart = steps.empty() ? kBinSlotCycles : std::abs(bin_wrap_error(static_cast<long>(steps.front().arg) - model_step));
+    h.expect(!steps.empty() && apart <= 6, "the muted follower's first BinStep carries G within 6 cycles of the model's");
+  }
   bool locked_at_end = !log.side[0].empty() && log.side[0].back().second.state == kBinLocked &&
                        !log.side[1].empty() && log.side[1].back().second.state == kBinLocked;
   h.expect(locked_at_end, "both sides read locked at the end");
@@ -618,77 +794,286 @@ int test_bin_align_stim(Harness& h) { return alignment(h, true); }
 int test_bin_align_quiet(Harness& h) { return alignment(h, false); }
 
 // ------------------------------------------------------------------------------------------
-// Linked AGC: both sides give their AGC the same linked attenuation in every sample both pair
+// Linked AGC: both sides pair the same samples and apply the same linked attenuation
+
+// What one side did at the slot tick of sample j, next to what the model expects there
+struct PairSample {
+  bool paired = false;
+  uint32_t value = 0;
+  bool model_paired = false;
+  uint32_t model_value = 0;
+  bool far_missing = false;
+};
+
+// The model's pairing replayed over the frames one side sent and received, tick by tick
+std::map<uint32_t, PairSample> replay_pairing(BinSide& side, uint64_t enable_cycle) {
+  std::map<uint32_t, PairSample> samples;
+  const bool trace = side.pair.h.arg("trace_pairs", "0") == "1";
+  BinAgcPairModel model;
+  model.enable();
+  // our frame of each slot, by the cycle of the tick that starts the slot as the testbench dates it
+  std::map<uint64_t, const BinFields*> sent;
+  for (auto& frame : side.own_frames)
+    if (frame.start_cycle >= enable_cycle + kTickToFrame) sent[frame.start_cycle - kTickToFrame] = &frame.fields;
+  auto sent_in_slot = [&](uint64_t tick) -> const BinFields* {
+    auto found = sent.lower_bound(tick > 0 ? tick - 1 : 0);
+    return found != sent.end() && found->first <= tick + kHeldInSync ? found->second : nullptr;
+  };
+  const auto& far = side.far_frames;
+  size_t next_far = 0;
+  std::vector<uint64_t> tick_cycles;
+  for (auto& tick : side.ticks) {
+    // the probe reads the link one cycle after the tick
+    if (tick.cycle <= enable_cycle) continue;
+    const uint64_t tick_cycle = tick.cycle - 1;
+    tick_cycles.push_back(tick_cycle);
+    while (next_far < far.size() && link_strobe(far[next_far]) < tick_cycle) {
+      if (far[next_far].good && link_strobe(far[next_far]) >= enable_cycle) model.received(far[next_far].fields);
+      ++next_far;
+    }
+    const BinFields* own = nullptr;
+    if (tick_cycles.size() >= static_cast<size_t>(kBinAgcDelay)) {
+      own = sent_in_slot(tick_cycles[tick_cycles.size() - kBinAgcDelay]);
+    }
+    const BinAgcPairModel::Decision decision = model.tick(own);
+    if (trace)
+      std::printf("TRACE %s tick %llu j %u valid %d active %d linked %u | model paired %d value %u missing %d own %d far %d\n",
+                  side.name.c_str(), static_cast<unsigned long long>(tick_cycle), tick.shared_count, tick.count_valid,
+                  tick.link_active, tick.linked_atten, decision.paired, decision.value, decision.far_missing, decision.own_code,
+                  decision.far_code);
+    PairSample& sample = samples[tick.shared_count];
+    sample.paired = tick.link_active;
+    sample.value = tick.linked_atten;
+    sample.model_paired = decision.paired;
+    sample.model_value = decision.value;
+    sample.far_missing = decision.far_missing;
+  }
+  return samples;
+}
 
 int test_bin_agc_link(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
   run.agc_link = true;
   run.follower_stim = false;
+  const double loss = std::stod(h.arg("loss", "0"));
+  const double errors = std::stod(h.arg("errors", "0"));
   BinPair pair(h, pair_options(h, run));
   if (!bring_up(h, pair, run)) return 1;
+  const uint64_t enable_cycle[2] = {pair.leader().cycle, pair.follower().cycle};
   enable_link(pair, run);
   StatusLog log;
-  run_polling(pair, 120, log, 2);
+  run_polling(pair, 60, log, 2);
+  for (auto& modem : pair.modem) {
+    modem.loss_rate = loss;
+    modem.error_rate = errors;
+  }
+  run_polling(pair, 60, log, 2);
   // loudness changes on the leader so that the attenuations move while the sides pair
   pair.leader().pdm.source.set_tone(0.6, 1000.0);
   run_polling(pair, 120, log, 2);
   pair.leader().pdm.source.set_tone(0.05, 1000.0);
   run_polling(pair, 120, log, 2);
+  for (auto& modem : pair.modem) {
+    modem.loss_rate = 0.0;
+    modem.error_rate = 0.0;
+  }
+  run_polling(pair, 20, log, 2);
   print_cover(pair);
 
-  // codes each side sent, by the sample they describe (count c carries sample c - 1)
-  std::map<uint32_t, int> codes[2];
+  // each side against the model over its own frames
+  std::map<uint32_t, PairSample> samples[2];
   for (int i = 0; i < 2; ++i) {
-    BinCountAssembler assembler;
-    long tick = 0;
-    for (auto& frame : pair.sides[i]->own_frames) {
-      uint32_t count = 0;
-      if (frame.good && assembler.good(frame.fields, tick, count) && frame.fields.state == kBinLocked)
-        codes[i][count - 1] = frame.fields.atten;
-      ++tick;
-    }
-  }
-  std::map<uint32_t, uint32_t> linked[2];
-  long index_errors = 0;
-  for (int i = 0; i < 2; ++i)
-    for (auto& tick : pair.sides[i]->ticks)
-      if (tick.link_active && tick.count_valid) {
-        linked[i][tick.shared_count] = tick.linked_atten;
-        index_errors += (tick.shared_count & 0xF) != static_cast<uint32_t>(tick.sample_index);
+    samples[i] = replay_pairing(*pair.sides[i], enable_cycle[i]);
+    long paired = 0;
+    long model_paired = 0;
+    long pairing_wrong = 0;
+    long value_wrong = 0;
+    long missing = 0;
+    std::set<uint32_t> values;
+    for (auto& entry : samples[i]) {
+      const PairSample& sample = entry.second;
+      paired += sample.paired;
+      model_paired += sample.model_paired;
+      missing += sample.model_paired && sample.far_missing;
+      if (sample.paired) values.insert(sample.value);
+      if (sample.paired != sample.model_paired) {
+        if (pairing_wrong++ < 3)
+          std::printf("NOTE: %s sample %u: %s by the link, %s by the model\n", pair.sides[i]->name.c_str(), entry.first,
+                      sample.paired ? "paired" : "not paired", sample.model_paired ? "paired" : "not paired");
       }
-  long pairs = 0;
-  long unequal = 0;
-  long model_checked = 0;
-  long model_wrong = 0;
-  for (auto& entry : linked[0]) {
-    auto other = linked[1].find(entry.first);
-    if (other == linked[1].end()) continue;
-    ++pairs;
-    if (entry.second != other->second && unequal++ < 3)
-      std::printf("NOTE: sample %u linked attenuation %u on the leader, %u on the follower\n", entry.first, entry.second, other->second);
-    const uint32_t sample = entry.first - kBinAgcDelay;
-    auto own = codes[0].find(sample);
-    auto far = codes[1].find(sample);
-    if (own != codes[0].end() && far != codes[1].end()) {
-      ++model_checked;
-      const uint32_t expected = bin_linked_atten(own->second, far->second);
-      if (entry.second != expected && model_wrong++ < 3)
-        std::printf("NOTE: sample %u linked attenuation %u, model %u from codes %d and %d\n", entry.first, entry.second, expected,
-                    own->second, far->second);
+      if (sample.paired && sample.value != sample.model_value && value_wrong++ < 3) {
+        std::printf("NOTE: %s sample %u: linked attenuation %u, model %u\n", pair.sides[i]->name.c_str(), entry.first, sample.value,
+                    sample.model_value);
+      }
     }
+    std::printf("bin_agc_link: %s: %zu slot ticks, %ld paired (model %ld, %ld with the far frame missing), %ld decided otherwise "
+                "than the model, %ld linked values wrong, %zu distinct linked values up to %u\n",
+                pair.sides[i]->name.c_str(), samples[i].size(), paired, model_paired, missing, pairing_wrong, value_wrong,
+                values.size(), values.empty() ? 0u : *values.rbegin());
+    h.expect(pairing_wrong == 0, pair.sides[i]->name + ": pairs exactly the samples whose two frames show state 3");
+    h.expect(value_wrong == 0, pair.sides[i]->name + ": applies the larger decoded code of sample j - K, or of the repeated far code");
+    h.expect(values.size() >= 5 && *values.rbegin() > 2048, pair.sides[i]->name + ": the linked attenuation moves over more than one log2 unit");
   }
+
+  // the two sides against each other
+  const MapDesc map = agc_map(run.agc_release);
+  const int shift = std::min({map.agc_fast_attack, map.agc_fast_release, map.agc_slow_attack, map.agc_slow_release});
+  const double bound = 69632.0 * std::ldexp(1.0, -shift) + 130.0;
+  long both = 0;
+  long unequal = 0;
+  long unexplained = 0;
+  long over_bound = 0;
+  long one_sided = 0;
+  long missing = 0;
+  uint32_t first = 0;
+  uint32_t last = 0;
+  bool any = false;
+  for (auto& entry : samples[0]) {
+    auto other = samples[1].find(entry.first);
+    if (other == samples[1].end()) continue;
+    const PairSample& a = entry.second;
+    const PairSample& b = other->second;
+    const bool frame_missing = a.far_missing || b.far_missing;
+    if (a.paired != b.paired && !frame_missing && one_sided++ < 3)
+      std::printf("NOTE: sample %u paired on %s alone, with no far frame missing\n", entry.first, a.paired ? "LEFT" : "RIGHT");
+    if (!a.paired || !b.paired) continue;
+    if (!any) first = entry.first;
+    any = true;
+    last = entry.first;
+    ++both;
+    missing += frame_missing;
+    if (a.value == b.value) continue;
+    ++unequal;
+    const double difference = std::fabs(static_cast<double>(a.value) - static_cast<double>(b.value));
+    if (!frame_missing && unexplained++ < 3)
+      std::printf("NOTE: sample %u linked attenuation %u on the leader, %u on the follower, both far frames good\n", entry.first,
+                  a.value, b.value);
+    if (difference > bound && over_bound++ < 3)
+      std::printf("NOTE: sample %u linked attenuations %u and %u differ by more than %.0f\n", entry.first, a.value, b.value, bound);
+  }
+  const bool edges_equal = any && samples[0][first].value == samples[1][first].value && samples[0][last].value == samples[1][last].value;
   long linked_polls = 0;
   for (int i = 0; i < 2; ++i)
     for (auto& poll : log.side[i]) linked_polls += poll.second.agc_linked;
-  std::printf("bin_agc_link: ppm %+.0f, offset %d, modem delay %d: %ld samples paired on both sides, %ld unequal, %ld against "
-              "the model's pair of codes, %ld wrong, AGC_LINKED read 1 in %ld polls\n",
-              run.ppm, run.offset, run.modem_delay, pairs, unequal, model_checked, model_wrong, linked_polls);
-  h.expect(pairs >= 200, "at least 200 samples paired on both sides");
-  h.expect(unequal == 0, "bit-equal linked attenuation on both sides in every sample both pair");
-  h.expect(model_checked >= 150 && model_wrong == 0, "the linked attenuation is the larger decoded code of sample j - K");
-  h.expect(index_errors == 0, "sample_index is bits 3:0 of the shared count");
+  std::printf("bin_agc_link: ppm %+.0f, offset %d, modem delay %d, loss %.2f, errors %.2f: %ld samples paired on both sides, %ld of "
+              "them with a far frame missing on a side, %ld unequal (%.2f per missing frame, %ld with both far frames good), largest "
+              "allowed difference %.0f (%ld above it), %ld samples paired on one side only with no frame missing, first and last "
+              "paired samples %u and %u %s, AGC_LINKED read 1 in %ld polls\n",
+              run.ppm, run.offset, run.modem_delay, loss, errors, both, missing, unequal, missing ? static_cast<double>(unequal) / missing : 0.0,
+              unexplained, bound, over_bound, one_sided, first, last, edges_equal ? "equal on both sides" : "NOT equal", linked_polls);
+  h.expect(both >= 200, "at least 200 samples paired on both sides");
+  h.expect(unexplained == 0, "bit-equal linked attenuation in every sample both pair whose far frames arrived good on both sides");
+  h.expect(unequal <= missing, "at most one unequal sample per missing far frame");
+  h.expect(over_bound == 0, "a missing frame changes the linked attenuation by no more than the AGC's rates allow");
+  h.expect(one_sided == 0, "both sides pair the same samples where no far frame is missing");
+  h.expect(edges_equal, "the first and the last samples paired are bit-equal on both sides");
+  if (loss > 0.0 || errors > 0.0) h.expect(missing > 0, "far frames went missing while the sides paired");
   h.expect(linked_polls > 0, "AGC_LINKED reads 1 while the sides pair");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Linked AGC: the hold after the lock is lost, sample by sample
+
+int test_bin_agc_decay(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.agc_link = true;
+  run.follower_stim = false;
+  run.leader_tone = 0.6;
+  run.follower_tone = std::stod(h.arg("quiet", "0.03"));
+  run.agc_release = std::stoi(h.arg("release", "6"));
+  BinPair pair(h, pair_options(h, run));
+
+  // every sample's AGC input and output, and the attenuation the AGC gives the link
+  struct Trace {
+    std::vector<std::pair<uint64_t, int32_t>> input;
+    std::vector<std::pair<uint64_t, int32_t>> output;
+  };
+  Trace trace[2];
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    BinSide* side = bin_side_in_edge();
+    if (!side) return;
+    if (event.point == kProbeBeam) trace[side->index].input.push_back({side->cycle, static_cast<int32_t>(event.a)});
+    if (event.point == kProbeAgc) trace[side->index].output.push_back({side->cycle, static_cast<int32_t>(event.a)});
+  });
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& follower = pair.follower();
+  const bool paired = follower.run_until([&] { return !follower.ticks.empty() && follower.ticks.back().link_active; }, 80 * kBinSlotCycles);
+  h.expect(paired, "the follower pairs its AGC with the leader's");
+  if (!paired) return 1;
+  follower.run_slots(40);
+  const uint64_t cut_cycle = follower.cycle;
+  for (auto& modem : pair.modem) modem.cuts.push_back({pair.now, INT64_MAX});
+  const long slots = std::stol(h.arg("slots", "700"));
+  follower.run_slots(slots);
+
+  for (int i = 0; i < 2; ++i) {
+    BinSide& side = *pair.sides[i];
+    BinAgcHoldModel hold;
+    hold.slow_release = run.agc_release;
+    size_t next_input = 0;
+    size_t next_own = 0;
+    size_t next_tick = 0;
+    const BinTick* tick = nullptr;
+    long compared = 0;
+    long wrong = 0;
+    long held = 0;
+    long unmatched = 0;
+    uint32_t hold_start = 0;
+    uint64_t hold_end_cycle = 0;
+    uint64_t last_paired_cycle = 0;
+    long after_end = 0;
+    for (auto& output : trace[i].output) {
+      // the input kAgcLatency cycles before, and the attenuation the AGC handed the link for it
+      while (next_input + 1 < trace[i].input.size() && trace[i].input[next_input + 1].first + kAgcLatency <= output.first)
+        ++next_input;
+      while (next_own + 1 < side.agc_samples.size() && side.agc_samples[next_own + 1].first <= output.first + 16) ++next_own;
+      // the probe can fire once in the reset, from registers that are not reset yet, so that tick is skipped
+      while (next_tick < side.ticks.size() && side.ticks[next_tick].cycle <= output.first) {
+        if (side.ticks[next_tick].cycle > static_cast<uint64_t>(kBinSlotCycles)) tick = &side.ticks[next_tick];
+        ++next_tick;
+      }
+      if (trace[i].input.empty() || side.agc_samples.empty()) break;
+      const auto& input = trace[i].input[next_input];
+      const auto& own = side.agc_samples[next_own];
+      if (input.first + kAgcLatency != output.first || own.first + 20 < output.first || own.first > output.first + 16) {
+        ++unmatched;
+        continue;
+      }
+      const bool linked = tick && tick->link_active;
+      const bool was_holding = hold.holding && !linked;
+      if (was_holding && !hold_start) hold_start = hold.hold;
+      const uint32_t applied = hold.sample(linked, tick ? tick->linked_atten : 0u, static_cast<uint32_t>(own.second));
+      if (linked) last_paired_cycle = output.first;
+      if (was_holding && output.first > cut_cycle) {
+        ++held;
+        if (!hold.holding && !hold_end_cycle) hold_end_cycle = output.first;
+      }
+      if (hold_end_cycle && output.first > hold_end_cycle) ++after_end;
+      const int32_t expected = bin_agc_output(input.second, applied);
+      ++compared;
+      if (expected != output.second && wrong++ < 4)
+        std::printf("NOTE: %s AGC output %d at cycle %llu, model %d (input %d, attenuation applied %u, own %d, %s)\n",
+                    side.name.c_str(), output.second, static_cast<unsigned long long>(output.first), expected, input.second, applied,
+                    own.second, linked ? "paired" : (hold.holding ? "held" : "own"));
+    }
+    const double hold_slots = hold_end_cycle && last_paired_cycle ? (hold_end_cycle - last_paired_cycle) / 2560.0 : -1.0;
+    std::printf("bin_agc_decay: %s, agc_slow_release %d: %ld samples compared with the model, %ld differ, %zu left unmatched; the "
+                "hold started at %u after the last paired sample and ended after %ld held samples (%.1f slots), %ld samples "
+                "compared after its end\n",
+                side.name.c_str(), run.agc_release, compared, wrong, static_cast<size_t>(unmatched), hold_start, held, hold_slots,
+                after_end);
+    h.expect(compared > slots / 2, side.name + ": AGC samples compared with the model");
+    h.expect(unmatched <= 4, side.name + ": every AGC output has its input and its own attenuation");
+    h.expect(wrong == 0, side.name + ": every AGC output equals the model's, paired, held or own");
+    if (i == 1) {
+      h.expect(hold_start > 4096 && held > 20, "the follower holds a linked attenuation well above its own after the loss");
+      h.expect(hold_end_cycle != 0 && after_end >= 20, "the follower's hold ends within the run, and 20 samples after its end are compared");
+    }
+  }
   return 0;
 }
 
@@ -748,6 +1133,8 @@ int test_bin_mailbox(Harness& h) {
   BinSide& receiver = pair.follower();
   const bool up = sender.run_until([&] { return sender.status().state == kBinLocked; }, 40 * kBinSlotCycles);
   h.expect(up, "the link locks before the mailbox traffic starts");
+  drain_side_log(receiver);
+  std::vector<LogEntry> receiver_log;
 
   pair.modem[0].loss_rate = std::stod(h.arg("loss", "0.06"));
   pair.modem[0].error_rate = std::stod(h.arg("errors", "0.06"));
@@ -780,6 +1167,11 @@ int test_bin_mailbox(Harness& h) {
     }
     sender.run(kBinSlotCycles / 2);
     ++slots;
+    // the log holds 28 events, so it is read as the traffic goes
+    if (slots % 16 == 0) {
+      const std::vector<LogEntry> part = drain_side_log(receiver);
+      receiver_log.insert(receiver_log.end(), part.begin(), part.end());
+    }
   }
   pair.modem[0].loss_rate = 0.0;
   pair.modem[0].error_rate = 0.0;
@@ -850,6 +1242,23 @@ int test_bin_mailbox(Harness& h) {
   for (size_t k = 0; k < read_back.size() && k < model.delivered.size(); ++k)
     order_errors += read_back[k].second != model.delivered[k].word || read_back[k].first != model.delivered[k].number;
   h.expect(order_errors == 0, "words and numbers delivered in the model's order");
+
+  // BIN_MAIL_STATUS, the interrupts and BinMailLost against the model
+  const std::vector<LogEntry> rest = drain_side_log(receiver);
+  receiver_log.insert(receiver_log.end(), rest.begin(), rest.end());
+  std::vector<BinEvent> lost_events;
+  for (int counted : model.lost_events) lost_events.push_back({0, kEvBinMailLost, static_cast<uint32_t>(counted)});
+  compare_events(h, "bin_mailbox RIGHT", receiver_log, lost_events, {kEvBinMailLost});
+  const BinMailStatus sent_status = bin_mail_status_decode(sender.read(kRegBinMailStatus));
+  const int expected_tx_num = started ? static_cast<int>((started - 1) % 15 + 1) : 0;
+  std::printf("bin_mailbox: sender TX_NUM %d (model %d) TX_BUSY %d, receiver RX_NUM %d (model %d) RX_VALID %d\n", sent_status.tx_num,
+              expected_tx_num, sent_status.tx_busy, status.rx_num, model.delivered.empty() ? 0 : model.delivered.back().number,
+              status.rx_valid);
+  h.expect(sent_status.tx_num == expected_tx_num && !sent_status.tx_busy, "the sender's TX_NUM names the last message started");
+  h.expect(status.rx_num == (model.delivered.empty() ? 0 : model.delivered.back().number) && !status.rx_valid,
+           "the receiver's RX_NUM names the last message delivered, and its word was read");
+  h.expect(sender.read(kRegIrqStatus) & kIrqMailTxDone, "MAIL_TX_DONE set on the sender");
+  h.expect(receiver.read(kRegIrqStatus) & kIrqMailRx, "MAIL_RX set on the receiver");
   for (int p = 0; p < 4; ++p)
     h.expect(breaks_by_position[p] > 0, "a frame with byte " + std::to_string(p) + " was lost, broken or cut");
   return 0;
@@ -858,16 +1267,53 @@ int test_bin_mailbox(Harness& h) {
 // ------------------------------------------------------------------------------------------
 // Link loss: down within DOWN_SLOTS + 1 missed frames
 
+// Phase of every far strobe in the side's own slot, from the tick of the slot it falls in
+struct StrobePhases {
+  long on_tick = 0;
+  long before_tick = 0;
+  long after_tick = 0;
+  int lowest = kBinSlotCycles;
+  int highest = -1;
+  long frames = 0;
+  // phase of the last good strobe, -1 for the cycle before a tick
+  int last_phase = -2;
+};
+
+StrobePhases strobe_phases(const BinSide& side, uint64_t from, uint64_t to) {
+  StrobePhases phases;
+  const std::vector<uint64_t> ticks = slot_ticks(side, 0);
+  size_t k = 0;
+  for (auto& frame : side.far_frames) {
+    const uint64_t strobe = link_strobe(frame);
+    if (strobe < from || strobe >= to || !frame.good) continue;
+    while (k + 1 < ticks.size() && ticks[k + 1] <= strobe) ++k;
+    if (ticks.empty() || ticks[k] > strobe) continue;
+    const int phase = static_cast<int>(strobe - ticks[k]);
+    ++phases.frames;
+    phases.lowest = std::min(phases.lowest, phase);
+    phases.highest = std::max(phases.highest, phase);
+    phases.on_tick += phase == 0;
+    phases.after_tick += phase == 1;
+    // the next tick comes one cycle after the strobe
+    const bool before = k + 1 < ticks.size() && ticks[k + 1] == strobe + 1;
+    phases.before_tick += before;
+    phases.last_phase = before ? -1 : phase;
+  }
+  return phases;
+}
+
 int test_bin_link_loss(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
   run.follower_stim = false;
   run.leader_stim = false;
   long checked = 0;
+  long near_tick = 0;
   for (int down_slots : {1, 4}) {
     run.down_slots = down_slots;
     BinPair pair(h, pair_options(h, run));
     if (!bring_up(h, pair, run)) return 1;
+    for (int i = 0; i < 2; ++i) drain_side_log(*pair.sides[i]);
     const uint64_t enable_cycle = pair.follower().cycle;
     const uint64_t leader_enable = pair.leader().cycle;
     enable_link(pair, run);
@@ -887,6 +1333,22 @@ int test_bin_link_loss(Harness& h) {
       }
     for (int i = 0; i < 2; ++i) {
       BinSide& side = *pair.sides[i];
+      // with the far grid on ours plus OFFSET, a far strobe comes at this phase of our slot
+      const int sign = i == 0 ? 1 : -1;
+      const int expected_phase =
+          ((static_cast<int>(kTickToFrame) + run.modem_delay + kBinRxStrobeLatency + sign * run.offset) % kBinSlotCycles +
+           kBinSlotCycles) % kBinSlotCycles;
+      const StrobePhases phases = strobe_phases(side, i == 0 ? leader_enable : enable_cycle, UINT64_MAX);
+      long latency_seen = -1;
+      if (!side.far_frames.empty()) latency_seen = static_cast<long>(link_strobe(side.far_frames.back()) - side.far_frames.back().start_cycle);
+      std::printf("bin_link_loss: DOWN_SLOTS %d, %s: modem delay %d, model strobe phase %d with no grid error, good strobes at "
+                  "phases %d to %d, %ld on a slot tick, %ld one cycle before, %ld one cycle after, of %ld, the last at phase %d; "
+                  "the last strobe came %ld cycles after its first chip, %d with 20-cycle chips\n",
+                  down_slots, side.name.c_str(), run.modem_delay, expected_phase, phases.lowest, phases.highest, phases.on_tick,
+                  phases.before_tick, phases.after_tick, phases.frames, phases.last_phase, latency_seen, kBinRxStrobeLatency);
+      h.expect(phases.frames > 20, side.name + ": far strobes measured against the slot ticks");
+      near_tick += phases.on_tick + phases.before_tick + phases.after_tick;
+
       const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
       ModelReplay model = replay_link(side, i, down_slots, i == 0 ? leader_enable : enable_cycle, errors);
       uint64_t dut_down = 0;
@@ -904,78 +1366,13 @@ int test_bin_link_loss(Harness& h) {
       const uint32_t irq = side.read(kRegIrqStatus);
       h.expect(irq & kIrqBinChange, side.name + ": IRQ_STATUS.BIN_CHANGE set by the fall to down");
       h.expect(side.top->mute_o == 1, side.name + ": the muted side stays muted, a binaural loss changes no mute");
+      compare_events(h, "bin_link_loss DOWN_SLOTS " + std::to_string(down_slots) + " " + side.name, drain_side_log(side),
+                     model.link.events, {kEvBinState, kEvBinMismatch});
     }
   }
   h.expect(checked == 4, "both sides checked at two DOWN_SLOTS values");
-  return 0;
-}
-
-// ------------------------------------------------------------------------------------------
-// Soft reset and block reset of one side in mid-traffic, with an access in the first cycle after each
-
-int test_bin_resets(Harness& h) {
-  if (!require_ports(h)) return 1;
-  BinRun run = run_from_args(h);
-  run.follower_stim = false;
-  run.leader_stim = false;
-  BinPair pair(h, pair_options(h, run));
-  if (!bring_up(h, pair, run)) return 1;
-  enable_link(pair, run);
-  BinSide& leader = pair.leader();
-  BinSide& follower = pair.follower();
-  h.expect(follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles),
-           "the follower locks");
-  h.expect(leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles), "the leader locks");
-
-  // soft reset of the follower while the leader sends a message
-  leader.write(kRegBinMailTx, 0xC0FFEE01u);
-  follower.run(3 * kBinSlotCycles + 700);
-  const uint32_t count_before = follower.read(kRegBinSharedCount);
-  follower.write(kRegCtrl, kCtrlRun | kCtrlHostMute | kCtrlSoftReset);
-  const bool soft_done = follower.run_until([&] { return !(follower.apb(false, kRegCtrl, 0, 0).data & kCtrlSoftReset); }, 200);
-  h.expect(soft_done, "the soft reset ends");
-  const ApbResult first = follower.apb(false, kRegBinStatus, 0, 0);
-  const BinStatus after_soft = bin_status_decode(first.data);
-  h.expect(!first.error && after_soft.state == kBinLocked && after_soft.count_valid,
-           "the first access after the soft reset reads the link still locked with a valid count");
-  const uint32_t count_after = follower.read(kRegBinSharedCount);
-  h.expect(count_after - count_before <= 2, "the shared count runs on through the soft reset");
-  const bool delivered = follower.run_until(
-      [&] { return bin_mail_status_decode(follower.apb(false, kRegBinMailStatus, 0, 0).data).rx_valid; }, 12 * kBinSlotCycles);
-  h.expect(delivered && follower.read(kRegBinMailRx) == 0xC0FFEE01u, "the message sent across the soft reset is delivered whole");
-
-  // block reset of the leader in the middle of a frame
-  leader.run(1300);
-  leader.hold_reset(8);
-  leader.release_reset();
-  leader.run(2);
-  const ApbResult first_write = leader.apb(true, kRegBinTiming, bin_timing_word(run.modem_delay, run.offset), 0);
-  h.expect(!first_write.error, "a binaural write in the first cycle after the block reset is served");
-  const uint32_t ctrl = leader.read(kRegBinCtrl);
-  h.expect(ctrl == 0, "BIN_CTRL reads 0 after the block reset");
-  h.expect(leader.read(kRegBinTiming) == bin_timing_word(run.modem_delay, run.offset), "BIN_TIMING holds the first write");
-  h.expect(leader.bin_tx() == 0, "bin_tx_o low while the link is disabled after the block reset");
-
-  // the follower goes down after DOWN_SLOTS + 1 missed frames and holds its count
-  const bool down = follower.run_until([&] { return follower.status().state == kBinDown; }, (run.down_slots + 4) * kBinSlotCycles);
-  h.expect(down, "the follower goes down after the leader's block reset");
-  const BinStatus holdover = follower.status();
-  h.expect(holdover.count_valid, "the follower keeps COUNT_VALID in holdover");
-  const uint32_t hold_a = follower.read(kRegBinSharedCount);
-  follower.run_slots(10);
-  const uint32_t hold_b = follower.read(kRegBinSharedCount);
-  h.expect(hold_b - hold_a >= 9 && hold_b - hold_a <= 11, "the held shared count runs on by one per slot");
-
-  // the leader comes back and the pair locks again
-  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
-  const bool relocked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 80 * kBinSlotCycles);
-  h.expect(relocked, "the follower locks again after the leader returns");
-  const uint32_t shared_follower = follower.read(kRegBinSharedCount);
-  const uint32_t shared_leader = leader.read(kRegBinSharedCount);
-  const uint32_t timestamp = leader.read(kRegTimestamp);
-  h.expect(shared_leader == timestamp || shared_leader + 1 == timestamp, "the leader's shared count is its TIMESTAMP");
-  h.expect(static_cast<int32_t>(shared_follower - shared_leader) >= -2 && static_cast<int32_t>(shared_follower - shared_leader) <= 2,
-           "after the re-lock the follower counts with the leader's new count");
+  if (h.arg("near_tick", "0") == "1")
+    h.expect(near_tick > 0, "good strobes fell within one cycle of a slot tick (" + std::to_string(near_tick) + ")");
   return 0;
 }
 
@@ -1020,6 +1417,154 @@ bool stage_timed(BinSide& side, const MapDesc& map, uint32_t slot) {
   std::printf("NOTE: %s timed commit for S = %u at shared count %u: MAP_STATUS 0x%X (reason %d), BIN_COMMIT_CTRL 0x%X\n",
               side.name.c_str(), slot, side.read(kRegBinSharedCount), status, reason, side.read(kRegBinCommitCtrl));
   return status & kMapStatusAccepted;
+}
+
+// An access whose first access cycle is the given cycle of the side
+ApbResult access_at(BinSide& side, bool write, uint32_t address, uint32_t data, uint64_t access_cycle) {
+  if (side.cycle + 1 > access_cycle) side.pair.h.abort_test(side.name + ": access cycle " + std::to_string(access_cycle) + " already passed");
+  side.run(access_cycle - 1 - side.cycle);
+  return side.apb(write, address, data, 0);
+}
+
+// Soft reset by a write whose access cycle is returned
+uint64_t start_soft_reset(BinSide& side, uint32_t ctrl) {
+  const ApbResult write = side.apb(true, kRegCtrl, ctrl | kCtrlSoftReset, 0);
+  side.pair.h.expect(!write.error, side.name + ": SOFT_RESET write accepted");
+  return write.done_cycle - 1;
+}
+
+// ------------------------------------------------------------------------------------------
+// Soft reset and block reset of one side in mid-traffic, with an access in the first cycle after each
+
+int test_bin_resets(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  h.expect(follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles),
+           "the follower locks");
+  h.expect(leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles), "the leader locks");
+  follower.run_slots(8);
+  for (BinSide* side : {&leader, &follower}) drain_side_log(*side);
+
+  // both sides arm a timed commit for one S, so that it is pending through the resets
+  const MapDesc next_map = [] {
+    MapSpec spec = bin_spec();
+    spec.t_level = 50;
+    return make_map(spec);
+  }();
+  const uint32_t slot = follower.read(kRegBinSharedCount) + 160;
+  h.expect(stage_timed(follower, next_map, slot) && stage_timed(leader, next_map, slot), "a timed commit is pending on both sides");
+
+  // soft reset of the follower while the leader sends a message; the first access after the
+  // reset is a command push, which the datapath refuses while it is in reset
+  const uint32_t push = (static_cast<uint32_t>(kCmdStatusPoll) << 24) | 0x000051;
+  leader.write(kRegBinMailTx, 0xC0FFEE01u);
+  follower.run(3 * kBinSlotCycles + 700);
+  const uint32_t count_before = follower.read(kRegBinSharedCount);
+  const uint64_t soft_write = start_soft_reset(follower, kCtrlRun | kCtrlHostMute);
+  const ApbResult first = access_at(follower, true, kRegCmdPush, push, soft_write + kSoftResetCycles + 1);
+  std::printf("bin_resets: soft reset written in cycle %llu, CMD_PUSH in access cycle %llu: %s, %d wait cycles\n",
+              static_cast<unsigned long long>(soft_write), static_cast<unsigned long long>(soft_write + kSoftResetCycles + 1),
+              first.error ? "PSLVERR" : "OKAY", first.waits);
+  h.expect(!first.error && first.waits == 0, "a command push in the first cycle after the soft reset is served");
+  const ApbResult soft_flag = follower.apb(false, kRegCtrl, 0, 0);
+  h.expect(!(soft_flag.data & kCtrlSoftReset), "SOFT_RESET reads 0 after the reset");
+  const BinStatus after_soft = follower.status();
+  h.expect(after_soft.state == kBinLocked && after_soft.count_valid, "the link is still locked with a valid count after the soft reset");
+  const uint32_t count_after = follower.read(kRegBinSharedCount);
+  h.expect(count_after - count_before <= 2, "the shared count runs on through the soft reset");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "the timed commit stays pending through the soft reset");
+  const bool delivered = follower.run_until(
+      [&] { return bin_mail_status_decode(follower.apb(false, kRegBinMailStatus, 0, 0).data).rx_valid; }, 12 * kBinSlotCycles);
+  h.expect(delivered && follower.read(kRegBinMailRx) == 0xC0FFEE01u, "the message sent across the soft reset is delivered whole");
+
+  // a second soft reset, with the push in its last cycle: refused
+  follower.run(5000);
+  const uint64_t second_write = start_soft_reset(follower, kCtrlRun | kCtrlHostMute);
+  const ApbResult last = access_at(follower, true, kRegCmdPush, push, second_write + kSoftResetCycles);
+  std::printf("bin_resets: CMD_PUSH in the last cycle of the soft reset (%llu): %s\n",
+              static_cast<unsigned long long>(second_write + kSoftResetCycles), last.error ? "PSLVERR" : "OKAY");
+  h.expect(last.error, "a command push in the last cycle of the soft reset ends with PSLVERR");
+  const ApbResult during = access_at(follower, false, kRegBinCommitCtrl, 0, follower.cycle + 1);
+  h.expect(!during.error, "the binaural registers stay readable around the soft reset");
+
+  // block reset of the leader in the middle of a frame and of a message, with a commit pending
+  leader.write(kRegBinMailTx, 0x5EED0002u);
+  leader.run(kBinSlotCycles + 1300);
+  leader.hold_reset(8);
+  leader.release_reset();
+  const uint64_t risen = leader.cycle;
+  const uint64_t first_free = risen + kResetReleaseCycles;
+  // the setup phase in the first cycle after the release, served as usual
+  const uint32_t timing = bin_timing_word(run.modem_delay, run.offset);
+  const ApbResult first_write = access_at(leader, true, kRegBinTiming, timing, first_free + 1);
+  std::printf("bin_resets: rst_ni high from cycle %llu, BIN_TIMING write with its setup in cycle %llu: %s, %d wait cycles\n",
+              static_cast<unsigned long long>(risen), static_cast<unsigned long long>(first_free), first_write.error ? "PSLVERR" : "OKAY",
+              first_write.waits);
+  h.expect(!first_write.error && first_write.waits == 0, "a binaural write set up in the first cycle after the block reset is served as usual");
+  h.expect(leader.read(kRegBinCtrl) == 0, "BIN_CTRL reads 0 after the block reset");
+  h.expect(leader.read(kRegBinTiming) == timing, "BIN_TIMING holds the first write");
+  h.expect(leader.read(kRegBinCommitCtrl) == 0, "the pending timed commit is gone with the block reset");
+  h.expect(leader.read(kRegBinMailStatus) == 0, "the mailbox restarts with the block reset");
+  const ApbResult shared_after = leader.apb(false, kRegBinSharedCount, 0, 0);
+  const BinStatus status_after = leader.status();
+  std::printf("bin_resets: after the block reset BIN_SHARED_COUNT reads %u in cycle %llu (%llu cycles after rst_ni rose), BIN_STATUS "
+              "COUNT_VALID %d, STATE %d\n",
+              shared_after.data, static_cast<unsigned long long>(shared_after.done_cycle),
+              static_cast<unsigned long long>(shared_after.done_cycle - risen), status_after.count_valid, status_after.state);
+  h.expect(!status_after.count_valid && status_after.state == kBinDown, "no valid count and STATE down after the block reset");
+  const uint32_t timestamp_after = leader.read(kRegTimestamp);
+  h.expect(shared_after.data == timestamp_after, "the leader's BIN_SHARED_COUNT reads its TIMESTAMP after the block reset (" +
+                                                     std::to_string(shared_after.data) + " and " + std::to_string(timestamp_after) + ")");
+  h.expect(leader.bin_tx() == 0, "bin_tx_o low while the link is disabled after the block reset");
+
+  // the follower goes down after DOWN_SLOTS + 1 missed frames and holds its count
+  const bool down = follower.run_until([&] { return follower.status().state == kBinDown; }, (run.down_slots + 4) * kBinSlotCycles);
+  h.expect(down, "the follower goes down after the leader's block reset");
+  const BinStatus holdover = follower.status();
+  h.expect(holdover.count_valid, "the follower keeps COUNT_VALID in holdover");
+  const uint32_t hold_a = follower.read(kRegBinSharedCount);
+  follower.run_slots(10);
+  const uint32_t hold_b = follower.read(kRegBinSharedCount);
+  h.expect(hold_b - hold_a >= 9 && hold_b - hold_a <= 11, "the held shared count runs on by one per slot");
+
+  // the follower's pending commit swaps on time at S in holdover
+  const bool swapped = follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 200 * kBinSlotCycles);
+  const SwapSeen seen = swap_of(follower);
+  const uint32_t commit_ctrl = follower.read(kRegBinCommitCtrl);
+  std::printf("bin_resets: the follower swapped at shared count %u for S = %u in holdover, BIN_COMMIT_CTRL 0x%X\n", seen.shared, slot,
+              commit_ctrl);
+  h.expect(swapped && seen.found && bin_at_or_after(seen.shared, slot) && seen.shared - slot <= 8u,
+           "the follower swaps its pending commit at the first compute tick at or after S");
+  h.expect(!(commit_ctrl & kBinCommitLate), "a link loss alone does not make the commit late");
+
+  // a second block reset, the write set up in its last cycle: held and then served a cycle late
+  leader.hold_reset(8);
+  leader.release_reset();
+  const ApbResult held = access_at(leader, true, kRegBinTiming, timing, leader.cycle + kResetReleaseCycles);
+  std::printf("bin_resets: BIN_TIMING write with its setup in the last cycle of the block reset: %s, %d wait cycles\n",
+              held.error ? "PSLVERR" : "OKAY", held.waits);
+  h.expect(!held.error && held.waits == 1, "a write set up in the block reset is held one cycle and then served");
+  h.expect(leader.read(kRegBinTiming) == timing, "BIN_TIMING holds the held write");
+
+  // the leader comes back and the pair locks again
+  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
+  h.expect(leader.read(kRegBinCtrl) == bin_ctrl_word(true, kBinLeader, run.down_slots), "BIN_CTRL reads back as written");
+  const bool relocked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 80 * kBinSlotCycles);
+  h.expect(relocked, "the follower locks again after the leader returns");
+  const uint32_t shared_follower = follower.read(kRegBinSharedCount);
+  const uint32_t shared_leader = leader.read(kRegBinSharedCount);
+  const uint32_t timestamp = leader.read(kRegTimestamp);
+  h.expect(shared_leader == timestamp || shared_leader + 1 == timestamp, "the leader's shared count is its TIMESTAMP");
+  h.expect(static_cast<int32_t>(shared_follower - shared_leader) >= -2 && static_cast<int32_t>(shared_follower - shared_leader) <= 2,
+           "after the re-lock the follower counts with the leader's new count");
+  return 0;
 }
 
 int test_bin_timed_commit(Harness& h) {
@@ -1084,21 +1629,216 @@ int test_bin_timed_commit(Harness& h) {
            "S 70,000 slots ahead rejected with RejCommitSlot");
 
   // S in the past swaps at the next compute tick, late
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
   const uint32_t past = follower.read(kRegBinSharedCount) - 50;
   h.expect(stage_timed(follower, make_map(bin_spec()), past), "S 50 slots back is accepted late");
+  h.expect(follower.read(kRegBinCommitSlot) == past, "BIN_COMMIT_SLOT reads back S");
   h.expect(follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 20 * kBinSlotCycles),
            "the late commit swaps");
-  h.expect(follower.read(kRegBinCommitCtrl) & kBinCommitLate, "LATE set after S in the past");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitLate), "BIN_COMMIT_CTRL reads ARM and LATE after S in the past");
+  h.expect(follower.read(kRegIrqStatus) & kIrqTimedDone, "TIMED_DONE set by the late swap");
+  h.expect(follower.run_until([&] { return !(follower.read(kRegStatus) & kStatusSwapPending); }, 20 * kBinSlotCycles),
+           "the late swap completes");
+  const std::vector<LogEntry> late_log = with_code(drain_side_log(follower), {kEvTimedLate, kEvTimedCancel});
+  std::printf("bin_timed_commit: S in the past: %zu TimedLate or TimedCancel events, the first 0x%02X with argument %u\n",
+              late_log.size(), late_log.empty() ? 0 : late_log.front().code, late_log.empty() ? 99u : late_log.front().arg);
+  h.expect(late_log.size() == 1 && late_log.front().code == kEvTimedLate && late_log.front().arg == 0,
+           "one TimedLate with argument 0 for S passed at the check");
+
+  // a cancel drops a pending commit
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
+  const uint32_t later = follower.read(kRegBinSharedCount) + 400;
+  h.expect(stage_timed(follower, next_map, later), "a commit for S 400 slots ahead is accepted");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "LATE clears when the next timed commit is accepted");
+  h.expect(!(follower.read(kRegIrqStatus) & kIrqTimedDone), "no TIMED_DONE while the commit waits");
+  follower.write(kRegBinCommitCtrl, kBinCommitArm | kBinCommitCancel);
+  const uint32_t after_cancel = follower.read(kRegBinCommitCtrl);
+  h.expect(after_cancel == (kBinCommitArm | kBinCommitCancelled), "CANCEL drops the pending commit, CANCELLED set and CANCEL reads 0");
+  h.expect(!(follower.read(kRegStatus) & kStatusSwapPending), "no swap pending after the cancel");
+  h.expect(follower.read(kRegIrqStatus) & kIrqTimedDone, "TIMED_DONE set by the cancel");
+  const std::vector<LogEntry> cancel_log = with_code(drain_side_log(follower), {kEvTimedLate, kEvTimedCancel, kEvSwapComputeCode});
+  h.expect(cancel_log.size() == 1 && cancel_log.front().code == kEvTimedCancel && cancel_log.front().arg == 0,
+           "one TimedCancel with argument 0, and no swap");
+  // a cancel with nothing pending does nothing
+  follower.write(kRegBinCommitCtrl, kBinCommitArm | kBinCommitCancel);
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitCancelled), "a cancel with nothing pending changes nothing");
+  h.expect(with_code(drain_side_log(follower), {kEvTimedCancel}).empty(), "and logs nothing");
+
+  // the set-up registers read back
+  for (BinSide* side : {&leader, &follower}) {
+    const int role = side == &leader ? kBinLeader : kBinFollower;
+    h.expect(side->read(kRegBinCtrl) == bin_ctrl_word(true, role, run.down_slots), side->name + ": BIN_CTRL reads back as written");
+    h.expect(side->read(kRegBinTiming) == bin_timing_word(run.modem_delay, run.offset), side->name + ": BIN_TIMING reads back as written");
+  }
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Re-lock with a new offset, and COUNT_VALID falling, while a timed commit is pending
+
+// Counts of a side's frames from 'from' on, where four frames in a row give the whole count
+std::vector<std::pair<size_t, uint32_t>> frame_counts(const BinSide& side, uint64_t from) {
+  std::vector<std::pair<size_t, uint32_t>> counts;
+  BinCountAssembler assembler;
+  const auto& own = side.own_frames;
+  for (size_t k = 0; k < own.size(); ++k) {
+    if (own[k].start_cycle < from) continue;
+    uint32_t count = 0;
+    if (assembler.good(own[k].fields, static_cast<long>(k), count)) counts.push_back({k, count});
+  }
+  return counts;
+}
+
+// The change of a side's sent count, less one per slot, between two cycles
+bool count_change(const BinSide& side, uint64_t before, uint64_t after, int64_t& change) {
+  const auto counts = frame_counts(side, 0);
+  const std::pair<size_t, uint32_t>* first = nullptr;
+  const std::pair<size_t, uint32_t>* last = nullptr;
+  for (auto& entry : counts) {
+    if (side.own_frames[entry.first].start_cycle <= before) first = &entry;
+    if (side.own_frames[entry.first].start_cycle >= after && !last) last = &entry;
+  }
+  if (!first || !last) return false;
+  change = static_cast<int32_t>(last->second - first->second - static_cast<uint32_t>(last->first - first->first));
+  return true;
+}
+
+uint32_t signed24(int64_t value) { return static_cast<uint32_t>(value) & 0xFFFFFFu; }
+
+// The follower's sent counts against the leader's count of the lined-up slot, whose frame
+// starts nearest to the follower's less OFFSET, over the follower's frames in [from, to)
+struct CountMatch {
+  long compared = 0;
+  long differ = 0;
+};
+
+CountMatch follower_counts_match(BinPair& pair, int offset, uint64_t from, uint64_t to) {
+  CountMatch match;
+  const auto leader_counts = frame_counts(pair.leader(), 0);
+  const auto follower_counts = frame_counts(pair.follower(), 0);
+  const auto& leader = pair.leader().own_frames;
+  const auto& follower = pair.follower().own_frames;
+  std::map<size_t, uint32_t> leader_count;
+  for (auto& entry : leader_counts) leader_count[entry.first] = entry.second;
+  for (auto& entry : follower_counts) {
+    const BinSeen& frame = follower[entry.first];
+    if (frame.start_cycle < from || frame.start_cycle >= to || frame.fields.state < kBinLocked) continue;
+    const int64_t target = frame.start_time - static_cast<int64_t>(offset) * pair.period[0];
+    size_t best = leader.size();
+    int64_t best_gap = INT64_MAX;
+    for (size_t k = 0; k < leader.size(); ++k) {
+      const int64_t gap = std::llabs(leader[k].start_time - target);
+      if (gap < best_gap) {
+        best_gap = gap;
+        best = k;
+      }
+    }
+    auto found = leader_count.find(best);
+    if (found == leader_count.end() || best_gap > 40 * pair.period[0]) continue;
+    ++match.compared;
+    if (found->second != entry.second && match.differ++ < 3)
+      std::printf("NOTE: RIGHT sent count %u at cycle %llu, the leader's lined-up slot has %u\n", entry.second,
+                  static_cast<unsigned long long>(frame.start_cycle), found->second);
+  }
+  return match;
+}
+
+int test_bin_relock_commit(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  const bool locked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
+                      leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles);
+  h.expect(locked, "both sides lock");
+  if (!locked) return 1;
+  follower.run_slots(6);
+  const MapDesc map_a = make_map(bin_spec());
+  MapSpec spec_b = bin_spec();
+  spec_b.t_level = 50;
+  const MapDesc map_b = make_map(spec_b);
+  const int frame_slots = map_b.frame_slots;
+
+  // case 1: the leader is reset, so the follower learns another offset while its commit waits
+  const uint32_t slot = follower.read(kRegBinSharedCount) + 3000;
+  h.expect(stage_timed(follower, map_b, slot), "a timed commit 3,000 slots ahead is accepted");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "BIN_COMMIT_CTRL reads ARM and PENDING");
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
+  const uint64_t before_reset = follower.cycle;
+  leader.run(900);
+  leader.hold_reset(8);
+  leader.release_reset();
+  leader.run(2);
+  leader.write(kRegBinTiming, bin_timing_word(run.modem_delay, run.offset));
+  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
+  const bool swapped = follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 120 * kBinSlotCycles);
+  h.expect(swapped, "the pending commit swaps after the re-lock");
+  const uint64_t swap_cycle = follower.cycle;
+  follower.run_slots(6);
+  const uint32_t ctrl = follower.read(kRegBinCommitCtrl);
+  const uint32_t irq = follower.read(kRegIrqStatus);
+  const std::vector<LogEntry> log = drain_side_log(follower);
+  int64_t change = 0;
+  const bool measured = count_change(follower, before_reset, swap_cycle + kBinSlotCycles, change);
+  const std::vector<LogEntry> jumps = with_code(log, {kEvBinCountJump});
+  const std::vector<LogEntry> late = with_code(log, {kEvTimedLate});
+  const std::vector<LogEntry> swaps = with_code(log, {kEvSwapComputeCode});
+  std::printf("bin_relock_commit: count jump %lld slots in the follower's frames, BinCountJump logged %zu times (arg 0x%06X, "
+              "model 0x%06X), TimedLate %zu (arg %u), SwapCompute %zu, BIN_COMMIT_CTRL 0x%X, IRQ_STATUS 0x%X\n",
+              static_cast<long long>(change), jumps.size(), jumps.empty() ? 0u : jumps.front().arg, signed24(change), late.size(),
+              late.empty() ? 99u : late.front().arg, swaps.size(), ctrl, irq);
+  h.expect(measured && std::llabs(change) > 1, "the follower's sent count jumps by more than one slot at the re-lock");
+  // the counts on both sides of the jump are the leader's, so the change is the leader's own
+  const CountMatch before_match = follower_counts_match(pair, run.offset, 0, before_reset);
+  const CountMatch after_match = follower_counts_match(pair, run.offset, swap_cycle, follower.cycle);
+  std::printf("bin_relock_commit: the follower's locked frames carry the leader's lined-up count in %ld of %ld frames before the "
+              "reset and %ld of %ld after the re-lock\n",
+              before_match.compared - before_match.differ, before_match.compared, after_match.compared - after_match.differ,
+              after_match.compared);
+  h.expect(before_match.compared >= 4 && before_match.differ == 0 && after_match.compared >= 2 && after_match.differ == 0,
+           "the follower sends the leader's count of the lined-up slot before the reset and after the re-lock");
+  h.expect(jumps.size() == 1 && jumps.front().arg == signed24(change), "one BinCountJump with the change of the shared count");
+  h.expect(late.size() == 1 && late.front().arg == 1, "TimedLate with argument 1 after the count jump");
+  h.expect(swaps.size() == 1, "the pending commit swaps once");
+  if (!jumps.empty() && !swaps.empty())
+    h.expect(swaps.front().time >= jumps.front().time && swaps.front().time - jumps.front().time <= static_cast<uint32_t>(frame_slots),
+             "the swap comes at the next compute tick after the jump");
+  h.expect(ctrl == (kBinCommitArm | kBinCommitLate), "BIN_COMMIT_CTRL reads ARM and LATE after the late swap");
+  h.expect((irq & kIrqTimedDone) && (irq & kIrqBinChange), "TIMED_DONE and BIN_CHANGE set");
   h.expect(follower.run_until([&] { return !(follower.read(kRegStatus) & kStatusSwapPending); }, 20 * kBinSlotCycles),
            "the late swap completes");
 
-  // a cancel drops a pending commit
-  const uint32_t later = follower.read(kRegBinSharedCount) + 400;
-  h.expect(stage_timed(follower, next_map, later), "a commit for S 400 slots ahead is accepted");
-  follower.write(kRegBinCommitCtrl, kBinCommitArm | kBinCommitCancel);
-  const uint32_t after_cancel = follower.read(kRegBinCommitCtrl);
-  h.expect(!(after_cancel & kBinCommitPending) && (after_cancel & kBinCommitCancelled), "CANCEL drops the pending commit");
-  h.expect(!(follower.read(kRegStatus) & kStatusSwapPending), "no swap pending after the cancel");
+  // case 2: COUNT_VALID falls when the follower's link is disabled
+  const uint32_t slot_2 = follower.read(kRegBinSharedCount) + 500;
+  h.expect(stage_timed(follower, map_a, slot_2), "a second timed commit is accepted");
+  h.expect(follower.read(kRegBinCommitCtrl) == (kBinCommitArm | kBinCommitPending), "LATE clears when the next timed commit is accepted");
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
+  follower.write(kRegBinCtrl, bin_ctrl_word(false, kBinFollower, run.down_slots));
+  const BinStatus off = follower.status();
+  h.expect(!off.count_valid && off.state == kBinDown, "COUNT_VALID clears and the state is down once ENABLE is cleared");
+  const bool swapped_2 = follower.run_until([&] { return !(follower.read(kRegBinCommitCtrl) & kBinCommitPending); }, 20 * kBinSlotCycles);
+  h.expect(swapped_2, "the pending commit swaps after COUNT_VALID falls");
+  follower.run_slots(2);
+  const uint32_t ctrl_2 = follower.read(kRegBinCommitCtrl);
+  const uint32_t irq_2 = follower.read(kRegIrqStatus);
+  const std::vector<LogEntry> log_2 = drain_side_log(follower);
+  const std::vector<LogEntry> late_2 = with_code(log_2, {kEvTimedLate});
+  const std::vector<LogEntry> states_2 = with_code(log_2, {kEvBinState});
+  std::printf("bin_relock_commit: ENABLE cleared with a commit pending: TimedLate %zu (arg %u), BinState %zu, BIN_COMMIT_CTRL 0x%X, "
+              "IRQ_STATUS 0x%X\n",
+              late_2.size(), late_2.empty() ? 99u : late_2.front().arg, states_2.size(), ctrl_2, irq_2);
+  h.expect(late_2.size() == 1 && late_2.front().arg == 2, "TimedLate with argument 2 when COUNT_VALID falls");
+  h.expect(states_2.empty() && !(irq_2 & kIrqBinChange), "clearing ENABLE logs no BinState and sets no BIN_CHANGE");
+  h.expect(ctrl_2 == (kBinCommitArm | kBinCommitLate) && (irq_2 & kIrqTimedDone), "LATE and TIMED_DONE after the swap");
+  h.expect(with_code(log_2, {kEvSwapComputeCode}).size() == 1, "the commit swaps once");
   return 0;
 }
 
@@ -1193,11 +1933,13 @@ const std::vector<TestEntry>& binaural_test_table() {
       {"bin_align_stim", test_bin_align_stim, 30000000},
       {"bin_align_quiet", test_bin_align_quiet, 20000000},
       {"bin_agc_link", test_bin_agc_link, 20000000},
+      {"bin_agc_decay", test_bin_agc_decay, 30000000},
       {"bin_equal_roles", test_bin_equal_roles, 20000000},
       {"bin_mailbox", test_bin_mailbox, 30000000},
       {"bin_link_loss", test_bin_link_loss, 20000000},
       {"bin_resets", test_bin_resets, 20000000},
       {"bin_timed_commit", test_bin_timed_commit, 20000000},
+      {"bin_relock_commit", test_bin_relock_commit, 30000000},
       {"bin_aux_resampler", test_bin_aux_resampler, 400000000},
   };
   return table;
