@@ -160,10 +160,15 @@ void BinLinkModel::set_state(int next) {
   status.state = next;
 }
 
-void BinLinkModel::good(const BinFields& f, int phase_error) {
+void BinLinkModel::strobe_good() {
   if (!enabled_) return;
   ticks_since_good_ = 0;
   heard_ = true;
+}
+
+void BinLinkModel::good(const BinFields& f, int phase_error, bool restart_count) {
+  if (!enabled_) return;
+  if (restart_count) strobe_good();
   if (good_run_ > 0 && f.count_low == ((last_low_ + 1) & 0xF)) ++good_run_;
   else good_run_ = 1;
   last_low_ = f.count_low;

@@ -142,7 +142,10 @@ class BinLinkModel {
 
   void enable();
   void disable();
-  void good(const BinFields& fields, int phase_error);
+  // restart_count false leaves the down count to strobe_good(), for a caller that takes a
+  // frame some cycles after its strobe
+  void good(const BinFields& fields, int phase_error, bool restart_count = true);
+  void strobe_good();
   void bad();
   void slot_tick();
 

@@ -79,6 +79,7 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
     return;
   }
   Pending frame;
+  frame.strobe_cycle = strobe_cycle;
   frame.take_cycle = strobe_cycle + kBinTakeCycles;
   frame.good = good;
   frame.fields = fields;
@@ -92,6 +93,23 @@ void BinTimebaseModel::far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bo
   frame.during_step = seen.step;
   frame.steps_at_decision = seen.steps_taken;
   pending_.push_back(frame);
+}
+
+bool BinTimebaseModel::good_strobe_in(uint64_t cycle) const {
+  for (const Pending& frame : pending_)
+    if (frame.good && frame.strobe_cycle == cycle) return true;
+  return false;
+}
+
+// The down count and the slot of a frame follow its strobe, not the later take, so a tick
+// between the two is counted after the strobe as the receiver counts it.
+void BinTimebaseModel::pass_strobes(uint64_t cycle) {
+  for (Pending& frame : pending_) {
+    if (frame.strobe_seen || frame.strobe_cycle > cycle) continue;
+    frame.strobe_seen = true;
+    frame.strobe_slot = slot_;
+    if (frame.good) link_.strobe_good();
+  }
 }
 
 void BinTimebaseModel::take(const Pending& frame) {
@@ -118,7 +136,7 @@ void BinTimebaseModel::take_good(const Pending& frame) {
   leader_heard_ = from_leader;
   far_state_ = frame.fields.state;
   uint32_t far_count = 0;
-  const bool whole_count = assembler_.good(frame.fields, slot_, far_count);
+  const bool whole_count = assembler_.good(frame.fields, frame.strobe_seen ? frame.strobe_slot : slot_, far_count);
   const bool follower = ctrl_ & kBinCtrlFollower;
   // A step moved after the decision shifts our numbering by one slot per wrap of the correction.
   const long unwrapped = frame.raw_error + (moves_ - frame.moves_at_decision);
@@ -128,7 +146,7 @@ void BinTimebaseModel::take_good(const Pending& frame) {
 
   // a locked follower falls back to up when the leader's count no longer fits the learned offset
   const bool was_locked = link_.status.state == kBinLocked;
-  link_.good(frame.fields, phase_error());
+  link_.good(frame.fields, phase_error(), !frame.strobe_seen);
   if (follower && was_locked && count_valid_ && from_leader && link_.status.state == kBinLocked &&
       ((slot_count(aligned) ^ static_cast<uint32_t>(frame.fields.count_low)) & 0xFu)) {
     link_.status.state = kBinUp;
@@ -206,6 +224,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   now.steps_taken = steps_taken_;
   now.slot = slot_;
   now_ = cycle;
+  link_.now = cycle;
   while (!pending_.empty() && pending_.front().take_cycle <= cycle) {
     last_take_ = cycle;
     state_before_take_ = link_.status.state;
@@ -220,8 +239,11 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   if (phase_ == 0 && held_cycles_ == 0) {
     last_tick_ = cycle;
     request(mute);
-    link_.slot_tick();
+    // a good strobe in this cycle comes after the tick, which is then none of its ticks
+    if (good_strobe_in(cycle)) link_.strobe_good();
+    else link_.slot_tick();
   }
+  pass_strobes(cycle);
 
   // the phase of the next cycle
   held_cycles_ = 0;

@@ -78,7 +78,11 @@ class BinTimebaseModel {
  private:
   enum class Move { kNone, kStep, kPullIn, kTrack };
   struct Pending {
+    uint64_t strobe_cycle = 0;
     uint64_t take_cycle = 0;
+    // the strobe has passed: it restarted the down count and fell in strobe_slot
+    bool strobe_seen = false;
+    long strobe_slot = 0;
     bool good = false;
     BinFields fields;
     int raw_error = 0;
@@ -98,6 +102,8 @@ class BinTimebaseModel {
   };
   static constexpr size_t kHistory = 8192;
   void request(int mute);
+  bool good_strobe_in(uint64_t cycle) const;
+  void pass_strobes(uint64_t cycle);
   void take(const Pending& frame);
   void take_good(const Pending& frame);
   int expected_delay() const;
