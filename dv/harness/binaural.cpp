@@ -153,8 +153,9 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
     seen.block_strobe_cycle = cycle - 10 + 17;
     seen.good = frame.crc_ok;
     seen.fields = bin_unpack((static_cast<uint64_t>(frame.nibble) << 36) | frame.body);
+    seen.model_good = seen.good;
     far_frames.push_back(seen);
-    timebase.far_frame(seen.start_cycle, seen.block_strobe_cycle, seen.good, seen.fields);
+    far_waiting_.push_back(far_frames.size() - 1);
   };
 
   quiet_ports(*top);
@@ -241,6 +242,7 @@ void BinSide::edge(int64_t time, int rx_line) {
     receiver.sample(top->link_tx_o, cycle);
     own_line.sample(bin_tx(), cycle);
     far_line.sample(rx_line, cycle);
+    follow_rx(rx_line);
   }
   model_sample();
   if (top->mute_o != last_mute_) {
@@ -285,6 +287,8 @@ void BinSide::model_before_edge() {
     far_atten_used_ = 0;
     paired_now_ = false;
     atten_by_slot_.clear();
+    rx_short_runs_.clear();
+    far_waiting_.clear();
     mail_busy_ = false;
     mail_started_ = false;
     mail_number_ = 0;
@@ -321,6 +325,7 @@ void BinSide::model_sample() {
   if (in_reset) return;
 
   // A held cycle gives the model no cycle, and a skipped phase gives it two with the same pins.
+  give_far_frames();
   const int phase = timebase.phase();
   const long slot = timebase.slot();
   const int worth = timebase.clock(cycle, top->mute_o);
@@ -340,6 +345,46 @@ void BinSide::model_sample() {
     }
     if (implant.options.coil_off || implant.options.telemetry_loss) model.back_line_off(at);
     model.clock(at, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
+  }
+}
+
+// the first edge of a frame ends the quiet gap before it, whatever its length
+constexpr uint64_t kFrameStartSlack = 5;
+
+void BinSide::follow_rx(int level) {
+  const int filtered = (level + rx_samples_[0] + rx_samples_[1]) >= 2;
+  rx_samples_[1] = rx_samples_[0];
+  rx_samples_[0] = level;
+  if (filtered == rx_filtered_) return;
+  const uint64_t run = cycle - rx_edge_cycle_;
+  bool whole = false;
+  for (uint64_t chips = 1; chips <= 9 && !whole; ++chips) whole = run + 1 >= 19 * chips && run <= 21 * chips + 1;
+  if (!whole && run < 189) rx_short_runs_.push_back(cycle);
+  if (rx_short_runs_.size() > 64) rx_short_runs_.pop_front();
+  rx_edge_cycle_ = cycle;
+  rx_filtered_ = filtered;
+}
+
+bool BinSide::chip_cut_short(uint64_t from, uint64_t to) const {
+  for (uint64_t end : rx_short_runs_)
+    if (end >= from && end <= to) return true;
+  return false;
+}
+
+// A far frame reaches the grid model one cycle before its strobe. A frame in which the line
+// went quiet or changed partway through a chip, and which the receiver here still decoded,
+// is given to the model as bad. Such a chip lies outside the 19 to 21 cycles that the block's
+// receiver takes, and the model cannot say how the block decides it.
+void BinSide::give_far_frames() {
+  while (!far_waiting_.empty()) {
+    BinSeen& seen = far_frames[far_waiting_.front()];
+    if (seen.block_strobe_cycle > cycle + 1) break;
+    far_waiting_.pop_front();
+    if (seen.good && chip_cut_short(seen.start_cycle + kFrameStartSlack, cycle)) {
+      seen.model_good = false;
+      ++far_frames_cut_short;
+    }
+    timebase.far_frame(seen.start_cycle, seen.block_strobe_cycle, seen.model_good, seen.fields);
   }
 }
 
@@ -483,7 +528,7 @@ void BinSide::decide_pairing(long slot, uint64_t tick) {
     const auto oldest = tick_cycles_.find(slot - 16);
     const uint64_t after = std::max(enabled_cycle_, oldest == tick_cycles_.end() ? uint64_t{0} : oldest->second);
     for (auto it = far_frames.rbegin(); it != far_frames.rend() && it->block_strobe_cycle > after; ++it) {
-      if (!it->good || it->block_strobe_cycle >= tick || it->fields.count_low != static_cast<int>(own->second.count & 0xFu)) continue;
+      if (!it->model_good || it->block_strobe_cycle >= tick || it->fields.count_low != static_cast<int>(own->second.count & 0xFu)) continue;
       far_state_used_ = it->fields.state;
       far_atten_used_ = it->fields.atten;
       break;
@@ -581,11 +626,11 @@ void BinSide::finish_model() {
   std::printf("MODEL GRID %s %s seed %u: binaural frames measured %ld (%ld too old), steps %ld (%ld held cycles), "
               "pull-in held cycles %ld, tracking slots lengthened %ld and shortened %ld; BIN_STATUS reads compared %ld "
               "(matched %ld, PHASE_ERROR equal in %ld and 1 to 3 cycles apart in %ld); frame starts placed %ld (off the grid "
-              "%ld); AGC samples paired %ld\n",
+              "%ld); AGC samples paired %ld; far frames taken as bad for a chip cut short %ld\n",
               test.c_str(), name.c_str(), seed, timebase.frames_measured, timebase.frames_unmeasured, timebase.steps,
               timebase.step_cycles, timebase.pull_in_cycles, timebase.track_longer, timebase.track_shorter, status_compared, status_matched,
               phase_exact, phase_near,
-              frame_phases_compared, frame_phase_errors, paired_samples);
+              frame_phases_compared, frame_phase_errors, paired_samples, far_frames_cut_short);
   std::printf("MODEL BIN %s %s seed %u: binaural frames compared %ld (starting near a frame take %ld, of which %ld as before it, "
               "atten known %ld, nonzero %ld, largest %d), missing %ld, unexpected %ld, bad %ld; fields that differ: role %ld, "
               "state %ld, count %ld, "

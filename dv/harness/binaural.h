@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -40,6 +41,8 @@ struct BinSeen {
   // the block's good or bad strobe, 17 cycles after the last chip starts on bin_rx_i
   uint64_t block_strobe_cycle = 0;
   bool good = false;
+  // good as the block's receiver should take it, for the reference model (see chip_cut_short)
+  bool model_good = false;
   BinFields fields;
 };
 
@@ -181,6 +184,8 @@ class BinSide {
   long phase_near = 0;
   static constexpr int kPhaseErrorSlack = 3;
   long paired_samples = 0;
+  // far frames decoded here but given to the model as bad, because a chip was cut short
+  long far_frames_cut_short = 0;
   long frame_phases_compared = 0;
   long frame_phase_errors = 0;
   long status_matched = 0;
@@ -233,6 +238,16 @@ class BinSide {
   };
   std::map<long, SentFrame> own_sent_;
   std::map<long, uint64_t> tick_cycles_;
+  // bin_rx_i after a three-cycle median, and the cycles in which a run of it ended on a
+  // length that no whole number of 19- to 21-cycle chips gives
+  void follow_rx(int level);
+  bool chip_cut_short(uint64_t from, uint64_t to) const;
+  void give_far_frames();
+  int rx_samples_[2] = {0, 0};
+  int rx_filtered_ = 0;
+  uint64_t rx_edge_cycle_ = 0;
+  std::deque<uint64_t> rx_short_runs_;
+  std::deque<size_t> far_waiting_;
   uint64_t enabled_cycle_ = 0;
   int far_state_used_ = 0;
   int far_atten_used_ = 0;
