@@ -558,7 +558,13 @@ from the settings the host wrote, the far frames as the testbench decodes them f
 ``bin_rx_i``, and ``mute_o``. It dates each far frame's sync decision 316 cycles after its
 first chip, notes the phase and the move count there, takes the frame four cycles after
 its strobe, and applies the link state rules of ``blw_bin_model`` and the adjustment rule
-of the specification at every slot tick. Every cycle of the block is then worth 0 (a held
+of the specification at every slot tick. The down count and the slot that the count
+assembler gives a frame follow the strobe itself, not the take. A tick in the cycle of a
+good strobe comes before it, so that tick is not counted after the strobe and the link
+does not go down in that cycle. A tick in the four cycles between a strobe and its take
+is counted after the strobe. Taking the down count at the take instead kept the link up
+one slot too long whenever a strobe fell up to three cycles before a tick, as it does in
+``bin_link_loss`` seeds 3 to 5 at 0 ppm. Every cycle of the block is then worth 0 (a held
 cycle), 1 or 2 (a skipped phase) cycles of an unadjusted grid, and the rest of the
 reference model runs on that grid, so its slot arithmetic is unchanged. The model takes
 the move count of the cycle before the decision, because the count reaches the phase
@@ -566,6 +572,17 @@ detector through a register. The specification does not fix this cycle. With the
 of the decision cycle itself, a sync decided while a step was held gave an estimate one
 cycle below the block's in ``bin_align_quiet`` seed 3, so the model tracked one slot
 early, and the register reading of the unit document was taken instead.
+
+The far frames reach the grid model one cycle before their strobe. We follow
+``bin_rx_i`` through a three-cycle median, as the block does, and note every run of one
+level that ends on a length no whole number of 19- to 21-cycle chips gives (with one
+cycle of slack either way). A frame that the testbench decoded as good but that holds
+such a run after its first edge is given to the grid model and to the pairing as bad.
+This happens when a modem cut starts or ends partway through a chip. For example, in
+``bin_agc_decay`` the cut falls 12 cycles into the last ``1`` chip of a frame. The
+testbench's receiver samples that chip at its tenth cycle and decodes the frame, but the
+receiver of the specification takes only chips of 19 to 21 cycles, and the block
+counts no good frame there. The ``MODEL GRID`` line counts these frames.
 
 Two checks score the grid itself. The last sync chip of every forward and binaural frame
 must fall exactly at phase 309 of the predicted grid, so any move that the block makes
@@ -1860,13 +1877,12 @@ that started within 8 cycles of a frame take went out with the state and count o
 the take (563 of the leader's 1,640 frames in ``bin_align_stim`` 1), which the
 specification allows.
 
-``bin_agc_decay`` and ``bin_link_loss`` seeds 3 to 5 pass every check of their own but
-fail on the reference model of each block in the two-block driver, and they are listed in
-``dv/tests/known_failures_top.txt``. In ``bin_link_loss`` at 0 ppm the models keep the
-link locked after the cut while both blocks read down at the tick that the binaural
-model gives. In ``bin_agc_decay`` the model expects ``state`` 3 in a leader's frame after
-the cut where the block sends 0, and STIM levels one step off during the hold, which it
-does not follow.
+The specification does not say how the receiver decides a chip that a quiet line cuts
+short, and the model takes such a frame as bad. In ``bin_agc_decay`` seed 1 the leader
+agreed (the frame of the cut was not counted, and the leader's frame of slot 135 showed
+down). In ``bin_timed_commit`` seed 1 the first frame after the fade, where the line
+came back partway through a chip near the frame start, was also taken as bad. That run
+also passes with the frame taken as good, so the block's decision there is not checked.
 
 ``bin_aux_resampler`` seed 3 (0.4 s) is listed in ``dv/tests/known_failures_top.txt``.
 With the resampler wired it logs no ``I2sSlip``, but its tone error is -35.6 dB against
