@@ -1834,6 +1834,10 @@ bin_equal_roles 1   L     86 (0)           79         40              pass
                     R     86 (0)           79         40
 bin_link_loss 1     L     56 (0)           49         5,121           pass
                     R     55 (0)           48         5,114 (5,110)
+bin_link_loss 3     L     56 (0)           49         5,120           pass
+                    R     55 (0)           48         5,128 (5,125)
+bin_agc_decay 1     L     830 (751)        751        0               pass
+                    R     830 (0)          751        0
 bin_timed_commit 1  L     21 (0)           14         983             pass, scored up to
                     R     20 (0)           13         3,210 (2,221)   the timed commit
 bin_disabled_alone  L     606 (527)        0          0               pass
