@@ -220,11 +220,16 @@ def read_keyed(name, fields):
 def prove(dest, row, proof):
     """Runs the equivalence proof of one mutant; only a finished proof that passed counts."""
     source = os.path.join(ROOT, "dv", "mutants", proof)
-    workdir = os.path.join(dest, "eqy")
+    workdir = os.path.join(dest, "proof")
     shutil.rmtree(workdir, ignore_errors=True)
+    # An eqy script compares the two copies by partitions; a SymbiYosys script runs a
+    # hand-written miter of both copies whose invariants the partitions cannot carry
+    if proof.endswith(".sby"):
+        command = ["sby", "-f", os.path.join(dest, "dv", "mutants", proof), "-d", workdir]
+    else:
+        command = ["eqy", "-j", str(os.cpu_count() or 1), "-f", source, "-d", workdir]
     try:
-        result = subprocess.run(["eqy", "-j", str(os.cpu_count() or 1), "-f", source, "-d", workdir],
-                                cwd=dest, capture_output=True, text=True, timeout=PROOF_SECONDS)
+        result = subprocess.run(command, cwd=dest, capture_output=True, text=True, timeout=PROOF_SECONDS)
         log = result.stdout + result.stderr
         passed = result.returncode == 0 and "DONE (PASS" in log and os.path.exists(
             os.path.join(workdir, "PASS"))
