@@ -906,6 +906,11 @@ module tb_bin_link;
              side_b.frames_sent, side_a.frames_corrupted, side_b.frames_corrupted);
     $display("messages sent %0d and %0d, delivered %0d and %0d, lost %0d and %0d", board.sent[0],
              board.sent[1], board.delivered[1], board.delivered[0], board.rx_lost[1], board.rx_lost[0]);
+    $display("since the last resets: BinMailLost taken %0d and %0d, model %0d and %0d; BinState taken %0d and %0d, changes %0d and %0d; events dropped %0d and %0d",
+             board.lost_taken[0].size(), board.lost_taken[1].size(), board.lost_raised[0].size(),
+             board.lost_raised[1].size(), board.state_taken[0].size(), board.state_taken[1].size(),
+             board.state_raised[0].size(), board.state_raised[1].size(), board.events_dropped[0],
+             board.events_dropped[1]);
     $display("linked AGC slots %0d, samples good on both sides %0d, pairs compared across sides %0d, sweep cases %0d",
              board.agc_linked_slots, board.agc_good_samples, board.agc_pairs, sweep_cases);
     $display("follower requests: extend %0d, shorten %0d, step %0d, checked against the rule %0d; count jumps %0d",
@@ -1041,6 +1046,7 @@ module tb_bin_link;
                             side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost, board.rx_lost[side]));
     end
     board.check(board.alignment_samples > 0, "no locked follower slot measured");
+    for (int side = 0; side < NumSides; side++) board.check_events(side);
     report();
     if (board.errors == 0 && board.checks > 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", board.errors);

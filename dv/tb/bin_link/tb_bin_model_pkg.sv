@@ -307,6 +307,11 @@ package tb_bin_model_pkg;
 
     // Events
     int events_of[NumSides][int];
+    int lost_raised[NumSides][$];
+    int lost_taken[NumSides][$];
+    int state_raised[NumSides][$];
+    int state_taken[NumSides][$];
+    int events_dropped[NumSides];
 
     // Figures
     real worst_locked_alignment;
@@ -386,6 +391,7 @@ package tb_bin_model_pkg;
       rx_next_known[side] = 0;
       rx_lost[side] = 0;
       lost_events[side] = 0;
+      lost_raised[side].delete();
       expected[side].delete();
       model_up_seen[side] = 0;
       count_expected[side] = 0;
@@ -539,7 +545,10 @@ package tb_bin_model_pkg;
         rx_last_seen[side] = number;
       end
       rx_lost[side] += lost_now;
-      if (lost_now > 0) lost_events[side]++;
+      if (lost_now > 0) begin
+        lost_events[side]++;
+        lost_raised[side].push_back(lost_now);
+      end
 
       if (!head.mail_valid) begin
         rx_position[side] = -1;
@@ -595,6 +604,37 @@ package tb_bin_model_pkg;
             $sformatf("side %0d lost count %0d at delivery of number %0d, model %0d",
                       side, lost, number, delivery.lost));
       lost_reported[side] = lost;
+    endfunction
+
+    // Events taken from a side against those it should have raised. The log drops an
+    // event that finds its kind pending, and the drop count does not say which kind, so
+    // every drop of the side may stand for one missing event of either list.
+    function void match_events(int side, string name, int raised[$], int taken[$]);
+      int next;
+      int missing;
+      next = 0;
+      missing = 0;
+      foreach (taken[index]) begin
+        while (next < raised.size() && raised[next] != taken[index]) begin
+          next++;
+          missing++;
+        end
+        if (next == raised.size()) begin
+          check(0, $sformatf("side %0d took %s event %0d of %0d with argument %0h, which the model does not raise there",
+                             side, name, index + 1, taken.size(), taken[index]));
+          return;
+        end
+        next++;
+      end
+      missing += raised.size() - next;
+      check(missing <= events_dropped[side],
+            $sformatf("side %0d took %0d %s events, model %0d, with %0d events dropped", side,
+                      taken.size(), name, raised.size(), events_dropped[side]));
+    endfunction
+
+    function void check_events(int side);
+      match_events(side, "BinMailLost", lost_raised[side], lost_taken[side]);
+      match_events(side, "BinState", state_raised[side], state_taken[side]);
     endfunction
 
     // Deliveries that are overdue

@@ -232,7 +232,31 @@ module tb_bin_side
         end
         if (board.events_of[Side].exists(int'(code))) board.events_of[Side][int'(code)]++;
         else board.events_of[Side][int'(code)] = 1;
+        if (code == EvBinMailLost) begin
+          board.check(events.evt.arg != 0, $sformatf("side %0d logged BinMailLost with no message lost", Side));
+          board.lost_taken[Side].push_back(int'(events.evt.arg));
+        end
+        if (code == EvBinState) board.state_taken[Side].push_back(int'(events.evt.arg));
       end
+    end
+  end
+
+  // State changes that must log BinState, and the drop count. A reset clears the
+  // unit's pending events, so the taken lists start again with it.
+  bin_state_e state_before;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_before <= BinDown;
+      board.lost_taken[Side].delete();
+      board.state_taken[Side].delete();
+      board.state_raised[Side].delete();
+      board.events_dropped[Side] = 0;
+    end else begin
+      state_before <= bin.state;
+      if (bin.enable && bin.state != state_before) begin
+        board.state_raised[Side].push_back(int'({state_before, bin.state}));
+      end
+      board.events_dropped[Side] += int'(events.lost);
     end
   end
 
