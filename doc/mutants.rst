@@ -132,7 +132,14 @@ Id    Test           Outcome
 37    i2s_resamp     killed
 38    i2s_resamp     proved equivalent by ``equiv/38.eqy``
 39    i2s_resamp     proved equivalent by ``equiv/39.eqy``
+40    bin_link       killed
+41    bin_link       killed
+42    bin_link       SURVIVED (equivalent by reasoning, no finished proof)
+43    bin_link       killed by the check of the link's logged events against the model
 ====  =============  ==============================================================
+
+Rows 40 to 43 were drawn after that run and have so far been run alone, with
+``--only`` and the same command. The whole table has not been run since.
 
 Rows 5, 22 and 30 turn a loop bound ``<`` into ``<=``. The extra step only reads
 and writes one element past the end of an array, and an out-of-range write does
@@ -149,6 +156,31 @@ reset clears that valid, so a changed reset value is never used. The proof leave
 first-tap flags and their valids of both stages unmatched and needs induction of
 depth 5 to reach back past the two stages. Run against a real fault in the same
 stages (the product valid reset to one), the proof fails, as it should.
+
+Row 42 fills the low end of the link transmitter's shift register with ones
+instead of zeros. We believe it is equivalent. The payload is shifted 39 times before
+the CRC replaces it, which leaves the fill bits below the lowest payload bit, and the
+CRC is shifted 16 times before the frame ends, which leaves them below the zeros
+loaded under the CRC. A frame start reloads the whole register, so no fill bit is
+ever sent or taken by the CRC. No proof has finished. With the registers matched
+one to one, SAT induction cannot pass, because the chip enable can stall the index
+for any number of cycles in a state that no frame reaches. A proof that matches only
+the ports, starts both copies from their reset values and runs PDR was stopped after
+20 minutes without a verdict. A second one that left only the shift register, the
+chip index and the frame flag unmatched gave a counterexample of 220 cycles in which
+the index runs past the last chip without ending the frame, which the unit cannot do,
+so a net cut by the partitioning still needs to be found. The row counts as a
+survivor until a proof passes.
+
+Row 43 lets the binaural link raise ``BinMailLost`` in every cycle while it is
+enabled, with an argument of 0. The testbench only counted the link's events, so it
+passed. Every ``BinMailLost`` that the link logs must now carry a nonzero argument,
+and at the end of a run the arguments of the logged events must appear, in order,
+among the losses of the model's mail receiver. The same is checked for ``BinState``
+against the changes of the link's ``STATE`` while enabled. An event that finds its kind
+pending is dropped, and ``lost`` does not say which kind, so each drop on a side may
+stand for one missing event of either kind. Both lists start again at a reset of
+their side. ``BinMismatch``, ``BinCountJump`` and ``BinStep`` are still only counted.
 
 Row 20 sets the reset value of the MAC's first pipeline valid. The filterbank
 masks it at its own ports, because the history sweep after every reset holds off
