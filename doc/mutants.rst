@@ -134,7 +134,7 @@ Id    Test           Outcome
 39    i2s_resamp     proved equivalent by ``equiv/39.eqy``
 40    bin_link       killed
 41    bin_link       killed
-42    bin_link       SURVIVED (equivalent by reasoning, no finished proof)
+42    bin_link       proved equivalent by ``equiv/42.sby``
 43    bin_link       killed by the check of the link's logged events against the model
 ====  =============  ==============================================================
 
@@ -158,19 +158,21 @@ depth 5 to reach back past the two stages. Run against a real fault in the same
 stages (the product valid reset to one), the proof fails, as it should.
 
 Row 42 fills the low end of the link transmitter's shift register with ones
-instead of zeros. We believe it is equivalent. The payload is shifted 39 times before
-the CRC replaces it, which leaves the fill bits below the lowest payload bit, and the
-CRC is shifted 16 times before the frame ends, which leaves them below the zeros
-loaded under the CRC. A frame start reloads the whole register, so no fill bit is
-ever sent or taken by the CRC. No proof has finished. With the registers matched
-one to one, SAT induction cannot pass, because the chip enable can stall the index
-for any number of cycles in a state that no frame reaches. A proof that matches only
-the ports, starts both copies from their reset values and runs PDR was stopped after
-20 minutes without a verdict. A second one that left only the shift register, the
-chip index and the frame flag unmatched gave a counterexample of 220 cycles in which
-the index runs past the last chip without ending the frame, which the unit cannot do,
-so a net cut by the partitioning still needs to be found. The row counts as a
-survivor until a proof passes.
+instead of zeros. The payload is shifted 39 times before the CRC replaces it, which
+leaves the fill bits below the lowest payload bit, and the CRC is shifted 16 times
+before the frame ends, which leaves them below the zeros loaded under the CRC. A frame
+start reloads the whole register, so no fill bit is ever sent or taken by the CRC.
+The partitioned check cannot show this. With the registers matched one to one, SAT
+induction fails, because the chip enable can stall the index in a state that no frame
+reaches, and PDR on the ports alone gave no verdict in 20 minutes. The proof is
+therefore a SymbiYosys miter of both copies (``equiv/42.sby`` and
+``equiv/42_miter.sv``). It asserts that the outputs, the chip index, the frame flag
+and the CRC register agree, and that while a frame runs the two shift registers differ
+in exactly the fill bits that the shifts since the last load brought in, a number
+that follows from the chip index. With that invariant k-induction of depth 3 passes
+in under a second. Run against a real fault (the first chip of a pair taken from the
+second bit of the register), the proof does not pass. The runner takes a ``.sby``
+proof the same way as an ``eqy`` one, and only its ``PASS`` counts.
 
 Row 43 lets the binaural link raise ``BinMailLost`` in every cycle while it is
 enabled, with an argument of 0. The testbench only counted the link's events, so it

@@ -33,10 +33,10 @@ read_verilog -formal -sv 42_miter.sv
 prep -top tx_miter
 
 [files]
-gold_pkg.sv ../../../gold/rtl/pkg/blw_pkg.sv
-gold_crc16.sv ../../../gold/rtl/lib/blw_crc16.sv
-gold_tx.sv ../../../gold/rtl/bin/blw_bin_tx.sv
-gate_pkg.sv ../../../rtl/pkg/blw_pkg.sv
-gate_crc16.sv ../../../rtl/lib/blw_crc16.sv
-gate_tx.sv ../../../rtl/bin/blw_bin_tx.sv
-42_miter.sv
+gold_pkg.sv gold/rtl/pkg/blw_pkg.sv
+gold_crc16.sv gold/rtl/lib/blw_crc16.sv
+gold_tx.sv gold/rtl/bin/blw_bin_tx.sv
+gate_pkg.sv rtl/pkg/blw_pkg.sv
+gate_crc16.sv rtl/lib/blw_crc16.sv
+gate_tx.sv rtl/bin/blw_bin_tx.sv
+42_miter.sv dv/mutants/equiv/42_miter.sv
