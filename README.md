@@ -4,11 +4,12 @@ Billow-CI is the sound processor of a 24-electrode cochlear implant, written in
 SystemVerilog for IHP SG13G2 at one 61.44 MHz clock. Two PDM microphones and an
 I2S stream go in; a CRC-protected Manchester stream to the RF modulator and a
 mute line come out. A microcontroller loads the patient map and reads status
-over APB4 and takes one interrupt. This is release 1.1: the samples are 24 bits
-wide from the decimators to the filterbank, and both accuracy targets are met
-over the whole 70 dB input range. The binaural synchronization link, the first
-of the later features, is built into the block but not finished; the known
-issues below say what it still lacks.
+over APB4 and takes one interrupt. This is release 1.2. It adds the binaural
+synchronization link, the first of the later features, which joins two of these
+blocks, one per ear: slot alignment, a shared slot count, linked AGC, a timed
+map commit, a host mailbox, and an I2S input that follows a codec on its own
+crystal. The samples are 24 bits wide from the decimators to the filterbank,
+and both accuracy targets are met over the whole 70 dB input range.
 
 ```
  pdm_data_i ──► frontend ──► beamformer ──► AGC ──► filterbank ──► envelope ──► noise ──► loudness ──► selector
@@ -28,11 +29,14 @@ issues below say what it still lacks.
 ## Features
 
 - Two PDM microphones at 3.072 MHz, decimated by 128 to 24 kHz into 24-bit
-  samples, and an I2S auxiliary input taken as whole 24-bit words, with a
-  microphone health monitor. The last PDM bit of every sample falls at a fixed
+  samples, and an I2S auxiliary input taken as whole 24-bit words through a
+  64-word buffer and a fractional resampler steered by its fill, so a codec
+  within 300 ppm of the sample tick never slips, with a microphone health
+  monitor. The last PDM bit of every sample falls at a fixed
   slot phase, so a sound reaches the link in at most (F + P - 1) slots plus
   2,309 cycles.
-- Omni, fixed and adaptive two-microphone beamforming, and a dual-loop AGC.
+- Omni, fixed and adaptive two-microphone beamforming, and a dual-loop AGC with
+  one wide add per pipeline stage.
 - A half-band tree and 24 complex 128-tap linear-phase band-pass filters on one
   shared MAC that pre-adds the two samples of each conjugate tap pair, so a pass
   of all 24 channels takes 1,542 cycles. Results keep two fraction bits.
@@ -50,9 +54,12 @@ issues below say what it still lacks.
   complete in their first access cycle and reads one cycle later.
 - A binaural synchronization link on `bin_tx_o` and `bin_rx_i`, off after reset:
   one frame per slot to the processor on the other ear, leader and follower
-  roles, follower slot alignment within one link bit, a shared slot count,
-  linked AGC attenuation, a timed map commit and a host mailbox. With the link
-  disabled the block behaves as release 1.1 without it.
+  roles, follower slot alignment within one link bit (a stimulating follower
+  only lengthens slots to pull in), a shared slot count, linked AGC attenuation
+  paired from the state that both sides' frames carry, a timed map commit and a
+  host mailbox that delivers every message once or counts it lost. With the
+  link disabled the block behaves as it does without it. The binaural and
+  back-telemetry receivers share one chip decoder.
 
 The specification is in `doc/` (`doc/index.rst`).
 
@@ -132,42 +139,40 @@ run again.
 | Link restored to stimulation | 20 ms | 2.125 ms (`coil_off`) | `make test-top` |
 | Single-bit RAM errors | no change on the link | 200 frames equal to a reference run on each of seeds 1, 2 and 3 (`faults`) | `make test-top` |
 | Double-bit RAM error, map bank flip, raised C bit, framer check failure, to mute | one slot (2,560 cycles) | 365 to 375, 212 to 216 and 57 to 92 cycles after injection over seeds 1 to 3, and 4 cycles after the slot tick, each logged (`faults`) | `make test-top` |
-| Binaural alignment while the follower stimulates, 200 ppm apart, largest gap | one link bit within 60 ms | pull-in 41.55 ms (+200 ppm) and 29.37 ms (-200 ppm), worst grid error once pulled in 37.6 cycles (`bin_align_stim`); unit testbench 40.716 and 29.064 ms, worst 32 cycles | `make test-top`, `make test-unit` |
-| Binaural alignment while the follower does not stimulate | one link bit within 1 ms | within 0.08 ms of link up (`bin_align_quiet`) | `make test-top` |
-| Linked AGC attenuation at the largest offset and modem delay | bit-equal on both sides | 345 and 344 samples paired on both sides, 0 unequal, 0 different from the model (`bin_agc_link`) | `make test-top` |
-| Binaural mailbox with lost, broken and cut frames | every message delivered once or counted lost | 90 messages: 55 delivered, 35 counted lost, as the model gives (`bin_mailbox`) | `make test-top` |
-| Binaural link loss | down within its register-set count | down after 2.72 and 5.72 slots for counts of 1 and 4 (`bin_link_loss`) | `make test-top` |
-| Timed commit agreed through the mailbox | both sides swap at their first compute tick at or after S | swaps at shared count 143 and 144 for S = 137, F = 8, across a 12-slot fade; S out of range rejected, a late check swaps late, a cancel keeps the old map (`bin_timed_commit`) | `make test-top` |
-| Binaural link disabled | frames as without the link | 606 frames per block, equal to each block alone, 2,560-cycle slots (`bin_disabled_alone`) | `make test-top` |
-| Line and branch coverage of `rtl/`, unit and top-level tests | 90 % each, every cover point of the test plan | 99.6 % lines (5,370 of 5,393), 99.2 % branches (2,578 of 2,598), 28 of 28 cover points, from the runs that passed in the last full run (13 failing runs left out, all since corrected or listed below) | `make coverage` |
-| Formal proofs | pass | 14 of 14 tasks, all unbounded (FIFO, event log, map swap and banks, scheduler, MAC reads, list handover) | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, 0 without a verdict | `make mutants` |
-| Murphi models | no violation, under 5 minutes each | pass; link protocol 5.4 million states in 63 s, map swap 1.2 million in 20 s, binaural lock and timed commit 1.6 million in 51 s, binaural mailbox 4.2 million in 94 s; every binaural check fails on its deliberate fault | `make model` |
-| Setup slack after layout, slow / fast corner | 0 ns or more | +3.057 / +7.188 ns | `make pnr` |
-| Hold slack after layout, slow / fast corner | 0 ns or more | +0.279 / +0.141 ns | `make pnr` |
+| Binaural alignment while the follower stimulates, 200 ppm apart, largest gap | one link bit within 60 ms | pull-in 41.55 ms (+200 ppm, G = 2,518) and 29.37 ms (-200 ppm, G = 2,513), worst grid error once pulled in 37.6 and 37.1 cycles, shortest pulse interval 8.000 slots in leader cycles against a map minimum of 8 (`bin_align_stim` 1 and 2); 40.0 cycles worst in `bin_align_stim` 4 | `make test-top`, `make test-top-long` |
+| Binaural alignment while the follower does not stimulate | one link bit within 1 ms | within 0.08 ms of link up in all four runs, worst grid error once locked 39.6 cycles (`bin_align_quiet`) | `make test-top` |
+| Linked AGC attenuation at the largest offset and modem delay | bit-equal on both sides | 367 and 366 samples paired on both sides, 0 unequal, first and last paired sample equal, linked values up to 8,448 (`bin_agc_link` 1 and 2); with 5 % lost and 5 % broken frames 23 and 18 unequal samples, each one with a far frame missing (0.44 and 0.30 per missing frame against the specified one), 0 above the specified bound, 0 unequal where both far frames were good (`bin_agc_link` 3 and 4) | `make test-top` |
+| Hold of the linked attenuation after a loss | decays by max(H >> `agc_slow_release`, 1) to its specified end | every AGC output of both sides equal to the hold model (`bin_agc_decay`) | `make test-top` |
+| Binaural mailbox with lost, broken and cut frames | every message delivered once or counted lost | 90 messages: 55 delivered, 35 counted lost, as the model gives, 35 `BinMailLost` events as predicted (`bin_mailbox`) | `make test-top` |
+| Binaural link loss | down within its register-set count | down after 2.70 / 2.71 slots (leader / follower) for `DOWN_SLOTS` 1 at a modem delay of 1,000 cycles and 3.71 at one slot, each equal to the model; strobes one cycle before, on and one cycle after a slot tick at 0 ppm likewise (`bin_link_loss` 1 to 5) | `make test-top` |
+| Timed commit agreed through the mailbox | both sides swap at their first compute tick at or after S | swaps at shared count 143 and 144 for S = 137, F = 8, across a 12-slot fade; S out of range rejected, a late check swaps late, a cancel keeps the old map (`bin_timed_commit`); a re-lock with a new offset while pending swaps late with `TimedLate` 1 and a count jump of -23 as predicted, and a cleared `ENABLE` gives `TimedLate` 2 (`bin_relock_commit`) | `make test-top` |
+| Resets on one side in mid-traffic | access in the first cycle after each reset served | a command push in the first cycle after the soft reset served with no wait, one in its last cycle refused; a write set up in the first cycle after the block reset served in one access cycle; the follower swaps its pending commit at S in holdover (`bin_resets`) | `make test-top` |
+| I2S input from a codec 300 ppm off the sample tick | no slip; error of the resampled tone within -70 dB | no slip; -93.3 dB over 3 s (+300 ppm, `bin_aux_resampler` 1) AUX2_ROW; unit testbench -78.9 / -79.0 dB at 10 kHz and -81.8 dB at 8 kHz (`i2s_resamp`) | `make test-top-long`, `make test-unit` |
+| Binaural link disabled | frames as without the link | 606 frames per block (527 STIM), equal to each block alone, 2,560-cycle slots (`bin_disabled_alone`) | `make test-top` |
+| Both blocks of every two-block test against their own reference model | every frame equal | BIN_MODEL_ROW | `make test-top` |
+| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | COV_ROW | `make coverage` |
+| Same, the RTL that the binaural link added or changed (`dv/coverage/new_rtl.csv`, 13 files counted whole) | 90 % each, the link's cover points | NEWCOV_ROW | `make coverage` |
+| Formal proofs | pass | FORMAL_ROW | `make formal` |
+| Mutants | every one killed or proved equivalent, at most two waived | MUTANT_ROW | `make mutants` |
+| Murphi models | no violation, under 5 minutes each | MURPHI_ROW | `make model` |
+| Setup slack after layout, slow / fast corner | 0 ns or more | +3.462 / +7.296 ns | `make pnr` |
+| Hold slack after layout, slow / fast corner | 0 ns or more | +0.318 / +0.155 ns | `make pnr` |
 | Router DRC violations, wiring faults | none | none | `make pnr` |
 | Synthesized netlist against the RTL, routed against synthesized | equivalent | equivalent, equivalent | `make pnr` |
 | Reset from X on the synthesized netlist | every control output known | known (10,243 checks) | `make pnr` |
-| Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, 480 frames equal to the reference model | `make pnr` |
-| Cells after synthesis | | 218,858 (29,004 registers, 3.93 mm²); release 1.0 had 200,829. The layout added 20,917 hold buffers | `make pnr` |
+| Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, every frame equal to the reference model | `make pnr` |
+| Cells after synthesis | | 234,044 (31,277 registers, 4.16 mm²); release 1.1 had 218,858. The layout added 22,130 hold buffers. The synthesis estimate leaves 0.070 ns of setup slack | `make pnr` |
 
 The whole block is laid out at full size, not at reduced sizes or unit by
 unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 ## Known issues
 
-- The hold repair inserts 20,917 buffers (9.6 % of the cells) against an aim of
-  under 5 %. Two layouts of the same RTL before the binaural link gave 27,187
-  at a 0.3 ns margin and 18,997 (9.0 %) at the flow's usual 0.2 ns. Nearly all
-  repaired endpoints are flop-to-flop paths a few picoseconds short of the
-  margin at the fast corner (`doc/signoff.rst`, Hold repair); no RTL cause was
-  found.
-- The AGC does more than one wide add in a pipeline stage in three places: the
-  output stage (variable shift, rounding add and saturation), which is the
-  latest path of the synthesis estimate at 0.257 ns of slack; the detector step
-  (subtract, variable shift and add); and the choice between the own and the
-  linked attenuation (a compare and a multiplexer beside the rounding add).
-  Each meets the clock by the estimate and in the layout.
+- The hold repair inserts 22,130 buffers (9.5 % of the cells) against an aim of
+  under 5 %. Earlier layouts gave 27,187 at a 0.3 ns margin and 18,997 (9.0 %)
+  and 20,917 (9.6 %) at the flow's usual 0.2 ns. Nearly all repaired endpoints
+  are flop-to-flop paths a few picoseconds short of the margin at the fast
+  corner (`doc/signoff.rst`, Hold repair); no RTL cause was found.
 - The error budget's `level_range` check covers a tone at the band centre. At
   the accuracy tests' lowest scored filter output (38), the budget's 4 x RMS
   bound is 0.19 dB, above a third of the 0.5 dB target, while the measured
@@ -192,7 +197,8 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
   cannot foresee.
 - The list handover proof reads internal register names of the scheduler in
   its helper invariants, so a rename there breaks the proof (it then fails, it
-  does not pass).
+  does not pass). The event log proof reads the flop array of the log's RAM
+  wrapper, which holds while the log stays below the wrapper's macro threshold.
 - The list-deadline assertion exempts a pass whose MAC was held for more than
   32 cycles. Only the testbench hook does that, and the overrun rule reports
   such a list. A pass held past a whole slot also sees new samples written on
@@ -209,56 +215,54 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - Some specified behaviour has no top-level check because it cannot be placed
   or seen from the ports; doc/verification.rst (Test plan) lists each item with
   its reason.
-- House rule not yet met: the event log keeps its 32 entries in a flop array
-  inside `blw_event_log` instead of behind the RAM wrapper.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
+- CI_TIME_LINE
 
-The binaural synchronization link is not finished. What it still lacks:
+Binaural link:
 
-- The I2S fractional resampler (`blw_i2s_resamp`, with its own unit test) is
-  not wired into the I2S path. The front end still reads the two-entry buffer
-  of release 1.0, so a follower whose codec runs on its own crystal slips and
-  logs `I2sSlip`, and the no-slip target for a codec 300 ppm off is not met at
-  the ports. `bin_aux_resampler` (long list) misses its -70 dB bound for that
-  reason (-27.2 dB on a 0.1 s run); the three-second run has not been made,
-  because the two-block harness simulates about 30,000 cycles per second.
-- `bin_link_loss` is listed in `dv/tests/known_failures_top.txt`. In the
-  plain build the leader side reads `STATE` down one slot later than the
-  binaural model (2.72 against 1.71 slots after the cut for `DOWN_SLOTS` 1),
-  while the follower side matches it; the coverage build passed. The cause is
-  not found yet.
-- The PDM receiver's checker was corrected after the last full run, because a
-  follower's held and skipped phases make a PDM period 19 to 21 cycles long.
-  The five two-block tests it had failed (`bin_align_stim` 2 and 4,
-  `bin_align_quiet` 2 and 4, `bin_agc_link` 2) were run again in the plain
-  build and pass; they have not run under coverage since.
-- The unit testbench `bin_link` fails on seeds 3 and 4 and is listed in
-  `dv/tests/known_failures.txt`. Those seeds change `ROLE` while the link stays
-  enabled, and the unit then clears `COUNT_VALID`, which the specification
-  keeps until a block reset or a cleared `ENABLE`. The register block refuses
-  a `ROLE` write while `ENABLE` is 1, so the case cannot arise at the ports,
-  but the unit and its specification disagree.
-- The two-block tests compare the state, the shared count, `PHASE_ERROR`, the
-  linked attenuation, the mailbox and the timed commit with the binaural
-  model, but not the binaural events in the log (`BinState`, `BinCountJump`,
-  `BinStep`, `BinMailLost`), and register reads beyond the status fields. The
-  single-block reference model knows nothing of the binaural link. The access
-  after a soft reset in `bin_resets` lands within about two cycles of the end
-  of the reset, not exactly in the first cycle. The stimulating alignment runs
-  take about five minutes each.
-- No top-level test re-locks with a new offset while a timed commit is
-  pending. The Murphi model covers that case.
-- Linked AGC attenuation is bit-equal only in samples that both sides pair.
-  The leader locks a few slots after the follower, so the two sides start and
-  stop pairing up to a few samples apart. After the pairing ends, the held
-  linked attenuation decays by H >> `agc_slow_release` until the own
-  attenuation reaches it; the specification does not say when the decay ends.
+- `bin_aux_resampler 3` (CI list, a codec 300 ppm fast for 0.4 s) is listed in
+  `dv/tests/known_failures_top.txt`. It raises no `I2sSlip`, but its tone error
+  over the last 80 % of the run is -35.6 dB against -70 dB, because the
+  resampler's loop is still settling (-67.3 dB over the last quarter, -80.9 dB
+  over the last tenth). The specification gives the error bound but no
+  settling time, so the short run cannot place its fit after the settling.
+  The three-second runs of the long list meet the bound (AUX_LONG_LINE).
+- In the two-block runs each block is scored by its own reference model,
+  which predicts the follower's slot grid from the specification. It stops at
+  a commit written with `BIN_COMMIT_CTRL.ARM` set, because the timed commit is
+  not modelled there, so `bin_timed_commit`, `bin_relock_commit` and
+  `bin_resets` are scored by it only up to that write (the binaural model and
+  the tests' own checks score the commit). It leaves `TX_BUSY` refusals, the
+  link's own log records, `IRQ_STATUS` bits 10:7 and the log level open once
+  the link has run; `bin_link_loss`, `bin_mailbox`, `bin_timed_commit` and
+  `bin_relock_commit` compare those events with the binaural model instead.
+  `BinStep` is compared within 6 cycles.
+- A far frame whose last chip a line cut leaves short is taken as bad by the
+  reference model, as the block did in the one run that shows it. The
+  specification does not say how the receiver decides such a chip.
+- After a step, a follower's `PHASE_ERROR` read 3 below the estimate plus the
+  held cycles until the next leader frame in `bin_timed_commit` and
+  `bin_link_loss`, within the 3 cycles the specification allows for the
+  estimate. The cause has not been traced.
+- If our shared count moves forward and the far frames 8 and 16 counts after a
+  skipped one are both lost, the AGC pairing can pair a stale far entry where
+  the specification asks for the repeated one (`doc/units/binaural.rst`).
+- The linked AGC tests use a map whose smallest detector shift is 2, so the
+  lost-frame bound checked there (17,538) is loose; the `agc_pair` unit test
+  checks the general form of the bound.
 - When every frame with number 0 after a sender's reset is missed, the far
   side counts the restarted message numbers as lost (Murphi finding
-  unseen_sender_reset, in the specification).
-- No formal property covers the slot-length bound or the mailbox accept rule
-  yet (the timebase and binaural checkers assert them in simulation), the map
-  swap proof ties the timed commit's new inputs off, and no mutant row lies in
-  `rtl/bin/`, because the unit's own test does not pass yet.
+  unseen_sender_reset, in the specification). A mailbox fault that skips the
+  `count_low` check was not caught by any test, because no test sequence joins
+  two messages with the same number in consecutive slots; the mailbox proof
+  catches it.
+- The slot-length proof covers the timebase's phases but not the front end's
+  decode of the sample phase, and no cover of the proof reaches the end of a
+  held, stepped or shortened slot. The proofs show that the follower's
+  requests stay within their bounds, not that it asks for the right one.
+- The binaural unit testbench sweeps the modem delay cycle by cycle only
+  around the slot tick and in steps of 64 over the slot, and it still changes
+  `DOWN_SLOTS` while enabled in three of its cases, which the register block
+  refuses at the ports.
