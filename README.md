@@ -78,15 +78,21 @@ lines or branches, or an unreached cover point fails it), `make budget` (the
 error budget of the fixed-point chain), `make elab` (the synthesis front end
 refuses latches, combinational loops, undriven and multiply driven nets),
 `make formal` (SymbiYosys proofs) and `make mutants`. `.ci/run` installs what
-it needs and calls it. On an 8-core machine a full `.ci/run` from a clean clone
-took 46 minutes, most of it the coverage build and the two-block binaural runs (about ten minutes each for the stimulating alignment runs). That run stopped after `make coverage`, on six tests that the reference model scored with an old interrupt-enable width and sample scale, corrected since; `make budget`, `make elab`, `make formal` and `make mutants` were then run on their own on the same RTL and passed. Other targets run outside CI:
+it needs and calls it. On this 8-core machine, with one other simulation running,
+a full `.ci/run` from a clean clone reached the end of `make coverage` after 35
+minutes (the top-level list alone took 10,137 s of processor time). `make formal`
+then takes about 5 minutes and `make mutants` about 15 (its 36-row table took 14
+minutes at two rows at a time), so the whole run takes about 55 minutes. That run
+was not timed to its end. It prints
+its own processor time, and half of it is the floor for a machine with two cores.
+Other targets run outside CI:
 
 | Target | What it does |
 |---|---|
 | `make test` | unit testbenches in the team simulator, the top-level list on Verilator, the error budget |
 | `make test-unit-verilator` | every unit testbench under Verilator |
 | `make test-top` | the top-level list on Verilator without coverage |
-| `make test-top-long` | random seeds 4 to 8, the latency entries with more onset phases, and the three-second resampler run |
+| `make test-top-long` | random seeds 4 to 8, the latency entries with more onset phases, the stimulating alignment runs from a small grid error (`bin_align_stim` 3 and 4), and the resampler runs of 0.4 s and 3 s (`bin_aux_resampler`) |
 | `make test-top-sim` | the top-level list on the team simulator |
 | `make model` | the Murphi models of the link protocol, the map swap and the binaural link |
 | `make synth` | full-size synthesis and timing at the slow corner |
@@ -115,10 +121,8 @@ and SciPy, and for `make model` the Debian package `rumur`.
 
 Every figure below comes from the top-level list (`dv/harness/tests.list`),
 which `make test-top` runs and which CI runs under `make coverage`, unless the
-row names another target. The top-level figures were read from the logs of the
-top-level list of one `.ci/run` on the final RTL. The reference model was
-corrected after that run in one point (below), and the tests it touched were
-run again.
+row names another target. The top-level and coverage figures were read from the
+logs of one `.ci/run` on the final RTL and tests.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -129,11 +133,11 @@ run again.
 | Same, channels on the 24, 12 and 6 kHz streams, F = 6 | 2F = 12 slots | 9.902, 10.902, 11.902 slots (`multirate_latency`) | `make test-top` |
 | Same, a channel with rate divider 8, F = 6 | (8F + P - 1) slots + 2,400 cycles = 53.938 slots | 53.902 slots | `make test-top` |
 | D, last PDM bit of the newest sample to its list's first frame | 2,400 cycles | 2,309 cycles by design; the list changes 2,309 to 2,329 cycles before its first frame at the ports (20-cycle search step) | `make test-top` |
-| Link frames and audio samples against the bit-true reference model | every frame equal | 48,245 frames (35,089 STIM) and 241,550 audio samples at five probe points, 0 differ | `make test-top` |
-| Event log records, host accesses, register reads, command slots and `irq_o` against the reference model | every prediction equal | 892 log records read, 685 of them predicted, all matched; 948,950 host access responses and 948,953 access-cycle counts, all matched; 799,497 register reads, 17 of them mismatched (the model kept `IRQ_ENABLE` to bits 6:0, corrected after that run, and the six tests concerned pass since); 141 command slots matched; `irq_o` compared in 123.6 million cycles, 0 mismatches | `make test-top` |
+| Link frames and audio samples against the bit-true reference model | every frame equal | 70,815 frames (45,559 STIM, both blocks of every two-block run included) and 265,005 audio samples at five probe points, 0 differ | `make test-top` |
+| Event log records, host accesses, register reads, command slots and `irq_o` against the reference model | every prediction equal | 1,591 log records read, 955 of them predicted, all matched; 1,181,864 host access responses and 1,181,958 access-cycle counts, all matched; 803,199 register reads, all matched; 144 command slots matched; `irq_o` compared in 181.5 million cycles, 0 mismatches | `make test-top` |
 | Reproducibility, the same stimulus in a second model with other power-up values | equal pins and frames | every pin equal in every slot (`reproducible`) | `make test-top` |
 | Aggregate rate, 6-channel CIS at F = 6 | 24,000 pulses per second | 24,000, zero overlaps (`rate_24k`) | `make test-top` |
-| Overlaps and rate violations | zero | zero in every test, random seeds 1 to 3, 14, 16 and 21 included | `make test-top` |
+| Overlaps and rate violations | zero | zero in every test, random seeds 1 to 3, 14, 16 and 21 included, and on the follower of every two-block run | `make test-top` |
 | Frame start against its slot | within one link bit (40 cycles) | 0 cycles off the slot grid in every single-block test | `make test-top` |
 | Coil-off to mute | 2 ms | 1.458 ms (`coil_off`) | `make test-top` |
 | Link restored to stimulation | 20 ms | 2.125 ms (`coil_off`) | `make test-top` |
@@ -147,14 +151,14 @@ run again.
 | Binaural link loss | down within its register-set count | down after 2.70 / 2.71 slots (leader / follower) for `DOWN_SLOTS` 1 at a modem delay of 1,000 cycles and 3.71 at one slot, each equal to the model; strobes one cycle before, on and one cycle after a slot tick at 0 ppm likewise (`bin_link_loss` 1 to 5) | `make test-top` |
 | Timed commit agreed through the mailbox | both sides swap at their first compute tick at or after S | swaps at shared count 143 and 144 for S = 137, F = 8, across a 12-slot fade; S out of range rejected, a late check swaps late, a cancel keeps the old map (`bin_timed_commit`); a re-lock with a new offset while pending swaps late with `TimedLate` 1 and a count jump of -23 as predicted, and a cleared `ENABLE` gives `TimedLate` 2 (`bin_relock_commit`) | `make test-top` |
 | Resets on one side in mid-traffic | access in the first cycle after each reset served | a command push in the first cycle after the soft reset served with no wait, one in its last cycle refused; a write set up in the first cycle after the block reset served in one access cycle; the follower swaps its pending commit at S in holdover (`bin_resets`) | `make test-top` |
-| I2S input from a codec 300 ppm off the sample tick | no slip; error of the resampled tone within -70 dB | no slip; -93.3 dB over 3 s (+300 ppm, `bin_aux_resampler` 1) AUX2_ROW; unit testbench -78.9 / -79.0 dB at 10 kHz and -81.8 dB at 8 kHz (`i2s_resamp`) | `make test-top-long`, `make test-unit` |
+| I2S input from a codec 300 ppm off the sample tick | no slip; error of the resampled tone within -70 dB | no slip; -93.3 dB over 3 s (+300 ppm, `bin_aux_resampler` 1) and -71.0 dB (-300 ppm, `bin_aux_resampler` 2); unit testbench -78.9 / -79.0 dB at 10 kHz and -81.8 dB at 8 kHz (`i2s_resamp`) | `make test-top-long`, `make test-unit` |
 | Binaural link disabled | frames as without the link | 606 frames per block (527 STIM), equal to each block alone, 2,560-cycle slots (`bin_disabled_alone`) | `make test-top` |
-| Both blocks of every two-block test against their own reference model | every frame equal | BIN_MODEL_ROW | `make test-top` |
-| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | COV_ROW | `make coverage` |
-| Same, the RTL that the binaural link added or changed (`dv/coverage/new_rtl.csv`, 13 files counted whole) | 90 % each, the link's cover points | NEWCOV_ROW | `make coverage` |
-| Formal proofs | pass | FORMAL_ROW | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | MUTANT_ROW | `make mutants` |
-| Murphi models | no violation, under 5 minutes each | MURPHI_ROW | `make model` |
+| Both blocks of every two-block test against their own reference model | every frame equal | 17,879 link frames (7,661 STIM) and 14,250 binaural frames compared field by field over the 23 two-block runs, 0 differ; 32,129 frame starts on the predicted follower grid, 0 off it; 107,513 `BIN_STATUS` reads, all matched; 222,727 host responses matched (scored up to a commit written with `ARM` set, see the known issues) | `make test-top` |
+| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.5 % lines (3,962 of 3,982), 98.9 % branches (1,452 of 1,468); with the generated tables 99.6 % and 99.4 %; 48 of 48 cover points, 20 of them the binaural link's | `make coverage` |
+| Same, the RTL that the binaural link added or changed (`dv/coverage/new_rtl.csv`, 13 files counted whole) | 90 % each, the link's cover points | 99.1 % lines (1,099 of 1,109), 97.7 % branches (381 of 390), every binaural cover point reached | `make coverage` |
+| Formal proofs | pass | 20 of 20 tasks: 11 proofs, all unbounded (FIFO, event log, map swap and banks with the timed commit's inputs free, scheduler, MAC reads, list handover, the slot-length bound of the timebase, the follower's requests, the mailbox accept rule and lost count), and 9 covers | `make formal` |
+| Mutants | every one killed or proved equivalent, at most two waived | 40 rows, 30 of release 1.0 and 10 of the binaural link: 32 killed, 6 proved equivalent (one of them by a SymbiYosys miter), 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived; rows 1 to 39 from one run of the table before rows 40 to 43 were drawn, and rows 40 to 43 run alone | `make mutants` |
+| Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
 | Setup slack after layout, slow / fast corner | 0 ns or more | +3.462 / +7.296 ns | `make pnr` |
 | Hold slack after layout, slow / fast corner | 0 ns or more | +0.318 / +0.155 ns | `make pnr` |
 | Router DRC violations, wiring faults | none | none | `make pnr` |
@@ -218,7 +222,10 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
-- CI_TIME_LINE
+- CI misses its half-hour aim on 8 cores (see Build and test) and was not run
+  on a machine with two cores. Its processor time puts a two-core run near or
+  above CI's two-hour limit, so a session on two cores must first move the
+  coverage-neutral long runs to a plain build or cut the list's processor time.
 
 Binaural link:
 
@@ -228,7 +235,9 @@ Binaural link:
   resampler's loop is still settling (-67.3 dB over the last quarter, -80.9 dB
   over the last tenth). The specification gives the error bound but no
   settling time, so the short run cannot place its fit after the settling.
-  The three-second runs of the long list meet the bound (AUX_LONG_LINE).
+  The three-second runs of the long list meet the bound (-93.3 dB at +300 ppm,
+  -71.0 dB at -300 ppm, 1 dB inside it; why the two directions differ by 22 dB
+  has not been traced).
 - In the two-block runs each block is scored by its own reference model,
   which predicts the follower's slot grid from the specification. It stops at
   a commit written with `BIN_COMMIT_CTRL.ARM` set, because the timed commit is
