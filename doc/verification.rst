@@ -1859,11 +1859,9 @@ scored at 0, and no two-block test yet drives it.
 Known issues
 ~~~~~~~~~~~~
 
-The reference model follows the linked AGC as now specified, where a pairing needs
-``state`` 3 in the frames of both sides. The RTL of this release still sends 2 and pairs
-by the earlier rule, so ``bin_agc_link`` fails on every binaural frame of a locked side
-with map bit ``agc_link`` set and on ``AGC_LINKED``. Both seeds are in
-``dv/tests/known_failures_top.txt`` until that RTL is in.
+The reference model follows the linked AGC as specified, where a pairing needs
+``state`` 3 in the frames of both sides, and the RTL does the same, so every seed of
+``bin_agc_link`` passes with both blocks scored.
 
 After a step, a follower's ``PHASE_ERROR`` reads 3 cycles below the model for the rest of
 that slot in ``bin_timed_commit`` and ``bin_link_loss`` (-4 where the model gives -1, in 72
