@@ -15,6 +15,8 @@ if/blw_cmd_if.sv
 if/blw_mute_if.sv
 if/blw_link_ctrl_if.sv
 if/blw_bin_if.sv
+if/blw_fit_if.sv
+if/blw_ac_ctrl_if.sv
 -F lib/blw_lib.f
 audio/blw_timebase.sv
 audio/blw_pdm_rx.sv

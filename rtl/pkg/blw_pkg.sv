@@ -105,6 +105,12 @@ package blw_pkg;
   localparam int unsigned MapWLink = 15;
   localparam int unsigned MapWBfFir = 16;
   localparam int unsigned MapWImp = 20;
+  localparam int unsigned MapWAcCfg = 21;
+  localparam int unsigned MapWAcOut = 22;
+  localparam int unsigned MapWAcGuard0 = 23;
+  localparam int unsigned MapWAcGuard1 = 24;
+  localparam int unsigned MapWAcBandA = 25;
+  localparam int unsigned MapWAcBandB = 121;
   localparam int unsigned MapWChan = 32;
   localparam int unsigned MapWElecA = 56;
   localparam int unsigned MapWElecB = 80;
@@ -138,6 +144,61 @@ package blw_pkg;
     BfFixed    = 2'd1,
     BfAdaptive = 2'd2
   } bf_mode_e;
+
+  // Acoustic path
+  localparam int unsigned AcBands = 4;
+  localparam int unsigned AcXovers = AcBands - 1;
+  localparam int unsigned AcXoverCodeW = 4;
+  localparam int unsigned AfcTaps = 64;
+  localparam int unsigned AfcTapIdxW = 6;
+  localparam int unsigned AfcMics = 2;
+  localparam int unsigned AfcTapW = 24;
+  localparam int unsigned AfcBulkMin = 1;
+  localparam int unsigned AfcBulkMax = 63;
+  localparam int unsigned AcAlignMax = 240;
+  localparam int unsigned AcAlignDepth = 256;
+  localparam int unsigned AcAlignAddrW = 8;
+  localparam int unsigned AcShiftMaxHz = 20;
+  // MPO in 2^-16 of full scale, so a 24-bit sample bound is mpo << AcMpoShift.
+  // The ceiling is 1/sqrt(2) of full scale (-3.01 dBFS).
+  localparam int unsigned AcMpoW = 16;
+  localparam int unsigned AcMpoShift = SampleW - 1 - AcMpoW;
+  localparam int unsigned AcMpoCeiling = 46341;
+  // The limiter and clamp hold the 24 kHz samples at mpo x AcClampScale / 2^16, which
+  // leaves room for the interpolator's overshoot bound of 1.5
+  localparam int unsigned AcClampScale = 43690;
+  // Largest band gain, 40 dB in log2 Q4.12
+  localparam int signed AcGainMax = 27213;
+  // Volume in Q1.15, the applied value moves by at most AcVolStep per sample
+  localparam int unsigned AcVolW = 16;
+  localparam int unsigned AcVolOne = 32768;
+  localparam int unsigned AcVolStep = 128;
+  // Fitted feedback paths in the coefficient RAM, mic * 64 + tap from this word
+  localparam int unsigned FitPathBase = 1536;
+  localparam int unsigned FitPathWords = AfcMics * AfcTaps;
+  typedef struct packed {
+    logic signed [GainW-1:0] gain;
+    logic signed [GainW-1:0] threshold;
+    logic [7:0]              slope;
+    logic [4:0]              attack_shift;
+    logic [4:0]              release_shift;
+  } map_ac_band_t;
+  typedef struct packed {
+    logic                                   enable;
+    logic                                   afc_adapt;
+    logic [4:0]                             shift_hz;
+    logic [AcXovers-1:0][AcXoverCodeW-1:0]  xover;
+    logic [5:0]                             afc_bulk;
+    logic [4:0]                             lim_release;
+    logic [AcAlignAddrW-1:0]                align_delay;
+    logic [7:0]                             afc_mu;
+    logic [AcMpoW-1:0]                      mpo;
+    logic [15:0]                            afc_tap_bound;
+    logic [15:0]                            afc_guard_margin;
+    logic [15:0]                            afc_guard_hold;
+    logic [15:0]                            ovl_window;
+    map_ac_band_t [AcBands-1:0]             band;
+  } map_ac_t;
 
   // Decoded map fields
   typedef struct packed {
@@ -204,6 +265,7 @@ package blw_pkg;
     map_chan_t [NumChannels-1:0]             chan;
     map_elec_t [NumElectrodes-1:0]           elec;
     logic [LoudPoints-1:0][LoudPointW-1:0]   loud_tab;
+    map_ac_t                                 ac;
   } map_fields_t;
 
   // Values the checker derives once per map and keeps beside its bank
@@ -261,6 +323,28 @@ package blw_pkg;
     m.cmd_retries      = img[MapWLink][19:16];
     m.imp_low          = img[MapWImp][15:0];
     m.imp_high         = img[MapWImp][31:16];
+    m.ac.enable           = img[MapWAcCfg][0];
+    m.ac.afc_adapt        = img[MapWAcCfg][1];
+    m.ac.shift_hz         = img[MapWAcCfg][6:2];
+    m.ac.xover[0]         = img[MapWAcCfg][11:8];
+    m.ac.xover[1]         = img[MapWAcCfg][15:12];
+    m.ac.xover[2]         = img[MapWAcCfg][19:16];
+    m.ac.afc_bulk         = img[MapWAcCfg][25:20];
+    m.ac.lim_release      = img[MapWAcCfg][30:26];
+    m.ac.align_delay      = img[MapWAcOut][7:0];
+    m.ac.afc_mu           = img[MapWAcOut][15:8];
+    m.ac.mpo              = img[MapWAcOut][31:16];
+    m.ac.afc_tap_bound    = img[MapWAcGuard0][15:0];
+    m.ac.afc_guard_margin = img[MapWAcGuard0][31:16];
+    m.ac.afc_guard_hold   = img[MapWAcGuard1][15:0];
+    m.ac.ovl_window       = img[MapWAcGuard1][31:16];
+    for (int b = 0; b < AcBands; b++) begin
+      m.ac.band[b].gain      = img[MapWAcBandA+b][15:0];
+      m.ac.band[b].threshold = img[MapWAcBandA+b][31:16];
+      m.ac.band[b].slope     = img[MapWAcBandB+b][7:0];
+      m.ac.band[b].attack_shift  = img[MapWAcBandB+b][12:8];
+      m.ac.band[b].release_shift = img[MapWAcBandB+b][20:16];
+    end
     for (int t = 0; t < BfFirTaps; t++) begin
       m.bf_fir[t] = img[MapWBfFir+t/2][16*(t%2)+:16];
     end
@@ -307,7 +391,11 @@ package blw_pkg;
     RejBusy        = 5'd17,
     RejChargeFloor = 5'd18,
     RejCmdTimeout  = 5'd19,
-    RejCommitSlot  = 5'd20
+    RejCommitSlot  = 5'd20,
+    RejAcMpo       = 5'd21,
+    RejAcGain      = 5'd22,
+    RejAcDelay     = 5'd23,
+    RejAcXover     = 5'd24
   } reject_e;
 
   // Checker bounds
@@ -355,11 +443,19 @@ package blw_pkg;
     EvBinMailLost    = 8'h64,
     EvTimedLate      = 8'h65,
     EvTimedCancel    = 8'h66,
+    EvAcOverload     = 8'h70,
+    EvAcPathError    = 8'h71,
+    EvAcGuardReset   = 8'h72,
+    EvAcRestart      = 8'h73,
     EvFaultRamDed    = 8'h80,
     EvFaultMapCrc    = 8'h81,
     EvFaultLoudness  = 8'h82,
     EvFaultFramer    = 8'h83,
-    EvFaultWatchdog  = 8'h84
+    EvFaultWatchdog  = 8'h84,
+    EvFaultAcMpo     = 8'h85,
+    EvFaultAcOverload = 8'h86,
+    EvFaultAcRam     = 8'h87,
+    EvFaultAcPath    = 8'h88
   } event_code_e;
 
   localparam int unsigned EventArgW = 24;
@@ -383,7 +479,8 @@ package blw_pkg;
   // RAM identifiers in fault and event arguments
   typedef enum logic [1:0] {
     RamCoef = 2'd0,
-    RamHist = 2'd1
+    RamHist = 2'd1,
+    RamAlign = 2'd2
   } ram_id_e;
 
   // Channel-stream payloads
@@ -488,6 +585,13 @@ package blw_pkg;
   localparam logic [11:0] RegCmdStatus = 12'h088;
   localparam logic [11:0] RegScrubCtrl = 12'h08C;
   localparam logic [11:0] RegScrubStatus = 12'h090;
+  localparam logic [11:0] RegAcCtrl = 12'h0D0;
+  localparam logic [11:0] RegAcVolume = 12'h0D4;
+  localparam logic [11:0] RegAcStatus = 12'h0D8;
+  localparam logic [11:0] RegAcFault = 12'h0DC;
+  localparam logic [11:0] RegAfcTapAddr = 12'h0E0;
+  localparam logic [11:0] RegAfcTapData = 12'h0E4;
+  localparam logic [11:0] RegAcCounts = 12'h0E8;
   localparam logic [11:0] RegImpedance = 12'h100;
   localparam logic [11:0] RegMapStaging = 12'h200;
   localparam logic [11:0] RegMapActive = 12'h400;
