@@ -502,3 +502,66 @@ These faults were found in a review of the RTL, the tests and the results of rel
        reaches, a hold dropped by the map), the AGC checker's assertion that the gain
        never rises by more than one decay step, and ``bin_agc_decay`` in the
        two-block harness.
+
+Review of the acoustic path
+---------------------------
+
+One reviewer, given only the requirements and the plan, checked the acoustic path with
+feedback cancellation. The canceller's 260 products per sample, D with one added
+subtract stage, 1,664 of 2,048 coefficient words, the acoustic fields in 17 free map
+words, the 32-bit alignment word, a receiver latency of about 3.5 ms and the top-level
+run times held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 32
+     - With the acoustic gain 10 dB above the canceller-off limit on the telephone
+       path, a mute forced the modulator input to zero while the canceller still
+       subtracted its estimate of the unmuted output. Microphone, canceller,
+       beamformer, forward path and reference then formed the uncancelled loop with
+       its sign inverted. It grew to the limiter in about 14 ms and reached an
+       electrode through the AGC.
+     - high
+     - The canceller's reference is the receiver sample after every mute, the same
+       zero that the modulator gets, so the estimate dies out with the real feedback
+       within the bulk delay plus 64 samples. Adaptation stops while muted.
+     - planned
+   * - 33
+     - On a binaural follower every 19 or 21-cycle PDM period is a full-scale error
+       pulse on the one-bit receiver stream. Tracking 200 ppm put the in-band noise
+       about 69 dB below full scale against 90 dB.
+     - high
+     - The modulator's integrators take each bit's true length in cycles, so the
+       timing error is shaped with the quantization noise.
+     - planned
+   * - 34
+     - A map swap to a lower MPO in loud sound (-10 to -12 dBFS) left samples clamped
+       to the old level in the interpolator, which the MPO comparator took as an
+       excess, so the receiver muted.
+     - medium
+     - For the interpolator's length after a swap the comparator checks against the
+       larger of the old and the new MPO.
+     - planned
+   * - 35
+     - With stimulation muted by coil-off, a follower 1,000 cycles off stepped its grid
+       at link up and dropped 50 PDM periods of microphone and receiver bits, which
+       clicked.
+     - medium
+     - A playing receiver counts as stimulating, so the follower pulls in by
+       lengthening slots instead.
+     - planned
+   * - 36
+     - A double-bit error in a fitted-path word muted the receiver, and the host could
+       rewrite coefficient words only with the block stopped.
+     - medium
+     - The host may rewrite the fitted paths while the block runs. A double-bit error
+       there marks the path invalid and is logged, and the receiver mutes only if a
+       start or a guard reset needs that path before it has been rewritten.
+     - planned
