@@ -12,7 +12,8 @@ from it.
 This document gives everything that can be seen at the ports and registers. The
 internal structure is described in :doc:`design`, and each unit has its bit-true
 description (:doc:`units/audio`, :doc:`units/filterbank`, :doc:`units/frame`,
-:doc:`units/link`, :doc:`units/control` and :doc:`units/library`).
+:doc:`units/link`, :doc:`units/control` and :doc:`units/library`). The acoustic path
+has three more: :doc:`units/canceller`, :doc:`units/acoustic` and :doc:`units/receiver`.
 
 Ports
 -----
@@ -47,6 +48,10 @@ Port               Dir    Width  Function
 ``bt_rx_i``        in     1      back-telemetry chips from the RF receiver (asynchronous)
 ``bin_tx_o``       out    1      binaural link chips to the modem (`Binaural link`_)
 ``bin_rx_i``       in     1      binaural link chips from the modem (asynchronous)
+``rcv_pdm_o``      out    1      one-bit sigma-delta stream at the PDM rate to the
+                                 receiver's class-D driver (`Acoustic path`_)
+``rcv_en_o``       out    1      receiver driver enable, low while the acoustic path is off
+                                 or the receiver is muted
 =================  =====  =====  ==========================================================
 
 The asynchronous inputs pass through two-stage synchronizers. APB inputs are
@@ -62,8 +67,8 @@ Block reset
 at which it is low and is released two cycles after it rises, through the reset
 synchronizer. The block reset clears all registers of the block. While it is
 asserted the outputs are ``pready_o = 0``, ``pslverr_o = 0``, ``prdata_o = 0``,
-``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0``, ``bin_tx_o = 0`` and
-``mute_o = 1``.
+``irq_o = 0``, ``pdm_clk_o = 0``, ``link_tx_o = 0``, ``bin_tx_o = 0``,
+``rcv_pdm_o = 0``, ``rcv_en_o = 0`` and ``mute_o = 1``.
 
 A transfer that meets the block reset is held with ``pready_o`` low until the reset
 is released, and then completes one cycle later than it would otherwise, because its
@@ -71,10 +76,11 @@ address is decoded again in the first access cycle after the release. This holds
 for a transfer started during the reset and for one whose access phase the reset cuts.
 The first setup phase may also fall in the first cycle after the release and is served
 normally. After the release the filterbank writes zero codewords into every word of
-both SECDED RAMs (the coefficient RAM and the history RAM). While it does so,
-``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with an error response. The
-clearing ends 1,536 cycles after the reset is released, and a coefficient access in the
-next cycle is served.
+both SECDED RAMs (coefficient words 0 to 1,663, fitted paths included, and the history
+RAM). While it does so, ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with
+an error response. The clearing ends 1,664 cycles after the reset is released, and a
+coefficient access in the next cycle is served. The acoustic path clears its alignment
+RAM in the same way, in 256 cycles (`Acoustic faults and receiver mute`_).
 
 After the block reset there is no map, ``RUN`` is 0, the link state is lost and the
 block is muted. The timebase makes a compute tick every six slots.
@@ -107,7 +113,18 @@ Audio and frame-half state               cleared      cleared
 Pulse lists (scheduler)                  flushed      flushed
 Framer (frame in progress)               cleared      cleared
 Supervisor (link state, command queue)   cleared      cleared
+``AC_CTRL``, ``AC_VOLUME``, tap address  cleared      kept
+``AC_FAULT`` and ``AC_COUNTS``           cleared      kept
+Fitted-path bad marks (``PATH_VALID``)   cleared      kept
+Fitted-path words (coefficient RAM)      zeroed       kept
+Canceller taps                           fitted path  fitted path
+Acoustic path, interpolator, modulator   cleared      cleared
+Alignment RAM contents                   zeroed       zeroed
 =======================================  ===========  ================
+
+After either reset the cancellers start again from the fitted paths, and the receiver
+stays muted until the alignment RAM has been cleared. It then unmutes with the volume
+ramp of `Acoustic faults and receiver mute`_ if nothing else mutes it.
 
 The I2S resampler counts its words again from zero after either reset and reads no
 entry of its buffer before writing it again, so the kept contents never reach the
@@ -131,6 +148,7 @@ No port accepts a transfer while the logic behind it is in reset:
   and while the history RAM is being cleared (1,024 cycles after the soft reset ends).
 * ``CMD_PUSH`` ends with ``PSLVERR`` while the datapath is in reset.
 * ``pdm_clk_o`` and ``link_tx_o`` stay low, and the audio inputs are ignored.
+* ``rcv_pdm_o`` and ``rcv_en_o`` are 0.
 * Back-telemetry chips on ``bt_rx_i`` are ignored.
 
 All other registers stay accessible during the soft reset.
@@ -175,8 +193,11 @@ access cycle of the one before.
 A ``COEF_DATA`` access holds ``pready_o`` low until the coefficient RAM has been read
 or written through the filterbank's host port. When the RAM is free this takes a few
 cycles. The scrubber can add a cycle, and a pass that was still running when ``RUN`` was
-cleared holds the access until the pass ends (about 1,540 cycles). ``pprot_i`` is
-ignored. ``prdata_o`` is 0 on a read that ends with an error.
+cleared holds the access until the pass ends (about 1,540 cycles). An access to a
+fitted-path word while ``RUN`` is 1 is served in a cycle that the MAC leaves free, so it
+can wait for a whole pass. It completes within 1,600 access cycles
+(`Fitted feedback paths`_). ``pprot_i`` is ignored. ``prdata_o`` is 0 on a read that
+ends with an error.
 
 A write must set all four strobes, and a read returns all four bytes.
 
@@ -196,10 +217,11 @@ particular it does not pop the event log).
 4   A write to ``MAP_COMMIT`` with a value other than ``0x434D4954``.
 5   A write to ``WDOG_KICK`` with a value other than ``0x4B49434B``.
 6   A write to ``MAP_STAGING`` while a map check runs or a swap is pending.
-7   A ``COEF_DATA`` read or write while ``CTRL.RUN`` is 1.
+7   A ``COEF_DATA`` read or write while ``CTRL.RUN`` is 1 and ``COEF_ADDR`` holds an
+    address below 1,536. Fitted-path words (1,536 to 1,663) are open while running.
 8   A ``COEF_DATA`` read or write while the RAMs are being cleared or the datapath is
     in reset.
-9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 1,536 or
+9   A ``COEF_DATA`` read or write while ``COEF_ADDR`` holds an address of 1,664 or
     more.
 10  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` while ``CTRL.RUN`` is 1.
 11  A write to ``STREAM_SEL0`` or ``STREAM_SEL1`` with any two-bit field equal to 3.
@@ -267,6 +289,15 @@ Offset        Name                       Access  Reset       Function
 0x0B8         ``BIN_MAIL_STATUS``        RO      0           mailbox state and lost count
 0x0BC         ``BIN_COMMIT_SLOT``        RW      0           shared slot of a timed commit
 0x0C0         ``BIN_COMMIT_CTRL``        RW      0           timed commit arm, cancel, state
+0x0D0         ``AC_CTRL``                RW      0           receiver mute, canceller freeze
+                                                             and restart
+0x0D4         ``AC_VOLUME``              RW      0           receiver volume
+0x0D8         ``AC_STATUS``              RO      0           acoustic path state
+0x0DC         ``AC_FAULT``               W1C     0           sticky acoustic faults
+0x0E0         ``AFC_TAP_ADDR``           RW      0           canceller tap index
+0x0E4         ``AFC_TAP_DATA``           RO      0           canceller tap at the index
+0x0E8         ``AC_COUNTS``              RO      0           modulator overloads and guard
+                                                             resets
 0x100..0x15C  ``IMPEDANCE[0..23]``       RO      0           last impedance report per electrode
 0x200..0x3FC  ``MAP_STAGING[0..127]``    RW      0           staging map bank
 0x400..0x5FC  ``MAP_ACTIVE[0..127]``     RO      0           compute-side map bank
@@ -332,6 +363,9 @@ Bit   Field             Set by
 8     ``MAIL_RX``       a delivered mailbox message
 9     ``MAIL_TX_DONE``  the last byte of our mailbox message has been sent
 10    ``TIMED_DONE``    the compute-side swap of a timed commit, or its cancel
+11    ``AC_FAULT``      a new acoustic fault, one of the four strobes that set ``AC_FAULT``
+12    ``AC_EVENT``      a canceller guard reset, or an ``AcPathError`` record taken by the
+                        event log
 ====  ================  ====================================================================
 
 FAULT_STATUS (0x014), FAULT_CLEAR (0x018) and FAULT_TIME (0x060)
@@ -406,11 +440,12 @@ Coefficient access (0x040, 0x044)
 Register     Bits   Field                   Function
 ===========  =====  ======================  ==============================================
 COEF_ADDR    11:0   ``ADDRESS``             coefficient word, channel * 64 + tap, 0 to
-                                            1,535
+                                            1,535, or a fitted-path word, 1,536 to 1,663
 COEF_ADDR    31     ``AUTO_INCREMENT``      adds 1 to ``ADDRESS`` after every successful
                                             ``COEF_DATA`` access
-COEF_DATA    15:0   ``RE``                  real part, signed Q1.15
-COEF_DATA    31:16  ``IM``                  imaginary part, signed Q1.15
+COEF_DATA    15:0   ``RE``                  filter word: real part, signed Q1.15
+COEF_DATA    31:16  ``IM``                  filter word: imaginary part, signed Q1.15
+COEF_DATA    23:0   ``TAP``                 fitted-path word: tap, signed Q1.23
 ===========  =====  ======================  ==============================================
 
 Every channel's filter has 128 taps and is linear phase: tap 127 - j is the complex
@@ -419,12 +454,44 @@ the filterbank takes taps 64 to 127 as the conjugates (real part kept, imaginary
 negated). For example, channel 3 tap 10 is word 202, and it also gives tap 117 of
 channel 3. A whole set is loaded by writing ``COEF_ADDR`` with ``AUTO_INCREMENT`` set
 and address 0, and then 1,536 words to ``COEF_DATA``. ``ADDRESS`` holds any value from 0
-to 4,095, but an access at 1,536 or above ends with an error (case 9 of
-`Error responses`_).
+to 4,095, but an access at 1,664 or above ends with an error (case 9 of
+`Error responses`_). Filter words are open only while ``RUN`` is 0 (case 7), and the
+fitted-path words at any time.
 
 An access that ends with an error does not increment the address. Reading a word whose
-stored codeword has a single-bit error returns the corrected value. Reading a word with
-a double-bit error returns the uncorrected data bits and raises the RAM fault.
+stored codeword has a single-bit error returns the corrected value. Reading a filter word
+with a double-bit error returns the uncorrected data bits and raises the RAM fault.
+Reading a fitted-path word with a double-bit error returns the uncorrected data bits and
+marks the word bad instead (`Fitted feedback paths`_).
+
+Fitted feedback paths
+~~~~~~~~~~~~~~~~~~~~~
+
+Words 1,536 to 1,663 hold the fitted feedback paths of the two cancellers, word
+1,536 + 64m + k for tap k of microphone m (0 front, 1 rear). ``COEF_DATA[23:0]`` is the
+tap in signed Q1.23. Bits 31:24 are stored, protected and read back, but the canceller
+ignores them. For example, tap 5 of the rear canceller is word 1,605. The fitting
+software writes both paths with ``AUTO_INCREMENT`` from address 1,536, 128 words in all.
+
+The host may read and write these words while ``RUN`` is 1. The filterbank then serves
+the access in a cycle in which the MAC does not read the coefficient RAM, under the same
+rule as the scrubber: the host goes first, the scrubber and the canceller loads wait,
+and a scrub write-back of a word that the host wrote after the scrub read it is
+cancelled. The access waits at most for the pass in progress (at most 1,592 cycles from
+its compute tick) and one RAM read already granted, and completes within 1,600 access
+cycles. With ``RUN`` at 0 it takes a few cycles as any other coefficient access.
+
+The filterbank keeps one bad mark per fitted-path word. A double-bit error found in a
+fitted-path word, by the scrubber, by a canceller load or by a host read, marks the word
+bad and logs ``AcPathError`` with the index 64m + k. A host write to a word clears its
+mark. ``AC_STATUS.PATH_VALID[m]`` is 1 while no word of path m is marked. A double-bit
+error in a fitted-path word is never the RAM fault (``FaultRamDed``), so the electric
+path does not notice it. The canceller reads its path only when it starts, on
+``AFC_RESTART`` and at a guard reset, and only then does an invalid path matter: the
+canceller raises ``FaultAcPath``, which mutes the receiver (`Acoustic faults and
+receiver mute`_). The marks are cleared by the block reset and kept by the soft reset.
+A path that turned invalid is repaired by writing its bad words again (or the whole
+path) and then writing ``AC_FAULT`` and ``AC_CTRL.AFC_RESTART``.
 
 Stream selects (0x048, 0x04C)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -489,11 +556,67 @@ STATUS  15:0    ``CORRECTED``     words found with a single-bit error, saturatin
 STATUS  31:16   ``SWEEPS``        completed sweeps over both RAMs, wrapping
 ======  ======  ================  ===========================================================
 
-The scrubber reads coefficient words 0 to 1,535 and then history words 0 to 1,023,
-waiting ``INTERVAL`` cycles before each read, in cycles that the MAC leaves free. A word with a single-bit error
-is written back corrected and logged (``ScrubCorrected``). A double-bit error raises
-the RAM fault and logs one ``FaultRamDed``, as a double-bit error found by any other
-read does, so each read that finds one gives exactly one record.
+The scrubber reads coefficient words 0 to 1,663 (the fitted paths included) and then
+history words 0 to 1,023, waiting ``INTERVAL`` cycles before each read, in cycles that
+the MAC leaves free. A word with a single-bit error is written back corrected and logged
+(``ScrubCorrected``). A double-bit error in a filter word or a history word raises the
+RAM fault and logs one ``FaultRamDed``, as a double-bit error found by any other read
+does, so each read that finds one gives exactly one record. A double-bit error in a
+fitted-path word gives no ``FaultRamDed``. The filterbank marks the word bad and logs
+``AcPathError`` instead (`Fitted feedback paths`_). A sweep covers 2,688 words.
+
+Acoustic path registers (0x0D0 to 0x0E8)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  =====  ==================  ======  ===============================================
+Register       Bits   Field               Access  Function
+=============  =====  ==================  ======  ===============================================
+AC_CTRL        0      ``RCV_MUTE``        RW      mutes the receiver while 1
+AC_CTRL        1      ``AFC_FREEZE``      RW      stops the adaptation of both cancellers while 1
+AC_CTRL        2      ``AFC_RESTART``     WO      write 1: both cancellers load their fitted
+                                                  paths again, reads 0
+AC_VOLUME      15:0   ``VOLUME``          RW      receiver volume, Q1.15, values above 32,768
+                                                  act as 32,768 (unity)
+AC_STATUS      0      ``RCV_ENABLED``     RO      the value of ``rcv_en_o``
+AC_STATUS      1      ``RCV_MUTED``       RO      ``ac.enable`` is 1 in the compute-side map and
+                                                  the receiver is muted for any cause
+AC_STATUS      2      ``RAMPING``         RO      the applied volume differs from its target
+AC_STATUS      3      ``LIMITING``        RO      the limiter gain is below unity
+AC_STATUS      5:4    ``PATH_VALID``      RO      bit 4 + m: fitted path of microphone m holds
+                                                  no word marked bad
+AC_STATUS      7:6    ``ADAPTING``        RO      bit 6 + m: the canceller of microphone m adapts
+AC_STATUS      8      ``ALIGN_INIT``      RO      the alignment RAM is being cleared
+AC_FAULT       0      ``MPO``             W1C     an interpolated sample exceeded the MPO
+AC_FAULT       1      ``OVERLOAD``        W1C     a modulator overload came within
+                                                  ``ovl_window`` samples of the one before
+AC_FAULT       2      ``ALIGN_RAM``       W1C     double-bit error in the alignment RAM
+AC_FAULT       3      ``PATH``            W1C     a canceller load needed a fitted path that is
+                                                  not valid
+AFC_TAP_ADDR   6:0    ``INDEX``           RW      canceller tap 64m + k (microphone m, tap k)
+AFC_TAP_ADDR   31     ``AUTO_INCREMENT``  RW      adds 1 to ``INDEX`` after every
+                                                  ``AFC_TAP_DATA`` read, 127 wraps to 0
+AFC_TAP_DATA   31:0   ``TAP``             RO      the present tap at ``INDEX``, signed Q1.23,
+                                                  sign-extended to 32 bits
+AC_COUNTS      15:0   ``OVERLOADS``       RO      modulator overloads, saturating at 65,535
+AC_COUNTS      31:16  ``GUARD_RESETS``    RO      canceller guard resets, saturating at 65,535
+=============  =====  ==================  ======  ===============================================
+
+Every acoustic register reads and writes in the usual one or two access cycles, also
+while ``RUN`` is 1 and during the soft reset. ``AC_CTRL`` and ``AC_VOLUME`` act from
+the cycle after the write. A write of 1 to ``AFC_RESTART`` is a request to the
+cancellers, and each one loads its fitted path at its next sample
+(:doc:`units/canceller`). A write of 0 there does nothing.
+
+An ``AC_FAULT`` bit is set at the end of the cycle in which its unit raises the fault,
+also when the event log is full and the fault record is dropped, and it is cleared only by
+writing 1 to it. ``AC_COUNTS`` counts every overload and every guard reset, including
+those whose events are dropped, and is cleared only by the block reset.
+
+``AFC_TAP_DATA`` gives a snapshot of one tap, taken in the first access cycle of the
+read. A read with ``AUTO_INCREMENT`` set steps ``INDEX`` at the end of that cycle, so
+128 reads from ``INDEX`` 0 return tap 0 to 63 of the front canceller and then tap 0 to 63
+of the rear one. The taps can be read while the cancellers adapt, and the snapshots of two reads
+then come from different samples.
 
 Impedance (0x100 + 4e)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -622,6 +745,63 @@ The charge per phase of a pulse is its current code times ``phase_width``, and
 ``charge_limit`` is in the same unit (0.1 uA x 0.326 us, 32.6 fC). For example, level
 120 (code 1,136) with a phase width of 25 chips needs a limit of at least 28,400.
 
+Acoustic words
+~~~~~~~~~~~~~~
+
+The acoustic path uses words 21 to 28 and 121 to 124. Words 29 to 31, 125 and 126 stay
+reserved. With ``ac.enable`` at 0 every other acoustic field is ignored, the checker
+applies none of rules 20 to 23, and the block behaves exactly as it does without an
+acoustic path. Maps written before the acoustic path have zeros in these words and
+therefore keep it off. Band b is 0 to 3, from the lowest band up.
+
+=========  ======  ============================  ====================================  ====================
+Word       Bits    Field                         Unit                                  Range
+=========  ======  ============================  ====================================  ====================
+21         0       ``ac.enable``                 acoustic path on                      0, 1
+21         1       ``ac.afc_adapt``              cancellers adapt (0: they keep the    0, 1
+                                                 fitted paths)
+21         6:2     ``ac.shift_hz``               frequency shift, Hz                   0 to 20
+21         11:8    ``ac.xover[0]``               crossover code, low                   rule 23
+21         15:12   ``ac.xover[1]``               crossover code, middle                rule 23
+21         19:16   ``ac.xover[2]``               crossover code, high                  rule 23
+21         25:20   ``ac.afc_bulk``               canceller bulk delay, samples         1 to 63, rule 22
+21         30:26   ``ac.lim_release``            limiter release shift (2^-k)          0 to 31
+22         7:0     ``ac.align_delay``            alignment delay, samples              0 to 240, rule 22
+22         15:8    ``ac.afc_mu``                 canceller step, Q0.8                  0 to 255
+22         31:16   ``ac.mpo``                    MPO, 2^-16 of full scale              1 to 46,341, rule 20
+23         15:0    ``ac.afc_tap_bound``          guard bound on the distance of a tap  any (0 is off)
+                                                 from its fitted value, Q1.15
+23         31:16   ``ac.afc_guard_margin``       guard power margin, log2 Q4.12        any
+24         15:0    ``ac.afc_guard_hold``         guard power rule, samples in a row    any (0 is off)
+24         31:16   ``ac.ovl_window``             overload fault window, samples        any (0 counts as 1)
+25 + b     15:0    ``ac.band[b].gain``           band gain, log2, signed Q4.12         at most 27,213,
+                                                                                       rule 21
+25 + b     31:16   ``ac.band[b].threshold``      compressor threshold, log2, signed    any
+                                                 Q4.12, relative to full scale
+121 + b    7:0     ``ac.band[b].slope``          fraction of the excess removed, Q0.8  0 to 255
+                                                 (128 = 2:1)
+121 + b    12:8    ``ac.band[b].attack_shift``   detector attack shift (2^-k)          0 to 31
+121 + b    20:16   ``ac.band[b].release_shift``  detector release shift (2^-k)         0 to 31
+=========  ======  ============================  ====================================  ====================
+
+The crossover codes select from a fixed table of 16 frequencies:
+
+====  ====  ====  ====  ====  ====  ====  ====  =====  =====  =====  =====  =====  =====  =====  =====
+0     1     2     3     4     5     6     7     8      9      10     11     12     13     14     15
+====  ====  ====  ====  ====  ====  ====  ====  =====  =====  =====  =====  =====  =====  =====  =====
+200   250   315   400   500   630   800   1000  1250   1600   2000   2500   3150   4000   5000   6300
+====  ====  ====  ====  ====  ====  ====  ====  =====  =====  =====  =====  =====  =====  =====  =====
+
+The values are in Hz. Each crossover is a fourth-order Linkwitz-Riley pair, and the
+four bands at equal gain sum to an all-pass. For example, word 21 = 0x001C_8403 turns
+the path on with adaptation, no frequency shift, crossovers at 500, 1,250 and 3,150 Hz
+(codes 4, 8 and 12 are 0x4, 0x8, 0xC) and a bulk delay of 1 sample. The MPO of a 24-bit
+sample is ``ac.mpo`` << 7, so the ceiling of 46,341 is 1/sqrt(2) of full scale
+(-3.01 dBFS), and 27,213 is a gain of 40 dB. ``ac.shift_hz``, ``ac.lim_release``, the
+compressor fields and the guard fields are used as :doc:`units/acoustic` and
+:doc:`units/canceller` give. The checker does not bound ``ac.shift_hz``, and a value
+above 20 is taken as :doc:`units/acoustic` describes.
+
 Map CRC
 ~~~~~~~
 
@@ -671,12 +851,24 @@ Pri   Code  Reason              Rule that fails
 18    19    ``RejCmdTimeout``   ``cmd_timeout`` below 32
 19    20    ``RejCommitSlot``   a timed commit whose slot is out of range, or without a valid
                                 shared count (`Timed commit`_)
+20    21    ``RejAcMpo``        ``ac.mpo`` is 0 or above 46,341
+21    22    ``RejAcGain``       a band's ``gain`` is above 27,213 (compared as signed)
+22    23    ``RejAcDelay``      ``ac.afc_bulk`` is 0, or ``ac.align_delay`` is above 240
+23    24    ``RejAcXover``      the crossover codes are not in strictly rising order
+                                (``xover[0]`` < ``xover[1]`` < ``xover[2]``)
 ====  ====  ==================  ================================================================
+
+Rules 20 to 23 apply only when ``ac.enable`` is 1. A map with ``ac.enable`` at 0 passes
+them whatever its acoustic words hold.
 
 When several rules fail, ``LAST_REASON`` gives the one with the highest priority (the
 smallest number in the first column) and ``REASON_INDEX`` the first item at which that
 rule failed: the channel for rules 3, 5, 6, 9 and 10, the table point for rule 14, the
-electrode for rules 15, 16 and 17, and 0 for the global rules. The rates are
+electrode for rules 15, 16 and 17, the band for rule 21, and 0 for the global rules.
+For example, a map with ``ac.enable`` = 1, band 2 at a gain of 27,214 and band 3 at
+30,000 is rejected with reason 22 and index 2, unless a rule of a higher priority fails.
+A timed commit whose slot is out of range is reported with reason 20 even when one of
+rules 20 to 23 fails as well. The rates are
 compared by multiplication, so the rules are exact. In rule 11, 192,000 / D is an
 integer for every divider.
 
@@ -1389,7 +1581,8 @@ cycle in this order:
 3. Locked: tracking, which lengthens the slot by one cycle when E is below 0 and
    shortens it by one cycle when E is above 0.
 
-A side stimulates while ``mute_o`` is low. A step holds phase 2,559 for G extra cycles,
+A side stimulates while ``mute_o`` is low or ``rcv_en_o`` is high, because a step would
+drop receiver bits as well as pulses. A step holds phase 2,559 for G extra cycles,
 so the frames of both links keep their chips and only the gap before the next frame
 grows. The timebase refuses a step asked in a slot tick cycle in which the block
 stimulates, and it ends the hold in the first cycle in which the block stimulates, so a
@@ -1795,6 +1988,10 @@ between its compute tick and its playout boundary is poisoned and does not play
 single-bit RAM error is corrected on the fly, changes no output and only logs
 ``RamCorrected`` or ``ScrubCorrected``.
 
+The acoustic faults are not classes of this table. They have their own register
+(``AC_FAULT``), set no ``FAULT_STATUS`` bit, record no ``FAULT_TIME`` and never raise
+``mute_o`` (`Acoustic faults and receiver mute`_).
+
 Mute and release
 ----------------
 
@@ -1820,6 +2017,102 @@ list that is not armed plays idle, and a later list can release. The clean sweep
 switch of a swap. ``STATUS.RELEASE_ARMED`` shows the first five conditions. At the boundary where the last one is met, that list
 plays and ``mute_o`` falls in the next cycle. A host mute or a cleared ``RUN`` mutes
 within one slot like a fault, but is not logged as one.
+
+Acoustic path
+-------------
+
+For users who keep some acoustic hearing, the block also drives a hearing-aid receiver
+from the same microphones and map. Two feedback cancellers, one per microphone, remove
+the receiver's sound from the microphone samples before the beamformer, so the electric
+and the acoustic path both see cancelled signals. The acoustic forward path takes the
+beamformer output (ahead of the AGC), delays it by ``ac.align_delay`` samples, splits it
+into four bands with gain and compression, shifts it by ``ac.shift_hz``, applies the
+volume, limits it and clamps it to the MPO. The result is one receiver sample per slot.
+The receiver output interpolates it by 128 and drives ``rcv_pdm_o`` with a fourth-order
+one-bit sigma-delta modulator at the PDM rate. :doc:`units/canceller`,
+:doc:`units/acoustic` and :doc:`units/receiver` give the arithmetic bit for bit. With
+``ac.enable`` at 0 the cancellers pass the microphones unchanged, ``rcv_pdm_o`` and
+``rcv_en_o`` stay 0, and every other output is the same as without the acoustic path.
+
+A map swap changes the acoustic fields at the same compute tick as the rest of the map.
+The cancellers keep their taps through a swap, unless the host wrote a word of their
+fitted path since they last loaded it. They then load the new path.
+
+Receiver output
+~~~~~~~~~~~~~~~
+
+``rcv_pdm_o`` and ``rcv_en_o`` are driven from flops. ``rcv_en_o`` enables the external
+driver and changes only at the receiver's sample boundary, once per slot, at the phase
+that :doc:`units/receiver` gives. While ``rcv_en_o`` is 0 the modulator input is zero.
+The limiter and the clamp keep every 24 kHz receiver sample at or below
+``ac.mpo`` << 7 x 43,690 / 65,536 in magnitude, which leaves room for the interpolator's
+overshoot of at most 1.5. A comparator that is independent of the clamp checks every
+interpolated sample against ``ac.mpo`` << 7 and raises the MPO fault on an excess. For
+the interpolator's length after a map swap it checks against the larger of the old and
+the new MPO, so a swap to a lower MPO in loud sound is not a fault.
+
+``AC_VOLUME`` sets the target of the applied volume. The applied volume moves toward
+its target by at most 128 (Q1.15) per sample, so a step from 0 to unity takes 256
+samples (10.7 ms), and ``AC_STATUS.RAMPING`` is 1 while the two differ. A volume write
+during a ramp only moves the target, and the ramp turns toward it from where it is.
+
+Acoustic faults and receiver mute
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Faults are split by what they touch. The acoustic faults mute only the receiver, faults
+that make the map or the whole block untrustworthy mute both outputs, and the other
+electric faults and the link leave the receiver playing, because a user whose coil has
+fallen off still needs the acoustic hearing.
+
+==========================================  ========  ========  ======================
+Fault                                       Receiver  Electric  Recorded in
+==========================================  ========  ========  ======================
+MPO comparator excess                       muted     goes on   ``AC_FAULT.MPO``
+Modulator overload within ``ovl_window``    muted     goes on   ``AC_FAULT.OVERLOAD``
+Alignment RAM double-bit error              muted     goes on   ``AC_FAULT.ALIGN_RAM``
+Load of a fitted path that is not valid     muted     goes on   ``AC_FAULT.PATH``
+Map CRC (``FaultMapCrc``)                   muted     muted     ``FAULT_STATUS``
+Second watchdog expiry (``FaultWatchdog``)  muted     muted     ``FAULT_STATUS``
+Coefficient or history RAM double error     plays     muted     ``FAULT_STATUS``
+Loudness mismatch, framer check             plays     muted     ``FAULT_STATUS``
+Link loss, coil off                         plays     muted     ``FAULT_STATUS``
+Fitted-path word double error (no load)     plays     goes on   ``PATH_VALID``
+==========================================  ========  ========  ======================
+
+A single modulator overload clamps the modulator's integrators, counts in
+``AC_COUNTS.OVERLOADS`` and logs ``AcOverload``, and it becomes a fault only when the next
+one follows within ``ac.ovl_window`` samples. A fitted-path word with a double-bit error
+only clears ``PATH_VALID`` until a load needs the path (`Fitted feedback paths`_).
+
+The control unit computes the receiver mute. The receiver plays when all of the
+following hold, and is muted otherwise:
+
+* the compute-side map is valid and has ``ac.enable`` = 1,
+* ``CTRL.RUN`` is 1,
+* ``AC_CTRL.RCV_MUTE`` is 0,
+* ``AC_FAULT`` is 0,
+* ``FAULT_STATUS.MAP_CRC`` and ``FAULT_STATUS.WATCHDOG`` are 0,
+* the datapath is not in reset (block or soft reset),
+* the alignment RAM has been cleared (``AC_STATUS.ALIGN_INIT`` is 0).
+
+The mute is a flop that follows these terms one cycle later, and ``AC_STATUS.RCV_MUTED``
+shows it while ``ac.enable`` is 1. An acoustic fault raised by a unit in cycle t sets its
+``AC_FAULT`` bit at the end of t and the mute at the end of t + 1. From then on the
+receiver sample is zero within one sample (2,560 cycles): the modulator input is forced
+to zero, the cancellers' reference takes the same zero so that their estimates die out
+with the real feedback, adaptation stops, and ``rcv_en_o`` falls at the next sample
+boundary. A host mute, a cleared ``RUN`` and a map with ``ac.enable`` at 0 mute the same
+way.
+
+When the last term is met again, ``rcv_en_o`` rises at a sample boundary and the applied
+volume starts from 0 and ramps to ``AC_VOLUME`` as above, so the user hears no click.
+The acoustic mute needs no release at a playout boundary and no clean CRC sweep, unlike
+``mute_o``. After the host clears an acoustic fault the receiver plays again at the next
+sample boundary. The host should first remove the cause, for example by rewriting a bad
+fitted path, because an excess or an overload can recur at once.
+
+A playing receiver counts as stimulating for a binaural follower, so the follower steps
+its grid only while both the receiver and the electrodes are silent (`Slot length`_).
 
 Scheduling and pulse checks
 ---------------------------
@@ -1881,15 +2174,16 @@ The event log is a 32-entry FIFO. Each entry holds the slot timestamp, an 8-bit 
 and a 24-bit argument. The control unit takes at most one event per cycle. Fault
 events go first, but when a fault was taken in the previous cycle and another event
 waits, that event goes first. Within each of the two classes the sources take turns,
-starting after the source that class served last. Of the 21 sources, 6 can offer a
-fault (filterbank, loudness, framer, watchdog fault, map CRC and scrub double error),
-so an event on a source's port in cycle t is taken by cycle t + 41 at the latest, and a
-fault event by cycle t + 11. A flood of fault events therefore delays each other event
+starting after the source that class served last. Of the 24 sources, 9 can offer a
+fault (filterbank, loudness, framer, canceller, acoustic path, receiver output, watchdog
+fault, map CRC and scrub double error), so an event on a source's port in cycle t is
+taken by cycle t + 47 at the latest, and a fault event by cycle t + 17. A flood of fault events therefore delays each other event
 by at most one cycle per fault taken ahead of it. The last four entries are kept for
-fault records. A non-fault event that arrives with 28 or more entries in the log is
+fault records, the acoustic ones (0x85 to 0x88) included. A non-fault event that arrives with 28 or more entries in the log is
 dropped, and a fault record is dropped only when the log holds 32. A dropped event is
 still taken from its source and adds one to ``EVENT_COUNT.DROPPED``. A dropped fault is
-still recorded in ``FAULT_STATUS`` and ``FAULT_TIME``.
+still recorded in ``FAULT_STATUS`` and ``FAULT_TIME``, and an acoustic fault in
+``AC_FAULT``, which its unit sets directly.
 
 Each source holds its events until the control unit takes them, in the places the table
 gives. An event that finds its place taken is dropped at the source and adds one to
@@ -1916,59 +2210,76 @@ scheduler   one event of any of its three codes
 framer      one ``FaultFramer``
 supervisor  one of each of its five codes
 binaural    one of each of its five codes
+canceller   one of each of its three codes
+acoustic    one ``RamCorrected`` and one ``FaultAcRam``
+receiver    one of each of its three codes
 control     one of each of its own events, as listed below
 ==========  ========================================================================
 
 The control unit takes every event that a unit offers within a few cycles, so a source
 drops an event only when several arise within those cycles.
 
-====  ==================  ===================  =============================================
-Code  Event               Source               Argument
-====  ==================  ===================  =============================================
-0x01  ``MapAccepted``     control              0
-0x02  ``MapRejected``     control              reason code in 12:8, index in 7:0
-0x03  ``SwapCompute``     control              new compute bank in bit 0
-0x04  ``SwapPlayout``     control              new playout bank in bit 0
-0x10  ``MicFlags``        front end            exclusions in 7:6 (rear, front), flags in 5:0
-0x11  ``MicsBothOut``     beamformer           0
-0x12  ``I2sSlip``         front end            0 repeat, 1 drop
-0x13  ``BfReset``         beamformer           bit 1 power divergence, bit 0 tap bound
-0x20  ``PulseDropped``    scheduler            failed check in 11:8, electrode in 4:0
-0x21  ``ListOverrun``     scheduler            ``FRAME_COUNT`` bits 23:0
-0x22  ``ListPoisoned``    scheduler            ``FRAME_COUNT`` bits 23:0
-0x30  ``LinkLost``        supervisor, control  0
-0x31  ``LinkLocked``      supervisor           0
-0x32  ``CmdDone``         supervisor           sequence in 7:4, opcode in 3:0
-0x33  ``CmdFailed``       supervisor           sequence in 7:4, opcode in 3:0
-0x34  ``BtCrcError``      supervisor           0
-0x35  ``ImpDisable``      control              electrode in 4:0
-0x40  ``RamCorrected``    filterbank           RAM in 23:22, address in 11:0
-0x41  ``ScrubCorrected``  control              RAM in 23:22, address in 11:0
-0x50  ``WatchdogFirst``   control              0
-0x60  ``BinState``        binaural link        old state in 3:2, new state in 1:0
-0x61  ``BinMismatch``     binaural link        our role in bit 0
-0x62  ``BinCountJump``    binaural link        change of the shared count, signed
-0x63  ``BinStep``         binaural link        step length G in cycles
-0x64  ``BinMailLost``     binaural link        messages counted lost by one frame
-0x65  ``TimedLate``       control              0 S passed at the check, 1 count jump,
-                                               2 count no longer valid
-0x66  ``TimedCancel``     control              0
-0x80  ``FaultRamDed``     filterbank, control  RAM in 23:22, address in 11:0
-0x81  ``FaultMapCrc``     control              bank in bit 0
-0x82  ``FaultLoudness``   loudness             channel
-0x83  ``FaultFramer``     framer               electrode in 12:8, level in 7:0
-0x84  ``FaultWatchdog``   control              0
-====  ==================  ===================  =============================================
+====  ====================  ===================  =============================================
+Code  Event                 Source               Argument
+====  ====================  ===================  =============================================
+0x01  ``MapAccepted``       control              0
+0x02  ``MapRejected``       control              reason code in 12:8, index in 7:0
+0x03  ``SwapCompute``       control              new compute bank in bit 0
+0x04  ``SwapPlayout``       control              new playout bank in bit 0
+0x10  ``MicFlags``          front end            exclusions in 7:6 (rear, front), flags in 5:0
+0x11  ``MicsBothOut``       beamformer           0
+0x12  ``I2sSlip``           front end            0 repeat, 1 drop
+0x13  ``BfReset``           beamformer           bit 1 power divergence, bit 0 tap bound
+0x20  ``PulseDropped``      scheduler            failed check in 11:8, electrode in 4:0
+0x21  ``ListOverrun``       scheduler            ``FRAME_COUNT`` bits 23:0
+0x22  ``ListPoisoned``      scheduler            ``FRAME_COUNT`` bits 23:0
+0x30  ``LinkLost``          supervisor, control  0
+0x31  ``LinkLocked``        supervisor           0
+0x32  ``CmdDone``           supervisor           sequence in 7:4, opcode in 3:0
+0x33  ``CmdFailed``         supervisor           sequence in 7:4, opcode in 3:0
+0x34  ``BtCrcError``        supervisor           0
+0x35  ``ImpDisable``        control              electrode in 4:0
+0x40  ``RamCorrected``      filterbank           RAM in 23:22, address in 11:0
+0x41  ``ScrubCorrected``    control              RAM in 23:22, address in 11:0
+0x50  ``WatchdogFirst``     control              0
+0x60  ``BinState``          binaural link        old state in 3:2, new state in 1:0
+0x61  ``BinMismatch``       binaural link        our role in bit 0
+0x62  ``BinCountJump``      binaural link        change of the shared count, signed
+0x63  ``BinStep``           binaural link        step length G in cycles
+0x64  ``BinMailLost``       binaural link        messages counted lost by one frame
+0x65  ``TimedLate``         control              0 S passed at the check, 1 count jump,
+                                                 2 count no longer valid
+0x66  ``TimedCancel``       control              0
+0x70  ``AcOverload``        receiver             ``AC_COUNTS.OVERLOADS`` after this overload
+                                                 in 15:0
+0x71  ``AcPathError``       filterbank           fitted-path index 64m + k in 6:0
+0x72  ``AcGuardReset``      canceller            microphone in bit 0, cause in bit 1 (0 tap
+                                                 distance, 1 power)
+0x73  ``AcRestart``         canceller            microphone in bit 0
+0x80  ``FaultRamDed``       filterbank, control  RAM in 23:22, address in 11:0
+0x81  ``FaultMapCrc``       control              bank in bit 0
+0x82  ``FaultLoudness``     loudness             channel
+0x83  ``FaultFramer``       framer               electrode in 12:8, level in 7:0
+0x84  ``FaultWatchdog``     control              0
+0x85  ``FaultAcMpo``        receiver             magnitude of the interpolated sample in 23:0
+0x86  ``FaultAcOverload``   receiver             0
+0x87  ``FaultAcRam``        acoustic             alignment RAM address in 7:0
+0x88  ``FaultAcPath``       canceller            microphone in bit 0
+====  ====================  ===================  =============================================
 
-Codes from 0x80 up are fault records. The RAM identifier is 0 for the coefficient RAM
-and 1 for the history RAM. The failed checks of ``PulseDropped`` are 1 (map bank), 2
+Codes from 0x80 up are fault records. Codes 0x85 to 0x88 are the acoustic faults. They
+set ``AC_FAULT`` bits and never ``FAULT_STATUS`` bits, and they do not raise ``mute_o``.
+The RAM identifier is 0 for the coefficient RAM, 1 for the history RAM and 2 for the
+alignment RAM, whose address is in bits 7:0. ``AcRestart`` is logged each time a
+canceller has loaded its fitted path, whatever started the load. The failed checks of ``PulseDropped`` are 1 (map bank), 2
 (electrode disabled), 3 (minimum interval), 4 (second pulse on the electrode in this
 frame) and 5 (pulse count). The microphone flags are, from bit 0 up: front stuck, front
 saturated, rear stuck, rear saturated, mismatch, and rear quieter. The unit documents
 give the exact conditions.
 
 The sources take their turns in this order: front end, beamformer, filterbank,
-loudness, scheduler, framer, supervisor, binaural link, and then the control unit's
+loudness, scheduler, framer, supervisor, binaural link, canceller, acoustic path,
+receiver output, and then the control unit's
 own events (map verdict, busy commit, compute swap, playout swap, watchdog first
 expiry, watchdog fault, map CRC, scrub correction, scrub double error, impedance
 disable, link loss by a soft reset, late timed commit, timed commit cancel). After a
@@ -2092,3 +2403,32 @@ Mailbox write against the end of a message
     A write to ``BIN_MAIL_TX`` is decided on ``TX_BUSY`` in its access cycle. A write
     whose access cycle is the one in which ``TX_BUSY`` clears still sees 1 and ends
     with an error.
+
+Host write of a fitted-path word against a canceller load
+    The filterbank serves the host and the canceller's reads of the fitted paths one at
+    a time, in cycles that the MAC leaves free, and the host goes first. When the write
+    is served before the load reads the word, the canceller takes the new value. When
+    the load read the word first, the canceller keeps the old value, and the new one
+    takes effect at the next load of that path, which ``AFC_RESTART`` starts. A write
+    always clears the word's bad mark. Because a load reads each word once, a load never
+    sees a mix of old and new bits in one tap.
+
+Acoustic fault against an ``AC_FAULT`` clear
+    A fault strobe and a write of 1 to the same ``AC_FAULT`` bit in one cycle leave the
+    bit set, and ``IRQ_STATUS.AC_FAULT`` is set as well. The receiver stays muted.
+
+``AFC_RESTART`` against a guard reset
+    Both ask the canceller to load the same fitted path. When they fall in the same
+    sample, or the restart arrives while the guard reset's load runs, the canceller
+    loads once. The guard reset is still logged (``AcGuardReset``), counted in
+    ``AC_COUNTS`` and sets ``IRQ_STATUS.AC_EVENT``, and the load logs one ``AcRestart``.
+
+Volume write during a ramp
+    The applied volume turns toward the new value from where it is, by at most 128 per
+    sample, and ``AC_STATUS.RAMPING`` stays 1 until it is reached. A write during the
+    unmute ramp does the same.
+
+Guard reset or overload against its count
+    ``AC_COUNTS`` counts a guard reset or an overload in the cycle of its strobe, also
+    when it comes in the cycle of a read of ``AC_COUNTS``. The read then returns the
+    count before it.
