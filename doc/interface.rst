@@ -2271,7 +2271,9 @@ Codes from 0x80 up are fault records. Codes 0x85 to 0x88 are the acoustic faults
 set ``AC_FAULT`` bits and never ``FAULT_STATUS`` bits, and they do not raise ``mute_o``.
 The RAM identifier is 0 for the coefficient RAM, 1 for the history RAM and 2 for the
 alignment RAM, whose address is in bits 7:0. ``AcRestart`` is logged each time a
-canceller has loaded its fitted path, whatever started the load. The failed checks of ``PulseDropped`` are 1 (map bank), 2
+canceller has loaded its fitted path, whatever started the load.
+
+The failed checks of ``PulseDropped`` are 1 (map bank), 2
 (electrode disabled), 3 (minimum interval), 4 (second pulse on the electrode in this
 frame) and 5 (pulse count). The microphone flags are, from bit 0 up: front stuck, front
 saturated, rear stuck, rear saturated, mismatch, and rear quieter. The unit documents
