@@ -41,6 +41,13 @@
 #define BLW_BIN_MAIL_STATUS         0x0B8u
 #define BLW_BIN_COMMIT_SLOT         0x0BCu
 #define BLW_BIN_COMMIT_CTRL         0x0C0u
+#define BLW_AC_CTRL                 0x0D0u
+#define BLW_AC_VOLUME               0x0D4u
+#define BLW_AC_STATUS               0x0D8u
+#define BLW_AC_FAULT                0x0DCu
+#define BLW_AFC_TAP_ADDR            0x0E0u
+#define BLW_AFC_TAP_DATA            0x0E4u
+#define BLW_AC_COUNTS               0x0E8u
 #define BLW_IMPEDANCE(e)            (0x100u + 4u * (unsigned)(e))
 #define BLW_MAP_STAGING(i)          (0x200u + 4u * (unsigned)(i))
 #define BLW_MAP_ACTIVE(i)           (0x400u + 4u * (unsigned)(i))
@@ -87,6 +94,8 @@
 #define BLW_IRQ_MAIL_RX             (1u << 8)
 #define BLW_IRQ_MAIL_TX_DONE        (1u << 9)
 #define BLW_IRQ_TIMED_DONE          (1u << 10)
+#define BLW_IRQ_AC_FAULT            (1u << 11)
+#define BLW_IRQ_AC_EVENT            (1u << 12)
 
 /* Fault classes: FAULT_STATUS and FAULT_CLEAR bits, FAULT_TIME index */
 #define BLW_FAULT_RAM_DED           0u
@@ -130,6 +139,10 @@
 #define BLW_REJ_CHARGE_FLOOR        18u
 #define BLW_REJ_CMD_TIMEOUT         19u
 #define BLW_REJ_COMMIT_SLOT         20u
+#define BLW_REJ_AC_MPO              21u
+#define BLW_REJ_AC_GAIN             22u
+#define BLW_REJ_AC_DELAY            23u
+#define BLW_REJ_AC_XOVER            24u
 
 /* ELEC_DISABLE, ELEC_AUTO_DISABLE */
 #define BLW_ELEC_MASK               0x00FFFFFFu
@@ -148,6 +161,18 @@
 #define BLW_COEF_DATA_RE_MASK       0x0000FFFFu
 #define BLW_COEF_DATA_IM_SHIFT      16u
 #define BLW_COEF_DATA_IM_MASK       0xFFFF0000u
+
+/* Fitted feedback paths: word 1,536 + mic * 64 + tap, COEF_DATA[23:0] signed Q1.23.
+   These words may be accessed while CTRL.RUN is 1. */
+#define BLW_FIT_PATH_BASE           1536u
+#define BLW_FIT_PATH_TAPS           64u
+#define BLW_FIT_PATH_WORDS          128u
+#define BLW_COEF_WORDS_ALL          1664u
+#define BLW_FIT_PATH_WORD(m, k)     (BLW_FIT_PATH_BASE + (unsigned)(m) * BLW_FIT_PATH_TAPS + \
+                                     (unsigned)(k))
+#define BLW_FIT_PATH_TAP_MASK       0x00FFFFFFu
+#define BLW_MIC_FRONT               0u
+#define BLW_MIC_REAR                1u
 
 /* STREAM_SEL0 (channels 0..15) and STREAM_SEL1 (channels 16..23) */
 #define BLW_STREAM_SEL_SHIFT(c)     (2u * ((unsigned)(c) % 16u))
@@ -192,11 +217,19 @@
 #define BLW_EV_BIN_MAIL_LOST        0x64u
 #define BLW_EV_TIMED_LATE           0x65u
 #define BLW_EV_TIMED_CANCEL         0x66u
+#define BLW_EV_AC_OVERLOAD          0x70u
+#define BLW_EV_AC_PATH_ERROR        0x71u
+#define BLW_EV_AC_GUARD_RESET       0x72u
+#define BLW_EV_AC_RESTART           0x73u
 #define BLW_EV_FAULT_RAM_DED        0x80u
 #define BLW_EV_FAULT_MAP_CRC        0x81u
 #define BLW_EV_FAULT_LOUDNESS       0x82u
 #define BLW_EV_FAULT_FRAMER         0x83u
 #define BLW_EV_FAULT_WATCHDOG       0x84u
+#define BLW_EV_FAULT_AC_MPO         0x85u
+#define BLW_EV_FAULT_AC_OVERLOAD    0x86u
+#define BLW_EV_FAULT_AC_RAM         0x87u
+#define BLW_EV_FAULT_AC_PATH        0x88u
 
 /* LINK_STATUS */
 #define BLW_LINK_STATUS_STATE_MASK          0x00000003u
@@ -291,5 +324,108 @@
 #define BLW_TIMED_LATE_AT_CHECK             0u
 #define BLW_TIMED_LATE_JUMP                 1u
 #define BLW_TIMED_LATE_INVALID              2u
+
+/* RAM identifiers in RamCorrected, ScrubCorrected and FaultRamDed, arg 23:22 */
+#define BLW_EV_RAM_SHIFT                    22u
+#define BLW_RAM_COEF                        0u
+#define BLW_RAM_HIST                        1u
+#define BLW_RAM_ALIGN                       2u
+
+/* Acoustic event arguments */
+#define BLW_EV_AC_OVERLOAD_COUNT_MASK       0x0000FFFFu
+#define BLW_EV_AC_PATH_INDEX_MASK           0x0000007Fu
+#define BLW_EV_AC_GUARD_MIC                 (1u << 0)
+#define BLW_EV_AC_GUARD_POWER               (1u << 1)
+#define BLW_EV_AC_MIC                       (1u << 0)
+#define BLW_EV_AC_MAGNITUDE_MASK            0x00FFFFFFu
+#define BLW_EV_AC_RAM_ADDR_MASK             0x000000FFu
+
+/* AC_CTRL */
+#define BLW_AC_CTRL_RCV_MUTE                (1u << 0)
+#define BLW_AC_CTRL_AFC_FREEZE              (1u << 1)
+#define BLW_AC_CTRL_AFC_RESTART             (1u << 2)
+
+/* AC_VOLUME: Q1.15, values above unity act as unity */
+#define BLW_AC_VOLUME_MASK                  0x0000FFFFu
+#define BLW_AC_VOLUME_UNITY                 32768u
+#define BLW_AC_VOLUME_STEP                  128u
+
+/* AC_STATUS: PATH_VALID and ADAPTING have one bit per microphone */
+#define BLW_AC_STATUS_RCV_ENABLED           (1u << 0)
+#define BLW_AC_STATUS_RCV_MUTED             (1u << 1)
+#define BLW_AC_STATUS_RAMPING               (1u << 2)
+#define BLW_AC_STATUS_LIMITING              (1u << 3)
+#define BLW_AC_STATUS_PATH_VALID(m)         (1u << (4u + (unsigned)(m)))
+#define BLW_AC_STATUS_ADAPTING(m)           (1u << (6u + (unsigned)(m)))
+#define BLW_AC_STATUS_ALIGN_INIT            (1u << 8)
+
+/* AC_FAULT, write 1 to clear */
+#define BLW_AC_FAULT_MPO                    (1u << 0)
+#define BLW_AC_FAULT_OVERLOAD               (1u << 1)
+#define BLW_AC_FAULT_ALIGN_RAM              (1u << 2)
+#define BLW_AC_FAULT_PATH                   (1u << 3)
+#define BLW_AC_FAULT_ALL                    0x0000000Fu
+
+/* AFC_TAP_ADDR: index mic * 64 + tap; AFC_TAP_DATA is signed Q1.23, sign-extended */
+#define BLW_AFC_TAP_ADDR_INDEX_MASK         0x0000007Fu
+#define BLW_AFC_TAP_ADDR_AUTO_INCREMENT     (1u << 31)
+#define BLW_AFC_TAP_INDEX(m, k)             ((unsigned)(m) * 64u + (unsigned)(k))
+
+/* AC_COUNTS, both saturating */
+#define BLW_AC_COUNTS_OVERLOADS_MASK        0x0000FFFFu
+#define BLW_AC_COUNTS_GUARD_RESETS_SHIFT    16u
+#define BLW_AC_COUNTS_GUARD_RESETS_MASK     0xFFFF0000u
+
+/* Acoustic map words; band b is 0 to 3 */
+#define BLW_MAP_W_AC_CFG                    21u
+#define BLW_MAP_W_AC_OUT                    22u
+#define BLW_MAP_W_AC_GUARD0                 23u
+#define BLW_MAP_W_AC_GUARD1                 24u
+#define BLW_MAP_W_AC_BAND_A(b)              (25u + (unsigned)(b))
+#define BLW_MAP_W_AC_BAND_B(b)              (121u + (unsigned)(b))
+#define BLW_AC_BANDS                        4u
+
+/* Word 21 */
+#define BLW_MAP_AC_ENABLE                   (1u << 0)
+#define BLW_MAP_AC_AFC_ADAPT                (1u << 1)
+#define BLW_MAP_AC_SHIFT_HZ_SHIFT           2u
+#define BLW_MAP_AC_SHIFT_HZ_MASK            0x0000007Cu
+#define BLW_MAP_AC_XOVER_SHIFT(i)           (8u + 4u * (unsigned)(i))
+#define BLW_MAP_AC_XOVER_MASK(i)            (0xFu << BLW_MAP_AC_XOVER_SHIFT(i))
+#define BLW_MAP_AC_AFC_BULK_SHIFT           20u
+#define BLW_MAP_AC_AFC_BULK_MASK            0x03F00000u
+#define BLW_MAP_AC_LIM_RELEASE_SHIFT        26u
+#define BLW_MAP_AC_LIM_RELEASE_MASK         0x7C000000u
+
+/* Word 22 */
+#define BLW_MAP_AC_ALIGN_DELAY_MASK         0x000000FFu
+#define BLW_MAP_AC_AFC_MU_SHIFT             8u
+#define BLW_MAP_AC_AFC_MU_MASK              0x0000FF00u
+#define BLW_MAP_AC_MPO_SHIFT                16u
+#define BLW_MAP_AC_MPO_MASK                 0xFFFF0000u
+
+/* Words 23 and 24 */
+#define BLW_MAP_AC_AFC_TAP_BOUND_MASK       0x0000FFFFu
+#define BLW_MAP_AC_AFC_GUARD_MARGIN_SHIFT   16u
+#define BLW_MAP_AC_AFC_GUARD_MARGIN_MASK    0xFFFF0000u
+#define BLW_MAP_AC_AFC_GUARD_HOLD_MASK      0x0000FFFFu
+#define BLW_MAP_AC_OVL_WINDOW_SHIFT         16u
+#define BLW_MAP_AC_OVL_WINDOW_MASK          0xFFFF0000u
+
+/* Words 25 + b and 121 + b */
+#define BLW_MAP_AC_BAND_GAIN_MASK           0x0000FFFFu
+#define BLW_MAP_AC_BAND_THRESHOLD_SHIFT     16u
+#define BLW_MAP_AC_BAND_THRESHOLD_MASK      0xFFFF0000u
+#define BLW_MAP_AC_BAND_SLOPE_MASK          0x000000FFu
+#define BLW_MAP_AC_BAND_ATTACK_SHIFT        8u
+#define BLW_MAP_AC_BAND_ATTACK_MASK         0x00001F00u
+#define BLW_MAP_AC_BAND_RELEASE_SHIFT       16u
+#define BLW_MAP_AC_BAND_RELEASE_MASK        0x001F0000u
+
+/* Acoustic limits checked by the map checker (rules 20 to 23) */
+#define BLW_AC_MPO_CEILING                  46341u
+#define BLW_AC_GAIN_MAX                     27213
+#define BLW_AC_ALIGN_MAX                    240u
+#define BLW_AC_XOVER_CODES                  16u
 
 #endif
