@@ -50,7 +50,9 @@ link/blw_link_super.sv
 -F bin/blw_bin.f
 ctrl/blw_coef_port.sv
 ctrl/blw_bin_regs.sv
+ctrl/blw_ac_regs.sv
 ctrl/blw_apb_regs.sv
+ctrl/blw_map_ac_rules.sv
 ctrl/blw_map_banks.sv
 ctrl/blw_map_checker.sv
 ctrl/blw_map_swap.sv

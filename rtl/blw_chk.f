@@ -1,5 +1,6 @@
 chk/blw_agc_chk.sv
 chk/blw_apb_regs_chk.sv
+chk/blw_ac_regs_chk.sv
 chk/blw_bin_agc_pair_chk.sv
 chk/blw_beamformer_chk.sv
 chk/blw_bin_link_chk.sv

@@ -69,7 +69,12 @@ module blw_apb_regs_chk
       host_wdata_o
   ));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_req_o |-> dp_rst_no && !run_q);
+  // Only fitted-path words are reached while running
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_req_o |-> dp_rst_no && (!run_q || (host_addr_o >= CoefAddrW'(FitPathBase))));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_req_o |-> host_addr_o < CoefAddrW'(FitPathBase + FitPathWords));
 
   // Host commands
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -35,21 +35,22 @@ module blw_event_log_formal_chk
 
   function automatic logic is_fault(input logic [7:0] code);
     return code inside {EvFaultRamDed, EvFaultMapCrc, EvFaultLoudness, EvFaultFramer,
-                        EvFaultWatchdog};
+                        EvFaultWatchdog, EvFaultAcMpo, EvFaultAcOverload, EvFaultAcRam,
+                        EvFaultAcPath};
   endfunction
 
   // Arbitration model: the classes alternate while both wait, and each class walks
   // its sources round from the one after its last grant
-  logic   [NumSources-1:0] fault_valid;
-  logic   [NumSources-1:0] other_valid;
-  logic   [NumSources-1:0] class_valid;
-  logic   [NumSources-1:0] expected_grant;
-  event_t                  expected_evt;
-  logic                    expect_fault;
-  logic                    fault_last_q;
-  int unsigned             fault_turn_q;
-  int unsigned             other_turn_q;
-  int unsigned             turn;
+  logic        [NumSources-1:0] fault_valid;
+  logic        [NumSources-1:0] other_valid;
+  logic        [NumSources-1:0] class_valid;
+  logic        [NumSources-1:0] expected_grant;
+  event_t                       expected_evt;
+  logic                         expect_fault;
+  logic                         fault_last_q;
+  int unsigned                  fault_turn_q;
+  int unsigned                  other_turn_q;
+  int unsigned                  turn;
 
   always_comb begin
     for (int s = 0; s < NumSources; s++) begin
@@ -60,7 +61,7 @@ module blw_event_log_formal_chk
     class_valid = expect_fault ? fault_valid : other_valid;
     turn = expect_fault ? fault_turn_q : other_turn_q;
     expected_grant = '0;
-    expected_evt   = '0;
+    expected_evt = '0;
     for (int k = 0; k < NumSources; k++) begin
       int unsigned s;
       s = (turn + k) % NumSources;
@@ -150,14 +151,23 @@ module blw_event_log_formal_chk
 
   log_no_silent_loss_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o |=> stored ||
-      17'(dropped_o) == 17'($past(dropped_o)) + 17'($past(lost_i)) + 17'd1 ||
-      dropped_o == '1)
+      17'(dropped_o) == 17'($past(
+      dropped_o
+  )) + 17'($past(
+      lost_i
+  )) + 17'd1 || dropped_o == '1)
   else $error("%m: event neither stored nor counted as dropped");
 
   log_lost_counted_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(rst_ni) |-> 17'(dropped_o) == 17'($past(dropped_o)) + 17'($past(lost_i)) +
-      17'($past(taken_o) && !stored) || dropped_o == '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> 17'(dropped_o) == 17'($past(
+      dropped_o
+  )) + 17'($past(
+      lost_i
+  )) + 17'($past(
+      taken_o
+  ) && !stored) || dropped_o == '1)
   else $error("%m: events lost at their sources not counted");
 
   log_level_a :

@@ -10,104 +10,110 @@ module blw_apb_regs
   import blw_pkg::*;
   import blw_bin_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            psel_i,
-    input  logic                                            penable_i,
-    input  logic                                            pwrite_i,
-    input  logic        [             11:0]                 paddr_i,
-    input  logic        [             31:0]                 pwdata_i,
-    input  logic        [              3:0]                 pstrb_i,
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   psel_i,
+    input  logic                                                   penable_i,
+    input  logic                                                   pwrite_i,
+    input  logic               [             11:0]                 paddr_i,
+    input  logic               [             31:0]                 pwdata_i,
+    input  logic               [              3:0]                 pstrb_i,
     // PPROT is accepted and ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [              2:0]                 pprot_i,
+    input  logic               [              2:0]                 pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [             31:0]                 prdata_o,
-    output logic                                            pready_o,
-    output logic                                            pslverr_o,
-    output logic                                            irq_o,
-    input  logic        [   TimestampW-1:0]                 timestamp_i,
-    input  logic        [   TimestampW-1:0]                 frame_count_i,
-    input  logic                                            map_valid_i,
-    input  logic                                            swap_pending_i,
-    input  logic                                            compute_bank_i,
-    input  logic                                            playout_bank_i,
-    input  logic                                            check_busy_i,
-    input  logic                                            verdict_i,
-    input  logic                                            verdict_accepted_i,
-    input  reject_e                                         verdict_reason_i,
-    input  logic        [              7:0]                 verdict_index_i,
-    input  logic                                            muted_i,
-    input  logic                                            release_armed_i,
-    input  logic        [    NumFaults-1:0]                 fault_status_i,
-    input  logic        [    NumFaults-1:0][TimestampW-1:0] fault_time_i,
-    input  logic                                            fault_pulse_i,
-    input  logic                                            wdog_first_i,
-    input  logic                                            init_busy_i,
-    input  logic                                            event_empty_i,
-    input  logic        [              5:0]                 event_level_i,
-    input  logic        [             15:0]                 event_dropped_i,
-    input  logic        [   TimestampW-1:0]                 event_time_i,
-    input  event_t                                          event_head_i,
-    input  logic        [             15:0]                 scrub_corrected_i,
-    input  logic        [             15:0]                 scrub_sweeps_i,
-    output logic        [     MapAddrW-1:0]                 map_word_o,
-    input  logic        [             31:0]                 staging_rdata_i,
-    input  logic        [             31:0]                 active_rdata_i,
-    input  logic        [             15:0]                 imp_low_i,
-    input  logic        [             15:0]                 imp_high_i,
-    input  logic                                            link_locked_i,
-    input  logic        [              1:0]                 link_state_i,
-    input  logic        [              3:0]                 link_queue_level_i,
-    input  logic                                            link_cmd_waiting_i,
-    input  logic                                            link_cmd_done_i,
-    input  logic                                            link_cmd_failed_i,
-    input  logic                                            link_cmd_end_i,
-    input  logic        [              3:0]                 link_cmd_seq_i,
-    input  logic        [              7:0]                 link_valid_frames_i,
-    input  logic                                            report_valid_i,
-    input  logic        [        ElecW-1:0]                 report_electrode_i,
-    input  logic        [              9:0]                 report_impedance_i,
-    input  logic                                            report_compliance_i,
-    output logic                                            run_o,
-    output logic                                            host_mute_o,
-    output logic                                            wdog_enable_o,
-    output logic        [             15:0]                 wdog_load_o,
-    output logic                                            wdog_kick_o,
-    output logic        [    NumFaults-1:0]                 fault_clear_o,
-    output logic                                            commit_o,
-    output logic                                            staging_write_o,
-    output logic        [             31:0]                 staging_wdata_o,
-    output logic                                            event_pop_o,
-    output logic        [NumElectrodes-1:0]                 elec_disable_o,
-    output logic        [  NumChannels-1:0][           1:0] stream_sel_o,
-    output logic                                            scrub_enable_o,
-    output logic        [             15:0]                 scrub_gap_o,
-    output logic                                            dp_rst_no,
-    output logic                                            host_req_o,
-    input  logic                                            host_gnt_i,
-    output logic                                            host_we_o,
-    output logic        [    CoefAddrW-1:0]                 host_addr_o,
-    output logic        [    CoefDataW-1:0]                 host_wdata_o,
-    input  logic                                            host_rvalid_i,
-    input  logic        [    CoefDataW-1:0]                 host_rdata_i,
-    output logic                                            cmd_valid_o,
-    input  logic                                            cmd_ready_i,
-    output cmd_opcode_e                                     cmd_opcode_o,
-    output logic        [             23:0]                 cmd_arg_o,
-    output logic                                            imp_disable_o,
-    output logic        [        ElecW-1:0]                 imp_disable_elec_o,
-    output logic                                            timed_arm_o,
-    output logic        [    BinCountW-1:0]                 timed_slot_o,
-    output logic                                            timed_cancel_o,
-    input  logic                                            timed_pending_i,
-    input  logic                                            timed_late_i,
-    input  logic                                            timed_cancelled_i,
-    input  logic                                            timed_done_i,
-           blw_bin_if.ctrl                                  bin
+    output logic               [             31:0]                 prdata_o,
+    output logic                                                   pready_o,
+    output logic                                                   pslverr_o,
+    output logic                                                   irq_o,
+    input  logic               [   TimestampW-1:0]                 timestamp_i,
+    input  logic               [   TimestampW-1:0]                 frame_count_i,
+    input  logic                                                   map_valid_i,
+    input  logic                                                   swap_pending_i,
+    input  logic                                                   compute_bank_i,
+    input  logic                                                   playout_bank_i,
+    input  logic                                                   check_busy_i,
+    input  logic                                                   verdict_i,
+    input  logic                                                   verdict_accepted_i,
+    input  reject_e                                                verdict_reason_i,
+    input  logic               [              7:0]                 verdict_index_i,
+    input  logic                                                   muted_i,
+    input  logic                                                   release_armed_i,
+    input  logic               [    NumFaults-1:0]                 fault_status_i,
+    input  logic               [    NumFaults-1:0][TimestampW-1:0] fault_time_i,
+    input  logic                                                   fault_pulse_i,
+    input  logic                                                   wdog_first_i,
+    input  logic                                                   init_busy_i,
+    input  logic                                                   event_empty_i,
+    input  logic               [              5:0]                 event_level_i,
+    input  logic               [             15:0]                 event_dropped_i,
+    input  logic               [   TimestampW-1:0]                 event_time_i,
+    input  event_t                                                 event_head_i,
+    input  logic               [             15:0]                 scrub_corrected_i,
+    input  logic               [             15:0]                 scrub_sweeps_i,
+    output logic               [     MapAddrW-1:0]                 map_word_o,
+    input  logic               [             31:0]                 staging_rdata_i,
+    input  logic               [             31:0]                 active_rdata_i,
+    input  logic               [             15:0]                 imp_low_i,
+    input  logic               [             15:0]                 imp_high_i,
+    input  logic                                                   link_locked_i,
+    input  logic               [              1:0]                 link_state_i,
+    input  logic               [              3:0]                 link_queue_level_i,
+    input  logic                                                   link_cmd_waiting_i,
+    input  logic                                                   link_cmd_done_i,
+    input  logic                                                   link_cmd_failed_i,
+    input  logic                                                   link_cmd_end_i,
+    input  logic               [              3:0]                 link_cmd_seq_i,
+    input  logic               [              7:0]                 link_valid_frames_i,
+    input  logic                                                   report_valid_i,
+    input  logic               [        ElecW-1:0]                 report_electrode_i,
+    input  logic               [              9:0]                 report_impedance_i,
+    input  logic                                                   report_compliance_i,
+    output logic                                                   run_o,
+    output logic                                                   host_mute_o,
+    output logic                                                   wdog_enable_o,
+    output logic               [             15:0]                 wdog_load_o,
+    output logic                                                   wdog_kick_o,
+    output logic               [    NumFaults-1:0]                 fault_clear_o,
+    output logic                                                   commit_o,
+    output logic                                                   staging_write_o,
+    output logic               [             31:0]                 staging_wdata_o,
+    output logic                                                   event_pop_o,
+    output logic               [NumElectrodes-1:0]                 elec_disable_o,
+    output logic               [  NumChannels-1:0][           1:0] stream_sel_o,
+    output logic                                                   scrub_enable_o,
+    output logic               [             15:0]                 scrub_gap_o,
+    output logic                                                   dp_rst_no,
+    output logic                                                   host_req_o,
+    input  logic                                                   host_gnt_i,
+    output logic                                                   host_we_o,
+    output logic               [    CoefAddrW-1:0]                 host_addr_o,
+    output logic               [    CoefDataW-1:0]                 host_wdata_o,
+    input  logic                                                   host_rvalid_i,
+    input  logic               [    CoefDataW-1:0]                 host_rdata_i,
+    output logic                                                   cmd_valid_o,
+    input  logic                                                   cmd_ready_i,
+    output cmd_opcode_e                                            cmd_opcode_o,
+    output logic               [             23:0]                 cmd_arg_o,
+    output logic                                                   imp_disable_o,
+    output logic               [        ElecW-1:0]                 imp_disable_elec_o,
+    output logic                                                   timed_arm_o,
+    output logic               [    BinCountW-1:0]                 timed_slot_o,
+    output logic                                                   timed_cancel_o,
+    input  logic                                                   timed_pending_i,
+    input  logic                                                   timed_late_i,
+    input  logic                                                   timed_cancelled_i,
+    input  logic                                                   timed_done_i,
+           blw_bin_if.ctrl                                         bin,
+    input  logic                                                   ac_enable_i,
+    input  logic               [      AfcMics-1:0]                 path_valid_i,
+    input  logic                                                   path_error_i,
+           blw_ac_ctrl_if.ctrl                                     ac_ctrl
 );
 
-  localparam int unsigned IrqW = IrqTimedDone + 1;
+  localparam int unsigned IrqAcFault = IrqTimedDone + 1;
+  localparam int unsigned IrqAcEvent = IrqAcFault + 1;
+  localparam int unsigned IrqW = IrqAcEvent + 1;
   localparam int unsigned IrqEvent = 0;
   localparam int unsigned IrqFault = 1;
   localparam int unsigned IrqMapDone = 2;
@@ -121,6 +127,8 @@ module blw_apb_regs
   localparam int unsigned LinkStateW = 2;
   localparam int unsigned CmdQueueDepth = 4;
   localparam logic [1:0] StreamInvalid = 2'd3;
+  localparam logic [CoefAddrW-1:0] FitPathFirst = CoefAddrW'(FitPathBase);
+  localparam logic [CoefAddrW-1:0] CoefWordsAll = CoefAddrW'(FitPathBase + FitPathWords);
 
   // Request capture
   logic setup;
@@ -163,6 +171,7 @@ module blw_apb_regs
   logic hit_scrub_ctrl, hit_scrub_status, hit_impedance, hit_staging, hit_active;
   logic mapped, read_only;
   logic hit_bin, bin_read_only;
+  logic hit_ac, ac_read_only;
 
   always_comb begin
     hit_id = aligned && (addr_q == RegId);
@@ -206,8 +215,8 @@ module blw_apb_regs
         hit_stream0 || hit_stream1 || hit_event_count || hit_event_time ||
         hit_event_data || hit_fault_time || hit_link_status || hit_cmd_push ||
         hit_cmd_status || hit_scrub_ctrl || hit_scrub_status || hit_impedance ||
-        hit_staging || hit_active || hit_bin;
-    read_only = bin_read_only || hit_id || hit_status || hit_fault_status || hit_map_status ||
+        hit_staging || hit_active || hit_bin || hit_ac;
+    read_only = bin_read_only || ac_read_only || hit_id || hit_status || hit_fault_status || hit_map_status ||
         hit_timestamp || hit_frame_count || hit_event_count || hit_event_time ||
         hit_event_data || hit_fault_time || hit_link_status || hit_cmd_status ||
         hit_scrub_status || hit_impedance || hit_active;
@@ -288,8 +297,9 @@ module blw_apb_regs
     end
   end
 
-  assign coef_error = coef_idle &&
-      (run_q || init_busy_i || soft_reset_busy || (coef_addr >= CoefAddrW'(CoefDepth)));
+  // Fitted-path words stay open while running, the filter words do not
+  assign coef_error = coef_idle && (init_busy_i || soft_reset_busy || (coef_addr >= CoefWordsAll) ||
+      (run_q && (coef_addr < FitPathFirst)));
   assign stream_error = run_q;
   assign cmd_full = cmd_valid_q || (link_queue_level_i >= 4'(CmdQueueDepth));
   assign cmd_error = cmd_full || soft_reset_busy;
@@ -380,6 +390,34 @@ module blw_apb_regs
       .bin              (bin)
   );
 
+  // Acoustic registers and the receiver mute
+  logic [31:0] ac_read_value;
+  logic ac_fault_irq;
+  logic ac_event_irq;
+
+  blw_ac_regs u_ac_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .addr_i          (addr_q),
+      .wdata_i         (wdata_q),
+      .write_ok_i      (write_ok),
+      .read_ok_i       (read_start && !error),
+      .hit_o           (hit_ac),
+      .read_only_o     (ac_read_only),
+      .read_value_o    (ac_read_value),
+      .fault_irq_o     (ac_fault_irq),
+      .event_irq_o     (ac_event_irq),
+      .map_valid_i     (map_valid_i),
+      .ac_enable_i     (ac_enable_i),
+      .run_i           (run_q),
+      .map_crc_fault_i (fault_status_i[FaultMapCrc]),
+      .watchdog_fault_i(fault_status_i[FaultWatchdog]),
+      .dp_rst_ni       (dp_rst_nq),
+      .path_valid_i    (path_valid_i),
+      .path_error_i    (path_error_i),
+      .ac_ctrl         (ac_ctrl)
+  );
+
   // Read mux, sampled in the first access cycle
   logic [31:0] read_value;
 
@@ -457,6 +495,7 @@ module blw_apb_regs
     if (hit_staging) read_value = staging_rdata_i;
     if (hit_active) read_value = active_rdata_i;
     if (hit_bin) read_value = bin_read_value;
+    if (hit_ac) read_value = ac_read_value;
   end
 
   always_ff @(posedge clk_i) begin
@@ -520,6 +559,8 @@ module blw_apb_regs
     irq_set[IrqLinkChange] = (link_state_i != link_state_q);
     irq_set[IrqImpReport] = report_valid_i && report_in_range;
     irq_set[IrqTimedDone:IrqBinChange] = bin_irq_set;
+    irq_set[IrqAcFault] = ac_fault_irq;
+    irq_set[IrqAcEvent] = ac_event_irq;
   end
 
   // Link and command state are taken over in reset, so leaving reset raises no interrupt

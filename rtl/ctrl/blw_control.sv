@@ -1,7 +1,7 @@
 // Control unit: registers, map banks and checker, swap, CRC sweep, scrubber, watchdog,
-// event log and the fault and mute state. The host reaches everything through the APB
-// completer. Eight unit event ports and our own internal events share one log, and
-// the fault controller watches the events the log takes.
+// event log, the fault and mute state and the acoustic path's control. The host reaches
+// everything through the APB completer. Eleven unit event ports and our own internal
+// events share one log, and the fault controller watches the events the log takes.
 
 module blw_control
   import blw_pkg::*;
@@ -36,6 +36,11 @@ module blw_control
            blw_event_if.sink                            framer_event,
            blw_event_if.sink                            supervisor_event,
            blw_event_if.sink                            binaural_event,
+           blw_event_if.sink                            afc_event,
+           blw_event_if.sink                            ac_path_event,
+           blw_event_if.sink                            receiver_event,
+           blw_ac_ctrl_if.ctrl                          ac_ctrl,
+    input  logic                 [    AfcMics-1:0]      fit_path_valid_i,
            blw_bin_if.ctrl                              bin,
     output logic                                        dp_rst_no,
     output logic                                        running_o,
@@ -52,21 +57,24 @@ module blw_control
   localparam int unsigned SrcFramer = 5;
   localparam int unsigned SrcSupervisor = 6;
   localparam int unsigned SrcBinaural = 7;
-  localparam int unsigned NumUnitSources = 8;
-  localparam int unsigned SrcVerdict = 8;
-  localparam int unsigned SrcBusyReject = 9;
-  localparam int unsigned SrcSwapCompute = 10;
-  localparam int unsigned SrcSwapPlayout = 11;
-  localparam int unsigned SrcWdogFirst = 12;
-  localparam int unsigned SrcWdogFault = 13;
-  localparam int unsigned SrcMapCrc = 14;
-  localparam int unsigned SrcScrubCorrected = 15;
-  localparam int unsigned SrcScrubDouble = 16;
-  localparam int unsigned SrcImpDisable = 17;
-  localparam int unsigned SrcResetLinkLost = 18;
-  localparam int unsigned SrcTimedLate = 19;
-  localparam int unsigned SrcTimedCancel = 20;
-  localparam int unsigned NumSources = 21;
+  localparam int unsigned SrcAfc = 8;
+  localparam int unsigned SrcAcPath = 9;
+  localparam int unsigned SrcReceiver = 10;
+  localparam int unsigned NumUnitSources = 11;
+  localparam int unsigned SrcVerdict = 11;
+  localparam int unsigned SrcBusyReject = 12;
+  localparam int unsigned SrcSwapCompute = 13;
+  localparam int unsigned SrcSwapPlayout = 14;
+  localparam int unsigned SrcWdogFirst = 15;
+  localparam int unsigned SrcWdogFault = 16;
+  localparam int unsigned SrcMapCrc = 17;
+  localparam int unsigned SrcScrubCorrected = 18;
+  localparam int unsigned SrcScrubDouble = 19;
+  localparam int unsigned SrcImpDisable = 20;
+  localparam int unsigned SrcResetLinkLost = 21;
+  localparam int unsigned SrcTimedLate = 22;
+  localparam int unsigned SrcTimedCancel = 23;
+  localparam int unsigned NumSources = 24;
   localparam int unsigned EventDepth = 32;
   localparam int unsigned EventLevelW = $clog2(EventDepth) + 1;
   localparam int unsigned EventLostSumW = 7;
@@ -109,6 +117,7 @@ module blw_control
   logic check_busy;
   logic check_done;
   logic check_accepted;
+  logic check_electric_accepted;
   reject_e check_reason;
   logic [7:0] check_index;
   map_derived_t check_derived;
@@ -268,7 +277,11 @@ module blw_control
       .timed_late_i       (timed_late),
       .timed_cancelled_i  (timed_cancelled),
       .timed_done_i       (timed_done),
-      .bin                (bin)
+      .bin                (bin),
+      .ac_enable_i        (compute_map.fields.ac.enable),
+      .path_valid_i       (fit_path_valid_i),
+      .path_error_i       (event_taken && (event_taken_code == EvAcPathError)),
+      .ac_ctrl            (ac_ctrl)
   );
 
   assign running_o = run;
@@ -298,16 +311,17 @@ module blw_control
   assign busy_reject = commit && (check_busy || swap_pending);
 
   blw_map_checker u_checker (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (check_start),
-      .image_i   (staging_image),
-      .busy_o    (checker_busy),
-      .done_o    (check_done),
-      .accepted_o(check_accepted),
-      .reason_o  (check_reason),
-      .index_o   (check_index),
-      .derived_o (check_derived)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (check_start),
+      .image_i            (staging_image),
+      .busy_o             (checker_busy),
+      .done_o             (check_done),
+      .accepted_o         (check_accepted),
+      .reason_o           (check_reason),
+      .index_o            (check_index),
+      .electric_accepted_o(check_electric_accepted),
+      .derived_o          (check_derived)
   );
 
   // A busy rejection that meets a verdict is reported one cycle later
@@ -321,29 +335,30 @@ module blw_control
 
   // The slot of a timed commit is judged after every checker rule
   blw_timed_commit u_timed (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .commit_start_i  (commit && !check_busy && !swap_pending),
-      .arm_i           (timed_arm),
-      .slot_i          (timed_slot),
-      .check_done_i    (check_done),
-      .check_accepted_i(check_accepted),
-      .count_valid_i   (bin.count_valid),
-      .shared_count_i  (bin.shared_count),
-      .count_jump_i    (bin.count_jump),
-      .compute_switch_i(compute_switch),
-      .cancel_i        (timed_cancel_write),
-      .slot_reject_o   (timed_slot_reject),
-      .reject_index_o  (timed_reject_index),
-      .swap_allow_o    (timed_swap_allow),
-      .cancel_o        (timed_cancel),
-      .pending_o       (timed_pending),
-      .late_o          (timed_late),
-      .cancelled_o     (timed_cancelled),
-      .done_o          (timed_done),
-      .late_event_o    (timed_late_event),
-      .late_reason_o   (timed_late_reason),
-      .cancel_event_o  (timed_cancel_event)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .commit_start_i     (commit && !check_busy && !swap_pending),
+      .arm_i              (timed_arm),
+      .slot_i             (timed_slot),
+      .check_done_i       (check_done),
+      .check_accepted_i   (check_accepted),
+      .electric_accepted_i(check_electric_accepted),
+      .count_valid_i      (bin.count_valid),
+      .shared_count_i     (bin.shared_count),
+      .count_jump_i       (bin.count_jump),
+      .compute_switch_i   (compute_switch),
+      .cancel_i           (timed_cancel_write),
+      .slot_reject_o      (timed_slot_reject),
+      .reject_index_o     (timed_reject_index),
+      .swap_allow_o       (timed_swap_allow),
+      .cancel_o           (timed_cancel),
+      .pending_o          (timed_pending),
+      .late_o             (timed_late),
+      .cancelled_o        (timed_cancelled),
+      .done_o             (timed_done),
+      .late_event_o       (timed_late_event),
+      .late_reason_o      (timed_late_reason),
+      .cancel_event_o     (timed_cancel_event)
   );
 
   reject_e check_verdict_reason;
@@ -492,13 +507,24 @@ module blw_control
   assign src_valid[SrcBinaural]   = binaural_event.valid;
   assign src_evt[SrcBinaural]     = binaural_event.evt;
   assign binaural_event.ready     = src_ready[SrcBinaural];
+  assign src_valid[SrcAfc]        = afc_event.valid;
+  assign src_evt[SrcAfc]          = afc_event.evt;
+  assign afc_event.ready          = src_ready[SrcAfc];
+  assign src_valid[SrcAcPath]     = ac_path_event.valid;
+  assign src_evt[SrcAcPath]       = ac_path_event.evt;
+  assign ac_path_event.ready      = src_ready[SrcAcPath];
+  assign src_valid[SrcReceiver]   = receiver_event.valid;
+  assign src_evt[SrcReceiver]     = receiver_event.evt;
+  assign receiver_event.ready     = src_ready[SrcReceiver];
 
   // Events the sources dropped because one of the same kind still waited
   always_comb begin
     lost_sum = EventLostSumW'(frontend_event.lost) + EventLostSumW'(beamformer_event.lost) +
         EventLostSumW'(filterbank_event.lost) + EventLostSumW'(loudness_event.lost) +
         EventLostSumW'(scheduler_event.lost) + EventLostSumW'(framer_event.lost) +
-        EventLostSumW'(supervisor_event.lost) + EventLostSumW'(binaural_event.lost);
+        EventLostSumW'(supervisor_event.lost) + EventLostSumW'(binaural_event.lost) +
+        EventLostSumW'(afc_event.lost) + EventLostSumW'(ac_path_event.lost) +
+        EventLostSumW'(receiver_event.lost);
     for (int s = NumUnitSources; s < NumSources; s++) begin
       lost_sum = lost_sum + EventLostSumW'(internal_lost[s]);
     end

@@ -35,7 +35,8 @@ module blw_event_log
 
   function automatic logic is_fault(input event_code_e code);
     return code inside {EvFaultRamDed, EvFaultMapCrc, EvFaultLoudness, EvFaultFramer,
-                        EvFaultWatchdog};
+                        EvFaultWatchdog, EvFaultAcMpo, EvFaultAcOverload, EvFaultAcRam,
+                        EvFaultAcPath};
   endfunction
 
   // Arbitration

@@ -1,7 +1,8 @@
 // Map checker, started by a commit and run once over the staging bank.
 // We feed words 0..126 through the CRC-32 and compare with word 127, then walk the
 // channels, the loudness table and the electrodes a couple of cycles per item, and
-// finish with the charge search per electrode. Every rule remembers the index of its
+// finish with the charge search per electrode. The acoustic rules are judged with the
+// global ones, so they add no cycle. Every rule remembers the index of its
 // first failure, and the highest-priority failing rule is reported at the end.
 
 module blw_map_checker
@@ -16,6 +17,7 @@ module blw_map_checker
     output logic               accepted_o,
     output reject_e            reason_o,
     output logic         [7:0] index_o,
+    output logic               electric_accepted_o,
     output map_derived_t       derived_o
 );
 
@@ -93,7 +95,12 @@ module blw_map_checker
   localparam int unsigned RuleSlope = 15;
   localparam int unsigned RuleChargeFloor = 16;
   localparam int unsigned RuleCmdTimeout = 17;
-  localparam int unsigned NumRules = 18;
+  localparam int unsigned RuleAcMpo = 18;
+  localparam int unsigned RuleAcGain = 19;
+  localparam int unsigned RuleAcDelay = 20;
+  localparam int unsigned RuleAcXover = 21;
+  localparam int unsigned NumRules = 22;
+  localparam int unsigned NumElectricRules = RuleAcMpo;
 
   localparam reject_e RuleReason[NumRules] = '{
       RejCrc,
@@ -113,7 +120,11 @@ module blw_map_checker
       RejTAboveC,
       RejSlope,
       RejChargeFloor,
-      RejCmdTimeout
+      RejCmdTimeout,
+      RejAcMpo,
+      RejAcGain,
+      RejAcDelay,
+      RejAcXover
   };
 
   state_e state_q, state_d;
@@ -147,6 +158,26 @@ module blw_map_checker
   assign crc_clear = (state_q == StIdle) && start_i;
   assign crc_en = (state_q == StCrcFeed);
   assign crc_data = image_i[item_q[MapAddrW-1:0]];
+
+  // Acoustic rules, already gated by ac.enable
+  localparam int unsigned BandW = $clog2(AcBands);
+
+  logic ac_mpo_bad;
+  logic ac_gain_bad;
+  logic [BandW-1:0] ac_gain_band;
+  logic ac_delay_bad;
+  logic ac_xover_bad;
+
+  blw_map_ac_rules u_ac_rules (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ac_i       (fields.ac),
+      .mpo_bad_o  (ac_mpo_bad),
+      .gain_bad_o (ac_gain_bad),
+      .gain_band_o(ac_gain_band),
+      .delay_bad_o(ac_delay_bad),
+      .xover_bad_o(ac_xover_bad)
+  );
 
   // Scalars
   logic [ChanW:0] chan_count_q;
@@ -216,6 +247,7 @@ module blw_map_checker
   logic [IndexW-1:0] bad_index;
 
   logic accepted_q;
+  logic electric_accepted_q;
   reject_e reason_q;
   logic [IndexW-1:0] index_q;
   logic done_q;
@@ -302,6 +334,10 @@ module blw_map_checker
         bad[RuleNrSlope] = fields.nr_slope > NrSlopeW'(NrSlopeMax);
         bad[RuleAggRate] = (fields.strategy == StratNofM) && (pulse_rate_q > agg_frame_q);
         bad[RuleCmdTimeout] = fields.cmd_timeout < CmdTimeoutMin;
+        bad[RuleAcMpo] = ac_mpo_bad;
+        bad[RuleAcGain] = ac_gain_bad;
+        bad[RuleAcDelay] = ac_delay_bad;
+        bad[RuleAcXover] = ac_xover_bad;
       end
       StChan: begin
         if (sub_q && chan_q.enable) begin
@@ -439,7 +475,7 @@ module blw_map_checker
       for (int r = 0; r < NumRules; r++) begin
         if (bad[r] && !fail_q[r]) begin
           fail_q[r]       <= 1'b1;
-          fail_index_q[r] <= bad_index;
+          fail_index_q[r] <= (r == RuleAcGain) ? IndexW'(ac_gain_band) : bad_index;
         end
       end
     end
@@ -563,14 +599,16 @@ module blw_map_checker
   // Verdict
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      done_q     <= 1'b0;
-      accepted_q <= 1'b0;
-      reason_q   <= RejNone;
-      index_q    <= '0;
+      done_q              <= 1'b0;
+      accepted_q          <= 1'b0;
+      electric_accepted_q <= 1'b0;
+      reason_q            <= RejNone;
+      index_q             <= '0;
     end else begin
       done_q <= (state_q == StDone);
       if (state_q == StDone) begin
         accepted_q <= (fail_q == '0);
+        electric_accepted_q <= (fail_q[NumElectricRules-1:0] == '0);
         reason_q   <= RejNone;
         index_q    <= '0;
         for (int r = NumRules - 1; r >= 0; r--) begin
@@ -586,6 +624,7 @@ module blw_map_checker
   assign busy_o = (state_q != StIdle) || done_q;
   assign done_o = done_q;
   assign accepted_o = accepted_q;
+  assign electric_accepted_o = electric_accepted_q;
   assign reason_o = reason_q;
   assign index_o = index_q;
   assign derived_o.chan_count = chan_count_q;

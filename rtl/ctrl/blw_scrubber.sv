@@ -2,7 +2,8 @@
 // Each word is read after a programmable gap. The responder writes a corrected word
 // back by itself in the answer cycle, unless the word changed since the read, so the
 // scrubber only counts the correction and moves on. A double error is reported as a
-// fault with its RAM and address.
+// fault with its RAM and address, except in a fitted-path word, where the responder
+// marks the word bad and the electric path must not see a fault.
 
 module blw_scrubber
   import blw_pkg::*;
@@ -29,7 +30,8 @@ module blw_scrubber
     output logic    [EventArgW-1:0] location_o
 );
 
-  localparam logic [CoefAddrW-1:0] CoefLast = CoefAddrW'(CoefDepth - 1);
+  localparam logic [CoefAddrW-1:0] CoefLast = CoefAddrW'(FitPathBase + FitPathWords - 1);
+  localparam logic [CoefAddrW-1:0] FitPathFirst = CoefAddrW'(FitPathBase);
   localparam logic [CoefAddrW-1:0] HistLast = CoefAddrW'(HistDepth - 1);
 
   typedef enum logic [2:0] {
@@ -87,7 +89,7 @@ module blw_scrubber
             if (rvalid_i) begin
               state_q <= StNext;
               if (uncorrectable_i) begin
-                double_q <= 1'b1;
+                double_q <= !((ram_q == RamCoef) && (addr_q >= FitPathFirst));
               end else if (corrected_i) begin
                 corrected_q <= 1'b1;
                 if (corrected_count_q != '1) begin

@@ -8,29 +8,30 @@ module blw_timed_commit
   import blw_pkg::*;
   import blw_bin_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 commit_start_i,
-    input  logic                 arm_i,
-    input  logic [BinCountW-1:0] slot_i,
-    input  logic                 check_done_i,
-    input  logic                 check_accepted_i,
-    input  logic                 count_valid_i,
-    input  logic [BinCountW-1:0] shared_count_i,
-    input  logic                 count_jump_i,
-    input  logic                 compute_switch_i,
-    input  logic                 cancel_i,
-    output logic                 slot_reject_o,
-    output logic [          7:0] reject_index_o,
-    output logic                 swap_allow_o,
-    output logic                 cancel_o,
-    output logic                 pending_o,
-    output logic                 late_o,
-    output logic                 cancelled_o,
-    output logic                 done_o,
-    output logic                 late_event_o,
-    output timed_late_e          late_reason_o,
-    output logic                 cancel_event_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        commit_start_i,
+    input  logic                        arm_i,
+    input  logic        [BinCountW-1:0] slot_i,
+    input  logic                        check_done_i,
+    input  logic                        check_accepted_i,
+    input  logic                        electric_accepted_i,
+    input  logic                        count_valid_i,
+    input  logic        [BinCountW-1:0] shared_count_i,
+    input  logic                        count_jump_i,
+    input  logic                        compute_switch_i,
+    input  logic                        cancel_i,
+    output logic                        slot_reject_o,
+    output logic        [          7:0] reject_index_o,
+    output logic                        swap_allow_o,
+    output logic                        cancel_o,
+    output logic                        pending_o,
+    output logic                        late_o,
+    output logic                        cancelled_o,
+    output logic                        done_o,
+    output logic                        late_event_o,
+    output timed_late_e                 late_reason_o,
+    output logic                        cancel_event_o
 );
 
   logic                 timed_q;
@@ -48,12 +49,13 @@ module blw_timed_commit
   logic                 accept_timed;
   logic                 accept_late;
 
-  assign ahead        = slot_q - shared_count_i;
-  assign in_window    = (ahead < BinCountW'(TimedCommitWindow));
-  assign just_passed  = (ahead >= BinCountW'(-TimedCommitWindow));
-  assign slot_ok      = count_valid_i && (in_window || just_passed);
+  assign ahead          = slot_q - shared_count_i;
+  assign in_window      = (ahead < BinCountW'(TimedCommitWindow));
+  assign just_passed    = (ahead >= BinCountW'(-TimedCommitWindow));
+  assign slot_ok        = count_valid_i && (in_window || just_passed);
 
-  assign slot_reject_o  = timed_q && check_done_i && check_accepted_i && !slot_ok;
+  // The slot rule ranks above the acoustic rules, so it is judged without them
+  assign slot_reject_o  = timed_q && check_done_i && electric_accepted_i && !slot_ok;
   assign reject_index_o = count_valid_i ? 8'd0 : 8'd1;
   assign accept_timed   = timed_q && check_done_i && check_accepted_i && slot_ok;
   assign accept_late    = accept_timed && just_passed;
@@ -62,7 +64,7 @@ module blw_timed_commit
   logic [BinCountW-1:0] since;
   logic                 reached;
 
-  assign since   = shared_count_i - slot_q;
+  assign since = shared_count_i - slot_q;
   assign reached = !since[BinCountW-1];
 
   assign swap_allow_o = !pending_q || late_q || reached;
