@@ -298,7 +298,102 @@ def directed():
     q = copy.deepcopy(q)
     q["elecs"][6]["t"], q["elecs"][6]["c"] = 130, 129
     add("priority_t_above_c_over_floor", q)
+
+    acoustic(add)
     return cases
+
+
+def acoustic(add):
+    """Rules 20 to 23: bounds, band index, priority and the ac.enable gate."""
+    base = mm.cis_params(12)
+
+    def with_ac(name, **changes):
+        q = copy.deepcopy(base)
+        q["ac"] = mm.ac_params()
+        for key, value in changes.items():
+            if key.startswith("gain"):
+                q["ac"]["bands"][int(key[4:])]["gain"] = value
+            else:
+                q["ac"][key] = value
+        add(name, q)
+        return q
+
+    with_ac("ac_valid")
+    with_ac("ac_mpo_1", mpo=1)
+    with_ac("ac_mpo_ceiling", mpo=mm.AC_MPO_CEILING)
+    with_ac("ac_mpo_0", mpo=0)
+    with_ac("ac_mpo_above_ceiling", mpo=mm.AC_MPO_CEILING + 1)
+    with_ac("ac_mpo_65535", mpo=65535)
+
+    with_ac("ac_gain_at_max", gain0=mm.AC_GAIN_MAX, gain3=mm.AC_GAIN_MAX)
+    with_ac("ac_gain_band2", gain2=mm.AC_GAIN_MAX + 1)
+    with_ac("ac_gain_band1_and_3", gain1=30000, gain3=mm.AC_GAIN_MAX + 1)
+    with_ac("ac_gain_band0_top", gain0=0x7FFF)
+    with_ac("ac_gain_band3", gain3=mm.AC_GAIN_MAX + 1)
+    with_ac("ac_gain_negative", gain0=-32768, gain1=-1, gain2=-27214, gain3=0)
+
+    with_ac("ac_bulk_0", bulk=0)
+    with_ac("ac_bulk_1_align_240", bulk=1, align=mm.AC_ALIGN_MAX)
+    with_ac("ac_bulk_63_align_0", bulk=63, align=0)
+    with_ac("ac_align_241", align=mm.AC_ALIGN_MAX + 1)
+    with_ac("ac_align_255", align=255)
+
+    with_ac("ac_xover_lowest", xover=[0, 1, 2])
+    with_ac("ac_xover_highest", xover=[13, 14, 15])
+    with_ac("ac_xover_equal_low", xover=[5, 5, 9])
+    with_ac("ac_xover_equal_high", xover=[0, 15, 15])
+    with_ac("ac_xover_descending", xover=[9, 5, 3])
+    with_ac("ac_xover_middle_low", xover=[4, 2, 7])
+
+    # Priority among the four rules and against the electric ones
+    q = with_ac("ac_priority_mpo", mpo=0, gain1=30000, bulk=0, xover=[3, 3, 3])
+    with_ac("ac_priority_gain", gain2=30000, gain3=30000, align=250, xover=[3, 3, 3])
+    with_ac("ac_priority_delay", bulk=0, align=250, xover=[7, 6, 5])
+    q = copy.deepcopy(q)
+    q["cmd_timeout"] = 31
+    add("ac_below_cmd_timeout", q)
+    q = copy.deepcopy(q)
+    q["chans"][4]["order"] = 12
+    add("ac_below_order", q)
+
+    # With the path off nothing acoustic is checked
+    q = copy.deepcopy(base)
+    q["ac"] = mm.ac_params()
+    q["ac"].update(enable=0, mpo=0, bulk=0, align=255, xover=[15, 0, 0])
+    q["ac"]["bands"][1]["gain"] = 0x7FFF
+    add("ac_off_all_out_of_range", q)
+
+    # A CRC error still comes first
+    q = copy.deepcopy(base)
+    q["ac"] = mm.ac_params()
+    q["ac"]["mpo"] = 0
+    w = mm.build(q)
+    w[mm.WORD_AC_OUT] ^= 1 << 3
+    add("ac_crc_first", q, w)
+
+
+def random_acoustic(rng):
+    """Acoustic settings near and across their bounds."""
+    a = mm.ac_params()
+    a["enable"] = 1 if rng.random() < 0.85 else 0
+    a["mpo"] = rng.choice([0, 1, rng.randrange(1, mm.AC_MPO_CEILING + 1), mm.AC_MPO_CEILING,
+                           mm.AC_MPO_CEILING + 1, rng.randrange(1 << 16)])
+    if rng.random() < 0.7:
+        a["mpo"] = rng.randrange(1, mm.AC_MPO_CEILING + 1)
+    for band in a["bands"]:
+        band["gain"] = rng.choice([rng.randrange(-32768, mm.AC_GAIN_MAX + 1)] * 6 +
+                                  [mm.AC_GAIN_MAX, mm.AC_GAIN_MAX + 1, rng.randrange(-32768, 32768)])
+        band["threshold"] = rng.randrange(-32768, 32768)
+        band["slope"] = rng.randrange(256)
+    a["bulk"] = rng.choice([0] + [rng.randrange(1, 64)] * 8)
+    a["align"] = rng.choice([rng.randrange(0, mm.AC_ALIGN_MAX + 1)] * 8 + [rng.randrange(256)])
+    if rng.random() < 0.8:
+        a["xover"] = sorted(rng.sample(range(16), 3))
+    else:
+        a["xover"] = [rng.randrange(16) for _ in range(3)]
+    a["shift_hz"] = rng.randrange(32)
+    a["mu"] = rng.randrange(256)
+    return a
 
 
 def random_cases(rng, count):
@@ -331,6 +426,8 @@ def random_cases(rng, count):
         p["loud"] = sorted(rng.randint(0, 32768) for _ in range(33))
         p["nr_slope"] = rng.randint(0, 300)
         p["fill"] = rng.randrange(1 << 16)
+        if rng.random() < 0.4:
+            p["ac"] = random_acoustic(rng)
         w = mm.build(p)
         # Mutate some maps so that every rule is hit from random starting points
         for _ in range(rng.choice([0, 0, 1, 2])):
@@ -369,7 +466,8 @@ def main():
             fn.write(name + "\n")
     with open(os.path.join(out, "ncases.hex"), "w") as f:
         f.write("%08x\n" % len(cases))
-    missing = [r for r in range(20) if r != mm.REJ["busy"] and r not in reasons]
+    missing = [r for r in range(25)
+               if r not in (mm.REJ["busy"], mm.REJ["commit_slot"]) and r not in reasons]
     if missing:
         raise SystemExit("reasons never expected: %s" % missing)
     print("cases %d, verdicts %s" % (len(cases), sorted(reasons.items())))

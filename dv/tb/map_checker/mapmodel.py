@@ -11,6 +11,13 @@ LOUD_POINTS = 33
 LOUD_ONE = 32768
 WORD_CFG, WORD_RATE, WORD_NR1, WORD_LOUD0, WORD_LOUD1, WORD_LINK = 0, 1, 6, 8, 9, 15
 WORD_CHAN, WORD_ELEC_A, WORD_ELEC_B, WORD_LOUD_TAB, WORD_CRC = 32, 56, 80, 104, 127
+WORD_AC_CFG, WORD_AC_OUT, WORD_AC_GUARD0, WORD_AC_GUARD1 = 21, 22, 23, 24
+WORD_AC_BAND_A, WORD_AC_BAND_B = 25, 121
+AC_BANDS = 4
+# Acoustic limits: MPO at most 1/sqrt(2) of full scale, band gain at most 40 dB
+AC_MPO_CEILING = 46341
+AC_GAIN_MAX = 27213
+AC_ALIGN_MAX = 240
 SLOPE_BOUND = 16
 NR_SLOPE_MAX = 256
 WIN_WIDTH_MIN = 8192
@@ -24,7 +31,8 @@ REJ = {
     "order": 5, "t_above_c": 6, "slope": 7, "frame_len": 8, "pulse_width": 9,
     "elec_rate": 10, "interval": 11, "agg_rate": 12, "window": 13,
     "nr_slope": 14, "loud_table": 15, "div_phase": 16, "busy": 17,
-    "charge_floor": 18, "cmd_timeout": 19,
+    "charge_floor": 18, "cmd_timeout": 19, "commit_slot": 20,
+    "ac_mpo": 21, "ac_gain": 22, "ac_delay": 23, "ac_xover": 24,
 }
 
 # 20 log10(2) as the checker takes it
@@ -46,8 +54,36 @@ def default_params():
         "agg": 24000, "min_interval": 4, "nr_slope": 128,
         "win_width": 20410, "win_recip": None, "win_base": 0,
         "chans": [], "elecs": [], "loud": [i * 1000 for i in range(LOUD_POINTS)],
-        "fill": 0, "cmd_timeout": None,
+        "fill": 0, "cmd_timeout": None, "ac": None,
     }
+
+
+def ac_params():
+    """A valid acoustic setting with the path on."""
+    return {
+        "enable": 1, "adapt": 1, "shift_hz": 5, "xover": [3, 8, 12], "bulk": 20,
+        "lim_release": 6, "align": 40, "mu": 16, "mpo": 32768, "tap_bound": 4000,
+        "guard_margin": 4096, "guard_hold": 480, "ovl_window": 24,
+        "bands": [{"gain": 8192 * (b + 1), "threshold": -20000 + 1000 * b, "slope": 128,
+                   "attack": 3, "release": 9} for b in range(AC_BANDS)],
+    }
+
+
+def ac_words(a):
+    """Words 21 to 28 and 121 to 124 of an acoustic setting."""
+    w = {}
+    w[WORD_AC_CFG] = ((a["enable"] & 1) | ((a["adapt"] & 1) << 1) | ((a["shift_hz"] & 31) << 2)
+                      | ((a["xover"][0] & 15) << 8) | ((a["xover"][1] & 15) << 12)
+                      | ((a["xover"][2] & 15) << 16) | ((a["bulk"] & 63) << 20)
+                      | ((a["lim_release"] & 31) << 26))
+    w[WORD_AC_OUT] = (a["align"] & 255) | ((a["mu"] & 255) << 8) | ((a["mpo"] & 0xFFFF) << 16)
+    w[WORD_AC_GUARD0] = (a["tap_bound"] & 0xFFFF) | ((a["guard_margin"] & 0xFFFF) << 16)
+    w[WORD_AC_GUARD1] = (a["guard_hold"] & 0xFFFF) | ((a["ovl_window"] & 0xFFFF) << 16)
+    for b, band in enumerate(a["bands"]):
+        w[WORD_AC_BAND_A + b] = (band["gain"] & 0xFFFF) | ((band["threshold"] & 0xFFFF) << 16)
+        w[WORD_AC_BAND_B + b] = ((band["slope"] & 255) | ((band["attack"] & 31) << 8)
+                                 | ((band["release"] & 31) << 16))
+    return w
 
 
 def make_chan(electrode, order, div_code=0, div_phase=0, enable=1, gain=0):
@@ -102,6 +138,12 @@ def build(p):
         w[WORD_ELEC_B + e] = (el["charge"] & 0xFFFFFF) | ((el["enable"] & 1) << 24)
     for i, v in enumerate(p["loud"]):
         w[WORD_LOUD_TAB + i // 2] |= (v & 0xFFFF) << (16 * (i % 2))
+    # Without acoustic settings the filled acoustic words must keep the path off
+    if p.get("ac") is None:
+        w[WORD_AC_CFG] &= ~1
+    else:
+        for i, v in ac_words(p["ac"]).items():
+            w[i] = v
     w[WORD_CRC] = crc_of(w)
     return w
 
@@ -136,7 +178,35 @@ def fields(w):
         f["elecs"].append({"t": a & 255, "c": (a >> 8) & 255, "rate": a >> 16,
                            "charge": b & 0xFFFFFF, "enable": (b >> 24) & 1})
     f["loud"] = [(w[WORD_LOUD_TAB + i // 2] >> (16 * (i % 2))) & 0xFFFF for i in range(LOUD_POINTS)]
+    cfg = w[WORD_AC_CFG]
+    f["ac_enable"] = cfg & 1
+    f["ac_xover"] = [(cfg >> (8 + 4 * i)) & 15 for i in range(3)]
+    f["ac_bulk"] = (cfg >> 20) & 63
+    f["ac_align"] = w[WORD_AC_OUT] & 255
+    f["ac_mpo"] = w[WORD_AC_OUT] >> 16
+    f["ac_gain"] = [signed16(w[WORD_AC_BAND_A + b] & 0xFFFF) for b in range(AC_BANDS)]
     return f
+
+
+def signed16(x):
+    return x - 0x10000 if x & 0x8000 else x
+
+
+def check_acoustic(f):
+    """Rules 20 to 23, applied only with the acoustic path on; (reason, index) or None."""
+    if not f["ac_enable"]:
+        return None
+    if f["ac_mpo"] == 0 or f["ac_mpo"] > AC_MPO_CEILING:
+        return REJ["ac_mpo"], 0
+    for b in range(AC_BANDS):
+        if f["ac_gain"][b] > AC_GAIN_MAX:
+            return REJ["ac_gain"], b
+    if f["ac_bulk"] == 0 or f["ac_align"] > AC_ALIGN_MAX:
+        return REJ["ac_delay"], 0
+    x = f["ac_xover"]
+    if not x[0] < x[1] < x[2]:
+        return REJ["ac_xover"], 0
+    return None
 
 
 def slope_steps_per_db(span, step, win_width):
@@ -220,6 +290,9 @@ def check(w, currents):
             return REJ["charge_floor"], e, None
     if f["cmd_timeout"] < CMD_TIMEOUT_MIN:
         return REJ["cmd_timeout"], 0, None
+    acoustic = check_acoustic(f)
+    if acoustic is not None:
+        return acoustic[0], acoustic[1], None
     order_chan = [0] * NUM_CHANNELS
     for c in enabled:
         order_chan[f["chans"][c]["order"]] = c
