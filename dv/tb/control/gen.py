@@ -28,7 +28,12 @@ def maps():
     fifth["cmd_timeout"] = 31
     sixth = mm.cis_params(8, 8)
     sixth["elecs"][3]["charge"] = mm.current_table()[0] * sixth["pw"] - 1
-    return [first, second, third, fourth, fifth, sixth]
+    # The acoustic path on, then the same map with a band gain over the limit
+    seventh = copy.deepcopy(first)
+    seventh["ac"] = mm.ac_params()
+    eighth = copy.deepcopy(seventh)
+    eighth["ac"]["bands"][2]["gain"] = mm.AC_GAIN_MAX + 1
+    return [first, second, third, fourth, fifth, sixth, seventh, eighth]
 
 
 def main():

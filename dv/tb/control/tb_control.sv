@@ -5,10 +5,18 @@ module tb_control;
   import blw_bin_pkg::*;
 
   localparam int ExpectWords = 5 + 2 * NumChannels;
-  localparam int NumMaps = 6;
+  localparam int NumMaps = 8;
+  localparam int AcMap = 6;
+  localparam int AcRejectMap = 7;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int PollLimit = 200_000;
-  localparam int NumUnitSources = 8;
+  localparam int NumUnitSources = 11;
+  localparam int SrcFilterbank = 2;
+  localparam int SrcAfc = 8;
+  localparam int SrcAcPath = 9;
+  localparam int SrcReceiver = 10;
+  // Coefficient words the host can reach, the fitted paths included
+  localparam int CoefWordsAll = FitPathBase + FitPathWords;
   // A restarted CRC sweep of one or two banks ends this many cycles after the restart
   localparam int SweepOneBankCycles = 132;
   localparam int SweepTwoBankCycles = 262;
@@ -67,7 +75,12 @@ module tb_control;
   blw_event_if ev_framer ();
   blw_event_if ev_supervisor ();
   blw_event_if ev_binaural ();
+  blw_event_if ev_afc ();
+  blw_event_if ev_ac_path ();
+  blw_event_if ev_receiver ();
   blw_bin_if bin ();
+  blw_ac_ctrl_if ac_ctrl ();
+  logic [AfcMics-1:0] fit_path_valid = '1;
 
   blw_control dut (
       .clk_i           (clk),
@@ -99,6 +112,11 @@ module tb_control;
       .framer_event    (ev_framer),
       .supervisor_event(ev_supervisor),
       .binaural_event  (ev_binaural),
+      .afc_event       (ev_afc),
+      .ac_path_event   (ev_ac_path),
+      .receiver_event  (ev_receiver),
+      .ac_ctrl         (ac_ctrl),
+      .fit_path_valid_i(fit_path_valid),
       .bin             (bin),
       .dp_rst_no       (dp_rst_n),
       .running_o       (running),
@@ -194,7 +212,7 @@ module tb_control;
   end
 
   // Coefficient RAM model on the host port
-  logic [31:0] coef_model[CoefDepth];
+  logic [31:0] coef_model[CoefWordsAll];
   logic host_gnt = 1'b0;
   logic host_rvalid = 1'b0;
   logic [31:0] host_rdata = '0;
@@ -233,6 +251,9 @@ module tb_control;
   int scrub_writebacks = 0;
   localparam logic [11:0] CorrectedAddr = 12'd1500;
   localparam logic [11:0] DoubleAddr = 12'd7;
+  // A double error in a fitted-path word is the filterbank's to mark, not a RAM fault
+  localparam logic [11:0] FitDoubleAddr = 12'd1600;
+  int scrub_coef_last = -1;
   assign scrub_mem.gnt = scrub_gnt;
   assign scrub_mem.rvalid = scrub_rvalid;
   assign scrub_mem.rdata = scrub_rdata;
@@ -252,7 +273,11 @@ module tb_control;
         scrub_rvalid <= 1'b1;
         scrub_rdata  <= {20'h5A5A5, scrub_mem.addr};
         scrub_corr   <= (scrub_mem.ram == RamCoef) && (scrub_mem.addr == CorrectedAddr);
-        scrub_double <= (scrub_mem.ram == RamHist) && (scrub_mem.addr == DoubleAddr);
+        scrub_double <= ((scrub_mem.ram == RamHist) && (scrub_mem.addr == DoubleAddr)) ||
+            ((scrub_mem.ram == RamCoef) && (scrub_mem.addr == FitDoubleAddr));
+        if (scrub_mem.ram == RamCoef && int'(scrub_mem.addr) > scrub_coef_last) begin
+          scrub_coef_last <= int'(scrub_mem.addr);
+        end
       end
     end
   end
@@ -349,6 +374,53 @@ module tb_control;
   assign ev_binaural.evt = ev_evt[7];
   assign ev_binaural.lost = ev_lost[7];
   assign ev_ready[7] = ev_binaural.ready;
+  assign ev_afc.valid = ev_valid[SrcAfc];
+  assign ev_afc.evt = ev_evt[SrcAfc];
+  assign ev_afc.lost = ev_lost[SrcAfc];
+  assign ev_ready[SrcAfc] = ev_afc.ready;
+  assign ev_ac_path.valid = ev_valid[SrcAcPath];
+  assign ev_ac_path.evt = ev_evt[SrcAcPath];
+  assign ev_ac_path.lost = ev_lost[SrcAcPath];
+  assign ev_ready[SrcAcPath] = ev_ac_path.ready;
+  assign ev_receiver.valid = ev_valid[SrcReceiver];
+  assign ev_receiver.evt = ev_evt[SrcReceiver];
+  assign ev_receiver.lost = ev_lost[SrcReceiver];
+  assign ev_ready[SrcReceiver] = ev_receiver.ready;
+
+  // Acoustic unit models: status levels, one-cycle strobes and the tap store
+  logic ac_rcv_enabled = 1'b0;
+  logic ac_ramping = 1'b0;
+  logic ac_limiting = 1'b0;
+  logic [AfcMics-1:0] ac_adapting = '0;
+  logic ac_align_init = 1'b0;
+  logic ac_fault_mpo = 1'b0;
+  logic ac_fault_overload = 1'b0;
+  logic ac_fault_align_ram = 1'b0;
+  logic ac_fault_path = 1'b0;
+  logic ac_overload = 1'b0;
+  logic ac_guard_reset = 1'b0;
+  logic signed [AfcTapW-1:0] afc_taps[FitPathWords];
+  logic signed [AfcTapW-1:0] afc_tap_q = '0;
+  int afc_restarts = 0;
+
+  assign ac_ctrl.rcv_enabled = ac_rcv_enabled;
+  assign ac_ctrl.ramping = ac_ramping;
+  assign ac_ctrl.limiting = ac_limiting;
+  assign ac_ctrl.adapting = ac_adapting;
+  assign ac_ctrl.align_init = ac_align_init;
+  assign ac_ctrl.fault_mpo = ac_fault_mpo;
+  assign ac_ctrl.fault_overload = ac_fault_overload;
+  assign ac_ctrl.fault_align_ram = ac_fault_align_ram;
+  assign ac_ctrl.fault_path = ac_fault_path;
+  assign ac_ctrl.overload = ac_overload;
+  assign ac_ctrl.guard_reset = ac_guard_reset;
+  assign ac_ctrl.tap_value = afc_tap_q;
+
+  // The canceller may answer the tap index one cycle late
+  always @(posedge clk) begin
+    afc_tap_q <= afc_taps[ac_ctrl.tap_index];
+    if (ac_ctrl.afc_restart) afc_restarts <= afc_restarts + 1;
+  end
 
   // Binaural link model
   bin_state_e bin_state = BinDown;
@@ -757,7 +829,7 @@ module tb_control;
 
     // Read-write registers
     write_reg(RegIrqEnable, 32'hFFFF_FFFF, 1'b0);
-    check_reg(RegIrqEnable, '1, 32'h7FF);
+    check_reg(RegIrqEnable, '1, 32'h1FFF);
     write_reg(RegIrqEnable, 32'h0, 1'b0);
     write_reg(RegElecDisable, 32'hFF12_3456, 1'b0);
     check_reg(RegElecDisable, '1, 32'h0012_3456);
@@ -902,7 +974,9 @@ module tb_control;
     write_reg(RegCoefAddr, 32'h0000_0011, 1'b0);
     check_reg(RegCoefData, '1, 32'h2222_BBBB);
     check_reg(RegCoefData, '1, 32'h2222_BBBB);
-    write_reg(RegCoefAddr, 32'(CoefDepth), 1'b0);
+    write_reg(RegCoefAddr, 32'(CoefWordsAll), 1'b0);
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    write_reg(RegCoefAddr, 32'hFFF, 1'b0);
     write_reg(RegCoefData, 32'h0, 1'b1);
     write_reg(RegCoefAddr, 32'h11, 1'b0);
 
@@ -1444,7 +1518,8 @@ module tb_control;
     // The filterbank writes a corrected word back itself, so the scrubber only reads
     expect_equal("scrub write requests", scrub_writebacks, 0);
     write_reg(RegScrubCtrl, 32'h0, 1'b0);
-    expect_equal("words read in one sweep", scrub_reads >= CoefDepth + HistDepth, 1);
+    expect_equal("words read in one sweep", scrub_reads >= CoefWordsAll + HistDepth, 1);
+    expect_equal("last coefficient word scrubbed", scrub_coef_last, CoefWordsAll - 1);
     check_reg(RegFaultStatus, '1, 32'h1);
     find_event("scrub", EvScrubCorrected, arg);
     expect_equal("corrected location", arg, {2'(RamCoef), 10'd0, CorrectedAddr});
@@ -1478,16 +1553,19 @@ module tb_control;
     logic [31:0] keep;
   } port_reg_t;
 
-  port_reg_t port_regs[9] = '{
+  port_reg_t port_regs[12] = '{
       '{RegCtrl, 32'h0000_001B},
-      '{RegIrqEnable, 32'h0000_07FF},
+      '{RegIrqEnable, 32'h0000_1FFF},
       '{RegBinCommitSlot, 32'hFFFF_FFFF},
       '{RegElecDisable, 32'h00FF_FFFF},
       '{RegWdogLoad, 32'h0000_FFFF},
       '{RegScrubCtrl, 32'hFFFF_0001},
       '{RegCoefAddr, 32'h8000_0FFF},
       '{RegStreamSel0, 32'hFFFF_FFFF},
-      '{RegStreamSel1, 32'h0000_FFFF}
+      '{RegStreamSel1, 32'h0000_FFFF},
+      '{RegAcCtrl, 32'h0000_0003},
+      '{RegAcVolume, 32'h0000_FFFF},
+      '{RegAfcTapAddr, 32'h8000_007F}
   };
   logic [31:0] port_model[logic [11:0]];
 
@@ -1961,13 +2039,636 @@ module tb_control;
     expect_equal("unarmed commit swaps", compute_map.bank, !bank);
   endtask
 
+  // Acoustic path control
+
+  localparam int AcFaultMpo = 0;
+  localparam int AcFaultOverload = 1;
+  localparam int AcFaultAlignRam = 2;
+  localparam int AcFaultPath = 3;
+  localparam int IrqAcFault = 11;
+  localparam int IrqAcEvent = 12;
+
+  // Cycle of the last write's access cycle, and the cycles in which the mute line moved
+  longint last_write_cycle = -1;
+  longint mute_rise_cycle = -1;
+  longint mute_fall_cycle = -1;
+  logic rcv_mute_q = 1'b1;
+
+  always @(posedge clk) begin
+    if (psel && penable && pready && pwrite) last_write_cycle <= cycle;
+    rcv_mute_q <= ac_ctrl.rcv_mute;
+    if (ac_ctrl.rcv_mute && !rcv_mute_q) mute_rise_cycle <= cycle;
+    if (!ac_ctrl.rcv_mute && rcv_mute_q) mute_fall_cycle <= cycle;
+  end
+
+  // The receiver must stay muted in every cycle after one with the datapath in reset
+  logic dp_rst_n_q = 1'b1;
+  always @(posedge clk) begin
+    dp_rst_n_q <= dp_rst_n;
+    if (rst_n && !dp_rst_n_q && ac_ctrl.rcv_mute !== 1'b1) begin
+      errors++;
+      $error("receiver not muted in the cycle after a soft reset cycle");
+    end
+  end
+
+  task automatic pulse_cycle(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  function automatic logic [31:0] ac_status_model(input bit muted_with_map);
+    logic [31:0] value;
+    value = '0;
+    value[0] = ac_rcv_enabled;
+    value[1] = muted_with_map;
+    value[2] = ac_ramping;
+    value[3] = ac_limiting;
+    value[5:4] = fit_path_valid;
+    value[7:6] = ac_adapting;
+    value[8] = ac_align_init;
+    return value;
+  endfunction
+
+  // A write whose access cycle also carries a strobe from a unit
+  task automatic write_with_strobe(input logic [11:0] addr, input logic [31:0] data,
+                                   ref logic strobe);
+    logic [31:0] unused;
+    bit err;
+    int waited;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    strobe = 1'b1;
+    finish_access("write with a strobe", unused, err, waited);
+    strobe = 1'b0;
+    expect_equal("write with a strobe, PSLVERR", err, 0);
+    expect_equal("write with a strobe, wait states", waited, 0);
+  endtask
+
+  // A read whose first access cycle also carries a strobe
+  task automatic read_with_strobe(input logic [11:0] addr, output logic [31:0] data,
+                                  ref logic strobe);
+    bit err;
+    int waited;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    @(negedge clk);
+    penable = 1'b1;
+    strobe = 1'b1;
+    @(negedge clk);
+    strobe = 1'b0;
+    finish_access("read with a strobe", data, err, waited);
+    expect_equal("read with a strobe, PSLVERR", err, 0);
+  endtask
+
+  task automatic start_block_reset_with_write(input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    bit err;
+    int waited;
+    reset_cycles(3);
+    expect_equal("receiver muted in the block reset", ac_ctrl.rcv_mute, 1);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = addr;
+    pwdata = value;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    finish_access("acoustic write in the first cycle after reset", data, err, waited);
+    expect_equal("acoustic write after reset, wait states", waited, 0);
+    expect_equal("acoustic write after reset, PSLVERR", err, 0);
+  endtask
+
+  task automatic test_ac_registers();
+    logic [31:0] data;
+    int restarts;
+
+    // Reset values, with a volume write in the first cycle after the block reset
+    start_block_reset_with_write(RegAcVolume, 32'h0000_4321);
+    check_reg(RegAcVolume, '1, 32'h4321);
+    check_reg(RegAcCtrl, '1, 32'h0);
+    check_reg(RegAcStatus, '1, ac_status_model(1'b0));
+    check_reg(RegAcFault, '1, 32'h0);
+    check_reg(RegAfcTapAddr, '1, 32'h0);
+    check_reg(RegAcCounts, '1, 32'h0);
+    check_reg(RegIrqStatus, 32'h1800, 32'h0);
+    expect_equal("receiver muted without a map", ac_ctrl.rcv_mute, 1);
+    expect_equal("no restart after reset", ac_ctrl.afc_restart, 0);
+    expect_equal("volume line", ac_ctrl.volume, 16'h4321);
+
+    // Read-only acoustic registers refuse writes and keep their values
+    write_reg(RegAcStatus, 32'hFFFF_FFFF, 1'b1);
+    write_reg(RegAfcTapData, 32'h1, 1'b1);
+    write_reg(RegAcCounts, 32'h1, 1'b1);
+    check_reg(RegAcCounts, '1, 32'h0);
+    write_reg(12'h0EC, 32'h1, 1'b1);
+    write_reg(12'h0CC, 32'h1, 1'b1);
+
+    // Control bits reach the units, and a restart is one pulse that reads 0
+    restarts = afc_restarts;
+    write_reg(RegAcCtrl, 32'hFFFF_FFFF, 1'b0);
+    check_reg(RegAcCtrl, '1, 32'h3);
+    expect_equal("one restart pulse", afc_restarts, restarts + 1);
+    expect_equal("freeze line", ac_ctrl.afc_freeze, 1);
+    write_reg(RegAcCtrl, 32'h4, 1'b0);
+    check_reg(RegAcCtrl, '1, 32'h0);
+    expect_equal("second restart pulse", afc_restarts, restarts + 2);
+    expect_equal("freeze line cleared", ac_ctrl.afc_freeze, 0);
+    write_reg(RegAcCtrl, 32'h3, 1'b0);
+    write_reg(RegAcCtrl, 32'h0, 1'b0);
+    expect_equal("no restart without bit 2", afc_restarts, restarts + 2);
+
+    // Volume above unity acts as unity but reads back as written
+    write_reg(RegAcVolume, 32'hFFFF_9000, 1'b0);
+    check_reg(RegAcVolume, '1, 32'h9000);
+    expect_equal("volume above unity", ac_ctrl.volume, 16'h8000);
+    write_reg(RegAcVolume, 32'h0000_8001, 1'b0);
+    expect_equal("volume one above unity", ac_ctrl.volume, 16'h8000);
+    write_reg(RegAcVolume, 32'h0000_8000, 1'b0);
+    expect_equal("volume at unity", ac_ctrl.volume, 16'h8000);
+    write_reg(RegAcVolume, 32'h0000_7FFF, 1'b0);
+    expect_equal("volume below unity", ac_ctrl.volume, 16'h7FFF);
+
+    // Status fields come from the units
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk);
+      ac_rcv_enabled = $urandom_range(0, 1);
+      ac_ramping = $urandom_range(0, 1);
+      ac_limiting = $urandom_range(0, 1);
+      ac_adapting = 2'($urandom_range(0, 3));
+      fit_path_valid = 2'($urandom_range(0, 3));
+      check_reg(RegAcStatus, '1, ac_status_model(1'b0));
+    end
+    @(negedge clk);
+    ac_rcv_enabled = 1'b0;
+    ac_ramping = 1'b0;
+    ac_limiting = 1'b0;
+    ac_adapting = '0;
+    fit_path_valid = '1;
+  endtask
+
+  task automatic test_ac_taps();
+    logic [31:0] data;
+    int index;
+    for (int i = 0; i < int'(FitPathWords); i++) afc_taps[i] = AfcTapW'($urandom());
+    afc_taps[3] = 24'sh80_0000;
+    afc_taps[4] = 24'sh7F_FFFF;
+
+    // Without auto increment the index stays
+    port_write("tap address 3", RegAfcTapAddr, 32'h0000_0003, 1'b0);
+    for (int i = 0; i < 2; i++) begin
+      port_read("tap 3", RegAfcTapData, data, 1'b0);
+      expect_equal("most negative tap, sign-extended", data, 32'hFF80_0000);
+    end
+    check_reg(RegAfcTapAddr, '1, 32'h3);
+    port_write("tap address 4", RegAfcTapAddr, 32'h0000_0004, 1'b0);
+    port_read("tap 4", RegAfcTapData, data, 1'b0);
+    expect_equal("largest tap", data, 32'h007F_FFFF);
+
+    // All 128 taps back to back, with the wrap from 127 to 0
+    port_write("tap address auto", RegAfcTapAddr, 32'h8000_0000, 1'b0);
+    for (int i = 0; i < int'(FitPathWords) + 3; i++) begin
+      index = i % int'(FitPathWords);
+      port_read($sformatf("tap %0d", index), RegAfcTapData, data, 1'b0);
+      expect_equal($sformatf("tap %0d", index), data,
+                   {{(32 - AfcTapW) {afc_taps[index][AfcTapW-1]}}, afc_taps[index]});
+    end
+    check_reg(RegAfcTapAddr, '1, 32'h8000_0003);
+
+    // A refused write to the data register does not step the index
+    write_reg(RegAfcTapData, 32'h0, 1'b1);
+    check_reg(RegAfcTapAddr, '1, 32'h8000_0003);
+    // Reads of other registers do not step it either
+    check_reg(RegAcStatus, 32'h0, 32'h0);
+    check_reg(RegAfcTapAddr, '1, 32'h8000_0003);
+    write_reg(RegAfcTapAddr, 32'h0, 1'b0);
+  endtask
+
+  task automatic test_ac_faults();
+    logic [31:0] data;
+    logic [23:0] arg;
+    // Each fault bit: set by its strobe, interrupt 11, cleared by writing 1
+    write_reg(RegIrqStatus, 32'h1FFE, 1'b0);
+    for (int f = 0; f < 4; f++) begin
+      case (f)
+        AcFaultMpo: pulse_cycle(ac_fault_mpo);
+        AcFaultOverload: pulse_cycle(ac_fault_overload);
+        AcFaultAlignRam: pulse_cycle(ac_fault_align_ram);
+        default: pulse_cycle(ac_fault_path);
+      endcase
+      check_reg(RegAcFault, '1, 32'(1) << f);
+      check_reg(RegIrqStatus, 32'h1800, 32'h0800);
+      write_reg(RegAcFault, ~(32'(1) << f), 1'b0);
+      check_reg(RegAcFault, '1, 32'(1) << f);
+      write_reg(RegAcFault, 32'(1) << f, 1'b0);
+      check_reg(RegAcFault, '1, 32'h0);
+      write_reg(RegIrqStatus, 32'h0800, 1'b0);
+      check_reg(RegIrqStatus, 32'h1800, 32'h0);
+    end
+
+    // A strobe in the access cycle of its own clear leaves the bit set
+    pulse_cycle(ac_fault_overload);
+    write_with_strobe(RegAcFault, 32'h2, ac_fault_overload);
+    check_reg(RegAcFault, '1, 32'h2);
+    write_reg(RegIrqStatus, 32'h0800, 1'b0);
+    write_with_strobe(RegIrqStatus, 32'h0800, ac_fault_mpo);
+    check_reg(RegIrqStatus, 32'h1800, 32'h0800);
+    check_reg(RegAcFault, '1, 32'h3);
+    // A clear of one bit with another bit's strobe in the same cycle
+    write_with_strobe(RegAcFault, 32'h1, ac_fault_path);
+    check_reg(RegAcFault, '1, 32'hA);
+    write_reg(RegAcFault, 32'hF, 1'b0);
+    check_reg(RegAcFault, '1, 32'h0);
+    write_reg(RegIrqStatus, 32'h1800, 1'b0);
+
+    // The records of acoustic faults set no FAULT_STATUS bit and are logged
+    drain_log();
+    read_reg(RegFaultStatus, data);
+    raise_event(SrcReceiver, EvFaultAcMpo, 24'h7F_0001);
+    raise_event(SrcReceiver, EvFaultAcOverload, 24'h0);
+    raise_event(SrcAcPath, EvFaultAcRam, 24'h0000_A5);
+    raise_event(SrcAfc, EvFaultAcPath, 24'h1);
+    wait_cycles(4);
+    check_reg(RegFaultStatus, '1, data);
+    check_reg(RegIrqStatus, 32'h2, 32'h0);
+    next_event("MPO fault record", EvFaultAcMpo, 24'h7F_0001, 1'b1);
+    next_event("overload fault record", EvFaultAcOverload, 24'h0, 1'b1);
+    next_event("alignment RAM fault record", EvFaultAcRam, 24'h0000_A5, 1'b1);
+    next_event("path fault record", EvFaultAcPath, 24'h1, 1'b1);
+
+    // Events of the three new sources
+    raise_event(SrcAfc, EvAcGuardReset, 24'h3);
+    raise_event(SrcAcPath, EvRamCorrected, {2'(RamAlign), 14'd0, 8'h17});
+    raise_event(SrcReceiver, EvAcOverload, 24'h0000_09);
+    raise_event(SrcFilterbank, EvAcPathError, 24'h0000_45);
+    next_event("guard reset", EvAcGuardReset, 24'h3, 1'b1);
+    next_event("alignment RAM correction", EvRamCorrected, {2'(RamAlign), 14'd0, 8'h17}, 1'b1);
+    next_event("overload", EvAcOverload, 24'h9, 1'b1);
+    next_event("fitted-path error", EvAcPathError, 24'h45, 1'b1);
+
+    // Acoustic records take the reserved entries, and a full log still leaves the bit
+    for (int i = 0; i < 28; i++) raise_event(6, EvBtCrcError, 24'(i));
+    raise_event(SrcReceiver, EvAcOverload, 24'h1);
+    check_reg(RegEventCount, 32'h3F, 32'd28);
+    for (int i = 0; i < 4; i++) raise_event(SrcAfc, EvFaultAcPath, 24'(i));
+    check_reg(RegEventCount, 32'h3F, 32'd32);
+    read_reg(RegEventCount, data);
+    raise_event(SrcReceiver, EvFaultAcMpo, 24'h5);
+    pulse_cycle(ac_fault_mpo);
+    check_reg(RegEventCount, '1, {data[31:16] + 16'd1, 16'd32});
+    check_reg(RegAcFault, '1, 32'h1);
+    for (int i = 0; i < 28; i++) next_event("filler", EvBtCrcError, 24'(i), 1'b1);
+    for (int i = 0; i < 4; i++) next_event("reserved", EvFaultAcPath, 24'(i), 1'b1);
+    check_reg(RegEventCount, 32'h3F, 32'd0);
+    write_reg(RegAcFault, 32'hF, 1'b0);
+    write_reg(RegIrqStatus, 32'h1FFE, 1'b0);
+  endtask
+
+  task automatic test_ac_counts();
+    logic [31:0] data;
+    // Guard resets and fitted-path errors raise interrupt 12, overloads do not
+    write_reg(RegIrqStatus, 32'h1FFE, 1'b0);
+    pulse_cycle(ac_overload);
+    check_reg(RegAcCounts, '1, 32'h0000_0001);
+    check_reg(RegIrqStatus, 32'h1800, 32'h0);
+    pulse_cycle(ac_guard_reset);
+    check_reg(RegAcCounts, '1, 32'h0001_0001);
+    check_reg(RegIrqStatus, 32'h1800, 32'h1000);
+    write_reg(RegIrqStatus, 32'h1000, 1'b0);
+    check_reg(RegIrqStatus, 32'h1800, 32'h0);
+    raise_event(SrcFilterbank, EvAcPathError, 24'h0000_7F);
+    wait_cycles(2);
+    check_reg(RegIrqStatus, 32'h1800, 32'h1000);
+    write_reg(RegIrqStatus, 32'h1000, 1'b0);
+    drain_log();
+
+    // The interrupt line follows the enables
+    write_reg(RegIrqEnable, 32'h1800, 1'b0);
+    pulse_cycle(ac_guard_reset);
+    wait_cycles(2);
+    expect_equal("interrupt line for a guard reset", irq, 1);
+    write_reg(RegIrqStatus, 32'h1000, 1'b0);
+    wait_cycles(2);
+    expect_equal("interrupt line after the clear", irq, 0);
+    pulse_cycle(ac_fault_align_ram);
+    wait_cycles(2);
+    expect_equal("interrupt line for an acoustic fault", irq, 1);
+    write_reg(RegAcFault, 32'hF, 1'b0);
+    write_reg(RegIrqStatus, 32'h1800, 1'b0);
+    write_reg(RegIrqEnable, 32'h0, 1'b0);
+
+    // A strobe in the read's first access cycle counts after the read
+    read_with_strobe(RegAcCounts, data, ac_overload);
+    expect_equal("count read with an overload in the same cycle", data, 32'h0002_0001);
+    check_reg(RegAcCounts, '1, 32'h0002_0002);
+
+    // Both counts saturate at 65,535
+    @(negedge clk);
+    ac_overload = 1'b1;
+    wait_cycles(65_540);
+    @(negedge clk);
+    ac_overload = 1'b0;
+    check_reg(RegAcCounts, '1, 32'h0002_FFFF);
+    @(negedge clk);
+    ac_guard_reset = 1'b1;
+    wait_cycles(65_540);
+    @(negedge clk);
+    ac_guard_reset = 1'b0;
+    check_reg(RegAcCounts, '1, 32'hFFFF_FFFF);
+    pulse_cycle(ac_overload);
+    check_reg(RegAcCounts, '1, 32'hFFFF_FFFF);
+    write_reg(RegIrqStatus, 32'h1800, 1'b0);
+  endtask
+
+  task automatic check_rcv_mute(input string what, input bit want);
+    logic [31:0] data;
+    expect_equal({what, ", mute line"}, ac_ctrl.rcv_mute, want);
+    read_reg(RegAcStatus, data);
+    expect_equal({what, ", RCV_MUTED"}, data[1],
+                 want && compute_map.valid && compute_map.fields.ac.enable);
+  endtask
+
+  // A write that moves the mute line does so in the second cycle after its access cycle
+  task automatic write_and_expect_mute(input string what, input logic [11:0] addr,
+                                       input logic [31:0] value, input bit want);
+    longint before_rise;
+    longint before_fall;
+    before_rise = mute_rise_cycle;
+    before_fall = mute_fall_cycle;
+    write_reg(addr, value, 1'b0);
+    wait_cycles(3);
+    check_rcv_mute(what, want);
+    if (want) begin
+      expect_equal({what, ", mute rises two cycles after the write"},
+                   mute_rise_cycle - last_write_cycle, 2);
+    end else begin
+      expect_equal({what, ", mute falls two cycles after the write"},
+                   mute_fall_cycle - last_write_cycle, 2);
+    end
+    if (want) expect_equal({what, ", one rise"}, mute_rise_cycle != before_rise, 1);
+    else expect_equal({what, ", one fall"}, mute_fall_cycle != before_fall, 1);
+  endtask
+
+  // A fault strobe in cycle t mutes from cycle t + 2
+  task automatic strobe_and_expect_mute(input string what, ref logic strobe);
+    longint strobe_cycle;
+    @(negedge clk);
+    strobe = 1'b1;
+    strobe_cycle = cycle;
+    @(negedge clk);
+    strobe = 1'b0;
+    expect_equal({what, ", not muted in the cycle after the strobe"}, ac_ctrl.rcv_mute, 0);
+    @(negedge clk);
+    expect_equal({what, ", muted two cycles after the strobe"}, ac_ctrl.rcv_mute, 1);
+    check_rcv_mute(what, 1'b1);
+    expect_equal({what, ", rise cycle"}, mute_rise_cycle - strobe_cycle, 2);
+    write_and_expect_mute({what, ", cleared"}, RegAcFault, 32'hF, 1'b0);
+  endtask
+
+  task automatic raise_and_expect(input string what, input event_code_e code, input bit muted,
+                                  input logic [5:0] clear);
+    raise_event(3, code, 24'h1);
+    wait_cycles(4);
+    check_rcv_mute(what, muted);
+    expect_equal({what, ", stimulation muted"}, mute_out, 1);
+    write_reg(RegFaultClear, 32'(clear), 1'b0);
+    wait_cycles(3);
+    check_rcv_mute({what, " cleared"}, 1'b0);
+  endtask
+
+  task automatic swap_to(input int k);
+    load_map(k);
+    commit_and_wait(k);
+    wait_compute_tick();
+    wait_playout_tick();
+    wait_cycles(2);
+  endtask
+
+  task automatic test_ac_mute();
+    logic [31:0] data;
+    longint tick_cycle;
+    int low;
+
+    // After the block reset: no map, so muted whatever else holds
+    start_block_reset_with_write(RegAcCtrl, 32'h0);
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state = 2'd2;
+    check_rcv_mute("no map", 1'b1);
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    wait_cycles(3);
+    check_rcv_mute("running without a map", 1'b1);
+
+    // A map with the acoustic path off keeps the receiver muted
+    swap_to(0);
+    expect_equal("map 0 has the acoustic path off", compute_map.fields.ac.enable, 0);
+    check_rcv_mute("acoustic path off", 1'b1);
+    wait_mute_release();
+
+    // The acoustic map turns it on from the cycle after its view switches
+    load_map(AcMap);
+    commit_and_wait(AcMap);
+    wait_compute_tick();
+    tick_cycle = cycle;
+    wait_playout_tick();
+    wait_cycles(2);
+    expect_equal("acoustic map in use", compute_map.fields.ac.enable, 1);
+    check_rcv_mute("all terms met", 1'b0);
+    expect_equal("unmute two cycles after the compute tick", mute_fall_cycle - tick_cycle, 2);
+    check_reg(RegAcStatus, '1, ac_status_model(1'b0));
+    drain_log();
+
+    // Host mute, RUN
+    write_and_expect_mute("RCV_MUTE", RegAcCtrl, 32'h1, 1'b1);
+    write_and_expect_mute("RCV_MUTE cleared", RegAcCtrl, 32'h0, 1'b0);
+    write_and_expect_mute("RUN cleared", RegCtrl, 32'h0, 1'b1);
+    write_and_expect_mute("RUN set", RegCtrl, 32'h1, 1'b0);
+    wait_mute_release();
+
+    // Each acoustic fault mutes the receiver only, and stimulation goes on
+    strobe_and_expect_mute("MPO fault", ac_fault_mpo);
+    strobe_and_expect_mute("overload fault", ac_fault_overload);
+    strobe_and_expect_mute("alignment RAM fault", ac_fault_align_ram);
+    strobe_and_expect_mute("fitted-path fault", ac_fault_path);
+    expect_equal("stimulation not muted by acoustic faults", mute_out, 0);
+    raise_event(SrcReceiver, EvFaultAcMpo, 24'h1);
+    raise_event(SrcAfc, EvFaultAcPath, 24'h0);
+    wait_cycles(4);
+    expect_equal("stimulation not muted by acoustic fault records", mute_out, 0);
+    check_reg(RegFaultStatus, '1, 32'h0);
+    drain_log();
+
+    // Map CRC and the second watchdog expiry mute both, the other electric faults only
+    // stimulation
+    raise_and_expect("map CRC fault", EvFaultMapCrc, 1'b1, 6'h02);
+    raise_and_expect("watchdog fault", EvFaultWatchdog, 1'b1, 6'h10);
+    raise_and_expect("RAM fault", EvFaultRamDed, 1'b0, 6'h01);
+    raise_and_expect("loudness fault", EvFaultLoudness, 1'b0, 6'h04);
+    raise_and_expect("framer fault", EvFaultFramer, 1'b0, 6'h08);
+    @(negedge clk);
+    link_locked = 1'b0;
+    link_state = 2'd0;
+    wait_cycles(4);
+    expect_equal("link loss mutes stimulation", mute_out, 1);
+    check_rcv_mute("link loss", 1'b0);
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state = 2'd2;
+    wait_mute_release();
+    drain_log();
+
+    // Alignment RAM clearing: one cycle from the unit's line to the mute
+    @(negedge clk);
+    ac_align_init = 1'b1;
+    @(negedge clk);
+    expect_equal("muted in the cycle after ALIGN_INIT rises", ac_ctrl.rcv_mute, 1);
+    check_reg(RegAcStatus, '1, ac_status_model(1'b1));
+    @(negedge clk);
+    ac_align_init = 1'b0;
+    @(negedge clk);
+    expect_equal("unmuted in the cycle after ALIGN_INIT falls", ac_ctrl.rcv_mute, 0);
+
+    // Soft reset: muted while it lasts, the acoustic registers kept, and a write in
+    // the first cycle after it
+    write_reg(RegAcVolume, 32'h1234, 1'b0);
+    write_reg(RegAfcTapAddr, 32'h8000_0011, 1'b0);
+    pulse_cycle(ac_overload);
+    pulse_cycle(ac_guard_reset);
+    read_reg(RegAcCounts, data);
+    write_reg(RegCtrl, 32'h5, 1'b0);
+    low = 0;
+    // The mute follows the reset one cycle later, and the monitor above checks every cycle
+    while (!dp_rst_n) begin
+      if (low > 1) expect_equal("receiver muted in the soft reset", ac_ctrl.rcv_mute, 1);
+      @(negedge clk);
+      low++;
+      if (low > 100) break;
+    end
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegAcCtrl;
+    pwdata = 32'h0000_0002;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    begin
+      logic [31:0] unused;
+      bit err;
+      int waited;
+      finish_access("acoustic write after the soft reset", unused, err, waited);
+      expect_equal("acoustic write after the soft reset, PSLVERR", err, 0);
+      expect_equal("acoustic write after the soft reset, wait states", waited, 0);
+    end
+    check_reg(RegAcCtrl, '1, 32'h2);
+    check_reg(RegAcVolume, '1, 32'h1234);
+    check_reg(RegAfcTapAddr, '1, 32'h8000_0011);
+    check_reg(RegAcCounts, '1, data);
+    wait_cycles(2);
+    check_rcv_mute("after the soft reset", 1'b0);
+    write_reg(RegAcCtrl, 32'h0, 1'b0);
+
+    // An acoustic fault survives the soft reset and keeps the receiver muted
+    pulse_cycle(ac_fault_overload);
+    write_reg(RegCtrl, 32'h5, 1'b0);
+    do @(negedge clk); while (!dp_rst_n);
+    wait_cycles(3);
+    check_reg(RegAcFault, '1, 32'h2);
+    check_rcv_mute("fault kept over the soft reset", 1'b1);
+    write_and_expect_mute("fault cleared after the soft reset", RegAcFault, 32'h2, 1'b0);
+
+    // The block reset clears the registers, counts and faults
+    pulse_cycle(ac_fault_mpo);
+    start_block_reset_with_write(RegIrqEnable, 32'h0);
+    check_reg(RegAcVolume, '1, 32'h0);
+    check_reg(RegAfcTapAddr, '1, 32'h0);
+    check_reg(RegAcCounts, '1, 32'h0);
+    check_reg(RegAcFault, '1, 32'h0);
+    check_rcv_mute("after the block reset", 1'b1);
+  endtask
+
+  task automatic test_ac_coefficients();
+    logic [31:0] data;
+    bit err;
+    // Fitted paths with the block stopped, auto increment across the whole range
+    write_reg(RegCtrl, 32'h0, 1'b0);
+    write_reg(RegCoefAddr, 32'h8000_0000 | 32'(FitPathBase - 1), 1'b0);
+    for (int i = -1; i < int'(FitPathWords); i++) begin
+      write_reg(RegCoefData, 32'hC000_0000 + 32'(i + 2), 1'b0);
+    end
+    check_reg(RegCoefAddr, '1, 32'h8000_0000 | 32'(CoefWordsAll));
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    check_reg(RegCoefAddr, '1, 32'h8000_0000 | 32'(CoefWordsAll));
+    expect_equal("filter word below the paths", coef_model[FitPathBase-1], 32'hC000_0001);
+    expect_equal("first fitted word", coef_model[FitPathBase], 32'hC000_0002);
+    expect_equal("last fitted word", coef_model[CoefWordsAll-1], 32'hC000_0000 + 32'(FitPathWords + 1));
+
+    // While running only the fitted-path words are open
+    write_reg(RegCtrl, 32'h1, 1'b0);
+    write_reg(RegCoefAddr, 32'h8000_0000 | 32'(FitPathBase - 1), 1'b0);
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    apb(1'b0, RegCoefData, '0, 4'h0, data, err);
+    expect_equal("filter word read while running", err, 1);
+    expect_equal("filter word read while running, data", data, 0);
+    check_reg(RegCoefAddr, '1, 32'h8000_0000 | 32'(FitPathBase - 1));
+    write_reg(RegCoefAddr, 32'h8000_0000 | 32'(FitPathBase), 1'b0);
+    check_reg(RegCoefData, '1, 32'hC000_0002);
+    write_reg(RegCoefData, 32'h00AB_CDEF, 1'b0);
+    write_reg(RegCoefAddr, 32'h8000_0000 | 32'(CoefWordsAll - 2), 1'b0);
+    write_reg(RegCoefData, 32'h0080_0000, 1'b0);
+    write_reg(RegCoefData, 32'h007F_FFFF, 1'b0);
+    write_reg(RegCoefData, 32'h0, 1'b1);
+    check_reg(RegCoefAddr, '1, 32'h8000_0000 | 32'(CoefWordsAll));
+    expect_equal("fitted word 1, written while running", coef_model[FitPathBase+1], 32'h00AB_CDEF);
+    expect_equal("fitted word 126, written while running", coef_model[CoefWordsAll-2],
+                 32'h0080_0000);
+    expect_equal("fitted word 127, written while running", coef_model[CoefWordsAll-1],
+                 32'h007F_FFFF);
+    expect_equal("filter word untouched", coef_model[FitPathBase-1], 32'hC000_0001);
+
+    // A fitted-word read in the first cycle after a soft reset while running
+    write_reg(RegCoefAddr, 32'(FitPathBase + 1), 1'b0);
+    write_reg(RegCtrl, 32'h5, 1'b0);
+    do @(negedge clk); while (!dp_rst_n);
+    begin
+      int waited;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = RegCoefData;
+      @(negedge clk);
+      penable = 1'b1;
+      finish_access("fitted word after the soft reset", data, err, waited);
+    end
+    expect_equal("fitted word after the soft reset, PSLVERR", err, 0);
+    expect_equal("fitted word after the soft reset", data, 32'h00AB_CDEF);
+    write_reg(RegCtrl, 32'h0, 1'b0);
+  endtask
+
   initial begin
     $readmemh("ctrl_maps.hex", map_words);
     $readmemh("ctrl_expect.hex", map_expect);
-    for (int i = 0; i < int'(CoefDepth); i++) coef_model[i] = '0;
+    for (int i = 0; i < CoefWordsAll; i++) coef_model[i] = '0;
+    for (int i = 0; i < int'(FitPathWords); i++) afc_taps[i] = '0;
     if (map_expect[0] !== 32'd1 || map_expect[ExpectWords] !== 32'd1 ||
         map_expect[2*ExpectWords] !== 32'd0 || map_expect[4*ExpectWords+1] !== 32'(RejCmdTimeout) ||
-        map_expect[5*ExpectWords+1] !== 32'(RejChargeFloor)) begin
+        map_expect[5*ExpectWords+1] !== 32'(RejChargeFloor) ||
+        map_expect[AcMap*ExpectWords] !== 32'd1 ||
+        map_expect[AcRejectMap*ExpectWords+1] !== 32'(RejAcGain) ||
+        map_expect[AcRejectMap*ExpectWords+2] !== 32'd2) begin
       $fatal(1, "control maps are not the expected accept and reject set");
     end
     repeat (4) @(posedge clk);
@@ -1991,6 +2692,12 @@ module tb_control;
     test_host_port();
     test_bin_registers();
     test_timed_commit();
+    test_ac_registers();
+    test_ac_taps();
+    test_ac_faults();
+    test_ac_counts();
+    test_ac_mute();
+    test_ac_coefficients();
 
     expect_equal("fault events muted within one slot", worst_mute_latency <= int'(SlotCycles), 1);
     $display("worst fault-to-mute latency %0d cycles", worst_mute_latency);
