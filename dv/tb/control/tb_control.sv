@@ -2039,6 +2039,50 @@ module tb_control;
     expect_equal("unarmed commit swaps", compute_map.bank, !bank);
   endtask
 
+  // The slot of a timed commit ranks above the acoustic rules
+  task automatic ac_commit(input string what, input logic [31:0] slot, input reject_e reason,
+                           input logic [7:0] index);
+    logic [31:0] data;
+    int waited = 0;
+    load_map(AcRejectMap);
+    write_reg(RegBinCommitSlot, slot, 1'b0);
+    write_reg(RegBinCommitCtrl, 32'h1, 1'b0);
+    write_reg(RegMapCommit, CommitKey, 1'b0);
+    do begin
+      read_reg(RegMapStatus, data);
+      waited++;
+      if (waited > 2000) $fatal(1, "map check never finished");
+    end while (data[0]);
+    expect_equal({what, " accepted"}, data[1], 0);
+    expect_equal({what, " reason"}, data[6:2], reason);
+    expect_equal({what, " index"}, data[15:8], index);
+  endtask
+
+  task automatic test_ac_commit_priority();
+    logic [23:0] arg;
+    logic [31:0] data;
+    int waited = 0;
+    do begin
+      read_reg(RegStatus, data);
+      if (++waited > PollLimit) $fatal(1, "swap never ended");
+    end while (data[1]);
+    drain_log();
+    bin_count_valid = 1'b0;
+    ac_commit("acoustic reject without a shared count", 32'h5, RejCommitSlot, 8'd1);
+    bin_count_valid = 1'b1;
+    bin_offset = '0;
+    @(negedge clk);
+    ac_commit("acoustic reject with S in range", bin.shared_count + 32'd30, RejAcGain, 8'd2);
+    find_event("acoustic reject", EvMapRejected, arg);
+    expect_equal("slot reject before the acoustic rules", arg, {11'd0, 5'(RejCommitSlot), 8'd1});
+    find_event("acoustic reject", EvMapRejected, arg);
+    expect_equal("acoustic reject arg", arg, {11'd0, 5'(RejAcGain), 8'd2});
+    write_reg(RegBinCommitCtrl, 32'h0, 1'b0);
+    load_map(AcRejectMap);
+    commit_and_wait(AcRejectMap);
+    check_reg(RegStatus, 32'h2, 32'h0);
+  endtask
+
   // Acoustic path control
 
   localparam int AcFaultMpo = 0;
@@ -2692,6 +2736,7 @@ module tb_control;
     test_host_port();
     test_bin_registers();
     test_timed_commit();
+    test_ac_commit_priority();
     test_ac_registers();
     test_ac_taps();
     test_ac_faults();
