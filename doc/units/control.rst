@@ -4,7 +4,8 @@ Control unit
 The control unit (``blw_control``) is where the host meets the block. It holds the
 patient map in two flop banks, checks a new map when the host commits it, and swaps it
 in at a frame boundary. It also owns the fault state and the ``mute_o`` line, the event
-log, the watchdog, the RAM scrubber and the interrupt. Everything runs on ``clk_i`` and
+log, the watchdog, the RAM scrubber, the interrupt and the receiver mute of the acoustic
+path. Everything runs on ``clk_i`` and
 is reset by the block reset alone, so a soft datapath reset keeps the registers, the
 map banks, the stream selects and the log.
 
@@ -16,9 +17,12 @@ Module                 Job
 ``blw_apb_regs``       APB4 completer, register file, soft reset, host command push,
                        impedance registers, interrupt
 ``blw_bin_regs``       binaural registers 0x0A0 to 0x0C0 and their interrupt causes
+``blw_ac_regs``        acoustic registers 0x0D0 to 0x0E8, their interrupt causes and
+                       the receiver mute
 ``blw_coef_port``      COEF_ADDR and the COEF_DATA access sequence on the host port
 ``blw_map_banks``      two 128 x 32 banks with their derived values, map views
 ``blw_map_checker``    CRC-32 and rule check of the staging bank, derived values
+``blw_map_ac_rules``   the four acoustic rules of the checker
 ``blw_map_swap``       bank roles and the pending swap
 ``blw_timed_commit``   verdict on the slot of a timed commit, its wait, late swap
                        and cancel
@@ -47,9 +51,15 @@ Port                         Direction  Meaning
 ``mute``                     ctrl       mute handshake with the scheduler
 ``host_mem``, ``scrub_mem``  req_side   host and scrubber access to the SECDED RAMs
 ``link``                     ctrl       host commands, link state, telemetry reports
-``*_event`` (eight)          sink       frontend, beamformer, filterbank, loudness,
-                                        scheduler, framer, supervisor and binaural
-                                        link events
+``*_event`` (eleven)         sink       frontend, beamformer, filterbank, loudness,
+                                        scheduler, framer, supervisor, binaural
+                                        link, canceller, acoustic path and receiver
+                                        events
+``ac_ctrl``                  ctrl       receiver mute, canceller freeze and restart,
+                                        volume and tap index out, acoustic status,
+                                        tap value and fault and count strobes in
+``fit_path_valid_i``         in         per microphone, the filterbank holds no bad
+                                        mark in the fitted path (AC_STATUS.PATH_VALID)
 ``bin``                      ctrl       binaural configuration, status, shared count
                                         and mailbox
 ``dp_rst_no``                out        soft datapath reset, low for 16 cycles
@@ -224,7 +234,21 @@ Order  Reason           Index       Accepted when
        (18)                         enabled channel uses, so level 0 always fits
 18     RejCmdTimeout    0           cmd_timeout >= 32, because an ack can take 31 slots
        (19)
+19     RejAcMpo (21)    0           ac.enable = 0, or 1 <= mpo <= 46341
+20     RejAcGain (22)   band        ac.enable = 0, or every band gain <= 27213 (signed)
+21     RejAcDelay (23)  0           ac.enable = 0, or afc_bulk >= 1 and
+                                    align_delay <= 240
+22     RejAcXover (24)  0           ac.enable = 0, or xover[0] < xover[1] < xover[2]
 =====  ===============  ==========  =======================================================
+
+The four acoustic rules sit in ``blw_map_ac_rules``, which registers its results from the
+decoded staging bank. The checker samples them in its global step with the global rules,
+so a check still takes the same number of cycles and its verdict comes in the same
+cycle. The gain rule gives the lowest band over the limit as its index. The checker also
+reports whether rules 1 to 18 passed (``electric_accepted_o``). The timed commit judges
+its slot on that, because RejCommitSlot ranks above the acoustic rules: a timed commit
+of a map that fails only an acoustic rule, without a valid shared count, is reported as
+RejCommitSlot with index 1.
 
 Rules 17 and 18 have the codes 18 and 19, after RejBusy. The charge floor is the
 current code of level 0 (100) times the map's phase width, which the checker computes
@@ -264,9 +288,11 @@ Faults, mute and release
 A fault is an event whose code is one of the EvFault codes. The event log takes fault
 events before any other, and when it takes one the fault controller sets the sticky bit
 of its class, records the slot counter in FAULT_TIME if the bit was clear since the last
-FAULT_CLEAR, pulses ``fault_pulse`` and sets ``mute``. With seven unit sources and ten of
-our own, a fault waits at most 16 cycles behind other faults, far inside the one-slot
-limit.
+FAULT_CLEAR, pulses ``fault_pulse`` and sets ``mute``. Nine sources can offer a fault,
+so the log takes a fault within 17 cycles, far inside the one-slot limit.
+The acoustic fault records (0x85 to 0x88) count as faults in the log's arbitration and
+may take its reserved entries, but the fault controller has no class for them, so they
+set no FAULT_STATUS bit and never touch ``mute``.
 Link loss (``link.locked`` low) is the sixth class. It mutes the same way but is not
 sticky, and FAULT_STATUS bit 5 shows the current state. Only a fall of ``link.locked``
 counts as an occurrence and stamps FAULT_TIME[5]. We keep ``link_lost_q`` set through the
@@ -295,10 +321,10 @@ The log holds 32 records of timestamp, code and argument. In every cycle it take
 pending event. A fault event goes first, unless the log took a fault in the cycle
 before and some other event waits, in which case that event goes first. Faults and
 other events each keep the index of the source they served last, and the next grant of
-that class goes to the first waiting source above it, wrapping round to index 0. Every source is served within 2 x 21 - 1 = 41 cycles of offering an event,
-which the log's checker asserts, and a fault within 11 cycles, since only six sources
-can offer faults. A taken event is always acknowledged. It is
-stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
+that class goes to the first waiting source above it, wrapping round to index 0. Every
+source is served within 2 x 24 - 1 = 47 cycles of offering an event, which the log's
+checker asserts, and a fault within 17 cycles, since nine sources can offer faults. A
+taken event is always acknowledged. It is stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
 otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
 the number of events that the unit dropped in that cycle because their place was still
 taken (up to 7), and our own sources each count one when a new event finds the last one
@@ -320,26 +346,31 @@ The head register serves the head until the next pop reads from the RAM again.
 ================  ================  =============================================
 Source index      Code              Argument
 ================  ================  =============================================
-0 to 7            from the unit     from the unit (frontend first, binaural link
-                                    last)
-8                 EvMapAccepted,    reason in [12:8], index in [7:0]
+0 to 10           from the unit     from the unit (frontend first, then beamformer,
+                                    filterbank, loudness, scheduler, framer,
+                                    supervisor, binaural link, canceller,
+                                    acoustic path and receiver)
+11                EvMapAccepted,    reason in [12:8], index in [7:0]
                   EvMapRejected
-9                 EvMapRejected     RejBusy, for a commit while busy
-10                EvSwapCompute     new compute bank
-11                EvSwapPlayout     new playout bank
-12                EvWatchdogFirst   0
-13                EvFaultWatchdog   0
-14                EvFaultMapCrc     bank
-15                EvScrubCorrected  RAM in [23:22], word address in [11:0]
-16                EvFaultRamDed     RAM in [23:22], word address in [11:0]
-17                EvImpDisable      electrode
-18                EvLinkLost        0, for a soft reset of a locked link
-19                EvTimedLate       0 late at the check, 1 count jump, 2 count lost
-20                EvTimedCancel     0
+12                EvMapRejected     RejBusy, for a commit while busy
+13                EvSwapCompute     new compute bank
+14                EvSwapPlayout     new playout bank
+15                EvWatchdogFirst   0
+16                EvFaultWatchdog   0
+17                EvFaultMapCrc     bank
+18                EvScrubCorrected  RAM in [23:22], word address in [11:0]
+19                EvFaultRamDed     RAM in [23:22], word address in [11:0]
+20                EvImpDisable      electrode
+21                EvLinkLost        0, for a soft reset of a locked link
+22                EvTimedLate       0 late at the check, 1 count jump, 2 count lost
+23                EvTimedCancel     0
 ================  ================  =============================================
 
+The three acoustic sources sit between the binaural link and our own events, so with no
+acoustic event pending the log takes events in the same order as before.
+
 The supervisor is in the datapath reset, and a soft reset clears its pending events
-with it. Source 18 therefore logs the loss of the lock when ``link.locked`` falls while
+with it. Source 21 therefore logs the loss of the lock when ``link.locked`` falls while
 the soft reset is asserted, so that a soft reset of a locked link leaves a record of the
 fault interrupt it causes.
 
@@ -351,12 +382,54 @@ of 0 counts as 1) without a kick it sets IRQ_STATUS.WDOG and logs EvWatchdogFirs
 after the same time again it raises EvFaultWatchdog and stops until it is kicked or
 disabled.
 
-The scrubber reads coefficient words 0 to 1,535 and then history words 0 to 1,023,
-waiting SCRUB_CTRL[31:16] cycles before each read. A corrected read is counted and
-logged. The filterbank writes the corrected word back itself and drops the write-back
-if the word was written since the read. A double error is logged as EvFaultRamDed. The scrubber
+The scrubber reads coefficient words 0 to 1,663 (the fitted paths included) and then
+history words 0 to 1,023, waiting SCRUB_CTRL[31:16] cycles before each read. A corrected
+read is counted and logged. The filterbank writes the corrected word back itself and
+drops the write-back if the word was written since the read. A double error is logged
+as EvFaultRamDed, except in a fitted-path word (1,536 and up), where the filterbank
+marks the word bad and logs EvAcPathError on its own source. The scrubber
 restarts the current word whenever the datapath is in reset or the filterbank
 initializes its RAMs.
+
+Acoustic registers and receiver mute
+------------------------------------
+
+``blw_ac_regs`` hangs off the host port like the binaural registers: it gets the
+captured address and data with ``write_ok`` and ``read_ok`` and answers with its hit,
+read-only flag and read value. AC_CTRL, AC_VOLUME and AFC_TAP_ADDR are plain flops.
+AFC_RESTART leaves as a one-cycle pulse in the cycle after the write. The volume line
+carries min(AC_VOLUME, 32768), while the register reads back what was written.
+AFC_TAP_ADDR drives ``tap_index`` straight from its flop, and a read of AFC_TAP_DATA
+takes ``tap_value`` in its first access cycle and steps the index at the end of that
+cycle when AUTO_INCREMENT is set. The next read comes at least two cycles later, so the
+canceller may answer the index through one register stage.
+
+The four fault strobes set the AC_FAULT bits directly. A strobe wins over a W1C write
+in the same cycle, as for IRQ_STATUS. The overload and guard-reset strobes count into
+two 16-bit saturating counters. IRQ bit 11 is set by any fault strobe and bit 12 by a
+guard-reset strobe or by the log taking an EvAcPathError record (a record dropped by a
+full log still counts, because the log takes it from its source).
+
+The receiver mute is one flop, set by the block reset:
+
+.. code-block:: text
+
+   play   = compute_map.valid & ac.enable & RUN & !RCV_MUTE & (AC_FAULT == 0)
+            & !FAULT_STATUS.MAP_CRC & !FAULT_STATUS.WATCHDOG & dp_rst_no & !align_init
+   mute  <= !play
+
+A fault strobe in cycle t therefore mutes from cycle t + 2, a write of RCV_MUTE, RUN or
+an AC_FAULT clear moves the mute two cycles after its access cycle, and ``align_init``
+and ``dp_rst_no`` move it one cycle later. The acoustic units are themselves in reset
+while ``dp_rst_no`` is low, so the cycle of lag at the start of a soft reset is covered.
+AC_STATUS.RCV_MUTED is the mute flop while the compute-side map has ``ac.enable`` set.
+PATH_VALID comes from ``fit_path_valid_i``, which the top takes from the filterbank's
+side of ``blw_fit_if``.
+
+With the acoustic path off and no access to 0x0D0 to 0x0E8, nothing of this reaches the
+rest of the block: the mute stays high, the strobes stay low and the three new event
+sources stay empty. The two differences that remain are the new IRQ_ENABLE bits 11 and
+12, which now read back as written, and the scrubber's 128 extra coefficient words.
 
 Verification
 ------------
@@ -374,11 +447,18 @@ they hold an electrode in use at exactly 100 * phase_width (accepted) and one be
 (rejected), an electrode below the floor that only a disabled channel names
 (accepted), and a wider phase width that moves the floor past a limit. The command
 timeout is tried at 32 and 255 (accepted) and at 31 and 0 (rejected), and two maps
-check the priority between the new rules and the older ones. The generator stops when
-any reason other than RejBusy never comes out of the Python checker.
+check the priority between the new rules and the older ones. The acoustic rules get
+directed maps at each bound and one past it (MPO 1, 46,341, 0, 46,342 and 65,535, gains
+at 27,213 and one above in bands 0, 2 and 3, negative gains down to -32,768, bulk delays
+of 0, 1 and 63, alignment delays of 240, 241 and 255, crossovers equal, falling and at
+both ends of the table), the priority among the four rules and below the electric ones,
+a map with the path off and every acoustic field out of range (accepted), and a CRC
+failure that hides an acoustic one. About 40 % of the random maps carry acoustic
+settings near their bounds. The generator stops when any reason other than RejBusy and
+RejCommitSlot never comes out of the Python checker.
 
 ``tb_control`` drives the unit through APB with models of the timebase, the scheduler's
-release handshake, both RAM ports, the supervisor, the binaural link and the eight event
+release handshake, both RAM ports, the supervisor, the binaural link, the acoustic units and the eleven event
 sources. It covers
 every PSLVERR case, the register fields, the coefficient port with auto increment, the
 soft reset length and an access in the first cycle after it and after the block reset,
@@ -415,9 +495,36 @@ rejections, a commit across the wrap of the shared count that must swap exactly 
 first compute tick at or after S, a late commit at the check, a count jump and a lost
 count while waiting (each with its TimedLate argument), a cancel that keeps the bank
 through two compute ticks and frees the staging bank, and an unarmed commit. The expected
-swap tick comes from the testbench's own rule on the shared count it drives. The bound checkers (``blw_apb_regs_chk``, ``blw_control_chk``,
-``blw_fault_ctrl_chk``, ``blw_event_log_chk`` and ``blw_map_checker_chk``) run in both
-testbenches.
+swap tick comes from the testbench's own rule on the shared count it drives. A timed
+commit of a map that fails the gain rule is rejected with RejCommitSlot when the shared
+count is not valid, and with RejAcGain and band 2 when the slot is in range.
+
+The acoustic cases check every acoustic register's reset value, a write in the first
+cycle after the block reset and after the soft reset, the refused writes to the
+read-only ones, the volume clamp at unity, one restart pulse per write of bit 2, every
+AC_STATUS field from the unit models, all 128 taps back to back with AUTO_INCREMENT and
+the wrap, sign extension of the most negative and largest tap, each AC_FAULT bit with
+IRQ bit 11, a strobe in the access cycle of its own clear (kept) and of another bit's
+clear, the acoustic fault records in the log without FAULT_STATUS bits, the three new
+sources, an acoustic record in the reserved entries of a full log, both counts
+saturating at 65,535, a count strobe in the first access cycle of a read, and IRQ bit 12
+for a guard reset and an EvAcPathError record. The receiver mute is checked term by
+term: no map, a map with the path off, the acoustic map from two cycles after its
+compute tick, RCV_MUTE and RUN (two cycles after the write), each fault strobe (two
+cycles), map CRC and watchdog faults (muted) against the RAM, loudness, framer and link
+faults (still playing while ``mute_o`` is high), ALIGN_INIT (one cycle), the soft reset
+(every cycle after a reset cycle, by a monitor) and the block reset. The mute timing
+comes from the testbench's own record of the cycles of its writes and strobes. AC_FAULT,
+AC_COUNTS, the volume and the tap address survive the soft reset and are cleared by the
+block reset. The coefficient case writes words 1,535 to 1,663 with auto increment,
+refuses 1,664, refuses a filter word while running and serves fitted words then, and
+reads a fitted word in the first cycle after a soft reset while running. The scrub case
+plants a double error in fitted word 1,600 that must not give EvFaultRamDed, and checks
+that the sweep reaches word 1,663.
+
+The bound checkers ``blw_apb_regs_chk``, ``blw_ac_regs_chk``, ``blw_control_chk``,
+``blw_fault_ctrl_chk`` and ``blw_event_log_chk`` run in ``tb_control``, and
+``blw_map_checker_chk`` runs in both testbenches.
 
 These are not tested in the unit testbench: the scrubber restarting a word during a
 datapath reset, and the hold of the soft reset behind a running coefficient access (the
