@@ -580,7 +580,7 @@ AC_VOLUME      15:0   ``VOLUME``          RW      receiver volume, Q1.15, values
 AC_STATUS      0      ``RCV_ENABLED``     RO      the value of ``rcv_en_o``
 AC_STATUS      1      ``RCV_MUTED``       RO      ``ac.enable`` is 1 in the compute-side map and
                                                   the receiver is muted for any cause
-AC_STATUS      2      ``RAMPING``         RO      the applied volume differs from its target
+AC_STATUS      2      ``RAMPING``         RO      the applied volume is below its target
 AC_STATUS      3      ``LIMITING``        RO      the limiter gain is below unity
 AC_STATUS      5:4    ``PATH_VALID``      RO      bit 4 + m: fitted path of microphone m holds
                                                   no word marked bad
@@ -2053,8 +2053,9 @@ the new MPO, so a swap to a lower MPO in loud sound is not a fault.
 
 ``AC_VOLUME`` sets the target of the applied volume. The applied volume moves toward
 its target by at most 128 (Q1.15) per sample, so a step from 0 to unity takes 256
-samples (10.7 ms), and ``AC_STATUS.RAMPING`` is 1 while the two differ. A volume write
-during a ramp only moves the target, and the ramp turns toward it from where it is.
+samples (10.7 ms), and ``AC_STATUS.RAMPING`` is 1 while the applied volume is below
+the target. A lower volume is approached in the same steps. A volume write during a
+ramp only moves the target, and the ramp turns toward it from where it is.
 
 Acoustic faults and receiver mute
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2096,7 +2097,9 @@ following hold, and is muted otherwise:
 * the alignment RAM has been cleared (``AC_STATUS.ALIGN_INIT`` is 0).
 
 The mute is a flop that follows these terms one cycle later, and ``AC_STATUS.RCV_MUTED``
-shows it while ``ac.enable`` is 1. An acoustic fault raised by a unit in cycle t sets its
+shows it while ``ac.enable`` is 1. ``AC_STATUS.ALIGN_INIT`` is 1 from the first cycle
+after either reset until the alignment RAM has been cleared, so the receiver stays
+muted without a gap between the reset and the clearing. An acoustic fault raised by a unit in cycle t sets its
 ``AC_FAULT`` bit at the end of t and the mute at the end of t + 1. From then on the
 receiver sample is zero within one sample (2,560 cycles): the modulator input is forced
 to zero, the cancellers' reference takes the same zero so that their estimates die out
@@ -2427,8 +2430,7 @@ Acoustic fault against an ``AC_FAULT`` clear
 
 Volume write during a ramp
     The applied volume turns toward the new value from where it is, by at most 128 per
-    sample, and ``AC_STATUS.RAMPING`` stays 1 until it is reached. A write during the
-    unmute ramp does the same.
+    sample. A write during the unmute ramp does the same.
 
 Guard reset or overload against its count
     ``AC_COUNTS`` counts a guard reset or an overload in the cycle of its strobe, also
