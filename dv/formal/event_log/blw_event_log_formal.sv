@@ -52,7 +52,7 @@ module blw_event_log_formal
   );
 
   function automatic logic is_fault(input logic [7:0] code);
-    return code >= 8'h80 && code <= 8'h84;
+    return code >= 8'h80 && code <= 8'h88;
   endfunction
 
   // Start in reset
