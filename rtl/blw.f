@@ -35,6 +35,7 @@ frame/blw_fb_coef.sv
 frame/blw_fb_mac.sv
 frame/blw_fb_init.sv
 frame/blw_fb_access.sv
+frame/blw_fb_fit.sv
 frame/blw_fb_event.sv
 frame/blw_filterbank.sv
 frame/blw_envelope.sv

@@ -1,11 +1,12 @@
 // Host and scrub ports of the filterbank RAMs
 //
-// The host reaches the coefficient RAM only while no pass can run, with reads
-// answered two cycles after the grant. The scrubber reads one word of either
-// RAM at a time; two cycles after the grant it gets the corrected word, and a
-// corrected single error is written back in that same cycle unless another
-// writer stored to the word in between. Both ports sit on the block reset so
-// that a soft datapath reset never strands a transfer.
+// The host reaches the filter taps only while no pass can run, and the fitted
+// paths at any time once they are swept, in the cycles the MAC leaves free.
+// Reads are answered two cycles after the grant. The scrubber reads one word
+// of either RAM at a time; two cycles after the grant it gets the corrected
+// word, and a corrected single error is written back in that same cycle unless
+// another writer stored to the word in between. Both ports sit on the block
+// reset so that a soft datapath reset never strands a transfer.
 
 module blw_fb_access
   import blw_pkg::*;
@@ -18,8 +19,10 @@ module blw_fb_access
     input  logic                         hist_clear_i,
     input  logic                         running_i,
     input  logic                         pass_busy_i,
+    input  logic                         fit_busy_i,
     // host port
     input  logic                         host_req_i,
+    input  logic         [CoefAddrW-1:0] host_addr_i,
     output logic                         host_gnt_o,
     output logic                         host_rvalid_o,
     output logic         [CoefDataW-1:0] host_rdata_o,
@@ -89,9 +92,11 @@ module blw_fb_access
   logic                         writeback;
 
   // Host requests
-  assign host_open       = rst_ni && !init_busy_i && !running_i && !pass_busy_i;
+  assign host_open = rst_ni && !init_busy_i && (is_fit_word(
+      host_addr_i
+  ) ? !fit_busy_i : (!running_i && !pass_busy_i));
   assign coef_host_req_o = host_req_i && host_open;
-  assign host_gnt_o      = coef_host_gnt_i;
+  assign host_gnt_o = coef_host_gnt_i;
 
   always_ff @(posedge clk_i) begin
     if (!blk_rst_ni) begin
@@ -116,7 +121,9 @@ module blw_fb_access
 
   // Scrub requests, reads only
   assign scrub_open = rst_ni && !init_busy_i && !pass_busy_i && (scrub_state_q == ScrubIdle)
-      && !scrub_we_i;
+      && !scrub_we_i && !(fit_busy_i && (scrub_ram_i == RamCoef) && is_fit_word(
+      scrub_addr_i
+  ));
   assign coef_scrub_req_o = scrub_req_i && scrub_open && (scrub_ram_i == RamCoef);
   assign hist_scrub_req_o = scrub_req_i && scrub_open && (scrub_ram_i == RamHist);
   assign hist_scrub_addr_o = scrub_addr_i[HistAddrW-1:0];
@@ -149,10 +156,12 @@ module blw_fb_access
         ScrubRead: begin
           scrub_state_q   <= ScrubAnswer;
           scrub_touched_q <= scrub_touched;
+          // A double error in a fitted path is no electric fault. We mark the
+          // word and log it ourselves, so the scrubber is not told.
           if (scrub_ram_q == RamCoef) begin
             scrub_data_q   <= coef_read_data_i;
             scrub_single_q <= coef_read_single_i;
-            scrub_double_q <= coef_read_double_i;
+            scrub_double_q <= coef_read_double_i && !is_fit_word(scrub_addr_q);
           end else begin
             scrub_data_q   <= CoefDataW'(hist_read_data_i);
             scrub_single_q <= hist_read_single_i;

@@ -1,10 +1,12 @@
 // Coefficient RAM port: fixed-priority arbitration, SECDED and read tags
 //
 // One single-port RAM serves the zero sweep, the scrub write-back, the MAC,
-// the host and the scrubber, in that order of priority. The sweep and the
-// write-back are never refused, and the MAC is kept off the cycles of a
-// write-back by its hold input, so only host and scrub see a grant. Read data
-// is decoded on the cycle after the read, beside a tag naming the reader.
+// the host, the sweep of the fitted paths, the canceller and the scrubber, in
+// that order of priority. The sweep and the write-back are never refused, and
+// the MAC is kept off the cycles of a write-back by its hold input, so the MAC
+// is never refused either and everyone below it only gets the cycles it leaves
+// free. Read data is decoded on the cycle after the read, beside a tag naming
+// the reader.
 
 module blw_fb_coef
   import blw_pkg::*;
@@ -22,12 +24,20 @@ module blw_fb_coef
     // MAC reads
     input  logic                            mac_req_i,
     input  logic         [CoefRamAddrW-1:0] mac_addr_i,
+    // zero sweep of the fitted paths
+    input  logic                            fit_clear_i,
+    input  logic         [   CoefAddrW-1:0] fit_clear_addr_i,
+    output logic                            fit_clear_gnt_o,
     // host
     input  logic                            host_req_i,
     input  logic                            host_we_i,
     input  logic         [   CoefAddrW-1:0] host_addr_i,
     input  logic         [   CoefDataW-1:0] host_wdata_i,
     output logic                            host_gnt_o,
+    // canceller reads
+    input  logic                            fit_req_i,
+    input  logic         [   CoefAddrW-1:0] fit_addr_i,
+    output logic                            fit_gnt_o,
     // scrub reads
     input  logic                            scrub_req_i,
     input  logic         [   CoefAddrW-1:0] scrub_addr_i,
@@ -57,13 +67,15 @@ module blw_fb_coef
 
   // Arbitration
   always_comb begin
-    ram_req     = 1'b1;
-    ram_we      = 1'b0;
-    ram_addr    = '0;
-    ram_data    = '0;
-    source      = ReadMac;
-    host_gnt_o  = 1'b0;
-    scrub_gnt_o = 1'b0;
+    ram_req         = 1'b1;
+    ram_we          = 1'b0;
+    ram_addr        = '0;
+    ram_data        = '0;
+    source          = ReadMac;
+    fit_clear_gnt_o = 1'b0;
+    host_gnt_o      = 1'b0;
+    fit_gnt_o       = 1'b0;
+    scrub_gnt_o     = 1'b0;
     if (clear_i) begin
       ram_we   = 1'b1;
       ram_addr = clear_addr_i;
@@ -79,6 +91,14 @@ module blw_fb_coef
       ram_addr   = host_addr_i;
       ram_data   = host_wdata_i;
       source     = ReadHost;
+    end else if (fit_clear_i) begin
+      fit_clear_gnt_o = 1'b1;
+      ram_we          = 1'b1;
+      ram_addr        = fit_clear_addr_i;
+    end else if (fit_req_i) begin
+      fit_gnt_o = 1'b1;
+      ram_addr  = fit_addr_i;
+      source    = ReadFit;
     end else if (scrub_req_i) begin
       scrub_gnt_o = 1'b1;
       ram_addr    = scrub_addr_i;
@@ -89,9 +109,11 @@ module blw_fb_coef
 
     // No access in reset, when the requesters' state is not yet defined
     if (!blk_rst_ni) begin
-      ram_req     = 1'b0;
-      host_gnt_o  = 1'b0;
-      scrub_gnt_o = 1'b0;
+      ram_req         = 1'b0;
+      fit_clear_gnt_o = 1'b0;
+      host_gnt_o      = 1'b0;
+      fit_gnt_o       = 1'b0;
+      scrub_gnt_o     = 1'b0;
     end
   end
 
@@ -107,7 +129,7 @@ module blw_fb_coef
   );
 
   blw_ram_1p #(
-      .Depth(CoefDepth),
+      .Depth(CoefWords),
       .Width(CoefCodeW)
   ) u_ram (
       .clk_i  (clk_i),
@@ -142,6 +164,10 @@ module blw_fb_coef
       .single_o(read_single_o),
       .double_o(read_double_o)
   );
+
+  if (CoefWords > 2 ** CoefRamAddrW) begin : gen_depth_check
+    $error("the fitted paths must fit in the coefficient RAM's address range");
+  end
 
   // Host and scrub addresses are range-checked by their sources
   logic unused_addr;

@@ -1,37 +1,40 @@
 // Fault and correction events of the filterbank RAMs
 //
-// Every decoded read is checked. A double error on a MAC, tree or host read
-// queues a fault event (EvFaultRamDed) naming the RAM and word, and a corrected
-// error on a MAC or tree read loads the one correction slot (EvRamCorrected) if
-// it is free. The scrubber reports the errors of its own reads.
-// Faults always leave before a waiting correction, and the event on the port
-// is held unchanged until it is taken. Errors that find the queue or the
-// correction slot full, or that meet another of their kind in one cycle, are
-// reported on event_lost_o.
+// Every decoded read is checked. A double error on a MAC, tree or host read of
+// a filter tap or history word queues a fault event (EvFaultRamDed) naming the
+// RAM and word. A fitted-path word newly marked bad loads the path slot
+// (EvAcPathError), and a corrected error on a MAC, canceller or tree read loads
+// the correction slot (EvRamCorrected). The scrubber reports the errors of its
+// own reads. Faults leave first, then path errors, then corrections, and the
+// event on the port is held unchanged until it is taken. Errors that find the
+// queue or their slot full, or that meet another of their kind in one cycle,
+// are reported on event_lost_o.
 
 module blw_fb_event
   import blw_pkg::*;
   import blw_fb_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         blk_rst_ni,
-    input  logic                         coef_valid_i,
-    input  read_source_e                 coef_source_i,
-    input  logic         [CoefAddrW-1:0] coef_addr_i,
-    input  logic                         coef_single_i,
-    input  logic                         coef_double_i,
-    input  logic                         hist_a_valid_i,
-    input  logic         [HistAddrW-1:0] hist_a_addr_i,
-    input  logic                         hist_a_single_i,
-    input  logic                         hist_a_double_i,
-    input  logic                         hist_b_valid_i,
-    input  read_source_e                 hist_b_source_i,
-    input  logic         [HistAddrW-1:0] hist_b_addr_i,
-    input  logic                         hist_b_single_i,
-    input  logic                         hist_b_double_i,
-    output logic                         event_valid_o,
-    input  logic                         event_ready_i,
-    output event_t                       event_o,
+    input  logic                          clk_i,
+    input  logic                          blk_rst_ni,
+    input  logic                          coef_valid_i,
+    input  read_source_e                  coef_source_i,
+    input  logic         [ CoefAddrW-1:0] coef_addr_i,
+    input  logic                          coef_single_i,
+    input  logic                          coef_double_i,
+    input  logic                          hist_a_valid_i,
+    input  logic         [ HistAddrW-1:0] hist_a_addr_i,
+    input  logic                          hist_a_single_i,
+    input  logic                          hist_a_double_i,
+    input  logic                          hist_b_valid_i,
+    input  read_source_e                  hist_b_source_i,
+    input  logic         [ HistAddrW-1:0] hist_b_addr_i,
+    input  logic                          hist_b_single_i,
+    input  logic                          hist_b_double_i,
+    input  logic                          path_error_i,
+    input  logic         [ FitIndexW-1:0] path_error_index_i,
+    output logic                          event_valid_o,
+    input  logic                          event_ready_i,
+    output event_t                        event_o,
     output logic         [EventLostW-1:0] event_lost_o
 );
 
@@ -76,10 +79,13 @@ module blw_fb_event
       hist_a_addr_q  <= '0;
       hist_b_addr_q  <= '0;
     end else begin
-      coef_fault_q <= coef_valid_i && coef_double_i && (coef_source_i != ReadScrub);
+      coef_fault_q <= coef_valid_i && coef_double_i && (coef_source_i != ReadScrub) && !is_fit_word(
+          coef_addr_i
+      );
       hist_a_fault_q <= hist_a_valid_i && hist_a_double_i;
       hist_b_fault_q <= hist_b_valid_i && hist_b_double_i && (hist_b_source_i != ReadScrub);
-      coef_fix_q <= coef_valid_i && coef_single_i && !coef_double_i && (coef_source_i == ReadMac);
+      coef_fix_q     <= coef_valid_i && coef_single_i && !coef_double_i
+          && ((coef_source_i == ReadMac) || (coef_source_i == ReadFit));
       hist_a_fix_q <= hist_a_valid_i && hist_a_single_i && !hist_a_double_i;
       hist_b_fix_q   <= hist_b_valid_i && hist_b_single_i && !hist_b_double_i
           && (hist_b_source_i == ReadMac);
@@ -125,6 +131,28 @@ module blw_fb_event
       .level_o(queue_level)
   );
 
+  // Path error slot
+  logic                  path_valid;
+  logic [ EventArgW-1:0] path_held_arg;
+  logic                  path_take;
+  logic [EventLostW-1:0] path_lost;
+
+  assign path_take = out_free && queue_empty && path_valid;
+
+  blw_event_hold #(
+      .ArgW  (EventArgW),
+      .CountW(EventLostW)
+  ) u_path_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(EventLostW'(path_error_i)),
+      .arg_i        (EventArgW'(path_error_index_i)),
+      .take_i       (path_take),
+      .held_o       (path_valid),
+      .arg_o        (path_held_arg),
+      .lost_o       (path_lost)
+  );
+
   // Output register, faults first
   assign out_free  = !out_valid_q || event_ready_i;
   assign queue_pop = out_free && !queue_empty;
@@ -138,6 +166,9 @@ module blw_fb_event
         if (!queue_empty) begin
           out_valid_q <= 1'b1;
           out_q       <= '{code: EvFaultRamDed, arg: queue_arg};
+        end else if (path_valid) begin
+          out_valid_q <= 1'b1;
+          out_q       <= '{code: EvAcPathError, arg: path_held_arg};
         end else if (fix_valid) begin
           out_valid_q <= 1'b1;
           out_q       <= '{code: EvRamCorrected, arg: fix_held_arg};
@@ -162,7 +193,7 @@ module blw_fb_event
   assign fault_kept = fault && (!queue_full || queue_pop);
 
   // Correction slot, emptied when its event moves to the port
-  assign fix_take = out_free && queue_empty && fix_valid;
+  assign fix_take = out_free && queue_empty && !path_valid && fix_valid;
 
   blw_event_hold #(
       .ArgW  (EventArgW),
@@ -178,7 +209,7 @@ module blw_fb_event
       .lost_o       (fix_lost)
   );
 
-  assign event_lost_o = fault_count - EventLostW'(fault_kept) + fix_lost;
+  assign event_lost_o = fault_count - EventLostW'(fault_kept) + path_lost + fix_lost;
 
   logic unused_level;
   assign unused_level = ^queue_level;

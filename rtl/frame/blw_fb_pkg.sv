@@ -5,12 +5,29 @@ package blw_fb_pkg;
   import blw_pkg::*;
 
   // Who issued a RAM read, carried with the read to its decode
-  typedef enum logic [1:0] {
-    ReadMac   = 2'd0,
-    ReadHost  = 2'd1,
-    ReadScrub = 2'd2,
-    ReadTree  = 2'd3
+  typedef enum logic [2:0] {
+    ReadMac   = 3'd0,
+    ReadHost  = 3'd1,
+    ReadScrub = 3'd2,
+    ReadTree  = 3'd3,
+    ReadFit   = 3'd4
   } read_source_e;
+
+  // Coefficient RAM words: the filter taps, then the fitted feedback paths
+  localparam int unsigned CoefWords = FitPathBase + FitPathWords;
+  localparam int unsigned FitIndexW = $clog2(FitPathWords);
+
+  function automatic logic is_fit_word(input logic [CoefAddrW-1:0] addr);
+    return addr >= CoefAddrW'(FitPathBase);
+  endfunction
+
+  function automatic logic [CoefAddrW-1:0] fit_word(input logic [FitIndexW-1:0] index);
+    return CoefAddrW'(FitPathBase) + CoefAddrW'(index);
+  endfunction
+
+  function automatic logic [FitIndexW-1:0] fit_index(input logic [CoefAddrW-1:0] addr);
+    return FitIndexW'(addr - CoefAddrW'(FitPathBase));
+  endfunction
 
   // History buffer bases and address arithmetic
   localparam int unsigned RingAddrW = 9;

@@ -5,9 +5,11 @@
 // 24 kHz sample. On each compute tick while running we latch the newest write
 // index and let the MAC walk all 24 channels, 64 conjugate tap pairs each on
 // both history ports, sending one rounded complex result per channel. Tree
-// writes and scrub accesses use the cycles the MAC leaves free. After a reset
-// both RAMs (the history RAM alone after a soft datapath reset) are swept with
-// zero codewords before any pass, host or scrub access.
+// writes and scrub accesses use the cycles the MAC leaves free, and so do the
+// host and the canceller on the fitted feedback paths at the top of the
+// coefficient RAM. After a reset both RAMs (the history RAM alone after a soft
+// datapath reset) are swept with zero codewords before any pass, host or scrub
+// access.
 
 module blw_filterbank
   import blw_pkg::*;
@@ -21,6 +23,7 @@ module blw_filterbank
            blw_chan_if.tx                             out,
            blw_mem_if.rsp_side                        host,
            blw_mem_if.rsp_side                        scrub,
+           blw_fit_if.ram                             fit,
     input  logic               [NumChannels-1:0][1:0] stream_sel_i,
     input  logic                                      running_i,
     output logic                                      init_busy_o,
@@ -55,6 +58,18 @@ module blw_filterbank
   logic         [   HistAddrW-1:0] mac_hist_far_addr;
   logic                            writeback_hold;
   logic                            hold;
+
+  // Fitted paths
+  logic                            fit_busy;
+  logic                            fit_clear;
+  logic         [   CoefAddrW-1:0] fit_clear_addr;
+  logic                            fit_clear_gnt;
+  logic                            fit_req;
+  logic         [   CoefAddrW-1:0] fit_addr;
+  logic                            fit_gnt;
+  logic                            host_write;
+  logic                            path_error;
+  logic         [   FitIndexW-1:0] path_error_index;
 
   // Coefficient RAM
   logic                            coef_host_req;
@@ -171,11 +186,17 @@ module blw_filterbank
       .writeback_data_i(coef_writeback_data),
       .mac_req_i       (mac_coef_req),
       .mac_addr_i      (mac_coef_addr),
+      .fit_clear_i     (fit_clear),
+      .fit_clear_addr_i(fit_clear_addr),
+      .fit_clear_gnt_o (fit_clear_gnt),
       .host_req_i      (coef_host_req),
       .host_we_i       (host.we),
       .host_addr_i     (host.addr),
       .host_wdata_i    (host.wdata),
       .host_gnt_o      (coef_host_gnt),
+      .fit_req_i       (fit_req),
+      .fit_addr_i      (fit_addr),
+      .fit_gnt_o       (fit_gnt),
       .scrub_req_i     (coef_scrub_req),
       .scrub_addr_i    (scrub.addr),
       .scrub_gnt_o     (coef_scrub_gnt),
@@ -231,7 +252,9 @@ module blw_filterbank
       .hist_clear_i         (hist_clear),
       .running_i            (running_i),
       .pass_busy_i          (pass_busy),
+      .fit_busy_i           (fit_busy),
       .host_req_i           (host.req),
+      .host_addr_i          (host.addr),
       .host_gnt_o           (host.gnt),
       .host_rvalid_o        (host.rvalid),
       .host_rdata_o         (host.rdata),
@@ -274,27 +297,64 @@ module blw_filterbank
       .writeback_hold_o     (writeback_hold)
   );
 
+  assign host_write = coef_host_gnt && host.we;
+
+  blw_fb_fit u_fit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .blk_rst_ni        (blk_rst_ni),
+      .init_busy_i       (init_busy),
+      .req_valid_i       (fit.req_valid),
+      .req_ready_o       (fit.req_ready),
+      .req_index_i       (fit.req_index),
+      .rsp_valid_o       (fit.rsp_valid),
+      .rsp_tap_o         (fit.rsp_tap),
+      .rsp_ded_o         (fit.rsp_ded),
+      .path_valid_o      (fit.path_valid),
+      .path_written_o    (fit.path_written),
+      .load_done_i       (fit.load_done),
+      .clear_o           (fit_clear),
+      .clear_addr_o      (fit_clear_addr),
+      .clear_gnt_i       (fit_clear_gnt),
+      .coef_req_o        (fit_req),
+      .coef_addr_o       (fit_addr),
+      .coef_gnt_i        (fit_gnt),
+      .host_write_i      (host_write),
+      .coef_write_i      (coef_write),
+      .coef_write_addr_i (coef_write_addr),
+      .coef_read_valid_i (coef_read_valid),
+      .coef_read_source_i(coef_read_source),
+      .coef_read_addr_i  (coef_read_addr),
+      .coef_read_data_i  (coef_read_data),
+      .coef_read_double_i(coef_read_double),
+      .busy_o            (fit_busy),
+      .path_error_o      (path_error),
+      .path_error_index_o(path_error_index)
+  );
+
   blw_fb_event u_event (
-      .clk_i          (clk_i),
-      .blk_rst_ni     (blk_rst_ni),
-      .coef_valid_i   (coef_read_valid),
-      .coef_source_i  (coef_read_source),
-      .coef_addr_i    (coef_read_addr),
-      .coef_single_i  (coef_read_single),
-      .coef_double_i  (coef_read_double),
-      .hist_a_valid_i (hist_a_valid),
-      .hist_a_addr_i  (hist_a_addr),
-      .hist_a_single_i(hist_a_single),
-      .hist_a_double_i(hist_a_double),
-      .hist_b_valid_i (hist_b_valid),
-      .hist_b_source_i(hist_b_source),
-      .hist_b_addr_i  (hist_b_addr),
-      .hist_b_single_i(hist_b_single),
-      .hist_b_double_i(hist_b_double),
-      .event_valid_o  (events.valid),
-      .event_ready_i  (events.ready),
-      .event_o        (events.evt),
-      .event_lost_o   (events.lost)
+      .clk_i             (clk_i),
+      .blk_rst_ni        (blk_rst_ni),
+      .coef_valid_i      (coef_read_valid),
+      .coef_source_i     (coef_read_source),
+      .coef_addr_i       (coef_read_addr),
+      .coef_single_i     (coef_read_single),
+      .coef_double_i     (coef_read_double),
+      .hist_a_valid_i    (hist_a_valid),
+      .hist_a_addr_i     (hist_a_addr),
+      .hist_a_single_i   (hist_a_single),
+      .hist_a_double_i   (hist_a_double),
+      .hist_b_valid_i    (hist_b_valid),
+      .hist_b_source_i   (hist_b_source),
+      .hist_b_addr_i     (hist_b_addr),
+      .hist_b_single_i   (hist_b_single),
+      .hist_b_double_i   (hist_b_double),
+      .path_error_i      (path_error),
+      .path_error_index_i(path_error_index),
+      .event_valid_o     (events.valid),
+      .event_ready_i     (events.ready),
+      .event_o           (events.evt),
+      .event_lost_o      (events.lost)
   );
 
   // The host port reaches the coefficient RAM only, whatever host.ram says

@@ -277,9 +277,11 @@ def build(out, seed):
     designed = sched.add_set(*designed_set())
     randomized = sched.add_set(*random_set(rng))
 
-    # Normal operation from random power-up contents
+    # Normal operation from random power-up contents, with the canceller and the
+    # host reading and writing the fitted paths all the while
     sched.load(designed)
     sched.emit("N", 1)
+    sched.emit("X", 1)
     sched.feed(300, "tone")
     tone = sched.run_pass(0, kind="tone")
     sched.feed(8, "tone")
@@ -288,6 +290,7 @@ def build(out, seed):
     sched.run_pass(0)
     sched.feed(6, "random")
     sched.run_pass(1)
+    sched.emit("X", 0)
     sched.emit("Z", 1)
 
     # Single-bit errors change nothing
@@ -386,6 +389,12 @@ def build(out, seed):
     sched.feed(4)
     sched.run_pass(0)
     sched.emit("Z", 0)
+
+    # Fitted paths while running: the testbench plants and repairs its own errors
+    # and keeps one path marked bad across the soft reset below
+    sched.emit("N", 1)
+    sched.emit("F")
+    sched.emit("Z", 1)
 
     # Double-bit error in the history RAM, cleared by a soft datapath reset
     hist_addr = sched.newest_ring_addr(2)

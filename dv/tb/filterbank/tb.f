@@ -7,6 +7,7 @@
 ../../../rtl/if/blw_chan_if.sv
 ../../../rtl/if/blw_mem_if.sv
 ../../../rtl/if/blw_event_if.sv
+../../../rtl/if/blw_fit_if.sv
 ../../../rtl/lib/blw_fifo.sv
 ../../../rtl/lib/blw_ram_1p.sv
 ../../../rtl/lib/blw_ram_2p.sv
@@ -21,6 +22,7 @@
 ../../../rtl/frame/blw_fb_coef.sv
 ../../../rtl/frame/blw_fb_hist.sv
 ../../../rtl/frame/blw_fb_access.sv
+../../../rtl/frame/blw_fb_fit.sv
 ../../../rtl/frame/blw_fb_event.sv
 ../../../rtl/frame/blw_filterbank.sv
 ../../../rtl/chk/blw_fifo_chk.sv

@@ -3,6 +3,7 @@
 module tb_filterbank;
 
   import blw_pkg::*;
+  import blw_fb_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   // Pass budget: the 2,300 cycles from the last PDM bit to the first frame, less
@@ -18,6 +19,8 @@ module tb_filterbank;
   localparam int unsigned LateTickDelay = 300;
   localparam int unsigned HistSweepCycles = HistDepth;
   localparam int unsigned CoefSweepCycles = CoefDepth;
+  localparam int unsigned FitSweepCycles = FitPathWords;
+  localparam int unsigned FitWordMask = (1 << AfcTapW) - 1;
 
   logic clk;
   logic rst_n;
@@ -33,6 +36,7 @@ module tb_filterbank;
   blw_mem_if host ();
   blw_mem_if scrub ();
   blw_event_if events ();
+  blw_fit_if fit ();
 
   blw_filterbank dut (
       .clk_i       (clk),
@@ -43,6 +47,7 @@ module tb_filterbank;
       .out         (results),
       .host        (host),
       .scrub       (scrub),
+      .fit         (fit),
       .stream_sel_i(stream_sel),
       .running_i   (running),
       .init_busy_o (init_busy),
@@ -164,7 +169,7 @@ module tb_filterbank;
   // Stimulus files
   logic [SampleW-1:0] sample_mem[SampleMemDepth];
   int unsigned sample_index;
-  logic [CoefDataW-1:0] coef_image[CoefDepth];
+  logic [CoefDataW-1:0] coef_image[CoefWords];
   logic [CoefDataW-1:0] load_words[CoefDepth];
   logic [3:0] load_streams[NumChannels];
   logic [31:0] sweep_words[HistDepth+CoefDepth];
@@ -174,6 +179,7 @@ module tb_filterbank;
   int unsigned race_refusals;
   int unsigned race_deferrals;
   int unsigned late_passes;
+  int unsigned fit_cases_run;
 
   task automatic idle(input int unsigned count);
     repeat (count) @(negedge clk);
@@ -265,6 +271,159 @@ module tb_filterbank;
     end
   endtask
 
+  // Canceller model. In the background it loads both fitted paths tap by tap
+  // with random gaps and pulses load_done after each, and the schedule can ask
+  // for single reads. Each grant records the word that the RAM reads in that
+  // cycle from the testbench's image, and each response must match the oldest
+  // record, so the responses are checked for order as well as data.
+  bit fit_traffic;
+  bit fit_single;
+  int unsigned fit_single_index;
+  int unsigned fit_load_next;
+  int unsigned fit_grants;
+  int unsigned fit_grants_in_pass;
+  int unsigned fit_responses;
+  int unsigned fit_loads;
+  int unsigned fit_grant_cycle;
+  logic [AfcTapW-1:0] fit_expect_tap[$];
+  bit fit_expect_ded[$];
+  int unsigned fit_expect_index[$];
+  bit fit_double[FitPathWords];
+  logic [AfcMics-1:0] load_done_next;
+  logic [AfcTapW-1:0] fit_last_tap;
+  bit fit_last_ded;
+
+  always @(negedge clk) begin
+    int unsigned index;
+    fit.load_done  = load_done_next;
+    load_done_next = '0;
+    if (fit_single) begin
+      fit.req_valid = 1'b1;
+      fit.req_index = FitIndexW'(fit_single_index);
+    end else if (fit_traffic && $urandom_range(3, 0) != 0) begin
+      fit.req_valid = 1'b1;
+      fit.req_index = FitIndexW'(fit_load_next);
+    end else begin
+      fit.req_valid = 1'b0;
+    end
+    #1;
+    if (blk_rst_n && fit.req_valid && fit.req_ready) begin
+      index = int'(fit.req_index);
+      fit_expect_tap.push_back(coef_image[FitPathBase+index][AfcTapW-1:0]);
+      fit_expect_ded.push_back(fit_double[index]);
+      fit_expect_index.push_back(index);
+      fit_grants++;
+      fit_grant_cycle = cycle;
+      if (pass_busy) begin
+        fit_grants_in_pass++;
+      end
+      if (fit_single) begin
+        fit_single = 1'b0;
+      end else begin
+        if (fit_load_next % AfcTaps == AfcTaps - 1) begin
+          load_done_next[fit_load_next/AfcTaps] = 1'b1;
+          fit_loads++;
+        end
+        fit_load_next = (fit_load_next + 1) % FitPathWords;
+      end
+    end
+    if (fit.rsp_valid) begin
+      fit_responses++;
+      if (fit_expect_tap.size() == 0) begin
+        fail("canceller response without a request");
+      end else begin
+        fit_last_tap = fit_expect_tap.pop_front();
+        fit_last_ded = fit_expect_ded.pop_front();
+        index = fit_expect_index.pop_front();
+        check(fit.rsp_ded == fit_last_ded && (fit_last_ded || fit.rsp_tap == fit_last_tap),
+              $sformatf(
+              "canceller read of path word %0d gave %h d%0d, expected %h d%0d",
+              index,
+              fit.rsp_tap,
+              fit.rsp_ded,
+              fit_last_tap,
+              fit_last_ded
+              ));
+      end
+    end
+  end
+
+  task automatic fit_read(input int unsigned index);
+    int unsigned responses_before;
+    responses_before = fit_responses;
+    fit_single_index = index;
+    fit_single = 1'b1;
+    while (fit_single || fit_responses == responses_before) begin
+      @(negedge clk);
+    end
+    #2;
+  endtask
+
+  task automatic fit_drain();
+    fit_traffic = 1'b0;
+    while (fit_single || fit.req_valid || fit_expect_tap.size() != 0) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+  endtask
+
+  // Host writes of random fitted words in the background, for passes that must
+  // keep their schedule while the host rewrites the paths
+  bit host_traffic;
+  bit host_traffic_busy;
+  int unsigned host_fit_writes;
+  int unsigned host_fit_writes_in_pass;
+
+  task automatic host_fit_traffic();
+    int unsigned index;
+    logic [CoefDataW-1:0] word;
+    host_traffic_busy = 1'b1;
+    while (host_traffic) begin
+      idle($urandom_range(60, 5));
+      if (!host_traffic) break;
+      index      = $urandom_range(FitPathWords - 1, 0);
+      word       = $urandom;
+      host.req   = 1'b1;
+      host.we    = 1'b1;
+      host.ram   = RamCoef;
+      host.addr  = fit_word(FitIndexW'(index));
+      host.wdata = word;
+      #1;
+      while (!host.gnt) begin
+        @(negedge clk);
+        #1;
+      end
+      coef_image[FitPathBase+index] = word;
+      host_fit_writes++;
+      if (pass_busy) begin
+        host_fit_writes_in_pass++;
+      end
+      @(negedge clk);
+      host.req = 1'b0;
+    end
+    host_traffic_busy = 1'b0;
+  endtask
+
+  task automatic traffic(input int on);
+    if (on != 0) begin
+      fit_traffic  = 1'b1;
+      host_traffic = 1'b1;
+      fork
+        host_fit_traffic();
+      join_none
+    end else begin
+      host_traffic = 1'b0;
+      while (host_traffic_busy) begin
+        @(negedge clk);
+      end
+      // the background load ends at a path boundary, with its done pulse
+      while (fit_load_next % AfcTaps != 0) begin
+        @(negedge clk);
+      end
+      fit_drain();
+    end
+  endtask
+
   // Coefficient load through the host port, checked by reading it back
   task automatic load_set(input int index);
     logic [CoefDataW-1:0] data;
@@ -296,30 +455,47 @@ module tb_filterbank;
   // exactly the first cycle after the sweep and never before
   task automatic reset_and_probe(input bit block, input int unsigned delay);
     int unsigned busy_cycles;
+    int unsigned release_cycle;
+    int unsigned expected_cycles;
+    int unsigned fit_index;
+    logic [AfcMics-1:0] saved_valid;
+    logic [AfcMics-1:0] saved_written;
     bit saved_running;
     logic [CoefDataW-1:0] expected;
     saved_running = running;
+    saved_valid   = fit.path_valid;
+    saved_written = fit.path_written;
     idle(delay);
-    running   = 1'b0;
-    rst_n     = 1'b0;
-    blk_rst_n = !block;
-    host.req  = 1'b1;
-    host.we   = 1'b0;
-    host.ram  = RamCoef;
-    host.addr = '0;
-    scrub.req = 1'b0;
+    fit_index        = $urandom_range(FitPathWords - 1, 0);
+    fit_single_index = fit_index;
+    fit_single       = 1'b1;
+    running          = 1'b0;
+    rst_n            = 1'b0;
+    blk_rst_n        = !block;
+    host.req         = 1'b1;
+    host.we          = 1'b0;
+    host.ram         = RamCoef;
+    host.addr        = '0;
+    scrub.req        = 1'b0;
     repeat (ResetCycles) begin
       @(negedge clk);
       check(!host.gnt, "host granted during reset");
+      check(!fit.req_ready, "canceller granted during reset");
       check(!dut.u_mac.busy_o, "MAC busy during reset");
     end
-    rst_n       = 1'b1;
-    blk_rst_n   = 1'b1;
+    // a response in flight when the reset came is dropped
+    fit_expect_tap.delete();
+    fit_expect_ded.delete();
+    fit_expect_index.delete();
+    rst_n         = 1'b1;
+    blk_rst_n     = 1'b1;
+    release_cycle = cycle;
     // the cycle in which the reset is released already sweeps word 0
-    busy_cycles = 1;
+    busy_cycles   = 1;
     @(negedge clk);
     while (init_busy) begin
       check(!host.gnt, "host granted while the RAMs are swept");
+      check(!fit.req_ready, "canceller granted while the RAMs are swept");
       check(!dut.u_mac.busy_o, "MAC busy while the RAMs are swept");
       busy_cycles++;
       @(negedge clk);
@@ -329,7 +505,8 @@ module tb_filterbank;
     if (block) begin
       check(busy_cycles == CoefSweepCycles, $sformatf(
             "block reset sweep took %0d cycles, expected %0d", busy_cycles, CoefSweepCycles));
-      for (int addr = 0; addr < CoefDepth; addr++) coef_image[addr] = '0;
+      for (int addr = 0; addr < CoefWords; addr++) coef_image[addr] = '0;
+      for (int index = 0; index < FitPathWords; index++) fit_double[index] = 1'b0;
     end else begin
       check(busy_cycles == HistSweepCycles, $sformatf(
             "soft reset sweep took %0d cycles, expected %0d", busy_cycles, HistSweepCycles));
@@ -347,6 +524,32 @@ module tb_filterbank;
           host.uncorrectable,
           expected
           ));
+    // The canceller's read, held since the reset, waits for the sweep of the
+    // fitted paths after a block reset, and for the host's read in any case
+    while (fit_single && cycle - release_cycle < 4 * CoefSweepCycles) begin
+      @(negedge clk);
+    end
+    fit_drain();
+    expected_cycles = block ? CoefSweepCycles + 1 + FitSweepCycles : HistSweepCycles + 1;
+    check(fit_grant_cycle - release_cycle == expected_cycles, $sformatf(
+          "canceller read granted %0d cycles after the %s reset, expected %0d",
+          fit_grant_cycle - release_cycle,
+          block ? "block" : "soft",
+          expected_cycles
+          ));
+    if (block) begin
+      check(fit.path_valid == {AfcMics{1'b1}} && fit.path_written == '0, $sformatf(
+            "path flags valid %b written %b after the block reset", fit.path_valid, fit.path_written
+            ));
+    end else begin
+      check(fit.path_valid == saved_valid && fit.path_written == saved_written, $sformatf(
+            "path flags valid %b written %b after the soft reset, were %b and %b",
+            fit.path_valid,
+            fit.path_written,
+            saved_valid,
+            saved_written
+            ));
+    end
     result_chan.delete();
     result_re.delete();
     result_im.delete();
@@ -479,7 +682,7 @@ module tb_filterbank;
         sample.valid = 1'b1;
         sample.data  = sample_mem[sample_index];
         sample_index++;
-        sample_done  = 1'b1;
+        sample_done = 1'b1;
       end else if (!tick_done && cycle - hold_start >= LateTickDelay) begin
         tick.compute_tick = 1'b1;
         tick_done = 1'b1;
@@ -515,8 +718,8 @@ module tb_filterbank;
       if (scanned != 2) begin
         fail("expected results file ended early");
       end else if (chan < result_chan.size()) begin
-        check(result_chan[chan] == ChanW'(chan) && $signed(result_re[chan]) == expected_re
-              && $signed(result_im[chan]) == expected_im, $sformatf(
+        check(result_chan[chan] == ChanW'(chan) && $signed(result_re[chan]
+              ) == expected_re && $signed(result_im[chan]) == expected_im, $sformatf(
               "held pass channel %0d: got chan %0d (%0d, %0d), expected (%0d, %0d)",
               chan,
               result_chan[chan],
@@ -559,8 +762,10 @@ module tb_filterbank;
 
   task automatic expect_quiet(input int no_events);
     foreach (event_code[index]) begin
-      check(event_code[index] == EvRamCorrected || event_code[index] == EvFaultRamDed, $sformatf(
-            "unknown event code %h", event_code[index]));
+      check(
+          event_code[index] == EvRamCorrected || event_code[index] == EvFaultRamDed
+            || event_code[index] == EvAcPathError,
+          $sformatf("unknown event code %h", event_code[index]));
       check(event_code[index] != EvFaultRamDed, $sformatf(
             "unexpected fault, arg %h", event_arg[index]));
       if (no_events != 0) begin
@@ -716,14 +921,16 @@ module tb_filterbank;
       @(negedge clk);
       sample.valid = 1'b0;
       #1;
-      check(scrub.rvalid && scrub.corrected && scrub.rdata == old_word && dut.hist_writeback
-            && !dut.hist_write, $sformatf(
-            "early scrub read gave %h c%0d with write-back %0d and tree write %0d",
-            scrub.rdata,
-            scrub.corrected,
-            dut.hist_writeback,
-            dut.hist_write
-            ));
+      check(
+          scrub.rvalid && scrub.corrected && scrub.rdata == old_word && dut.hist_writeback
+            && !dut.hist_write,
+          $sformatf(
+          "early scrub read gave %h c%0d with write-back %0d and tree write %0d",
+          scrub.rdata,
+          scrub.corrected,
+          dut.hist_writeback,
+          dut.hist_write
+          ));
       @(negedge clk);
       #1;
       check(dut.hist_write && dut.hist_write_addr == HistAddrW'(addr),
@@ -788,6 +995,224 @@ module tb_filterbank;
     end
   endtask
 
+  // Events of one fitted-path step: exactly the path error and the correction
+  // given (-1 for none), and nothing else
+  task automatic expect_fit_events(input int path_index, input int corrected_word);
+    int paths;
+    int fixes;
+    idle(40);
+    paths = 0;
+    fixes = 0;
+    foreach (event_code[index]) begin
+      if (event_code[index] == EvAcPathError) begin
+        paths++;
+        check(path_index >= 0 && event_arg[index] == EventArgW'(path_index), $sformatf(
+              "path error event with arg %h, expected word %0d", event_arg[index], path_index));
+      end else if (event_code[index] == EvRamCorrected) begin
+        fixes++;
+        check(corrected_word >= 0 && event_arg[index] == ram_event_arg(
+              RamCoef, CoefAddrW'(corrected_word)), $sformatf(
+              "correction event with arg %h, expected word %0d", event_arg[index], corrected_word));
+      end else begin
+        fail(
+            $sformatf(
+            "unexpected event %h, arg %h in a fitted-path step", event_code[index], event_arg[index]
+            ));
+      end
+    end
+    check(paths == (path_index >= 0 ? 1 : 0) && fixes == (corrected_word >= 0 ? 1 : 0), $sformatf(
+          "%0d path errors and %0d corrections logged, expected %0d and %0d",
+          paths,
+          fixes,
+          path_index >= 0 ? 1 : 0,
+          corrected_word >= 0 ? 1 : 0
+          ));
+    event_code.delete();
+    event_arg.delete();
+  endtask
+
+  task automatic expect_paths(input logic [AfcMics-1:0] valid, input logic [AfcMics-1:0] written,
+                              input string step);
+    check(fit.path_valid == valid && fit.path_written == written, $sformatf(
+          "%s: path_valid %b path_written %b, expected %b and %b",
+          step,
+          fit.path_valid,
+          fit.path_written,
+          valid,
+          written
+          ));
+  endtask
+
+  task automatic plant_double(input int unsigned index);
+    int unsigned first;
+    int unsigned second;
+    first  = $urandom_range(CoefCodeW - 1, 0);
+    second = (first + $urandom_range(CoefCodeW - 1, 1)) % CoefCodeW;
+    flip(RamCoef, FitPathBase + index, first);
+    flip(RamCoef, FitPathBase + index, second);
+    fit_double[index] = 1'b1;
+  endtask
+
+  task automatic fit_rewrite(input int unsigned index);
+    logic [CoefDataW-1:0] word;
+    word = $urandom;
+    host_write(fit_word(FitIndexW'(index)), word);
+    coef_image[FitPathBase+index] = word;
+    fit_double[index] = 1'b0;
+  endtask
+
+  task automatic pulse_load_done(input logic [AfcMics-1:0] mics);
+    load_done_next = mics;
+    @(negedge clk);
+    @(negedge clk);
+    #2;
+  endtask
+
+  // Fitted paths while running: host loads and rewrites, canceller reads, double
+  // errors found by each reader, corrections, and the write that wins over an
+  // error found in the cycle before
+  task automatic fit_cases();
+    int unsigned index;
+    int unsigned mic;
+    logic [CoefDataW-1:0] data;
+    logic [CoefDataW-1:0] word;
+    logic corrected;
+    logic uncorrectable;
+    int unsigned bit_index;
+    int unsigned grant_cycle;
+
+    event_code.delete();
+    event_arg.delete();
+
+    // Host fills both paths while running, the canceller loads them
+    for (int unsigned tap = 0; tap < FitPathWords; tap++) begin
+      fit_rewrite(tap);
+    end
+    expect_paths(2'b11, 2'b11, "both paths written");
+    for (int unsigned tap = 0; tap < FitPathWords; tap++) begin
+      fit_read(tap);
+    end
+    pulse_load_done(2'b11);
+    expect_paths(2'b11, 2'b00, "both paths loaded");
+    expect_fit_events(-1, -1);
+
+    // A double error found by the scrubber is not reported to it
+    index = $urandom_range(FitPathWords - 1, 0);
+    mic   = index / AfcTaps;
+    plant_double(index);
+    scrub_read(RamCoef, fit_word(FitIndexW'(index)), data, corrected, uncorrectable);
+    check(!uncorrectable && !corrected, $sformatf(
+          "scrub read of bad path word %0d reported c%0d u%0d", index, corrected, uncorrectable));
+    expect_fit_events(index, -1);
+    expect_paths(~(2'b01 << mic), 2'b00, "after a scrub found a double error");
+    fit_read(index);
+    pulse_load_done(2'b01 << mic);
+    expect_fit_events(-1, -1);
+    fit_rewrite(index);
+    expect_paths(2'b11, 2'b01 << mic, "after the host rewrote the bad word");
+    fit_read(index);
+    pulse_load_done(2'b01 << mic);
+    expect_paths(2'b11, 2'b00, "after the reload");
+    expect_fit_events(-1, -1);
+
+    // Found by a canceller read, then seen again by a host read
+    index = (index + AfcTaps + $urandom_range(AfcTaps - 1, 0)) % FitPathWords;
+    mic   = index / AfcTaps;
+    plant_double(index);
+    fit_read(index);
+    pulse_load_done(2'b01 << mic);
+    expect_fit_events(index, -1);
+    expect_paths(~(2'b01 << mic), 2'b00, "after a canceller read found a double error");
+    host_read(fit_word(FitIndexW'(index)), data, corrected, uncorrectable);
+    check(uncorrectable, $sformatf("host read of bad path word %0d not uncorrectable", index));
+    expect_fit_events(-1, -1);
+    fit_rewrite(index);
+    expect_paths(2'b11, 2'b01 << mic, "after the rewrite");
+    fit_read(index);
+    pulse_load_done(2'b01 << mic);
+    expect_paths(2'b11, 2'b00, "after the reload");
+
+    // Found by a host read first
+    index = $urandom_range(FitPathWords - 1, 0);
+    mic   = index / AfcTaps;
+    plant_double(index);
+    host_read(fit_word(FitIndexW'(index)), data, corrected, uncorrectable);
+    check(uncorrectable, $sformatf("host read of bad path word %0d not uncorrectable", index));
+    expect_fit_events(index, -1);
+    expect_paths(~(2'b01 << mic), 2'b00, "after a host read found a double error");
+    fit_rewrite(index);
+    pulse_load_done(2'b01 << mic);
+
+    // A single error is corrected on a canceller read and written back by the scrubber
+    index = $urandom_range(FitPathWords - 1, 0);
+    bit_index = $urandom_range(CoefCodeW - 1, 0);
+    flip(RamCoef, FitPathBase + index, bit_index);
+    fit_read(index);
+    pulse_load_done(2'b01 << (index / AfcTaps));
+    expect_fit_events(-1, FitPathBase + index);
+    scrub_check(RamCoef, FitPathBase + index, 1, coef_image[FitPathBase+index]);
+    scrub_check(RamCoef, FitPathBase + index, 0, coef_image[FitPathBase+index]);
+    expect_fit_events(-1, -1);
+    expect_paths(2'b11, 2'b00, "after a single error");
+
+    // A host write in the cycle after the canceller's read of a bad word is
+    // newer than the error, so the word is not marked
+    index = $urandom_range(FitPathWords - 1, 0);
+    plant_double(index);
+    fit_single_index = index;
+    fit_single = 1'b1;
+    while (fit_single) begin
+      @(negedge clk);
+    end
+    grant_cycle = fit_grant_cycle;
+    word = $urandom;
+    host.req   = 1'b1;
+    host.we    = 1'b1;
+    host.ram   = RamCoef;
+    host.addr  = fit_word(FitIndexW'(index));
+    host.wdata = word;
+    #1;
+    check(host.gnt && cycle == grant_cycle + 1,
+          "host write not granted right after the canceller read");
+    @(negedge clk);
+    host.req = 1'b0;
+    coef_image[FitPathBase+index] = word;
+    fit_double[index] = 1'b0;
+    fit_drain();
+    expect_fit_events(-1, -1);
+    mic = index / AfcTaps;
+    expect_paths(2'b11, 2'b01 << mic, "after a write raced a double error");
+    pulse_load_done(2'b01 << mic);
+    expect_paths(2'b11, 2'b01 << mic, "after the load that the write raced");
+    pulse_load_done(2'b01 << mic);
+
+    // A host write while a load runs outlives that load's done pulse
+    fit_read(mic * AfcTaps);
+    fit_rewrite(mic * AfcTaps + 1);
+    pulse_load_done(2'b01 << mic);
+    expect_paths(2'b11, 2'b01 << mic, "after a write during a load");
+    pulse_load_done(2'b01 << mic);
+    expect_paths(2'b11, 2'b00, "after the next load");
+
+    // A host write between a scrub read and its write-back, on a fitted word
+    index = $urandom_range(FitPathWords - 1, 0);
+    word  = $urandom;
+    while (word == coef_image[FitPathBase+index]) word = $urandom;
+    scrub_host_race(FitPathBase + index, $urandom_range(CoefCodeW - 1, 0), word,
+                    coef_image[FitPathBase+index]);
+    pulse_load_done(2'b11);
+    expect_fit_events(-1, -1);
+
+    // Leave one word of the rear path marked bad for the soft reset to keep
+    index = AfcTaps + $urandom_range(AfcTaps - 1, 0);
+    plant_double(index);
+    fit_read(index);
+    pulse_load_done(2'b10);
+    expect_fit_events(index, -1);
+    expect_paths(2'b01, 2'b00, "with a bad word in the rear path");
+    fit_cases_run++;
+  endtask
+
   // Schedule interpreter
   initial begin
     int schedule_fd;
@@ -813,6 +1238,25 @@ module tb_filterbank;
     race_refusals = 0;
     race_deferrals = 0;
     late_passes = 0;
+    fit_traffic = 1'b0;
+    fit_single = 1'b0;
+    fit_single_index = 0;
+    fit_load_next = 0;
+    fit_grants = 0;
+    fit_grants_in_pass = 0;
+    fit_responses = 0;
+    fit_loads = 0;
+    fit_grant_cycle = 0;
+    load_done_next = '0;
+    host_traffic = 1'b0;
+    host_traffic_busy = 1'b0;
+    host_fit_writes = 0;
+    host_fit_writes_in_pass = 0;
+    fit_cases_run = 0;
+    fit.req_valid = 1'b0;
+    fit.req_index = '0;
+    fit.load_done = '0;
+    for (int index = 0; index < FitPathWords; index++) fit_double[index] = 1'b0;
     event_hold = 0;
     faults_taken = 0;
     events_lost = 0;
@@ -833,7 +1277,7 @@ module tb_filterbank;
     scrub.ram = RamCoef;
     scrub.addr = '0;
     scrub.wdata = '0;
-    for (int addr = 0; addr < CoefDepth; addr++) coef_image[addr] = '0;
+    for (int addr = 0; addr < CoefWords; addr++) coef_image[addr] = '0;
 
     $readmemh("samples.hex", sample_mem);
     schedule_fd = $fopen("schedule.txt", "r");
@@ -956,6 +1400,13 @@ module tb_filterbank;
           void'($fscanf(schedule_fd, "%d", arg0));
           reset_and_probe(1'b1, arg0);
         end
+        "X": begin
+          void'($fscanf(schedule_fd, "%d", arg0));
+          traffic(arg0);
+        end
+        "F": begin
+          fit_cases();
+        end
         "E": done = 1'b1;
         default: begin
           fail($sformatf("unknown schedule command %s", command));
@@ -965,10 +1416,20 @@ module tb_filterbank;
     end
 
     check(race_refusals >= 2, $sformatf("only %0d scrub reads met a tree write", race_refusals));
-    check(race_deferrals >= 2, $sformatf("only %0d tree writes followed a write-back",
-                                         race_deferrals));
+    check(race_deferrals >= 2, $sformatf(
+          "only %0d tree writes followed a write-back", race_deferrals));
     check(late_passes >= 2, $sformatf("only %0d held passes ran", late_passes));
     check(passes_timed > 0, "no pass was timed");
+    check(fit_cases_run > 0, "the fitted-path cases did not run");
+    check(fit_grants_in_pass > 0 && host_fit_writes_in_pass > 0, $sformatf(
+          "%0d canceller reads and %0d host writes of the fitted paths met a pass",
+          fit_grants_in_pass,
+          host_fit_writes_in_pass
+          ));
+    check(fit_expect_tap.size() == 0, "canceller reads left unanswered");
+    $display(
+        "fitted paths: %0d canceller reads (%0d during passes), %0d background loads, %0d host writes (%0d during passes)",
+        fit_grants, fit_grants_in_pass, fit_loads, host_fit_writes, host_fit_writes_in_pass);
     $display("passes timed: %0d, longest %0d cycles (limit %0d)", passes_timed, pass_cycles_max,
              PassCyclesMax);
     $display("filterbank pass: %0d cycles from compute tick to last result", pass_cycles_max);
