@@ -11,7 +11,8 @@ export SDC_FILE = $(SYN_DIR)blw.sdc
 
 # SRAM macros
 SRAM_MACROS = RM_IHPSG13_1P_2048x64_c2_bm_bist \
-              RM_IHPSG13_2P_1024x32_c2_bm_bist
+              RM_IHPSG13_2P_1024x32_c2_bm_bist \
+              RM_IHPSG13_1P_256x32_c2_bm_bist
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)

@@ -9,6 +9,7 @@ set x [expr {[lindex $core 0] + $gap}]
 foreach master {
   RM_IHPSG13_1P_2048x64_c2_bm_bist
   RM_IHPSG13_2P_1024x32_c2_bm_bist
+  RM_IHPSG13_1P_256x32_c2_bm_bist
 } {
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] getName] ne $master} {

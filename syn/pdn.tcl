@@ -22,6 +22,7 @@ add_pdn_connect -grid core -layers {TopMetal1 TopMetal2}
 define_pdn_grid -name sram -voltage_domains CORE -macro -cells {
   RM_IHPSG13_1P_2048x64_c2_bm_bist
   RM_IHPSG13_2P_1024x32_c2_bm_bist
+  RM_IHPSG13_1P_256x32_c2_bm_bist
 }
 add_pdn_stripe -grid sram -layer Metal5 -width 2.2 -pitch 20.0 -offset 10.0
 add_pdn_connect -grid sram -layers {Metal4 Metal5}

@@ -4,10 +4,10 @@ module tb_lib_ram;
 
   localparam int unsigned WatchdogCycles = 100000;
   localparam int unsigned TrafficCycles = 20000;
-  localparam int unsigned NumBenches = 5;
-  localparam int unsigned Depths[NumBenches] = '{48, 64, 1536, 1024, 32};
-  localparam int unsigned Widths[NumBenches] = '{20, 16, 39, 24, 8};
-  localparam bit TwoPorts[NumBenches] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+  localparam int unsigned NumBenches = 6;
+  localparam int unsigned Depths[NumBenches] = '{48, 64, 1536, 1024, 32, 256};
+  localparam int unsigned Widths[NumBenches] = '{20, 16, 39, 24, 8, 30};
+  localparam bit TwoPorts[NumBenches] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
   localparam int unsigned MaxWidth = 64;
 
   logic clk = 1'b0;
@@ -49,6 +49,9 @@ module tb_lib_ram;
         end else begin
           g_bench[3].g_dual.u_ram.g_macro_1k.u_macro.flip_bit(addr, index);
         end
+      end
+      5: begin
+        g_bench[5].g_single.u_ram.g_macro_256.u_macro.flip_bit(addr, index);
       end
       default: $fatal(1, "bench %0d has no macro", bench);
     endcase
