@@ -19,7 +19,8 @@ BUDGET ?= 900
 STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist \
-          RM_IHPSG13_2P_1024x32_c2_bm_bist
+          RM_IHPSG13_2P_1024x32_c2_bm_bist \
+          RM_IHPSG13_1P_256x32_c2_bm_bist
 LIBS := $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
         $(foreach macro,$(MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
 

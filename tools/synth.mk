@@ -13,7 +13,8 @@ THREADS ?= $(shell nproc)
 STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist \
-          RM_IHPSG13_2P_1024x32_c2_bm_bist
+          RM_IHPSG13_2P_1024x32_c2_bm_bist \
+          RM_IHPSG13_1P_256x32_c2_bm_bist
 TECH_LEF := $(STDCELL_DIR)/lef/sg13g2_tech.lef
 
 # Slow corner, 1.08 V and 125 C; the first library sets the units
@@ -23,7 +24,7 @@ SLOW_LIBS := $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 # Top-level units, reported apart
 UNITS := blw_rst_sync blw_timebase blw_frontend blw_beamformer blw_agc blw_filterbank \
          blw_envelope blw_noise_red blw_loudness blw_chan_select blw_scheduler \
-         blw_link_framer blw_link_super blw_control
+         blw_link_framer blw_link_super blw_control blw_afc blw_ac_path blw_rcv_out
 
 REPORTS := results.rpt timing.rpt endpoints.rpt estimate.rpt cells.rpt area.rpt slack.rpt
 
