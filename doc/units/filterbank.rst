@@ -25,6 +25,7 @@ Module                 Job
 ``blw_fb_hist``        history RAM ports, arbitration, SECDED encode and decode
 ``blw_fb_coef``        coefficient RAM port, arbitration, SECDED encode and decode
 ``blw_fb_access``      host and scrub ports, scrub write-back
+``blw_fb_fit``         fitted feedback paths: canceller reads, bad marks, path flags
 ``blw_fb_event``       correction and double-error events
 ``blw_fb_init``        zero-codeword sweep after reset
 =====================  ===============================================================
@@ -44,6 +45,8 @@ Port                Type                                       Use
 ``out``             ``blw_chan_if #(fb_result_t).tx``          one record per channel
 ``host``            ``blw_mem_if.rsp_side``                    coefficient access
 ``scrub``           ``blw_mem_if.rsp_side``                    scrubber reads, both RAMs
+``fit``             ``blw_fit_if.ram``                         canceller reads of the
+                                                               fitted paths
 ``stream_sel_i``    in, ``[NumChannels-1:0][1:0]``             stream of each channel
 ``running_i``       in                                         passes allowed, host refused
 ``init_busy_o``     out                                        RAM sweep in progress
@@ -173,6 +176,10 @@ more than a slot.
 Coefficients
 ------------
 
+The coefficient RAM holds 1,664 words. Words 0 to 1,535 are the filter taps described
+here, and words 1,536 to 1,663 hold the canceller's fitted feedback paths (see Fitted
+feedback paths below). The MAC only ever reads the filter taps.
+
 The committed set (``dv/tests/cases/fb_coefs.hex``, word c * 64 + j for taps 0 to 63,
 and ``fb_streams.hex``) is designed by ``scripts/blw_coeffs.py``, which also writes the
 half-band tables of ``blw_coef_pkg``. The 24 bands are log-spaced from 250 Hz to 8 kHz.
@@ -219,16 +226,23 @@ Every read of either RAM is decoded on the cycle after the read, and a single fl
 bit is corrected before the data is used, so it changes no result. We never write the
 corrected word back from the datapath. Only the scrubber does that.
 
-==================  ======================  ===============================================
-Event               When                    Argument
-==================  ======================  ===============================================
-``EvFaultRamDed``   double error, any read  ``[23:22]`` ``ram_id_e``, ``[11:0]`` word
-``EvRamCorrected``  single error, MAC or    same
-                    tree read
-==================  ======================  ===============================================
+==================  ========================  =============================================
+Event               When                      Argument
+==================  ========================  =============================================
+``EvFaultRamDed``   double error, any read    ``[23:22]`` ``ram_id_e``, ``[11:0]`` word
+                    of a filter tap or
+                    history word
+``EvAcPathError``   double error found in a   ``[6:0]`` mic * 64 + tap
+                    fitted-path word not
+                    already marked bad
+``EvRamCorrected``  single error, MAC, tree   ``[23:22]`` ``ram_id_e``, ``[11:0]`` word
+                    or canceller read
+==================  ========================  =============================================
 
-Faults go into a four-entry queue and always leave before a waiting correction. A
-correction waits in a single slot. The event on the port stays unchanged until it is
+A double error in a fitted-path word is never ``EvFaultRamDed``, whoever reads it, so it
+never sets ``FAULT_STATUS.RAM_DED`` or mutes the link. Faults go into a four-entry queue
+and always leave first, then a waiting path error, then a waiting correction. A path
+error and a correction each wait in a single slot. The event on the port stays unchanged until it is
 taken. A double error on a host read also raises the fault, besides the
 ``uncorrectable`` flag on the host port. A double error on a scrub read only sets
 ``uncorrectable`` on the scrub port, and the scrubber in control logs the fault, so one
@@ -236,7 +250,7 @@ error gives one record. Up to three reads are decoded in one cycle (the
 coefficient word and both history ports during a pass), and only one fault and one
 correction of them can be kept, the coefficient RAM first, then port b, then port a of
 the history RAM. Every error that is not kept, because it met another of its kind in
-that cycle or found the queue or the correction slot full, is counted on ``events.lost``
+that cycle or found the queue or its slot full, is counted on ``events.lost``
 in that cycle, so it reaches ``EVENT_COUNT.DROPPED``. A burst that finds the queue full
 is therefore counted rather than logged word by word. The first fault of a burst always
 gets through, so the sticky fault is always set.
@@ -245,13 +259,22 @@ Reset and sweep
 ---------------
 
 After the block reset both RAMs are swept with zero codewords, which are valid
-codewords of zero data: the history RAM in 1,024 cycles and, in parallel, the
-coefficient RAM in 1,536 cycles. After a soft datapath reset alone only the history RAM
-is swept and the coefficients stay. ``init_busy_o`` is high during the reset and until
-the sweep has finished, which is 1,536 cycles after the block reset is released and
-1,024 cycles after a soft reset, counting the cycle of the release. While it is high no
-pass starts, samples are dropped, and host and scrub requests get no grant. A host
-request held across the sweep is granted in the first cycle after it.
+codewords of zero data: the history RAM in 1,024 cycles and, in parallel, the filter
+taps of the coefficient RAM in 1,536 cycles. After a soft datapath reset alone only the
+history RAM is swept and the coefficients stay. ``init_busy_o`` is high during the reset
+and until the sweep has finished, which is 1,536 cycles after the block reset is
+released and 1,024 cycles after a soft reset, counting the cycle of the release. While
+it is high no pass starts, samples are dropped, and host, scrub and canceller requests
+get no grant. A host request held across the sweep is granted in the first cycle after
+it.
+
+The 128 fitted-path words are swept after the filter taps, one word in every cycle that
+the MAC and the host leave free, so ``init_busy_o`` and the host's first access keep
+their release 1.2 timing. Until that second sweep ends, host and scrub requests for
+fitted words and all canceller requests get no grant. With no other traffic a fitted
+word can first be reached 1,664 cycles after the block reset is released, counting the
+cycle of the release as for ``init_busy_o``. A soft reset keeps the fitted words,
+their bad marks and the path flags.
 
 The host and scrub logic and the event queue sit on the block reset, so a transfer
 already granted completes during a soft reset, and a queued fault survives it. The
@@ -261,10 +284,14 @@ Host port
 ---------
 
 The host port reaches the coefficient RAM only (``host.ram`` is ignored), at word
-addresses 0 to 1,535. The control unit refuses higher addresses before they reach the
-port. A request is granted in the same cycle (``gnt`` depends on ``req``) unless
-``running_i`` is high, a pass is busy, the sweep runs, the datapath is in reset, or a
-scrub write-back takes the RAM. A write is done at the grant and has no response. A read
+addresses 0 to 1,663. The control unit refuses higher addresses before they reach the
+port. A request for a filter tap (below 1,536) is granted in the same cycle (``gnt``
+depends on ``req``) unless ``running_i`` is high, a pass is busy, the sweep runs, the
+datapath is in reset, or a scrub write-back takes the RAM. A request for a fitted word
+is also granted while running and during a pass, in any cycle in which the MAC does not
+read and no write-back takes the RAM, once the fitted words are swept. It therefore waits
+at most until the MAC's last read of a pass, 1,536 issue cycles plus any output stall
+after the compute tick, and is granted in the next cycle. A write is done at the grant and has no response. A read
 returns ``rvalid`` for one cycle, two cycles after its grant, with ``rdata`` (the
 corrected word, ``{im, re}``) and the ``corrected`` and ``uncorrectable`` flags.
 Back-to-back requests are granted every cycle.
@@ -273,9 +300,10 @@ Scrub port
 ----------
 
 The scrub port takes reads only, of either RAM, one at a time. A read is granted under
-the same conditions as a host read except ``running_i``, so the scrubber runs between
-passes while the block is running and never during a pass. The host wins when both ask
-for the coefficient RAM in one cycle. A history read is also refused in any cycle in
+the same conditions as a host read of a filter tap except ``running_i``, so the scrubber
+runs between passes while the block is running and never during a pass. Fitted words
+are scrubbed like the filter taps, once their sweep has ended. The host and the
+canceller win when they ask for the coefficient RAM in the same cycle. A history read is also refused in any cycle in
 which the tree writes the same word, and it is granted as soon as that cycle has passed.
 The answer comes two cycles after the grant, with ``rdata`` (the corrected data, a
 history word zero-extended from 24 bits), ``corrected`` and ``uncorrectable``. The next
@@ -300,6 +328,70 @@ the write-back. Two examples:
 The checker of the RAM wrapper (``blw_ram_2p_chk``, with ``WritebackB`` set for the
 history RAM) asserts that no port b write lands on a word that port a wrote in either
 of the two cycles before.
+
+For a fitted word the scrub answer never sets ``uncorrectable``. The filterbank marks
+the word and logs ``EvAcPathError`` itself (see below), so the scrubber's own rule, which
+turns an uncorrectable answer into ``EvFaultRamDed``, never sees it. A single error in a
+fitted word is corrected and written back as for any other word.
+
+Fitted feedback paths
+---------------------
+
+Word 1,536 + m * 64 + k holds tap k of the fitted feedback path of microphone m (0 front,
+1 rear), a signed Q1.23 value in bits 23:0. The host writes the paths through the
+coefficient port, and the canceller (``blw_afc``) reads a path at a start or a guard
+reset through ``fit``. Both share the coefficient RAM with the MAC, and the arbiter gives
+them only the cycles the MAC leaves free, so a pass runs cycle for cycle as it would
+without them. The RAM's order of priority is: tap sweep, scrub write-back, MAC, host,
+fitted-path sweep, canceller, scrubber.
+
+Canceller reads
+~~~~~~~~~~~~~~~
+
+``req_valid`` with ``req_index`` (m * 64 + k) asks for one word. ``req_ready`` is the
+grant and depends on ``req_valid`` in the same cycle. It is given when the MAC does not
+read, no write-back and no host access takes the RAM, the sweeps have ended and the
+datapath is out of reset. Every granted read is answered exactly two cycles later with
+``rsp_valid`` for one cycle, ``rsp_tap`` (bits 23:0 of the corrected word) and ``rsp_ded``
+(the word holds a double error, and ``rsp_tap`` must not be used). Responses come in
+request order, and back-to-back grants give back-to-back responses. The response sits on
+the datapath reset, so a read granted in the cycle before a soft reset is not answered.
+
+Between passes the canceller gets a grant in every cycle, so a whole path of 64 words
+loads in 66 cycles. During a pass with ``ready`` held high the MAC reads in all but the
+last few cycles, so a load that starts early in a pass waits for its end. A canceller
+that needs its path only at a start or a guard reset can afford that.
+
+Bad marks and path flags
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We keep one bad mark per fitted word, 128 in all, on the block reset. A double error
+that any reader (host, scrubber or canceller) finds in a fitted word sets its mark, and
+any write of the word (in practice a host write) clears it. When a word is newly marked
+we log ``EvAcPathError`` with its index. A word that is already marked logs nothing
+when it is read again, so a bad word costs one record, not one per scrub sweep.
+
+The decode and the mark are a cycle apart, and a host write can land between the read
+and the mark. Such a write is newer than the error, so it wins. For example, the
+canceller reads word 1,540 (front path, tap 4), which holds a double error, and the host
+writes word 1,540 in the next cycle. The canceller gets ``rsp_ded`` for the old word, but
+the word is not marked and nothing is logged, because the RAM now holds the new value.
+
+====================  ========================================================================
+Flag                  Meaning
+====================  ========================================================================
+``path_valid[m]``     no word of path m is marked bad
+``path_written[m]``   the host wrote a word of path m since the canceller's last load of it
+====================  ========================================================================
+
+``path_written[m]`` is set by a host write of a word of path m and cleared by the
+canceller's ``load_done[m]`` pulse, so the canceller can tell at a map swap whether its
+fitted path changed. A load runs from the first grant for path m to that pulse, and a
+soft reset ends it. A host write that lands while a load runs may come after the
+canceller read that word, so it keeps ``path_written[m]`` set across the pulse, and the
+next load clears it. ``path_written`` comes from flops and ``path_valid`` is decoded
+from the mark flops. Both keep their values over a soft reset and clear on the block
+reset.
 
 Verification
 ------------
@@ -337,8 +429,30 @@ checked pass bit for bit. The schedule covers:
 * a soft datapath reset after a history double error (history cleared, coefficients
   kept), a soft reset in the middle of a pass, and a block reset in mid-traffic (both
   RAMs cleared)
+* passes run while a model of the canceller loads both fitted paths and the host
+  rewrites random fitted words in the background. The results, the pass length and
+  the 64-cycle spacing of the records must be as without that traffic, and every
+  canceller response must match, in order, the word the testbench's image of the RAM
+  holds at its grant
+* a canceller read held across every reset, which must be granted exactly 1,665 cycles
+  after the block reset is released (tap sweep, the host's probe read, fitted sweep)
+  and 1,025 cycles after a soft reset, with the path flags cleared by the block reset
+  and kept by the soft reset
+* with the block running, the host fills both paths and the canceller loads them,
+  then a double error found first by a scrub read (not reported to the scrubber), by a
+  canceller read and by a host read, each logging one ``EvAcPathError``, clearing
+  ``path_valid`` of its microphone and no ``EvFaultRamDed``, and each repaired by a host
+  write, a single error corrected on a canceller read and written back by the scrubber,
+  a host write in the cycle after the canceller read a bad word (no mark, no event),
+  ``path_written`` kept across the done pulse of a load the host wrote into, and a host
+  write of a fitted word between a scrub read and its write-back
 
 The bound checker ``blw_filterbank_chk`` checks the channel stream handshake, the channel
 order and ``last``, pass starts, that the tree and the write-backs never meet a MAC read,
-the grant conditions and answer timing of both ports, the scrub rule against tree
-writes, and the event handshake. It covers a compute tick that meets a busy pass.
+the grant conditions and answer timing of the host, scrub and canceller ports, that the
+canceller and host accesses to fitted words take only cycles the MAC leaves free, that
+the path flags change only for their causes, that no ``EvFaultRamDed`` names a fitted
+word, the scrub rule against tree writes, and the event handshake. It covers a compute
+tick that meets a busy pass, a canceller grant during a pass, a canceller request that
+waits for the MAC, a host write of a fitted word while running and a host write while
+the canceller reads.
