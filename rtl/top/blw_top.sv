@@ -1,8 +1,11 @@
 // Billow-CI sound processor top level.
 // The audio half turns the PDM and I2S inputs into one 24 kHz stream, the
 // frame half turns each analysis frame into a pulse list, and the playout side
-// sends one link frame per 41.67 us slot. Control holds the map, the faults and
-// the host port, and can mute the link from any fault within one slot.
+// sends one link frame per 41.67 us slot. The acoustic path takes the
+// beamformer output to the hearing-aid receiver, and its canceller takes the
+// receiver's sound back out of both microphones before the beamformer. Control
+// holds the map, the faults and the host port, and can mute the link from any
+// fault within one slot and the receiver within one sample.
 
 module blw_top
   import blw_pkg::*;
@@ -29,7 +32,9 @@ module blw_top
     output logic        mute_o,
     input  logic        bt_rx_i,
     output logic        bin_tx_o,
-    input  logic        bin_rx_i
+    input  logic        bin_rx_i,
+    output logic        rcv_pdm_o,
+    output logic        rcv_en_o
 );
 
   // Resets
@@ -56,12 +61,17 @@ module blw_top
   blw_cmd_if command ();
   blw_slot_if slot ();
   blw_list_if pulse_list ();
+  blw_fit_if fit_paths ();
+  blw_ac_ctrl_if ac_ctrl ();
 
   blw_sample_if front ();
   blw_sample_if rear ();
   blw_sample_if aux ();
+  blw_sample_if front_cancelled ();
+  blw_sample_if rear_cancelled ();
   blw_sample_if beam ();
   blw_sample_if agc_out ();
+  blw_sample_if rcv_sample ();
 
   blw_chan_if #(.payload_t(fb_result_t)) fb_out ();
   blw_chan_if #(.payload_t(env_result_t)) env_out ();
@@ -76,6 +86,9 @@ module blw_top
   blw_event_if ev_framer ();
   blw_event_if ev_super ();
   blw_event_if ev_binaural ();
+  blw_event_if ev_afc ();
+  blw_event_if ev_ac_path ();
+  blw_event_if ev_receiver ();
 
   // One binaural view shared by the link, the timebase, the AGC and the control unit
   blw_bin_if bin ();
@@ -86,10 +99,11 @@ module blw_top
   logic                        pass_busy;
   logic [NumChannels-1:0][1:0] stream_sel;
 
-  // A side stimulates whenever it is not muted
-  logic stimulating;
+  // A side stimulates whenever its link is not muted or its receiver plays,
+  // because a follower's grid step would cut either output for up to a slot
+  logic                        stimulating;
 
-  assign stimulating = !mute_o;
+  assign stimulating = !mute_o || rcv_en_o;
 
   // Timebase stays on the block reset, so timestamps run on through a soft reset
   blw_timebase u_timebase (
@@ -119,13 +133,30 @@ module blw_top
       .events        (ev_frontend)
   );
 
+  // The canceller's subtract adds one cycle between the front end and the
+  // beamformer, in every mode
+  blw_afc u_afc (
+      .clk_i    (clk_i),
+      .rst_ni   (dp_rst_n),
+      .tick     (tick),
+      .map      (compute_map),
+      .front    (front),
+      .rear     (rear),
+      .reference(rcv_sample),
+      .front_out(front_cancelled),
+      .rear_out (rear_cancelled),
+      .fit      (fit_paths),
+      .ac_ctrl  (ac_ctrl),
+      .events   (ev_afc)
+  );
+
   blw_beamformer u_beamformer (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
       .tick          (tick),
       .map           (compute_map),
-      .front         (front),
-      .rear          (rear),
+      .front         (front_cancelled),
+      .rear          (rear_cancelled),
       .mic_excluded_i(mic_excluded),
       .out           (beam),
       .events        (ev_beamformer)
@@ -141,6 +172,30 @@ module blw_top
       .out   (agc_out)
   );
 
+  // Acoustic path
+  blw_ac_path u_ac_path (
+      .clk_i     (clk_i),
+      .rst_ni    (dp_rst_n),
+      .tick      (tick),
+      .map       (compute_map),
+      .beam      (beam),
+      .rcv_sample(rcv_sample),
+      .ac_ctrl   (ac_ctrl),
+      .events    (ev_ac_path)
+  );
+
+  blw_rcv_out u_rcv_out (
+      .clk_i     (clk_i),
+      .rst_ni    (dp_rst_n),
+      .tick      (tick),
+      .map       (compute_map),
+      .rcv_sample(rcv_sample),
+      .ac_ctrl   (ac_ctrl),
+      .events    (ev_receiver),
+      .rcv_pdm_o (rcv_pdm_o),
+      .rcv_en_o  (rcv_en_o)
+  );
+
   // Frame half
   blw_filterbank u_filterbank (
       .clk_i       (clk_i),
@@ -151,6 +206,7 @@ module blw_top
       .out         (fb_out),
       .host        (host_mem),
       .scrub       (scrub_mem),
+      .fit         (fit_paths),
       .stream_sel_i(stream_sel),
       .running_i   (running),
       .init_busy_o (fb_init_busy),
@@ -273,6 +329,11 @@ module blw_top
       .framer_event    (ev_framer),
       .supervisor_event(ev_super),
       .binaural_event  (ev_binaural),
+      .afc_event       (ev_afc),
+      .ac_path_event   (ev_ac_path),
+      .receiver_event  (ev_receiver),
+      .ac_ctrl         (ac_ctrl),
+      .fit_path_valid_i(fit_paths.path_valid),
       .bin             (bin),
       .dp_rst_no       (soft_rst_n),
       .running_o       (running),
