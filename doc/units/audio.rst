@@ -75,7 +75,9 @@ so skipping it shortens the high half of that period to 9 cycles. A step stops t
 clock low and stretches the last chip of the frame by G cycles, which is why it is
 refused when ``stimulating_i`` is high at the slot tick, and why a held cycle of phase
 2,559 also needs ``stimulating_i`` low in that cycle. Stimulation that starts during the
-hold therefore ends it early. With no request, which is the state after reset and
+hold therefore ends it early. In ``blw_top`` the input is high while ``mute_o`` is low or
+``rcv_en_o`` is high, because a step also stops the receiver's bits for up to a slot and
+the user would hear the gap as a click. With no request, which is the state after reset and
 whenever the binaural link is off, the timebase runs exactly as it did without the
 interface. The bound checker holds every slot to its expected length, every slot
 without a step to 2,559 to 2,563 cycles, and the PDM and chip strobes to 19 to 21

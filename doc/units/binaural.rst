@@ -12,7 +12,8 @@ interface specification (Binaural link).
 In ``blw_top`` one ``blw_bin_if`` instance joins the link, the timebase, the AGC and the
 control unit. The link and the timebase run on the block reset, so the shared count, the
 mailbox and a pending timed commit outlive a soft datapath reset, while the AGC restarts
-with the datapath. The timebase's ``stimulating_i`` is ``mute_o`` low. The link's event
+with the datapath. The timebase's ``stimulating_i`` is high while ``mute_o`` is low or the
+receiver plays (``rcv_en_o`` high). The link's event
 port is the eighth unit source of the event log, after the supervisor.
 
 Working as a pair
