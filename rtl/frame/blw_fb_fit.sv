@@ -1,12 +1,10 @@
-// Fitted feedback paths in the coefficient RAM, the canceller's side
+// Fitted feedback paths at coefficient words 1,536 to 1,663, the canceller's side
 //
-// Words 1,536 to 1,663 hold the two fitted paths. The canceller reads them one
-// word per request, in cycles the MAC leaves free, and gets each corrected tap
-// two cycles after its grant. We keep one bad mark per word: a double error
-// found by any reader sets it, and any write of the word clears it. After the
-// block reset the fitted words are swept with zero codewords in the cycles that
-// the MAC and the host leave free, so the filter taps' sweep keeps its length
-// and the host its first access after it.
+// The canceller reads one word per request in cycles the MAC leaves free and gets
+// the corrected tap two cycles after its grant. A double error found by any reader
+// marks its word bad until the word is written again. After the block reset we zero
+// the fitted words in free cycles behind the host, so the tap sweep and the host's
+// first access keep their timing.
 
 module blw_fb_fit
   import blw_pkg::*;
