@@ -289,9 +289,11 @@ port. A request for a filter tap (below 1,536) is granted in the same cycle (``g
 depends on ``req``) unless ``running_i`` is high, a pass is busy, the sweep runs, the
 datapath is in reset, or a scrub write-back takes the RAM. A request for a fitted word
 is also granted while running and during a pass, in any cycle in which the MAC does not
-read and no write-back takes the RAM, once the fitted words are swept. It therefore waits
-at most until the MAC's last read of a pass, 1,536 issue cycles plus any output stall
-after the compute tick, and is granted in the next cycle. A write is done at the grant and has no response. A read
+read and no write-back takes the RAM, once the fitted words are swept. With ``ready``
+held high the MAC reads in the 1,536 cycles after the accepted compute tick, so such a
+request is granted at the latest 1,537 cycles after the tick. Backpressure on ``ready``
+stalls the MAC between channels, which lengthens the pass and leaves free cycles inside
+it. A write is done at the grant and has no response. A read
 returns ``rvalid`` for one cycle, two cycles after its grant, with ``rdata`` (the
 corrected word, ``{im, re}``) and the ``corrected`` and ``uncorrectable`` flags.
 Back-to-back requests are granted every cycle.
@@ -431,9 +433,10 @@ checked pass bit for bit. The schedule covers:
   RAMs cleared)
 * passes run while a model of the canceller loads both fitted paths and the host
   rewrites random fitted words in the background. The results, the pass length and
-  the 64-cycle spacing of the records must be as without that traffic, and every
-  canceller response must match, in order, the word the testbench's image of the RAM
-  holds at its grant
+  the 64-cycle spacing of the records must be as without that traffic, an access
+  granted during a pass with ``ready`` high must come more than 1,536 cycles after its
+  tick, and every canceller response must match, in order, the word the testbench's
+  image of the RAM holds at its grant
 * a canceller read held across every reset, which must be granted exactly 1,665 cycles
   after the block reset is released (tap sweep, the host's probe read, fitted sweep)
   and 1,025 cycles after a soft reset, with the path flags cleared by the block reset

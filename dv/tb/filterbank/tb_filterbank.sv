@@ -278,6 +278,22 @@ module tb_filterbank;
   // record, so the responses are checked for order as well as data.
   bit fit_traffic;
   bit fit_single;
+  // With ready held high the MAC reads in the 1,536 cycles after the tick, so a
+  // fitted-word access granted during such a pass must come after them
+  int unsigned open_pass_tick;
+  bit open_pass_timed;
+  int unsigned fitted_grants_timed;
+
+  task automatic check_mac_free(input string who);
+    if (open_pass_timed && pass_busy) begin
+      fitted_grants_timed++;
+      check(cycle - open_pass_tick > CoefDepth, $sformatf(
+            "%s granted %0d cycles after the compute tick of a pass with ready high",
+            who,
+            cycle - open_pass_tick
+            ));
+    end
+  endtask
   int unsigned fit_single_index;
   int unsigned fit_load_next;
   int unsigned fit_grants;
@@ -314,6 +330,7 @@ module tb_filterbank;
       fit_expect_index.push_back(index);
       fit_grants++;
       fit_grant_cycle = cycle;
+      check_mac_free("canceller read");
       if (pass_busy) begin
         fit_grants_in_pass++;
       end
@@ -394,6 +411,7 @@ module tb_filterbank;
         #1;
       end
       coef_image[FitPathBase+index] = word;
+      check_mac_free("host write of a fitted word");
       host_fit_writes++;
       if (pass_busy) begin
         host_fit_writes_in_pass++;
@@ -579,6 +597,8 @@ module tb_filterbank;
     @(negedge clk);
     tick_cycle = cycle - 1;
     tick.compute_tick = 1'b0;
+    open_pass_tick = tick_cycle;
+    open_pass_timed = (mode == 0);
     mid_done = (mid_gap == 0);
     mid_cycle = cycle;
     while (result_count < NumChannels || !mid_done) begin
@@ -635,6 +655,7 @@ module tb_filterbank;
               ));
       end
     end
+    open_pass_timed = 1'b0;
     // The tree writes a sample that came during the pass only once the MAC
     // has let go of the history ports, so settle from whichever ends later
     ready_mode = 0;
@@ -1253,6 +1274,9 @@ module tb_filterbank;
     host_fit_writes = 0;
     host_fit_writes_in_pass = 0;
     fit_cases_run = 0;
+    open_pass_tick = 0;
+    open_pass_timed = 1'b0;
+    fitted_grants_timed = 0;
     fit.req_valid = 1'b0;
     fit.req_index = '0;
     fit.load_done = '0;
@@ -1427,9 +1451,12 @@ module tb_filterbank;
           host_fit_writes_in_pass
           ));
     check(fit_expect_tap.size() == 0, "canceller reads left unanswered");
+    check(fitted_grants_timed > 0, "no fitted-word access met a pass with ready high");
+    $display("fitted paths: %0d canceller reads (%0d during passes), %0d background loads",
+             fit_grants, fit_grants_in_pass, fit_loads);
     $display(
-        "fitted paths: %0d canceller reads (%0d during passes), %0d background loads, %0d host writes (%0d during passes)",
-        fit_grants, fit_grants_in_pass, fit_loads, host_fit_writes, host_fit_writes_in_pass);
+        "fitted paths: %0d host writes (%0d during passes), %0d accesses in passes with ready high",
+        host_fit_writes, host_fit_writes_in_pass, fitted_grants_timed);
     $display("passes timed: %0d, longest %0d cycles (limit %0d)", passes_timed, pass_cycles_max,
              PassCyclesMax);
     $display("filterbank pass: %0d cycles from compute tick to last result", pass_cycles_max);
