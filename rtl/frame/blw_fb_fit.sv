@@ -87,7 +87,7 @@ module blw_fb_fit
   assign busy_o       = clear_active_q;
 
   // Canceller reads
-  assign coef_req_o   = req_valid_i && rst_ni && !init_busy_i && !clear_active_q;
+  assign coef_req_o   = req_valid_i && rst_ni && !init_busy_i;
   assign coef_addr_o  = fit_word(req_index_i);
   assign req_ready_o  = coef_gnt_i;
 
