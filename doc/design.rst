@@ -17,24 +17,38 @@ analysis point, and the framer sends one frame per slot. Control holds the patie
 state and the host registers. What is seen at the ports is specified in
 :doc:`interface`.
 
+The acoustic path runs beside the audio half, once per sample, for users who also wear a
+hearing-aid receiver. It takes the beamformer output, before the AGC, through its own
+bands, compressors and limiter to a one-bit stream on ``rcv_pdm_o``. A feedback canceller
+between the front end and the beamformer takes the receiver's sound back out of both
+microphones, so the beamformer, the AGC and the electric path see cancelled samples. With
+the acoustic path off, its state after reset, the canceller passes the microphones
+through unchanged and only adds its one subtract cycle.
+
 Block diagram
 -------------
 
 ::
 
-                   +-----------+  front  +------------+       +-------+
-    pdm_data_i --->|           |-------->|            |  mic  |       |
-    pdm_clk_o  <---| frontend  |  rear   | beamformer |------>|  AGC  |---+
-    i2s_sck/ws/sd->|           |-------->|            |       |       |   |
-                   |           |----------------- aux ------->|       |   |
-                   +-----------+                              +-------+   |
-                                                                          v
-    +-----------+   +-----------+   +-----------+   +----------+   +-------------+
-    | selector  |<--| loudness  |<--| noise     |<--| envelope |<--| filterbank  |
+                   +-----------+ front +-----------+ front +------------+       +-------+
+    pdm_data_i --->|           |------>|           |------>|            |  mic  |       |
+    pdm_clk_o  <---| frontend  | rear  | canceller | rear  | beamformer |--+--->|  AGC  |---+
+    i2s_sck/ws/sd->|           |------>|           |------>|            |  |    |       |   |
+                   |           |       +-----------+       +------------+  |    |       |   |
+                   |           |------------------- aux -------------------|--->|       |   |
+                   +-----------+             ^ reference                   |    +-------+   |
+                                             |                             v                |
+                                             |  +----------+   +---------------+            |
+            rcv_pdm_o, rcv_en_o <------------|--| receiver |<--| acoustic path |            |
+                                             |  +----------+ | +---------------+            |
+                                             +---------------+                              |
+                                                                                            |
+    +-----------+   +-----------+   +-----------+   +----------+   +-------------+          |
+    | selector  |<--| loudness  |<--| noise     |<--| envelope |<--| filterbank  |<---------+
     | CIS or    |   | paths A,B |   | reduction |   | log2     |   | tree, MAC,  |
     | n-of-m    |   | comparator|   |           |   | smoother |   | hist, coef  |
     +-----------+   +-----------+   +-----------+   +----------+   +-------------+
-          | list                                                       ^ host, scrub
+          | list                                                       ^ host, scrub, fit
           v                                                            |
     +-----------+  slot  +-----------+                                 |
     | scheduler |------->|  framer   |-----> link_tx_o                 |
@@ -45,7 +59,8 @@ Block diagram
           |              +------------+                                |
     +-------------------------------------------------------------+    |
     | control: APB4, map banks and checker, faults and mute,      |----+
-    | event log, scrubber, watchdog, IRQ          -> mute_o, irq_o|
+    | event log, scrubber, watchdog, IRQ, receiver mute           |
+    |                                             -> mute_o, irq_o|
     +-------------------------------------------------------------+
     +-------------------------------------------------------------+
     | timebase: slot phase, PDM and link enables, compute and     |
@@ -67,15 +82,22 @@ on ``blw_event_if`` until control takes it.
 =====================  ====================================================================
 Unit                   Interfaces besides the clock and the datapath reset
 =====================  ====================================================================
-``blw_timebase``       tick source, compute map view
+``blw_timebase``       tick source, compute map view, binaural view, ``stimulating_i``
 ``blw_frontend``       tick, PDM and I2S ports, compute map view, front, rear and aux
                        sample streams, ``mic_excluded_o[1:0]``, events
+``blw_afc``            tick, map view, front, rear and receiver streams in, cancelled
+                       front and rear streams out, fitted-path reads, acoustic control,
+                       events
 ``blw_beamformer``     tick, map view, front and rear streams in, ``mic_excluded_i``,
                        sample stream out, events
+``blw_ac_path``        tick, map view, beamformer stream in, receiver stream out,
+                       acoustic control, events
+``blw_rcv_out``        tick, map view, receiver stream in, acoustic control, events,
+                       ``rcv_pdm_o``, ``rcv_en_o``
 ``blw_agc``            map view, microphone and aux streams in, sample stream out
 ``blw_filterbank``     block reset, tick, sample stream in, ``fb_result_t`` channel
-                       stream out, host and scrub memory ports, stream selects,
-                       ``running_i``, ``init_busy_o``, events
+                       stream out, host and scrub memory ports, fitted-path reads,
+                       stream selects, ``running_i``, ``init_busy_o``, events
 ``blw_envelope``       map view, ``fb_result_t`` in, ``env_result_t`` out
 ``blw_noise_red``      map view, ``env_result_t`` in, ``nr_result_t`` out
 ``blw_loudness``       map view, ``nr_result_t`` in, ``loud_result_t`` out, events
@@ -87,20 +109,23 @@ Unit                   Interfaces besides the clock and the datapath reset
 ``blw_link_super``     tick, map view, ``bt_rx_i``, command out, link control, events
 ``blw_control``        APB4 ports, ``irq_o``, ``mute_o``, tick, compute and playout map
                        views, mute handshake, host and scrub memory ports, link control,
-                       seven event sinks, ``dp_rst_no``, ``running_o``, stream selects,
+                       eleven event sinks, acoustic control, ``fit_path_valid_i``,
+                       binaural view, ``dp_rst_no``, ``running_o``, stream selects,
                        ``fb_init_busy_i``
 =====================  ====================================================================
 
 Each unit is described bit for bit in its own document: :doc:`units/audio` (timebase,
 front end, beamformer, AGC), :doc:`units/filterbank`, :doc:`units/frame` (envelope,
 noise reduction, loudness, selector), :doc:`units/link` (scheduler, framer and link
-supervisor), :doc:`units/control` and :doc:`units/library` (the shared library
-blocks). The supervisor's behaviour at the ports is given in :doc:`interface`, and the
+supervisor), :doc:`units/control`, :doc:`units/library` (the shared library
+blocks), :doc:`units/canceller`, :doc:`units/acoustic` (forward path) and
+:doc:`units/receiver`. The supervisor's behaviour at the ports is given in :doc:`interface`, and the
 rules behind it in :doc:`protocol`.
 
 The resets work as follows. ``rst_ni`` is synchronized inside and is the block reset.
 Control owns the soft datapath reset, and the top combines the two into the datapath
-reset of the audio half, the frame half, the scheduler, the framer and the supervisor.
+reset of the audio half, the acoustic path, the frame half, the scheduler, the framer and
+the supervisor.
 The filterbank also sees the block reset alone, because after a block reset it zeroes
 both RAMs, but after a soft reset it zeroes only the history RAM and keeps the
 coefficients. Control, the map banks and the event log see only the block reset.
