@@ -21,6 +21,7 @@ swap and the binaural link. Each unit has a bit-true description of its own.
    signoff
    mutants
    units/audio
+   units/canceller
    units/filterbank
    units/frame
    units/link
