@@ -27,6 +27,11 @@ audio/blw_resamp_rom.sv
 audio/blw_i2s_resamp.sv
 audio/blw_mic_health.sv
 audio/blw_frontend.sv
+audio/blw_afc_hist.sv
+audio/blw_afc_taps.sv
+audio/blw_afc_load.sv
+audio/blw_afc_events.sv
+audio/blw_afc.sv
 audio/blw_beamformer.sv
 audio/blw_agc.sv
 frame/blw_fb_tree.sv

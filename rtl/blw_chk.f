@@ -1,3 +1,4 @@
+chk/blw_afc_chk.sv
 chk/blw_agc_chk.sv
 chk/blw_apb_regs_chk.sv
 chk/blw_bin_agc_pair_chk.sv

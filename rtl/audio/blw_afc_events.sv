@@ -1,0 +1,108 @@
+// Event port of the feedback cancellers: one pending place per kind and microphone,
+// offered as path faults first, then guard resets, then restarts, mic 0 first
+
+module blw_afc_events
+  import blw_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          fault_i,
+    input logic                          fault_mic_i,
+    input logic            [AfcMics-1:0] guard_i,
+    input logic                          guard_power_i,
+    input logic            [AfcMics-1:0] restart_i,
+          blw_event_if.src               events
+);
+
+  localparam int unsigned Kinds = 3;
+  localparam int unsigned Places = Kinds * AfcMics;
+  localparam int unsigned PlaceW = $clog2(Places);
+  localparam int unsigned ArgW = 2;
+
+  localparam event_code_e PlaceCode[Places] = '{
+      EvFaultAcPath,
+      EvFaultAcPath,
+      EvAcGuardReset,
+      EvAcGuardReset,
+      EvAcRestart,
+      EvAcRestart
+  };
+
+  logic [Places-1:0] raise;
+  logic [ArgW-1:0] raise_arg[Places];
+  logic [Places-1:0] held;
+  logic [ArgW-1:0] held_arg[Places];
+  logic [Places-1:0] take;
+  logic [Places-1:0] lost;
+  logic [PlaceW-1:0] first;
+  logic found;
+
+  logic evt_valid_q;
+  event_t evt_q;
+
+  // Raises
+  always_comb begin
+    for (int unsigned m = 0; m < AfcMics; m++) begin
+      raise[m] = fault_i && (fault_mic_i == m[0]);
+      raise[AfcMics+m] = guard_i[m];
+      raise[2*AfcMics+m] = restart_i[m];
+      raise_arg[m] = ArgW'(m);
+      raise_arg[AfcMics+m] = {guard_power_i, m[0]};
+      raise_arg[2*AfcMics+m] = ArgW'(m);
+    end
+  end
+
+  for (genvar i = 0; i < Places; i++) begin : g_place
+    blw_event_hold #(
+        .ArgW  (ArgW),
+        .CountW(1)
+    ) u_hold (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .raise_count_i(raise[i]),
+        .arg_i        (raise_arg[i]),
+        .take_i       (take[i]),
+        .held_o       (held[i]),
+        .arg_o        (held_arg[i]),
+        .lost_o       (lost[i])
+    );
+  end
+
+  // Highest pending place
+  always_comb begin
+    first = '0;
+    found = 1'b0;
+    for (int i = Places - 1; i >= 0; i--) begin
+      if (held[i]) begin
+        first = PlaceW'(i);
+        found = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    take = '0;
+    if (!evt_valid_q && found) begin
+      take[first] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_q <= '{code: EvAcRestart, arg: '0};
+    end else if (evt_valid_q) begin
+      if (events.ready) begin
+        evt_valid_q <= 1'b0;
+      end
+    end else if (found) begin
+      evt_valid_q <= 1'b1;
+      evt_q <= '{code: PlaceCode[first], arg: EventArgW'(held_arg[first])};
+    end
+  end
+
+  assign events.valid = evt_valid_q;
+  assign events.evt   = evt_q;
+  assign events.lost  = EventLostW'($countones(lost));
+
+endmodule
