@@ -36,14 +36,12 @@ Sample n of a microphone arrives at phase 424 of its slot, and the receiver samp
 r(n) that the forward path computed from the same slot's samples arrives later in
 that slot. The arrival of r(n) starts the canceller's sequence for sample n, which
 updates the taps with the errors e_m(n) and then computes the estimates y_m(n + 1)
-for the next slot. The sequence takes 357 cycles. The reference must therefore
-arrive at least 358 cycles before the next microphone sample, and the bound checker
-asserts that no microphone sample or reference sample arrives while a sequence runs.
-In the block the reference arrives a few hundred cycles after phase 424, so the
-sequence ends more than a thousand cycles before the next sample.
-
-A reference sample that arrives while a sequence runs is kept and starts the next
-sequence as soon as the running one ends. This never happens in the block.
+for the next slot. The sequence runs in the 350 cycles after the one in which the
+reference arrives, so the next microphone sample may come 351 cycles after the
+reference at the earliest. In the block the reference arrives a few hundred cycles
+after phase 424, and the sequence ends more than a thousand cycles before the next
+sample. The bound checker asserts that no microphone sample and no reference sample
+arrives while a sequence runs. A reference sample that arrived then would be ignored.
 
 Reference history
 -----------------
@@ -192,8 +190,8 @@ response as it comes.
 
 A load of m fails when ``fit.path_valid[m]`` is 0 in the cycle it starts (no word is
 then read) or when any of its responses has ``rsp_ded`` set. It ends with its 64th
-response, or at once if it fails at its start, and ``fit.load_done[m]`` pulses in the
-cycle it ends. A load that ends applies at the start of the next sequence:
+response, or in the cycle it starts if it fails there, and ``fit.load_done[m]`` pulses
+in the cycle after it ends. A load that ends applies at the start of the next sequence:
 
 ==========  ========================================================================
 Outcome     At the next sequence start
@@ -203,7 +201,8 @@ failure     w_m,k = 0 and f_m,k = 0 for every k, path_ok_m = 0
 ==========  ========================================================================
 
 A failure also pulses ``ac_ctrl.fault_path`` and raises ``FaultAcPath`` (arg 0 = m) in
-the cycle the load ends. Control turns the pulse into ``AC_FAULT.PATH``, which mutes
+the cycle after the load ends. A load applies at a sequence when it ended in or before
+the cycle in which that sequence's reference arrived. Control turns the pulse into ``AC_FAULT.PATH``, which mutes
 the receiver. With zero taps the failed canceller estimates zero and does not adapt
 (path_ok_m is 0) until a load of m succeeds, which takes ``AFC_RESTART`` or a map swap
 after the host has rewritten the path. A double-bit error that the scrubber finds in a

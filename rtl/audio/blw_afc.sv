@@ -91,8 +91,6 @@ module blw_afc
   logic product_op;
 
   // Samples
-  sample_t reference_q;
-  logic reference_pending_q;
   sample_t push_sample_q;
   logic [AfcMics-1:0] out_valid_q;
   sample_t out_q[AfcMics];
@@ -263,7 +261,7 @@ module blw_afc
     end else begin
       unique case (op_q)
         OpIdle: begin
-          if (reference.valid || reference_pending_q) begin
+          if (reference.valid) begin
             op_q <= OpStart;
           end
         end
@@ -293,26 +291,12 @@ module blw_afc
     end
   end
 
-  // Reference, kept until its sequence starts
+  // Reference of the sequence
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      reference_q <= '0;
-      reference_pending_q <= 1'b0;
       push_sample_q <= '0;
-    end else begin
-      if (reference.valid) begin
-        reference_q <= reference.data;
-      end
-      if (reference.valid && op_q != OpIdle) begin
-        reference_pending_q <= 1'b1;
-      end else if (op_q == OpStart) begin
-        reference_pending_q <= 1'b0;
-      end
-      if (op_q == OpIdle && reference.valid) begin
-        push_sample_q <= reference.data;
-      end else if (op_q == OpIdle && reference_pending_q) begin
-        push_sample_q <= reference_q;
-      end
+    end else if (op_q == OpIdle && reference.valid) begin
+      push_sample_q <= reference.data;
     end
   end
 
