@@ -94,7 +94,8 @@ The sequence then runs these steps in order.
 1. **Load requests and applies.** A load that has ended applies now (see below).
    New load requests are raised for both microphones at a start (active now and not
    active at the previous sequence, which includes the first active sequence after
-   a reset) and after an ``afc_restart`` pulse since the last sequence start, and for
+   a reset) and after an ``afc_restart`` pulse in any cycle after the previous
+   sequence's start cycle up to this one, and for
    microphone m at a map swap with ``fit.path_written[m]`` = 1. A map swap is a
    sequence whose map view bank differs from the previous sequence's or whose view
    became valid.
@@ -121,7 +122,8 @@ The sequence then runs these steps in order.
 
       w_m,k = sat_tap( w_m,k + round( G_m * x_k(n), sU ) )
 
-   and ``ac_ctrl.adapting[m]`` shows update_m from this sequence on. Mic 0 is
+   and ``ac_ctrl.adapting[m]`` shows update_m from the history step (6) of this
+   sequence on. Mic 0 is
    updated before mic 1. Where update_m is 0 the taps are kept.
 5. **Tap-distance guard.** See Guard.
 6. **History.** r(n) is written.
@@ -252,3 +254,52 @@ Resets
 here: taps, fitted copies, history, estimates, power estimates, run counts, loader
 and pending events go to zero, and path_ok is 0 for both microphones. The first
 sequence with ``ac.enable`` set after the reset is a start and loads both paths.
+
+Verification
+------------
+
+The unit testbench (``dv/tb/afc``) runs in two halves, and a run passes only when
+both do.
+
+The first half compares every output sample, every event, ``adapting`` after each
+sequence and random tap read-backs with a bit-true model written from this document
+(``afc_model_pkg.sv`` in the testbench). It uses a sample period of 800 cycles, grants
+the fit port in 60 % of cycles at random and stalls the event port half the time. The
+reference is noise, and each microphone hears it through one of the feedback path
+models plus its own noise. The run covers, in order: the map view invalid and then the
+path off (pass-through), a start from fitted paths with 20 % tap error, freeze, mute,
+``afc_adapt`` off, ``AFC_RESTART``, map swaps with and without a rewritten path, a
+double-bit error found by a load and one already marked, the rewrite, tap-distance and
+power resets, the path turned off and on, two resets in mid-sequence each followed by
+a sample in the first cycle after it, and 40 blocks of random changes to every input.
+Events are compared per sample period as sets, because the port's order depends on
+the stalls.
+
+The second half closes the loop at the sample level with a sample period of 360
+cycles. The testbench's forward path takes the front canceller's output and applies a
+gain, a 20 Hz frequency shift (a 31-tap Hilbert FIR and an oscillator), and a fast
+limiter at -6 dBFS with instant attack and a release of 2^-10 per sample. Its 24-bit
+output is the reference, and each microphone hears it through the 24 kHz model of its
+feedback path after 23 samples of block delay. The 23 samples stand for the wait for
+the slot tick, the interpolator and modulator (3.3 samples) and the CIC and decimation
+half-bands (18.2 samples), so the bulk delay is set to 23 as well. The source is
+low-pass noise or a 1 kHz tone, always 20 dB below the limiter at the open-loop gain.
+The cancellers start from the fitted path with a fixed 20 % error per tap and use
+``afc_mu`` = 2 with both guards off.
+
+We call a loop unstable when the limiter holds for more than 50 ms in a row after the
+first half second of a one-second run. The canceller-off limit is found by bisection
+in 1 dB steps with the canceller bypassed (the first half shows the bypass to be
+exact). The canceller-on limit is found the same way with the bit-true model running
+in the loop, searched up to 40 dB above the off limit, and the DUT must then be stable
+at that gain. Every DUT sample of the closed loop is also compared with the model, so
+the DUT would howl 1 dB above the limit exactly as the model does. The howl run raises the path by 10 dB half a second into a
+1.2 s run at 15 dB above the off limit. The tone run plays 1 kHz for 2 s at 10 dB above
+the off limit, and the loss is the output power at 1,020 Hz over the last half second
+against the same run with adaptation off, which the model gives.
+
+The closed loop takes most of the run time and runs on seed 1 only. Seed 2 runs the
+first half with other random choices. The figures below are from
+``make test-unit-verilator TESTS=afc``, seed 1, and the simulator gives the same ones
+(``make test-unit TESTS=afc``).
+

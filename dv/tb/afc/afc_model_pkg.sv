@@ -126,7 +126,7 @@ package afc_model_pkg;
     endfunction
 
     function longint regressor(int offset);
-      return history[(write_index - offset + RefDepth) % RefDepth];
+      return history[(write_index-offset+RefDepth)%RefDepth];
     endfunction
 
     // Events carry the number of references sent when the testbench sees them
@@ -168,7 +168,7 @@ package afc_model_pkg;
           if (load_outcome_ok[m]) begin
             for (int k = 0; k < Taps; k++) begin
               fitted[m][k] = load_words[m][k];
-              taps[m][k] = load_words[m][k];
+              taps[m][k]   = load_words[m][k];
             end
             path_ok[m] = 1;
             raise(8'h73, m, sequence_count + 1);
@@ -176,7 +176,7 @@ package afc_model_pkg;
           end else begin
             for (int k = 0; k < Taps; k++) begin
               fitted[m][k] = 0;
-              taps[m][k] = 0;
+              taps[m][k]   = 0;
             end
             path_ok[m] = 0;
           end
@@ -247,8 +247,8 @@ package afc_model_pkg;
         if (update[m]) begin
           beyond = 0;
           for (int k = 0; k < Taps; k++) begin
-            taps[m][k] = sat24(taps[m][k] + round_shift(gain[m] * regressor(c.bulk + k),
-                                                         update_shift));
+            taps[m][k] =
+                sat24(taps[m][k] + round_shift(gain[m] * regressor(c.bulk + k), update_shift));
             distance = taps[m][k] - fitted[m][k];
             if (distance > limit || distance < -limit) beyond = 1;
           end
@@ -274,7 +274,7 @@ package afc_model_pkg;
 
       for (int m = 0; m < Mics; m++) begin
         if (power_reset[m] || tap_reset[m]) run[m] = 0;
-        ask_load[m] = request[m] || power_reset[m] || tap_reset[m];
+        ask_load[m]   = request[m] || power_reset[m] || tap_reset[m];
         load_asked[m] = ask_load[m];
       end
       sequence_count++;
