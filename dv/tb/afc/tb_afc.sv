@@ -570,6 +570,22 @@ module tb_afc;
     commit_map();
     repeat (20) check_period();
 
+    // Saturation: a loud microphone against a quiet reference and a large fitted path
+    write_fitted(1, 0.0, 8.0);
+    commit_map();
+    fields.ac.afc_mu = 8'd255;
+    check_ref_level  = 0.2 * FullScale;
+    check_mic_level  = 0.9 * FullScale;
+    repeat (20) check_period();
+    check_ref_level = 0.0002 * FullScale;
+    repeat (40) check_period();
+    check_ref_level  = 0.05 * FullScale;
+    check_mic_level  = 0.001 * FullScale;
+    fields.ac.afc_mu = 8'd64;
+    write_fitted(1, 0.1, 1.0);
+    commit_map();
+    repeat (20) check_period();
+
     // Path off and on again
     fields.ac.enable = 1'b0;
     repeat (20) check_period();
