@@ -166,6 +166,9 @@ module tb_afc;
   afc_model model;
   bit restart_pending;
   bit restart_at_start;
+  int mute_residue;
+  longint last_mic[AfcMics];
+  longint last_out[AfcMics];
   longint cycles;
 
   always @(posedge clk) begin
@@ -334,6 +337,9 @@ module tb_afc;
     check(front_out.valid && rear_out.valid, "outputs not valid one cycle after the inputs");
     check(front_out.data == SampleW'(expected[0]), $sformatf(
           "sample %0d front: %0d, expected %0d", samples_checked, front_out.data, expected[0]));
+    for (int m = 0; m < AfcMics; m++) last_mic[m] = mic[m];
+    last_out[0] = longint'(front_out.data);
+    last_out[1] = longint'(rear_out.data);
     check(rear_out.data == SampleW'(expected[1]), $sformatf(
           "sample %0d rear: %0d, expected %0d", samples_checked, rear_out.data, expected[1]));
     samples_checked++;
@@ -513,8 +519,16 @@ module tb_afc;
     ac_ctrl.afc_freeze = 1'b1;
     repeat (40) check_period();
     ac_ctrl.afc_freeze = 1'b0;
-    ac_ctrl.rcv_mute   = 1'b1;
-    repeat (80) check_period();
+
+    // Muted, the reference is zero and the estimate dies out after bulk + 64 samples
+    ac_ctrl.rcv_mute = 1'b1;
+    mute_residue = 0;
+    for (int n = 0; n < 140; n++) begin
+      check_period();
+      if (n > path_bulk[1] + AfcTaps && (last_out[0] != last_mic[0] || last_out[1] != last_mic[1]))
+        mute_residue++;
+    end
+    check(mute_residue == 0, $sformatf("%0d muted samples still carry an estimate", mute_residue));
     ac_ctrl.rcv_mute = 1'b0;
     fields.ac.afc_adapt = 1'b0;
     repeat (30) check_period();
@@ -701,10 +715,14 @@ module tb_afc;
     LoopModel
   } loop_mode_e;
 
-  int loop_mu;
-  int rcv_write;
-  int loop_mismatches;
-  int loop_samples_compared;
+  int  loop_mu;
+  int  rcv_write;
+  int  loop_mute_at;
+  real mute_error_before;
+  real mute_error_after;
+  real mute_source_after;
+  int  loop_mismatches;
+  int  loop_samples_compared;
 
   // The loop's own noise restarts with every run, so a model run and a DUT run at the
   // same settings see the same sound
@@ -847,9 +865,23 @@ module tb_afc;
         default: e0 = real'(mic[0]);
       endcase
       out = forward(e0, gain, shift_hz, limiting);
+      if (loop_mute_at >= 0 && n >= loop_mute_at) out = 0.0;
       r = sat24(longint'($floor(out + 0.5)));
+
+      // Cancelled front signal just before the mute and at the end of the run
+      if (loop_mute_at >= 0 && n >= loop_mute_at - 2400 && n < loop_mute_at) begin
+        mute_error_before += e0 * e0;
+      end
+      if (loop_mute_at >= 0 && n >= samples - 2400) begin
+        mute_error_after += e0 * e0;
+        mute_source_after += s * s;
+      end
       rcv_hist[rcv_write] = real'(r);
       rcv_write = (rcv_write + 1) % PathLenMax;
+      if (loop_mute_at >= 0 && n == loop_mute_at - 1) begin
+        ac_ctrl.rcv_mute = 1'b1;
+        c.mute = 1;
+      end
       if (mode == LoopDut) begin
         reference.valid = 1'b1;
         reference.data  = SampleW'(r);
@@ -951,6 +983,23 @@ module tb_afc;
     p_frozen = (frozen.tone_re * frozen.tone_re + frozen.tone_im * frozen.tone_im);
     tone_loss_db[p] = 10.0 * $log10(p_frozen / (p_adapt + 1.0e-30));
 
+    // Muted at 10 dB above the off limit, the cancelled signal must not grow
+    if (p == NumPaths - 1) begin
+      loop_mute_at = 12000;
+      mute_error_before = 0.0;
+      mute_error_after = 0.0;
+      mute_source_after = 0.0;
+      run_loop(p, off_limit + 10.0, LoopDut, 1, shift_on_hz, 0.0, 16800, -1, FitError, 16800, res);
+      loop_mute_at = -1;
+      ac_ctrl.rcv_mute = 1'b0;
+      $display(
+          "path %s: muted at %0.1f dB gain, front output %0.2f dB against its level before the mute, %0.2f dB against the source",
+          path_name[p], off_limit + 10.0, 10.0 * $log10(mute_error_after / mute_error_before),
+          10.0 * $log10(mute_error_after / mute_source_after));
+      check(mute_error_after <= mute_source_after * 1.0001 + 1.0,
+            "the cancelled front signal grows after the mute");
+    end
+
     $display(
         "path %s: canceller off limit %0.1f dB, on limit %0.1f dB, added stable gain %0.1f dB (target 15 dB)",
         path_name[p], off_limit, on_limit, added_gain[p]);
@@ -998,6 +1047,7 @@ module tb_afc;
     cycles = 0;
     restart_pending = 0;
     restart_at_start = 0;
+    loop_mute_at = -1;
     reference_count = 0;
     ram_ready_percent = 60;
     evt_ready_percent = 50;
