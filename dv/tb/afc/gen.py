@@ -40,6 +40,7 @@ def main():
     args = parser.parse_args()
     cases = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
     out = pathlib.Path(args.out)
+    (out / "seed.txt").write_text(f"{args.seed}\n")
     for index, name in enumerate(PATHS):
         taps = read_hex(cases / f"feedback_{name}_24k.hex")
         length = BLOCK_DELAY + TAPS

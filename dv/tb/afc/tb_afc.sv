@@ -1022,6 +1022,7 @@ module tb_afc;
   endtask
 
   int shift_plus;
+  int seed_file;
 
   initial begin
     string only;
@@ -1061,7 +1062,11 @@ module tb_afc;
       ram_requests[m] = 0;
       ram_responses[m] = 0;
     end
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // The runner hands the seed to gen.py, which leaves it in seed.txt for every simulator
+    seed_file = $fopen("seed.txt", "r");
+    if (seed_file == 0 || $fscanf(seed_file, "%d", seed) != 1)
+      $fatal(1, "seed.txt missing, run gen.py first");
+    $fclose(seed_file);
     void'($urandom(seed));
     model = new();
     read_paths();
@@ -1095,7 +1100,7 @@ module tb_afc;
 
     $display("closed loop: %0d DUT samples against the model, %0d differ", loop_samples_compared,
              loop_mismatches);
-    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycles);
+    $display("seed %0d: %0d checks, %0d errors, %0d cycles", seed, checks, errors, cycles);
     if (errors == 0 && loop_pass) begin
       $display("TEST PASSED");
     end else begin
