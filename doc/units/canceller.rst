@@ -303,3 +303,28 @@ first half with other random choices. The figures below are from
 ``make test-unit-verilator TESTS=afc``, seed 1, and the simulator gives the same ones
 (``make test-unit TESTS=afc``).
 
+===============================  =============  =============  ==================
+Path (24 kHz model)              closed fit     open fit       telephone
+===============================  =============  =============  ==================
+canceller-off limit              28 dB          16 dB          7 dB
+canceller-on limit               64 dB          50 dB          44 dB
+added stable gain (15 dB)        36 dB          34 dB          37 dB
+howl after a 10 dB change        ends 286 ms    ends 276 ms    ends 215 ms
+(none later than 500 ms)         after it       after it       after it
+2 s tone loss (3 dB)             1.85 dB        1.87 dB        1.87 dB
+===============================  =============  =============  ==================
+
+Muted at 17 dB on the telephone path (10 dB above its off limit), the front output in
+the last 100 ms of the mute equals the source to within 0.01 dB, 0.11 dB below its
+level in the 100 ms before the mute. All 319,200 DUT samples of the closed loop match
+the model. The first half compared 1,809, 1,792 and 1,799 samples on seeds 1 to 3, with
+242, 186 and 174 events, 97, 73 and 66 guard resets and three path faults each, and
+found no difference. No assertion of the bound checker fired.
+
+The figures depend on choices of the testbench that the fitting software would make
+for a real user: ``afc_mu`` = 2, a 20 Hz shift and the 23-sample bulk delay. With
+``afc_mu`` = 4 and a 10 Hz shift the same tone lost about 7 dB in an earlier run of the
+testbench, because NLMS follows a single tone about 32 times faster than it follows
+noise, and a step that is small against the shift is needed. The path models are 64
+taps long, so the canceller's window holds each of them completely and the stable gain
+is limited by the fitted start and the misadjustment, not by a tail outside the window.
