@@ -323,8 +323,10 @@ found no difference. No assertion of the bound checker fired.
 
 The figures depend on choices of the testbench that the fitting software would make
 for a real user: ``afc_mu`` = 2, a 20 Hz shift and the 23-sample bulk delay. With
-``afc_mu`` = 4 and a 10 Hz shift the same tone lost about 7 dB in an earlier run of the
-testbench, because NLMS follows a single tone about 32 times faster than it follows
-noise, and a step that is small against the shift is needed. The path models are 64
+``afc_mu`` = 4 and a 10 Hz shift (``+mu=4 +shift=10`` on the same testbench) the tone
+lost 6.0 to 7.1 dB on the three paths, against a stable gain of at least 40 dB and
+howls ending within 172 ms. NLMS follows a single tone about 32 times faster than it
+follows noise, because the tone fills two of the 64 dimensions, so the step must be
+small against the shift for the tone to survive. The path models are 64
 taps long, so the canceller's window holds each of them completely and the stable gain
 is limited by the fitted start and the misadjustment, not by a tail outside the window.
