@@ -16,7 +16,6 @@ module blw_afc_events
 
   localparam int unsigned Kinds = 3;
   localparam int unsigned Places = Kinds * AfcMics;
-  localparam int unsigned PlaceW = $clog2(Places);
   localparam int unsigned ArgW = 2;
 
   localparam event_code_e PlaceCode[Places] = '{
@@ -34,8 +33,9 @@ module blw_afc_events
   logic [ArgW-1:0] held_arg[Places];
   logic [Places-1:0] take;
   logic [Places-1:0] lost;
-  logic [PlaceW-1:0] first;
   logic found;
+  event_code_e first_code;
+  logic [ArgW-1:0] first_arg;
 
   logic evt_valid_q;
   event_t evt_q;
@@ -70,20 +70,17 @@ module blw_afc_events
 
   // Highest pending place
   always_comb begin
-    first = '0;
     found = 1'b0;
-    for (int i = Places - 1; i >= 0; i--) begin
-      if (held[i]) begin
-        first = PlaceW'(i);
-        found = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
+    first_code = EvAcRestart;
+    first_arg = '0;
     take = '0;
-    if (!evt_valid_q && found) begin
-      take[first] = 1'b1;
+    for (int i = 0; i < Places; i++) begin
+      if (held[i] && !found) begin
+        found = 1'b1;
+        first_code = PlaceCode[i];
+        first_arg = held_arg[i];
+        take[i] = !evt_valid_q;
+      end
     end
   end
 
@@ -97,7 +94,7 @@ module blw_afc_events
       end
     end else if (found) begin
       evt_valid_q <= 1'b1;
-      evt_q <= '{code: PlaceCode[first], arg: EventArgW'(held_arg[first])};
+      evt_q <= '{code: first_code, arg: EventArgW'(first_arg)};
     end
   end
 
