@@ -38,9 +38,9 @@ that slot. The arrival of r(n) starts the canceller's sequence for sample n, whi
 updates the taps with the errors e_m(n) and then computes the estimates y_m(n + 1)
 for the next slot. The sequence runs in the 350 cycles after the one in which the
 reference arrives, so the next microphone sample may come 351 cycles after the
-reference at the earliest. In the block the reference arrives a few hundred cycles
-after phase 424, and the sequence ends more than a thousand cycles before the next
-sample. The bound checker asserts that no microphone sample and no reference sample
+reference at the earliest. In the block the reference of a slot must therefore
+arrive by phase 2,632 counted from that slot's start, that is by phase 72 of the next
+slot, and the forward path delivers it long before that. The bound checker asserts that no microphone sample and no reference sample
 arrives while a sequence runs. A reference sample that arrived then would be ignored.
 
 Reference history
@@ -113,8 +113,8 @@ The sequence then runs these steps in order.
       G_m = sat24( round( S * e_m(n), sG ) )
 
    RecipTable[i] is round(2^15 / (1 + (i + 0.5) / 16)), the beamformer's table, from
-   31,775 down to 16,644. R * 2^-(p+15) approximates 1 / E, so the update below is
-   ``afc_mu / 256`` times e x_k / E in tap units, with no divide.
+   31,775 down to 16,644. R * 2^-(p+15) approximates 1 / E, so a tap read as a
+   fraction moves by about (``afc_mu`` / 256) e x_k / E, with no divide.
 4. **Update.** For each m with update_m = base_m and no power-guard reset of m in
    step 2, every tap becomes
 
@@ -122,9 +122,8 @@ The sequence then runs these steps in order.
 
       w_m,k = sat_tap( w_m,k + round( G_m * x_k(n), sU ) )
 
-   and ``ac_ctrl.adapting[m]`` shows update_m from the history step (6) of this
-   sequence on. Mic 0 is
-   updated before mic 1. Where update_m is 0 the taps are kept.
+   Mic 0 is updated before mic 1, and where update_m is 0 the taps are kept.
+   ``ac_ctrl.adapting[m]`` shows update_m from the history step (6) on.
 5. **Tap-distance guard.** See Guard.
 6. **History.** r(n) is written.
 7. **Estimate.** For both microphones, whether active or not,
@@ -187,13 +186,15 @@ order through ``blw_fit_if``. The RAM side accepts a request in a cycle with
 ``req_ready``, in the filterbank's MAC-idle cycles, and answers every request in
 order with ``rsp_tap`` and ``rsp_ded``. The canceller has one loader. It serves mic 0
 before mic 1 when both wait, and a load that is requested again while it runs is run
-again after it ends. The fitted copy f_m,k of the canceller is written by each
+again after it ends. A new load of m never starts before the outcome of the last one
+has applied, so the fitted copy does not change under a waiting outcome. The fitted copy f_m,k of the canceller is written by each
 response as it comes.
 
 A load of m fails when ``fit.path_valid[m]`` is 0 in the cycle it starts (no word is
 then read) or when any of its responses has ``rsp_ded`` set. It ends with its 64th
 response, or in the cycle it starts if it fails there, and ``fit.load_done[m]`` pulses
-in the cycle after it ends. A load that ends applies at the start of the next sequence:
+in the cycle after it ends. It applies at the first sequence whose reference arrives
+in or after the cycle in which it ended:
 
 ==========  ========================================================================
 Outcome     At the next sequence start
@@ -203,9 +204,8 @@ failure     w_m,k = 0 and f_m,k = 0 for every k, path_ok_m = 0
 ==========  ========================================================================
 
 A failure also pulses ``ac_ctrl.fault_path`` and raises ``FaultAcPath`` (arg 0 = m) in
-the cycle after the load ends. A load applies at a sequence when it ended in or before
-the cycle in which that sequence's reference arrived. Control turns the pulse into ``AC_FAULT.PATH``, which mutes
-the receiver. With zero taps the failed canceller estimates zero and does not adapt
+the cycle after the load ends. Control turns the pulse into ``AC_FAULT.PATH``, which
+mutes the receiver. With zero taps the failed canceller estimates zero and does not adapt
 (path_ok_m is 0) until a load of m succeeds, which takes ``AFC_RESTART`` or a map swap
 after the host has rewritten the path. A double-bit error that the scrubber finds in a
 fitted word only clears ``path_valid``. The canceller acts on it only when it next needs
