@@ -1,0 +1,342 @@
+Acoustic path
+=============
+
+The acoustic path drives a hearing-aid receiver in the ear canal from the same
+microphones and map as the electric path. Three units carry it, all on the 24 kHz
+sample of the slot:
+
+================  ================================================================
+Unit              Job
+================  ================================================================
+``blw_afc``       two 64-tap NLMS feedback cancellers, one per microphone, between
+                  the health monitor and the beamformer, with the receiver sample
+                  as their reference
+``blw_ac_path``   forward path from the beamformer output to the 24 kHz receiver
+                  sample: alignment delay, four bands with gain and compression,
+                  frequency shift, volume, limiter and the MPO clamp
+``blw_rcv_out``   interpolation by 128 and the one-bit sigma-delta modulator on
+                  ``rcv_pdm_o``, with the MPO comparator and ``rcv_en_o``
+================  ================================================================
+
+The receiver sample that ``blw_ac_path`` sends out is the one the modulator plays and
+the one the cancellers take as their reference, so a mute zeroes both at once. The rest
+of this page describes ``blw_ac_path``.
+
+Forward path
+------------
+
+The forward path takes the beamformer output (``beam``), before the AGC, and returns
+exactly one receiver sample (``rcv_sample``) for each beam sample, a fixed number of
+cycles later. The steps are, in order:
+
+#. alignment delay of 0 to 255 samples in a SECDED RAM,
+#. three fourth-order Linkwitz-Riley crossovers that split the signal into four bands,
+#. a gain and a log-domain compressor per band,
+#. the band sum,
+#. a frequency shift of 0 to 31 Hz (a Hilbert FIR and an oscillator),
+#. the host volume with its ramp,
+#. a fast limiter,
+#. the MPO clamp and the mute.
+
+Each step runs once per sample and finishes long before the next sample arrives,
+so the crossovers and the frequency shift each sequence one multiplier over a few
+dozen cycles, and the other steps are short pipelines with one multiply or one wide add
+per stage. The unit is split into ``blw_ac_align``, ``blw_ac_xover``, ``blw_ac_comp``,
+``blw_ac_shift`` and ``blw_ac_limit``, with the generated constants in ``blw_ac_rom``.
+
+Map fields and the sample's own copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the cycle of every ``beam.valid`` we copy ``fields.ac`` of the compute-side map view
+into a register, and every step of that sample uses this copy. A map swap therefore
+changes the forward path between two samples, never within one. The unit does not look
+at ``ac.enable`` or at the view's ``valid``. Control folds both into ``rcv_mute``, and with
+the path off the unit keeps running on whatever the fields hold and sends zeros.
+
+==================  ==================================================================
+Field               Used by
+==================  ==================================================================
+``align_delay``     alignment delay, taken as 0 to 255 (the checker allows up to 240)
+``xover[0..2]``     crossover codes into the frequency table
+``band[b]``         gain, threshold, slope, attack and release of band b
+``shift_hz``        frequency shift, 0 to 31 Hz (the map defines 0 to 20)
+``lim_release``     limiter release shift
+``mpo``             limit and clamp level
+==================  ==================================================================
+
+From ``blw_ac_ctrl_if`` the unit takes ``rcv_mute`` and ``volume`` and returns
+``ramping``, ``limiting``, ``align_init`` and the one-cycle strobe ``fault_align_ram``.
+
+Number formats
+~~~~~~~~~~~~~~
+
+The beam sample is 24-bit signed with full scale at 2^23. From the crossovers on we
+carry wider words with four fraction bits below the sample's LSB, so full scale reads
+2^27:
+
+=============  ======  ===============  ==========================================
+Word           Bits    Full scale       Where
+=============  ======  ===============  ==========================================
+sample         24      2^23             beam input, aligned sample, receiver
+                                        output
+crossover      30      2^27             crossover input, states and bands (12 dB
+                                        of headroom)
+wide           32      2^27             gained bands, sum, shifted signal,
+                                        limiter (24 dB of headroom)
+log            18      0 at 1           log2 in Q6.12 from ``blw_log2``
+=============  ======  ===============  ==========================================
+
+Rounding is round half up, ``(v + 2^(s-1)) >>> s``, and "saturate" clamps to the range
+of the result's width. The unit uses ``blw_log2`` and ``blw_exp2`` from the common
+library, so their tables and interpolation hold here too. exp2(g) returns a Q1.15
+mantissa m and an integer shift e with 2^g close to (m / 2^15) x 2^e.
+
+Alignment delay
+~~~~~~~~~~~~~~~
+
+The delay line is a 256-word RAM on the ``RM_IHPSG13_1P_256x32_c2_bm_bist`` macro
+behind ``blw_ram_1p``. Each word holds the 24-bit sample and its six SECDED check bits
+(``blw_secded_enc``) in bits 29:0, and bits 31:30 are written as zero. A write pointer w
+starts at 0 after reset and steps by one (modulo 256) after each sample.
+
+For each sample we first write it at address w and then, in the next cycle, read
+address (w - d) mod 256, where d is ``align_delay``. With d = 0 the read returns the
+sample just written. The read word goes through ``blw_secded_dec``:
+
+===================  ==========================================  ========================
+Decoder result       Aligned sample                              Report
+===================  ==========================================  ========================
+no error             the stored sample                           none
+single error         the corrected sample                        ``EvRamCorrected``, arg
+                                                                 23:22 = ``RamAlign``,
+                                                                 7:0 = address
+double error         zero                                        ``EvFaultAcRam``, arg
+                                                                 7:0 = address, and a
+                                                                 ``fault_align_ram``
+                                                                 strobe
+===================  ==========================================  ========================
+
+The corrected word is never written back, so a single error is reported on every read
+of that word until the sample is overwritten 256 samples later.
+
+After every reset the unit writes the zero codeword to all 256 words, one per cycle
+from the first cycle after reset, and ``align_init`` is high until the last of them is
+written (256 cycles). A sample that arrives meanwhile does not touch the RAM, its
+aligned sample is zero, and the write pointer still steps. Control keeps the receiver
+muted while ``align_init`` is high, so the zeros are never heard, and a delay that
+reaches back past the reset reads zeros.
+
+Crossovers
+~~~~~~~~~~
+
+The aligned sample a enters the crossovers as x = a << 4 in the crossover word. Three
+crossovers at the frequencies f0, f1, f2 of the codes ``xover[0..2]`` split it as a
+tree:
+
+.. code-block:: text
+
+   L  = LP(f1, LP(f1, x))          H  = HP(f1, HP(f1, x))
+   L' = AP(f2, L)                  H' = AP(f0, H)
+   band 0 = LP(f0, LP(f0, L'))     band 2 = LP(f2, LP(f2, H'))
+   band 1 = HP(f0, HP(f0, L'))     band 3 = HP(f2, HP(f2, H'))
+
+LP and HP are second-order Butterworth sections, so two in a row make the fourth-order
+Linkwitz-Riley low and high pass. The low and high pass of one crossover add up to the
+second-order all-pass AP with the section's own poles, and each branch passes through
+the other branch's all-pass, so the four bands at equal gain add up to
+AP(f0) AP(f1) AP(f2) x, which has a flat magnitude. The codes select:
+
+====  =====  ====  =====  ====  =====  ====  =====
+Code  Hz     Code  Hz     Code  Hz     Code  Hz
+====  =====  ====  =====  ====  =====  ====  =====
+0     200    4     500    8     1,250  12    3,150
+1     250    5     630    9     1,600  13    4,000
+2     315    6     800    10    2,000  14    5,000
+3     400    7     1,000  11    2,500  15    6,300
+====  =====  ====  =====  ====  =====  ====  =====
+
+Every section is a direct-form I biquad on the crossover word,
+
+.. code-block:: text
+
+   acc = b0 x(n) + b1 x(n-1) + b2 x(n-2) + c1 y(n-1) + c2 y(n-2)
+   y(n) = saturate30( round(acc, 22) )
+
+with the products summed exactly. The coefficients are 24-bit signed with 22 fraction
+bits, and c1 = -a1, c2 = -a2 of the usual form. For each frequency f the generator
+``scripts/gen_ac_tables.py`` designs the Butterworth low and high pass of order two by
+the bilinear transform with the edge prewarped to f at 24 kHz (``scipy.signal.butter``),
+takes the all-pass as b = (a2, a1, 1) over the same a, and rounds each of the 15 values
+to the nearest multiple of 2^-22 on its own. The table is in ``blw_ac_rom``. Each of the
+14 sections keeps its own x(n-1), x(n-2), y(n-1) and y(n-2), all zero after reset. The
+sections are computed in the order of the tree above, each from the output its input
+section produced for the same sample.
+
+Band compressors
+~~~~~~~~~~~~~~~~
+
+Each band X (crossover word) has a level detector in the log2 domain and a gain in
+the log2 domain, all in log2 units with 12 fraction bits unless noted:
+
+.. code-block:: text
+
+   level  = log2(|X|) - 27                       log2(0) counts as 0, so silence is -27
+   diff   = level x 2^8 - D                      D has 20 fraction bits
+   D     <= D + (diff >>> attack_shift)          if diff > 0
+   D     <= D + (diff >>> release_shift)         otherwise
+   over   = (D_new >>> 8) - threshold            using the updated D
+   R      = round(max(over, 0) x slope, 8)
+   G      = gain - R
+   (m, e) = exp2(G)
+   Y      = saturate32( round(X x m, 15 - e) )
+
+``threshold`` and ``gain`` are the band's signed Q4.12 map fields, so a threshold of 0
+sits at full scale and -2,048 is 3 dB below it. ``slope`` is the fraction of the excess
+removed, so 128 gives 2:1 above the threshold and 0 leaves the band linear at its gain.
+|X| of the most negative crossover word is 2^29. D starts at -27 x 2^20 after reset, the
+level of silence, so the bands start at their full gain. Y is a wide word.
+
+For example, a band gain of 8,192 (two log2 units, 12 dB) with a threshold of -8,192
+(-12 dBFS) and slope 128 lets a steady level of -24 dBFS out at -12 dBFS, and a level
+of -6 dBFS comes out 3 dB lower than the linear gain would give, at +3 dBFS. The detector
+follows log2 of the magnitude sample by sample, so for a steady tone it settles between
+the peak and the average of log2 |X|, where its attack and release shifts put it. The
+double-precision model runs the same detector, and its static curve is the reference.
+
+Band sum and frequency shift
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four gained bands are added exactly and the sum is saturated to a wide word S.
+
+The frequency shift raises every frequency by ``shift_hz`` hertz, so the receiver
+never plays exactly what the microphones picked up and the cancellers do not learn
+to cancel a steady tone. S(n) goes into a 47-word history H (H[0] = S(n), H[46] =
+S(n-46), all zero after reset). The in-phase signal is the centre word I = H[23], and
+the quadrature signal comes from a 47-tap Hilbert FIR whose even taps are zero:
+
+.. code-block:: text
+
+   Q = saturate32( round( sum over k = 1, 3, ..., 23 of h(k) x (H[23+k] - H[23-k]), 22 ) )
+
+The 12 taps h(k) are 24-bit signed with 22 fraction bits. The generator designs the
+FIR with ``scipy.signal.remez`` (47 taps, Hilbert type, pass band 300 Hz to 11.7 kHz
+at 24 kHz), checks that its even taps vanish, and rounds h(k) = -tap(23 + k). Products
+and the pair differences are exact.
+
+The oscillator is a 24-bit phase accumulator p. For a sample, with cos and sin
+computed from p as below,
+
+.. code-block:: text
+
+   out = saturate32( round(I x cos(p) - Q x sin(p), 22) )
+   p  <= (p + inc(shift_hz)) mod 2^24,     inc(f) = round(f x 2^24 / 24,000)
+
+With ``shift_hz`` = 0 we send out = I unchanged and hold p at 0, so the shift off is
+a plain delay of 23 samples (0.96 ms), the same as the shift on, and the oscillator
+restarts from phase 0 when the shift is turned on.
+
+sin and cos come from a quarter-wave table T(i) = round(2^22 sin(pi i / 512)) for
+i = 0 to 256, with linear interpolation. The top two bits of p are the quadrant q and
+the lower 22 bits the position u. For odd q we mirror the position to u' = 2^22 - u,
+otherwise u' = u. With i = u' >> 14 and the 14-bit remainder r,
+
+.. code-block:: text
+
+   s = T(i) + round( (T(i+1) - T(i)) x r, 14 )     r is 0 when i = 256
+   sin(p) = s for q = 0 and 1, and -s for q = 2 and 3
+   cos(p) = sin(p + 2^22)
+
+so both are signed with 22 fraction bits and sin at a quarter turn is exactly 2^22.
+
+Volume and mute
+~~~~~~~~~~~~~~~
+
+The target volume is ``volume`` from control (AC_VOLUME), with values above 32,768
+taken as 32,768 (unity). The applied volume V (0 to 32,768, zero after reset) is
+updated once per sample, in the cycle the sample reaches the volume step:
+
+=============================  ==========================================
+Condition (``rcv_mute`` first)  New V
+=============================  ==========================================
+``rcv_mute`` high              0
+V below the target             min(V + 128, target)
+V above the target             max(V - 128, target)
+otherwise                      V
+=============================  ==========================================
+
+The sample then becomes U = saturate32(round(S x V, 15)). A mute therefore drops the
+volume to zero at once, and the unmute ramps it up by ``AcVolStep`` = 128 per sample,
+which takes 256 samples (10.7 ms) from zero to unity. A volume change ramps the same way
+in either direction. ``ramping`` is high while V is below the target.
+
+Limiter
+~~~~~~~
+
+The limit is the clamp level C of the next step, in wide units L = C x 2^4. The limiter
+keeps a reduction state Rs (log2 units with 20 fraction bits, zero after reset):
+
+.. code-block:: text
+
+   r   = max(log2(|U|) - log2(L), 0)              both through blw_log2
+   Rs <= r x 2^8                                  if r x 2^8 > Rs (instant attack)
+   Rs <= Rs - ((Rs - r x 2^8) >> lim_release)     otherwise
+   (m, e) = exp2( -(Rs >> 8) )
+   Z   = saturate32( round(U x m, 15 - e) )
+
+The attack takes the whole reduction in the same sample, so the limiter never lets a
+sample through at more than the limit, apart from the small errors of the log2 and exp2
+tables, which the clamp takes. Release moves Rs toward the reduction that the present
+sample needs by a fraction 2^-lim_release per sample. ``limiting`` is high while Rs is
+not zero.
+
+MPO clamp
+~~~~~~~~~
+
+The MPO field gives the largest sample that may reach the modulator, ``mpo`` << 7 in
+sample units. Interpolation to the PDM rate may overshoot the 24 kHz samples by up to
+1.5, so we hold the 24 kHz samples at two thirds of that:
+
+.. code-block:: text
+
+   C   = (mpo x AcClampScale) >> 9           AcClampScale = 43,690, so C = mpo x 2^7 x 43,690 / 2^16
+   out = min( max( round(Z, 4), -C ), C )    then zero while rcv_mute is high
+
+With ``mpo`` at its ceiling of 46,341, C = 3,954,371. ``rcv_mute`` is looked at again in
+the cycle the receiver sample leaves, so the last sample before a mute is already zero.
+No sample leaving the clamp has a magnitude above C, which the formal proof
+``make formal`` (``ac_clamp``) shows for every input and every ``mpo``.
+
+Timing
+~~~~~~
+
+====================================================  ===============================
+Quantity                                              Value
+====================================================  ===============================
+``beam.valid`` to ``rcv_sample.valid``                fixed, see below
+Delay of the signal, shift on or off                  d + 23 samples, plus the filters
+Busy time per sample                                  well under one slot (2,560 cycles)
+Alignment RAM clear after reset                       256 cycles
+====================================================  ===============================
+
+Resets
+~~~~~~
+
+The unit runs on the datapath reset, so the block reset and the soft reset do the
+same here: every filter, detector, history and limiter state, the applied volume, the
+phase and the write pointer go to their reset values, and the alignment RAM is cleared
+again before use. A beam sample in the first cycle after reset is taken and gives its
+receiver sample (zero, because the RAM is being cleared).
+
+Events and checks
+~~~~~~~~~~~~~~~~~
+
+The unit has one event source. A fault (``EvFaultAcRam``) waits in its own place and
+leaves before a waiting correction (``EvRamCorrected``), and a second event of a kind
+that is still waiting is dropped and counted on ``lost``. The ``fault_align_ram`` strobe
+reaches control in the cycle of the double error, whether the event is taken or not.
+
+The bound checker ``blw_ac_path_chk`` asserts that every receiver sample stays within
+the clamp level of its own sample and is zero while muted, that exactly one receiver
+sample leaves for every beam sample at the fixed latency, that no beam sample arrives
+while the previous one is still in the path, and that no sample reads the RAM while it
+is being cleared.
