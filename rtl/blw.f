@@ -2,6 +2,8 @@ pkg/blw_pkg.sv
 pkg/blw_bin_pkg.sv
 pkg/blw_current_pkg.sv
 pkg/blw_coef_pkg.sv
+pkg/blw_ac_rom_pkg.sv
+audio/blw_ac_pkg.sv
 frame/blw_fb_pkg.sv
 if/blw_tick_if.sv
 if/blw_sample_if.sv
@@ -29,6 +31,12 @@ audio/blw_mic_health.sv
 audio/blw_frontend.sv
 audio/blw_beamformer.sv
 audio/blw_agc.sv
+audio/blw_ac_align.sv
+audio/blw_ac_xover.sv
+audio/blw_ac_comp.sv
+audio/blw_ac_shift.sv
+audio/blw_ac_limit.sv
+audio/blw_ac_path.sv
 frame/blw_fb_tree.sv
 frame/blw_fb_hist.sv
 frame/blw_fb_coef.sv
