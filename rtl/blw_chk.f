@@ -1,4 +1,5 @@
 chk/blw_agc_chk.sv
+chk/blw_ac_path_chk.sv
 chk/blw_apb_regs_chk.sv
 chk/blw_bin_agc_pair_chk.sv
 chk/blw_beamformer_chk.sv
