@@ -110,6 +110,9 @@ def package():
     lines.append(f"  // Quarter-wave sine, round(2^{COEF_FRAC} sin(pi i / {2 * SINE_POINTS}))")
     lines += array_lines("AcSine", sine)
     lines.append("")
+    lines.append("  // Step from each sine point to the next, zero after the last point")
+    lines += array_lines("AcSineStep", [sine[i + 1] - sine[i] for i in range(SINE_POINTS)] + [0])
+    lines.append("")
     lines.append(f"  // Phase step per sample of a shift of f Hz, round(f 2^{PHASE_W} / {FS})")
     lines += array_lines("AcPhaseStep", steps)
     lines += ["  /* verilator lint_on UNUSEDPARAM */", "", "endpackage", ""]

@@ -39,8 +39,6 @@ module blw_ac_comp
 
   localparam logic signed [LogLevelW-1:0] FullScale = LogLevelW'(AcFullScaleLog << LogFrac);
   localparam det_t DetReset = -(det_t'(AcFullScaleLog) <<< (LogFrac + AcStateFrac));
-  localparam logic signed [LogW-1:0] GainMax = {1'b0, {(LogW - 1) {1'b1}}};
-  localparam logic signed [LogW-1:0] GainMin = {1'b1, {(LogW - 1) {1'b0}}};
   localparam logic signed [AcWideW-1:0] WideMax = {1'b0, {(AcWideW - 1) {1'b1}}};
   localparam logic signed [AcWideW-1:0] WideMin = {1'b1, {(AcWideW - 1) {1'b0}}};
 
@@ -220,7 +218,8 @@ module blw_ac_comp
     end
   end
 
-  // Band gain in the log domain
+  // Band gain in the log domain. The reduction is at most about 11 log2 units, so the
+  // gain always fits the exp2 input.
   logic signed [ReductionW:0] gain_wide;
   logic signed [    LogW-1:0] gain_q;
   logic                       gain_valid_q;
@@ -230,6 +229,9 @@ module blw_ac_comp
     gain_wide = (ReductionW + 1)'(params_i[reduction_band_q].gain) - signed'({1'b0, reduction_q});
   end
 
+  logic unused_gain_top;
+  assign unused_gain_top = ^gain_wide[ReductionW:LogW];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       gain_q       <= '0;
@@ -237,13 +239,7 @@ module blw_ac_comp
     end else begin
       gain_valid_q <= reduction_valid_q;
       if (reduction_valid_q) begin
-        if (gain_wide > (ReductionW + 1)'(GainMax)) begin
-          gain_q <= GainMax;
-        end else if (gain_wide < (ReductionW + 1)'(GainMin)) begin
-          gain_q <= GainMin;
-        end else begin
-          gain_q <= LogW'(gain_wide);
-        end
+        gain_q <= LogW'(gain_wide);
       end
     end
   end

@@ -46,12 +46,6 @@ module blw_ac_limit
   localparam applied_t VolumeStep = applied_t'(AcVolStep);
   localparam logic [ClampProductW-1:0] ClampScale = ClampProductW'(AcClampScale);
   localparam logic signed [VolumeProductW-1:0] VolumeHalf = VolumeProductW'(1 << (VolumeFrac - 1));
-  localparam logic signed [VolumeProductW-1:0] WideMaxV = VolumeProductW'({
-    1'b0, {(AcWideW - 1) {1'b1}}
-  });
-  localparam logic signed [VolumeProductW-1:0] WideMinV = -WideMaxV - VolumeProductW'(1);
-  localparam logic signed [RoundW-1:0] WideMaxR = RoundW'({1'b0, {(AcWideW - 1) {1'b1}}});
-  localparam logic signed [RoundW-1:0] WideMinR = -WideMaxR - RoundW'(1);
 
   // Stage valids. The sample's log2 leaves the shared unit at LevelStage and the
   // limit's one cycle later, and exp2 answers at ApplyStage.
@@ -117,23 +111,20 @@ module blw_ac_limit
     end
   end
 
-  // The product is exact, so the sum cannot wrap
+  // The volume is at most unity, so the scaled sample never leaves the wide word
   logic signed [VolumeProductW-1:0] volume_shifted;
   wide_t                            scaled_q;
 
   assign volume_shifted = (volume_product_q + VolumeHalf) >>> VolumeFrac;
 
+  logic unused_volume_top;
+  assign unused_volume_top = ^volume_shifted[VolumeProductW-1:AcWideW];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       scaled_q <= '0;
     end else if (stage_q[1]) begin
-      if (volume_shifted > WideMaxV) begin
-        scaled_q <= wide_t'(WideMaxV);
-      end else if (volume_shifted < WideMinV) begin
-        scaled_q <= wide_t'(WideMinV);
-      end else begin
-        scaled_q <= wide_t'(volume_shifted);
-      end
+      scaled_q <= wide_t'(volume_shifted);
     end
   end
 
@@ -256,22 +247,20 @@ module blw_ac_limit
     end
   end
 
+  // The limiter gain is at most unity, so no saturation is needed here
   logic signed [RoundW-1:0] limit_shifted;
   wide_t                    limited_word_q;
 
   assign limit_shifted = limit_round_q >>> limit_round_shift_q;
 
+  logic unused_limit_top;
+  assign unused_limit_top = ^limit_shifted[RoundW-1:AcWideW];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       limited_word_q <= '0;
     end else if (stage_q[ApplyStage+2]) begin
-      if (limit_shifted > WideMaxR) begin
-        limited_word_q <= wide_t'(WideMaxR);
-      end else if (limit_shifted < WideMinR) begin
-        limited_word_q <= wide_t'(WideMinR);
-      end else begin
-        limited_word_q <= wide_t'(limit_shifted);
-      end
+      limited_word_q <= wide_t'(limit_shifted);
     end
   end
 

@@ -54,16 +54,6 @@ module blw_ac_shift
   localparam logic signed [AccW-1:0] WideMax = AccW'({1'b0, {(AcWideW - 1) {1'b1}}});
   localparam logic signed [AccW-1:0] WideMin = -WideMax - AccW'(1);
 
-  function automatic wide_t saturate(input logic signed [AccW-1:0] value);
-    if (value > WideMax) begin
-      return wide_t'(WideMax);
-    end
-    if (value < WideMin) begin
-      return wide_t'(WideMin);
-    end
-    return wide_t'(value);
-  endfunction
-
   // Sequencer
   logic                      busy_q;
   step_t                     step_q;
@@ -109,7 +99,19 @@ module blw_ac_shift
     end
   end
 
+  wide_t sum_saturated;
+
   assign sum = sum_low_q + sum_high_q;
+
+  always_comb begin
+    if (sum > SumW'(WideMax)) begin
+      sum_saturated = wide_t'(WideMax);
+    end else if (sum < SumW'(WideMin)) begin
+      sum_saturated = wide_t'(WideMin);
+    end else begin
+      sum_saturated = wide_t'(sum);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -117,7 +119,7 @@ module blw_ac_shift
         history_q[k] <= '0;
       end
     end else if (busy_q && step_q == StepSumB) begin
-      history_q[0] <= saturate(AccW'(sum));
+      history_q[0] <= sum_saturated;
       for (int k = 1; k < AcHilbertTaps; k++) begin
         history_q[k] <= history_q[k-1];
       end
@@ -169,13 +171,6 @@ module blw_ac_shift
   assign sin_at = locate(phase_q);
   assign cos_at = locate(phase_q + phase_t'(1 << PositionW));
 
-  function automatic logic signed [DeltaW-1:0] table_step(input logic [IndexW-1:0] index);
-    if (index >= IndexW'(AcSinePoints)) begin
-      return '0;
-    end
-    return DeltaW'(AcSine[index+1] - AcSine[index]);
-  endfunction
-
   function automatic logic signed [AcCoefW-1:0] interpolated(
       input logic signed [AcCoefW-1:0] base, input logic signed [InterpW-1:0] product,
       input logic negative);
@@ -206,8 +201,8 @@ module blw_ac_shift
         cos_negative_q <= cos_at.negative;
         sin_base_q <= AcSine[sin_at.index];
         cos_base_q <= AcSine[cos_at.index];
-        sin_delta_q <= table_step(sin_at.index);
-        cos_delta_q <= table_step(cos_at.index);
+        sin_delta_q <= DeltaW'(AcSineStep[sin_at.index]);
+        cos_delta_q <= DeltaW'(AcSineStep[cos_at.index]);
       end
       if (step_q == StepInterp) begin
         sin_interp_q <= sin_delta_q * signed'({1'b0, sin_rest_q});
@@ -286,13 +281,29 @@ module blw_ac_shift
     end
   end
 
+  // Round and saturate the accumulator, for the FIR sum and for the mix
+  logic signed [AccW-1:0] acc_rounded;
+  wide_t                  acc_saturated;
+
+  assign acc_rounded = (acc_q + Half) >>> AcCoefFrac;
+
+  always_comb begin
+    if (acc_rounded > WideMax) begin
+      acc_saturated = wide_t'(WideMax);
+    end else if (acc_rounded < WideMin) begin
+      acc_saturated = wide_t'(WideMin);
+    end else begin
+      acc_saturated = wide_t'(acc_rounded);
+    end
+  end
+
   // The FIR sum is complete at StepQuadrature, one cycle before the mix products
   // restart the accumulator
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       quadrature_q <= '0;
     end else if (busy_q && step_q == StepQuadrature) begin
-      quadrature_q <= saturate((acc_q + Half) >>> AcCoefFrac);
+      quadrature_q <= acc_saturated;
     end
   end
 
@@ -307,7 +318,7 @@ module blw_ac_shift
     end else begin
       valid_q <= busy_q && step_q == StepOut;
       if (busy_q && step_q == StepOut) begin
-        sample_q <= shift_on ? saturate((acc_q + Half) >>> AcCoefFrac) : history_q[Centre];
+        sample_q <= shift_on ? acc_saturated : history_q[Centre];
       end
     end
   end

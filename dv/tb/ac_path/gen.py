@@ -403,6 +403,10 @@ def build(rng):
             plan.add(tone(freq, -20, 150, rng.uniform(0, 6.28)), p)
         noise = rng.normal(0, 2**23 * 0.3, 300).round().astype(np.int64).clip(-2**23, 2**23 - 1)
         plan.add(noise, p)
+    n = np.arange(400)
+    chord = sum(np.sin(2 * np.pi * f * n / FS + k) for k, f in enumerate(tones)) * 2**23 * 0.24
+    for shift in (0, 7):
+        plan.add(chord.round().astype(np.int64), params(band=loud, shift=shift, mpo=30000))
     full = np.where(np.arange(200) % 40 < 20, 2**23 - 1, -2**23)
     plan.add(full, params(band=loud, shift=0))
     plan.add(tone(1000, 0, 100), params(band=loud, mpo=0))
