@@ -24,7 +24,9 @@ PROOFS := \
   slot_bound:requests \
   slot_bound:requests_cover \
   mailbox:prove \
-  mailbox:cover
+  mailbox:cover \
+  ac_clamp:prove \
+  ac_clamp:cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 
