@@ -91,6 +91,7 @@ module tb_ac_path;
   // Results
   int out_value[MaxSamples];
   bit out_seen[MaxSamples];
+  bit out_ramping[MaxSamples];
   int errors;
   int checks;
   longint unsigned cycle;
@@ -161,6 +162,7 @@ module tb_ac_path;
         end
         out_value[index] = int'(rcv_sample.data);
         out_seen[index] = 1'b1;
+        out_ramping[index] = ac_ctrl.ramping;
         expected = sext24(sample_table[index][14]);
         if (sample_table[index][13] == 0) begin
           errors++;
@@ -288,7 +290,7 @@ module tb_ac_path;
       $error("%s: %.3f dBFS, double-precision model %.3f dBFS", check_label[k], level,
              check_level[k]);
     end
-    $display("level %-28s RTL %8.3f dBFS  model %8.3f dBFS  difference %.3f dB", check_label[k],
+    $display("level %s RTL %8.3f dBFS  model %8.3f dBFS  difference %.3f dB", check_label[k],
              level, check_level[k], error);
   endtask
 
@@ -363,7 +365,7 @@ module tb_ac_path;
       errors++;
       $error("%s: %0d receiver samples not zero", check_label[k], nonzero);
     end
-    $display("mute %-24s %0d of %0d receiver samples zero from the first muted sample",
+    $display("mute %s %0d of %0d receiver samples zero from the first muted sample",
              check_label[k], check_b[k] - nonzero, check_b[k]);
   endtask
 
@@ -371,14 +373,14 @@ module tb_ac_path;
     int count;
     count = 0;
     for (int n = check_a[k]; n < check_a[k] + check_b[k]; n++) begin
-      if (sample_table[n][15] != 0) count++;
+      if (out_ramping[n]) count++;
     end
     checks++;
     if (count != check_c[k]) begin
       errors++;
-      $error("%s: model ramps %0d samples, expected %0d", check_label[k], count, check_c[k]);
+      $error("%s: ramping for %0d samples, model %0d", check_label[k], count, check_c[k]);
     end
-    $display("volume %-24s ramping for %0d samples (%.2f ms)", check_label[k], count,
+    $display("volume %s ramping for %0d samples (%.2f ms)", check_label[k], count,
              real'(count) / 24.0);
   endtask
 
