@@ -193,14 +193,14 @@ the log2 domain, all in log2 units with 12 fraction bits unless noted:
 ``threshold`` and ``gain`` are the band's signed Q4.12 map fields, so a threshold of 0
 sits at full scale and -2,048 is 3 dB below it. ``slope`` is the fraction of the excess
 removed, so 128 gives 2:1 above the threshold and 0 leaves the band linear at its gain.
-|X| of the most negative crossover word is 2^29. D starts at -27 x 2^20 after reset, the
+The magnitude of the most negative crossover word counts as 2^29. D starts at -27 x 2^20 after reset, the
 level of silence, so the bands start at their full gain. Y is a wide word.
 
 For example, a band gain of 8,192 (two log2 units, 12 dB) with a threshold of -8,192
 (-12 dBFS) and slope 128 lets a steady level of -24 dBFS out at -12 dBFS, and a level
 of -6 dBFS comes out 3 dB lower than the linear gain would give, at +3 dBFS. The detector
 follows log2 of the magnitude sample by sample, so for a steady tone it settles between
-the peak and the average of log2 |X|, where its attack and release shifts put it. The
+the peak and the average of log2 of the magnitude, where its attack and release shifts put it. The
 double-precision model runs the same detector, and its static curve is the reference.
 
 Band sum and frequency shift
@@ -220,8 +220,12 @@ the quadrature signal comes from a 47-tap Hilbert FIR whose even taps are zero:
 
 The 12 taps h(k) are 24-bit signed with 22 fraction bits. The generator designs the
 FIR with ``scipy.signal.remez`` (47 taps, Hilbert type, pass band 300 Hz to 11.7 kHz
-at 24 kHz), checks that its even taps vanish, and rounds h(k) = -tap(23 + k). Products
-and the pair differences are exact.
+at 24 kHz) and takes h(k) as the design's tap k places after the centre, with the sign
+chosen so that h(1) is positive like the ideal 2 / (pi k). The exchange leaves the even
+taps at a few 1e-5 where the ideal has zeros, and we drop them (the generator stops if
+one exceeds 2e-4). Products and the pair differences are exact. Below about 300 Hz the
+FIR gain falls, so a low tone is shifted with a weaker image rejection than a tone in
+the pass band.
 
 The oscillator is a 24-bit phase accumulator p. For a sample, with cos and sin
 computed from p as below,
@@ -236,13 +240,14 @@ a plain delay of 23 samples (0.96 ms), the same as the shift on, and the oscilla
 restarts from phase 0 when the shift is turned on.
 
 sin and cos come from a quarter-wave table T(i) = round(2^22 sin(pi i / 512)) for
-i = 0 to 256, with linear interpolation. The top two bits of p are the quadrant q and
+i = 0 to 256 and its step table S(i), both in ``blw_ac_rom_pkg``, with linear
+interpolation. The top two bits of p are the quadrant q and
 the lower 22 bits the position u. For odd q we mirror the position to u' = 2^22 - u,
 otherwise u' = u. With i = u' >> 14 and the 14-bit remainder r,
 
 .. code-block:: text
 
-   s = T(i) + round( (T(i+1) - T(i)) x r, 14 )     r is 0 when i = 256
+   s = T(i) + round( S(i) x r, 14 )      S(i) = T(i+1) - T(i), and S(256) = 0
    sin(p) = s for q = 0 and 1, and -s for q = 2 and 3
    cos(p) = sin(p + 2^22)
 
@@ -255,14 +260,14 @@ The target volume is ``volume`` from control (AC_VOLUME), with values above 32,7
 taken as 32,768 (unity). The applied volume V (0 to 32,768, zero after reset) is
 updated once per sample, in the cycle the sample reaches the volume step:
 
-=============================  ==========================================
-Condition (``rcv_mute`` first)  New V
-=============================  ==========================================
-``rcv_mute`` high              0
-V below the target             min(V + 128, target)
-V above the target             max(V - 128, target)
-otherwise                      V
-=============================  ==========================================
+==================================  ==========================================
+Condition (``rcv_mute`` first)      New V
+==================================  ==========================================
+``rcv_mute`` high                   0
+V below the target                  min(V + 128, target)
+V above the target                  max(V - 128, target)
+otherwise                           V
+==================================  ==========================================
 
 The sample then becomes U = saturate32(round(S x V, 15)). A mute therefore drops the
 volume to zero at once, and the unmute ramps it up by ``AcVolStep`` = 128 per sample,
@@ -301,22 +306,35 @@ sample units. Interpolation to the PDM rate may overshoot the 24 kHz samples by 
    C   = (mpo x AcClampScale) >> 9           AcClampScale = 43,690, so C = mpo x 2^7 x 43,690 / 2^16
    out = min( max( round(Z, 4), -C ), C )    then zero while rcv_mute is high
 
-With ``mpo`` at its ceiling of 46,341, C = 3,954,371. ``rcv_mute`` is looked at again in
-the cycle the receiver sample leaves, so the last sample before a mute is already zero.
-No sample leaving the clamp has a magnitude above C, which the formal proof
-``make formal`` (``ac_clamp``) shows for every input and every ``mpo``.
+With ``mpo`` at its ceiling of 46,341, C = 3,954,371 (-6.54 dBFS), and ``mpo`` = 1 gives
+C = 85. ``rcv_mute`` is looked at twice for each sample: in the cycle the sample reaches
+the volume step (cycle 159 after its ``beam.valid``) and in the cycle before it leaves
+(cycle 178). A mute that arrives between the two therefore still zeroes that sample, and
+no sample that leaves while the mute is high carries sound.
+No sample leaving the clamp has a magnitude above C, for every input and every ``mpo``.
 
 Timing
 ~~~~~~
 
-====================================================  ===============================
-Quantity                                              Value
-====================================================  ===============================
-``beam.valid`` to ``rcv_sample.valid``                fixed, see below
-Delay of the signal, shift on or off                  d + 23 samples, plus the filters
-Busy time per sample                                  well under one slot (2,560 cycles)
-Alignment RAM clear after reset                       256 cycles
-====================================================  ===============================
+Every beam sample gives its receiver sample exactly 179 cycles later. The steps take:
+
+=================================  ======  ==================================================
+Step                               Cycles  Note
+=================================  ======  ==================================================
+sample and map copy                1
+alignment delay                    3       write, read, decode
+crossovers                         113     14 sections of 8 cycles, then the band register
+band compressors                   20      the four bands one cycle apart
+band sum and frequency shift       22
+volume, limiter and clamp          20
+total                              179
+=================================  ======  ==================================================
+
+The path holds one sample at a time, so beam samples must be at least 180 cycles apart,
+which the slot of 2,560 cycles gives with room to spare. The signal delay is d + 23
+samples plus the group delay of the crossovers, whether the shift is on or off. With
+d = 0 the largest sample of an impulse response leaves 24 samples after the impulse for
+the crossovers at 315, 800 and 3,150 Hz (``make test-unit TESTS=ac_path``).
 
 Resets
 ~~~~~~
@@ -336,7 +354,63 @@ that is still waiting is dropped and counted on ``lost``. The ``fault_align_ram`
 reaches control in the cycle of the double error, whether the event is taken or not.
 
 The bound checker ``blw_ac_path_chk`` asserts that every receiver sample stays within
-the clamp level of its own sample and is zero while muted, that exactly one receiver
-sample leaves for every beam sample at the fixed latency, that no beam sample arrives
-while the previous one is still in the path, and that no sample reads the RAM while it
-is being cleared.
+the clamp level of its own sample and is zero after a cycle with ``rcv_mute`` high, that
+exactly one receiver sample leaves 179 cycles after each beam sample and none at any
+other time, that no beam sample arrives within 179 cycles of the previous one, that the
+crossovers and the shift only start when idle, that no read reaches the RAM while it is
+being cleared, and that an event stays unchanged until it is taken.
+
+Ports
+~~~~~
+
+==============  =======================  ===============================================
+Port            Type                     Use
+==============  =======================  ===============================================
+``clk_i``       input                    block clock
+``rst_ni``      input                    datapath reset (block or soft reset), low active
+``tick``        ``blw_tick_if.dst``      not used, the unit runs on its own sample
+``map``         ``blw_map_if.unit``      compute-side map view, ``fields.ac`` only
+``beam``        ``blw_sample_if.rx``     beamformer output
+``rcv_sample``  ``blw_sample_if.tx``     receiver sample to the receiver output and the
+                                         cancellers' reference
+``ac_ctrl``     ``blw_ac_ctrl_if.path``  mute and volume in, status and fault strobe out
+``events``      ``blw_event_if.src``     ``EvRamCorrected`` and ``EvFaultAcRam``
+==============  =======================  ===============================================
+
+Verification
+------------
+
+The unit testbench (``dv/tb/ac_path``) compares every receiver sample, and ``ramping``
+and ``limiting`` with it, with a bit-true model in ``gen.py`` written from this page, and
+measures levels against a double-precision model of the same chain whose crossover and
+Hilbert designs are computed afresh in floating point. It runs about 49,000 samples, 300
+cycles apart, on two seeds: tones in each band over 70 dB, the frequency shift, impulses
+at two alignment delays, mutes and volume ramps, overdrive at the largest band gain with
+five MPO and release settings, planted RAM errors, and two resets in mid-traffic, each
+followed by a sample in the first cycle after it.
+
+===================================================  ===========  ================================
+Quantity                                             Target       Measured (seed 1)
+===================================================  ===========  ================================
+receiver samples against the bit-true model          all equal    49,629 of 49,629
+band levels against the double-precision model,      0.5 dB       0.003 dB worst (0.005 dB on
+32 tones over 70 dB in four bands                                 seed 2)
+receiver samples above their clamp level             none         none, 552 at the clamp level
+frequency shift, shifted tone above the input        measured     83.3 dB (10 Hz at 1 kHz),
+frequency                                                         120.0 dB (20 Hz at 500 Hz)
+alignment delay of 240 samples                       240          240 (peak after 24 and 264)
+unmute ramp to unity, samples with ``ramping`` high  255          255 (10.6 ms)
+mute, host and after the volume step                 zero         every muted sample zero
+RAM errors, events as the model gives                5            5 (2 double errors)
+RAM clear after each of three resets                 256 cycles   256 cycles
+line and branch coverage of the unit                 90 %         100 % and 100 %
+===================================================  ===========  ================================
+
+``make test-unit TESTS=ac_path`` runs it in the team simulator (45 s for both seeds) and
+``make test-unit-verilator TESTS=ac_path`` under Verilator. The line and branch figures
+come from the unit's coverage build as ``make coverage`` runs it. ``make formal`` proves
+on ``blw_ac_limit`` (task ``ac_clamp``) that every sample leaving it is within its clamp
+level, that the clamp level is ``(mpo x 43,690) >> 9`` of that sample's MPO and never
+above ``mpo << 7``, and that a sample leaving after a cycle with the mute high is zero.
+The proof cuts the word that enters the clamp loose, so it holds whatever the limiter
+delivers.
