@@ -60,9 +60,12 @@ slot_bound requests         smtbmc yices, k-induction 2   2 s
 slot_bound requests_cover   smtbmc yices, depth 40        2 s
 mailbox prove               abc pdr                       59 s
 mailbox cover               smtbmc yices, depth 24        1 s
+ac_clamp prove              smtbmc yices, k-induction 24  2 s
+ac_clamp cover              smtbmc yices, depth 60        1 s
 ==========================  ============================  ==========
 
-The last six rows, and the map swap rows after the timed commit's inputs were freed
+The two ``ac_clamp`` rows were measured by their ``proof-<task>`` targets alone. The
+last six rows before them, and the map swap rows after the timed commit's inputs were freed
 (2 s, 1 s, 26 s and 5 s in table order), were measured by the ``proof-<task>`` targets
 of ``dv/formal/Makefile``, two at a time, at a load of about 12. They are not part of
 the 88 s above.
@@ -556,6 +559,31 @@ In simulation the head-word
 bug in ``lib_fifo`` fired ``fifo_head_a``, and the pending-swap bug in ``control`` fired
 ``swap_roles_a``, ``swap_playout_at_tick_a`` and ``swap_playout_follows_a``.
 
+Acoustic clamp
+--------------
+
+The harness drives ``blw_ac_limit`` (volume, limiter and MPO clamp of the acoustic
+forward path) with a free sample, MPO, release, volume and mute, and a free reset after
+the first cycle. The only assumption is that a sample enters at most once in 21 cycles,
+as one per slot gives. The harness keeps the MPO of the sample in flight and works out
+its clamp level from the formula in :doc:`units/acoustic`. Before ``prep`` ends, the
+script makes the word entering the clamp a cut point, so the proof covers any value the
+limiter could deliver, not only the ones it does.
+
+==================================================  =========  ======================  ============================
+Property                                            Kind       Formal assertion        SVA assertion
+==================================================  =========  ======================  ============================
+A receiver sample is within the clamp level of its  unbounded  ``within_clamp_a``      ``a_clamp``
+own MPO
+The clamp level the unit uses is that of its MPO    unbounded  ``clamp_level_a``       none
+The clamp level is never above ``mpo << 7``         unbounded  ``clamp_below_mpo_a``   none
+A sample that leaves after a cycle with the mute    unbounded  ``muted_zero_a``        ``a_muted_zero``
+high is zero
+==================================================  =========  ======================  ============================
+
+The cover task reaches a muted sample and a negative sample at exactly the clamp level.
+A copy of the unit whose clamp let one more step through failed the proof.
+
 Limits
 ------
 
@@ -588,3 +616,6 @@ Limits
 * The mailbox proof first ran on the receiver and the specification before a tick in
   the cycle of the later strobe was counted between the two frames. It was run again
   after that change, with the monitor counting that tick, and passed.
+* The acoustic clamp proof covers the last unit of the forward path only. The mute and
+  the clamp at the modulator input, after interpolation, belong to the receiver output
+  and are not in this proof.

@@ -91,13 +91,13 @@ module blw_ac_clamp_formal
 
   always_ff @(posedge clk_i) begin
     if (started_q) begin
-      assert (bound_q <= (32'(mpo_q) << AcMpoShift));
+      clamp_below_mpo_a : assert (bound_q <= (32'(mpo_q) << AcMpoShift));
     end
     if (started_q && rst_ni && valid) begin
-      assert (32'(magnitude) <= bound_q);
-      assert (32'(clamp) == bound_q);
+      within_clamp_a : assert (32'(magnitude) <= bound_q);
+      clamp_level_a : assert (32'(clamp) == bound_q);
       if (mute_q) begin
-        assert (sample == '0);
+        muted_zero_a : assert (sample == '0);
       end
     end
   end
