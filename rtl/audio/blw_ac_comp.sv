@@ -38,12 +38,12 @@ module blw_ac_comp
   typedef logic signed [DetW-1:0] det_t;
 
   localparam logic signed [LogLevelW-1:0] FullScale = LogLevelW'(AcFullScaleLog << LogFrac);
-  localparam det_t DetReset = -(det_t'(AcFullScaleLog) <<< (LogFrac + AcStateFrac));
   localparam logic signed [AcWideW-1:0] WideMax = {1'b0, {(AcWideW - 1) {1'b1}}};
   localparam logic signed [AcWideW-1:0] WideMin = {1'b1, {(AcWideW - 1) {1'b0}}};
 
   // Band capture and issue
   logic signed [AcXoverW-1:0] band_q       [AcBands];
+  logic signed [   OverW-1:0] threshold_q  [AcBands];
   logic                       issue_q;
   band_t                      issue_band_q;
 
@@ -52,14 +52,16 @@ module blw_ac_comp
       issue_q      <= 1'b0;
       issue_band_q <= '0;
       for (int b = 0; b < AcBands; b++) begin
-        band_q[b] <= '0;
+        band_q[b]      <= '0;
+        threshold_q[b] <= '0;
       end
     end else begin
       if (valid_i) begin
         issue_q      <= 1'b1;
         issue_band_q <= '0;
         for (int b = 0; b < AcBands; b++) begin
-          band_q[b] <= bands_i[b];
+          band_q[b]      <= bands_i[b];
+          threshold_q[b] <= OverW'(params_i[b].threshold) + OverW'(FullScale);
         end
       end else if (issue_q) begin
         issue_band_q <= issue_band_q + band_t'(1);
@@ -104,14 +106,15 @@ module blw_ac_comp
     end
   end
 
-  // Detector difference
+  // Detector difference. The detectors hold log2 of the crossover word, so zero is
+  // silence, and the thresholds are moved to that scale when the bands arrive.
   det_t detector_q[AcBands];
   det_t diff_q;
   band_t diff_band_q;
   logic diff_valid_q;
   det_t level_wide;
 
-  assign level_wide = (det_t'(signed'({1'b0, level_log})) - det_t'(FullScale)) <<< AcStateFrac;
+  assign level_wide = det_t'({1'b0, level_log}) <<< AcStateFrac;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -144,7 +147,7 @@ module blw_ac_comp
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int b = 0; b < AcBands; b++) begin
-        detector_q[b] <= DetReset;
+        detector_q[b] <= '0;
       end
       det_new_q   <= '0;
       det_band_q  <= '0;
@@ -165,7 +168,7 @@ module blw_ac_comp
   band_t                   excess_band_q;
   logic                    excess_valid_q;
 
-  assign over = OverW'(det_new_q >>> AcStateFrac) - OverW'(params_i[det_band_q].threshold);
+  assign over = OverW'(det_new_q >>> AcStateFrac) - threshold_q[det_band_q];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -267,6 +267,7 @@ module blw_ac_limit
   // Back to sample units, then clamp and mute
   logic signed [   OutW-1:0] out_wide_q;
   logic signed [   OutW-1:0] clamp_wide;
+  logic signed [   OutW-1:0] clamp_low_q;
   logic signed [SampleW-1:0] sample_q;
   logic                      valid_q;
 
@@ -283,6 +284,14 @@ module blw_ac_limit
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      clamp_low_q <= '0;
+    end else if (stage_q[1]) begin
+      clamp_low_q <= -clamp_wide;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       valid_q  <= 1'b0;
       sample_q <= '0;
     end else begin
@@ -292,8 +301,8 @@ module blw_ac_limit
           sample_q <= '0;
         end else if (out_wide_q > clamp_wide) begin
           sample_q <= SampleW'(clamp_wide);
-        end else if (out_wide_q < -clamp_wide) begin
-          sample_q <= SampleW'(-clamp_wide);
+        end else if (out_wide_q < clamp_low_q) begin
+          sample_q <= SampleW'(clamp_low_q);
         end else begin
           sample_q <= SampleW'(out_wide_q);
         end

@@ -44,7 +44,9 @@ module blw_ac_shift
   localparam step_t StepFirLast = step_t'(2 + AcHilbertPairs - 1);
   localparam step_t StepTable = step_t'(2);
   localparam step_t StepInterp = step_t'(3);
-  localparam step_t StepSine = step_t'(4);
+  localparam step_t StepRound = step_t'(4);
+  localparam step_t StepSine = step_t'(5);
+  localparam step_t StepSign = step_t'(6);
   localparam step_t StepMixCos = step_t'(14);
   localparam step_t StepQuadrature = step_t'(16);
   localparam step_t StepMixSin = step_t'(17);
@@ -165,19 +167,17 @@ module blw_ac_shift
   logic signed [ DeltaW-1:0] cos_delta_q;
   logic signed [InterpW-1:0] sin_interp_q;
   logic signed [InterpW-1:0] cos_interp_q;
-  logic signed [AcCoefW-1:0] sine_q;
+  logic signed [AcCoefW-1:0] sin_step_q;
+  logic signed [AcCoefW-1:0] cos_step_q;
+  logic signed [AcCoefW-1:0] sin_value_q;
+  logic signed [AcCoefW-1:0] cos_value_q;
+  logic signed [AcCoefW-1:0] minus_sine_q;
   logic signed [AcCoefW-1:0] cosine_q;
 
   assign sin_at = locate(phase_q);
   assign cos_at = locate(phase_q + phase_t'(1 << PositionW));
 
-  function automatic logic signed [AcCoefW-1:0] interpolated(
-      input logic signed [AcCoefW-1:0] base, input logic signed [InterpW-1:0] product,
-      input logic negative);
-    logic signed [AcCoefW-1:0] value;
-    value = base + AcCoefW'((product + InterpW'(1 << (RestW - 1))) >>> RestW);
-    return negative ? -value : value;
-  endfunction
+  localparam logic signed [InterpW-1:0] InterpHalf = InterpW'(1 << (RestW - 1));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -191,7 +191,11 @@ module blw_ac_shift
       cos_delta_q    <= '0;
       sin_interp_q   <= '0;
       cos_interp_q   <= '0;
-      sine_q         <= '0;
+      sin_step_q     <= '0;
+      cos_step_q     <= '0;
+      sin_value_q    <= '0;
+      cos_value_q    <= '0;
+      minus_sine_q   <= '0;
       cosine_q       <= '0;
     end else if (busy_q) begin
       if (step_q == StepTable) begin
@@ -208,9 +212,17 @@ module blw_ac_shift
         sin_interp_q <= sin_delta_q * signed'({1'b0, sin_rest_q});
         cos_interp_q <= cos_delta_q * signed'({1'b0, cos_rest_q});
       end
+      if (step_q == StepRound) begin
+        sin_step_q <= AcCoefW'((sin_interp_q + InterpHalf) >>> RestW);
+        cos_step_q <= AcCoefW'((cos_interp_q + InterpHalf) >>> RestW);
+      end
       if (step_q == StepSine) begin
-        sine_q   <= interpolated(sin_base_q, sin_interp_q, sin_negative_q);
-        cosine_q <= interpolated(cos_base_q, cos_interp_q, cos_negative_q);
+        sin_value_q <= sin_base_q + sin_step_q;
+        cos_value_q <= cos_base_q + cos_step_q;
+      end
+      if (step_q == StepSign) begin
+        minus_sine_q <= sin_negative_q ? sin_value_q : -sin_value_q;
+        cosine_q     <= cos_negative_q ? -cos_value_q : cos_value_q;
       end
     end
   end
@@ -251,7 +263,7 @@ module blw_ac_shift
       issue_first = 1'b1;
     end else if (busy_q && step_q == StepMixSin) begin
       operand = PairW'(quadrature_q);
-      coefficient = -sine_q;
+      coefficient = minus_sine_q;
       issue = 1'b1;
     end
   end
