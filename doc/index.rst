@@ -25,5 +25,6 @@ swap and the binaural link. Each unit has a bit-true description of its own.
    units/frame
    units/link
    units/binaural
+   units/receiver
    units/control
    units/library

@@ -1,0 +1,301 @@
+Receiver output
+===============
+
+``blw_rcv_out`` turns the acoustic path's 24 kHz receiver samples into the one-bit
+stream on ``rcv_pdm_o`` that drives the receiver's class-D stage, and drives the
+stage's enable on ``rcv_en_o``. It interpolates by 128 to the PDM rate (3.072 MHz
+nominal) in three stages, checks every interpolated sample against the MPO, and feeds
+a fourth-order one-bit sigma-delta modulator that runs once per PDM period. The unit
+runs on the slot tick and the PDM rise enable of the timebase, so on a binaural
+follower it sees the same 19, 20 and 21-cycle PDM periods as the microphones. We
+measure the length of every bit in cycles and weight the modulator's input and
+feedback by it, which keeps the follower's adjustments out of the audio band.
+
+All samples are 24-bit signed with full scale at +/-2^23. Rounding is "round half up",
+``(v + 2^(s-1)) >>> s`` for a right shift by s, and "saturate" clamps to the signed
+range of the result width. The constants quoted here are generated, together with the
+package ``blw_rcv_pkg``, by ``scripts/gen_rcv_tables.py``, which also prints every
+figure below with ``--report``.
+
+Ports and state
+---------------
+
+The unit follows the common port list of the acoustic units. The map fields it reads
+come from the compute-side view.
+
+====================  =====  =========================================================
+Port                  Dir    Use
+====================  =====  =========================================================
+``tick``              in     ``slot_tick`` (the sample tick) and ``pdm_rise_en``
+``map``               in     ``valid``, ``fields.ac.enable``, ``fields.ac.mpo``,
+                             ``fields.ac.ovl_window``
+``rcv_sample``        in     24 kHz receiver sample from the acoustic path
+``ac_ctrl.rcv_mute``  in     the receiver mute computed by the control unit
+``ac_ctrl``           out    ``rcv_enabled``, and the strobes ``fault_mpo``,
+                             ``fault_overload`` and ``overload``
+``events``            out    ``AcOverload``, ``FaultAcOverload``, ``FaultAcMpo``
+``rcv_pdm_o``         out    one-bit stream, from a flop
+``rcv_en_o``          out    driver enable, from a flop
+====================  =====  =========================================================
+
+The unit is *active* while ``map.valid`` and ``ac.enable`` are both 1. While it is
+not active, and during the datapath reset (block or soft reset), every register of the
+unit holds its reset value, so ``rcv_pdm_o`` and ``rcv_en_o`` are 0, no event or strobe
+is raised and the unit ignores its inputs. Leaving the active state clears the unit in
+the next cycle, and an active unit starts from the reset values.
+
+The unit is *muted* while it is active and ``rcv_mute`` is 1. A muted unit keeps the
+interpolator at its reset values and forces the modulator input to zero in the cycle
+after ``rcv_mute`` is first seen, so a mute reaches the modulator within one cycle.
+The modulator itself keeps running, so the stream is already in its idle pattern when
+the driver is enabled again.
+
+Driver enable
+-------------
+
+``rcv_en_o`` changes only at a slot tick, except that it drops in the cycle after the
+unit stops being active. At every slot tick it takes the value "active and not muted".
+A mute therefore lowers it at the next slot tick, at most 2,560 cycles later, and a
+release raises it at the first slot tick after ``rcv_mute`` falls. The unmute is
+click-free because the interpolator starts from zero and the acoustic path ramps its
+volume up from zero. ``ac_ctrl.rcv_enabled`` is ``rcv_en_o``.
+
+Sample intake
+-------------
+
+A valid receiver sample is held until the next slot tick. At each slot tick the
+interpolator takes the held sample, or zero if no sample arrived since the previous
+slot tick, and a sample whose valid falls in the cycle of the slot tick is held for
+the next one. If two samples arrive between slot ticks, the later one is kept. The
+acoustic path delivers one sample per slot, so in normal operation each sample goes
+into the interpolator at the first slot tick after it.
+
+Interpolator
+------------
+
+We number the samples taken at slot ticks x[n]. The three stages below turn each one
+into 128 interpolated samples u, one per PDM period of the next slot.
+
+================  ===========  ===============================  ==========================
+Stage             Rate out     Filter                           Arithmetic
+================  ===========  ===============================  ==========================
+Half-band         48 kHz       11 taps, equiripple,             pre-add, one product per
+                               passband edge 5.76 kHz           pair, round, saturate
+Linear            96 kHz       (1/2, 1, 1/2)                    average, round
+CIC               3.072 MHz    order 4, rate 32, delay 1        wrapping 40-bit sums,
+                                                                round, saturate
+================  ===========  ===============================  ==========================
+
+Half-band stage
+~~~~~~~~~~~~~~~
+
+The taps are designed with the Parks-McClellan method for an 11-tap filter with a
+passband to 0.12 and a stopband from 0.38 of the 48 kHz rate. The taps at even
+distances from the centre are set to zero, the centre to one half, and the gain of two
+of the interpolation is folded into the taps. The even branch must sum to one, so the
+rounding residue goes onto its largest tap. In Q1.17 the three pair taps are
+
+======  ==========  ==============
+Tap     Value       Samples paired
+======  ==========  ==============
+t0      78,738      x[n-2], x[n-3]
+t1      -16,405     x[n-1], x[n-4]
+t2      3,203       x[n], x[n-5]
+======  ==========  ==============
+
+For each slot the stage produces two 48 kHz samples, first v0 and then v1.
+
+* v0 = saturate24((t0 (x[n-2] + x[n-3]) + t1 (x[n-1] + x[n-4]) + t2 (x[n] + x[n-5])
+  + 2^16) >>> 17). The pair sums are 25 bits, the products 43 bits and the sum of the
+  three 45 bits, so nothing wraps.
+* v1 = x[n-2], the centre tap.
+
+Linear stage
+~~~~~~~~~~~~
+
+Each 48 kHz sample v gives two 96 kHz samples, the average of it and the sample
+before, then the sample itself. With p the last v of the previous slot, the four
+samples of slot n are
+
+* w0 = (v0 + p + 1) >>> 1
+* w1 = v0
+* w2 = (v1 + v0 + 1) >>> 1
+* w3 = v1
+
+CIC stage
+~~~~~~~~~
+
+The CIC works on 40-bit words that wrap (``RcvCicW``), which is exact because its
+output never needs more than 40 bits. Four combs with a delay of one run on w0 to w3
+in that order, each one c_k = c_(k-1) - (the previous c_(k-1)), with c_0 = w. The
+four comb outputs of slot n are z0 to z3.
+
+The integrators run at the PDM rise enables. We count the rise enables after each slot
+tick from 0, so the enable at slot phase 19 has index 0 and the one at phase 2,559 has
+index 127. At each enable with index i the integrator input is e = z_(i / 32) when i
+mod 32 is 4 and e = 0 otherwise, and all four integrators move at once from their old
+values:
+
+* s1 <= s1 + e
+* s2 <= s2 + s1
+* s3 <= s3 + s2
+* s4 <= s4 + s3
+
+The interpolated sample is u = saturate24((s4 + 2^14) >>> 15), formed from the new s4
+in the cycle after the enable. Because the CIC taps are positive and each of its 32
+polyphase branches sums to 2^15, u never lies outside the range of the w that made it.
+
+Response and overshoot bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The response of the whole interpolator, computed from the committed taps, is below.
+
+============  ============
+Frequency     Response
+============  ============
+1 kHz         -0.02 dB
+4 kHz         -0.26 dB
+6.3 kHz       -0.68 dB
+8 kHz         -1.56 dB
+10 kHz        -3.87 dB
+23 kHz        -72.4 dB
+25 kHz        -74.2 dB
+============  ============
+
+The 23 and 25 kHz rows are the images of a 1 kHz tone. The passband is kept short to
+hold down the overshoot, since a bimodal user's acoustic hearing lies mostly below
+2 kHz.
+
+The overshoot bound is the largest sum of tap magnitudes over the 128 polyphase
+branches of the composite filter, which is the largest ratio of an interpolated sample
+to the largest input magnitude. For the committed taps it is **1.4173**, below the 1.5
+that the acoustic path's clamp (``AcClampScale`` = 43,690, two thirds) assumes. The
+three roundings add at most 1.5 LSB, so with every input sample at most
+floor(mpo x 2^7 x 43,690 / 2^16) in magnitude,
+
+    \|u\| <= 1.4173 x (2/3) x mpo x 2^7 + 1.5 < mpo x 2^7
+
+for every MPO from 1 up. A map swap is the one case where this does not hold, as
+described under the MPO comparator.
+
+MPO comparator
+--------------
+
+The comparator is independent of the acoustic path's clamp. It checks every
+interpolated sample u, in the cycle after it is formed, against the bound B = M << 7,
+and finds an excess when \|u\| > B. M is the map's ``ac.mpo`` except after a change.
+
+When the view's ``ac.mpo`` differs from the value the unit last took, we keep the old
+value as a held MPO for the next 10 slot ticks (if a held value is already running, the
+larger of the two is kept), and M is the larger of the new and the held value until the
+10th slot tick after the last change. Ten slots cover the sample waiting for its slot
+tick, the six samples of the half-band stage, the linear stage and the CIC. A swap to a
+lower MPO in loud sound therefore does not trip the comparator, and the new MPO alone
+applies once the old samples have left the interpolator.
+
+The first excess in a slot raises ``fault_mpo`` for one cycle and a ``FaultAcMpo``
+event with the sample's magnitude in arg 23:0. Later excesses in the same slot are not
+reported again. The control unit sets ``AC_FAULT.MPO`` and mutes the receiver, so the
+excess reaches the modulator input for at most the few cycles until ``rcv_mute`` is
+seen.
+
+Modulator
+---------
+
+The modulator is a cascade of four integrators with distributed feedback, one-bit
+quantizer on the last one, and all four integrators delaying. Its noise transfer
+function has four zeros at DC and the poles of a fourth-order Butterworth high-pass
+(cut-off 0.0633 of the bit rate), so its peak gain is 1.297. With that choice the
+modulator stays stable to an input of about 0.8 of full scale, above the MPO ceiling
+of 0.707. The loop is scaled so that its DC product of inter-stage gains is exactly
+20 x 2^-14, which lets the first integrator count in cycles and the others take plain
+shifts.
+
+Bit lengths
+~~~~~~~~~~~
+
+A follower lengthens a PDM period to 21 cycles or shortens one to 19, and a one-bit
+stream turns every such period into a full-scale error pulse. The class-D driver and
+the receiver integrate the stream over time, so we make the modulator integrate over
+time as well. A counter gives the length L of each bit in cycles (the cycles from one
+rise enable to the next, saturating at 63), and the modulator's input and all four of
+its feedback terms are weighted by L / 20. The length error is then inside the loop and
+gets the same fourth-order shaping as the quantization noise. L outside 19 to 21 is
+taken as the nearer of 19 and 21 for the weights. Such lengths only come from a
+follower's step, which is refused while the receiver plays, and after a reset.
+
+Update
+~~~~~~
+
+We call the bit that starts at rise enable k bit k, with output y_k (0 or 1, taken as
+-1 or +1 for its sign s_k), length L_k and input u_k, the interpolated sample that the
+CIC formed at enable k (zero while muted). At enable k + 1 the integrators take the
+whole of bit k:
+
+* x1 <= clamp1(x1 + 20 u_k + (L_k - 20) u_k - s_k F1(L_k))
+* x2 <= clamp2(x2 + (x1 >>> 8) - s_k F2(L_k))
+* x3 <= clamp3(x3 + (x2 >>> 3) - s_k F3(L_k))
+* x4 <= clamp4(x4 + (x3 >>> 3) - s_k F4(L_k))
+
+with the old x1, x2 and x3 on the right, and the next bit is y_(k+1) = 1 when the new
+x4 is at least zero. clamp_j limits its argument to +/-C_j. The registers are 33 bits
+wide (``RcvSdmW``). The first integrator is in cycle units, so F1(L) is 2^23 L.
+
+========  ===============  ==============  ==============  ==============
+Stage     C_j              F_j(19)         F_j(20)         F_j(21)
+========  ===============  ==============  ==============  ==============
+1         2^32 - 1         159,383,552     167,772,160     176,160,768
+2         2^27 - 1         9,400,696       9,895,470       10,390,243
+3         2^27 - 1         8,322,858       8,760,903       9,198,948
+4         2^24 - 1         4,137,239       4,354,988       4,572,738
+========  ===============  ==============  ==============  ==============
+
+The clamps are twice the largest state seen with a 1 kHz tone and a slow ramp at the
+MPO ceiling, rounded up to a power of two less one, so they never act in normal use.
+After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
+
+``rcv_pdm_o`` carries y_k from the fifth cycle after rise enable k (the enable is cycle
+0) to the fifth cycle after enable k + 1, so every bit lasts exactly as long as its PDM
+period. The unit weighted it by that length.
+
+Overload
+~~~~~~~~
+
+A modulator overload is a slot in which any integrator update was clamped. At the slot
+tick that ends such a slot the unit raises ``overload`` for one cycle and an
+``AcOverload`` event whose arg 15:0 is the unit's overload count after it (16 bits,
+saturating, cleared by the datapath reset).
+
+An overload is a fault when the previous overload was at most W slot ticks earlier,
+where W is ``ac.ovl_window`` and a window of 0 counts as 1. Two overloads in
+consecutive slots are therefore always a fault. A fault raises ``fault_overload`` for
+one cycle and a ``FaultAcOverload`` event along with the overload's own strobe and
+event. The first overload after a reset or a clear is never a fault. The control unit
+sets ``AC_FAULT.OVERLOAD`` and mutes, and the modulator recovers with zero input.
+
+Events
+~~~~~~
+
+Each of the three events has its own one-place hold. An event that finds its place
+still full is dropped and counted on ``events.lost``. The event register offers
+``FaultAcMpo`` first, then ``FaultAcOverload``, then ``AcOverload``. The strobes to
+the control unit do not wait for the event log, so ``AC_FAULT`` is set even when the
+log is full.
+
+Latency
+-------
+
+A sample waits for the next slot tick, at most one slot. From that slot tick, the
+interpolator's group delay is 2.5 samples in the half-band stage, 0.25 in the linear
+stage and 0.48 in the CIC, and the CIC takes its first input at enable index 4 (slot
+phase 99). The integrators add three PDM periods and the modulator one more plus five
+cycles. A tone therefore leaves the unit about 3.3 samples (0.14 ms) after the slot
+tick that took it, and at most 4.3 samples (0.18 ms) after its valid.
+
+Reset
+-----
+
+The block reset and the soft reset both reach the unit as the datapath reset. Every
+register returns to its reset value, so both outputs are 0 during the reset and the
+unit starts again as described under Ports and state. The overload count and the held
+MPO are cleared as well. The sticky fault bits live in the control unit.
