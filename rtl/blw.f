@@ -2,6 +2,7 @@ pkg/blw_pkg.sv
 pkg/blw_bin_pkg.sv
 pkg/blw_current_pkg.sv
 pkg/blw_coef_pkg.sv
+pkg/blw_rcv_pkg.sv
 frame/blw_fb_pkg.sv
 if/blw_tick_if.sv
 if/blw_sample_if.sv
@@ -29,6 +30,9 @@ audio/blw_mic_health.sv
 audio/blw_frontend.sv
 audio/blw_beamformer.sv
 audio/blw_agc.sv
+audio/blw_rcv_interp.sv
+audio/blw_rcv_sdm.sv
+audio/blw_rcv_out.sv
 frame/blw_fb_tree.sv
 frame/blw_fb_hist.sv
 frame/blw_fb_coef.sv

@@ -1,0 +1,186 @@
+// Fourth-order one-bit sigma-delta modulator of the receiver, one update per PDM rise
+// enable. A counter measures each bit in cycles, and the input and every feedback term
+// are weighted by that length, so a follower's 19 and 21-cycle periods are shaped like
+// quantization noise. Each update runs as a five-cycle pipeline of single adds and
+// clamps every integrator to its bound, reporting the clamp.
+
+module blw_rcv_sdm
+  import blw_pkg::*;
+  import blw_rcv_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clear_i,
+    input  logic                      mute_i,
+    input  logic                      rise_en_i,
+    input  logic                      sample_valid_i,
+    input  logic signed [SampleW-1:0] sample_i,
+    output logic signed [SampleW-1:0] input_o,
+    output logic                      bit_o,
+    output logic                      clamped_o
+);
+
+  localparam int unsigned LengthW = 6;
+  localparam int unsigned LengthNominal = PdmDiv;
+  localparam int unsigned LengthShort = PdmDiv - 1;
+  localparam int unsigned LengthLong = PdmDiv + 1;
+  localparam int unsigned SumW = RcvSdmW + 2;
+
+  typedef enum logic [1:0] {
+    WeightShort   = 2'd0,
+    WeightNominal = 2'd1,
+    WeightLong    = 2'd2
+  } weight_e;
+
+  logic signed [SampleW-1:0] input_q;
+  logic [LengthW-1:0] length_q;
+  logic [4:0] stage_q;
+
+  logic signed [SampleW-1:0] take_input_q;
+  weight_e take_weight_q;
+  logic take_bit_q;
+  logic signed [RcvSdmW-1:0] times20_q;
+  logic signed [RcvSdmW-1:0] weighted_q;
+  logic signed [RcvSdmW-1:0] delta_q[RcvSdmOrder];
+  logic signed [RcvSdmW-1:0] state_q[RcvSdmOrder];
+  logic bit_q;
+  logic clamped_q;
+
+  weight_e weight;
+  logic signed [SumW-1:0] sum[RcvSdmOrder];
+  logic [RcvSdmOrder-1:0] over_high;
+  logic [RcvSdmOrder-1:0] over_low;
+
+  // Input register
+  // A mute clears it in the next cycle, whatever the interpolator holds.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i || mute_i) begin
+      input_q <= '0;
+    end else if (sample_valid_i) begin
+      input_q <= sample_i;
+    end
+  end
+
+  // Bit length in cycles
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      length_q <= LengthW'(LengthNominal);
+    end else if (rise_en_i) begin
+      length_q <= LengthW'(1);
+    end else if (length_q != '1) begin
+      length_q <= length_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (length_q <= LengthW'(LengthShort)) begin
+      weight = WeightShort;
+    end else if (length_q >= LengthW'(LengthLong)) begin
+      weight = WeightLong;
+    end else begin
+      weight = WeightNominal;
+    end
+  end
+
+  // Update pipeline
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[3:0], rise_en_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      take_input_q  <= '0;
+      take_weight_q <= WeightNominal;
+      take_bit_q    <= 1'b0;
+    end else if (rise_en_i) begin
+      take_input_q  <= input_q;
+      take_weight_q <= weight;
+      take_bit_q    <= bit_q;
+    end
+  end
+
+  // The feedback sign is that of the bit being closed: a 1 subtracts.
+  function automatic logic signed [RcvSdmW-1:0] feedback(input logic [1:0] stage, input weight_e w,
+                                                         input logic b);
+    logic signed [RcvSdmW-1:0] value;
+    value = RcvSdmFeedback[stage][w];
+    return b ? -value : value;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      times20_q  <= '0;
+      weighted_q <= '0;
+      for (int j = 0; j < RcvSdmOrder; j++) begin
+        delta_q[j] <= '0;
+      end
+    end else begin
+      if (stage_q[0]) begin
+        times20_q <= (RcvSdmW'(take_input_q) <<< 4) + (RcvSdmW'(take_input_q) <<< 2);
+        for (int j = 1; j < RcvSdmOrder; j++) begin
+          delta_q[j] <= (state_q[j-1] >>> RcvSdmShift[j-1]) +
+              feedback(2'(j), take_weight_q, take_bit_q);
+        end
+      end
+      if (stage_q[1]) begin
+        unique case (take_weight_q)
+          WeightShort: weighted_q <= times20_q - RcvSdmW'(take_input_q);
+          WeightLong:  weighted_q <= times20_q + RcvSdmW'(take_input_q);
+          default:     weighted_q <= times20_q;
+        endcase
+      end
+      if (stage_q[2]) begin
+        delta_q[0] <= weighted_q + feedback(2'd0, take_weight_q, take_bit_q);
+      end
+    end
+  end
+
+  // Integrators
+  always_comb begin
+    for (int j = 0; j < RcvSdmOrder; j++) begin
+      sum[j] = SumW'(state_q[j]) + SumW'(delta_q[j]);
+      over_high[j] = sum[j] > SumW'(RcvSdmClamp[j]);
+      over_low[j] = sum[j] < -SumW'(RcvSdmClamp[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      for (int j = 0; j < RcvSdmOrder; j++) begin
+        state_q[j] <= '0;
+      end
+      clamped_q <= 1'b0;
+    end else begin
+      clamped_q <= stage_q[3] && ((over_high | over_low) != '0);
+      if (stage_q[3]) begin
+        for (int j = 0; j < RcvSdmOrder; j++) begin
+          if (over_high[j]) begin
+            state_q[j] <= RcvSdmClamp[j];
+          end else if (over_low[j]) begin
+            state_q[j] <= -RcvSdmClamp[j];
+          end else begin
+            state_q[j] <= RcvSdmW'(sum[j]);
+          end
+        end
+      end
+    end
+  end
+
+  // Quantizer
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      bit_q <= 1'b0;
+    end else if (stage_q[4]) begin
+      bit_q <= !state_q[RcvSdmOrder-1][RcvSdmW-1];
+    end
+  end
+
+  assign input_o   = input_q;
+  assign bit_o     = bit_q;
+  assign clamped_o = clamped_q;
+
+endmodule
