@@ -39,10 +39,12 @@ Port                  Dir    Use
 ====================  =====  =========================================================
 
 The unit is *active* while ``map.valid`` and ``ac.enable`` are both 1. While it is
-not active, and during the datapath reset (block or soft reset), every register of the
-unit holds its reset value, so ``rcv_pdm_o`` and ``rcv_en_o`` are 0, no event or strobe
-is raised and the unit ignores its inputs. Leaving the active state clears the unit in
-the next cycle, and an active unit starts from the reset values.
+not active, every register of the unit holds its reset value, so ``rcv_pdm_o`` and
+``rcv_en_o`` are 0, no new event or strobe is raised and the unit ignores its inputs.
+Three things are kept: the count of PDM enables since the slot tick, the overload count,
+and events already raised, which are still offered to the event log. Leaving the
+active state clears the unit in the next cycle, and an active unit starts from the
+reset values. The datapath reset (block or soft reset) clears everything.
 
 The unit is *muted* while it is active and ``rcv_mute`` is 1. A muted unit keeps the
 interpolator at its reset values and forces the modulator input to zero in the cycle
@@ -132,7 +134,7 @@ four comb outputs of slot n are z0 to z3.
 
 The integrators run at the PDM rise enables. We count the rise enables after each slot
 tick from 0, so the enable at slot phase 19 has index 0 and the one at phase 2,559 has
-index 127. At each enable with index i the integrator input is e = z_(i / 32) when i
+index 127. Before the first slot tick after a reset the count starts from the reset. At each enable with index i the integrator input is e = z_(i / 32) when i
 mod 32 is 4 and e = 0 otherwise, and all four integrators move at once from their old
 values:
 
@@ -142,7 +144,8 @@ values:
 * s4 <= s4 + s3
 
 The interpolated sample is u = saturate24((s4 + 2^14) >>> 15), formed from the new s4
-in the cycle after the enable. Because the CIC taps are positive and each of its 32
+in the cycle after the enable and valid in the cycle after that (cycle 2, counting the
+enable as cycle 0). Because the CIC taps are positive and each of its 32
 polyphase branches sums to 2^15, u never lies outside the range of the w that made it.
 
 Response and overshoot bound
@@ -181,9 +184,10 @@ described under the MPO comparator.
 MPO comparator
 --------------
 
-The comparator is independent of the acoustic path's clamp. It checks every
-interpolated sample u, in the cycle after it is formed, against the bound B = M << 7,
-and finds an excess when \|u\| > B. M is the map's ``ac.mpo`` except after a change.
+The comparator is independent of the acoustic path's clamp. It takes the magnitude of
+every interpolated sample u in cycle 2 and compares it in cycle 3 with the bound
+B = M << 7, as M stands in cycle 3. An excess is \|u\| > B, and its strobe is high in
+cycle 4. M is the map's ``ac.mpo`` except after a change.
 
 When the view's ``ac.mpo`` differs from the value the unit last took, we keep the old
 value as a held MPO for the next 10 slot ticks (if a held value is already running, the
@@ -254,23 +258,27 @@ The clamps are twice the largest state seen with a 1 kHz tone and a slow ramp at
 MPO ceiling, rounded up to a power of two less one, so they never act in normal use.
 After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
 
-``rcv_pdm_o`` carries y_k from the fifth cycle after rise enable k (the enable is cycle
-0) to the fifth cycle after enable k + 1, so every bit lasts exactly as long as its PDM
-period. The unit weighted it by that length.
+The update at enable k + 1 takes L_k, u_k and y_k in the enable cycle (cycle 0), which
+is why u_k is the modulator input as it stands then. ``rcv_pdm_o`` carries y_k from
+cycle 6 after rise enable k to cycle 6 after enable k + 1, so every bit lasts exactly as
+long as the PDM period whose length weighted it.
 
 Overload
 ~~~~~~~~
 
-A modulator overload is a slot in which any integrator update was clamped. At the slot
-tick that ends such a slot the unit raises ``overload`` for one cycle and an
-``AcOverload`` event whose arg 15:0 is the unit's overload count after it (16 bits,
-saturating, cleared by the datapath reset).
+A modulator overload is a slot in which any integrator update was clamped. An update
+reports its clamp in cycle 5 after its enable and counts in the slot where that cycle
+falls, so the update at the last enable of a slot (index 127) counts in the next slot,
+and a report in the cycle of a slot tick still counts in the slot that ends. At the
+slot tick that ends such a slot the unit raises ``overload`` for one cycle (in the
+cycle after the tick) and an ``AcOverload`` event whose arg 15:0 is the unit's overload
+count after it (16 bits, saturating, cleared only by the datapath reset).
 
 An overload is a fault when the previous overload was at most W slot ticks earlier,
 where W is ``ac.ovl_window`` and a window of 0 counts as 1. Two overloads in
 consecutive slots are therefore always a fault. A fault raises ``fault_overload`` for
-one cycle and a ``FaultAcOverload`` event along with the overload's own strobe and
-event. The first overload after a reset or a clear is never a fault. The control unit
+one cycle and a ``FaultAcOverload`` event (arg 15:0 the same count) along with the
+overload's own strobe and event. The first overload after a reset or a clear is never a fault. The control unit
 sets ``AC_FAULT.OVERLOAD`` and mutes, and the modulator recovers with zero input.
 
 Events
@@ -288,7 +296,7 @@ Latency
 A sample waits for the next slot tick, at most one slot. From that slot tick, the
 interpolator's group delay is 2.5 samples in the half-band stage, 0.25 in the linear
 stage and 0.48 in the CIC, and the CIC takes its first input at enable index 4 (slot
-phase 99). The integrators add three PDM periods and the modulator one more plus five
+phase 99). The integrators add three PDM periods and the modulator one more plus six
 cycles. A tone therefore leaves the unit about 3.3 samples (0.14 ms) after the slot
 tick that took it, and at most 4.3 samples (0.18 ms) after its valid.
 
@@ -297,5 +305,8 @@ Reset
 
 The block reset and the soft reset both reach the unit as the datapath reset. Every
 register returns to its reset value, so both outputs are 0 during the reset and the
-unit starts again as described under Ports and state. The overload count and the held
-MPO are cleared as well. The sticky fault bits live in the control unit.
+unit starts again as described under Ports and state. The overload count, pending
+events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUNTS``
+live in the control unit, which keeps them through a soft reset, so after a soft reset
+the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
+not.
