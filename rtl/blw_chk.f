@@ -38,6 +38,7 @@ chk/blw_map_swap_formal_chk.sv
 chk/blw_mic_health_chk.sv
 chk/blw_noise_red_chk.sv
 chk/blw_pdm_rx_chk.sv
+chk/blw_rcv_interp_chk.sv
 chk/blw_rcv_out_chk.sv
 chk/blw_ram_1p_chk.sv
 chk/blw_ram_2p_chk.sv

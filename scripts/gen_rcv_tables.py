@@ -46,7 +46,7 @@ SDM_ORDER = 4
 SDM_LOOP_SHIFT = 14
 SDM_SHIFTS = (8, 3, 3)
 SDM_LENGTHS = (19, 20, 21)
-SDM_CLAMP_MARGIN = 2.0
+SDM_LIMIT_MARGIN = 2.0
 
 
 def halfband_taps():
@@ -153,15 +153,15 @@ def feedback_constants():
     return table
 
 
-def sdm_run(samples, lengths, clamps=None):
+def sdm_run(samples, lengths, limits=None):
     """Integer modulator as the RTL runs it. Returns bits, the largest state magnitudes
-    and the bit periods in which an integrator hit its clamp."""
+    and the bit periods in which an integrator passed its limit, which clears them all."""
     fb = feedback_constants()
     x = [0, 0, 0, 0]
     y = 1
     peak = [0, 0, 0, 0]
     bits = []
-    clamped = []
+    overloaded = []
     for u, n in zip(samples, lengths):
         index = SDM_LENGTHS.index(min(max(n, SDM_LENGTHS[0]), SDM_LENGTHS[-1]))
         sign = 1 if y else -1
@@ -175,22 +175,17 @@ def sdm_run(samples, lengths, clamps=None):
         hit = False
         for i in range(4):
             peak[i] = max(peak[i], abs(new[i]))
-            if clamps is not None:
-                if new[i] > clamps[i]:
-                    new[i] = clamps[i]
-                    hit = True
-                elif new[i] < -clamps[i]:
-                    new[i] = -clamps[i]
-                    hit = True
-        x = new
+            if limits is not None and abs(new[i]) > limits[i]:
+                hit = True
+        x = [0, 0, 0, 0] if hit else new
         y = 1 if x[3] >= 0 else 0
         bits.append(y)
-        clamped.append(hit)
-    return bits, peak, clamped
+        overloaded.append(hit)
+    return bits, peak, overloaded
 
 
-def sdm_clamps():
-    """Clamps at SDM_CLAMP_MARGIN times the largest state seen with a 1 kHz tone and a
+def sdm_limits():
+    """Limits at SDM_LIMIT_MARGIN times the largest state seen with a 1 kHz tone and a
     slow ramp at the MPO ceiling, rounded up to a power of two less one."""
     n = 60000
     t = np.arange(n)
@@ -202,11 +197,11 @@ def sdm_clamps():
     for stim in (tone, ramp):
         _, peak, _ = sdm_run(stim, lengths)
         peaks = [max(p, q) for p, q in zip(peaks, peak)]
-    return [(1 << int(np.ceil(np.log2(SDM_CLAMP_MARGIN * p)))) - 1 for p in peaks]
+    return [(1 << int(np.ceil(np.log2(SDM_LIMIT_MARGIN * p)))) - 1 for p in peaks]
 
 
 def sdm_widths():
-    return [c.bit_length() + 1 for c in sdm_clamps()]
+    return [c.bit_length() + 1 for c in sdm_limits()]
 
 
 def latency():
@@ -220,7 +215,7 @@ def latency():
 def package():
     taps = halfband_taps()
     fb = feedback_constants()
-    clamps = sdm_clamps()
+    limits = sdm_limits()
     widths = sdm_widths()
     bound = overshoot_bound()
     lines = [
@@ -245,13 +240,13 @@ def package():
         f"  localparam int unsigned RcvCicShift = {CIC_SHIFT};",
         f"  localparam int unsigned RcvCicW = {CIC_W};",
         "",
-        "  // Modulator: inter-stage shifts, clamps and feedback for 19, 20 and 21-cycle bits",
+        "  // Modulator: inter-stage shifts, limits and feedback for 19, 20 and 21-cycle bits",
         f"  localparam int unsigned RcvSdmOrder = {SDM_ORDER};",
         f"  localparam int unsigned RcvSdmW = {max(widths)};",
         f"  localparam int unsigned RcvSdmShift[RcvSdmOrder-1] = '{{{', '.join(str(s) for s in SDM_SHIFTS)}}};",
-        f"  localparam logic signed [RcvSdmW-1:0] RcvSdmClamp[RcvSdmOrder] = '{{",
+        f"  localparam logic signed [RcvSdmW-1:0] RcvSdmLimit[RcvSdmOrder] = '{{",
     ]
-    lines += [f"      {max(widths)}'sd{c}{',' if i < 3 else ''}" for i, c in enumerate(clamps)]
+    lines += [f"      {max(widths)}'sd{c}{',' if i < 3 else ''}" for i, c in enumerate(limits)]
     lines += [
         "  };",
         f"  localparam logic signed [RcvSdmW-1:0] RcvSdmFeedback[RcvSdmOrder][3] = '{{",
@@ -273,7 +268,7 @@ def report():
     print(f"NTF poles wc {wc:.6f}, peak {ntf_peak():.4f}, denominator {list(den)}")
     print(f"feedback gains a2 a3 a4: {feedback_gains()}")
     print(f"feedback constants: {feedback_constants()}")
-    print(f"clamps: {sdm_clamps()} widths {sdm_widths()}")
+    print(f"limits: {sdm_limits()} widths {sdm_widths()}")
     print(f"group delays (samples): {latency()}")
 
 

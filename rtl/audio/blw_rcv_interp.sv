@@ -276,6 +276,8 @@ module blw_rcv_interp
   end
 
   // Output
+  // The CIC taps are positive and every polyphase branch sums to 2^RcvCicShift, so the
+  // rounded output stays within the range of its input and needs no saturation.
   assign cic_rounded = (integ_q[RcvCicOrder-1] + (RcvCicW'(1) <<< (RcvCicShift - 1)))
       >>> RcvCicShift;
 
@@ -288,13 +290,7 @@ module blw_rcv_interp
       integ_new_q <= rise_en_i;
       out_valid_q <= integ_new_q;
       if (integ_new_q) begin
-        if (cic_rounded > RcvCicW'(2 ** (SampleW - 1) - 1)) begin
-          out_q <= SampleW'(2 ** (SampleW - 1) - 1);
-        end else if (cic_rounded < -RcvCicW'(2 ** (SampleW - 1))) begin
-          out_q <= SampleW'(-(2 ** (SampleW - 1)));
-        end else begin
-          out_q <= SampleW'(cic_rounded);
-        end
+        out_q <= SampleW'(cic_rounded);
       end
     end
   end

@@ -47,7 +47,7 @@ module blw_rcv_out
   logic [EventArgW-1:0] mpo_arg_q;
 
   logic modulator_bit;
-  logic clamped;
+  logic sdm_overload;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [SampleW-1:0] modulator_input;
@@ -98,7 +98,7 @@ module blw_rcv_out
       .sample_i      (interp_data),
       .input_o       (modulator_input),
       .bit_o         (modulator_bit),
-      .clamped_o     (clamped)
+      .overload_o    (sdm_overload)
   );
 
   // MPO through a swap
@@ -157,10 +157,18 @@ module blw_rcv_out
   end
 
   // Overloads per slot
-  // A clamp in the cycle of the slot tick still belongs to the slot that ends.
-  assign overload_slot = tick.slot_tick && (overload_seen_q || clamped);
+  // An overload reported in the cycle of the slot tick still belongs to the slot that ends.
+  assign overload_slot = tick.slot_tick && (overload_seen_q || sdm_overload);
   assign since_next = (since_q == '1) ? since_q : since_q + 1'b1;
-  assign window = (map.fields.ac.ovl_window == '0) ? WindowW'(1) : map.fields.ac.ovl_window;
+
+  always_comb begin
+    if (map.fields.ac.ovl_window == '0) begin
+      window = WindowW'(1);
+    end else begin
+      window = map.fields.ac.ovl_window;
+    end
+  end
+
   assign repeat_fault = overload_slot && since_valid_q && (since_next <= SinceW'(window));
 
   always_ff @(posedge clk_i) begin
@@ -181,7 +189,7 @@ module blw_rcv_out
         end else begin
           since_q <= since_next;
         end
-      end else if (clamped) begin
+      end else if (sdm_overload) begin
         overload_seen_q <= 1'b1;
       end
     end

@@ -1,8 +1,8 @@
 // Fourth-order one-bit sigma-delta modulator of the receiver, one update per PDM rise
 // enable. A counter measures each bit in cycles, and the input and every feedback term
 // are weighted by that length, so a follower's 19 and 21-cycle periods are shaped like
-// quantization noise. Each update runs as a five-cycle pipeline of single adds and
-// clamps every integrator to its bound, reporting the clamp.
+// quantization noise. Each update runs as a five-cycle pipeline of single adds, and an
+// update that would carry an integrator past its limit is reported as an overload.
 
 module blw_rcv_sdm
   import blw_pkg::*;
@@ -17,7 +17,7 @@ module blw_rcv_sdm
     input  logic signed [SampleW-1:0] sample_i,
     output logic signed [SampleW-1:0] input_o,
     output logic                      bit_o,
-    output logic                      clamped_o
+    output logic                      overload_o
 );
 
   localparam int unsigned LengthW = 6;
@@ -44,12 +44,13 @@ module blw_rcv_sdm
   logic signed [RcvSdmW-1:0] delta_q[RcvSdmOrder];
   logic signed [RcvSdmW-1:0] state_q[RcvSdmOrder];
   logic bit_q;
-  logic clamped_q;
+  logic overload_q;
 
   weight_e weight;
   logic signed [SumW-1:0] sum[RcvSdmOrder];
   logic [RcvSdmOrder-1:0] over_high;
   logic [RcvSdmOrder-1:0] over_low;
+  logic overload;
 
   // Input register
   // A mute clears it in the next cycle, whatever the interpolator holds.
@@ -143,28 +144,27 @@ module blw_rcv_sdm
   always_comb begin
     for (int j = 0; j < RcvSdmOrder; j++) begin
       sum[j] = SumW'(state_q[j]) + SumW'(delta_q[j]);
-      over_high[j] = sum[j] > SumW'(RcvSdmClamp[j]);
-      over_low[j] = sum[j] < -SumW'(RcvSdmClamp[j]);
+      over_high[j] = sum[j] > SumW'(RcvSdmLimit[j]);
+      over_low[j] = sum[j] < -SumW'(RcvSdmLimit[j]);
     end
   end
+
+  // A fourth-order loop pushed to its limits settles into a limit cycle of its own (with
+  // plain clamps it stayed there for about 150 slots with zero input), so an update
+  // that would pass any limit clears all four integrators instead.
+  assign overload = (over_high | over_low) != '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       for (int j = 0; j < RcvSdmOrder; j++) begin
         state_q[j] <= '0;
       end
-      clamped_q <= 1'b0;
+      overload_q <= 1'b0;
     end else begin
-      clamped_q <= stage_q[3] && ((over_high | over_low) != '0);
+      overload_q <= stage_q[3] && overload;
       if (stage_q[3]) begin
         for (int j = 0; j < RcvSdmOrder; j++) begin
-          if (over_high[j]) begin
-            state_q[j] <= RcvSdmClamp[j];
-          end else if (over_low[j]) begin
-            state_q[j] <= -RcvSdmClamp[j];
-          end else begin
-            state_q[j] <= RcvSdmW'(sum[j]);
-          end
+          state_q[j] <= overload ? '0 : RcvSdmW'(sum[j]);
         end
       end
     end
@@ -179,8 +179,8 @@ module blw_rcv_sdm
     end
   end
 
-  assign input_o   = input_q;
-  assign bit_o     = bit_q;
-  assign clamped_o = clamped_q;
+  assign input_o    = input_q;
+  assign bit_o      = bit_q;
+  assign overload_o = overload_q;
 
 endmodule

@@ -26,52 +26,71 @@ module blw_rcv_out_chk
 
   logic [SampleW-1:0] magnitude;
   logic over_bound;
+  logic en_q;
+  logic [AcMpoW-1:0] mpo_limit_q;
+  logic slot_tick_q;
+  logic off_q;
+  logic report_due_q;
+  logic [1:0] cause_q;
+  logic event_held_q;
+  event_t event_q;
 
   assign magnitude  = interp_data_i[SampleW-1] ? SampleW'(-interp_data_i) : SampleW'(interp_data_i);
   assign over_bound = magnitude > {1'b0, mpo_limit_i, AcMpoShift'(0)};
 
+  // Last cycle's view. A sample above the bound is due for a report when the next cycle
+  // finds the comparator armed and the bound unchanged.
+  always_ff @(posedge clk_i) begin
+    en_q         <= rcv_en_i;
+    mpo_limit_q  <= mpo_limit_i;
+    slot_tick_q  <= slot_tick_i;
+    off_q        <= !active_i;
+    report_due_q <= active_i && interp_valid_i && over_bound;
+    cause_q      <= {cause_q[0], interp_valid_i && (over_bound || slot_tick_i)};
+    event_held_q <= event_valid_i && !event_ready_i;
+    event_q      <= event_i;
+  end
+
   // Mute reaches the modulator in one cycle
+  rcv_mute_input_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) muted_i |=> modulator_input_i == '0);
 
   // Both outputs low while off and during reset
+  rcv_outputs_reset_a :
   assert property (@(posedge clk_i) !rst_ni |=> !rcv_pdm_i && !rcv_en_i);
+  rcv_outputs_off_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_i |=> !rcv_pdm_i && !rcv_en_i);
 
   // The driver enable moves on the slot tick, or drops when the path goes off
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(rcv_en_i) |-> $past(slot_tick_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
-      rcv_en_i
-  ) |-> $past(
-      slot_tick_i
-  ) || $past(
-      !active_i
-  ));
+  rcv_en_rise_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rcv_en_i && !en_q |-> slot_tick_q);
+  rcv_en_fall_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rcv_en_i && en_q |-> slot_tick_q || off_q);
+  rcv_en_mute_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_tick_i && muted_i |=> !rcv_en_i);
 
   // The comparator bound never falls below the map's MPO
+  rcv_mpo_limit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_i |-> mpo_limit_i >= mpo_i);
 
-  // Every sample above the bound is reported, unless its slot already reported one
+  // Every sample above the bound is reported, unless its slot already reported one, and
+  // every report has a sample above the bound behind it (or one that a bound falling
+  // at the slot tick left above)
+  rcv_mpo_report_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_i && interp_valid_i && over_bound ##1 armed_i && $stable(
-      mpo_limit_i
-  ) && active_i |=> fault_mpo_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_mpo_i |-> $past(
-      interp_valid_i, 2
-  ) && ($past(
-      over_bound, 2
-  ) || $past(
-      slot_tick_i, 2
-  )));
+    report_due_q && armed_i && active_i && (mpo_limit_i == mpo_limit_q) |=> fault_mpo_i);
+  rcv_mpo_cause_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_mpo_i |-> cause_q[1]);
 
   // A repeated overload is an overload
+  rcv_overload_fault_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_overload_i |-> overload_i);
 
   // Event handshake
+  rcv_event_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    event_valid_i && !event_ready_i |=> event_valid_i && $stable(
-      event_i
-  ));
+    event_held_q |-> event_valid_i && (event_i == event_q));
+  rcv_event_code_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     event_valid_i |-> event_i.code inside {EvAcOverload, EvFaultAcOverload, EvFaultAcMpo});
 

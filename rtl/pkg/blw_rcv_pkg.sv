@@ -18,11 +18,11 @@ package blw_rcv_pkg;
   localparam int unsigned RcvCicShift = 15;
   localparam int unsigned RcvCicW = 40;
 
-  // Modulator: inter-stage shifts, clamps and feedback for 19, 20 and 21-cycle bits
+  // Modulator: inter-stage shifts, limits and feedback for 19, 20 and 21-cycle bits
   localparam int unsigned RcvSdmOrder = 4;
   localparam int unsigned RcvSdmW = 33;
   localparam int unsigned RcvSdmShift[RcvSdmOrder-1] = '{8, 3, 3};
-  localparam logic signed [RcvSdmW-1:0] RcvSdmClamp[RcvSdmOrder] = '{
+  localparam logic signed [RcvSdmW-1:0] RcvSdmLimit[RcvSdmOrder] = '{
       33'sd4294967295,
       33'sd134217727,
       33'sd134217727,
