@@ -9,6 +9,7 @@
 ../../../rtl/audio/blw_rcv_interp.sv
 ../../../rtl/audio/blw_rcv_sdm.sv
 ../../../rtl/audio/blw_rcv_out.sv
+../../../rtl/chk/blw_rcv_interp_chk.sv
 ../../../rtl/chk/blw_rcv_out_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
 tb_rcv_model.sv

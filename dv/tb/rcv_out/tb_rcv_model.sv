@@ -35,7 +35,7 @@ module tb_rcv_model
       '{8322858, 8760903, 9198948},
       '{4137239, 4354988, 4572738}
   };
-  localparam longint Clamp[4] = '{
+  localparam longint Limit[4] = '{
       (longint'(1) << 32) - 1,
       (longint'(1) << 27) - 1,
       (longint'(1) << 27) - 1,
@@ -43,7 +43,7 @@ module tb_rcv_model
   };
   localparam int Shift[3] = '{8, 3, 3};
   localparam int BitDelay = 5;
-  localparam int ClampDelay = 5;
+  localparam int OverDelay = 5;
   localparam int HoldSlots = 10;
 
   function automatic longint sat24(longint v);
@@ -70,7 +70,7 @@ module tb_rcv_model
   int length;
   longint in_reg;
   bit bit_line[BitDelay];
-  bit clamp_line[ClampDelay];
+  bit over_line[OverDelay];
 
   // Comparator and MPO
   int mpo_taken;
@@ -107,7 +107,7 @@ module tb_rcv_model
     length = 20;
     in_reg = 0;
     foreach (bit_line[i]) bit_line[i] = 0;
-    foreach (clamp_line[i]) clamp_line[i] = 0;
+    foreach (over_line[i]) over_line[i] = 0;
   endtask
 
   task automatic clear_checks();
@@ -152,7 +152,7 @@ module tb_rcv_model
   endtask
 
   // One modulator update, closing the bit that ends now
-  task automatic close_bit(output bit clamped);
+  task automatic close_bit(output bit over);
     int weight;
     int sign;
     longint next[4];
@@ -162,17 +162,11 @@ module tb_rcv_model
     for (int j = 1; j < 4; j++) begin
       next[j] = x[j] + (x[j-1] >>> Shift[j-1]) - sign * Feedback[j][weight];
     end
-    clamped = 0;
+    over = 0;
     for (int j = 0; j < 4; j++) begin
-      if (next[j] > Clamp[j]) begin
-        next[j] = Clamp[j];
-        clamped = 1;
-      end else if (next[j] < -Clamp[j]) begin
-        next[j] = -Clamp[j];
-        clamped = 1;
-      end
-      x[j] = next[j];
+      if (next[j] > Limit[j] || next[j] < -Limit[j]) over = 1;
     end
+    for (int j = 0; j < 4; j++) x[j] = over ? 0 : next[j];
     y = (x[3] >= 0);
   endtask
 
@@ -197,8 +191,8 @@ module tb_rcv_model
   always @(posedge clk_i) begin
     bit muted;
     bit clear;
-    bit clamped;
-    bit clamp_now;
+    bit over;
+    bit over_now;
     bit overload_slot;
     bit excess;
     longint take;
@@ -230,7 +224,7 @@ module tb_rcv_model
       else if (slot_tick_i) en_o <= !mute_i;
 
       // Values that leave this cycle's registers
-      clamp_now = clamp_line[ClampDelay-1];
+      over_now = over_line[OverDelay-1];
       deliver = pend;
       delivered = u_pend;
 
@@ -271,11 +265,11 @@ module tb_rcv_model
       end else begin
         pdm_o <= bit_line[BitDelay-1];
         for (int i = BitDelay - 1; i > 0; i--) bit_line[i] = bit_line[i-1];
-        for (int i = ClampDelay - 1; i > 0; i--) clamp_line[i] = clamp_line[i-1];
-        clamp_line[0] = 0;
+        for (int i = OverDelay - 1; i > 0; i--) over_line[i] = over_line[i-1];
+        over_line[0] = 0;
         if (rise_en_i) begin
-          close_bit(clamped);
-          clamp_line[0] = clamped;
+          close_bit(over);
+          over_line[0] = over;
         end
         bit_line[0] = y;
         if (rise_en_i) length = 1;
@@ -313,7 +307,7 @@ module tb_rcv_model
       // Overloads
       overload_slot = 0;
       if (active_i) begin
-        overload_slot = slot_tick_i && (seen || clamp_now);
+        overload_slot = slot_tick_i && (seen || over_now);
         window = (ovl_window_i == 0) ? 1 : ovl_window_i;
         next_since = (since == 131071) ? since : since + 1;
         fault_overload_o <= overload_slot && since_valid && next_since <= window;
@@ -325,7 +319,7 @@ module tb_rcv_model
           end else begin
             since = next_since;
           end
-        end else if (clamp_now) begin
+        end else if (over_now) begin
           seen = 1;
         end
         if (overload_slot && overload_count_o != 16'hffff) overload_count_o <= overload_count_o + 1;

@@ -326,6 +326,7 @@ module tb_rcv_out;
   endtask
 
   bit lost_mode;
+  bit first_overload_fault_free;
 
   // Events expected per kind, in order
   logic [EventArgW-1:0] expect_mpo[$];
@@ -703,6 +704,11 @@ module tb_rcv_out;
     mute_on_fault = 1'b1;
     old_mpo = 20724;
     new_mpo = 16462;
+    // Two quick steps down first, so a held MPO meets a second change
+    mpo = 16'd30000;
+    wait_slots(12);
+    mpo = 16'd25000;
+    wait_slots(3);
     mpo = 16'(old_mpo);
     pattern = worst;
     pattern_gap = 0;
@@ -750,34 +756,34 @@ module tb_rcv_out;
     wait_slots(2);
     overloads_before = count_overload;
     faults_before = count_fault_overload;
-    // One full-scale sample
+    // Two full-scale samples
     source = SrcConst;
     source_const = FullScale - 1;
-    wait_slots(1);
+    wait_slots(2);
     source = SrcZero;
     wait_slots(150);
-    $display("overload: one full-scale sample gave %0d overloads and %0d faults",
+    $display("overload: two full-scale samples gave %0d overloads and %0d faults",
              count_overload - overloads_before, count_fault_overload - faults_before);
-    check(count_overload > overloads_before, "no overload from a full-scale sample");
+    check(count_overload > overloads_before, "no overload from a full-scale burst");
     // Beyond the window: the first overload is an event only
     faults_before = count_fault_overload;
     overloads_before = count_overload;
     source = SrcConst;
     source_const = FullScale - 1;
-    wait_slots(1);
+    wait_slots(2);
     source = SrcZero;
     wait_slots(10);
-    check(count_overload > overloads_before, "no overload from the second sample");
+    check(count_overload > overloads_before, "no overload from the second burst");
     check(first_overload_fault_free, "first overload after the window was a fault");
     // Within the window: repeated
     wait_slots(20);
     faults_before = count_fault_overload;
     source = SrcConst;
     source_const = FullScale - 1;
-    wait_slots(1);
+    wait_slots(2);
     source = SrcZero;
     wait_slots(150);
-    $display("overload: a second full-scale sample 20 slots later gave %0d faults",
+    $display("overload: a third burst 20 slots later gave %0d faults",
              count_fault_overload - faults_before);
     check(count_fault_overload > faults_before, "repeated overload within the window not a fault");
     // Window 0 counts as 1
@@ -790,7 +796,6 @@ module tb_rcv_out;
   endtask
 
   // The first overload after a quiet stretch longer than the window must not fault
-  bit first_overload_fault_free;
   int quiet_slots;
   always @(posedge clk) begin
     if (slot_tick) begin
