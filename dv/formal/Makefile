@@ -24,7 +24,9 @@ PROOFS := \
   slot_bound:requests \
   slot_bound:requests_cover \
   mailbox:prove \
-  mailbox:cover
+  mailbox:cover \
+  rcv_mute:prove \
+  rcv_mute:cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 
