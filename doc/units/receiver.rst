@@ -85,7 +85,7 @@ Half-band         48 kHz       11 taps, equiripple,             pre-add, one pro
                                passband edge 5.76 kHz           pair, round, saturate
 Linear            96 kHz       (1/2, 1, 1/2)                    average, round
 CIC               3.072 MHz    order 4, rate 32, delay 1        wrapping 40-bit sums,
-                                                                round, saturate
+                                                                round
 ================  ===========  ===============================  ==========================
 
 Half-band stage
@@ -143,10 +143,11 @@ values:
 * s3 <= s3 + s2
 * s4 <= s4 + s3
 
-The interpolated sample is u = saturate24((s4 + 2^14) >>> 15), formed from the new s4
+The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4
 in the cycle after the enable and valid in the cycle after that (cycle 2, counting the
 enable as cycle 0). Because the CIC taps are positive and each of its 32
-polyphase branches sums to 2^15, u never lies outside the range of the w that made it.
+polyphase branches sums to 2^15, u never lies outside the range of the w that made it,
+so it always fits 24 bits and needs no saturation.
 
 Response and overshoot bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -206,8 +207,8 @@ seen.
 Modulator
 ---------
 
-The modulator is a cascade of four integrators with distributed feedback, one-bit
-quantizer on the last one, and all four integrators delaying. Its noise transfer
+The modulator is a cascade of four delaying integrators with distributed feedback and
+a one-bit quantizer on the last one. Its noise transfer
 function has four zeros at DC and the poles of a fourth-order Butterworth high-pass
 (cut-off 0.0633 of the bit rate), so its peak gain is 1.297. With that choice the
 modulator stays stable to an input of about 0.8 of full scale, above the MPO ceiling
@@ -236,14 +237,19 @@ We call the bit that starts at rise enable k bit k, with output y_k (0 or 1, tak
 CIC formed at enable k (zero while muted). At enable k + 1 the integrators take the
 whole of bit k:
 
-* x1 <= clamp1(x1 + 20 u_k + (L_k - 20) u_k - s_k F1(L_k))
-* x2 <= clamp2(x2 + (x1 >>> 8) - s_k F2(L_k))
-* x3 <= clamp3(x3 + (x2 >>> 3) - s_k F3(L_k))
-* x4 <= clamp4(x4 + (x3 >>> 3) - s_k F4(L_k))
+* x1' = x1 + 20 u_k + (L_k - 20) u_k - s_k F1(L_k)
+* x2' = x2 + (x1 >>> 8) - s_k F2(L_k)
+* x3' = x3 + (x2 >>> 3) - s_k F3(L_k)
+* x4' = x4 + (x3 >>> 3) - s_k F4(L_k)
 
-with the old x1, x2 and x3 on the right, and the next bit is y_(k+1) = 1 when the new
-x4 is at least zero. clamp_j limits its argument to +/-C_j. The registers are 33 bits
-wide (``RcvSdmW``). The first integrator is in cycle units, so F1(L) is 2^23 L.
+with the old x1, x2 and x3 on the right. If every \|x_j'\| is at most its limit C_j,
+the integrators take the new values. Otherwise the update is an overload and all four
+integrators are cleared to 0. We clear rather than clamp because a fourth-order loop
+that has reached its limits keeps cycling there. With clamps in their place, the unit
+testbench (``make test-unit-verilator TESTS=rcv_out``) saw two full-scale samples leave
+the modulator overloaded for 147 slots of zero input. The next bit is y_(k+1) = 1 when the new x4 is at least zero. The
+registers are 33 bits wide (``RcvSdmW``). The first integrator is in cycle units, so
+F1(L) is 2^23 L.
 
 ========  ===============  ==============  ==============  ==============
 Stage     C_j              F_j(19)         F_j(20)         F_j(21)
@@ -254,8 +260,9 @@ Stage     C_j              F_j(19)         F_j(20)         F_j(21)
 4         2^24 - 1         4,137,239       4,354,988       4,572,738
 ========  ===============  ==============  ==============  ==============
 
-The clamps are twice the largest state seen with a 1 kHz tone and a slow ramp at the
-MPO ceiling, rounded up to a power of two less one, so they never act in normal use.
+The limits are twice the largest state seen with a 1 kHz tone and a slow ramp at the
+MPO ceiling, rounded up to a power of two less one, so they are never reached in
+normal use.
 After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
 
 The update at enable k + 1 takes L_k, u_k and y_k in the enable cycle (cycle 0), which
@@ -266,8 +273,8 @@ long as the PDM period whose length weighted it.
 Overload
 ~~~~~~~~
 
-A modulator overload is a slot in which any integrator update was clamped. An update
-reports its clamp in cycle 5 after its enable and counts in the slot where that cycle
+A modulator overload is a slot in which any update was an overload. An update reports
+its overload in cycle 5 after its enable and counts in the slot where that cycle
 falls, so the update at the last enable of a slot (index 127) counts in the next slot,
 and a report in the cycle of a slot tick still counts in the slot that ends. At the
 slot tick that ends such a slot the unit raises ``overload`` for one cycle (in the
@@ -279,7 +286,7 @@ where W is ``ac.ovl_window`` and a window of 0 counts as 1. Two overloads in
 consecutive slots are therefore always a fault. A fault raises ``fault_overload`` for
 one cycle and a ``FaultAcOverload`` event (arg 15:0 the same count) along with the
 overload's own strobe and event. The first overload after a reset or a clear is never a fault. The control unit
-sets ``AC_FAULT.OVERLOAD`` and mutes, and the modulator recovers with zero input.
+sets ``AC_FAULT.OVERLOAD`` and mutes.
 
 Events
 ~~~~~~
