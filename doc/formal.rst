@@ -60,12 +60,14 @@ slot_bound requests         smtbmc yices, k-induction 2   2 s
 slot_bound requests_cover   smtbmc yices, depth 40        2 s
 mailbox prove               abc pdr                       59 s
 mailbox cover               smtbmc yices, depth 24        1 s
+rcv_mute prove              smtbmc yices, k-induction 2   3 s
+rcv_mute cover              smtbmc yices, depth 20        5 s
 ==========================  ============================  ==========
 
 The last six rows, and the map swap rows after the timed commit's inputs were freed
 (2 s, 1 s, 26 s and 5 s in table order), were measured by the ``proof-<task>`` targets
 of ``dv/formal/Makefile``, two at a time, at a load of about 12. They are not part of
-the 88 s above.
+the 88 s above. The two receiver rows were measured the same way, one after the other.
 
 FIFO
 ----
@@ -450,6 +452,33 @@ takes e, and e moves past every number it leaves behind by exactly the count add
 numbering. ``abc pdr`` proves all of it at full size. The cover task reaches a delivery
 that also replaces an unread word, and one frame that counts 14 lost messages.
 
+Receiver mute
+-------------
+
+The harness drives ``blw_rcv_out`` at full size with free slot ticks, free PDM rise
+enables (never in the cycle of a slot tick, as the timebase guarantees), free map
+validity, ``ac.enable``, MPO and overload window, free receiver samples, a free
+``rcv_mute`` and a free event-log ready. Nothing else is assumed, so the enables may
+come far closer together than any timebase sends them. The properties read the
+modulator's input register inside the unit.
+
+==================================================  =========  ======================  ============================
+Property                                            Kind       Formal assertion        SVA assertion
+==================================================  =========  ======================  ============================
+A cycle with the unit active and ``rcv_mute`` high  unbounded  ``mute_input_a``        ``rcv_mute_input_a``
+is followed by a modulator input of zero
+A muted cycle with a slot tick is followed by       unbounded  ``mute_enable_a``       ``rcv_en_mute_a``
+``rcv_en_o`` low
+A reset cycle, or a cycle with the map invalid or   unbounded  ``off_outputs_a``       ``rcv_outputs_reset_a``,
+``ac.enable`` low, is followed by both outputs low                                     ``rcv_outputs_off_a``
+==================================================  =========  ======================  ============================
+
+The first property is what we need for the mute to act within one sample: the
+modulator input is zero from the cycle after the mute, so no sample that the
+interpolator still holds can reach the receiver. k-induction proves all three at depth
+2. The cover task reaches a played 1 with the driver enabled, and a mute that meets a
+modulator update in flight.
+
 Simulation of the SVA assertions
 --------------------------------
 
@@ -576,6 +605,10 @@ Limits
   entry for no reason would break only the helpers, and only where it loses the entry
   from its arrays.
 * The rest of control, the framer and the selector have no formal proof.
+* The receiver proof shows the mute at the modulator input only. That no sample leaving
+  the acoustic path's clamp exceeds the MPO is a property of that path and is not part
+  of this proof, and the receiver's own comparator is checked in simulation only
+  (``rcv_mpo_report_a``, ``rcv_mpo_cause_a``).
 * The slot-length proof covers the timebase with any request. That a follower's link
   asks only what the follower alignment rules say, and when, is checked by the
   binaural testbenches only. The ``requests`` task proves the request bounds alone.

@@ -204,6 +204,40 @@ def sdm_widths():
     return [c.bit_length() + 1 for c in sdm_limits()]
 
 
+def follower_noise(weighted, bits_total=3 * 2**16):
+    """In-band noise (dBFS) of the stream for a 1 kHz tone at -6 dBFS when a follower
+    shortens one PDM period in 51 % of slots (200 ppm), with the modulator weighting
+    bit lengths or not. The stream is summed over every cycle by four integrators,
+    dumped every 32 cycles, low-passed to 10 kHz and fitted, as in the unit testbench."""
+    lengths = [PDM_DIV] * bits_total
+    acc = 0.0
+    for slot in range(bits_total // INTERP):
+        acc += 200e-6 * 2560
+        if acc >= 1.0:
+            acc -= 1.0
+            lengths[slot * INTERP + 6] = PDM_DIV - 1
+    rate = 24000.0 * INTERP
+    tone = [int(0.5 * FULL_SCALE * np.sin(2 * np.pi * 1000 * k / rate)) for k in range(bits_total)]
+    bits, _, _ = sdm_run(tone, lengths if weighted else [PDM_DIV] * bits_total, sdm_limits())
+    # sdm_run returns the bit that follows each closed bit, so the first bit played is
+    # the reset value
+    played = np.array([0] + bits[:-1]) * 2 - 1
+    level = np.repeat(played, lengths).astype(np.int64)
+    for _ in range(4):
+        level = np.cumsum(level)
+    dumped = level[31::32]
+    for _ in range(4):
+        dumped = np.diff(dumped, prepend=0)
+    sos = signal.ellip(12, 0.01, 140, 10000.0, btype="low", fs=61.44e6 / 32, output="sos")
+    y = signal.sosfilt(sos, dumped / 32.0**4)[::40]
+    t = np.arange(len(y)) * 32 * 40
+    freq = 1000.0 * bits_total / rate / sum(lengths)
+    y, t = y[len(y) // 5:], t[len(t) // 5:]
+    basis = np.vstack([np.ones_like(y), np.cos(2 * np.pi * freq * t), np.sin(2 * np.pi * freq * t)]).T
+    coef, *_ = np.linalg.lstsq(basis, y, rcond=None)
+    return 10 * np.log10(np.mean((y - basis @ coef) ** 2) / 0.5)
+
+
 def latency():
     """Group delay of the interpolator in 24 kHz samples."""
     hb_delay = (HB_TAPS - 1) / 2 / 2
@@ -270,6 +304,8 @@ def report():
     print(f"feedback constants: {feedback_constants()}")
     print(f"limits: {sdm_limits()} widths {sdm_widths()}")
     print(f"group delays (samples): {latency()}")
+    print(f"follower at 200 ppm, noise to 10 kHz: {follower_noise(True):.1f} dBFS with length "
+          f"weighting, {follower_noise(False):.1f} dBFS without")
 
 
 def main():

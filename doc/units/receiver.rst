@@ -317,3 +317,69 @@ events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUN
 live in the control unit, which keeps them through a soft reset, so after a soft reset
 the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
 not.
+
+Testbench
+---------
+
+``dv/tb/rcv_out`` drives the unit from a timebase of its own that makes held (21-cycle)
+and skipped (19-cycle) PDM periods at the follower's phases, and steps that hold phase
+2,559. A stand-in for the acoustic path delivers one sample per slot at phase 700, and
+the testbench plays the control unit, muting two cycles after a fault strobe where a
+test asks for it. A cycle model written from this document (``tb_rcv_model.sv``)
+predicts ``rcv_pdm_o``, ``rcv_en_o``, the interpolated samples, the modulator input, the
+comparator bound, the three strobes and every event argument, and the testbench compares
+all of them in every cycle.
+
+The receiver model integrates the stream over time. It sums the level of ``rcv_pdm_o``
+(+1, -1, or 0 while ``rcv_en_o`` is low) in every clock cycle through four integrators,
+dumps them every 32 cycles, filters the result with a twelfth-order elliptic low-pass to
+10 kHz (designed by ``gen.py``) and keeps every 40th output. A least-squares fit removes
+DC and the tone at its true frequency in cycles, and what remains is the in-band noise
+and distortion, given relative to a full-scale sine. A single integrate-and-dump stage
+is not enough here, because the noise near multiples of its 1.92 MHz rate folds back
+into the audio band.
+
+The figures below come from ``make test-unit-verilator TESTS=rcv_out``. The simulator
+(``make test-unit TESTS=rcv_out``) gave the same figures.
+
+==========================================================  ============  ====================
+Check                                                       Target        Result
+==========================================================  ============  ====================
+Noise and distortion to 10 kHz, 1 kHz at -6 dBFS,           -90 dBFS      -116.9 dBFS
+20-cycle periods
+Same, follower 200 ppm fast (a 19-cycle period in 51 % of   -90 dBFS      -96.8 dBFS
+slots)
+Same, follower 200 ppm slow (a 21-cycle period in 51 % of   -90 dBFS      -97.0 dBFS
+slots)
+Interpolated peak over clamped input, worst-case sequence   1.4173        1.41728
+at the MPO ceiling
+Comparator, a DC level 4,000 LSB above the bound            one fault     one fault, muted,
+                                                                          driver off
+Swap from an MPO of 20,724 to 16,462 in loud sound          no fault      none, with samples
+                                                                          up to 2,506,352
+                                                                          against a new bound
+                                                                          of 2,107,136
+A level between the two MPOs after the hold                 one fault     one fault
+Two full-scale samples after a quiet stretch                events, then  two overloads, the
+longer than the window                                      a fault       second a fault
+Mute to modulator input zero                                one cycle     one cycle
+Every output and event against the cycle model              no mismatch   14.57 million cycles,
+                                                                          none
+==========================================================  ============  ====================
+
+``scripts/gen_rcv_tables.py --report`` runs the same measurement on the generator's
+Python model of the modulator with a follower 200 ppm fast. It gives -96.9 dBFS with
+the length weighting and -69.1 dBFS without it, which is why the feedback takes each
+bit's length rather than the modulator running behind a resampler of its own. The
+follower's figures are
+limited by the slot grid itself: the samples land on slot ticks that are up to a cycle
+off the leader's time, which alone gives about -100 dBFS for this tone.
+
+The testbench also mutes and releases at random phases, steps the timebase by 700
+cycles while muted, turns the path off through ``ac.enable`` and through the map's
+validity, applies a block reset (timebase included) and a soft reset in mid-traffic
+with a sample in the first cycle after each, and stalls the event log so that events
+are counted lost. Run alone on the coverage build that ``make coverage`` uses, the
+testbench covers all 293 lines and 113 of the 114 branches of the three RTL files. The
+branch it misses is the saturation of the count of slots since the last overload, which
+needs more than 131,071 quiet slots (5.5 s).

@@ -12,19 +12,19 @@ module tb_rcv_model
     input  logic signed [SampleW-1:0] sample_i,
     input  logic                      active_i,
     input  logic                      mute_i,
-    input  logic [AcMpoW-1:0]         mpo_i,
-    input  logic [15:0]               ovl_window_i,
+    input  logic        [ AcMpoW-1:0] mpo_i,
+    input  logic        [       15:0] ovl_window_i,
     output logic                      pdm_o,
     output logic                      en_o,
     output logic                      interp_valid_o,
     output logic signed [SampleW-1:0] interp_data_o,
     output logic signed [SampleW-1:0] modulator_input_o,
     output logic                      fault_mpo_o,
-    output logic [SampleW-1:0]        mpo_magnitude_o,
+    output logic        [SampleW-1:0] mpo_magnitude_o,
     output logic                      overload_o,
     output logic                      fault_overload_o,
-    output logic [15:0]               overload_count_o,
-    output logic [AcMpoW-1:0]         mpo_limit_o
+    output logic        [       15:0] overload_count_o,
+    output logic        [ AcMpoW-1:0] mpo_limit_o
 );
 
   // Constants as the specification gives them
@@ -90,14 +90,14 @@ module tb_rcv_model
   endfunction
 
   task automatic clear_interp();
-    held = 0;
+    held  = 0;
     fresh = 0;
     foreach (hist[i]) hist[i] = 0;
     last_odd = 0;
     foreach (comb_prev[i]) comb_prev[i] = '0;
     foreach (z[i]) z[i] = '0;
     foreach (s[i]) s[i] = '0;
-    pend = 0;
+    pend   = 0;
     u_pend = 0;
   endtask
 
@@ -224,8 +224,8 @@ module tb_rcv_model
       else if (slot_tick_i) en_o <= !mute_i;
 
       // Values that leave this cycle's registers
-      over_now = over_line[OverDelay-1];
-      deliver = pend;
+      over_now  = over_line[OverDelay-1];
+      deliver   = pend;
       delivered = u_pend;
 
       // Interpolator
@@ -234,7 +234,7 @@ module tb_rcv_model
       end else begin
         take = fresh ? held : 0;
         if (sample_valid_i) begin
-          held = sample_i;
+          held  = sample_i;
           fresh = 1;
         end else if (slot_tick_i) begin
           fresh = 0;
@@ -249,7 +249,7 @@ module tb_rcv_model
           s[0] = old[0] + e;
           for (int k = 1; k < 4; k++) s[k] = old[k] + old[k-1];
           u_pend = sat24((longint'(s[3]) + (longint'(1) << 14)) >>> 15);
-          pend = 1;
+          pend   = 1;
         end
       end
       if (slot_tick_i) index = 0;

@@ -77,8 +77,8 @@ module tb_rcv_out;
   logic fall_en;
 
   assign slot_tick = (tb_phase == 0) && !tb_repeat;
-  assign rise_en = (tb_phase % PdmDiv == PdmDiv - 1) && !tb_repeat;
-  assign fall_en = (tb_phase % PdmDiv == PdmDiv / 2 - 1) && !tb_repeat;
+  assign rise_en   = (tb_phase % PdmDiv == PdmDiv - 1) && !tb_repeat;
+  assign fall_en   = (tb_phase % PdmDiv == PdmDiv / 2 - 1) && !tb_repeat;
 
   always_comb begin
     tick.pdm_clk = (tb_phase % PdmDiv) < PdmDiv / 2;
@@ -196,11 +196,15 @@ module tb_rcv_out;
     int period;
     int position;
     case (source)
-      SrcTone: return longint'($floor(tone_amp * real'(FullScale)
-          * $sin(2.0 * 3.14159265358979 * tone_hz * real'(n) / 24000.0) + 0.5));
+      SrcTone:
+      return longint'($floor(
+          tone_amp * real'(FullScale) * $sin(
+              2.0 * 3.14159265358979 * tone_hz * real'(n) / 24000.0
+          ) + 0.5
+      ));
       SrcConst: return source_const;
       SrcPattern: begin
-        period = pattern.size() + pattern_gap;
+        period   = pattern.size() + pattern_gap;
         position = int'(n % longint'(period));
         if (position < pattern.size()) begin
           return longint'(pattern[position]) * pattern_amp;
@@ -218,17 +222,17 @@ module tb_rcv_out;
     sample_valid = 1'b0;
     if (extra_valid) begin
       sample_valid = 1'b1;
-      sample_data = SampleW'(extra_data);
-      extra_valid = 1'b0;
+      sample_data  = SampleW'(extra_data);
+      extra_valid  = 1'b0;
     end else if (tb_phase == SamplePhaseTb && !tb_repeat && rst_n) begin
       sample_valid = 1'b1;
-      sample_data = SampleW'(source_value(source_index));
+      sample_data  = SampleW'(source_value(source_index));
       source_index = source_index + 1;
     end
   end
 
   assign rcv_sample.valid = sample_valid;
-  assign rcv_sample.data = sample_data;
+  assign rcv_sample.data  = sample_data;
 
   // ---------------------------------------------------------------------------
   // Map view, control and event log stand-ins
@@ -356,7 +360,8 @@ module tb_rcv_out;
       if (ac_ctrl.fault_mpo !== model_fault_mpo) begin
         mismatch("fault_mpo", ac_ctrl.fault_mpo, model_fault_mpo);
       end
-      if (ac_ctrl.overload !== model_overload) mismatch("overload", ac_ctrl.overload, model_overload);
+      if (ac_ctrl.overload !== model_overload)
+        mismatch("overload", ac_ctrl.overload, model_overload);
       if (ac_ctrl.fault_overload !== model_fault_overload) begin
         mismatch("fault_overload", ac_ctrl.fault_overload, model_fault_overload);
       end
@@ -388,16 +393,19 @@ module tb_rcv_out;
         events_got++;
         found = 1'b0;
         case (events.evt.code)
-          EvFaultAcMpo: if (expect_mpo.size() > 0) begin
-            want = expect_mpo.pop_front();
+          EvFaultAcMpo:
+          if (expect_mpo.size() > 0) begin
+            want  = expect_mpo.pop_front();
             found = 1'b1;
           end
-          EvFaultAcOverload: if (expect_fault_overload.size() > 0) begin
-            want = expect_fault_overload.pop_front();
+          EvFaultAcOverload:
+          if (expect_fault_overload.size() > 0) begin
+            want  = expect_fault_overload.pop_front();
             found = 1'b1;
           end
-          EvAcOverload: if (expect_overload.size() > 0) begin
-            want = expect_overload.pop_front();
+          EvAcOverload:
+          if (expect_overload.size() > 0) begin
+            want  = expect_overload.pop_front();
             found = 1'b1;
           end
           default: ;
@@ -405,11 +413,11 @@ module tb_rcv_out;
         if (!found) begin
           errors++;
           $display("ERROR: cycle %0d: unexpected event %s arg %0d", cycle, events.evt.code.name(),
-                 events.evt.arg);
+                   events.evt.arg);
         end else if (!lost_mode && events.evt.arg !== want) begin
           errors++;
           $display("ERROR: cycle %0d: event %s arg %0d, model %0d", cycle, events.evt.code.name(),
-                 events.evt.arg, want);
+                   events.evt.arg, want);
         end
       end
     end
@@ -456,7 +464,7 @@ module tb_rcv_out;
       biquad_s1[i] = 0.0;
       biquad_s2[i] = 0.0;
     end
-    window_count = 0;
+    window_count   = 0;
     decimate_count = 0;
   endtask
 
@@ -531,8 +539,8 @@ module tb_rcv_out;
     amplitude = $sqrt(coef[1] * coef[1] + coef[2] * coef[2]);
     sum = 0.0;
     for (int k = 0; k < n; k++) begin
-      res = meas_y[k] - coef[0] - coef[1] * $cos(2.0 * 3.14159265358979 * freq_per_cycle * meas_t[k])
-          - coef[2] * $sin(2.0 * 3.14159265358979 * freq_per_cycle * meas_t[k]);
+      res = meas_y[k] - coef[0] - coef[1] * $cos(2.0 * 3.14159265358979 * freq_per_cycle * meas_t[k]
+          ) - coef[2] * $sin(2.0 * 3.14159265358979 * freq_per_cycle * meas_t[k]);
       sum += res * res;
     end
     return 10.0 * $log10(sum / real'(n) / 0.5);
@@ -605,10 +613,13 @@ module tb_rcv_out;
     freq = 1000.0 / 24000.0 * real'(slot_count - start_slots)
         / real'(slot_cycles_total - start_cycles);
     noise_db = residual_db(freq, amplitude);
-    $display("noise %s: %0d samples, slots %0d to %0d cycles, tone %.5f of full scale, in-band noise and distortion %.2f dBFS (target %.1f)",
-             name, meas_y.size(), slot_len_min, slot_len_max, amplitude, noise_db, NoiseTargetDb);
-    check(noise_db <= NoiseTargetDb, $sformatf("%s noise %.2f dBFS above the target", name, noise_db));
-    check(amplitude > 0.49 && amplitude < 0.51, $sformatf("%s tone amplitude %.4f", name, amplitude));
+    $display(
+        "noise %s: %0d samples, slots %0d to %0d cycles, tone %.5f of full scale, in-band noise and distortion %.2f dBFS (target %.1f)",
+        name, meas_y.size(), slot_len_min, slot_len_max, amplitude, noise_db, NoiseTargetDb);
+    check(noise_db <= NoiseTargetDb, $sformatf("%s noise %.2f dBFS above the target", name, noise_db
+          ));
+    check(amplitude > 0.49 && amplitude < 0.51, $sformatf("%s tone amplitude %.4f", name, amplitude
+          ));
     ppm = 0.0;
   endtask
 
@@ -644,8 +655,8 @@ module tb_rcv_out;
   end
 
   task automatic overshoot_test();
-    int level;
-    int faults_before;
+    int  level;
+    int  faults_before;
     real ratio;
     @(negedge clk);
     mpo = 16'(MpoCeiling);
@@ -664,8 +675,9 @@ module tb_rcv_out;
     track_peak = 1'b0;
     source = SrcZero;
     ratio = real'(peak) / real'(level);
-    $display("overshoot: clamped input %0d, largest interpolated magnitude %0d, ratio %.5f (bound %.4f), MPO bound %0d",
-             level, peak, ratio, overshoot_bound, MpoCeiling << AcMpoShift);
+    $display(
+        "overshoot: clamped input %0d, largest interpolated magnitude %0d, ratio %.5f (bound %.4f), MPO bound %0d",
+        level, peak, ratio, overshoot_bound, MpoCeiling << AcMpoShift);
     check(real'(peak) <= overshoot_bound * real'(level) + 1.5, "overshoot above the stated bound");
     check(ratio >= overshoot_bound - 0.001, "worst-case input did not reach the bound");
     check(peak <= longint'(MpoCeiling) << AcMpoShift, "interpolated sample above the MPO");
@@ -725,12 +737,13 @@ module tb_rcv_out;
     peak = 0;
     track_peak = 1'b1;
     wait_slots(10);
-    track_peak = 1'b0;
+    track_peak   = 1'b0;
     peak_in_hold = peak;
     wait_slots(30);
     check(count_fault_mpo == faults_before, "fault through a swap to a lower MPO");
-    $display("swap: MPO %0d to %0d in loud sound, largest sample in the hold %0d against the new bound %0d, %0d faults",
-             old_mpo, new_mpo, peak_in_hold, new_mpo << AcMpoShift, count_fault_mpo - faults_before);
+    $display(
+        "swap: MPO %0d to %0d in loud sound, largest sample in the hold %0d against the new bound %0d, %0d faults",
+        old_mpo, new_mpo, peak_in_hold, new_mpo << AcMpoShift, count_fault_mpo - faults_before);
     check(peak_in_hold > (longint'(new_mpo) << AcMpoShift),
           "the test sound never exceeded the new MPO during the hold");
     // After the hold the new MPO alone applies
@@ -738,7 +751,8 @@ module tb_rcv_out;
     source_const = ((old_mpo + new_mpo) / 2) << AcMpoShift;
     wait_slots(12);
     check(count_fault_mpo == faults_before + 1, "no fault above the new MPO after the hold");
-    $display("swap: a level between the MPOs after the hold gave %0d fault", count_fault_mpo - faults_before);
+    $display("swap: a level between the MPOs after the hold gave %0d fault",
+             count_fault_mpo - faults_before);
     source = SrcZero;
     wait_slots(4);
     mute_on_fault = 1'b0;
@@ -831,7 +845,8 @@ module tb_rcv_out;
     check(u_dut.modulator_input == 0, "modulator input not zero one cycle after the mute");
     while (rcv_en) @(negedge clk);
     fall_cycle = cycle;
-    check(fall_cycle - mute_cycle <= SlotCycles + 1, "driver enable fell later than the next slot tick");
+    check(fall_cycle - mute_cycle <= SlotCycles + 1,
+          "driver enable fell later than the next slot tick");
     wait_slots(5);
     check(u_dut.interp_data == 0, "interpolator not silent while muted");
     wait_cycles($urandom_range(2559));
@@ -840,9 +855,11 @@ module tb_rcv_out;
     release_cycle = cycle;
     while (!rcv_en) @(negedge clk);
     rise_cycle = cycle;
-    check(rise_cycle - release_cycle <= SlotCycles + 1, "driver enable rose later than the next slot tick");
-    $display("mute: modulator input zero one cycle after the mute, enable fell after %0d cycles and rose %0d cycles after the release",
-             fall_cycle - mute_cycle, rise_cycle - release_cycle);
+    check(rise_cycle - release_cycle <= SlotCycles + 1,
+          "driver enable rose later than the next slot tick");
+    $display(
+        "mute: modulator input zero one cycle after the mute, enable fell after %0d cycles and rose %0d cycles after the release",
+        fall_cycle - mute_cycle, rise_cycle - release_cycle);
     wait_slots(20);
   endtask
 
@@ -859,9 +876,9 @@ module tb_rcv_out;
   task automatic reset_test();
     int sim_gap;
     @(negedge clk);
-    source = SrcTone;
+    source   = SrcTone;
     tone_amp = 0.4;
-    tone_hz = 1500.0;
+    tone_hz  = 1500.0;
     wait_slots(10);
     wait_cycles(1234);
     // Block reset, timebase included, with a sample in the first cycle after it
@@ -892,9 +909,9 @@ module tb_rcv_out;
 
   task automatic off_test();
     @(negedge clk);
-    source = SrcTone;
+    source   = SrcTone;
     tone_amp = 0.3;
-    tone_hz = 500.0;
+    tone_hz  = 500.0;
     wait_slots(5);
     wait_cycles(333);
     @(negedge clk);
@@ -939,8 +956,10 @@ module tb_rcv_out;
              count_fault_mpo + count_overload + count_fault_overload - raised_before,
              events_got - got_before, events_lost - lost_before);
     check(events_lost > lost_before, "no event counted lost while the log was stalled");
-    check(count_fault_mpo + count_overload + count_fault_overload - raised_before
-          == events_got - got_before + events_lost - lost_before, "events neither taken nor counted lost");
+    check(
+        count_fault_mpo + count_overload + count_fault_overload - raised_before
+          == events_got - got_before + events_lost - lost_before,
+        "events neither taken nor counted lost");
     expect_mpo.delete();
     expect_fault_overload.delete();
     expect_overload.delete();
@@ -1008,10 +1027,12 @@ module tb_rcv_out;
     stall_test();
 
     wait_slots(4);
-    check(expect_mpo.size() == 0 && expect_overload.size() == 0
-          && expect_fault_overload.size() == 0, "events raised by the model never arrived");
-    $display("model comparison: %0d cycles, %0d mismatches; events %0d taken, faults MPO %0d, overloads %0d, overload faults %0d",
-             compared, mismatches, events_got, count_fault_mpo, count_overload, count_fault_overload);
+    check(
+        expect_mpo.size() == 0 && expect_overload.size() == 0 && expect_fault_overload.size() == 0,
+        "events raised by the model never arrived");
+    $display(
+        "model comparison: %0d cycles, %0d mismatches; events %0d taken, faults MPO %0d, overloads %0d, overload faults %0d",
+        compared, mismatches, events_got, count_fault_mpo, count_overload, count_fault_overload);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
