@@ -60,6 +60,7 @@ module blw_rcv_interp
   logic fresh_q;
   logic signed [SampleW-1:0] hist_q[HbHistDepth];
   logic signed [PairW-1:0] pair_q;
+  logic signed [RcvHbCoefW-1:0] coef_q;
   logic signed [ProductW-1:0] product_q;
   logic signed [AccW-1:0] acc_q;
   logic signed [SampleW-1:0] even_q;
@@ -84,7 +85,7 @@ module blw_rcv_interp
   logic word_next_valid;
   logic signed [AccW-1:0] rounded;
   logic signed [RcvCicW-1:0] cic_in;
-  logic signed [RcvCicW-1:0] cic_rounded;
+  logic signed [SampleW-1:0] cic_out;
 
   assign take = fresh_q ? held_q : '0;
 
@@ -139,9 +140,9 @@ module blw_rcv_interp
 
   always_comb begin
     unique case (step_q)
-      StepPair1: coef = RcvHbCoef[0];
-      StepPair2: coef = RcvHbCoef[1];
-      StepAcc1:  coef = RcvHbCoef[2];
+      StepPair0: coef = RcvHbCoef[0];
+      StepPair1: coef = RcvHbCoef[1];
+      StepPair2: coef = RcvHbCoef[2];
       default:   coef = '0;
     endcase
   end
@@ -151,12 +152,14 @@ module blw_rcv_interp
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       pair_q    <= '0;
+      coef_q    <= '0;
       product_q <= '0;
       acc_q     <= '0;
       even_q    <= '0;
     end else begin
       pair_q <= pair_sum;
-      product_q <= pair_q * coef;
+      coef_q <= coef;
+      product_q <= pair_q * coef_q;
 
       if (step_q == StepPair2) begin
         acc_q <= AccW'(product_q);
@@ -278,8 +281,8 @@ module blw_rcv_interp
   // Output
   // The CIC taps are positive and every polyphase branch sums to 2^RcvCicShift, so the
   // rounded output stays within the range of its input and needs no saturation.
-  assign cic_rounded = (integ_q[RcvCicOrder-1] + (RcvCicW'(1) <<< (RcvCicShift - 1)))
-      >>> RcvCicShift;
+  assign cic_out = SampleW'((integ_q[RcvCicOrder-1] + (RcvCicW'(1) <<< (RcvCicShift - 1)))
+      >>> RcvCicShift);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
@@ -290,7 +293,7 @@ module blw_rcv_interp
       integ_new_q <= rise_en_i;
       out_valid_q <= integ_new_q;
       if (integ_new_q) begin
-        out_q <= SampleW'(cic_rounded);
+        out_q <= cic_out;
       end
     end
   end

@@ -95,10 +95,15 @@ module blw_rcv_out_chk
     event_valid_i |-> event_i.code inside {EvAcOverload, EvFaultAcOverload, EvFaultAcMpo});
 
   // Cover points
+  cov_rcv_fault_mpo :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fault_mpo_i);
+  cov_rcv_fault_overload :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fault_overload_i);
+  cov_rcv_overload_alone :
   cover property (@(posedge clk_i) disable iff (!rst_ni) overload_i && !fault_overload_i);
+  cov_rcv_mpo_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) active_i && mpo_limit_i > mpo_i);
+  cov_rcv_unmute :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(muted_i) && active_i);
 
 endmodule
