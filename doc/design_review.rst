@@ -540,7 +540,11 @@ run times held.
      - high
      - The modulator's integrators take each bit's true length in cycles, so the
        timing error is shaped with the quantization noise.
-     - planned
+     - The receiver output unit test (``rcv_out``), with a receiver model that sums
+       the stream over every cycle: -96.8 and -97.0 dBFS with a follower 200 ppm fast
+       and slow, -116.9 dBFS with 20-cycle periods. Without the length weighting the
+       generator's model of the modulator gives -69.1 dBFS. The top-level run on a
+       follower is planned.
    * - 34
      - A map swap to a lower MPO in loud sound (-10 to -12 dBFS) left samples clamped
        to the old level in the interpolator, which the MPO comparator took as an
@@ -548,7 +552,11 @@ run times held.
      - medium
      - For the interpolator's length after a swap the comparator checks against the
        larger of the old and the new MPO.
-     - planned
+     - The receiver output unit test (``rcv_out``): a swap from an MPO of 20,724 to
+       16,462 in a sequence that drives the interpolator to its overshoot bound gives
+       no fault with samples up to 2,506,352 against the new bound of 2,107,136, and
+       a level between the two MPOs after the hold gives one fault. The top-level run
+       is planned.
    * - 35
      - With stimulation muted by coil-off, a follower 1,000 cycles off stepped its grid
        at link up and dropped 50 PDM periods of microphone and receiver bits, which
