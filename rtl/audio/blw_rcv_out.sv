@@ -109,12 +109,8 @@ module blw_rcv_out
       hold_left_q <= '0;
     end else if (map.fields.ac.mpo != mpo_q) begin
       mpo_q       <= map.fields.ac.mpo;
+      held_mpo_q  <= mpo_limit;
       hold_left_q <= HoldW'(MpoHoldSlots);
-      if (hold_left_q != '0 && held_mpo_q > mpo_q) begin
-        held_mpo_q <= held_mpo_q;
-      end else begin
-        held_mpo_q <= mpo_q;
-      end
     end else if (tick.slot_tick && hold_left_q != '0) begin
       hold_left_q <= hold_left_q - 1'b1;
     end
@@ -195,7 +191,7 @@ module blw_rcv_out
     end
   end
 
-  // The count is kept while the path is off, so event arguments never repeat a value.
+  // Like AC_COUNTS, the count is kept while the path is off
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       overload_count_q <= '0;

@@ -25,6 +25,7 @@ module blw_rcv_sdm
   localparam int unsigned LengthShort = PdmDiv - 1;
   localparam int unsigned LengthLong = PdmDiv + 1;
   localparam int unsigned SumW = RcvSdmW + 2;
+  localparam int unsigned UpdateStages = 5;
 
   typedef enum logic [1:0] {
     WeightShort   = 2'd0,
@@ -34,7 +35,7 @@ module blw_rcv_sdm
 
   logic signed [SampleW-1:0] input_q;
   logic [LengthW-1:0] length_q;
-  logic [4:0] stage_q;
+  logic [UpdateStages-1:0] stage_q;
 
   logic signed [SampleW-1:0] take_input_q;
   weight_e take_weight_q;
@@ -88,7 +89,7 @@ module blw_rcv_sdm
     if (!rst_ni || clear_i) begin
       stage_q <= '0;
     end else begin
-      stage_q <= {stage_q[3:0], rise_en_i};
+      stage_q <= {stage_q[UpdateStages-2:0], rise_en_i};
     end
   end
 
