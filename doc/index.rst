@@ -27,5 +27,6 @@ swap and the binaural link. Each unit has a bit-true description of its own.
    units/link
    units/binaural
    units/acoustic
+   units/receiver
    units/control
    units/library

@@ -4,6 +4,7 @@ pkg/blw_current_pkg.sv
 pkg/blw_coef_pkg.sv
 pkg/blw_ac_rom_pkg.sv
 audio/blw_ac_pkg.sv
+pkg/blw_rcv_pkg.sv
 frame/blw_fb_pkg.sv
 if/blw_tick_if.sv
 if/blw_sample_if.sv
@@ -42,6 +43,9 @@ audio/blw_ac_comp.sv
 audio/blw_ac_shift.sv
 audio/blw_ac_limit.sv
 audio/blw_ac_path.sv
+audio/blw_rcv_interp.sv
+audio/blw_rcv_sdm.sv
+audio/blw_rcv_out.sv
 frame/blw_fb_tree.sv
 frame/blw_fb_hist.sv
 frame/blw_fb_coef.sv

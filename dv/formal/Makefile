@@ -26,7 +26,9 @@ PROOFS := \
   mailbox:prove \
   mailbox:cover \
   ac_clamp:prove \
-  ac_clamp:cover
+  ac_clamp:cover \
+  rcv_mute:prove \
+  rcv_mute:cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 
