@@ -27,6 +27,44 @@ enum Strategy { kCis = 0, kNofM = 1 };
 
 using MapImage = std::array<uint32_t, kMapWords>;
 
+// Acoustic path limits
+constexpr int kAcBands = 4;
+constexpr int kAcXovers = 3;
+constexpr int kAcMpoCeiling = 46341;
+constexpr int kAcGainMax = 27213;
+constexpr int kAcAlignMax = 240;
+constexpr int kAcWordCfg = 21;
+constexpr int kAcWordOut = 22;
+constexpr int kAcWordGuard0 = 23;
+constexpr int kAcWordGuard1 = 24;
+constexpr int kAcWordBandA = 25;
+constexpr int kAcWordBandB = 121;
+
+struct AcBandDesc {
+  int gain = 0;       // log2 signed Q4.12
+  int threshold = 0;  // log2 signed Q4.12 relative to full scale
+  int slope = 0;      // Q0.8 fraction of the excess removed
+  int attack_shift = 0;
+  int release_shift = 0;
+};
+
+struct AcDesc {
+  bool enable = false;
+  bool afc_adapt = false;
+  int shift_hz = 0;
+  std::array<int, kAcXovers> xover{};
+  int afc_bulk = 0;
+  int lim_release = 0;
+  int align_delay = 0;
+  int afc_mu = 0;
+  int mpo = 0;
+  int afc_tap_bound = 0;
+  int afc_guard_margin = 0;
+  int afc_guard_hold = 0;
+  int ovl_window = 0;
+  std::array<AcBandDesc, kAcBands> band{};
+};
+
 struct ChanDesc {
   int electrode = 0;
   bool enable = false;
@@ -90,6 +128,7 @@ struct MapDesc {
   std::array<ChanDesc, 24> chan{};
   std::array<ElecDesc, 24> elec{};
   std::array<int, kLoudPoints> loud_tab{};
+  AcDesc ac;
 };
 
 // What the checker derives once per map
