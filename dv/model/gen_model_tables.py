@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 """Write blw_model_tables.h, the constant tables of the reference model, from the project's generators."""
 
+import math
 import pathlib
 import sys
+
+import scipy.signal
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "scripts"))
@@ -11,6 +14,44 @@ import blw_coeffs  # noqa: E402
 import gen_current_table  # noqa: E402
 import gen_math_tables  # noqa: E402
 import gen_resamp_table  # noqa: E402
+
+
+# Acoustic path constants, computed here from their description rather than taken from the
+# design's generator, so that the two can be compared
+AC_RATE = 24000.0
+AC_XOVER_HZ = (200, 250, 315, 400, 500, 630, 800, 1000, 1250, 1600, 2000, 2500, 3150, 4000, 5000, 6300)
+AC_COEF_FRAC = 22
+
+
+def ac_fixed(value):
+    return math.floor(value * 2**AC_COEF_FRAC + 0.5)
+
+
+def ac_sections(hz):
+    """[b0, b1, b2, c1, c2] of the low pass, high pass and all-pass of one crossover, c = -a."""
+    k = math.tan(math.pi * hz / AC_RATE)
+    q = 1.0 / math.sqrt(2.0)
+    norm = 1.0 / (1.0 + k / q + k * k)
+    a1 = 2.0 * (k * k - 1.0) * norm
+    a2 = (1.0 - k / q + k * k) * norm
+    low = [k * k * norm, 2.0 * k * k * norm, k * k * norm]
+    high = [norm, -2.0 * norm, norm]
+    rows = [low + [-a1, -a2], high + [-a1, -a2], [a2, a1, 1.0, -a1, -a2]]
+    return [[ac_fixed(v) for v in row] for row in rows]
+
+
+def ac_hilbert():
+    """h(k), k = 1, 3, ..., 23, positive like 2 / (pi k); the even taps of the design are dropped."""
+    taps = scipy.signal.remez(47, [300.0, AC_RATE / 2 - 300.0], [1.0], type="hilbert", fs=AC_RATE)
+    return [ac_fixed(-taps[23 + k]) for k in range(1, 24, 2)]
+
+
+def ac_sine():
+    return [math.floor(2**AC_COEF_FRAC * math.sin(math.pi * i / 512) + 0.5) for i in range(257)]
+
+
+def ac_phase_steps():
+    return [math.floor(f * 2**24 / AC_RATE + 0.5) for f in range(32)]
 
 
 def cpp_array(kind, name, values, per_line=12):
@@ -43,6 +84,18 @@ def main():
     lines += cpp_array("int32_t", "kCurrentCode", current)
     lines += ["", "// I2S resampler kernel h[0] to h[1,024], Q2.16, even about h[1,024]"]
     lines += cpp_array("int32_t", "kResampKernel", gen_resamp_table.points())
+    lines += ["", "// acoustic crossovers [code][low, high, all-pass][b0, b1, b2, c1, c2], Q2.22"]
+    lines.append("inline constexpr int32_t kAcXover[16][3][5] = {")
+    for hz in AC_XOVER_HZ:
+        rows = ac_sections(hz)
+        lines.append("    {" + ", ".join("{" + ", ".join(str(v) for v in row) + "}" for row in rows) + "},")
+    lines.append("};")
+    lines += ["", "// acoustic Hilbert FIR h(1), h(3) to h(23), Q2.22"]
+    lines += cpp_array("int32_t", "kAcHilbert", ac_hilbert())
+    lines += ["", "// acoustic quarter-wave sine, round(2^22 sin(pi i / 512))"]
+    lines += cpp_array("int32_t", "kAcSine", ac_sine())
+    lines += ["", "// acoustic oscillator phase step of f Hz, round(f 2^24 / 24,000)"]
+    lines += cpp_array("int32_t", "kAcPhaseStep", ac_phase_steps())
     lines += ["", "}  // namespace blw::tables", ""]
     out = pathlib.Path(__file__).resolve().parent / "blw_model_tables.h"
     out.write_text("\n".join(lines))

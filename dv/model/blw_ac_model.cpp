@@ -1,0 +1,435 @@
+// Bit-true model of the acoustic path: cancellers, forward path, receiver output and registers
+#include "blw_ac_model.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+#include "blw_audio_model.h"
+#include "blw_model_tables.h"
+
+namespace blw {
+
+namespace {
+
+constexpr int kSampleWidth = 24;
+constexpr int kCrossoverWidth = 30;
+constexpr int kWideWidth = 32;
+constexpr int kCrossoverGuard = 4;
+constexpr int kLogOne = 4096;
+constexpr int kSilenceLog2 = 27;
+constexpr int kDetectorFrac = 20;
+constexpr uint32_t kVolumeOne = 32768;
+constexpr uint32_t kVolumeStep = 128;
+constexpr int64_t kClampScale = 43690;
+constexpr uint32_t kPhaseMask = 0xFFFFFF;
+constexpr uint32_t kQuarterTurn = 1u << 22;
+constexpr uint64_t kPowerMask = (uint64_t{1} << 31) - 1;
+constexpr int kRunLimit = 0xFFFF;
+
+int64_t saturate(int64_t value, int width) {
+  const int64_t high = (int64_t{1} << (width - 1)) - 1;
+  return std::clamp(value, -high - 1, high);
+}
+
+// round half up, then an arithmetic shift; a shift beyond the word leaves nothing
+int64_t round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value * (int64_t{1} << -shift);
+  if (shift > 62) return 0;
+  return (value + (int64_t{1} << (shift - 1))) >> shift;
+}
+
+int leading_one(uint64_t value) {
+  int index = -1;
+  while (value) {
+    value >>= 1;
+    ++index;
+  }
+  return index;
+}
+
+// RecipTable of the beamformer, round(2^15 / (1 + (i + 0.5) / 16))
+int64_t recip(int i) {
+  static const std::array<int64_t, 16> table = [] {
+    std::array<int64_t, 16> values{};
+    for (int k = 0; k < 16; ++k)
+      values[static_cast<size_t>(k)] = static_cast<int64_t>(32768.0 / (1.0 + (k + 0.5) / 16.0) + 0.5);
+    return values;
+  }();
+  return table[static_cast<size_t>(i)];
+}
+
+// (Q, 12) log2 of the library
+int64_t log2_q12(uint64_t value) { return AudioModel::log2_q12(value); }
+
+void exp2_q12(int64_t x, int64_t& mantissa, int& shift) {
+  int32_t m = 0;
+  int32_t e = 0;
+  AudioModel::exp2_q12(static_cast<int32_t>(x), m, e);
+  mantissa = m;
+  shift = e;
+}
+
+}  // namespace
+
+// Fitted paths
+
+void FitPathStore::reset() { *this = FitPathStore{}; }
+
+void FitPathStore::host_write(int index, uint32_t data) {
+  const size_t i = static_cast<size_t>(index);
+  words_[i] = data;
+  flips_[i] = 0;
+  bad_[i] = false;
+  written_[static_cast<size_t>(index >> 6)] = true;
+}
+
+void FitPathStore::plant_error(int index, int bits) { flips_[static_cast<size_t>(index)] += bits; }
+
+bool FitPathStore::read(int index, int32_t& tap, std::vector<AcEvent>& events) {
+  const size_t i = static_cast<size_t>(index);
+  tap = static_cast<int32_t>(words_[i] << 8) >> 8;
+  if (flips_[i] < 2) return false;
+  // the uncorrected data bits are not known to the model; a failed load never uses them
+  bad_[i] = true;
+  AcEvent event;
+  event.code = kAcPathError;
+  event.arg = static_cast<uint32_t>(index);
+  events.push_back(event);
+  return true;
+}
+
+bool FitPathStore::path_valid(int mic) const {
+  for (int k = 0; k < kAfcTaps; ++k)
+    if (bad_[static_cast<size_t>(mic * kAfcTaps + k)]) return false;
+  return true;
+}
+
+// Canceller
+
+void CancellerModel::reset() { *this = CancellerModel{}; }
+
+void CancellerModel::subtract(bool active, int32_t front, int32_t rear, int32_t& front_out, int32_t& rear_out) {
+  mic_ = {front, rear};
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    error_[i] = active ? static_cast<int32_t>(saturate(int64_t{mic_[i]} - estimate_[i], kSampleWidth)) : mic_[i];
+  }
+  front_out = error_[0];
+  rear_out = error_[1];
+}
+
+void CancellerModel::sequence(int32_t reference, const AfcInputs& in, FitPathStore& store,
+                              std::vector<AcEvent>& events) {
+  const AcDesc& ac = in.ac;
+  const bool active = in.view_valid && ac.enable;
+  const int bulk = std::max(ac.afc_bulk & 63, 1);
+  auto raise = [&](int code, uint32_t arg) {
+    AcEvent event;
+    event.index = n_;
+    event.code = code;
+    event.arg = arg;
+    events.push_back(event);
+  };
+  auto guard_reset = [&](int m, int rule) {
+    requested_[static_cast<size_t>(m)] = true;
+    hit_run_[static_cast<size_t>(m)] = 0;
+    ++guard_resets;
+    raise(kAcGuardReset, static_cast<uint32_t>(m | (rule << 1)));
+  };
+
+  // 1. loads that ended apply, new requests
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    if (ended_[i] == 1) {
+      taps_[i] = fitted_[i];
+      path_ok_[i] = true;
+      raise(kAcRestart, static_cast<uint32_t>(m));
+    } else if (ended_[i] == 2) {
+      taps_[i].fill(0);
+      fitted_[i].fill(0);
+      path_ok_[i] = false;
+    }
+    ended_[i] = 0;
+  }
+  const bool start = active && !was_active_;
+  const bool swap = in.view_valid && (!had_view_ || in.bank != last_bank_);
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    if (start || in.restart) requested_[i] = true;
+    if (swap && store.written(m)) requested_[i] = true;
+  }
+  was_active_ = active;
+  had_view_ = in.view_valid;
+  last_bank_ = in.bank;
+
+  std::array<bool, kAfcMics> base{};
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    base[i] = active && ac.afc_adapt && !in.freeze && !in.rcv_mute && path_ok_[i] && !requested_[i];
+  }
+
+  // 2. power guard
+  int64_t margin_mantissa = 0;
+  int margin_shift = 0;
+  exp2_q12(ac.afc_guard_margin & 0xFFF, margin_mantissa, margin_shift);
+  const int margin_exponent = (ac.afc_guard_margin >> 12) & 15;
+  std::array<bool, kAfcMics> power_reset{};
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    const int64_t y = estimate_[i];
+    const int64_t x = mic_[i];
+    power_estimate_[i] = static_cast<uint32_t>(
+        (uint64_t{power_estimate_[i]} - (power_estimate_[i] >> 6) + static_cast<uint64_t>((y * y) >> 22)) & kPowerMask);
+    power_mic_[i] = static_cast<uint32_t>(
+        (uint64_t{power_mic_[i]} - (power_mic_[i] >> 6) + static_cast<uint64_t>((x * x) >> 22)) & kPowerMask);
+    const uint64_t lhs = static_cast<uint64_t>(power_estimate_[i] >> 8) << 15;
+    const uint64_t rhs = (static_cast<uint64_t>(power_mic_[i] >> 8) * static_cast<uint64_t>(margin_mantissa))
+                         << margin_exponent;
+    const bool hit = lhs > rhs;
+    if (base[i] && hit) {
+      hit_run_[i] = std::min(hit_run_[i] + 1, kRunLimit);
+      if (ac.afc_guard_hold != 0 && hit_run_[i] >= ac.afc_guard_hold) power_reset[i] = true;
+    } else {
+      hit_run_[i] = 0;
+    }
+    if (power_reset[i]) guard_reset(m, 1);
+    if (power_reset[i] || !base[i]) power_estimate_[i] = power_mic_[i];
+  }
+
+  // 3. reference power and step
+  uint64_t energy = uint64_t{1} << 30;
+  for (int k = 0; k < kAfcTaps; ++k) {
+    const int64_t x = history(n_ - bulk - k);
+    energy += static_cast<uint64_t>(x * x);
+  }
+  const int p = leading_one(energy);
+  const int64_t step = static_cast<int64_t>(ac.afc_mu & 0xFF) * recip(static_cast<int>((energy >> (p - 4)) & 15));
+  const int shift_gain = p >> 1;
+  const int shift_update = p - shift_gain;
+
+  // 4. update, mic 0 first
+  unsigned adapting = 0;
+  std::array<bool, kAfcMics> update{};
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    update[i] = base[i] && !power_reset[i];
+    if (!update[i]) continue;
+    adapting |= 1u << m;
+    const int64_t gain = saturate(round_shift(step * error_[i], shift_gain), kSampleWidth);
+    for (int k = 0; k < kAfcTaps; ++k) {
+      int32_t& w = taps_[i][static_cast<size_t>(k)];
+      w = static_cast<int32_t>(saturate(w + round_shift(gain * history(n_ - bulk - k), shift_update), kSampleWidth));
+    }
+  }
+  adapting_ = adapting;
+
+  // 5. tap-distance guard
+  if (ac.afc_tap_bound != 0) {
+    const int64_t bound = int64_t{ac.afc_tap_bound & 0xFFFF} << 8;
+    for (int m = 0; m < kAfcMics; ++m) {
+      const size_t i = static_cast<size_t>(m);
+      if (!update[i]) continue;
+      bool out = false;
+      for (int k = 0; k < kAfcTaps; ++k)
+        if (std::llabs(int64_t{taps_[i][static_cast<size_t>(k)]} - fitted_[i][static_cast<size_t>(k)]) > bound) out = true;
+      if (out) guard_reset(m, 0);
+    }
+  }
+
+  // 6. history
+  history_[static_cast<size_t>(n_ & 127)] = reference;
+
+  // 7. estimate of the next sample
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    int64_t sum = 0;
+    for (int k = 0; k < kAfcTaps; ++k) sum += int64_t{taps_[i][static_cast<size_t>(k)]} * history(n_ + 1 - bulk - k);
+    estimate_[i] = static_cast<int32_t>(saturate(round_shift(sum, 23), kSampleWidth));
+  }
+  ++n_;
+  ++sequences;
+}
+
+unsigned CancellerModel::run_loads(FitPathStore& store, std::vector<AcEvent>& events) {
+  unsigned failed = 0;
+  for (int m = 0; m < kAfcMics; ++m) {
+    const size_t i = static_cast<size_t>(m);
+    if (!requested_[i]) continue;
+    requested_[i] = false;
+    bool ok = store.path_valid(m);
+    const size_t first_new = events.size();
+    if (ok) {
+      for (int k = 0; k < kAfcTaps; ++k) {
+        int32_t tap = 0;
+        if (store.read(m * kAfcTaps + k, tap, events)) ok = false;
+        fitted_[i][static_cast<size_t>(k)] = tap;
+      }
+    }
+    for (size_t e = first_new; e < events.size(); ++e) events[e].index = n_;
+    store.load_done(m);
+    ended_[i] = ok ? 1 : 2;
+    if (!ok) {
+      failed |= 1u << m;
+      AcEvent event;
+      event.index = n_;
+      event.code = kAcFaultPath;
+      event.arg = static_cast<uint32_t>(m);
+      events.push_back(event);
+    }
+  }
+  return failed;
+}
+
+// Oscillator
+
+int32_t ac_hilbert_tap(int j) { return tables::kAcHilbert[j]; }
+
+int64_t ac_sine(uint32_t phase) {
+  phase &= kPhaseMask;
+  const uint32_t quadrant = phase >> 22;
+  const uint32_t position = phase & (kQuarterTurn - 1);
+  const uint32_t mirrored = (quadrant & 1) ? kQuarterTurn - position : position;
+  const uint32_t i = mirrored >> 14;
+  const int64_t r = i == 256 ? 0 : static_cast<int64_t>(mirrored & 0x3FFF);
+  const int64_t low = tables::kAcSine[i];
+  const int64_t high = i == 256 ? low : tables::kAcSine[i + 1];
+  const int64_t s = low + round_shift((high - low) * r, 14);
+  return quadrant < 2 ? s : -s;
+}
+
+int64_t ac_cosine(uint32_t phase) { return ac_sine((phase + kQuarterTurn) & kPhaseMask); }
+
+// Forward path
+
+void ForwardPathModel::reset() {
+  *this = ForwardPathModel{};
+  detector_.fill(-(int64_t{kSilenceLog2} << kDetectorFrac));
+}
+
+int32_t ForwardPathModel::clamp_level(int mpo) {
+  return static_cast<int32_t>((static_cast<int64_t>(mpo & 0xFFFF) * kClampScale) >> 9);
+}
+
+int64_t ForwardPathModel::section(Section& state, int code, int kind, int64_t x) {
+  const int32_t* c = tables::kAcXover[code & 15][kind];
+  const int64_t acc = c[0] * x + c[1] * state.x[0] + c[2] * state.x[1] + c[3] * state.y[0] + c[4] * state.y[1];
+  const int64_t y = saturate(round_shift(acc, 22), kCrossoverWidth);
+  state.x[1] = state.x[0];
+  state.x[0] = x;
+  state.y[1] = state.y[0];
+  state.y[0] = y;
+  return y;
+}
+
+int64_t ForwardPathModel::compress(int band, int64_t x, const AcBandDesc& desc) {
+  int64_t& detector = detector_[static_cast<size_t>(band)];
+  const int64_t level = log2_q12(static_cast<uint64_t>(x < 0 ? -x : x)) - int64_t{kSilenceLog2} * kLogOne;
+  const int64_t diff = level * 256 - detector;
+  detector += diff > 0 ? diff >> (desc.attack_shift & 31) : diff >> (desc.release_shift & 31);
+  const int64_t over = (detector >> 8) - desc.threshold;
+  const int64_t reduction = round_shift(std::max<int64_t>(over, 0) * (desc.slope & 0xFF), 8);
+  const int64_t gain = desc.gain - reduction;
+  int64_t mantissa = 0;
+  int shift = 0;
+  exp2_q12(gain, mantissa, shift);
+  return saturate(round_shift(x * mantissa, 15 - shift), kWideWidth);
+}
+
+int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, bool clearing, bool mute_volume,
+                               bool mute_out, std::vector<AcEvent>& events, unsigned& fault_strobes) {
+  auto raise = [&](int code, uint32_t arg) {
+    AcEvent event;
+    event.index = index;
+    event.code = code;
+    event.arg = arg;
+    events.push_back(event);
+  };
+
+  // alignment delay
+  const uint32_t write_at = write_pointer_;
+  write_pointer_ = (write_pointer_ + 1) & 255;
+  if (clearing) {
+    aligned = 0;
+  } else {
+    align_[write_at] = beam;
+    align_flips_[write_at] = 0;
+    const uint32_t read_at = (write_at - static_cast<uint32_t>(ac.align_delay & 255)) & 255;
+    const int flips = align_flips_[read_at];
+    aligned = align_[read_at];
+    if (flips == 1) {
+      raise(kAcRamCorrected, (2u << 22) | read_at);
+    } else if (flips >= 2) {
+      aligned = 0;
+      raise(kAcFaultRam, read_at);
+      fault_strobes |= 1u << kAcFaultBitAlignRam;
+    }
+  }
+
+  // crossovers as a tree, middle first
+  const int f0 = ac.xover[0] & 15;
+  const int f1 = ac.xover[1] & 15;
+  const int f2 = ac.xover[2] & 15;
+  const int64_t x = int64_t{aligned} << kCrossoverGuard;
+  const int64_t low = section(sections_[1], f1, 0, section(sections_[0], f1, 0, x));
+  const int64_t high = section(sections_[3], f1, 1, section(sections_[2], f1, 1, x));
+  const int64_t low_ap = section(sections_[4], f2, 2, low);
+  const int64_t high_ap = section(sections_[5], f0, 2, high);
+  bands[0] = section(sections_[7], f0, 0, section(sections_[6], f0, 0, low_ap));
+  bands[1] = section(sections_[9], f0, 1, section(sections_[8], f0, 1, low_ap));
+  bands[2] = section(sections_[11], f2, 0, section(sections_[10], f2, 0, high_ap));
+  bands[3] = section(sections_[13], f2, 1, section(sections_[12], f2, 1, high_ap));
+
+  // band compressors and sum
+  int64_t total = 0;
+  for (int b = 0; b < kAcBands; ++b) {
+    gained[static_cast<size_t>(b)] = compress(b, bands[static_cast<size_t>(b)], ac.band[static_cast<size_t>(b)]);
+    total += gained[static_cast<size_t>(b)];
+  }
+  sum = saturate(total, kWideWidth);
+
+  // frequency shift
+  std::copy_backward(shift_history_.begin(), shift_history_.end() - 1, shift_history_.end());
+  shift_history_[0] = sum;
+  const int64_t inphase = shift_history_[23];
+  if ((ac.shift_hz & 31) == 0) {
+    shifted = inphase;
+    phase_ = 0;
+  } else {
+    int64_t acc = 0;
+    for (int j = 0; j < 12; ++j) {
+      const int k = 2 * j + 1;
+      acc += tables::kAcHilbert[j] * (shift_history_[static_cast<size_t>(23 + k)] - shift_history_[static_cast<size_t>(23 - k)]);
+    }
+    const int64_t quadrature = saturate(round_shift(acc, 22), kWideWidth);
+    shifted = saturate(round_shift(inphase * ac_cosine(phase_) - quadrature * ac_sine(phase_), 22), kWideWidth);
+    phase_ = (phase_ + static_cast<uint32_t>(tables::kAcPhaseStep[ac.shift_hz & 31])) & kPhaseMask;
+  }
+
+  // volume
+  const uint32_t target = std::min(volume & 0xFFFF, kVolumeOne);
+  if (mute_volume) volume_ = 0;
+  else if (volume_ < target) volume_ = std::min(volume_ + kVolumeStep, target);
+  else if (volume_ > target) volume_ = std::max(volume_ - kVolumeStep, target);
+  ramping_ = volume_ < target;
+  scaled = saturate(round_shift(shifted * volume_, 15), kWideWidth);
+
+  // limiter
+  const int64_t clamp = clamp_level(ac.mpo);
+  const int64_t limit = clamp << kCrossoverGuard;
+  const int64_t need = std::max<int64_t>(
+      log2_q12(static_cast<uint64_t>(scaled < 0 ? -scaled : scaled)) - log2_q12(static_cast<uint64_t>(limit)), 0);
+  if (need * 256 > reduction_) reduction_ = need * 256;
+  else reduction_ -= (reduction_ - need * 256) >> (ac.lim_release & 31);
+  int64_t mantissa = 0;
+  int shift = 0;
+  exp2_q12(-(reduction_ >> 8), mantissa, shift);
+  limited = saturate(round_shift(scaled * mantissa, 15 - shift), kWideWidth);
+
+  // clamp and mute
+  int64_t out = std::clamp(round_shift(limited, kCrossoverGuard), -clamp, clamp);
+  if (mute_out) out = 0;
+  ++index;
+  return static_cast<int32_t>(out);
+}
+
+}  // namespace blw

@@ -1,0 +1,165 @@
+// Bit-true model of the acoustic path: cancellers, forward path, receiver output and registers
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <vector>
+
+#include "blw_map.h"
+
+namespace blw {
+
+enum AcEventCode {
+  kAcRamCorrected = 0x40,
+  kAcOverload = 0x70,
+  kAcPathError = 0x71,
+  kAcGuardReset = 0x72,
+  kAcRestart = 0x73,
+  kAcFaultMpo = 0x85,
+  kAcFaultOverload = 0x86,
+  kAcFaultRam = 0x87,
+  kAcFaultPath = 0x88
+};
+
+// AC_FAULT bits
+enum AcFaultBit { kAcFaultBitMpo = 0, kAcFaultBitOverload = 1, kAcFaultBitAlignRam = 2, kAcFaultBitPath = 3 };
+
+struct AcEvent {
+  long index = 0;       // sample whose step raised it
+  uint64_t cycle = 0;   // model cycle where the caller gives one, else 0
+  int code = 0;
+  uint32_t arg = 0;
+};
+
+constexpr int kAfcMics = 2;
+constexpr int kAfcTaps = 64;
+constexpr int kFitPathBase = 1536;
+constexpr int kFitPathWords = kAfcMics * kAfcTaps;
+
+// Fitted-path words 1,536 to 1,663 of the coefficient RAM with their bad marks, as the
+// filterbank keeps them. Planted errors stand for flipped codeword bits.
+class FitPathStore {
+ public:
+  void reset();
+  void host_write(int index, uint32_t data);
+  void plant_error(int index, int bits);
+  // a read by the scrubber, a canceller load or the host; a double error marks the word bad and
+  // gives AcPathError once per read that finds it
+  bool read(int index, int32_t& tap, std::vector<AcEvent>& events);
+  bool path_valid(int mic) const;
+  bool written(int mic) const { return written_[static_cast<size_t>(mic)]; }
+  void load_done(int mic) { written_[static_cast<size_t>(mic)] = false; }
+  uint32_t word(int index) const { return words_[static_cast<size_t>(index)]; }
+  bool bad(int index) const { return bad_[static_cast<size_t>(index)]; }
+
+ private:
+  std::array<uint32_t, kFitPathWords> words_{};
+  std::array<int, kFitPathWords> flips_{};
+  std::array<bool, kFitPathWords> bad_{};
+  std::array<bool, kAfcMics> written_{};
+};
+
+// What a canceller sequence takes from the map view and ac_ctrl in the cycle it starts
+struct AfcInputs {
+  bool view_valid = false;
+  int bank = 0;
+  AcDesc ac;
+  bool rcv_mute = true;
+  bool freeze = false;
+  bool restart = false;  // an afc_restart pulse since the last sequence start
+};
+
+class CancellerModel {
+ public:
+  void reset();
+  // subtract stage in the cycle the microphone samples arrive
+  void subtract(bool active, int32_t front, int32_t rear, int32_t& front_out, int32_t& rear_out);
+  // sequence n, started by the reference r(n)
+  void sequence(int32_t reference, const AfcInputs& in, FitPathStore& store, std::vector<AcEvent>& events);
+  // The loader serves every requested load to its end before the next sequence starts.
+  // Returns the microphones whose load failed (bit m), each of which pulses fault_path.
+  unsigned run_loads(FitPathStore& store, std::vector<AcEvent>& events);
+
+  int32_t tap(int index) const { return taps_[static_cast<size_t>(index >> 6)][static_cast<size_t>(index & 63)]; }
+  int32_t fitted(int index) const { return fitted_[static_cast<size_t>(index >> 6)][static_cast<size_t>(index & 63)]; }
+  unsigned adapting() const { return adapting_; }
+  int32_t estimate(int mic) const { return estimate_[static_cast<size_t>(mic)]; }
+  long guard_resets = 0;
+  long sequences = 0;
+
+ private:
+  int32_t history(long j) const { return history_[static_cast<size_t>(j & 127)]; }
+
+  std::array<std::array<int32_t, kAfcTaps>, kAfcMics> taps_{};
+  std::array<std::array<int32_t, kAfcTaps>, kAfcMics> fitted_{};
+  std::array<int32_t, 128> history_{};
+  long n_ = 0;
+  std::array<int32_t, kAfcMics> mic_{};
+  std::array<int32_t, kAfcMics> estimate_{};
+  std::array<int32_t, kAfcMics> error_{};
+  std::array<uint32_t, kAfcMics> power_estimate_{};
+  std::array<uint32_t, kAfcMics> power_mic_{};
+  std::array<int, kAfcMics> hit_run_{};
+  std::array<bool, kAfcMics> path_ok_{};
+  std::array<bool, kAfcMics> requested_{};
+  std::array<int, kAfcMics> ended_{};  // 0 none, 1 success, 2 failure, waiting to apply
+  unsigned adapting_ = 0;
+  bool was_active_ = false;
+  bool had_view_ = false;
+  int last_bank_ = -1;
+};
+
+// Forward path from the beam sample to the 24 kHz receiver sample
+class ForwardPathModel {
+ public:
+  void reset();
+  void plant_align_error(int address, int bits) { align_flips_[static_cast<size_t>(address & 255)] += bits; }
+  // One beam sample. clearing: the alignment RAM is still being cleared when the sample
+  // arrives. mute_volume and mute_out: rcv_mute at the volume step and as the sample leaves.
+  int32_t step(int32_t beam, const AcDesc& ac, uint32_t volume, bool clearing, bool mute_volume, bool mute_out,
+               std::vector<AcEvent>& events, unsigned& fault_strobes);
+  bool ramping() const { return ramping_; }
+  bool limiting() const { return reduction_ != 0; }
+  uint32_t applied_volume() const { return volume_; }
+  static int32_t clamp_level(int mpo);
+
+  // stage values of the last sample, for probes and self-checks
+  int32_t aligned = 0;
+  std::array<int64_t, 4> bands{};
+  std::array<int64_t, 4> gained{};
+  int64_t sum = 0;
+  int64_t shifted = 0;
+  int64_t scaled = 0;
+  int64_t limited = 0;
+  long index = 0;
+
+ private:
+  struct Section {
+    std::array<int64_t, 2> x{};
+    std::array<int64_t, 2> y{};
+  };
+  int64_t section(Section& state, int code, int kind, int64_t x);
+  int64_t compress(int band, int64_t x, const AcBandDesc& desc);
+
+  std::array<int32_t, 256> align_{};
+  std::array<int, 256> align_flips_{};
+  uint32_t write_pointer_ = 0;
+  std::array<Section, 14> sections_{};
+  std::array<int64_t, 4> detector_{};
+  std::array<int64_t, 47> shift_history_{};
+  uint32_t phase_ = 0;
+  uint32_t volume_ = 0;
+  bool ramping_ = false;
+  int64_t reduction_ = 0;
+};
+
+// tap h(2j + 1) of the Hilbert FIR, Q2.22
+int32_t ac_hilbert_tap(int j);
+
+// sin and cos of the oscillator, Q2.22
+int64_t ac_sine(uint32_t phase);
+int64_t ac_cosine(uint32_t phase);
+
+}  // namespace blw

@@ -1,0 +1,18 @@
+# Self-checks of the reference models, without the design
+BUILD ?= build
+MODEL := ..
+CXX ?= g++
+CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
+SOURCES := ac_model_check.cpp $(MODEL)/blw_ac_model.cpp $(MODEL)/blw_ac_chain.cpp $(MODEL)/blw_audio_model.cpp \
+  $(MODEL)/blw_map.cpp
+HEADERS := $(wildcard $(MODEL)/*.h)
+
+.PHONY: run
+
+run: $(BUILD)/ac_model_check
+	$(BUILD)/ac_model_check
+	python3 test_ac_chain.py
+
+$(BUILD)/ac_model_check: $(SOURCES) $(HEADERS)
+	mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS) -I$(MODEL) -o $@ $(SOURCES)

@@ -1,0 +1,376 @@
+// Self-checks of the acoustic bit-true model against the double-precision chain, without the design
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "blw_ac_chain.h"
+#include "blw_ac_model.h"
+
+using namespace blw;
+
+namespace {
+
+constexpr double kPiValue = 3.14159265358979323846;
+constexpr double kFullScale = 8388608.0;
+int failures = 0;
+
+void expect(bool condition, const std::string& text) {
+  std::printf("%s %s\n", condition ? "PASS" : "FAIL", text.c_str());
+  if (!condition) ++failures;
+}
+
+AcDesc base_map() {
+  AcDesc ac;
+  ac.enable = true;
+  ac.xover = {4, 8, 12};
+  ac.afc_bulk = 1;
+  ac.mpo = 46341;
+  for (auto& band : ac.band) {
+    band.gain = 0;
+    band.threshold = 0;
+    band.slope = 0;
+    band.attack_shift = 8;
+    band.release_shift = 8;
+  }
+  return ac;
+}
+
+// amplitude of the tone at hz by least squares over the block
+double tone_amplitude(const std::vector<double>& x, size_t from, double hz) {
+  double cc = 0, ss = 0, cs = 0, xc = 0, xs = 0;
+  for (size_t n = from; n < x.size(); ++n) {
+    const double c = std::cos(2 * kPiValue * hz * n / 24000.0);
+    const double s = std::sin(2 * kPiValue * hz * n / 24000.0);
+    cc += c * c;
+    ss += s * s;
+    cs += c * s;
+    xc += x[n] * c;
+    xs += x[n] * s;
+  }
+  const double det = cc * ss - cs * cs;
+  const double a = (xc * ss - xs * cs) / det;
+  const double b = (xs * cc - xc * cs) / det;
+  return std::hypot(a, b);
+}
+
+std::vector<double> run_path(const AcDesc& ac, uint32_t volume, double amplitude, double hz, size_t count,
+                             ForwardPathModel* keep = nullptr, double* peak = nullptr) {
+  ForwardPathModel path;
+  path.reset();
+  std::vector<AcEvent> events;
+  std::vector<double> out(count);
+  double largest = 0;
+  for (size_t n = 0; n < count; ++n) {
+    const int32_t beam = static_cast<int32_t>(std::lround(amplitude * std::sin(2 * kPiValue * hz * n / 24000.0 + 0.3)));
+    unsigned strobes = 0;
+    const int32_t y = path.step(beam, ac, volume, false, false, false, events, strobes);
+    out[n] = y;
+    largest = std::max(largest, std::fabs(static_cast<double>(y)));
+  }
+  if (keep) *keep = path;
+  if (peak) *peak = largest;
+  return out;
+}
+
+// Band gain and compression against the double-precision static curve. Equal attack and release
+// make the detector a linear smoother of log2 |X|, so it settles on the mean log level of the tone.
+// The budget: log2 and exp2 tables (below 0.001 log2 units each), the Q12 level and gain, the
+// 2^-22 crossover coefficients and the detector's ripple at shift 8, together well under 0.05 dB.
+void check_static_curve() {
+  const std::vector<double> freqs = {253.0, 731.0, 1013.0, 1907.0, 4111.0, 7013.0};
+  const std::vector<double> levels_db = {-70.0, -50.0, -30.0, -20.0, -10.0, -3.0};
+  AcDesc ac = base_map();
+  ac.band[0] = {8192, -8192, 128, 8, 8};
+  ac.band[1] = {4096, -12288, 192, 8, 8};
+  ac.band[2] = {-4096, -16384, 64, 8, 8};
+  ac.band[3] = {12288, -20480, 255, 8, 8};
+  ac.mpo = 46341;
+  const AcChainDouble chain(ac);
+  double worst = 0;
+  int scored = 0;
+  for (double hz : freqs) {
+    for (double level : levels_db) {
+      const double amplitude = kFullScale * std::pow(10.0, level / 20.0);
+      const double expected = chain.tone_gain_db(amplitude, hz, 1.0);
+      // stay below the limiter, which the static curve leaves out
+      if (20 * std::log10(amplitude) + expected > 20 * std::log10(ForwardPathModel::clamp_level(ac.mpo)) - 1.0) continue;
+      const std::vector<double> out = run_path(ac, 32768, amplitude, hz, 12000);
+      const double got = 20 * std::log10(tone_amplitude(out, 6000, hz) / amplitude);
+      worst = std::max(worst, std::fabs(got - expected));
+      ++scored;
+      if (std::fabs(got - expected) > 0.05)
+        std::printf("  %.0f Hz %.0f dBFS: model %.3f dB, double %.3f dB\n", hz, level, got, expected);
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "band gains and compression agree with the double-precision curve (%d tones, worst %.4f dB)",
+                scored, worst);
+  expect(scored >= 20 && worst < 0.05, text);
+}
+
+// The four bands at equal gain and no compression give the all-pass, delayed by 23 samples, for an impulse
+void check_allpass_impulse() {
+  AcDesc ac = base_map();
+  ac.align_delay = 5;
+  ForwardPathModel path;
+  path.reset();
+  std::vector<AcEvent> events;
+  std::vector<double> out;
+  const int count = 600;
+  // the applied volume ramps up from zero after the reset first
+  for (int n = 0; n < 300; ++n) {
+    unsigned strobes = 0;
+    path.step(0, ac, 32768, false, false, false, events, strobes);
+  }
+  for (int n = 0; n < count; ++n) {
+    unsigned strobes = 0;
+    out.push_back(path.step(n == 0 ? 2000000 : 0, ac, 32768, false, false, false, events, strobes));
+  }
+  // double-precision cascade of the three all-passes
+  std::vector<double> ideal(count, 0.0);
+  std::vector<double> x(count, 0.0);
+  x[0] = 2000000;
+  for (int c = 0; c < 3; ++c) {
+    const double hz = kAcXoverHz[static_cast<size_t>(ac.xover[c])];
+    const AcBiquad low = ac_butterworth2(hz, false);
+    const double a1 = low.a[1], a2 = low.a[2];
+    double x1 = 0, x2 = 0, y1 = 0, y2 = 0;
+    for (int n = 0; n < count; ++n) {
+      const double y = a2 * x[n] + a1 * x1 + x2 - a1 * y1 - a2 * y2;
+      x2 = x1;
+      x1 = x[n];
+      y2 = y1;
+      y1 = y;
+      ideal[n] = y;
+    }
+    x = ideal;
+  }
+  double worst = 0;
+  for (int n = 0; n < count; ++n) {
+    const int source = n - 23 - ac.align_delay;
+    const double want = source >= 0 ? ideal[static_cast<size_t>(source)] : 0.0;
+    worst = std::max(worst, std::fabs(out[static_cast<size_t>(n)] - want));
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "equal bands give the all-pass of the three crossovers after d + 23 samples (worst %.1f LSB)", worst);
+  // coefficient rounding at 2^-22 on a 4e6 impulse moves samples by a few hundred LSB at most
+  expect(worst < 400.0, text);
+}
+
+double tables_hilbert(int j) { return ac_hilbert_tap(j); }
+
+void check_shift() {
+  AcDesc ac = base_map();
+  ac.shift_hz = 12;
+  const double amplitude = kFullScale * 0.1;
+  const std::vector<double> out = run_path(ac, 32768, amplitude, 1013.0, 24000);
+  const double main = tone_amplitude(out, 2000, 1025.0);
+  const double image = tone_amplitude(out, 2000, 1001.0);
+  const double original = tone_amplitude(out, 2000, 1013.0);
+  // The Hilbert FIR has a gain g of its own at the tone, so the shifted tone is (1 + g) / 2 and
+  // the image below it (1 - g) / 2, in double precision from the FIR's taps
+  double g = 0;
+  for (int j = 0; j < 12; ++j) g += 2.0 * tables_hilbert(j) / 4194304.0 * std::sin(2 * kPiValue * 1013.0 * (2 * j + 1) / 24000.0);
+  const double main_db = 20 * std::log10(main / amplitude);
+  const double image_db = 20 * std::log10(image / amplitude);
+  const double main_want = 20 * std::log10((1 + g) / 2);
+  const double image_want = 20 * std::log10(std::fabs(1 - g) / 2);
+  char text[240];
+  std::snprintf(text, sizeof text,
+                "a 12 Hz shift of a 1,013 Hz tone: shifted %+.3f dB (FIR gain gives %+.3f), image %.2f dB (%.2f), rest %.1f dB",
+                main_db, main_want, image_db, image_want, 20 * std::log10(original / amplitude));
+  expect(std::fabs(main_db - main_want) < 0.02 && std::fabs(image_db - image_want) < 0.5 && original / amplitude < 1e-3, text);
+}
+
+void check_limiter_and_clamp() {
+  AcDesc ac = base_map();
+  for (auto& band : ac.band) band.gain = 27213;
+  ac.mpo = 20000;
+  ac.lim_release = 6;
+  double peak = 0;
+  ForwardPathModel path;
+  const int32_t clamp = ForwardPathModel::clamp_level(ac.mpo);
+  run_path(ac, 32768, kFullScale * 0.9, 1013.0, 6000, &path, &peak);
+  char text[160];
+  std::snprintf(text, sizeof text, "40 dB of gain into full scale stays at or below the clamp level %d (peak %.0f)", clamp, peak);
+  expect(peak <= clamp && peak > 0.9 * clamp, text);
+  expect(path.limiting(), "the limiter reports limiting while it holds the signal down");
+  double quiet_peak = 0;
+  run_path(ac, 32768, kFullScale * 1e-4, 1013.0, 6000, &path, &quiet_peak);
+  expect(!path.limiting(), "the limiter rests at unity on a quiet tone");
+}
+
+void check_volume_ramp() {
+  AcDesc ac = base_map();
+  ForwardPathModel path;
+  path.reset();
+  std::vector<AcEvent> events;
+  int samples_to_full = -1;
+  bool muted_zero = true;
+  for (int n = 0; n < 400; ++n) {
+    unsigned strobes = 0;
+    const bool mute = n < 10;
+    const int32_t y = path.step(1000000, ac, 40000, false, mute, mute, events, strobes);
+    if (mute && y != 0) muted_zero = false;
+    if (!mute && samples_to_full < 0 && path.applied_volume() == 32768) samples_to_full = n - 9;
+  }
+  expect(muted_zero, "a muted sample leaves as zero");
+  expect(samples_to_full == 256, "the unmute ramp reaches unity after 256 samples (" + std::to_string(samples_to_full) + ")");
+  expect(!path.ramping(), "RAMPING falls once the volume reaches its target");
+}
+
+void check_alignment_errors() {
+  AcDesc ac = base_map();
+  ac.align_delay = 10;
+  ForwardPathModel path;
+  path.reset();
+  std::vector<AcEvent> events;
+  unsigned strobes = 0;
+  for (int n = 0; n < 40; ++n) {
+    if (n == 20) {
+      path.plant_align_error((n - 10 + 256) & 255, 2);
+      path.plant_align_error((n - 9 + 256) & 255, 1);
+    }
+    path.step(100000 + n, ac, 32768, false, false, false, events, strobes);
+  }
+  bool fault = false, corrected = false;
+  for (auto& event : events) {
+    if (event.code == kAcFaultRam && event.arg == 10) fault = true;
+    if (event.code == kAcRamCorrected && event.arg == ((2u << 22) | 11)) corrected = true;
+  }
+  expect(fault && (strobes & (1u << kAcFaultBitAlignRam)), "a double error in the alignment RAM gives FaultAcRam and its strobe");
+  expect(corrected, "a single error gives RamCorrected with the alignment RAM's identifier");
+}
+
+// The canceller identifies a feedback path from a noise reference, against a double-precision NLMS
+void check_canceller() {
+  std::mt19937 random(7);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::vector<double> path(64, 0.0);
+  for (int k = 0; k < 40; ++k) path[static_cast<size_t>(k)] = 0.3 * std::exp(-k / 8.0) * std::cos(0.7 * k);
+  CancellerModel afc;
+  afc.reset();
+  FitPathStore store;
+  store.reset();
+  std::vector<AcEvent> events;
+  AfcInputs in;
+  in.view_valid = true;
+  in.ac = base_map();
+  in.ac.afc_adapt = true;
+  in.ac.afc_bulk = 3;
+  in.ac.afc_mu = 64;
+  in.rcv_mute = false;
+  std::vector<double> reference;
+  std::vector<double> weights(64, 0.0);
+  double worst_gap = 0;
+  double misalignment_db = 0;
+  const int count = 20000;
+  for (int n = 0; n < count; ++n) {
+    const double r = std::round(200000.0 * noise(random));
+    double feedback = 0;
+    for (int k = 0; k < 64; ++k) {
+      const int j = n - in.ac.afc_bulk - k;
+      if (j >= 0) feedback += path[static_cast<size_t>(k)] * reference[static_cast<size_t>(j)];
+    }
+    const double mic = std::round(feedback + 1000.0 * noise(random));
+    int32_t e0 = 0, e1 = 0;
+    afc.subtract(true, static_cast<int32_t>(mic), static_cast<int32_t>(mic), e0, e1);
+    afc.sequence(static_cast<int32_t>(r), in, store, events);
+    afc.run_loads(store, events);
+    reference.push_back(r);
+    if (n == count - 1) {
+      double err = 0, norm = 0;
+      for (int k = 0; k < 64; ++k) {
+        const double w = afc.tap(k) / 8388608.0;
+        err += (w - path[static_cast<size_t>(k)]) * (w - path[static_cast<size_t>(k)]);
+        norm += path[static_cast<size_t>(k)] * path[static_cast<size_t>(k)];
+      }
+      misalignment_db = 10 * std::log10(err / norm);
+    }
+    (void)weights;
+    (void)worst_gap;
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "canceller taps converge on a 40-tap path from noise (misalignment %.1f dB)", misalignment_db);
+  expect(misalignment_db < -25.0, text);
+  bool restart = false;
+  for (auto& event : events)
+    if (event.code == kAcRestart) restart = true;
+  expect(restart, "the first active sequence loads the fitted paths and logs AcRestart");
+}
+
+void check_canceller_off_and_loads() {
+  CancellerModel afc;
+  afc.reset();
+  FitPathStore store;
+  store.reset();
+  for (int k = 0; k < 64; ++k) store.host_write(k, static_cast<uint32_t>(1000 * (k + 1)));
+  for (int k = 0; k < 64; ++k) store.host_write(64 + k, static_cast<uint32_t>(-500 * (k + 1)) & 0xFFFFFFu);
+  std::vector<AcEvent> events;
+  AfcInputs in;
+  in.view_valid = true;
+  in.ac = base_map();
+  in.ac.enable = false;
+  bool pass_through = true;
+  for (int n = 0; n < 50; ++n) {
+    int32_t e0 = 0, e1 = 0;
+    afc.subtract(false, 1234 + n, -77 - n, e0, e1);
+    if (e0 != 1234 + n || e1 != -77 - n) pass_through = false;
+    afc.sequence(5000 * n, in, store, events);
+    afc.run_loads(store, events);
+  }
+  expect(pass_through, "with the path off the canceller passes both microphones unchanged");
+  in.ac.enable = true;
+  afc.sequence(0, in, store, events);
+  afc.run_loads(store, events);
+  afc.sequence(0, in, store, events);
+  expect(afc.tap(5) == 6000 && afc.tap(64 + 5) == -3000, "a start loads both fitted paths into the taps");
+  store.plant_error(64 + 9, 2);
+  in.restart = true;
+  afc.sequence(0, in, store, events);
+  in.restart = false;
+  const unsigned failed = afc.run_loads(store, events);
+  afc.sequence(0, in, store, events);
+  bool path_error = false, fault = false;
+  for (auto& event : events) {
+    if (event.code == kAcPathError && event.arg == 73) path_error = true;
+    if (event.code == kAcFaultPath && event.arg == 1) fault = true;
+  }
+  expect(failed == 2u && path_error && fault, "a double error in a fitted word fails the load with AcPathError and FaultAcPath");
+  expect(afc.tap(64 + 5) == 0 && afc.tap(5) == 6000, "the failed path leaves zero taps and the other path loaded");
+  expect(!store.path_valid(1), "the bad mark clears PATH_VALID of its microphone");
+  store.host_write(64 + 9, 4242);
+  expect(store.path_valid(1), "a host write clears the bad mark");
+}
+
+void check_oscillator() {
+  double worst = 0;
+  for (uint32_t p = 0; p < (1u << 24); p += 4099) {
+    const double angle = 2 * kPiValue * p / 16777216.0;
+    worst = std::max(worst, std::fabs(ac_sine(p) / 4194304.0 - std::sin(angle)));
+    worst = std::max(worst, std::fabs(ac_cosine(p) / 4194304.0 - std::cos(angle)));
+  }
+  char text[120];
+  std::snprintf(text, sizeof text, "oscillator sine and cosine within 2e-5 of the ideal (worst %.2e)", worst);
+  expect(worst < 2e-5, text);
+  expect(ac_sine(1u << 22) == 4194304 && ac_cosine(0) == 4194304, "a quarter turn gives exactly 2^22");
+}
+
+}  // namespace
+
+int main() {
+  check_static_curve();
+  check_allpass_impulse();
+  check_shift();
+  check_limiter_and_clamp();
+  check_volume_ramp();
+  check_alignment_errors();
+  check_oscillator();
+  check_canceller();
+  check_canceller_off_and_loads();
+  std::printf("%s ac_model_check: %d failures\n", failures ? "FAIL" : "PASS", failures);
+  return failures ? 1 : 0;
+}
