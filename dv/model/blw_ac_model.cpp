@@ -433,3 +433,191 @@ int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, 
 }
 
 }  // namespace blw
+
+// Receiver output
+
+namespace blw {
+
+namespace {
+
+constexpr int kCicWidth = 40;
+constexpr int64_t kHalfBand[3] = {78738, -16405, 3203};
+constexpr int kSlotRises = 128;
+constexpr int kCicRate = 32;
+constexpr int kCicTakeIndex = 4;
+constexpr int kMpoHoldTicks = 10;
+constexpr int kPdmOutDelay = 5;
+constexpr int kLengthLimit = 63;
+constexpr std::array<int64_t, 4> kSdmClamp = {4294967295LL, 134217727LL, 134217727LL, 16777215LL};
+constexpr std::array<int, 3> kSdmShift = {8, 3, 3};
+// feedback of stages 2 to 4 for bits of 19, 20 and 21 cycles; stage 1 is 2^23 L
+constexpr int64_t kSdmFeedback[3][3] = {
+    {9400696, 9895470, 10390243}, {8322858, 8760903, 9198948}, {4137239, 4354988, 4572738}};
+
+int64_t wrap_bits(int64_t value, int width) {
+  const uint64_t mask = (uint64_t{1} << width) - 1;
+  uint64_t bits = static_cast<uint64_t>(value) & mask;
+  if (bits >> (width - 1)) bits |= ~mask;
+  return static_cast<int64_t>(bits);
+}
+
+}  // namespace
+
+void ReceiverModel::reset() { *this = ReceiverModel{}; }
+
+// every register of the unit to its reset value, the cycle count kept
+void ReceiverModel::clear() {
+  const uint64_t cycle = cycle_;
+  const long bits = this->bits;
+  *this = ReceiverModel{};
+  cycle_ = cycle;
+  this->bits = bits;
+}
+
+void ReceiverModel::take_sample(int32_t sample) {
+  std::copy_backward(x_.begin(), x_.end() - 1, x_.end());
+  x_[0] = sample;
+
+  // half-band to 48 kHz, then the linear stage to 96 kHz
+  const int64_t acc = kHalfBand[0] * (x_[2] + x_[3]) + kHalfBand[1] * (x_[1] + x_[4]) + kHalfBand[2] * (x_[0] + x_[5]);
+  const int64_t v0 = saturate((acc + (int64_t{1} << 16)) >> 17, kSampleWidth);
+  const int64_t v1 = x_[2];
+  const std::array<int64_t, 4> w = {(v0 + last_v_ + 1) >> 1, v0, (v1 + v0 + 1) >> 1, v1};
+  last_v_ = v1;
+
+  // four combs of delay one, each on the one before
+  for (int j = 0; j < 4; ++j) {
+    int64_t c = w[static_cast<size_t>(j)];
+    for (int k = 0; k < 4; ++k) {
+      const int64_t before = comb_[static_cast<size_t>(k)];
+      comb_[static_cast<size_t>(k)] = c;
+      c = wrap_bits(c - before, kCicWidth);
+    }
+    z_[static_cast<size_t>(j)] = c;
+  }
+}
+
+void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events, unsigned& fault_strobes,
+                          bool& overload_strobe) {
+  auto raise = [&](int code, uint32_t arg, uint64_t cycle) {
+    AcEvent event;
+    event.cycle = cycle;
+    event.code = code;
+    event.arg = arg;
+    events.push_back(event);
+  };
+  const uint64_t now = cycle_++;
+  if (!in.active) {
+    clear();
+    return;
+  }
+
+  // comparator bound, the held MPO running for ten slot ticks after a change
+  if ((in.mpo & 0xFFFF) != mpo_taken_) {
+    mpo_held_ = hold_ticks_ > 0 ? std::max(mpo_held_, mpo_taken_) : mpo_taken_;
+    hold_ticks_ = kMpoHoldTicks;
+    mpo_taken_ = in.mpo & 0xFFFF;
+  }
+  const int64_t bound = int64_t{hold_ticks_ > 0 ? std::max(mpo_taken_, mpo_held_) : mpo_taken_} << 7;
+  if (u_check_) {
+    u_check_ = false;
+    const int64_t magnitude = u_ < 0 ? -u_ : u_;
+    if (magnitude > bound && !excess_seen_) {
+      excess_seen_ = true;
+      fault_strobes |= 1u << kAcFaultBitMpo;
+      raise(kAcFaultMpo, static_cast<uint32_t>(magnitude) & 0xFFFFFF, now);
+    }
+  }
+
+  if (in.slot_tick) {
+    // overload of the slot that ends here
+    if (clamped_in_slot_) {
+      overload_count_ = std::min(overload_count_ + 1, 0xFFFF);
+      overload_strobe = true;
+      const long window = std::max(in.ovl_window & 0xFFFF, 1);
+      if (overload_before_ && ticks_since_overload_ + 1 <= window) {
+        fault_strobes |= 1u << kAcFaultBitOverload;
+        raise(kAcFaultOverload, 0, now);
+      }
+      raise(kAcOverload, static_cast<uint32_t>(overload_count_), now);
+      overload_before_ = true;
+      ticks_since_overload_ = 0;
+    } else if (overload_before_) {
+      ++ticks_since_overload_;
+    }
+    clamped_in_slot_ = false;
+    excess_seen_ = false;
+    if (hold_ticks_ > 0) --hold_ticks_;
+
+    const bool muted = muted_;
+    const int32_t sample = held_valid_ ? held_ : 0;
+    held_valid_ = false;
+    if (!muted) take_sample(sample);
+    rise_index_ = 0;
+    interpolated.clear();
+  }
+
+  // rise enable: the modulator takes the bit that ends, the CIC forms the next sample
+  if (in.rise) {
+    const int length = length_;
+    length_ = 1;
+    const int weight = std::clamp(length, 19, 21);
+    const int64_t input = muted_ ? 0 : u_;
+    const int64_t sign = y_ ? 1 : -1;
+    const std::array<int64_t, 4> old = sdm_;
+    std::array<int64_t, 4> next{};
+    next[0] = old[0] + weight * input - sign * (int64_t{weight} << 23);
+    for (int j = 1; j < 4; ++j)
+      next[static_cast<size_t>(j)] = old[static_cast<size_t>(j)] + (old[static_cast<size_t>(j - 1)] >> kSdmShift[static_cast<size_t>(j - 1)]) -
+                                     sign * kSdmFeedback[j - 1][weight - 19];
+    for (int j = 0; j < 4; ++j) {
+      const int64_t limit = kSdmClamp[static_cast<size_t>(j)];
+      if (next[static_cast<size_t>(j)] > limit || next[static_cast<size_t>(j)] < -limit) clamped_in_slot_ = true;
+      sdm_[static_cast<size_t>(j)] = std::clamp(next[static_cast<size_t>(j)], -limit, limit);
+    }
+    y_ = sdm_[3] >= 0 ? 1 : 0;
+    pdm_changes_.push_back({now + kPdmOutDelay, y_});
+    ++bits;
+
+    const int index = rise_index_;
+    rise_index_ = std::min(rise_index_ + 1, kSlotRises);
+    if (!muted_) {
+      const int64_t e = index < kSlotRises && index % kCicRate == kCicTakeIndex ? z_[static_cast<size_t>(index / kCicRate)] : 0;
+      const std::array<int64_t, 4> s = cic_;
+      cic_[0] = wrap_bits(s[0] + e, kCicWidth);
+      cic_[1] = wrap_bits(s[1] + s[0], kCicWidth);
+      cic_[2] = wrap_bits(s[2] + s[1], kCicWidth);
+      cic_[3] = wrap_bits(s[3] + s[2], kCicWidth);
+      u_ = saturate((cic_[3] + (int64_t{1} << 14)) >> 15, kSampleWidth);
+      u_check_ = true;
+    }
+    interpolated.push_back(static_cast<int32_t>(u_));
+  } else {
+    length_ = std::min(length_ + 1, kLengthLimit);
+  }
+
+  // intake after the tick's take, so a sample in the tick cycle waits for the next one
+  if (in.sample_valid) {
+    held_ = in.sample;
+    held_valid_ = true;
+  }
+
+  // a mute holds the interpolator at its reset values from the next cycle
+  if (in.slot_tick) enable_ = in.rcv_mute ? 0 : 1;
+  muted_ = in.rcv_mute;
+  if (muted_) {
+    x_.fill(0);
+    last_v_ = 0;
+    comb_.fill(0);
+    z_.fill(0);
+    cic_.fill(0);
+    u_ = 0;
+    u_check_ = false;
+  }
+  while (!pdm_changes_.empty() && pdm_changes_.front().first <= now + 1) {
+    pdm_ = pdm_changes_.front().second;
+    pdm_changes_.pop_front();
+  }
+}
+
+}  // namespace blw

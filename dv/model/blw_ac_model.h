@@ -155,6 +155,73 @@ class ForwardPathModel {
   int64_t reduction_ = 0;
 };
 
+// What the receiver output sees in one cycle
+struct ReceiverInputs {
+  bool active = false;  // map view valid with ac.enable
+  int mpo = 0;
+  int ovl_window = 0;
+  bool rcv_mute = true;
+  bool slot_tick = false;
+  bool rise = false;  // PDM rise enable
+  bool sample_valid = false;
+  int32_t sample = 0;
+};
+
+// Receiver output, cycle by cycle: interpolator, MPO comparator, modulator and driver enable
+class ReceiverModel {
+ public:
+  void reset();
+  // One clock cycle. pdm() and enable() then give the flop values of the next cycle. Strobes
+  // raised in this cycle are returned as AC_FAULT bits and the overload flag.
+  void clock(const ReceiverInputs& in, std::vector<AcEvent>& events, unsigned& fault_strobes, bool& overload_strobe);
+  int pdm() const { return pdm_; }
+  int enable() const { return enable_; }
+  uint64_t cycles() const { return cycle_; }
+
+  // interpolated samples of the last slot and the modulator state, for self-checks
+  std::vector<int32_t> interpolated;
+  std::array<int64_t, 4> integrator() const { return sdm_; }
+  int overload_count() const { return overload_count_; }
+  long bits = 0;
+
+ private:
+  void clear();
+  void take_sample(int32_t x);
+
+  uint64_t cycle_ = 0;
+  int pdm_ = 0;
+  int enable_ = 0;
+  std::deque<std::pair<uint64_t, int>> pdm_changes_;
+  bool muted_ = false;
+
+  // intake and interpolator
+  bool held_valid_ = false;
+  int32_t held_ = 0;
+  std::array<int64_t, 6> x_{};
+  int64_t last_v_ = 0;
+  std::array<int64_t, 4> comb_{};
+  std::array<int64_t, 4> z_{};
+  std::array<int64_t, 4> cic_{};
+  int rise_index_ = 128;
+  int64_t u_ = 0;
+  bool u_check_ = false;
+
+  // comparator
+  int mpo_taken_ = 0;
+  int mpo_held_ = 0;
+  int hold_ticks_ = 0;
+  bool excess_seen_ = false;
+
+  // modulator
+  std::array<int64_t, 4> sdm_{};
+  int y_ = 0;
+  int length_ = 20;
+  bool clamped_in_slot_ = false;
+  int overload_count_ = 0;
+  bool overload_before_ = false;
+  long ticks_since_overload_ = 0;
+};
+
 // tap h(2j + 1) of the Hilbert FIR, Q2.22
 int32_t ac_hilbert_tap(int j);
 

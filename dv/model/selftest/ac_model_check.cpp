@@ -39,11 +39,12 @@ AcDesc base_map() {
 }
 
 // amplitude of the tone at hz by least squares over the block
-double tone_amplitude(const std::vector<double>& x, size_t from, double hz) {
+double tone_amplitude(const std::vector<double>& x, size_t from, double hz, double rate = 24000.0, size_t to = 0) {
   double cc = 0, ss = 0, cs = 0, xc = 0, xs = 0;
-  for (size_t n = from; n < x.size(); ++n) {
-    const double c = std::cos(2 * kPiValue * hz * n / 24000.0);
-    const double s = std::sin(2 * kPiValue * hz * n / 24000.0);
+  const size_t end = to ? std::min(to, x.size()) : x.size();
+  for (size_t n = from; n < end; ++n) {
+    const double c = std::cos(2 * kPiValue * hz * n / rate);
+    const double s = std::sin(2 * kPiValue * hz * n / rate);
     cc += c * c;
     ss += s * s;
     cs += c * s;
@@ -359,9 +360,154 @@ void check_oscillator() {
   expect(ac_sine(1u << 22) == 4194304 && ac_cosine(0) == 4194304, "a quarter turn gives exactly 2^22");
 }
 
+// Runs the receiver output on the nominal grid (rise enables at phase 19 + 20 i) for a list of
+// 24 kHz samples, each valid at phase 700 of its slot. period_of gives each PDM period's length.
+struct ReceiverRun {
+  std::vector<int32_t> u;          // interpolated samples
+  std::vector<int> bits;           // rcv_pdm_o per bit
+  std::vector<int> lengths;        // length of each bit in cycles
+  std::vector<AcEvent> events;
+  unsigned faults = 0;
+  long overloads = 0;
+};
+
+ReceiverRun run_receiver(const std::vector<int32_t>& samples, int mpo, int mute_until_slot,
+                         const std::vector<int>* periods = nullptr, const std::vector<int>* mpo_by_slot = nullptr) {
+  ReceiverRun run;
+  ReceiverModel rcv;
+  rcv.reset();
+  size_t period_index = 0;
+  int next_rise = 19;
+  int slot_phase = 0;
+  int slot_length = 2560;
+  size_t slot = 0;
+  int last_pdm = 0;
+  int bit_length = 0;
+  while (slot < samples.size() + 8) {
+    ReceiverInputs in;
+    in.active = true;
+    in.mpo = mpo_by_slot && slot < mpo_by_slot->size() ? (*mpo_by_slot)[slot] : mpo;
+    in.ovl_window = 4;
+    in.rcv_mute = static_cast<int>(slot) < mute_until_slot;
+    in.slot_tick = slot_phase == 0;
+    in.rise = slot_phase == next_rise;
+    in.sample_valid = slot_phase == 700 && slot < samples.size();
+    in.sample = in.sample_valid ? samples[slot] : 0;
+    unsigned strobes = 0;
+    bool overload = false;
+    rcv.clock(in, run.events, strobes, overload);
+    run.faults |= strobes;
+    if (overload) ++run.overloads;
+    if (in.rise && slot_phase == next_rise) {
+      const int period = periods && period_index < periods->size() ? (*periods)[period_index] : 20;
+      ++period_index;
+      next_rise += period;
+    }
+    const int pdm = rcv.pdm();
+    ++bit_length;
+    if (pdm != last_pdm || bit_length == 0) {}
+    run.bits.push_back(pdm);
+    last_pdm = pdm;
+    ++slot_phase;
+    if (slot_phase >= slot_length && next_rise >= slot_length) {
+      slot_phase = 0;
+      next_rise -= slot_length;
+      ++slot;
+      if (!rcv.interpolated.empty()) run.u.insert(run.u.end(), rcv.interpolated.begin(), rcv.interpolated.end());
+    }
+  }
+  run.overloads = rcv.overload_count();
+  return run;
+}
+
+// Level of a 1 kHz tone through the interpolator against the response the receiver description gives,
+// and the composite filter in double precision against the fixed-point one
+void check_interpolator() {
+  const double amplitude = 0.5 * kFullScale;
+  std::vector<int32_t> samples;
+  for (int n = 0; n < 400; ++n)
+    samples.push_back(static_cast<int32_t>(std::lround(amplitude * std::sin(2 * kPiValue * 1000.0 * n / 24000.0))));
+  const ReceiverRun run = run_receiver(samples, 46341, 0);
+  std::vector<double> u(run.u.begin(), run.u.end());
+  // interpolated samples are at 3.072 MHz, 12 periods of the tone scored
+  const double level_db = 20 * std::log10(tone_amplitude(u, 128 * 100, 1000.0, 3072000.0, 128 * 388) / amplitude);
+  char text[160];
+  std::snprintf(text, sizeof text, "interpolated 1 kHz tone at %.3f dB, the description gives -0.02 dB", level_db);
+  expect(std::fabs(level_db + 0.02) < 0.01, text);
+  expect(run.faults == 0 && run.overloads == 0, "a -6 dBFS tone raises no MPO fault and no overload");
+}
+
+// Worst-case input for the interpolator: every sample at the clamp level with the signs of the
+// composite filter's largest branch, which the description bounds by 1.4173
+void check_overshoot() {
+  const int mpo = 46341;
+  const int32_t clamp = ForwardPathModel::clamp_level(mpo);
+  // impulse response of the fixed-point interpolator, one sample of 2^20 at slot 8
+  std::vector<int32_t> impulse(40, 0);
+  impulse[8] = 1 << 20;
+  const ReceiverRun response = run_receiver(impulse, mpo, 0);
+  double worst_sum = 0;
+  int worst_phase = 0;
+  for (int phase = 0; phase < 128; ++phase) {
+    double total = 0;
+    for (size_t n = static_cast<size_t>(phase); n < response.u.size(); n += 128) total += std::fabs(response.u[n]) / (1 << 20);
+    if (total > worst_sum) {
+      worst_sum = total;
+      worst_phase = phase;
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "largest branch sum of the interpolator %.4f (the description gives 1.4173)", worst_sum);
+  expect(std::fabs(worst_sum - 1.4173) < 0.002, text);
+  // drive the signs of that branch, time-reversed, at the clamp level
+  std::vector<int> signs;
+  for (size_t n = static_cast<size_t>(worst_phase); n < response.u.size(); n += 128) signs.push_back(response.u[n] >= 0 ? 1 : -1);
+  std::vector<int32_t> samples(200, 0);
+  for (size_t k = 0; k < signs.size(); ++k) samples[100 - k + 8] = signs[k] * clamp;
+  const ReceiverRun run = run_receiver(samples, mpo, 0);
+  int64_t peak = 0;
+  for (int32_t v : run.u) peak = std::max<int64_t>(peak, std::llabs(v));
+  std::snprintf(text, sizeof text, "worst-case input at the clamp level peaks at %lld, below the MPO %d", static_cast<long long>(peak),
+                mpo << 7);
+  expect(peak <= (int64_t{mpo} << 7) && peak > clamp && run.faults == 0, text);
+}
+
+// A swap to a lower MPO while the interpolator holds loud samples is no fault, an excess after it is
+void check_mpo_swap() {
+  const int high = 40000;
+  const int low = 20000;
+  const int32_t level = ForwardPathModel::clamp_level(high);
+  std::vector<int32_t> samples;
+  for (int n = 0; n < 80; ++n)
+    samples.push_back(n < 40 ? static_cast<int32_t>(std::lround(level * std::sin(2 * kPiValue * 1000.0 * n / 24000.0))) : 0);
+  std::vector<int> mpo_by_slot(100, high);
+  for (size_t s = 40; s < mpo_by_slot.size(); ++s) mpo_by_slot[s] = low;
+  ReceiverRun run = run_receiver(samples, high, 0, nullptr, &mpo_by_slot);
+  expect(run.faults == 0, "a swap to a lower MPO in loud sound is not an MPO fault");
+  for (int n = 50; n < 60; ++n) samples[static_cast<size_t>(n)] = level;
+  run = run_receiver(samples, high, 0, nullptr, &mpo_by_slot);
+  bool reported = false;
+  for (auto& event : run.events)
+    if (event.code == kAcFaultMpo && event.arg > static_cast<uint32_t>(low << 7)) reported = true;
+  expect((run.faults & (1u << kAcFaultBitMpo)) && reported, "loud samples after the held MPO expires raise FaultAcMpo");
+}
+
+void check_receiver_mute() {
+  std::vector<int32_t> samples(60, 3000000);
+  const ReceiverRun run = run_receiver(samples, 46341, 30);
+  bool zero_while_muted = true;
+  for (size_t n = 0; n < 128 * 29 && n < run.u.size(); ++n)
+    if (run.u[n] != 0) zero_while_muted = false;
+  expect(zero_while_muted, "a muted receiver interpolates zeros");
+}
+
 }  // namespace
 
 int main() {
+  check_interpolator();
+  check_overshoot();
+  check_mpo_swap();
+  check_receiver_mute();
   check_static_curve();
   check_allpass_impulse();
   check_shift();
