@@ -376,48 +376,118 @@ ReceiverRun run_receiver(const std::vector<int32_t>& samples, int mpo, int mute_
   ReceiverRun run;
   ReceiverModel rcv;
   rcv.reset();
-  size_t period_index = 0;
-  int next_rise = 19;
-  int slot_phase = 0;
-  int slot_length = 2560;
-  size_t slot = 0;
-  int last_pdm = 0;
-  int bit_length = 0;
-  while (slot < samples.size() + 8) {
-    ReceiverInputs in;
-    in.active = true;
-    in.mpo = mpo_by_slot && slot < mpo_by_slot->size() ? (*mpo_by_slot)[slot] : mpo;
-    in.ovl_window = 4;
-    in.rcv_mute = static_cast<int>(slot) < mute_until_slot;
-    in.slot_tick = slot_phase == 0;
-    in.rise = slot_phase == next_rise;
-    in.sample_valid = slot_phase == 700 && slot < samples.size();
-    in.sample = in.sample_valid ? samples[slot] : 0;
-    unsigned strobes = 0;
-    bool overload = false;
-    rcv.clock(in, run.events, strobes, overload);
-    run.faults |= strobes;
-    if (overload) ++run.overloads;
-    if (in.rise && slot_phase == next_rise) {
-      const int period = periods && period_index < periods->size() ? (*periods)[period_index] : 20;
-      ++period_index;
-      next_rise += period;
+  // every slot holds 128 PDM periods, so a follower's short or long period changes the slot length
+  auto period_of = [&](size_t k) { return periods && k < periods->size() ? (*periods)[k] : 20; };
+  for (size_t slot = 0; slot < samples.size() + 8; ++slot) {
+    std::vector<int> rises;
+    int length = 0;
+    for (int i = 0; i < 128; ++i) {
+      length += period_of(slot * 128 + static_cast<size_t>(i));
+      rises.push_back(length - 1);
     }
-    const int pdm = rcv.pdm();
-    ++bit_length;
-    if (pdm != last_pdm || bit_length == 0) {}
-    run.bits.push_back(pdm);
-    last_pdm = pdm;
-    ++slot_phase;
-    if (slot_phase >= slot_length && next_rise >= slot_length) {
-      slot_phase = 0;
-      next_rise -= slot_length;
-      ++slot;
-      if (!rcv.interpolated.empty()) run.u.insert(run.u.end(), rcv.interpolated.begin(), rcv.interpolated.end());
+    size_t next = 0;
+    for (int phase = 0; phase < length; ++phase) {
+      ReceiverInputs in;
+      in.active = true;
+      in.mpo = mpo_by_slot && slot < mpo_by_slot->size() ? (*mpo_by_slot)[slot] : mpo;
+      in.ovl_window = 4;
+      in.rcv_mute = static_cast<int>(slot) < mute_until_slot;
+      in.slot_tick = phase == 0;
+      in.rise = next < rises.size() && phase == rises[next];
+      if (in.rise) ++next;
+      in.sample_valid = phase == 700 && slot < samples.size();
+      in.sample = in.sample_valid ? samples[slot] : 0;
+      unsigned strobes = 0;
+      bool overload = false;
+      rcv.clock(in, run.events, strobes, overload);
+      run.faults |= strobes;
+      if (overload) ++run.overloads;
+      run.bits.push_back(rcv.pdm());
+    }
+    run.u.insert(run.u.end(), rcv.interpolated.begin(), rcv.interpolated.end());
+  }
+  return run;
+}
+
+// in-place radix-2 FFT
+void fft(std::vector<std::complex<double>>& a) {
+  const size_t n = a.size();
+  for (size_t i = 1, j = 0; i < n; ++i) {
+    size_t bit = n >> 1;
+    for (; j & bit; bit >>= 1) j ^= bit;
+    j ^= bit;
+    if (i < j) std::swap(a[i], a[j]);
+  }
+  for (size_t len = 2; len <= n; len <<= 1) {
+    const std::complex<double> step = std::polar(1.0, -2 * kPiValue / static_cast<double>(len));
+    for (size_t i = 0; i < n; i += len) {
+      std::complex<double> w = 1.0;
+      for (size_t k = 0; k < len / 2; ++k) {
+        const std::complex<double> even = a[i + k];
+        const std::complex<double> odd = a[i + k + len / 2] * w;
+        a[i + k] = even + odd;
+        a[i + k + len / 2] = even - odd;
+        w *= step;
+      }
     }
   }
-  run.overloads = rcv.overload_count();
-  return run;
+}
+
+// In-band noise and distortion of the stream as a receiver that integrates over time hears it:
+// the line level averaged over every 20 cycles, a Blackman-Harris window, and the power to 10 kHz
+// outside the tone's own bins, against a full-scale sine
+double inband_noise_dbfs(const std::vector<int>& line, size_t from, double& tone_dbfs) {
+  const size_t count = 1 << 18;
+  std::vector<std::complex<double>> x(count);
+  for (size_t n = 0; n < count; ++n) {
+    double sum = 0;
+    for (size_t c = 0; c < 20; ++c) sum += line[from + 20 * n + c] ? 1.0 : -1.0;
+    const double t = 2 * kPiValue * static_cast<double>(n) / static_cast<double>(count);
+    const double window = 0.35875 - 0.48829 * std::cos(t) + 0.14128 * std::cos(2 * t) - 0.01168 * std::cos(3 * t);
+    x[n] = window * sum / 20.0;
+  }
+  fft(x);
+  const double bin_hz = 3072000.0 / static_cast<double>(count);
+  size_t peak = 1;
+  for (size_t k = 1; k < count / 2; ++k)
+    if (std::abs(x[k]) > std::abs(x[peak])) peak = k;
+  double tone = 0, noise = 0;
+  for (size_t k = 4; k * bin_hz <= 10000.0; ++k) {
+    const double power = std::norm(x[k]);
+    if (k + 8 >= peak && k <= peak + 8) tone += power;
+    else noise += power;
+  }
+  // a full-scale sine puts count x (sum of window^2) / 4 into its positive-frequency bins
+  double window_power = 0;
+  for (size_t n = 0; n < count; ++n) {
+    const double t = 2 * kPiValue * static_cast<double>(n) / static_cast<double>(count);
+    const double w = 0.35875 - 0.48829 * std::cos(t) + 0.14128 * std::cos(2 * t) - 0.01168 * std::cos(3 * t);
+    window_power += w * w;
+  }
+  const double full_scale = 0.25 * window_power * static_cast<double>(count);
+  tone_dbfs = 10 * std::log10(tone / full_scale);
+  return 10 * std::log10(noise / full_scale);
+}
+
+// The noise target of the receiver stream, on the nominal grid and on a follower 200 ppm fast
+// (a 19-cycle period every 250) or slow (21 cycles), with the receiver integrating over time
+void check_modulator_noise() {
+  const double hz = 85.0 * 3072000.0 / 262144.0;
+  const int slots = 2048 + 64;
+  std::vector<int32_t> samples;
+  for (int n = 0; n < slots; ++n)
+    samples.push_back(static_cast<int32_t>(std::lround(0.5 * kFullScale * std::sin(2 * kPiValue * hz * n / 24000.0))));
+  for (int kind = 0; kind < 3; ++kind) {
+    std::vector<int> periods(static_cast<size_t>(slots + 8) * 128, 20);
+    if (kind) for (size_t k = 125; k < periods.size(); k += 250) periods[k] = kind == 1 ? 19 : 21;
+    const ReceiverRun run = run_receiver(samples, 46341, 0, &periods);
+    double tone_dbfs = 0;
+    const double noise = inband_noise_dbfs(run.bits, 2560 * 40, tone_dbfs);
+    char text[200];
+    std::snprintf(text, sizeof text, "receiver stream, %s: tone %.2f dBFS, in-band noise and distortion %.1f dBFS (target -90)",
+                  kind == 0 ? "nominal grid" : kind == 1 ? "follower 200 ppm fast" : "follower 200 ppm slow", tone_dbfs, noise);
+    expect(noise <= -90.0 && std::fabs(tone_dbfs + 6.04) < 0.1, text);
+  }
 }
 
 // Level of a 1 kHz tone through the interpolator against the response the receiver description gives,
@@ -504,6 +574,7 @@ void check_receiver_mute() {
 }  // namespace
 
 int main() {
+  check_modulator_noise();
   check_interpolator();
   check_overshoot();
   check_mpo_swap();
