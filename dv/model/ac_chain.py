@@ -199,13 +199,15 @@ class BandSplit:
 # Band compressor
 
 class Compressor:
-    """Log-domain compressor of one band.
+    """Log-domain compressor of one band, in double precision.
 
-    The detector follows log2 of the band's magnitude (in full-scale units, so 0 is full
-    scale) with the attack shift while the level rises and the release shift while it falls.
-    The gain is the band gain less the slope's fraction of the detector's excess over the
-    threshold.
+    The detector follows the band's level, log2 of its magnitude against full scale (so 0 is
+    full scale and silence counts as -27), with the attack shift while the level lies above
+    it and the release shift otherwise. The gain is the band gain less the slope's fraction of
+    the detector's excess over the threshold.
     """
+
+    SILENCE = -27.0
 
     def __init__(self, band):
         self.gain = band["gain"] / LOG_ONE
@@ -213,19 +215,19 @@ class Compressor:
         self.slope = band["slope"] / 256.0
         self.attack = 2.0 ** -band["attack_shift"]
         self.release = 2.0 ** -band["release_shift"]
-        self.detector = None
+        self.detector = self.SILENCE
 
     def static_gain(self, level):
         """Gain in log2 units for a detector level in log2 of full scale."""
         return self.gain - self.slope * max(0.0, level - self.threshold)
 
-    def run(self, x, floor=-24.0):
+    def run(self, x):
         out = np.zeros(len(x))
-        det = floor if self.detector is None else self.detector
+        det = self.detector
         for n, v in enumerate(x):
-            level = math.log2(abs(v) / FULL_SCALE) if v != 0.0 else floor
-            level = max(level, floor)
-            det += (level - det) * (self.attack if level > det else self.release)
+            level = math.log2(abs(v) / FULL_SCALE) if v != 0.0 else self.SILENCE
+            diff = level - det
+            det += diff * (self.attack if diff > 0 else self.release)
             out[n] = v * 2.0 ** self.static_gain(det)
         self.detector = det
         return out
@@ -281,8 +283,23 @@ def frequency_shift(x, shift_hz, taps=None, delay=0):
 # Volume, limiter and clamp
 
 def mpo_bound(mpo):
-    """Receiver sample bound of the clamp, 24-bit units."""
+    """Receiver sample bound of the limiter and clamp, 24-bit units."""
     return (mpo << MPO_SHIFT) * CLAMP_SCALE
+
+
+def hilbert_design():
+    """The forward path's 47-tap Hilbert FIR as its description designs it, in double precision.
+
+    The exchange leaves even taps of order 1e-5, which the design drops.
+    """
+    taps = scipy.signal.remez(47, [300.0, FS / 2 - 300.0], [1.0], type="hilbert", fs=FS)
+    centre = 23
+    clean = np.zeros(47)
+    for k in range(1, 24, 2):
+        clean[centre + k] = taps[centre + k]
+        clean[centre - k] = taps[centre - k]
+    # the description's h(k) = -tap(23 + k) is the quadrature of a rising shift, so the FIR runs negated
+    return -clean
 
 
 def volume_ramp(target, samples, start=0):
@@ -299,16 +316,23 @@ def volume_ramp(target, samples, start=0):
     return out
 
 
-def limiter(x, bound, release_shift):
-    """Instant attack, exponential release toward unity, then a hard clamp at the bound."""
+def limiter(x, bound, release_shift, mute=None):
+    """Log-domain limiter with an instant attack, then the clamp at the bound and the mute.
+
+    The reduction R (log2 units) takes the whole excess of a sample over the bound at once and
+    otherwise moves toward the excess the present sample needs by 2^-release_shift a sample.
+    """
     out = np.zeros(len(x))
-    gain = 1.0
+    reduction = 0.0
     release = 2.0 ** -release_shift
     for n, v in enumerate(x):
-        need = bound / abs(v) if abs(v) > bound else 1.0
-        gain = min(gain + (1.0 - gain) * release, 1.0)
-        gain = min(gain, need)
-        out[n] = max(-bound, min(bound, v * gain))
+        need = max(math.log2(abs(v) / bound), 0.0) if v != 0.0 and bound > 0 else 0.0
+        if need > reduction:
+            reduction = need
+        else:
+            reduction -= (reduction - need) * release
+        y = max(-bound, min(bound, v * 2.0 ** -reduction))
+        out[n] = 0.0 if mute is not None and mute[n] else y
     return out
 
 
@@ -317,11 +341,11 @@ def limiter(x, bound, release_shift):
 class AcChain:
     """Forward path of the acoustic chain for a decoded map, in double precision."""
 
-    def __init__(self, ac, volume=VOLUME_ONE, cascade=False, hilbert=None, delay=0):
+    def __init__(self, ac, volume=VOLUME_ONE, cascade=False, hilbert="design", delay=0):
         self.ac = ac
         self.split = BandSplit(ac["xover"], cascade=cascade)
         self.volume = min(volume, VOLUME_ONE) / float(VOLUME_ONE)
-        self.hilbert = hilbert
+        self.hilbert = hilbert_design() if isinstance(hilbert, str) else hilbert
         self.delay = delay
 
     def band_responses(self, hz):

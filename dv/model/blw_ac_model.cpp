@@ -621,3 +621,205 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
 }
 
 }  // namespace blw
+
+// The acoustic path with its registers
+
+namespace blw {
+
+namespace {
+constexpr uint32_t kRegAcCtrl = 0x0D0;
+constexpr uint32_t kRegAcVolume = 0x0D4;
+constexpr uint32_t kRegAcStatus = 0x0D8;
+constexpr uint32_t kRegAcFault = 0x0DC;
+constexpr uint32_t kRegAfcTapAddr = 0x0E0;
+constexpr uint32_t kRegAfcTapData = 0x0E4;
+constexpr uint32_t kRegAcCounts = 0x0E8;
+constexpr uint32_t kCountLimit = 0xFFFF;
+}  // namespace
+
+AcModel::AcModel(const AcTiming& timing) : timing_(timing) { block_reset(); }
+
+void AcModel::block_reset() {
+  ctrl_ = 0;
+  volume_ = 0;
+  faults_ = 0;
+  tap_address_ = 0;
+  overloads_ = 0;
+  guard_resets_ = 0;
+  ran_ = false;
+  store_.reset();
+  datapath_reset();
+}
+
+void AcModel::datapath_reset() {
+  afc_.reset();
+  path_.reset();
+  receiver_.reset();
+  beams_.clear();
+  references_.clear();
+  reset_cycle_ = cycle_;
+  restart_pending_ = false;
+  mute_ = true;
+}
+
+bool AcModel::owns(uint32_t address) { return address >= kRegAcCtrl && address <= kRegAcCounts && !(address & 3); }
+
+void AcModel::raise(const AcEvent& event) {
+  events.push_back(event);
+  if (on_event) on_event(event);
+}
+
+void AcModel::take(std::vector<AcEvent>& list, long index) {
+  for (AcEvent& event : list) {
+    event.cycle = cycle_;
+    if (index >= 0) event.index = index;
+    raise(event);
+  }
+  list.clear();
+}
+
+void AcModel::clock(const AcCycle& in) {
+  in_ = in;
+  view_valid_ = in.view != nullptr;
+  view_ac_ = view_valid_ ? in.view->ac : AcDesc{};
+  const bool enabled = view_valid_ && view_ac_.enable;
+  if (enabled) ran_ = true;
+  const bool clearing = cycle_ < reset_cycle_ + static_cast<uint64_t>(timing_.align_clear_cycles);
+  std::vector<AcEvent> raised;
+  unsigned strobes = 0;
+
+  // forward path: the map copy at beam.valid, the volume step, then the sample leaving
+  bool sample_valid = false;
+  int32_t sample = 0;
+  for (PendingBeam& beam : beams_) {
+    if (beam.cycle == cycle_) {
+      beam.ac = view_ac_;
+      beam.clearing = clearing;
+    }
+    if (beam.cycle + static_cast<uint64_t>(timing_.volume_offset) == cycle_) beam.mute_volume = mute_;
+  }
+  while (!beams_.empty() && beams_.front().cycle + static_cast<uint64_t>(timing_.path_latency) <= cycle_) {
+    const PendingBeam beam = beams_.front();
+    beams_.pop_front();
+    const long index = path_.index;
+    sample = path_.step(beam.beam, beam.ac, volume_, beam.clearing, beam.mute_volume, mute_, raised, strobes);
+    sample_valid = true;
+    take(raised, index);
+    samples.push_back({index, cycle_, sample, mute_});
+    references_.push_back({cycle_ + static_cast<uint64_t>(timing_.sequence_delay), sample});
+  }
+
+  // canceller sequence on the reference, and the loads it asks for
+  while (!references_.empty() && references_.front().first <= cycle_) {
+    const int32_t reference = references_.front().second;
+    references_.pop_front();
+    AfcInputs inputs;
+    inputs.view_valid = view_valid_;
+    inputs.bank = in.bank;
+    inputs.ac = view_ac_;
+    inputs.rcv_mute = mute_;
+    inputs.freeze = (ctrl_ >> 1) & 1;
+    inputs.restart = restart_pending_;
+    restart_pending_ = false;
+    const long before = afc_.guard_resets;
+    const long index = afc_.sequences;
+    afc_.sequence(reference, inputs, store_, raised);
+    guard_resets_ = std::min<uint32_t>(guard_resets_ + static_cast<uint32_t>(afc_.guard_resets - before), kCountLimit);
+    if (afc_.run_loads(store_, raised)) strobes |= 1u << kAcFaultBitPath;
+    take(raised, index);
+  }
+
+  // receiver output
+  ReceiverInputs rx;
+  rx.active = enabled;
+  rx.mpo = view_ac_.mpo;
+  rx.ovl_window = view_ac_.ovl_window;
+  rx.rcv_mute = mute_;
+  rx.slot_tick = in.slot_tick;
+  rx.rise = in.rise;
+  rx.sample_valid = sample_valid;
+  rx.sample = sample;
+  bool overload = false;
+  receiver_.clock(rx, raised, strobes, overload);
+  if (overload) overloads_ = std::min(overloads_ + 1, kCountLimit);
+  take(raised, path_.index - 1);
+
+  // the mute flop follows the terms of this cycle, which see AC_FAULT as it stood before
+  // this cycle's strobes
+  const bool plays = enabled && in.run && !(ctrl_ & 1) && faults_ == 0 && !in.map_crc && !in.watchdog && !clearing;
+  faults_ |= strobes;
+  mute_ = !plays;
+  ++cycle_;
+}
+
+void AcModel::mic_samples(int32_t front, int32_t rear, int32_t& front_out, int32_t& rear_out) {
+  afc_.subtract(view_valid_ && view_ac_.enable, front, rear, front_out, rear_out);
+}
+
+void AcModel::beam_sample(int32_t beam, uint64_t valid_cycle) {
+  PendingBeam pending;
+  pending.cycle = valid_cycle;
+  pending.beam = beam;
+  beams_.push_back(pending);
+}
+
+void AcModel::host_write(uint32_t address, uint32_t data) {
+  switch (address) {
+    case kRegAcCtrl:
+      ctrl_ = data & 3u;
+      if (data & 4u) restart_pending_ = true;
+      break;
+    case kRegAcVolume:
+      volume_ = data & 0xFFFFu;
+      break;
+    case kRegAcFault:
+      // a strobe of the same cycle keeps its bit, which clock() applies after the clear
+      faults_ &= ~(data & 0xFu);
+      break;
+    case kRegAfcTapAddr:
+      tap_address_ = data & 0x8000007Fu;
+      break;
+    default:
+      break;
+  }
+}
+
+uint32_t AcModel::peek(uint32_t address) const {
+  switch (address) {
+    case kRegAcCtrl:
+      return ctrl_;
+    case kRegAcVolume:
+      return volume_;
+    case kRegAcStatus: {
+      uint32_t value = 0;
+      value |= static_cast<uint32_t>(receiver_.enable());
+      if (view_valid_ && view_ac_.enable && mute_) value |= 1u << 1;
+      if (path_.ramping()) value |= 1u << 2;
+      if (path_.limiting()) value |= 1u << 3;
+      for (int m = 0; m < kAfcMics; ++m)
+        if (store_.path_valid(m)) value |= 1u << (4 + m);
+      value |= (afc_.adapting() & 3u) << 6;
+      if (cycle_ < reset_cycle_ + static_cast<uint64_t>(timing_.align_clear_cycles)) value |= 1u << 8;
+      return value;
+    }
+    case kRegAcFault:
+      return faults_;
+    case kRegAfcTapAddr:
+      return tap_address_;
+    case kRegAfcTapData:
+      return static_cast<uint32_t>(afc_.tap(static_cast<int>(tap_address_ & 127)));
+    case kRegAcCounts:
+      return (guard_resets_ << 16) | overloads_;
+    default:
+      return 0;
+  }
+}
+
+uint32_t AcModel::host_read(uint32_t address) {
+  const uint32_t value = peek(address);
+  if (address == kRegAfcTapData && (tap_address_ >> 31))
+    tap_address_ = (tap_address_ & 0x80000000u) | ((tap_address_ + 1) & 127u);
+  return value;
+}
+
+}  // namespace blw

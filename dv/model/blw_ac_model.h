@@ -222,6 +222,111 @@ class ReceiverModel {
   long ticks_since_overload_ = 0;
 };
 
+// Cycles that the unit descriptions leave without a figure, and the values the model takes
+struct AcTiming {
+  // beam.valid to rcv_sample.valid ("fixed" in the forward path's description)
+  int path_latency = 64;
+  // beam.valid to the volume step, where rcv_mute is first looked at
+  int volume_offset = 40;
+  // rcv_sample.valid to the first cycle of the canceller's sequence
+  int sequence_delay = 1;
+  // cycles after reset in which the alignment RAM is cleared
+  int align_clear_cycles = 256;
+};
+
+// The rest of the block as the acoustic path sees it in one cycle
+struct AcCycle {
+  const MapDesc* view = nullptr;  // compute-side map view, nullptr while it is not valid
+  int bank = 0;
+  bool run = false;
+  bool map_crc = false;
+  bool watchdog = false;
+  bool slot_tick = false;
+  bool rise = false;
+};
+
+struct ReceiverSample {
+  long index = 0;
+  uint64_t cycle = 0;  // rcv_sample.valid
+  int32_t value = 0;
+  bool muted = false;  // rcv_mute as the sample left
+};
+
+// The three units with the control unit's acoustic registers and receiver mute
+class AcModel {
+ public:
+  explicit AcModel(const AcTiming& timing = AcTiming{});
+  // block reset: registers, fitted words and marks cleared, then the datapath reset
+  void block_reset();
+  // datapath reset (block or soft): the units start again, the registers are kept
+  void datapath_reset();
+
+  // One cycle. Call it before the sample hand-overs of the same cycle.
+  void clock(const AcCycle& in);
+  // front and rear samples valid in this cycle, and the canceller outputs of the next
+  void mic_samples(int32_t front, int32_t rear, int32_t& front_out, int32_t& rear_out);
+  // beamformer output that will be valid in cycle valid_cycle
+  void beam_sample(int32_t beam, uint64_t valid_cycle);
+
+  // host port, in the access cycle
+  static bool owns(uint32_t address);
+  void host_write(uint32_t address, uint32_t data);
+  // the value a read returns, with its side effect (AFC_TAP_DATA auto-increment)
+  uint32_t host_read(uint32_t address);
+  uint32_t peek(uint32_t address) const;
+  FitPathStore& fitted_paths() { return store_; }
+  // a test flips bits of an alignment RAM word, as the macro model's flip_bit does
+  void plant_align_error(int address, int bits) { path_.plant_align_error(address, bits); }
+
+  bool rcv_mute() const { return mute_; }
+  int rcv_pdm() const { return receiver_.pdm(); }
+  int rcv_en() const { return receiver_.enable(); }
+  bool ran() const { return ran_; }
+  uint64_t cycle() const { return cycle_; }
+  const CancellerModel& canceller() const { return afc_; }
+  const ForwardPathModel& path() const { return path_; }
+
+  std::deque<AcEvent> events;
+  std::deque<ReceiverSample> samples;
+  std::function<void(const AcEvent&)> on_event;
+
+ private:
+  struct PendingBeam {
+    uint64_t cycle = 0;
+    int32_t beam = 0;
+    AcDesc ac;
+    bool clearing = false;
+    bool mute_volume = false;
+  };
+  void raise(const AcEvent& event);
+  void take(std::vector<AcEvent>& list, long index);
+
+  AcTiming timing_;
+  uint64_t cycle_ = 0;
+  uint64_t reset_cycle_ = 0;
+  AcCycle in_;
+  AcDesc view_ac_;
+  bool view_valid_ = false;
+  bool ran_ = false;
+
+  CancellerModel afc_;
+  ForwardPathModel path_;
+  ReceiverModel receiver_;
+  FitPathStore store_;
+  std::deque<PendingBeam> beams_;
+  std::deque<std::pair<uint64_t, int32_t>> references_;
+
+  // registers
+  uint32_t ctrl_ = 0;
+  uint32_t volume_ = 0;
+  uint32_t faults_ = 0;
+  uint32_t tap_address_ = 0;
+  uint32_t overloads_ = 0;
+  uint32_t guard_resets_ = 0;
+  bool restart_pending_ = false;
+  bool mute_ = true;
+};
+
 // tap h(2j + 1) of the Hilbert FIR, Q2.22
 int32_t ac_hilbert_tap(int j);
 

@@ -91,7 +91,9 @@ const MathTables& math_tables() {
 
 AudioTiming audio_timing_default() { return AudioTiming{}; }
 
-AudioModel::AudioModel(const AudioTiming& timing) : timing_(timing) {}
+AudioModel::AudioModel(const AudioTiming& timing) : timing_(timing) {
+  acoustic_->on_event = [this](const AcEvent& event) { raise(event.code, event.arg); };
+}
 
 // Library functions
 
@@ -129,12 +131,24 @@ void AudioModel::reset() {
   fresh.on_event = std::move(on_event);
   fresh.on_reset = std::move(on_reset);
   fresh.resamp_buffer_ = resamp_buffer_;
+  fresh.acoustic_ = acoustic_;
+  fresh.map_valid_ = map_valid_;
+  fresh.map_ = map_;
+  fresh.view_ = view_;
+  fresh.receiver_run_ = receiver_run_;
+  fresh.receiver_map_crc_ = receiver_map_crc_;
+  fresh.receiver_watchdog_ = receiver_watchdog_;
   *this = std::move(fresh);
+  acoustic_->on_event = [this](const AcEvent& event) { raise(event.code, event.arg); };
+  acoustic_->datapath_reset();
   if (on_reset) on_reset();
 }
 
-void AudioModel::set_map(const MapDesc* map) {
+void AudioModel::set_map(const MapDesc* map, int view) {
   config_ = Config{};
+  map_valid_ = map != nullptr;
+  if (map) map_ = *map;
+  view_ = view;
   if (!map) return;
   config_.valid = true;
   config_.input_src = map->input_src & 3;
@@ -185,6 +199,13 @@ bool AudioModel::pop(long& slot, int32_t& value) {
   return true;
 }
 
+bool AudioModel::pop_receiver(ReceiverSample& sample) {
+  if (acoustic_->samples.empty()) return false;
+  sample = acoustic_->samples.front();
+  acoustic_->samples.pop_front();
+  return true;
+}
+
 bool AudioModel::pop_event(AudioEvent& event) {
   if (events_.empty()) return false;
   event = events_.front();
@@ -198,6 +219,17 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   slot_ = slot;
   phase_ = phase;
   const bool first_cycle = since_reset_ == 0;
+
+  // the acoustic path runs on the nominal PDM grid, rise enables at phase 19 + 20 i
+  AcCycle acoustic;
+  acoustic.view = map_valid_ ? &map_ : nullptr;
+  acoustic.bank = view_;
+  acoustic.run = receiver_run_;
+  acoustic.map_crc = receiver_map_crc_;
+  acoustic.watchdog = receiver_watchdog_;
+  acoustic.slot_tick = phase == 0;
+  acoustic.rise = phase % kPdmPeriod == kPdmPeriod - 1;
+  acoustic_->clock(acoustic);
 
   // CIC dumps read the integrators before this cycle's bit
   for (int k = 0; k < 4; ++k) {
@@ -456,10 +488,13 @@ void AudioModel::deliver(long slot, int phase) {
   health(sample.front, sample.rear);
   sample.excluded = excluded_;
 
+  // the health monitor looks at the raw microphones, the beamformer at the cancelled ones
+  acoustic_->mic_samples(sample.front, sample.rear, sample.front_out, sample.rear_out);
   const uint8_t saved = excluded_;
   excluded_ = excluded_before;
-  sample.beam = beamform(sample.front, sample.rear, sample.bf_mode);
+  sample.beam = beamform(sample.front_out, sample.rear_out, sample.bf_mode);
   excluded_ = saved;
+  acoustic_->beam_sample(sample.beam, acoustic_->cycle() - 1 + static_cast<uint64_t>(timing_.beam_latency));
 
   sample.out = agc(sample.beam, sample.aux);
   sample.atten = agc_atten_;

@@ -5,7 +5,9 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <memory>
 
+#include "blw_ac_model.h"
 #include "blw_map.h"
 
 namespace blw {
@@ -16,7 +18,9 @@ struct AudioTiming {
   int dump_phase = 322;
   // phase at which front, rear and aux leave the front end, in every slot
   int sample_phase = 424;
-  int beam_latency = 67;
+  // front and rear samples to the beamformer output: the canceller's subtract stage and the
+  // beamformer's own 67 cycles
+  int beam_latency = 68;
   int agc_latency = 17;
   // cycles from the first high SCK level at the pin to the push of a completed word (two
   // synchronizer stages, the edge found without a further register)
@@ -33,6 +37,8 @@ struct AudioSample {
   uint64_t cycle = 0;     // model cycle of the AGC output (cycle 0 is the first clock() call)
   int32_t front = 0;      // decimator outputs, 24-bit
   int32_t rear = 0;
+  int32_t front_out = 0;  // canceller outputs, the beamformer's inputs
+  int32_t rear_out = 0;
   int32_t aux = 0;        // I2S resampler output
   int32_t beam = 0;       // beamformer output
   int32_t out = 0;        // AGC output, the filterbank input
@@ -73,8 +79,19 @@ class AudioModel {
   // synchronizers. The next clock() call is the first cycle out of reset.
   void reset();
 
-  // Compute-side map view from the next clock() call on, nullptr while the view is not valid
-  void set_map(const MapDesc* map);
+  // Compute-side map view from the next clock() call on, nullptr while the view is not valid.
+  // The view number changes at every swap, which the cancellers need.
+  void set_map(const MapDesc* map, int view = 0);
+  // Terms of the receiver mute that come from outside the audio half
+  void set_receiver_terms(bool run, bool map_crc, bool watchdog) {
+    receiver_run_ = run;
+    receiver_map_crc_ = map_crc;
+    receiver_watchdog_ = watchdog;
+  }
+  // the acoustic path, which keeps its registers through a datapath reset
+  AcModel& acoustic() { return *acoustic_; }
+  const AcModel& acoustic() const { return *acoustic_; }
+  bool pop_receiver(ReceiverSample& sample);
 
   // Once per clk_i cycle out of reset, with the pin levels that the rising edge ending this
   // cycle samples, and the timebase's slot count and slot phase in this cycle
@@ -171,6 +188,13 @@ class AudioModel {
 
   AudioTiming timing_;
   Config config_;
+  std::shared_ptr<AcModel> acoustic_ = std::make_shared<AcModel>();
+  bool map_valid_ = false;
+  MapDesc map_;
+  int view_ = 0;
+  bool receiver_run_ = false;
+  bool receiver_map_crc_ = false;
+  bool receiver_watchdog_ = false;
   uint64_t cycle_ = 0;
   long slot_ = 0;
   int phase_ = 0;

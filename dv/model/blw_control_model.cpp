@@ -876,6 +876,7 @@ std::string IrqModel::check(uint64_t cycle, int irq) {
     }
   }
   if (binaural_open && ((enable_ >> kIrqBitCount) & 0xFu)) all_zero = false;
+  if (acoustic_open && (enable_ & kIrqAcousticBits)) all_zero = false;
   if (!one && !all_zero) {
     ++cycles_open;
     return "";

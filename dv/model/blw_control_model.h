@@ -44,9 +44,10 @@ enum LogCode : int {
 // Interrupt bits of IRQ_STATUS and IRQ_ENABLE
 enum IrqBit : int { kIrqBitEvent = 0, kIrqBitFault, kIrqBitMapDone, kIrqBitWdog, kIrqBitCmdDone, kIrqBitLinkChange, kIrqBitImpReport, kIrqBitCount };
 
-// IRQ_ENABLE also holds bits 7 to 10 of the binaural link, which this model keeps disabled, so
-// their pending bits never rise
-constexpr int kIrqEnableBits = 11;
+// IRQ_ENABLE also holds bits 7 to 10 of the binaural link and bits 11 and 12 of the acoustic
+// path, which this model does not predict
+constexpr int kIrqEnableBits = 13;
+constexpr uint32_t kIrqAcousticBits = 3u << 11;
 
 // The control unit takes an event within 41 cycles of its source offering it, and a fault record
 // within 11. A source with several places offers them one at a time, so an event that waits
@@ -375,6 +376,8 @@ class IrqModel {
   uint32_t open_after_clear = 0;
   // the binaural link has run since the reset, so its bits 10:7 can be pending
   bool binaural_open = false;
+  // the acoustic path has run since the reset, so its bits 12:11 can be pending
+  bool acoustic_open = false;
   long cycles_checked = 0;
   long cycles_open = 0;
 

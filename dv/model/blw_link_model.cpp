@@ -11,6 +11,10 @@ namespace blw {
 
 namespace {
 
+// fitted feedback paths of the cancellers in the coefficient RAM
+constexpr uint32_t kFitPathFirst = 1536;
+constexpr uint32_t kFitPathEnd = 1664;
+
 constexpr uint32_t kCommitKey = 0x434D4954;
 
 uint64_t mix(uint64_t hash, uint64_t value) {
@@ -224,6 +228,10 @@ void PlayoutModel::apb_write(uint64_t edge, uint32_t address, uint32_t data, std
       if (coefs_.use_count() > 1) coefs_ = std::make_shared<CoefficientRam>(*coefs_);
       coefs_->words[word] = data;
       if (data) coefficients_zero = false;
+    } else if (word >= kFitPathFirst && word < kFitPathEnd) {
+      // a fitted-path word, which the filter never reads
+      if (coefs_.use_count() > 1) coefs_ = std::make_shared<CoefficientRam>(*coefs_);
+      coefs_->words[word] = data;
     }
     if (coef_addr_ >> 31) coef_addr_ = (coef_addr_ & 0x80000000u) | ((word + 1) & 0xFFF);
   } else if (address == 0x048 || address == 0x04C) {
@@ -777,7 +785,8 @@ void PlayoutModel::predict_read(uint64_t cycle, uint32_t address, RegisterPredic
       break;
     case 0x044: {
       const uint32_t word = coef_addr_ & 0xFFF;
-      if (word < static_cast<uint32_t>(coefs_->words_in_use())) prediction.exact(0xFFFFFFFF, coefs_->words[word]);
+      if (word < static_cast<uint32_t>(coefs_->words_in_use()) || (word >= kFitPathFirst && word < kFitPathEnd))
+        prediction.exact(0xFFFFFFFF, coefs_->words[word]);
       break;
     }
     case 0x048:
@@ -799,8 +808,11 @@ void PlayoutModel::predict_read(uint64_t cycle, uint32_t address, RegisterPredic
 
 int PlayoutModel::refusal(uint64_t access, bool write, uint32_t address, uint32_t data) const {
   if (address == 0x044) {
-    if (run_ || access < init_busy_until_ || access < datapath_reset_until_) return 1;
-    if ((coef_addr_ & 0xFFF) >= static_cast<uint32_t>(coefs_->words_in_use())) return 1;
+    // the fitted-path words are open while running, the filter words only while stopped
+    const uint32_t word = coef_addr_ & 0xFFF;
+    const bool fitted = word >= kFitPathFirst && word < kFitPathEnd;
+    if ((run_ && !fitted) || access < init_busy_until_ || access < datapath_reset_until_) return 1;
+    if (!fitted && word >= static_cast<uint32_t>(coefs_->words_in_use())) return 1;
     return 0;
   }
   if (!write) return 0;

@@ -25,7 +25,8 @@ struct TimingSpec {
   int no_map_frame_slots = 6;
   int soft_reset_cycles = 16;
   int history_clear_cycles = 1024;
-  int block_clear_cycles = 1536;
+  // both SECDED RAMs are cleared after the block reset, coefficient words 0 to 1,663 included
+  int block_clear_cycles = 1664;
   // the verdict comes in this cycle after the MAP_COMMIT write
   int check_cycles = 649;
   // a back frame takes effect this many cycles after its last chip starts, plus up to 9
@@ -171,12 +172,13 @@ class PlayoutModel {
   bool commit_busy() const { return check_running_ || swap_pending_; }
   bool compute_agc_link() const { return map_in_use_ && compute_map() && compute_map()->agc_link; }
   int compute_map_id() const { return map_in_use_ && compute_map() ? compute_map()->id : -1; }
+  // CTRL.RUN as the host last wrote it
+  bool running() const { return run_; }
   std::deque<PassResult> recent_passes;
 
  private:
   const MapSlot* compute_map() const { return compute_bank_ >= 0 && bank_valid_[compute_bank_] ? &bank_[compute_bank_] : nullptr; }
   const MapSlot* playout_map() const { return playout_bank_ >= 0 && bank_valid_[playout_bank_] ? &bank_[playout_bank_] : nullptr; }
-  bool running() const { return run_; }
   bool release_armed_possible() const;
   bool release_armed_certain() const;
   // the CRC sweep counts as clean for release in this cycle

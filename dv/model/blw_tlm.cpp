@@ -312,6 +312,7 @@ ReferenceModel::ReferenceModel() : audio_(std::make_unique<AudioModel>()) {
   watchdog_.on_irq = irq;
   auto fault = [this](int fault_class, uint64_t from, uint64_t to) {
     faults_.raise(fault_class, from, to);
+    if (fault_class == 4) receiver_watchdog_ = true;
     for (auto& hypothesis : hypotheses_) hypothesis.fault_seen(from, to);
   };
   supervisor_.on_fault = fault;
@@ -394,6 +395,7 @@ void ReferenceModel::block_reset(uint64_t first_cycle) {
   hypotheses_.clear();
   hypotheses_.emplace_back(timing, first_cycle);
   hypotheses_.front().external_causes = external_causes();
+  audio_->acoustic().block_reset();
   audio_->reset();
   audio_in_reset_ = false;
   model_inputs_.clear();
@@ -401,6 +403,8 @@ void ReferenceModel::block_reset(uint64_t first_cycle) {
   design_pass_open_ = false;
   audio_map_id_ = -2;
   last_frame_slot_ = -1;
+  coef_address_ = 0;
+  receiver_watchdog_ = false;
 }
 
 // Keeps the hypotheses that hold no error, if any does; false when every one failed
@@ -461,7 +465,8 @@ void ReferenceModel::observe_record(const ObservedRecord& seen) {
       ++records_declared;
     return;
   }
-  const bool audio_code = seen.code >= kAudioMicFlags && seen.code <= kAudioBfReset;
+  const bool audio_code = (seen.code >= kAudioMicFlags && seen.code <= kAudioBfReset) ||
+                          (seen.code >= kAcOverload && seen.code != kAcPathError);
   // a planted fault poisons lists at a time the model does not know
   const bool poison_open =
       seen.code == kLogListPoisoned && (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer));
@@ -575,11 +580,14 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
       audio_in_reset_ = false;
       const int map_id = lead.compute_map_id();
       if (map_id != audio_map_id_) {
-        audio_->set_map(lead.compute_desc());
+        audio_->set_map(lead.compute_desc(), map_id);
         audio_->set_agc_link(lead.compute_agc_link());
         audio_map_id_ = map_id;
       }
+      // a planted map CRC fault is taken as muting the receiver from its declaration on
+      audio_->set_receiver_terms(lead.running(), cause_from_[1] <= cycle, receiver_watchdog_);
       audio_->clock(slot, phase, pdm_data, i2s_sck, i2s_ws, i2s_sd);
+      if (audio_->acoustic().ran()) irq_.acoustic_open = true;
       // the front end's and the beamformer's events, each offered through its source's port
       AudioEvent event;
       while (audio_->pop_event(event)) {
@@ -588,6 +596,15 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
         record.arg = event.arg;
         record.earliest = cycle - 1;
         record.latest = cycle + kAudioTakeCycles;
+        if (event.code >= kAcOverload) {
+          // The acoustic units' cycles within a slot are not all given as figures, so their
+          // records may come up to a slot either side of the model's cycle.
+          const uint64_t slot_cycles = static_cast<uint64_t>(kSlotCycles);
+          record.earliest = cycle > slot_cycles ? cycle - slot_cycles : 0;
+          record.latest = cycle + slot_cycles + kAudioTakeCycles;
+        }
+        // fitted-path errors and corrections come from RAM contents the model does not hold
+        if (event.code == kAcPathError || event.code == kAcRamCorrected) continue;
         broadcast(record);
       }
       AudioSample sample;
@@ -635,12 +652,25 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
 
 void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t data, bool error) {
   if (hypotheses_.empty() || error) return;
+  if (address == 0x044 && (coef_address_ >> 31))
+    coef_address_ = (coef_address_ & 0x80000000u) | ((coef_address_ + 1) & 0xFFF);
   if (!write) {
     // a successful COEF_DATA read also moves an auto-incrementing address
     if (address == 0x044)
       for (auto& hypothesis : hypotheses_) hypothesis.coefficient_read();
+    if (AcModel::owns(address)) audio_->acoustic().host_read(address);
     return;
   }
+  if (address == 0x040) coef_address_ = data & 0x80000FFFu;
+  if (address == 0x044) {
+    const uint32_t word = coef_address_ & 0xFFF;
+    // the address has already moved on when auto-increment is set
+    const uint32_t written = coef_address_ >> 31 ? (word - 1) & 0xFFF : word;
+    if (written >= static_cast<uint32_t>(kFitPathBase) && written < static_cast<uint32_t>(kFitPathBase + kFitPathWords))
+      audio_->acoustic().fitted_paths().host_write(static_cast<int>(written) - kFitPathBase, data);
+  }
+  if (AcModel::owns(address)) audio_->acoustic().host_write(address, data);
+  if (address == 0x018 && ((data >> 4) & 1)) receiver_watchdog_ = false;
   if (address == 0x004 && ((data >> 2) & 1)) {
     soft_reset_seen_ = true;
     last_soft_reset_ = edge;
@@ -936,6 +966,9 @@ const RegisterInfo kRegisters[] = {
     {0x0A0, 1, "BIN_CTRL", 'W'},     {0x0A4, 1, "BIN_TIMING", 'W'},    {0x0A8, 1, "BIN_STATUS", 'R'},
     {0x0AC, 1, "BIN_SHARED_COUNT", 'R'}, {0x0B0, 1, "BIN_MAIL_TX", 'O'}, {0x0B4, 1, "BIN_MAIL_RX", 'R'},
     {0x0B8, 1, "BIN_MAIL_STATUS", 'R'}, {0x0BC, 1, "BIN_COMMIT_SLOT", 'W'}, {0x0C0, 1, "BIN_COMMIT_CTRL", 'W'},
+    {0x0D0, 1, "AC_CTRL", 'W'},      {0x0D4, 1, "AC_VOLUME", 'W'},     {0x0D8, 1, "AC_STATUS", 'R'},
+    {0x0DC, 1, "AC_FAULT", 'C'},     {0x0E0, 1, "AFC_TAP_ADDR", 'W'},  {0x0E4, 1, "AFC_TAP_DATA", 'R'},
+    {0x0E8, 1, "AC_COUNTS", 'R'},
 };
 
 const RegisterInfo* register_at(uint32_t address) {
@@ -1026,7 +1059,24 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       irq_.status(sample_cycle, prediction);
       prediction.open(1u << kIrqBitEvent);
       if (event_level(sample_cycle) >= 0) prediction.exact(1u << kIrqBitEvent, static_cast<uint32_t>(event_level(sample_cycle)));
-      prediction.exact(bin_ran_ ? 0xFFFFF800u : 0xFFFFFF80u, 0);
+      prediction.exact(0xFFFFE000u | (bin_ran_ ? 0 : 0x780u) | (irq_.acoustic_open ? 0 : kIrqAcousticBits), 0);
+      break;
+    // The acoustic registers. AC_STATUS, AFC_TAP_DATA and the fault bits follow the samples,
+    // so they are predicted while the path has not run and left open otherwise, apart from the
+    // fitted paths' validity, which changes only with host writes and planted errors.
+    case 0x0D0:
+    case 0x0D4:
+    case 0x0E0:
+      prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
+      break;
+    case 0x0D8:
+      if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFEFFu, audio_->acoustic().peek(address) & 0xFFFFFEFFu);
+      else prediction.exact(0xFFFFFE30u, audio_->acoustic().peek(address) & 0xFFFFFE30u);
+      break;
+    case 0x0DC:
+    case 0x0E4:
+    case 0x0E8:
+      if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
       break;
     case 0x0A0:
       prediction.exact(0xFFFFFFFF, bin_ctrl_);

@@ -283,6 +283,10 @@ class ReferenceModel {
   int audio_map_id_ = -2;
   uint64_t first_cycle_ = 0;
   long last_frame_slot_ = -1;
+  // COEF_ADDR as the host set it, for the fitted-path words that the acoustic model keeps
+  uint32_t coef_address_ = 0;
+  // a second watchdog expiry mutes the receiver until FAULT_CLEAR
+  bool receiver_watchdog_ = false;
   uint64_t last_soft_reset_ = 0;
   bool soft_reset_seen_ = false;
   std::vector<std::string> errors_;

@@ -1,6 +1,7 @@
 // Self-checks of the acoustic bit-true model against the double-precision chain, without the design
 #include <cmath>
 #include <complex>
+#include <functional>
 #include <cstdio>
 #include <random>
 #include <string>
@@ -571,9 +572,122 @@ void check_receiver_mute() {
   expect(zero_while_muted, "a muted receiver interpolates zeros");
 }
 
+// The acoustic path with its registers, run cycle by cycle on the nominal grid: microphone samples
+// at phase 424, the beam (here the front canceller output) 68 cycles later
+struct AcBench {
+  AcModel ac;
+  MapDesc map;
+  bool run = true;
+  uint64_t cycle = 0;
+  std::vector<ReceiverSample> samples;
+  std::vector<AcEvent> events;
+  std::vector<int> enable_at_tick;
+  std::function<int32_t(long)> mic = [](long) { return 0; };
+  long slot = 0;
+
+  AcBench() {
+    map.ac = base_map();
+    map.ac.mpo = 30000;
+    ac.on_event = [this](const AcEvent& event) { events.push_back(event); };
+  }
+  void run_slots(int count) {
+    for (int s = 0; s < count; ++s, ++slot) {
+      for (int phase = 0; phase < 2560; ++phase, ++cycle) {
+        AcCycle in;
+        in.view = &map;
+        in.run = run;
+        in.slot_tick = phase == 0;
+        in.rise = phase % 20 == 19;
+        ac.clock(in);
+        if (phase == 0) enable_at_tick.push_back(ac.rcv_en());
+        if (phase == 424) {
+          int32_t front = 0, rear = 0;
+          ac.mic_samples(mic(slot), mic(slot), front, rear);
+          ac.beam_sample(front, ac.cycle() - 1 + 68);
+        }
+        while (!ac.samples.empty()) {
+          samples.push_back(ac.samples.front());
+          ac.samples.pop_front();
+        }
+      }
+    }
+  }
+};
+
+void check_acoustic_control() {
+  AcBench bench;
+  bench.mic = [](long n) { return static_cast<int32_t>(std::lround(300000.0 * std::sin(2 * kPiValue * 997.0 * n / 24000.0))); };
+  bench.ac.host_write(0x0D4, 32768);
+  bench.run_slots(400);
+  bool one_per_slot = bench.samples.size() == 400;
+  expect(one_per_slot, "one receiver sample leaves for every beam sample");
+  expect(bench.enable_at_tick.back() == 1 && (bench.ac.peek(0x0D8) & 1), "an unmuted path enables the driver and shows RCV_ENABLED");
+  expect(!(bench.ac.peek(0x0D8) & 4), "RAMPING is 0 once the volume has reached AC_VOLUME");
+  double peak = 0;
+  for (size_t n = 300; n < bench.samples.size(); ++n) peak = std::max(peak, std::fabs(static_cast<double>(bench.samples[n].value)));
+  expect(peak > 100000.0, "the receiver plays the microphone tone");
+
+  // host mute: the next sample is zero and the driver enable falls at the next slot tick
+  bench.ac.host_write(0x0D0, 1);
+  const size_t before = bench.samples.size();
+  bench.run_slots(3);
+  expect(bench.samples[before].value == 0 && bench.samples[before + 1].value == 0, "RCV_MUTE zeroes the next receiver sample");
+  expect(bench.enable_at_tick[bench.enable_at_tick.size() - 2] == 0, "RCV_MUTE lowers rcv_en_o at the next slot tick");
+  expect((bench.ac.peek(0x0D8) & 2) != 0, "AC_STATUS.RCV_MUTED shows the host mute");
+
+  // unmute ramps from zero: 256 samples to full volume
+  bench.ac.host_write(0x0D0, 0);
+  bench.run_slots(2);
+  expect((bench.ac.peek(0x0D8) & 4) != 0, "an unmute ramps the volume (RAMPING)");
+  bench.run_slots(260);
+  expect(!(bench.ac.peek(0x0D8) & 4), "the unmute ramp ends within 256 samples");
+
+  // a double error in the alignment RAM: fault bit, record, mute
+  bench.map.ac.align_delay = 4;
+  bench.run_slots(2);
+  const long next = bench.samples.back().index + 1;
+  bench.ac.plant_align_error(static_cast<int>((next - 4) & 255), 2);
+  const size_t mark = bench.samples.size();
+  bench.run_slots(3);
+  bool record = false;
+  for (auto& event : bench.events)
+    if (event.code == kAcFaultRam) record = true;
+  expect(record && (bench.ac.peek(0x0DC) & 4), "an alignment RAM double error logs FaultAcRam and sets AC_FAULT.ALIGN_RAM");
+  expect(bench.samples[mark + 1].value == 0 && bench.samples[mark + 2].value == 0, "the fault mutes the receiver from the next sample");
+  bench.ac.host_write(0x0DC, 4);
+  expect(bench.ac.peek(0x0DC) == 0, "writing 1 clears AC_FAULT.ALIGN_RAM");
+  bench.run_slots(300);
+  expect(bench.samples.back().value != 0, "the receiver plays again after the clear");
+
+  // tap read-back with auto-increment wraps from 127 to 0
+  bench.ac.host_write(0x0E0, 0x8000007Fu);
+  bench.ac.host_read(0x0E4);
+  expect(bench.ac.peek(0x0E0) == 0x80000000u, "AFC_TAP_ADDR steps from 127 to 0 after a read with AUTO_INCREMENT");
+  expect(bench.ac.peek(0x0D0) == 0, "AC_CTRL.AFC_RESTART reads 0");
+}
+
+void check_acoustic_off() {
+  AcBench bench;
+  bench.map.ac.enable = false;
+  bench.ac.host_write(0x0D4, 32768);
+  bench.mic = [](long n) { return static_cast<int32_t>(1000 * n); };
+  bool pass = true;
+  int pdm_high = 0;
+  for (int s = 0; s < 20; ++s) {
+    bench.run_slots(1);
+    int32_t front = 0, rear = 0;
+    bench.ac.mic_samples(777, -777, front, rear);
+    if (front != 777 || rear != -777) pass = false;
+    pdm_high += bench.ac.rcv_pdm() + bench.ac.rcv_en();
+  }
+  expect(pass && pdm_high == 0 && bench.events.empty(), "with ac.enable at 0 the microphones pass, both receiver ports stay 0 and nothing is logged");
+}
+
 }  // namespace
 
 int main() {
+  check_acoustic_control();
+  check_acoustic_off();
   check_modulator_noise();
   check_interpolator();
   check_overshoot();
