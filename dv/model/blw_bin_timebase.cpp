@@ -168,7 +168,7 @@ void BinTimebaseModel::take_good(const Pending& frame) {
                 phase_error(), link_.status.state);
 }
 
-void BinTimebaseModel::request(int mute) {
+void BinTimebaseModel::request(int silent) {
   move_ = Move::kNone;
   extra_ = 0;
   extra_done_ = 0;
@@ -177,7 +177,7 @@ void BinTimebaseModel::request(int mute) {
   if (!follower || link_.status.state == kBinDown || !leader_heard_ || !estimate_valid_) return;
   const int error = phase_error();
   const bool outside = std::abs(error) > kBinLockWindow;
-  const bool stimulating = !mute;
+  const bool stimulating = !silent;
   const int gap = bin_step_cycles(error);
   if (!stimulating && outside && !step_wait_) {
     move_ = Move::kStep;
@@ -207,7 +207,7 @@ bool BinTimebaseModel::settled(uint64_t cycle) const {
   return phase_ + static_cast<int>(kMargin) < kBinSlotCycles;
 }
 
-int BinTimebaseModel::clock(uint64_t cycle, int mute) {
+int BinTimebaseModel::clock(uint64_t cycle, int silent) {
   if (!running_ || cycle < first_cycle_) return 1;
 
   // worth of this cycle, from the move that led into it
@@ -238,7 +238,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   // slot tick: one request for the slot it starts, then the down count
   if (phase_ == 0 && held_cycles_ == 0) {
     last_tick_ = cycle;
-    request(mute);
+    request(silent);
     // a good strobe in this cycle comes after the tick, which is then none of its ticks
     if (good_strobe_in(cycle)) link_.strobe_good();
     else link_.slot_tick();
@@ -249,7 +249,7 @@ int BinTimebaseModel::clock(uint64_t cycle, int mute) {
   held_cycles_ = 0;
   if (phase_ == kLastPhase) {
     // a step ends its hold in the first cycle in which the block stimulates
-    if (move_ == Move::kStep && extra_done_ < extra_ && mute) {
+    if (move_ == Move::kStep && extra_done_ < extra_ && silent) {
       ++extra_done_;
       ++moves_;
       ++step_cycles;

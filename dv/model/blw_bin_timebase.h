@@ -17,7 +17,7 @@ constexpr int kBinFirstChipPhase = 9;
 constexpr int kBinTakeCycles = 4;
 
 // Predicts, cycle by cycle, the slot phase of a block from its binaural settings, the frames it
-// receives and its mute line. A follower asks at every slot tick for one adjustment, chosen by the
+// receives and whether it stimulates. A follower asks at every slot tick for one adjustment, chosen by the
 // rule of the specification from its own grid error estimate, and the model makes the same moves.
 // Each cycle of the block is worth 0 (a held phase), 1 or 2 (a skipped phase) cycles of an
 // unadjusted grid, which is the time the rest of the reference model runs on.
@@ -29,8 +29,9 @@ class BinTimebaseModel {
   void write_timing(uint32_t value);
   // a frame the block will decide on bin_rx_i: its first chip and its strobe, both in our cycles
   void far_frame(uint64_t start_cycle, uint64_t strobe_cycle, bool good, const BinFields& fields);
-  // one cycle of the block, with mute_o as sampled in it; returns its worth in grid cycles
-  int clock(uint64_t cycle, int mute);
+  // One cycle of the block; returns its worth in grid cycles. silent is 1 while the block does not
+  // stimulate, which is mute_o high with rcv_en_o low, because a playing receiver counts as stimulating.
+  int clock(uint64_t cycle, int silent);
 
   int phase() const { return phase_; }
   long slot() const { return slot_; }
@@ -101,7 +102,7 @@ class BinTimebaseModel {
     long slot = 0;
   };
   static constexpr size_t kHistory = 8192;
-  void request(int mute);
+  void request(int silent);
   bool good_strobe_in(uint64_t cycle) const;
   void pass_strobes(uint64_t cycle);
   void take(const Pending& frame);
