@@ -89,6 +89,83 @@ double AcChainDouble::band_tone_gain_db(int band, double amplitude, double hz, d
   return 20.0 * std::log10(std::max(std::abs(response) * std::exp2(band_gain_log2(band, level)) * volume, 1e-30));
 }
 
+namespace {
+
+struct Biquad {
+  AcBiquad c;
+  double x1 = 0, x2 = 0, y1 = 0, y2 = 0;
+  double run(double x) {
+    const double y = c.b[0] * x + c.b[1] * x1 + c.b[2] * x2 - c.a[1] * y1 - c.a[2] * y2;
+    x2 = x1;
+    x1 = x;
+    y2 = y1;
+    y1 = y;
+    return y;
+  }
+};
+
+Biquad allpass_section(double fc) {
+  Biquad s;
+  s.c = ac_butterworth2(fc, false);
+  s.c.b = {s.c.a[2], s.c.a[1], 1.0};
+  return s;
+}
+
+Biquad side_section(double fc, bool high) {
+  Biquad s;
+  s.c = ac_butterworth2(fc, high);
+  return s;
+}
+
+}  // namespace
+
+double AcChainDouble::simulated_tone_gain_db(double amplitude, double hz, double volume, int samples,
+                                             int only_band) const {
+  const double f0 = hz_[0];
+  const double f1 = hz_[1];
+  const double f2 = hz_[2];
+  Biquad low_a = side_section(f1, false), low_b = side_section(f1, false);
+  Biquad high_a = side_section(f1, true), high_b = side_section(f1, true);
+  Biquad low_ap = allpass_section(f2), high_ap = allpass_section(f0);
+  std::array<Biquad, 8> band_sections = {side_section(f0, false), side_section(f0, false), side_section(f0, true),
+                                         side_section(f0, true),  side_section(f2, false), side_section(f2, false),
+                                         side_section(f2, true),  side_section(f2, true)};
+  std::array<double, kAcBands> detector;
+  detector.fill(-27.0);
+  double cc = 0, ss = 0, cs = 0, yc = 0, ys = 0;
+  for (int n = 0; n < samples; ++n) {
+    const double x = amplitude * std::sin(2.0 * kPiValue * hz * n / kRate);
+    const double low = low_ap.run(low_b.run(low_a.run(x)));
+    const double high = high_ap.run(high_b.run(high_a.run(x)));
+    const std::array<double, kAcBands> bands = {band_sections[1].run(band_sections[0].run(low)),
+                                                band_sections[3].run(band_sections[2].run(low)),
+                                                band_sections[5].run(band_sections[4].run(high)),
+                                                band_sections[7].run(band_sections[6].run(high))};
+    double total = 0.0;
+    for (int b = 0; b < kAcBands; ++b) {
+      const AcBandDesc& desc = ac_.band[static_cast<size_t>(b)];
+      const double v = bands[static_cast<size_t>(b)];
+      const double level = v != 0.0 ? std::log2(std::fabs(v) / kFullScale) : -27.0;
+      double& d = detector[static_cast<size_t>(b)];
+      const double diff = level - d;
+      d += diff * std::exp2(-(diff > 0 ? desc.attack_shift : desc.release_shift));
+      if (only_band < 0 || only_band == b) total += v * std::exp2(band_gain_log2(b, d));
+    }
+    if (n < samples / 2) continue;
+    const double c = std::cos(2.0 * kPiValue * hz * n / kRate);
+    const double s = std::sin(2.0 * kPiValue * hz * n / kRate);
+    cc += c * c;
+    ss += s * s;
+    cs += c * s;
+    yc += total * volume * c;
+    ys += total * volume * s;
+  }
+  const double det = cc * ss - cs * cs;
+  const double a = (yc * ss - ys * cs) / det;
+  const double b = (ys * cc - yc * cs) / det;
+  return 20.0 * std::log10(std::max(std::hypot(a, b) / amplitude, 1e-30));
+}
+
 double AcChainDouble::mpo_bound() const { return static_cast<double>(ac_.mpo << 7) * kClampScale; }
 
 }  // namespace blw

@@ -36,6 +36,11 @@ class AcChainDouble {
   double tone_gain_db(double amplitude, double hz, double volume, bool mean = true) const;
   // gain of one band alone in dB
   double band_tone_gain_db(int band, double amplitude, double hz, double volume, bool mean = true) const;
+  // The same tone run through the chain in double precision, sample by sample, with the
+  // detectors as they are for any attack and release; the gain of the chain in dB, measured
+  // over the second half of the run. The frequency shift is taken as off and the limiter as idle.
+  double simulated_tone_gain_db(double amplitude, double hz, double volume, int samples = 24000,
+                                int only_band = -1) const;
   // receiver sample bound of the limiter and clamp, 24-bit units
   double mpo_bound() const;
 

@@ -113,6 +113,44 @@ void check_static_curve() {
   expect(scored >= 20 && worst < 0.05, text);
 }
 
+// Fast attack and slow release hold the detector near the peak, where only the double-precision
+// run of the same detector gives the reference; each band alone and the whole chain
+void check_dynamic_curve() {
+  AcDesc ac = base_map();
+  ac.band[0] = {8192, -12288, 128, 1, 10};
+  ac.band[1] = {4096, -16384, 192, 2, 9};
+  ac.band[2] = {0, -16384, 255, 3, 12};
+  ac.band[3] = {12288, -24576, 160, 0, 8};
+  const AcChainDouble chain(ac);
+  double worst = 0;
+  int scored = 0;
+  for (double hz : {311.0, 997.0, 2503.0, 5003.0}) {
+    for (double level : {-60.0, -35.0, -15.0, -6.0}) {
+      const double amplitude = kFullScale * std::pow(10.0, level / 20.0);
+      const double expected = chain.simulated_tone_gain_db(amplitude, hz, 1.0, 24000);
+      if (20 * std::log10(amplitude) + expected > 20 * std::log10(ForwardPathModel::clamp_level(ac.mpo)) - 1.0) continue;
+      const std::vector<double> out = run_path(ac, 32768, amplitude, hz, 24000);
+      const double got = 20 * std::log10(tone_amplitude(out, 12000, hz) / amplitude);
+      worst = std::max(worst, std::fabs(got - expected));
+      ++scored;
+      if (std::fabs(got - expected) > 0.05)
+        std::printf("  %.0f Hz %.0f dBFS: model %.3f dB, double %.3f dB\n", hz, level, got, expected);
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "peak-holding detectors agree with the double-precision run (%d tones, worst %.4f dB)", scored, worst);
+  expect(scored >= 12 && worst < 0.05, text);
+  // with equal shifts the run and the static curve agree as well
+  AcDesc equal = base_map();
+  equal.band[1] = {4096, -16384, 128, 8, 8};
+  const AcChainDouble flat(equal);
+  const double amplitude = kFullScale * 0.1;
+  const double run = flat.simulated_tone_gain_db(amplitude, 997.0, 1.0, 48000);
+  const double curve = flat.tone_gain_db(amplitude, 997.0, 1.0);
+  std::snprintf(text, sizeof text, "double-precision run and static curve agree for equal shifts (%.4f and %.4f dB)", run, curve);
+  expect(std::fabs(run - curve) < 0.02, text);
+}
+
 // The four bands at equal gain and no compression give the all-pass, delayed by 23 samples, for an impulse
 void check_allpass_impulse() {
   AcDesc ac = base_map();
@@ -694,6 +732,7 @@ int main() {
   check_mpo_swap();
   check_receiver_mute();
   check_static_curve();
+  check_dynamic_curve();
   check_allpass_impulse();
   check_shift();
   check_limiter_and_clamp();
