@@ -2,6 +2,7 @@
 """Double-precision model of the acoustic chain, from the beamformer output to the receiver."""
 
 import cmath
+import csv
 import math
 import sys
 
@@ -412,11 +413,75 @@ def tone_amplitude(samples, hz, rate=FS):
     return math.hypot(coef[0], coef[1])
 
 
+def read_words(path):
+    return [int(line.split()[0], 0) for line in open(path) if line.strip() and not line.startswith("#")]
+
+
+def score(prefix, limit_db=0.5):
+    """Tone levels of a recorded run against this chain, step by step.
+
+    The recording holds the map (PREFIX_map.txt, 128 words), the beamformer samples the forward
+    path took (PREFIX_beam.txt), the receiver samples it gave for them (PREFIX_rcv.txt, one per
+    beam sample), the volume (PREFIX_volume.txt, optional) and the steps to score
+    (PREFIX_steps.csv with columns first, last and hz, sample indices inclusive). Each step's
+    tone is fitted at hz plus the shift in both the design's and the chain's samples.
+    """
+    try:
+        words = read_words(prefix + "_map.txt")
+        beam = np.loadtxt(prefix + "_beam.txt", dtype=np.float64, ndmin=1)
+        rcv = np.loadtxt(prefix + "_rcv.txt", dtype=np.float64, ndmin=1)
+        steps = list(csv.DictReader(open(prefix + "_steps.csv")))
+        volume = VOLUME_ONE
+        try:
+            volume = read_words(prefix + "_volume.txt")[0]
+        except OSError:
+            pass
+    except (OSError, ValueError, IndexError) as error:
+        print(f"FAIL ac_chain: recording not readable ({error})")
+        return 1
+    if len(words) != 128 or len(beam) != len(rcv) or not steps:
+        print("FAIL ac_chain: recording incomplete")
+        return 1
+    ac = decode_ac(words)
+    chain = AcChain(ac, volume=volume)
+    model = chain.run(beam, ramp_from=0)
+    bound = math.floor(mpo_bound(ac["mpo"]))
+    peak = float(np.max(np.abs(rcv))) if len(rcv) else 0.0
+    worst = 0.0
+    beyond = 0
+    for step in steps:
+        first, last, hz = int(step["first"]), int(step["last"]), float(step["hz"]) + ac["shift_hz"]
+        if first < 0 or last >= len(rcv) or last - first < 48:
+            print(f"FAIL ac_chain: step {step} lies outside the recording")
+            return 1
+        got = tone_amplitude(rcv[first:last + 1], hz)
+        want = tone_amplitude(model[first:last + 1], hz)
+        error = abs(20.0 * math.log10(max(got, 1e-9) / max(want, 1e-9)))
+        worst = max(worst, error)
+        beyond += error > limit_db
+        print(f"ac_chain: samples {first} to {last}, {hz:.1f} Hz: design {level_text(got)}, "
+              f"model {level_text(want)}, {error:.3f} dB")
+    print(f"ac_chain: {len(steps)} steps, worst {worst:.3f} dB against {limit_db} dB; "
+          f"largest receiver sample {peak:.0f}, clamp level {bound}")
+    if beyond or peak > bound:
+        print("FAIL ac_chain")
+        return 1
+    print("PASS ac_chain")
+    return 0
+
+
+def level_text(amplitude):
+    return f"{20.0 * math.log10(max(amplitude, 1e-9) / FULL_SCALE):.2f} dBFS"
+
+
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "score":
+        return score(sys.argv[2])
     if len(sys.argv) < 3:
-        print("usage: ac_chain.py MAP_WORDS_FILE HZ [AMPLITUDE_DBFS ...]")
+        print("usage: ac_chain.py score RECORDING_PREFIX")
+        print("       ac_chain.py MAP_WORDS_FILE HZ [AMPLITUDE_DBFS ...]")
         return 2
-    words = [int(line, 0) for line in open(sys.argv[1]) if line.strip()]
+    words = read_words(sys.argv[1])
     ac = decode_ac(words)
     hz = float(sys.argv[2])
     chain = AcChain(ac)

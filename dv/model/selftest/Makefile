@@ -10,8 +10,9 @@ HEADERS := $(wildcard $(MODEL)/*.h)
 .PHONY: run
 
 run: $(BUILD)/ac_model_check
-	$(BUILD)/ac_model_check
+	$(BUILD)/ac_model_check $(BUILD)/ac_recording
 	python3 test_ac_chain.py
+	python3 $(MODEL)/ac_chain.py score $(BUILD)/ac_recording
 
 $(BUILD)/ac_model_check: $(SOURCES) $(HEADERS)
 	mkdir -p $(BUILD)

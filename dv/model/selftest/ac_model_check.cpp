@@ -721,9 +721,55 @@ void check_acoustic_off() {
   expect(pass && pdm_high == 0 && bench.events.empty(), "with ac.enable at 0 the microphones pass, both receiver ports stay 0 and nothing is logged");
 }
 
+// A recording for the double-precision chain's scorer: tone steps over 70 dB through the bit-true
+// forward path, with the beam samples it took and the receiver samples it gave
+void write_recording(const std::string& prefix) {
+  MapDesc map;
+  map.ac = base_map();
+  map.ac.shift_hz = 7;
+  map.ac.mpo = 40000;
+  map.ac.band[0] = {8192, -12288, 128, 1, 10};
+  map.ac.band[1] = {4096, -16384, 192, 4, 4};
+  map.ac.band[2] = {0, -8192, 64, 2, 9};
+  map.ac.band[3] = {12288, -24576, 160, 0, 8};
+  const MapImage image = build_image(map);
+  std::FILE* words = std::fopen((prefix + "_map.txt").c_str(), "w");
+  std::FILE* beam_file = std::fopen((prefix + "_beam.txt").c_str(), "w");
+  std::FILE* rcv_file = std::fopen((prefix + "_rcv.txt").c_str(), "w");
+  std::FILE* steps = std::fopen((prefix + "_steps.csv").c_str(), "w");
+  if (!words || !beam_file || !rcv_file || !steps) {
+    expect(false, "recording files could not be written under " + prefix);
+    return;
+  }
+  for (uint32_t word : image) std::fprintf(words, "%u\n", word);
+  std::fprintf(steps, "first,last,hz\n");
+  ForwardPathModel path;
+  path.reset();
+  std::vector<AcEvent> events;
+  const std::vector<std::pair<double, double>> plan = {{997.0, -75.0}, {311.0, -50.0}, {2503.0, -30.0},
+                                                       {997.0, -20.0}, {5003.0, -12.0}, {311.0, -5.0}};
+  long n = 0;
+  for (const auto& [hz, level] : plan) {
+    const double amplitude = kFullScale * std::pow(10.0, level / 20.0);
+    for (int k = 0; k < 4800; ++k, ++n) {
+      const int32_t beam = static_cast<int32_t>(std::lround(amplitude * std::sin(2 * kPiValue * hz * n / 24000.0)));
+      unsigned strobes = 0;
+      const int32_t y = path.step(beam, map.ac, 32768, false, false, false, events, strobes);
+      std::fprintf(beam_file, "%d\n", beam);
+      std::fprintf(rcv_file, "%d\n", y);
+    }
+    std::fprintf(steps, "%ld,%ld,%.1f\n", n - 2400, n - 1, hz);
+  }
+  std::fclose(words);
+  std::fclose(beam_file);
+  std::fclose(rcv_file);
+  std::fclose(steps);
+}
+
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+  if (argc > 1) write_recording(argv[1]);
   check_acoustic_control();
   check_acoustic_off();
   check_modulator_noise();
