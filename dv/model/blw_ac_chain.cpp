@@ -4,7 +4,7 @@
 #include <algorithm>
 #include <cmath>
 
-namespace blw {
+namespace blw::acoustic {
 
 namespace {
 constexpr double kPiValue = 3.14159265358979323846;
@@ -42,10 +42,10 @@ std::complex<double> ac_biquad_response(const AcBiquad& s, double hz) {
 }
 
 AcChainDouble::AcChainDouble(const AcDesc& ac, bool cascade) : ac_(ac), cascade_(cascade) {
-  for (int x = 0; x < kAcXovers; ++x) hz_[x] = kAcXoverHz[static_cast<size_t>(ac.xover[x] & 15)];
+  for (int x = 0; x < kMapAcXovers; ++x) hz_[x] = kAcXoverHz[static_cast<size_t>(ac.xover[x] & 15)];
 }
 
-std::array<std::complex<double>, kAcBands> AcChainDouble::band_responses(double hz) const {
+std::array<std::complex<double>, kMapAcBands> AcChainDouble::band_responses(double hz) const {
   const double f0 = hz_[0];
   const double f1 = hz_[1];
   const double f2 = hz_[2];
@@ -76,7 +76,7 @@ double AcChainDouble::band_gain_log2(int band, double level) const {
 double AcChainDouble::tone_gain_db(double amplitude, double hz, double volume, bool mean) const {
   const auto responses = band_responses(hz);
   std::complex<double> total = 0.0;
-  for (int b = 0; b < kAcBands; ++b) {
+  for (int b = 0; b < kMapAcBands; ++b) {
     const double level = tone_level(amplitude * std::abs(responses[static_cast<size_t>(b)]), mean);
     total += responses[static_cast<size_t>(b)] * std::exp2(band_gain_log2(b, level));
   }
@@ -130,19 +130,19 @@ double AcChainDouble::simulated_tone_gain_db(double amplitude, double hz, double
   std::array<Biquad, 8> band_sections = {side_section(f0, false), side_section(f0, false), side_section(f0, true),
                                          side_section(f0, true),  side_section(f2, false), side_section(f2, false),
                                          side_section(f2, true),  side_section(f2, true)};
-  std::array<double, kAcBands> detector;
+  std::array<double, kMapAcBands> detector;
   detector.fill(-27.0);
   double cc = 0, ss = 0, cs = 0, yc = 0, ys = 0;
   for (int n = 0; n < samples; ++n) {
     const double x = amplitude * std::sin(2.0 * kPiValue * hz * n / kRate);
     const double low = low_ap.run(low_b.run(low_a.run(x)));
     const double high = high_ap.run(high_b.run(high_a.run(x)));
-    const std::array<double, kAcBands> bands = {band_sections[1].run(band_sections[0].run(low)),
+    const std::array<double, kMapAcBands> bands = {band_sections[1].run(band_sections[0].run(low)),
                                                 band_sections[3].run(band_sections[2].run(low)),
                                                 band_sections[5].run(band_sections[4].run(high)),
                                                 band_sections[7].run(band_sections[6].run(high))};
     double total = 0.0;
-    for (int b = 0; b < kAcBands; ++b) {
+    for (int b = 0; b < kMapAcBands; ++b) {
       const AcBandDesc& desc = ac_.band[static_cast<size_t>(b)];
       const double v = bands[static_cast<size_t>(b)];
       const double level = v != 0.0 ? std::log2(std::fabs(v) / kFullScale) : -27.0;
@@ -168,4 +168,4 @@ double AcChainDouble::simulated_tone_gain_db(double amplitude, double hz, double
 
 double AcChainDouble::mpo_bound() const { return static_cast<double>(ac_.mpo << 7) * kClampScale; }
 
-}  // namespace blw
+}  // namespace blw::acoustic

@@ -6,7 +6,7 @@
 
 #include "blw_map.h"
 
-namespace blw {
+namespace blw::acoustic {
 
 // Crossover frequency of each code, Hz
 extern const std::array<double, 16> kAcXoverHz;
@@ -26,7 +26,7 @@ class AcChainDouble {
   explicit AcChainDouble(const AcDesc& ac, bool cascade = false);
 
   // complex response of each band at hz, before gain and compression
-  std::array<std::complex<double>, kAcBands> band_responses(double hz) const;
+  std::array<std::complex<double>, kMapAcBands> band_responses(double hz) const;
   // detector level of a steady tone in log2 of full scale: with equal attack and release the
   // mean of log2 |A sin|, otherwise near the peak
   static double tone_level(double amplitude, bool mean);
@@ -47,7 +47,7 @@ class AcChainDouble {
  private:
   AcDesc ac_;
   bool cascade_ = false;
-  std::array<double, kAcXovers> hz_{};
+  std::array<double, kMapAcXovers> hz_{};
 };
 
-}  // namespace blw
+}  // namespace blw::acoustic

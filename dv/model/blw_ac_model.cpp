@@ -7,7 +7,7 @@
 #include "blw_audio_model.h"
 #include "blw_model_tables.h"
 
-namespace blw {
+namespace blw::acoustic {
 
 namespace {
 
@@ -381,7 +381,7 @@ int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, 
 
   // band compressors and sum
   int64_t total = 0;
-  for (int b = 0; b < kAcBands; ++b) {
+  for (int b = 0; b < kMapAcBands; ++b) {
     gained[static_cast<size_t>(b)] = compress(b, bands[static_cast<size_t>(b)], ac.band[static_cast<size_t>(b)]);
     total += gained[static_cast<size_t>(b)];
   }
@@ -432,11 +432,7 @@ int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, 
   return static_cast<int32_t>(out);
 }
 
-}  // namespace blw
-
 // Receiver output
-
-namespace blw {
 
 namespace {
 
@@ -620,11 +616,7 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
   }
 }
 
-}  // namespace blw
-
 // The acoustic path with its registers
-
-namespace blw {
 
 namespace {
 constexpr uint32_t kRegAcCtrl = 0x0D0;
@@ -822,4 +814,4 @@ uint32_t AcModel::host_read(uint32_t address) {
   return value;
 }
 
-}  // namespace blw
+}  // namespace blw::acoustic

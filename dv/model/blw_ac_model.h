@@ -9,7 +9,7 @@
 
 #include "blw_map.h"
 
-namespace blw {
+namespace blw::acoustic {
 
 enum AcEventCode {
   kAcRamCorrected = 0x40,
@@ -334,4 +334,4 @@ int32_t ac_hilbert_tap(int j);
 int64_t ac_sine(uint32_t phase);
 int64_t ac_cosine(uint32_t phase);
 
-}  // namespace blw
+}  // namespace blw::acoustic

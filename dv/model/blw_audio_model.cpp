@@ -92,7 +92,7 @@ const MathTables& math_tables() {
 AudioTiming audio_timing_default() { return AudioTiming{}; }
 
 AudioModel::AudioModel(const AudioTiming& timing) : timing_(timing) {
-  acoustic_->on_event = [this](const AcEvent& event) { raise(event.code, event.arg); };
+  acoustic_->on_event = [this](const acoustic::AcEvent& event) { raise(event.code, event.arg); };
 }
 
 // Library functions
@@ -139,7 +139,7 @@ void AudioModel::reset() {
   fresh.receiver_map_crc_ = receiver_map_crc_;
   fresh.receiver_watchdog_ = receiver_watchdog_;
   *this = std::move(fresh);
-  acoustic_->on_event = [this](const AcEvent& event) { raise(event.code, event.arg); };
+  acoustic_->on_event = [this](const acoustic::AcEvent& event) { raise(event.code, event.arg); };
   acoustic_->datapath_reset();
   if (on_reset) on_reset();
 }
@@ -199,7 +199,7 @@ bool AudioModel::pop(long& slot, int32_t& value) {
   return true;
 }
 
-bool AudioModel::pop_receiver(ReceiverSample& sample) {
+bool AudioModel::pop_receiver(acoustic::ReceiverSample& sample) {
   if (acoustic_->samples.empty()) return false;
   sample = acoustic_->samples.front();
   acoustic_->samples.pop_front();
@@ -221,7 +221,7 @@ void AudioModel::clock(long slot, int phase, int pdm_data, int i2s_sck, int i2s_
   const bool first_cycle = since_reset_ == 0;
 
   // the acoustic path runs on the nominal PDM grid, rise enables at phase 19 + 20 i
-  AcCycle acoustic;
+  acoustic::AcCycle acoustic;
   acoustic.view = map_valid_ ? &map_ : nullptr;
   acoustic.bank = view_;
   acoustic.run = receiver_run_;

@@ -89,9 +89,9 @@ class AudioModel {
     receiver_watchdog_ = watchdog;
   }
   // the acoustic path, which keeps its registers through a datapath reset
-  AcModel& acoustic() { return *acoustic_; }
-  const AcModel& acoustic() const { return *acoustic_; }
-  bool pop_receiver(ReceiverSample& sample);
+  acoustic::AcModel& acoustic() { return *acoustic_; }
+  const acoustic::AcModel& acoustic() const { return *acoustic_; }
+  bool pop_receiver(acoustic::ReceiverSample& sample);
 
   // Once per clk_i cycle out of reset, with the pin levels that the rising edge ending this
   // cycle samples, and the timebase's slot count and slot phase in this cycle
@@ -188,7 +188,7 @@ class AudioModel {
 
   AudioTiming timing_;
   Config config_;
-  std::shared_ptr<AcModel> acoustic_ = std::make_shared<AcModel>();
+  std::shared_ptr<acoustic::AcModel> acoustic_ = std::make_shared<acoustic::AcModel>();
   bool map_valid_ = false;
   MapDesc map_;
   int view_ = 0;

@@ -78,16 +78,16 @@ MapImage build_image(const MapDesc& m) {
 
   // acoustic path
   const AcDesc& a = m.ac;
-  w[kAcWordCfg] = field(a.enable, 0, 1) | field(a.afc_adapt, 1, 1) | field(a.shift_hz, 2, 5) | field(a.xover[0], 8, 4) |
+  w[kMapAcWordCfg] = field(a.enable, 0, 1) | field(a.afc_adapt, 1, 1) | field(a.shift_hz, 2, 5) | field(a.xover[0], 8, 4) |
                   field(a.xover[1], 12, 4) | field(a.xover[2], 16, 4) | field(a.afc_bulk, 20, 6) |
                   field(a.lim_release, 26, 5);
-  w[kAcWordOut] = field(a.align_delay, 0, 8) | field(a.afc_mu, 8, 8) | field(a.mpo, 16, 16);
-  w[kAcWordGuard0] = field(a.afc_tap_bound, 0, 16) | field(a.afc_guard_margin, 16, 16);
-  w[kAcWordGuard1] = field(a.afc_guard_hold, 0, 16) | field(a.ovl_window, 16, 16);
-  for (int b = 0; b < kAcBands; ++b) {
+  w[kMapAcWordOut] = field(a.align_delay, 0, 8) | field(a.afc_mu, 8, 8) | field(a.mpo, 16, 16);
+  w[kMapAcWordGuard0] = field(a.afc_tap_bound, 0, 16) | field(a.afc_guard_margin, 16, 16);
+  w[kMapAcWordGuard1] = field(a.afc_guard_hold, 0, 16) | field(a.ovl_window, 16, 16);
+  for (int b = 0; b < kMapAcBands; ++b) {
     const AcBandDesc& band = a.band[b];
-    w[kAcWordBandA + b] = field(band.gain, 0, 16) | field(band.threshold, 16, 16);
-    w[kAcWordBandB + b] = field(band.slope, 0, 8) | field(band.attack_shift, 8, 5) | field(band.release_shift, 16, 5);
+    w[kMapAcWordBandA + b] = field(band.gain, 0, 16) | field(band.threshold, 16, 16);
+    w[kMapAcWordBandB + b] = field(band.slope, 0, 8) | field(band.attack_shift, 8, 5) | field(band.release_shift, 16, 5);
   }
 
   uint8_t bytes[4 * (kMapWords - 1)];
@@ -162,26 +162,26 @@ MapDesc decode_image(const MapImage& w) {
 
   // acoustic path
   AcDesc& a = m.ac;
-  a.enable = extract(w[kAcWordCfg], 0, 1);
-  a.afc_adapt = extract(w[kAcWordCfg], 1, 1);
-  a.shift_hz = extract(w[kAcWordCfg], 2, 5);
-  for (int x = 0; x < kAcXovers; ++x) a.xover[x] = extract(w[kAcWordCfg], 8 + 4 * x, 4);
-  a.afc_bulk = extract(w[kAcWordCfg], 20, 6);
-  a.lim_release = extract(w[kAcWordCfg], 26, 5);
-  a.align_delay = extract(w[kAcWordOut], 0, 8);
-  a.afc_mu = extract(w[kAcWordOut], 8, 8);
-  a.mpo = extract(w[kAcWordOut], 16, 16);
-  a.afc_tap_bound = extract(w[kAcWordGuard0], 0, 16);
-  a.afc_guard_margin = extract(w[kAcWordGuard0], 16, 16);
-  a.afc_guard_hold = extract(w[kAcWordGuard1], 0, 16);
-  a.ovl_window = extract(w[kAcWordGuard1], 16, 16);
-  for (int b = 0; b < kAcBands; ++b) {
+  a.enable = extract(w[kMapAcWordCfg], 0, 1);
+  a.afc_adapt = extract(w[kMapAcWordCfg], 1, 1);
+  a.shift_hz = extract(w[kMapAcWordCfg], 2, 5);
+  for (int x = 0; x < kMapAcXovers; ++x) a.xover[x] = extract(w[kMapAcWordCfg], 8 + 4 * x, 4);
+  a.afc_bulk = extract(w[kMapAcWordCfg], 20, 6);
+  a.lim_release = extract(w[kMapAcWordCfg], 26, 5);
+  a.align_delay = extract(w[kMapAcWordOut], 0, 8);
+  a.afc_mu = extract(w[kMapAcWordOut], 8, 8);
+  a.mpo = extract(w[kMapAcWordOut], 16, 16);
+  a.afc_tap_bound = extract(w[kMapAcWordGuard0], 0, 16);
+  a.afc_guard_margin = extract(w[kMapAcWordGuard0], 16, 16);
+  a.afc_guard_hold = extract(w[kMapAcWordGuard1], 0, 16);
+  a.ovl_window = extract(w[kMapAcWordGuard1], 16, 16);
+  for (int b = 0; b < kMapAcBands; ++b) {
     AcBandDesc& band = a.band[b];
-    band.gain = sign_extend(extract(w[kAcWordBandA + b], 0, 16), 16);
-    band.threshold = sign_extend(extract(w[kAcWordBandA + b], 16, 16), 16);
-    band.slope = extract(w[kAcWordBandB + b], 0, 8);
-    band.attack_shift = extract(w[kAcWordBandB + b], 8, 5);
-    band.release_shift = extract(w[kAcWordBandB + b], 16, 5);
+    band.gain = sign_extend(extract(w[kMapAcWordBandA + b], 0, 16), 16);
+    band.threshold = sign_extend(extract(w[kMapAcWordBandA + b], 16, 16), 16);
+    band.slope = extract(w[kMapAcWordBandB + b], 0, 8);
+    band.attack_shift = extract(w[kMapAcWordBandB + b], 8, 5);
+    band.release_shift = extract(w[kMapAcWordBandB + b], 16, 5);
   }
   return m;
 }
@@ -298,10 +298,10 @@ std::string check_map(const MapDesc& m) {
   // an ack can take 31 slots, so a shorter timeout would retry a command that is still being answered
   if (m.cmd_timeout < 32) return "cmd timeout";
   if (m.ac.enable) {
-    if (m.ac.mpo < 1 || m.ac.mpo > kAcMpoCeiling) return "ac mpo";
+    if (m.ac.mpo < 1 || m.ac.mpo > kMapAcMpoCeiling) return "ac mpo";
     for (const AcBandDesc& band : m.ac.band)
-      if (band.gain > kAcGainMax) return "ac gain";
-    if (m.ac.afc_bulk < 1 || m.ac.align_delay > kAcAlignMax) return "ac delay";
+      if (band.gain > kMapAcGainMax) return "ac gain";
+    if (m.ac.afc_bulk < 1 || m.ac.align_delay > kMapAcAlignMax) return "ac delay";
     if (!(m.ac.xover[0] < m.ac.xover[1] && m.ac.xover[1] < m.ac.xover[2])) return "ac crossover";
   }
   return "";
@@ -424,10 +424,10 @@ MapVerdict map_verdict(const MapImage& image) {
   if (m.cmd_timeout < 32) return {19, 0};
   // the acoustic rules count only with the path on, so a map without it checks as before
   if (!m.ac.enable) return {0, 0};
-  if (m.ac.mpo == 0 || m.ac.mpo > kAcMpoCeiling) return {21, 0};
-  for (int b = 0; b < kAcBands; ++b)
-    if (m.ac.band[b].gain > kAcGainMax) return {22, b};
-  if (m.ac.afc_bulk == 0 || m.ac.align_delay > kAcAlignMax) return {23, 0};
+  if (m.ac.mpo == 0 || m.ac.mpo > kMapAcMpoCeiling) return {21, 0};
+  for (int b = 0; b < kMapAcBands; ++b)
+    if (m.ac.band[b].gain > kMapAcGainMax) return {22, b};
+  if (m.ac.afc_bulk == 0 || m.ac.align_delay > kMapAcAlignMax) return {23, 0};
   if (!(m.ac.xover[0] < m.ac.xover[1] && m.ac.xover[1] < m.ac.xover[2])) return {24, 0};
   return {0, 0};
 }

@@ -28,17 +28,17 @@ enum Strategy { kCis = 0, kNofM = 1 };
 using MapImage = std::array<uint32_t, kMapWords>;
 
 // Acoustic path limits
-constexpr int kAcBands = 4;
-constexpr int kAcXovers = 3;
-constexpr int kAcMpoCeiling = 46341;
-constexpr int kAcGainMax = 27213;
-constexpr int kAcAlignMax = 240;
-constexpr int kAcWordCfg = 21;
-constexpr int kAcWordOut = 22;
-constexpr int kAcWordGuard0 = 23;
-constexpr int kAcWordGuard1 = 24;
-constexpr int kAcWordBandA = 25;
-constexpr int kAcWordBandB = 121;
+constexpr int kMapAcBands = 4;
+constexpr int kMapAcXovers = 3;
+constexpr int kMapAcMpoCeiling = 46341;
+constexpr int kMapAcGainMax = 27213;
+constexpr int kMapAcAlignMax = 240;
+constexpr int kMapAcWordCfg = 21;
+constexpr int kMapAcWordOut = 22;
+constexpr int kMapAcWordGuard0 = 23;
+constexpr int kMapAcWordGuard1 = 24;
+constexpr int kMapAcWordBandA = 25;
+constexpr int kMapAcWordBandB = 121;
 
 struct AcBandDesc {
   int gain = 0;       // log2 signed Q4.12
@@ -52,7 +52,7 @@ struct AcDesc {
   bool enable = false;
   bool afc_adapt = false;
   int shift_hz = 0;
-  std::array<int, kAcXovers> xover{};
+  std::array<int, kMapAcXovers> xover{};
   int afc_bulk = 0;
   int lim_release = 0;
   int align_delay = 0;
@@ -62,7 +62,7 @@ struct AcDesc {
   int afc_guard_margin = 0;
   int afc_guard_hold = 0;
   int ovl_window = 0;
-  std::array<AcBandDesc, kAcBands> band{};
+  std::array<AcBandDesc, kMapAcBands> band{};
 };
 
 struct ChanDesc {

@@ -466,7 +466,7 @@ void ReferenceModel::observe_record(const ObservedRecord& seen) {
     return;
   }
   const bool audio_code = (seen.code >= kAudioMicFlags && seen.code <= kAudioBfReset) ||
-                          (seen.code >= kAcOverload && seen.code != kAcPathError);
+                          (seen.code >= acoustic::kAcOverload && seen.code != acoustic::kAcPathError);
   // a planted fault poisons lists at a time the model does not know
   const bool poison_open =
       seen.code == kLogListPoisoned && (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer));
@@ -596,7 +596,7 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
         record.arg = event.arg;
         record.earliest = cycle - 1;
         record.latest = cycle + kAudioTakeCycles;
-        if (event.code >= kAcOverload) {
+        if (event.code >= acoustic::kAcOverload) {
           // The acoustic units' cycles within a slot are not all given as figures, so their
           // records may come up to a slot either side of the model's cycle.
           const uint64_t slot_cycles = static_cast<uint64_t>(kSlotCycles);
@@ -604,7 +604,7 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
           record.latest = cycle + slot_cycles + kAudioTakeCycles;
         }
         // fitted-path errors and corrections come from RAM contents the model does not hold
-        if (event.code == kAcPathError || event.code == kAcRamCorrected) continue;
+        if (event.code == acoustic::kAcPathError || event.code == acoustic::kAcRamCorrected) continue;
         broadcast(record);
       }
       AudioSample sample;
@@ -658,7 +658,7 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
     // a successful COEF_DATA read also moves an auto-incrementing address
     if (address == 0x044)
       for (auto& hypothesis : hypotheses_) hypothesis.coefficient_read();
-    if (AcModel::owns(address)) audio_->acoustic().host_read(address);
+    if (acoustic::AcModel::owns(address)) audio_->acoustic().host_read(address);
     return;
   }
   if (address == 0x040) coef_address_ = data & 0x80000FFFu;
@@ -666,10 +666,10 @@ void ReferenceModel::apb(uint64_t edge, bool write, uint32_t address, uint32_t d
     const uint32_t word = coef_address_ & 0xFFF;
     // the address has already moved on when auto-increment is set
     const uint32_t written = coef_address_ >> 31 ? (word - 1) & 0xFFF : word;
-    if (written >= static_cast<uint32_t>(kFitPathBase) && written < static_cast<uint32_t>(kFitPathBase + kFitPathWords))
-      audio_->acoustic().fitted_paths().host_write(static_cast<int>(written) - kFitPathBase, data);
+    if (written >= static_cast<uint32_t>(acoustic::kFitPathBase) && written < static_cast<uint32_t>(acoustic::kFitPathBase + acoustic::kFitPathWords))
+      audio_->acoustic().fitted_paths().host_write(static_cast<int>(written) - acoustic::kFitPathBase, data);
   }
-  if (AcModel::owns(address)) audio_->acoustic().host_write(address, data);
+  if (acoustic::AcModel::owns(address)) audio_->acoustic().host_write(address, data);
   if (address == 0x018 && ((data >> 4) & 1)) receiver_watchdog_ = false;
   if (address == 0x004 && ((data >> 2) & 1)) {
     soft_reset_seen_ = true;

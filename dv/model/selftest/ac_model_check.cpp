@@ -11,6 +11,7 @@
 #include "blw_ac_model.h"
 
 using namespace blw;
+using namespace blw::acoustic;
 
 namespace {
 
