@@ -1061,16 +1061,19 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       if (event_level(sample_cycle) >= 0) prediction.exact(1u << kIrqBitEvent, static_cast<uint32_t>(event_level(sample_cycle)));
       prediction.exact(0xFFFFE000u | (bin_ran_ ? 0 : 0x780u) | (irq_.acoustic_open ? 0 : kIrqAcousticBits), 0);
       break;
-    // The acoustic registers. AC_STATUS, AFC_TAP_DATA and the fault bits follow the samples,
-    // so they are predicted while the path has not run and left open otherwise, apart from the
-    // fitted paths' validity, which changes only with host writes and planted errors.
+    // The acoustic registers. AC_STATUS, AFC_TAP_DATA and the fault bits follow the samples at
+    // cycles that the model takes from assumed latencies, so they are predicted while the path
+    // has not run and left open otherwise, apart from the fitted paths' validity, which changes
+    // only with host writes and planted errors. RAMPING and LIMITING move with every sample of
+    // the forward path, which runs with the path off as well, and ALIGN_INIT falls at a cycle
+    // that the reset's timing decides, so these three stay open.
     case 0x0D0:
     case 0x0D4:
     case 0x0E0:
       prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
       break;
     case 0x0D8:
-      if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFEFFu, audio_->acoustic().peek(address) & 0xFFFFFEFFu);
+      if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFEF3u, audio_->acoustic().peek(address) & 0xFFFFFEF3u);
       else prediction.exact(0xFFFFFE30u, audio_->acoustic().peek(address) & 0xFFFFFE30u);
       break;
     case 0x0DC:
