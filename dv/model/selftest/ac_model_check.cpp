@@ -286,7 +286,9 @@ void check_alignment_errors() {
   expect(corrected, "a single error gives RamCorrected with the alignment RAM's identifier");
 }
 
-// The canceller identifies a feedback path from a noise reference, against a double-precision NLMS
+// The canceller identifies a feedback path from a noise reference, beside a double-precision NLMS
+// with the exact normalization 1 / E. The table reciprocal is within 3 % of 1 / E, so the two
+// learning curves may differ by a few tenths of a dB, and the tap words add a floor far below it.
 void check_canceller() {
   std::mt19937 random(7);
   std::normal_distribution<double> noise(0.0, 1.0);
@@ -306,9 +308,19 @@ void check_canceller() {
   in.rcv_mute = false;
   std::vector<double> reference;
   std::vector<double> weights(64, 0.0);
-  double worst_gap = 0;
-  double misalignment_db = 0;
+  double double_estimate = 0;
   const int count = 20000;
+  std::vector<double> misalignment_db(2, 0.0);
+  std::vector<double> residual(2, 0.0);
+  auto misalignment = [&](auto tap_of) {
+    double err = 0, norm = 0;
+    for (int k = 0; k < 64; ++k) {
+      const double w = tap_of(k);
+      err += (w - path[static_cast<size_t>(k)]) * (w - path[static_cast<size_t>(k)]);
+      norm += path[static_cast<size_t>(k)] * path[static_cast<size_t>(k)];
+    }
+    return 10 * std::log10(err / norm);
+  };
   for (int n = 0; n < count; ++n) {
     const double r = std::round(200000.0 * noise(random));
     double feedback = 0;
@@ -319,24 +331,51 @@ void check_canceller() {
     const double mic = std::round(feedback + 1000.0 * noise(random));
     int32_t e0 = 0, e1 = 0;
     afc.subtract(true, static_cast<int32_t>(mic), static_cast<int32_t>(mic), e0, e1);
+    // the double-precision canceller starts adapting where the bit-true one has loaded its
+    // (zero) fitted path, two samples in
+    const double e = mic - double_estimate;
+    double energy = 1073741824.0;
+    for (int k = 0; k < 64; ++k) {
+      const int j = n - in.ac.afc_bulk - k;
+      const double x = j >= 0 ? reference[static_cast<size_t>(j)] : 0.0;
+      energy += x * x;
+    }
+    if (n >= 2) {
+      for (int k = 0; k < 64; ++k) {
+        const int j = n - in.ac.afc_bulk - k;
+        const double x = j >= 0 ? reference[static_cast<size_t>(j)] : 0.0;
+        weights[static_cast<size_t>(k)] += in.ac.afc_mu / 256.0 * e * x / energy;
+      }
+    }
     afc.sequence(static_cast<int32_t>(r), in, store, events);
     afc.run_loads(store, events);
     reference.push_back(r);
-    if (n == count - 1) {
-      double err = 0, norm = 0;
-      for (int k = 0; k < 64; ++k) {
-        const double w = afc.tap(k) / 8388608.0;
-        err += (w - path[static_cast<size_t>(k)]) * (w - path[static_cast<size_t>(k)]);
-        norm += path[static_cast<size_t>(k)] * path[static_cast<size_t>(k)];
-      }
-      misalignment_db = 10 * std::log10(err / norm);
+    double_estimate = 0;
+    for (int k = 0; k < 64; ++k) {
+      const int j = n + 1 - in.ac.afc_bulk - k;
+      if (j >= 0) double_estimate += weights[static_cast<size_t>(k)] * reference[static_cast<size_t>(j)];
     }
-    (void)weights;
-    (void)worst_gap;
+    if (n == 200) {
+      misalignment_db[0] = misalignment([&](int k) { return afc.tap(k) / 8388608.0; });
+      misalignment_db[1] = misalignment([&](int k) { return weights[static_cast<size_t>(k)]; });
+    }
+    if (n >= count - 2000) {
+      residual[0] += static_cast<double>(e0) * e0;
+      residual[1] += e * e;
+    }
   }
-  char text[160];
-  std::snprintf(text, sizeof text, "canceller taps converge on a 40-tap path from noise (misalignment %.1f dB)", misalignment_db);
-  expect(misalignment_db < -25.0, text);
+  const double final_bit = misalignment([&](int k) { return afc.tap(k) / 8388608.0; });
+  const double final_double = misalignment([&](int k) { return weights[static_cast<size_t>(k)]; });
+  char text[240];
+  std::snprintf(text, sizeof text,
+                "canceller learning curve beside double-precision NLMS: after 200 samples %.2f and %.2f dB, "
+                "after 20,000 %.2f and %.2f dB",
+                misalignment_db[0], misalignment_db[1], final_bit, final_double);
+  expect(std::fabs(misalignment_db[0] - misalignment_db[1]) < 1.0 && final_bit < -25.0 && std::fabs(final_bit - final_double) < 3.0,
+         text);
+  std::snprintf(text, sizeof text, "cancelled microphone power beside double precision: %.2f dB apart",
+                10 * std::log10(residual[0] / residual[1]));
+  expect(std::fabs(10 * std::log10(residual[0] / residual[1])) < 0.5, text);
   bool restart = false;
   for (auto& event : events)
     if (event.code == kAcRestart) restart = true;
