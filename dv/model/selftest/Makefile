@@ -9,10 +9,13 @@ HEADERS := $(wildcard $(MODEL)/*.h)
 
 .PHONY: run
 
+# Every step runs, and the target fails at the end if any of them did
 run: $(BUILD)/ac_model_check
-	$(BUILD)/ac_model_check $(BUILD)/ac_recording
-	python3 test_ac_chain.py
-	python3 $(MODEL)/ac_chain.py score $(BUILD)/ac_recording
+	@status=0; \
+	$(BUILD)/ac_model_check $(BUILD)/ac_recording ../../tests/cases || status=1; \
+	python3 test_ac_chain.py || status=1; \
+	python3 $(MODEL)/ac_chain.py score $(BUILD)/ac_recording || status=1; \
+	exit $$status
 
 $(BUILD)/ac_model_check: $(SOURCES) $(HEADERS)
 	mkdir -p $(BUILD)

@@ -4,6 +4,8 @@
 #include <functional>
 #include <cstdio>
 #include <random>
+#include <cstdlib>
+#include <array>
 #include <string>
 #include <vector>
 
@@ -806,9 +808,109 @@ void write_recording(const std::string& prefix) {
   std::fclose(steps);
 }
 
+// Feedback path of both microphones at 24 kHz, Q1.23, from a committed path file
+bool read_path(const std::string& file, std::array<std::vector<double>, 2>& taps) {
+  std::FILE* in = std::fopen(file.c_str(), "r");
+  if (!in) return false;
+  std::vector<double> words;
+  char line[256];
+  while (std::fgets(line, sizeof line, in)) {
+    if (line[0] == '/' || line[0] == '\n') continue;
+    const long long value = std::strtoll(line, nullptr, 16);
+    words.push_back(static_cast<double>(static_cast<int32_t>(static_cast<uint32_t>(value))) / 8388608.0);
+  }
+  std::fclose(in);
+  if (words.size() != 128) return false;
+  taps[0].assign(words.begin(), words.begin() + 64);
+  taps[1].assign(words.begin() + 64, words.end());
+  return true;
+}
+
+// One closed loop at the sample level: the receiver sample r(n) reaches both microphones through
+// the path after the loop delay, the beam is the front canceller's output, and the forward path
+// runs every band at gain_db. Returns true when the output is held at the limiter for more than
+// 50 ms (1,200 samples) in a row.
+bool loop_howls(const std::array<std::vector<double>, 2>& path, double gain_db, bool cancel, int shift_hz,
+                int seconds_x10 = 20) {
+  constexpr int kLoopDelay = 22;
+  MapDesc map;
+  map.ac = base_map();
+  map.ac.shift_hz = shift_hz;
+  map.ac.afc_bulk = kLoopDelay;
+  map.ac.afc_adapt = cancel;
+  map.ac.afc_mu = 16;
+  map.ac.lim_release = 8;
+  for (auto& band : map.ac.band) band.gain = static_cast<int>(std::lround(gain_db / 6.0206 * 4096.0));
+  CancellerModel afc;
+  afc.reset();
+  FitPathStore store;
+  store.reset();
+  if (cancel)
+    for (int m = 0; m < 2; ++m)
+      for (int k = 0; k < 64; ++k)
+        store.host_write(64 * m + k, static_cast<uint32_t>(std::lround(path[static_cast<size_t>(m)][static_cast<size_t>(k)] * 8388608.0)) & 0xFFFFFFu);
+  ForwardPathModel forward;
+  forward.reset();
+  std::vector<AcEvent> events;
+  std::mt19937 random(11);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::vector<double> r_history(kLoopDelay + 64 + 1, 0.0);
+  AfcInputs in;
+  in.view_valid = true;
+  in.ac = map.ac;
+  in.rcv_mute = false;
+  int held = 0;
+  const int count = 2400 * seconds_x10;
+  for (int n = 0; n < count; ++n) {
+    std::array<double, 2> mic{};
+    for (int m = 0; m < 2; ++m) {
+      double feedback = 0;
+      for (int k = 0; k < 64; ++k)
+        feedback += path[static_cast<size_t>(m)][static_cast<size_t>(k)] * r_history[static_cast<size_t>(kLoopDelay + k)];
+      mic[static_cast<size_t>(m)] = std::clamp(std::round(0.0003 * kFullScale * noise(random) + feedback), -8388608.0, 8388607.0);
+    }
+    int32_t e0 = 0, e1 = 0;
+    afc.subtract(true, static_cast<int32_t>(mic[0]), static_cast<int32_t>(mic[1]), e0, e1);
+    unsigned strobes = 0;
+    const int32_t r = forward.step(e0, map.ac, 32768, false, false, false, events, strobes);
+    afc.sequence(r, in, store, events);
+    afc.run_loads(store, events);
+    std::copy_backward(r_history.begin(), r_history.end() - 1, r_history.end());
+    r_history[0] = r;
+    held = forward.limiting() ? held + 1 : 0;
+    if (held > 1200 && n > 2400) return true;
+  }
+  return false;
+}
+
+// The stable-gain figures of the specified design at the sample level, on the committed paths.
+// The target belongs to the canceller's unit testbench; this shows what the model of the
+// specification gives, the forward gain being the band gain from the beam to the receiver sample.
+void probe_stable_gain(const std::string& cases) {
+  for (const char* fit : {"closed", "open", "phone"}) {
+    std::array<std::vector<double>, 2> path;
+    if (!read_path(cases + "/feedback_" + fit + "_24k.hex", path)) {
+      expect(false, std::string("feedback path ") + fit + " not readable under " + cases);
+      continue;
+    }
+    for (int shift : {0, 12}) {
+      double off = -30.0;
+      while (off < 40.0 && !loop_howls(path, off + 1.0, false, shift)) off += 1.0;
+      double on = off;
+      while (on < 40.0 && !loop_howls(path, on + 1.0, true, shift)) on += 1.0;
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "%s path, shift %d Hz: stable to %+.0f dB with the canceller off, %+.0f dB on, %.0f dB added%s (target 15)",
+                    fit, shift, off, on, on - off, on >= 40.0 ? " (the 40 dB gain limit)" : "");
+      expect(on - off >= 15.0, text);
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
+  probe_stable_gain(argc > 2 ? argv[2] : "../../tests/cases");
   if (argc > 1) write_recording(argv[1]);
   check_acoustic_control();
   check_acoustic_off();
