@@ -442,7 +442,9 @@ constexpr int kSlotRises = 128;
 constexpr int kCicRate = 32;
 constexpr int kCicTakeIndex = 4;
 constexpr int kMpoHoldTicks = 10;
-constexpr int kPdmOutDelay = 5;
+constexpr int kPdmOutDelay = 6;
+constexpr int kCompareDelay = 3;
+constexpr int kClampReportDelay = 5;
 constexpr int kLengthLimit = 63;
 constexpr std::array<int64_t, 4> kSdmClamp = {4294967295LL, 134217727LL, 134217727LL, 16777215LL};
 constexpr std::array<int, 3> kSdmShift = {8, 3, 3};
@@ -462,12 +464,18 @@ int64_t wrap_bits(int64_t value, int width) {
 void ReceiverModel::reset() { *this = ReceiverModel{}; }
 
 // every register of the unit to its reset value, the cycle count kept
+// every register of the unit to its reset value, except the count of enables since the slot
+// tick and the overload count
 void ReceiverModel::clear() {
   const uint64_t cycle = cycle_;
   const long bits = this->bits;
+  const int rise_index = rise_index_;
+  const int overloads = overload_count_;
   *this = ReceiverModel{};
   cycle_ = cycle;
   this->bits = bits;
+  rise_index_ = rise_index;
+  overload_count_ = overloads;
 }
 
 void ReceiverModel::take_sample(int32_t sample) {
@@ -508,6 +516,20 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
     return;
   }
 
+  // strobes and events decided in the cycle before
+  if (mpo_strobe_ == now) {
+    fault_strobes |= 1u << kAcFaultBitMpo;
+    raise(kAcFaultMpo, mpo_magnitude_ & 0xFFFFFF, now);
+  }
+  if (overload_strobe_ == now) {
+    overload_strobe = true;
+    if (overload_fault_) {
+      fault_strobes |= 1u << kAcFaultBitOverload;
+      raise(kAcFaultOverload, static_cast<uint32_t>(overload_count_), now);
+    }
+    raise(kAcOverload, static_cast<uint32_t>(overload_count_), now);
+  }
+
   // comparator bound, the held MPO running for ten slot ticks after a change
   if ((in.mpo & 0xFFFF) != mpo_taken_) {
     mpo_held_ = hold_ticks_ > 0 ? std::max(mpo_held_, mpo_taken_) : mpo_taken_;
@@ -515,27 +537,20 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
     mpo_taken_ = in.mpo & 0xFFFF;
   }
   const int64_t bound = int64_t{hold_ticks_ > 0 ? std::max(mpo_taken_, mpo_held_) : mpo_taken_} << 7;
-  if (u_check_) {
-    u_check_ = false;
-    const int64_t magnitude = u_ < 0 ? -u_ : u_;
-    if (magnitude > bound && !excess_seen_) {
-      excess_seen_ = true;
-      fault_strobes |= 1u << kAcFaultBitMpo;
-      raise(kAcFaultMpo, static_cast<uint32_t>(magnitude) & 0xFFFFFF, now);
-    }
+
+  // clamp reports, five cycles after their update, count in the slot that ends at a tick
+  while (!clamp_reports_.empty() && clamp_reports_.front() <= now) {
+    clamped_in_slot_ = true;
+    clamp_reports_.pop_front();
   }
 
   if (in.slot_tick) {
-    // overload of the slot that ends here
+    // overload of the slot that ends here, strobed in the next cycle
     if (clamped_in_slot_) {
       overload_count_ = std::min(overload_count_ + 1, 0xFFFF);
-      overload_strobe = true;
       const long window = std::max(in.ovl_window & 0xFFFF, 1);
-      if (overload_before_ && ticks_since_overload_ + 1 <= window) {
-        fault_strobes |= 1u << kAcFaultBitOverload;
-        raise(kAcFaultOverload, 0, now);
-      }
-      raise(kAcOverload, static_cast<uint32_t>(overload_count_), now);
+      overload_fault_ = overload_before_ && ticks_since_overload_ + 1 <= window;
+      overload_strobe_ = now + 1;
       overload_before_ = true;
       ticks_since_overload_ = 0;
     } else if (overload_before_) {
@@ -553,6 +568,17 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
     interpolated.clear();
   }
 
+  // comparator: the magnitude taken in cycle 2 after the enable, compared in cycle 3
+  while (!compares_.empty() && compares_.front().first <= now) {
+    const int64_t magnitude = compares_.front().second;
+    compares_.pop_front();
+    if (magnitude > bound && !excess_seen_) {
+      excess_seen_ = true;
+      mpo_strobe_ = now + 1;
+      mpo_magnitude_ = static_cast<uint32_t>(magnitude);
+    }
+  }
+
   // rise enable: the modulator takes the bit that ends, the CIC forms the next sample
   if (in.rise) {
     const int length = length_;
@@ -564,13 +590,16 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
     std::array<int64_t, 4> next{};
     next[0] = old[0] + weight * input - sign * (int64_t{weight} << 23);
     for (int j = 1; j < 4; ++j)
-      next[static_cast<size_t>(j)] = old[static_cast<size_t>(j)] + (old[static_cast<size_t>(j - 1)] >> kSdmShift[static_cast<size_t>(j - 1)]) -
+      next[static_cast<size_t>(j)] = old[static_cast<size_t>(j)] +
+                                     (old[static_cast<size_t>(j - 1)] >> kSdmShift[static_cast<size_t>(j - 1)]) -
                                      sign * kSdmFeedback[j - 1][weight - 19];
+    bool clamped = false;
     for (int j = 0; j < 4; ++j) {
       const int64_t limit = kSdmClamp[static_cast<size_t>(j)];
-      if (next[static_cast<size_t>(j)] > limit || next[static_cast<size_t>(j)] < -limit) clamped_in_slot_ = true;
+      if (next[static_cast<size_t>(j)] > limit || next[static_cast<size_t>(j)] < -limit) clamped = true;
       sdm_[static_cast<size_t>(j)] = std::clamp(next[static_cast<size_t>(j)], -limit, limit);
     }
+    if (clamped) clamp_reports_.push_back(now + kClampReportDelay);
     y_ = sdm_[3] >= 0 ? 1 : 0;
     pdm_changes_.push_back({now + kPdmOutDelay, y_});
     ++bits;
@@ -585,7 +614,7 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
       cic_[2] = wrap_bits(s[2] + s[1], kCicWidth);
       cic_[3] = wrap_bits(s[3] + s[2], kCicWidth);
       u_ = saturate((cic_[3] + (int64_t{1} << 14)) >> 15, kSampleWidth);
-      u_check_ = true;
+      compares_.push_back({now + kCompareDelay, u_ < 0 ? -u_ : u_});
     }
     interpolated.push_back(static_cast<int32_t>(u_));
   } else {
@@ -608,7 +637,7 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
     z_.fill(0);
     cic_.fill(0);
     u_ = 0;
-    u_check_ = false;
+    compares_.clear();
   }
   while (!pdm_changes_.empty() && pdm_changes_.front().first <= now + 1) {
     pdm_ = pdm_changes_.front().second;

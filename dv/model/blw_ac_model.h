@@ -202,21 +202,26 @@ class ReceiverModel {
   std::array<int64_t, 4> comb_{};
   std::array<int64_t, 4> z_{};
   std::array<int64_t, 4> cic_{};
-  int rise_index_ = 128;
+  int rise_index_ = 0;
   int64_t u_ = 0;
-  bool u_check_ = false;
 
-  // comparator
+  // comparator, with the magnitudes waiting for their compare cycle
   int mpo_taken_ = 0;
   int mpo_held_ = 0;
   int hold_ticks_ = 0;
   bool excess_seen_ = false;
+  std::deque<std::pair<uint64_t, int64_t>> compares_;
+  uint64_t mpo_strobe_ = UINT64_MAX;
+  uint32_t mpo_magnitude_ = 0;
 
   // modulator
   std::array<int64_t, 4> sdm_{};
   int y_ = 0;
   int length_ = 20;
   bool clamped_in_slot_ = false;
+  std::deque<uint64_t> clamp_reports_;
+  uint64_t overload_strobe_ = UINT64_MAX;
+  bool overload_fault_ = false;
   int overload_count_ = 0;
   bool overload_before_ = false;
   long ticks_since_overload_ = 0;

@@ -643,6 +643,37 @@ void check_mpo_swap() {
   expect((run.faults & (1u << kAcFaultBitMpo)) && reported, "loud samples after the held MPO expires raise FaultAcMpo");
 }
 
+// Samples beyond the modulator's stable range overload it slot after slot: the first overload is
+// no fault, the next ones within the window are, and the counts run on in the arguments
+void check_overload() {
+  std::vector<int32_t> samples(40, 0);
+  for (int n = 10; n < 40; ++n) samples[static_cast<size_t>(n)] = 8300000;
+  const ReceiverRun run = run_receiver(samples, 65535, 0);
+  std::vector<uint32_t> counts;
+  int faults = 0;
+  bool fault_arg_matches = true;
+  uint32_t last_count = 0;
+  for (auto& event : run.events) {
+    if (event.code == kAcOverload) {
+      counts.push_back(event.arg);
+      last_count = event.arg;
+    }
+    if (event.code == kAcFaultOverload) {
+      ++faults;
+      // the fault comes ahead of its overload's own event, with the same count
+      fault_arg_matches = fault_arg_matches && event.arg == last_count + 1;
+    }
+  }
+  bool counting = !counts.empty();
+  for (size_t k = 0; k < counts.size(); ++k) counting = counting && counts[k] == k + 1;
+  char text[200];
+  std::snprintf(text, sizeof text, "a full-scale input overloads the modulator: %zu overloads counted 1 up, %d of them faults", counts.size(),
+                faults);
+  expect(counting && counts.size() >= 2 && faults == static_cast<int>(counts.size()) - 1 && fault_arg_matches &&
+             (run.faults & (1u << kAcFaultBitOverload)),
+         text);
+}
+
 void check_receiver_mute() {
   std::vector<int32_t> samples(60, 3000000);
   const ReceiverRun run = run_receiver(samples, 46341, 30);
@@ -919,6 +950,7 @@ int main(int argc, char** argv) {
   check_overshoot();
   check_mpo_swap();
   check_receiver_mute();
+  check_overload();
   check_static_curve();
   check_dynamic_curve();
   check_allpass_impulse();
