@@ -839,6 +839,54 @@ void write_recording(const std::string& prefix) {
   std::fclose(steps);
 }
 
+// Checker rules 20 to 23 on a valid electric map, with the examples of the interface description
+void check_map_rules() {
+  MapSpec spec;
+  spec.channels = 8;
+  MapDesc map = make_map(spec);
+  map.ac = base_map();
+  map.ac.mpo = 30000;
+  auto verdict = [&](const MapDesc& m) { return map_verdict(build_image(m)); };
+  MapVerdict v = verdict(map);
+  expect(v.reason == 0 && check_map(map).empty(), "a valid acoustic map passes the checker");
+  MapDesc bad = map;
+  bad.ac.band[2].gain = 27214;
+  bad.ac.band[3].gain = 30000;
+  v = verdict(bad);
+  expect(v.reason == 22 && v.index == 2, "band 2 at 27,214 and band 3 at 30,000 give reason 22 with index 2");
+  bad.ac.mpo = 0;
+  v = verdict(bad);
+  expect(v.reason == 21, "an MPO of 0 comes before a band gain");
+  bad = map;
+  bad.ac.mpo = 46342;
+  expect(verdict(bad).reason == 21, "an MPO above 46,341 gives reason 21");
+  bad = map;
+  bad.ac.afc_bulk = 0;
+  expect(verdict(bad).reason == 23, "a bulk delay of 0 gives reason 23");
+  bad = map;
+  bad.ac.align_delay = 241;
+  expect(verdict(bad).reason == 23, "an alignment delay of 241 gives reason 23");
+  bad.ac.align_delay = 240;
+  expect(verdict(bad).reason == 0, "an alignment delay of 240 passes");
+  bad = map;
+  bad.ac.xover = {4, 4, 12};
+  expect(verdict(bad).reason == 24, "equal crossover codes give reason 24");
+  bad.ac.enable = false;
+  bad.ac.mpo = 0;
+  bad.ac.band[0].gain = 32767;
+  expect(verdict(bad).reason == 0, "with ac.enable at 0 the acoustic rules do not apply");
+  bad = map;
+  bad.cmd_timeout = 10;
+  bad.ac.mpo = 0;
+  expect(verdict(bad).reason == 19, "an electric rule of higher priority comes first");
+  MapDesc example;
+  example.ac.enable = true;
+  example.ac.afc_adapt = true;
+  example.ac.xover = {4, 8, 12};
+  example.ac.afc_bulk = 1;
+  expect(build_image(example)[21] == 0x001C8403u, "word 21 of the description's example is 0x001C_8403");
+}
+
 // Feedback path of both microphones at 24 kHz, Q1.23, from a committed path file
 bool read_path(const std::string& file, std::array<std::vector<double>, 2>& taps) {
   std::FILE* in = std::fopen(file.c_str(), "r");
@@ -941,6 +989,7 @@ void probe_stable_gain(const std::string& cases) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  check_map_rules();
   probe_stable_gain(argc > 2 ? argv[2] : "../../tests/cases");
   if (argc > 1) write_recording(argv[1]);
   check_acoustic_control();
