@@ -467,6 +467,7 @@ void ReceiverModel::reset() { *this = ReceiverModel{}; }
 // every register of the unit to its reset value, except the count of enables since the slot
 // tick and the overload count
 void ReceiverModel::clear() {
+  if (cleared_) return;
   const uint64_t cycle = cycle_;
   const long bits = this->bits;
   const int rise_index = rise_index_;
@@ -476,6 +477,7 @@ void ReceiverModel::clear() {
   this->bits = bits;
   rise_index_ = rise_index;
   overload_count_ = overloads;
+  cleared_ = true;
 }
 
 void ReceiverModel::take_sample(int32_t sample) {
@@ -513,8 +515,12 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
   const uint64_t now = cycle_++;
   if (!in.active) {
     clear();
+    // the enable count runs on while the unit is cleared
+    if (in.slot_tick) rise_index_ = 0;
+    if (in.rise) rise_index_ = std::min(rise_index_ + 1, kSlotRises);
     return;
   }
+  cleared_ = false;
 
   // strobes and events decided in the cycle before
   if (mpo_strobe_ == now) {

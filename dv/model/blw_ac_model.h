@@ -189,6 +189,7 @@ class ReceiverModel {
   void take_sample(int32_t x);
 
   uint64_t cycle_ = 0;
+  bool cleared_ = false;
   int pdm_ = 0;
   int enable_ = 0;
   std::deque<std::pair<uint64_t, int>> pdm_changes_;
