@@ -465,8 +465,9 @@ void ReferenceModel::observe_record(const ObservedRecord& seen) {
       ++records_declared;
     return;
   }
+  const bool acoustic_code = seen.code >= acoustic::kAcOverload && seen.code != acoustic::kAcPathError;
   const bool audio_code = (seen.code >= kAudioMicFlags && seen.code <= kAudioBfReset) ||
-                          (seen.code >= acoustic::kAcOverload && seen.code != acoustic::kAcPathError);
+                          (acoustic_code && seen.pop_cycle < acoustic_outside_from_);
   // a planted fault poisons lists at a time the model does not know
   const bool poison_open =
       seen.code == kLogListPoisoned && (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer));
@@ -605,6 +606,7 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
         }
         // fitted-path errors and corrections come from RAM contents the model does not hold
         if (event.code == acoustic::kAcPathError || event.code == acoustic::kAcRamCorrected) continue;
+        if (event.code >= acoustic::kAcOverload && cycle >= acoustic_outside_from_) continue;
         broadcast(record);
       }
       AudioSample sample;
@@ -1073,13 +1075,14 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
       break;
     case 0x0D8:
+      if (sample_cycle >= acoustic_outside_from_) break;
       if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFEF3u, audio_->acoustic().peek(address) & 0xFFFFFEF3u);
       else prediction.exact(0xFFFFFE30u, audio_->acoustic().peek(address) & 0xFFFFFE30u);
       break;
     case 0x0DC:
     case 0x0E4:
     case 0x0E8:
-      if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
+      if (!audio_->acoustic().ran() && sample_cycle < acoustic_outside_from_) prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
       break;
     case 0x0A0:
       prediction.exact(0xFFFFFFFF, bin_ctrl_);

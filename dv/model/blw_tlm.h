@@ -1,6 +1,7 @@
 // Transaction-level model of the link stream and its scoreboard
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -132,6 +133,14 @@ class ReferenceModel {
   // accepted in every hypothesis, and when the fault can reach the datapath (a RAM word, a
   // map word that a unit reads, the loudness records) stage values are no longer scored.
   void declare_outside_causes(unsigned causes, uint64_t from_cycle, bool reaches_datapath);
+  // A test that forces an acoustic sample, patches the acoustic map fields or plants an error in
+  // the alignment RAM or the fitted paths without telling the acoustic model declares it here.
+  // From then on the acoustic records are not checked, the log level is open and the acoustic
+  // status, fault, tap and count registers are not predicted.
+  void declare_acoustic_outside(uint64_t from_cycle) {
+    acoustic_outside_from_ = std::min(acoustic_outside_from_, from_cycle);
+    log_open_from_ = std::min(log_open_from_, from_cycle);
+  }
   unsigned outside_causes() const { return outside_causes_; }
   bool external_causes() const { return outside_causes_ != 0; }
 
@@ -283,6 +292,7 @@ class ReferenceModel {
   int audio_map_id_ = -2;
   uint64_t first_cycle_ = 0;
   long last_frame_slot_ = -1;
+  uint64_t acoustic_outside_from_ = UINT64_MAX;
   // COEF_ADDR as the host set it, for the fitted-path words that the acoustic model keeps
   uint32_t coef_address_ = 0;
   // a second watchdog expiry mutes the receiver until FAULT_CLEAR
