@@ -446,7 +446,7 @@ constexpr int kPdmOutDelay = 6;
 constexpr int kCompareDelay = 3;
 constexpr int kClampReportDelay = 5;
 constexpr int kLengthLimit = 63;
-constexpr std::array<int64_t, 4> kSdmClamp = {4294967295LL, 134217727LL, 134217727LL, 16777215LL};
+constexpr std::array<int64_t, 4> kSdmLimit = {4294967295LL, 134217727LL, 134217727LL, 16777215LL};
 constexpr std::array<int, 3> kSdmShift = {8, 3, 3};
 // feedback of stages 2 to 4 for bits of 19, 20 and 21 cycles; stage 1 is 2^23 L
 constexpr int64_t kSdmFeedback[3][3] = {
@@ -545,14 +545,14 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
   const int64_t bound = int64_t{hold_ticks_ > 0 ? std::max(mpo_taken_, mpo_held_) : mpo_taken_} << 7;
 
   // clamp reports, five cycles after their update, count in the slot that ends at a tick
-  while (!clamp_reports_.empty() && clamp_reports_.front() <= now) {
-    clamped_in_slot_ = true;
-    clamp_reports_.pop_front();
+  while (!overload_reports_.empty() && overload_reports_.front() <= now) {
+    overloaded_in_slot_ = true;
+    overload_reports_.pop_front();
   }
 
   if (in.slot_tick) {
     // overload of the slot that ends here, strobed in the next cycle
-    if (clamped_in_slot_) {
+    if (overloaded_in_slot_) {
       overload_count_ = std::min(overload_count_ + 1, 0xFFFF);
       const long window = std::max(in.ovl_window & 0xFFFF, 1);
       overload_fault_ = overload_before_ && ticks_since_overload_ + 1 <= window;
@@ -562,7 +562,7 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
     } else if (overload_before_) {
       ++ticks_since_overload_;
     }
-    clamped_in_slot_ = false;
+    overloaded_in_slot_ = false;
     excess_seen_ = false;
     if (hold_ticks_ > 0) --hold_ticks_;
 
@@ -599,13 +599,14 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
       next[static_cast<size_t>(j)] = old[static_cast<size_t>(j)] +
                                      (old[static_cast<size_t>(j - 1)] >> kSdmShift[static_cast<size_t>(j - 1)]) -
                                      sign * kSdmFeedback[j - 1][weight - 19];
-    bool clamped = false;
+    // an update that would pass any limit is an overload and clears all four integrators
+    bool overload = false;
     for (int j = 0; j < 4; ++j) {
-      const int64_t limit = kSdmClamp[static_cast<size_t>(j)];
-      if (next[static_cast<size_t>(j)] > limit || next[static_cast<size_t>(j)] < -limit) clamped = true;
-      sdm_[static_cast<size_t>(j)] = std::clamp(next[static_cast<size_t>(j)], -limit, limit);
+      const int64_t limit = kSdmLimit[static_cast<size_t>(j)];
+      if (next[static_cast<size_t>(j)] > limit || next[static_cast<size_t>(j)] < -limit) overload = true;
     }
-    if (clamped) clamp_reports_.push_back(now + kClampReportDelay);
+    sdm_ = overload ? std::array<int64_t, 4>{} : next;
+    if (overload) overload_reports_.push_back(now + kClampReportDelay);
     y_ = sdm_[3] >= 0 ? 1 : 0;
     pdm_changes_.push_back({now + kPdmOutDelay, y_});
     ++bits;
@@ -619,7 +620,8 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
       cic_[1] = wrap_bits(s[1] + s[0], kCicWidth);
       cic_[2] = wrap_bits(s[2] + s[1], kCicWidth);
       cic_[3] = wrap_bits(s[3] + s[2], kCicWidth);
-      u_ = saturate((cic_[3] + (int64_t{1} << 14)) >> 15, kSampleWidth);
+      // the CIC's branches sum to 2^15 with positive taps, so u fits 24 bits unsaturated
+      u_ = (cic_[3] + (int64_t{1} << 14)) >> 15;
       compares_.push_back({now + kCompareDelay, u_ < 0 ? -u_ : u_});
     }
     interpolated.push_back(static_cast<int32_t>(u_));

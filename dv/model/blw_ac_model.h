@@ -219,8 +219,8 @@ class ReceiverModel {
   std::array<int64_t, 4> sdm_{};
   int y_ = 0;
   int length_ = 20;
-  bool clamped_in_slot_ = false;
-  std::deque<uint64_t> clamp_reports_;
+  bool overloaded_in_slot_ = false;
+  std::deque<uint64_t> overload_reports_;
   uint64_t overload_strobe_ = UINT64_MAX;
   bool overload_fault_ = false;
   int overload_count_ = 0;

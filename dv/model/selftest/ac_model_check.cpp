@@ -515,22 +515,41 @@ void fft(std::vector<std::complex<double>>& a) {
 }
 
 // In-band noise and distortion of the stream as a receiver that integrates over time hears it:
-// the line level averaged over every 20 cycles, a Blackman-Harris window, and the power to 10 kHz
-// outside the tone's own bins, against a full-scale sine
+// the line level (+1 or -1) in every cycle through a fourth-order integrate-and-dump of 32 cycles
+// (1.92 MHz, with nulls at every multiple of its rate, so little folds into the audio band), a
+// Blackman-Harris window, and the power to 10 kHz outside the tone's own bins, against a
+// full-scale sine
 double inband_noise_dbfs(const std::vector<int>& line, size_t from, double& tone_dbfs) {
   const size_t count = 1 << 18;
+  const size_t rate = 32;
   std::vector<std::complex<double>> x(count);
-  for (size_t n = 0; n < count; ++n) {
-    double sum = 0;
-    for (size_t c = 0; c < 20; ++c) sum += line[from + 20 * n + c] ? 1.0 : -1.0;
+  // the sums wrap, which a CIC allows, so they stay exact over millions of cycles
+  std::array<uint64_t, 4> integrator{};
+  std::array<uint64_t, 4> comb{};
+  const double gain = std::pow(static_cast<double>(rate), 4);
+  size_t n = 0;
+  size_t warm = 0;
+  for (size_t c = from; n < count && c < line.size(); ++c) {
+    integrator[0] += line[c] ? 1u : ~uint64_t{0};
+    for (int j = 1; j < 4; ++j) integrator[static_cast<size_t>(j)] += integrator[static_cast<size_t>(j - 1)];
+    if ((c - from + 1) % rate) continue;
+    uint64_t sum = integrator[3];
+    for (int j = 0; j < 4; ++j) {
+      const uint64_t before = comb[static_cast<size_t>(j)];
+      comb[static_cast<size_t>(j)] = sum;
+      sum -= before;
+    }
+    const double value = static_cast<double>(static_cast<int64_t>(sum));
+    if (++warm <= 8) continue;
     const double t = 2 * kPiValue * static_cast<double>(n) / static_cast<double>(count);
     const double window = 0.35875 - 0.48829 * std::cos(t) + 0.14128 * std::cos(2 * t) - 0.01168 * std::cos(3 * t);
-    x[n] = window * sum / 20.0;
+    x[n++] = window * value / gain;
   }
+  if (n < count) return 0.0;
   fft(x);
-  const double bin_hz = 3072000.0 / static_cast<double>(count);
+  const double bin_hz = 61440000.0 / static_cast<double>(rate) / static_cast<double>(count);
   size_t peak = 1;
-  for (size_t k = 1; k < count / 2; ++k)
+  for (size_t k = 1; k * bin_hz <= 10000.0; ++k)
     if (std::abs(x[k]) > std::abs(x[peak])) peak = k;
   double tone = 0, noise = 0;
   for (size_t k = 4; k * bin_hz <= 10000.0; ++k) {
@@ -540,8 +559,8 @@ double inband_noise_dbfs(const std::vector<int>& line, size_t from, double& tone
   }
   // a full-scale sine puts count x (sum of window^2) / 4 into its positive-frequency bins
   double window_power = 0;
-  for (size_t n = 0; n < count; ++n) {
-    const double t = 2 * kPiValue * static_cast<double>(n) / static_cast<double>(count);
+  for (size_t k = 0; k < count; ++k) {
+    const double t = 2 * kPiValue * static_cast<double>(k) / static_cast<double>(count);
     const double w = 0.35875 - 0.48829 * std::cos(t) + 0.14128 * std::cos(2 * t) - 0.01168 * std::cos(3 * t);
     window_power += w * w;
   }
@@ -550,20 +569,30 @@ double inband_noise_dbfs(const std::vector<int>& line, size_t from, double& tone
   return 10 * std::log10(noise / full_scale);
 }
 
-// The noise target of the receiver stream, on the nominal grid and on a follower 200 ppm fast
-// (a 19-cycle period every 250) or slow (21 cycles), with the receiver integrating over time
+// The noise target of the receiver stream, on the nominal grid and on a follower 200 ppm off,
+// which adjusts 0.512 cycles a slot on average: a 19-cycle period at phase 120 (fast) or a
+// 21-cycle one at the end of the slot (slow) in 51 % of the slots. The weighting by bit length
+// is what keeps those periods out of the band, so the same runs without it show what it buys.
 void check_modulator_noise() {
-  const double hz = 85.0 * 3072000.0 / 262144.0;
-  const int slots = 2048 + 64;
+  // a tone on bin 136 of the analysis, so that the window leaves no leakage in the band
+  const double hz = 136.0 * 1920000.0 / 262144.0;
+  const int slots = 3400;
   std::vector<int32_t> samples;
   for (int n = 0; n < slots; ++n)
     samples.push_back(static_cast<int32_t>(std::lround(0.5 * kFullScale * std::sin(2 * kPiValue * hz * n / 24000.0))));
   for (int kind = 0; kind < 3; ++kind) {
     std::vector<int> periods(static_cast<size_t>(slots + 8) * 128, 20);
-    if (kind) for (size_t k = 125; k < periods.size(); k += 250) periods[k] = kind == 1 ? 19 : 21;
+    double owed = 0;
+    for (size_t slot = 0; kind && slot < static_cast<size_t>(slots + 8); ++slot) {
+      owed += 0.512;
+      if (owed < 1.0) continue;
+      owed -= 1.0;
+      if (kind == 1) periods[slot * 128 + 6] = 19;
+      else periods[slot * 128 + 127] = 21;
+    }
     const ReceiverRun run = run_receiver(samples, 46341, 0, &periods);
     double tone_dbfs = 0;
-    const double noise = inband_noise_dbfs(run.bits, 2560 * 40, tone_dbfs);
+    const double noise = inband_noise_dbfs(run.bits, 2560 * 100, tone_dbfs);
     char text[200];
     std::snprintf(text, sizeof text, "receiver stream, %s: tone %.2f dBFS, in-band noise and distortion %.1f dBFS (target -90)",
                   kind == 0 ? "nominal grid" : kind == 1 ? "follower 200 ppm fast" : "follower 200 ppm slow", tone_dbfs, noise);
