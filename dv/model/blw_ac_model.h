@@ -284,6 +284,7 @@ class AcModel {
   // a test flips bits of an alignment RAM word, as the macro model's flip_bit does
   void plant_align_error(int address, int bits) { path_.plant_align_error(address, bits); }
 
+  // the receiver mute flop, and rcv_pdm_o and rcv_en_o as they will stand in the next cycle
   bool rcv_mute() const { return mute_; }
   int rcv_pdm() const { return receiver_.pdm(); }
   int rcv_en() const { return receiver_.enable(); }
