@@ -1,5 +1,5 @@
 # Self-checks of the reference models, without the design
-BUILD ?= build
+BUILD ?= $(abspath ../../../build/model-check)
 MODEL := ..
 CXX ?= g++
 CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
