@@ -112,6 +112,7 @@ BinSide::BinSide(BinPair& owner, int side_index, const std::string& side_name, u
 
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
+  acoustic.attach(pdm);
   model.label = name;
   model.audio()->on_sample = [this](const AudioSample& sample) {
     atten_by_slot_[sample.slot] = sample.atten;
@@ -237,6 +238,10 @@ void BinSide::edge(int64_t time, int rx_line) {
   sampled_ready_ = top->pready_o;
   sampled_error_ = top->pslverr_o;
   sampled_data_ = top->prdata_o;
+  int receiver_bit = 0;
+  int receiver_enable = 0;
+  read_rcv_ports(*top, receiver_bit, receiver_enable);
+  acoustic.clock(receiver_bit, receiver_enable, cycle);
   if (!in_reset) {
     pdm.observe_clock(top->pdm_clk_o, cycle);
     receiver.sample(top->link_tx_o, cycle);
@@ -756,6 +761,7 @@ bool BinSide::load_coefficients(const std::vector<uint32_t>& words, const std::v
 // The map description has no agc_link field yet, so the bit goes into the image and the CRC is made again
 MapImage BinSide::map_image(const MapDesc& map) const {
   MapImage image = build_image(map);
+  if (map_image_hook) map_image_hook(image);
   if (!map_agc_link) return image;
   image[2] |= 1u << 26;
   uint8_t bytes[4 * (kMapWords - 1)];
@@ -870,6 +876,12 @@ BinPair::~BinPair() {
   for (int i = 0; i < 2; ++i)
     if (sides[i] && !sides[i]->in_reset)
       h.expect(sides[i]->safety.errors.empty(), sides[i]->name + ": every forward frame passes the implant's safety checks");
+  for (int i = 0; i < 2; ++i) {
+    if (!sides[i] || sides[i]->acoustic_on || !kTopHasRcvPorts) continue;
+    const ReceiverModel& receiver = sides[i]->acoustic.receiver;
+    h.expect(receiver.cycles_enabled == 0 && receiver.bits_while_disabled == 0,
+             sides[i]->name + ": rcv_en_o and rcv_pdm_o stay low with the acoustic path off");
+  }
 }
 
 void BinPair::step_until(int index, uint64_t target) {

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vblw_top.h"
+#include "acoustic.h"
 #include "blw_bin_model.h"
 #include "blw_bin_timebase.h"
 #include "blw_link.h"
@@ -128,6 +129,9 @@ class BinSide {
   std::mt19937 random;
   PdmPair pdm;
   I2sCodec i2s;
+  AcousticLoop acoustic;
+  bool acoustic_on = false;
+  std::function<void(MapImage&)> map_image_hook;
   FreeI2sCodec free_codec;
   bool use_free_codec = false;
   // sets map bit agc_link in every map this side commits

@@ -40,6 +40,7 @@ Harness::Harness(const HarnessOptions& opts) : options(opts), random(opts.seed),
   };
   pdm.source.kind = Source::kSilence;
   i2s.source.kind = Source::kSilence;
+  acoustic.attach(pdm);
 
   quiet_ports(*top);
   top->eval();
@@ -113,6 +114,10 @@ void Harness::step() {
   sampled_ready_ = top->pready_o;
   sampled_error_ = top->pslverr_o;
   sampled_data_ = top->prdata_o;
+  int receiver_bit = 0;
+  int receiver_enable = 0;
+  read_rcv_ports(*top, receiver_bit, receiver_enable);
+  acoustic.clock(receiver_bit, receiver_enable, cycle);
   // Before the reset takes hold pdm_clk_o is a register at its power-up value, so a
   // microphone that followed it would start from a state that differs from run to run.
   if (!in_reset_) {
@@ -140,7 +145,8 @@ void Harness::step() {
                             static_cast<uint64_t>(top->rst_ni) << 56;
     const uint64_t outputs = static_cast<uint64_t>(top->pdm_clk_o) | top->link_tx_o << 1 | top->mute_o << 2 |
                              top->irq_o << 3 | top->pready_o << 4 | top->pslverr_o << 5 |
-                             static_cast<uint64_t>(top->prdata_o) << 6;
+                             static_cast<uint64_t>(top->prdata_o) << 6 | static_cast<uint64_t>(receiver_bit) << 38 |
+                             static_cast<uint64_t>(receiver_enable) << 39;
     for (uint64_t value : {inputs, outputs}) digest_ ^= value + 0x9E3779B97F4A7C15ull + (digest_ << 6) + (digest_ >> 2);
     if (cycle % kSlotCycles == 0) {
       pin_digest.push_back(digest_);
@@ -289,6 +295,12 @@ bool Harness::boot() {
   expect(!top->pready_o && !top->pslverr_o && !top->prdata_o && !top->irq_o && !top->pdm_clk_o &&
              !top->link_tx_o && top->mute_o,
          "outputs at their reset values while rst_ni is low");
+  if (kTopHasRcvPorts) {
+    int bit = 1;
+    int enable = 1;
+    read_rcv_ports(*top, bit, enable);
+    expect(!bit && !enable, "rcv_pdm_o and rcv_en_o low while rst_ni is low");
+  }
   release_reset();
 
   // the internal reset is released two cycles after rst_ni rises, and the next cycle may start a transfer
@@ -353,7 +365,8 @@ bool Harness::load_coefficients(const std::vector<uint32_t>& words, const std::v
 bool Harness::commit(const MapDesc& map, bool expect_accept, int* reason) {
   const std::string model_reason = check_map(map);
   if (expect_accept && !model_reason.empty()) abort_test("test built an invalid map: " + model_reason);
-  const MapImage image = build_image(map);
+  MapImage image = build_image(map);
+  if (map_image_hook) map_image_hook(image);
   for (int i = 0; i < kMapWords; ++i) write(kRegMapStaging + 4u * i, image[i]);
   write(kRegMapCommit, kCommitKey);
   const uint64_t commit_cycle = cycle;
@@ -409,6 +422,17 @@ void Harness::drain_log_for_model() {
 
 int Harness::finish() {
   drain_log_for_model();
+  if (!acoustic_on) {
+    if (kTopHasRcvPorts) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "rcv_en_o and rcv_pdm_o stay low with the acoustic path off (high for %ld and %ld cycles)",
+                    acoustic.receiver.cycles_enabled, acoustic.receiver.bits_while_disabled);
+      expect(acoustic.receiver.cycles_enabled == 0 && acoustic.receiver.bits_while_disabled == 0, text);
+    } else {
+      note("the top has no receiver ports, so rcv_en_o and rcv_pdm_o are not checked");
+    }
+  }
 #ifdef BLW_AUDIO_CHECK
   audio_check_finish(*this);
 #else

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vblw_top.h"
+#include "acoustic.h"
 #include "blw_link.h"
 #include "blw_map.h"
 #include "blw_tlm.h"
@@ -153,6 +154,12 @@ class Harness {
   std::mt19937 random;
   PdmPair pdm;
   I2sCodec i2s;
+  // the receiver, its feedback paths to the capsules and the record of rcv_pdm_o and rcv_en_o
+  AcousticLoop acoustic;
+  // set by a test that turns the acoustic path on; otherwise rcv_en_o and rcv_pdm_o must stay low
+  bool acoustic_on = false;
+  // applied to every map image before it is staged, for fields that the map description lacks
+  std::function<void(MapImage&)> map_image_hook;
   LinkReceiver receiver;
   SafetyChecker safety;
   Scoreboard scoreboard;

@@ -31,6 +31,9 @@ enum ProbeHook : uint32_t {
   // the event log takes nothing, so the sources hold their events and count the
   // ones that find their place taken (faults are not taken either, so no mute)
   kHookEventStall = 1u << 2,
+  // the receiver sample between the acoustic path's clamp and the interpolator reads full
+  // scale, which only a broken clamp could give
+  kHookRcvSampleForce = 1u << 3,
 };
 
 struct ProbeEvent {

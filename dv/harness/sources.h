@@ -78,13 +78,16 @@ struct PdmMic {
   bool dead_capsule = false;
   // when set, the capsule hears this signal instead of the pair's source, for scenes with several sources
   std::function<double(double)> signal;
+  // sound that reaches the capsule on top of the scene, such as the receiver's through a feedback path
+  std::function<double(double)> added;
   double first = 0.0;
   double second = 0.0;
   int output = 0;
 
   int next(const Source& source, double seconds) {
     if (stuck) return stuck_level;
-    const double heard = signal ? signal(seconds) : source.value(seconds - delay_seconds);
+    const double scene = signal ? signal(seconds) : source.value(seconds - delay_seconds);
+    const double heard = added ? scene + added(seconds) : scene;
     const double input = dead_capsule ? 0.0 : std::clamp(gain * heard, -0.7, 0.7);
     const double feedback = output ? 1.0 : -1.0;
     first += 0.5 * (input - feedback);
