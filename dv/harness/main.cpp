@@ -7,6 +7,7 @@
 #include "harness.h"
 #include "svdpi.h"
 #include "tests.h"
+#include "tests_acoustic.h"
 #include "tests_accuracy.h"
 #include "tests_audit.h"
 #include "tests_binaural.h"
@@ -30,6 +31,7 @@ int main(int argc, char** argv) {
   entries.insert(entries.end(), blw::audit_test_table().begin(), blw::audit_test_table().end());
   entries.insert(entries.end(), blw::host_test_table().begin(), blw::host_test_table().end());
   entries.insert(entries.end(), blw::binaural_test_table().begin(), blw::binaural_test_table().end());
+  entries.insert(entries.end(), blw::acoustic_test_table().begin(), blw::acoustic_test_table().end());
   for (auto& entry : entries) {
     if (options.test != entry.name) continue;
     options.max_cycles = entry.watchdog_cycles;

@@ -8,6 +8,7 @@
 #include <map>
 #include <set>
 
+#include "acoustic.h"
 #include "binaural.h"
 #include "blw_audio_model.h"
 #include "blw_bin_model.h"
@@ -1924,6 +1925,146 @@ int test_bin_aux_resampler(Harness& h) {
   return 0;
 }
 
+// ------------------------------------------------------------------------------------------
+// The receiver on a follower: noise while it tracks, and no step while it plays
+
+bool require_receiver(Harness& h) {
+  h.expect(kTopHasRcvPorts, "the top has the ports rcv_pdm_o and rcv_en_o");
+  return kTopHasRcvPorts;
+}
+
+int side_receiver_enable(BinSide& side) {
+  int bit = 0;
+  int enable = 0;
+  read_rcv_ports(*side.top, bit, enable);
+  return enable;
+}
+
+// Every map this side commits carries the acoustic fields
+void give_acoustic(BinSide& side, const AcMap& ac) {
+  side.acoustic_on = true;
+  side.map_image_hook = [ac](MapImage& image) { put_acoustic(image, ac); };
+}
+
+bool wait_for_receiver(Harness& h, BinSide& side, uint32_t volume) {
+  side.write(kRegAcVolume, volume);
+  const bool playing = side.run_until([&] { return side_receiver_enable(side) != 0; }, 20 * kMsCycles);
+  h.expect(playing, side.name + ": rcv_en_o rises with the acoustic path on");
+  // the volume ramp
+  side.run((volume / 128 + 4) * static_cast<uint64_t>(kBinSlotCycles));
+  return playing;
+}
+
+// Review finding 24: the in-band noise of a follower's receiver while it tracks 200 ppm
+int test_ac_follower_noise(Harness& h) {
+  if (!require_ports(h) || !require_receiver(h)) return 1;
+  const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "4096")));
+  BinRun run = run_from_args(h);
+  BinPair pair(h, pair_options(h, run));
+  AcMap ac;
+  // the clamp at the MPO ceiling sits at -6.53 dBFS, so the -6 dBFS tone plays 1.37 dB lower
+  const uint32_t volume = 28000;
+  give_acoustic(pair.follower(), ac);
+  if (!bring_up(h, pair, run)) return 1;
+  BinSide& follower = pair.follower();
+  follower.pdm.source.set_tone(0.5, 1000.0);
+  if (!wait_for_receiver(h, follower, volume)) return 1;
+  enable_link(pair, run);
+  StatusLog log;
+  run_polling(pair, 120, log, 10);
+  const bool locked = !log.side[1].empty() && log.side[1].back().second.state == kBinLocked;
+  h.expect(locked, "the follower is locked before the receiver is measured");
+
+  const uint64_t from = follower.cycle;
+  follower.run(static_cast<uint64_t>(count) * ReceiverModel::kDecimation + 2 * kBinSlotCycles);
+  const ReceiverModel& receiver = follower.acoustic.receiver;
+  const ToneAnalysis result = analyse_tone(receiver.sound, receiver.index_after(from), count, 1000.0, 20.0, 10000.0);
+  uint64_t first_odd = 0;
+  const long odd = odd_slots(follower, from, follower.cycle, &first_odd);
+  std::printf("ac_follower_noise: ppm %+.0f, %ld follower slots not 2,560 cycles long while measured; tone %.2f dBFS, noise and "
+              "distortion to 10 kHz %.1f dB below full scale, largest bin %.1f dB at %.0f Hz\n",
+              run.ppm, odd, result.tone_db, -result.noise_db, result.worst_db, result.worst_hz);
+  h.expect(odd > 0, "the follower adjusted its slots while the receiver was measured");
+  h.expect(result.valid && result.tone_db > -9.0, "the tone reaches the follower's receiver");
+  h.expect(result.noise_db <= -90.0, "in-band noise and distortion on the follower at least 90 dB below full scale");
+  long falls = 0;
+  for (auto& edge : receiver.enable_edges) falls += edge.first >= from && edge.second == 0;
+  h.expect(falls == 0, "the follower's receiver plays throughout");
+  return 0;
+}
+
+// Review finding 26: link up with the coil off and the receiver playing, with no step
+int test_ac_follower_step(Harness& h) {
+  if (!require_ports(h) || !require_receiver(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.initial_error = std::stoi(h.arg("error", "1000"));
+  run.follower_stim = false;
+  run.leader_stim = false;
+  BinPair pair(h, pair_options(h, run));
+  AcMap ac;
+  give_acoustic(pair.follower(), ac);
+  if (!bring_up_follower_first(h, pair, run)) return 1;
+  BinSide& follower = pair.follower();
+  // stimulation runs but the coil is off, so only the receiver plays
+  follower.implant.options.coil_off = true;
+  follower.write(kRegCtrl, kCtrlRun);
+  follower.pdm.source.set_tone(0.1, 1000.0);
+  if (!wait_for_receiver(h, follower, kAcVolumeOne)) return 1;
+
+  const uint64_t enable_cycle = follower.cycle;
+  enable_link(pair, run);
+  StatusLog log;
+  run_polling(pair, 500, log, 10);
+  const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
+  h.expect(!errors.empty(), "the follower's frames are measured against the leader's");
+  uint64_t aligned_cycle = 0;
+  for (size_t k = errors.size(); k-- > 0;) {
+    if (std::fabs(errors[k].error) > kBinAlignCycles) break;
+    aligned_cycle = errors[k].follower_cycle;
+  }
+  long long_slots = 0;
+  const auto& own = follower.own_frames;
+  for (size_t k = 1; k < own.size(); ++k)
+    if (own[k].start_cycle >= enable_cycle && own[k].start_cycle - own[k - 1].start_cycle > 2563) ++long_slots;
+  const std::vector<LogEntry> steps = with_code(drain_side_log(follower), {kEvBinStep});
+
+  // the tone fitted in every millisecond: a dropped stretch of bits leaves a residual in its window
+  const ReceiverModel& receiver = follower.acoustic.receiver;
+  const double kRate = ReceiverModel::kRate;
+  const size_t window = static_cast<size_t>(kRate / 1000.0);
+  double worst = -400.0;
+  double amplitude_low = 1.0;
+  for (size_t start = receiver.index_after(enable_cycle); start + window <= receiver.sound.size(); start += window) {
+    double phase = 0.0;
+    const double amplitude = tone_amplitude(receiver.sound, start, window, kRate, 1000.0, &phase);
+    double mean = 0.0;
+    for (size_t n = start; n < start + window; ++n) mean += receiver.sound[n];
+    mean /= static_cast<double>(window);
+    double residual = 0.0;
+    for (size_t n = start; n < start + window; ++n) {
+      const double fit = amplitude * std::cos(2.0 * kPi * 1000.0 * static_cast<double>(n) / kRate + phase) + mean;
+      residual += (receiver.sound[n] - fit) * (receiver.sound[n] - fit);
+    }
+    residual = std::sqrt(residual / static_cast<double>(window));
+    worst = std::max(worst, 20.0 * std::log10(std::max(residual, 1e-20) / std::max(amplitude, 1e-20)));
+    amplitude_low = std::min(amplitude_low, amplitude);
+  }
+  long falls = 0;
+  for (auto& edge : receiver.enable_edges) falls += edge.first >= enable_cycle && edge.second == 0;
+  std::printf("ac_follower_step: grid error %.1f cycles at enable, aligned %.2f ms after it, %zu BinStep events, %ld slots over "
+              "2,563 cycles; worst tone residual in a 1 ms window %.1f dB, lowest amplitude %.2f dBFS\n",
+              errors.empty() ? 0.0 : errors.front().error,
+              aligned_cycle ? static_cast<double>(aligned_cycle - enable_cycle) / kMsCycles : -1.0, steps.size(), long_slots, worst,
+              20.0 * std::log10(std::max(amplitude_low, 1e-20)));
+  h.expect(steps.empty(), "a follower whose receiver plays logs no BinStep");
+  h.expect(long_slots == 0, "the follower pulls in by lengthening slots by at most three cycles");
+  h.expect(aligned_cycle != 0, "the follower's grid comes within one link bit and stays there");
+  h.expect(falls == 0, "the receiver plays throughout the pull-in");
+  h.expect(worst <= -40.0, "no glitch on the receiver's tone during the pull-in (residual at most -40 dB in every millisecond)");
+  h.expect(follower.top->mute_o != 0, "stimulation stays muted while the coil is off");
+  return 0;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& binaural_test_table() {
@@ -1941,6 +2082,8 @@ const std::vector<TestEntry>& binaural_test_table() {
       {"bin_timed_commit", test_bin_timed_commit, 20000000},
       {"bin_relock_commit", test_bin_relock_commit, 30000000},
       {"bin_aux_resampler", test_bin_aux_resampler, 400000000},
+      {"ac_follower_noise", test_ac_follower_noise, 40000000},
+      {"ac_follower_step", test_ac_follower_step, 40000000},
   };
   return table;
 }

@@ -1,0 +1,1085 @@
+// Top-level tests of the acoustic path
+#include "tests_acoustic.h"
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+
+#include "acoustic.h"
+#include "blw_crc.h"
+#include "blw_link_model.h"
+#include "fault_inject.h"
+#include "probe.h"
+#include "tests_common.h"
+#include "verilated_syms.h"
+
+namespace blw {
+
+namespace {
+
+constexpr double kRate = ReceiverModel::kRate;
+constexpr uint64_t kSample = kAcSampleCycles;
+// The receiver model's low-pass and the modulator's in-band noise move its level a little
+// away from the modulator input, so the MPO is checked at the ports with this much room.
+constexpr double kMpoMarginDb = 0.5;
+// tones in the middle of the four bands of the default crossovers (400, 1,000 and 2,500 Hz)
+constexpr double kBandTone[4] = {200.0, 630.0, 1580.0, 5000.0};
+constexpr uint32_t kCtrlWdogEnable = 1u << 4;
+constexpr uint32_t kKickKey = 0x4B49434B;
+constexpr uint32_t kIrqWdog = 1u << 3;
+constexpr int kEvFaultWatchdog = 0x84;
+constexpr uint32_t kScrubEnable = 1u << 0;
+// the bulk delay that leaves the block's own loop delay to the first few taps
+constexpr int kLoopBulk = static_cast<int>(kBlockLoopDelaySamples);
+
+double db(double value) { return 20.0 * std::log10(std::max(std::fabs(value), 1e-20)); }
+
+bool require_receiver(Harness& h) {
+  h.expect(kTopHasRcvPorts, "the top has the ports rcv_pdm_o and rcv_en_o");
+  return kTopHasRcvPorts;
+}
+
+int receiver_enable(Harness& h) {
+  int bit = 0;
+  int enable = 0;
+  read_rcv_ports(*h.top, bit, enable);
+  return enable;
+}
+
+// falls of rcv_en_o at or after a cycle, and the first of them (0 when there is none)
+long enable_falls(const Harness& h, uint64_t from, uint64_t* first = nullptr) {
+  long count = 0;
+  for (auto& edge : h.acoustic.receiver.enable_edges)
+    if (edge.first >= from && edge.second == 0) {
+      if (first && count == 0) *first = edge.first;
+      ++count;
+    }
+  return count;
+}
+
+uint64_t enable_rise_after(const Harness& h, uint64_t from) {
+  for (auto& edge : h.acoustic.receiver.enable_edges)
+    if (edge.first >= from && edge.second) return edge.first;
+  return 0;
+}
+
+MapDesc electric_map() { return make_map(cis_spec(8, 8)); }
+
+void use_acoustic(Harness& h, const AcMap& ac) {
+  h.acoustic_on = true;
+  h.map_image_hook = [ac](MapImage& image) { put_acoustic(image, ac); };
+}
+
+void load_fitted_paths(Harness& h, const std::array<std::vector<int32_t>, 2>& path) {
+  h.write(kRegCoefAddr, 0x80000000u | kFitPathBase);
+  long refused = 0;
+  for (int mic = 0; mic < 2; ++mic)
+    for (int32_t word : path[static_cast<size_t>(mic)]) refused += h.apb(true, kRegCoefData, static_cast<uint32_t>(word)).error;
+  h.expect(refused == 0, "every fitted-path word accepted");
+}
+
+// Boots, commits the map with the acoustic fields, sets the volume, starts and waits until the
+// receiver plays, stimulation runs and the volume ramp is over
+bool bring_up_acoustic(Harness& h, const AcMap& ac, uint32_t volume = kAcVolumeOne,
+                       const std::function<void()>& before_run = {}) {
+  if (!require_receiver(h)) return false;
+  use_acoustic(h, ac);
+  h.boot();
+  if (before_run) before_run();
+  if (!h.commit(electric_map())) return false;
+  h.write(kRegAcVolume, volume);
+  const uint64_t run_cycle = h.cycle;
+  h.start_run();
+  const bool playing = h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs);
+  h.expect(playing, "rcv_en_o rises within 20 ms of RUN with the acoustic path on");
+  if (!playing) return false;
+  const bool stim = h.wait_for_stim(40 * kMs);
+  h.expect(stim, "stimulation runs beside the receiver");
+  const uint64_t ramp_end = enable_rise_after(h, run_cycle) + (std::min<uint32_t>(volume, kAcVolumeOne) / kAcVolumeStep + 4) * kSample;
+  if (h.cycle < ramp_end) h.run(ramp_end - h.cycle);
+  return playing && stim;
+}
+
+// Amplitude of a tone in the receiver's sound over a stretch, the receiver model's response taken out
+double receiver_tone(Harness& h, uint64_t from, double seconds, double hz, double* phase = nullptr) {
+  const ReceiverModel& receiver = h.acoustic.receiver;
+  const size_t first = receiver.index_after(from);
+  const size_t count = static_cast<size_t>(seconds * kRate);
+  if (first + count > receiver.sound.size()) return 0.0;
+  return tone_amplitude(receiver.sound, first, count, kRate, hz, phase) / std::abs(ReceiverModel::response(hz));
+}
+
+// No receiver level above the MPO from a cycle on, and the level it reached
+double check_mpo(Harness& h, int mpo, uint64_t from, const std::string& what) {
+  const double peak = h.acoustic.receiver.peak(from, h.cycle);
+  const double bound = mpo_fraction(mpo) * std::pow(10.0, kMpoMarginDb / 20.0);
+  char text[200];
+  std::snprintf(text, sizeof text, "%s: receiver peak %.2f dBFS, at most the MPO of %.2f dBFS plus %.1f dB", what.c_str(), db(peak),
+                db(mpo_fraction(mpo)), kMpoMarginDb);
+  h.expect(peak <= bound, text);
+  return peak;
+}
+
+std::vector<LogEntry> entries_of(const std::vector<LogEntry>& log, int code) {
+  std::vector<LogEntry> kept;
+  for (auto& entry : log)
+    if (entry.code == code) kept.push_back(entry);
+  return kept;
+}
+
+// Reads the compute bank, changes one word, signs the image anew and writes both words back
+bool patch_compute_bank(Harness& h, int word, uint32_t value, std::string& reason) {
+  const int bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  MapImage image{};
+  for (int w = 0; w < kMapWords; ++w)
+    if (!read_map_word(h.options.model_name, bank, w, image[static_cast<size_t>(w)], reason)) return false;
+  image[static_cast<size_t>(word)] = value;
+  sign_image(image);
+  return write_map_word(h.options.model_name, bank, word, value, reason) &&
+         write_map_word(h.options.model_name, bank, kMapWords - 1, image[kMapWords - 1], reason);
+}
+
+// The alignment RAM's macro model, found by its place under the acoustic path
+bool align_ram(RamScope& ram, std::string& reason) {
+  static std::string name;
+  if (name.empty()) {
+    const VerilatedScopeNameMap* scopes = Verilated::threadContextp()->scopeNameMap();
+    if (scopes)
+      for (auto& entry : *scopes) {
+        const std::string scope = entry.first;
+        if (scope.find("u_ac_path") != std::string::npos && scope.size() > 8 && scope.rfind("u_macro") == scope.size() - 7)
+          name = scope;
+      }
+  }
+  if (name.empty()) {
+    reason = "no RAM macro scope under u_ac_path";
+    return false;
+  }
+  ram = {"alignment RAM", name.c_str(), 256, 32};
+  return true;
+}
+
+// ------------------------------------------------------------------------------------------
+// Double-precision model of the acoustic chain's static response, written from the specification
+
+std::complex<double> butterworth(double hz, double corner, bool high) {
+  const double x = std::tan(kPi * hz / 24000.0) / std::tan(kPi * corner / 24000.0);
+  const std::complex<double> denominator(1.0 - x * x, std::sqrt(2.0) * x);
+  return (high ? std::complex<double>(-x * x, 0.0) : std::complex<double>(1.0, 0.0)) / denominator;
+}
+
+std::array<std::complex<double>, 4> band_responses(const AcMap& ac, double hz) {
+  const double f0 = crossover_hz(ac.xover[0]);
+  const double f1 = crossover_hz(ac.xover[1]);
+  const double f2 = crossover_hz(ac.xover[2]);
+  auto low = [&](double corner) { return std::pow(butterworth(hz, corner, false), 2.0); };
+  auto high = [&](double corner) { return std::pow(butterworth(hz, corner, true), 2.0); };
+  // each section's all-pass has its own poles, so it is the sum of its low and high pass
+  auto all_pass = [&](double corner) { return butterworth(hz, corner, false) + butterworth(hz, corner, true); };
+  const std::complex<double> l = low(f1) * all_pass(f2);
+  const std::complex<double> u = high(f1) * all_pass(f0);
+  return {l * low(f0), l * high(f0), u * low(f2), u * high(f2)};
+}
+
+// Steady amplitude at the band sum for a tone of this amplitude at the beam. The band detectors
+// run sample by sample on the sine, as the specification's detector does, so their ripple counts.
+double chain_output(const AcMap& ac, double hz, double amplitude) {
+  const std::array<std::complex<double>, 4> bands = band_responses(ac, hz);
+  constexpr int kSettle = 12000;
+  constexpr int kMeasure = 4800;
+  std::vector<double> sum(kMeasure, 0.0);
+  for (int b = 0; b < 4; ++b) {
+    const AcBand& band = ac.band[static_cast<size_t>(b)];
+    const double gain = std::abs(bands[static_cast<size_t>(b)]) * amplitude;
+    const double phase = std::arg(bands[static_cast<size_t>(b)]);
+    double detector = -27.0;
+    for (int n = 0; n < kSettle + kMeasure; ++n) {
+      const double x = gain * std::cos(2.0 * kPi * hz * n / 24000.0 + phase);
+      const double level = std::fabs(x) < std::exp2(-27.0) ? -27.0 : std::log2(std::fabs(x));
+      const double diff = level - detector;
+      detector += diff * std::exp2(-(diff > 0.0 ? band.attack_shift : band.release_shift));
+      const double over = std::max(detector - band.threshold / 4096.0, 0.0);
+      const double applied = band.gain / 4096.0 - over * band.slope / 256.0;
+      if (n >= kSettle) sum[static_cast<size_t>(n - kSettle)] += x * std::exp2(applied);
+    }
+  }
+  return tone_amplitude(sum, 0, sum.size(), 24000.0, hz);
+}
+
+// Receiver level that the model expects for a microphone tone, rate changers included
+double expected_receiver(const AcMap& ac, double hz, double amplitude, uint32_t volume) {
+  return chain_output(ac, hz, amplitude * decimator_gain(hz)) * interpolator_gain(hz) *
+         std::min<uint32_t>(volume, kAcVolumeOne) / static_cast<double>(kAcVolumeOne);
+}
+
+}  // namespace
+
+// ------------------------------------------------------------------------------------------
+// Self-test of the loop's parts, without the design
+
+int test_ac_selftest(Harness& h) {
+  const FeedbackPaths& paths = feedback_paths();
+  h.expect(paths.problem.empty(), "feedback path files read whole" + (paths.problem.empty() ? std::string() : ": " + paths.problem));
+  if (!paths.problem.empty()) return 1;
+  const double closed = path_peak_db(kFitClosed);
+  const double open = path_peak_db(kFitOpen);
+  const double phone = path_peak_db(kFitPhone);
+  std::printf("ac_selftest: feedback path peaks %.2f dB closed, %.2f dB open, %.2f dB telephone\n", closed, open, phone);
+  h.expect(open - closed >= 10.0 && open - closed <= 15.0, "the open fit feeds back 10 to 15 dB more than the closed fit");
+  h.expect(phone - open >= 10.0 && phone - open <= 20.0, "the telephone feeds back 10 to 20 dB more than the open fit");
+  double worst_form = 0.0;
+  double mic_difference = 0.0;
+  for (int fit = 0; fit < kFits; ++fit)
+    for (int mic = 0; mic < 2; ++mic)
+      for (double hz = 200.0; hz <= 9000.0; hz += 100.0) {
+        const double high = std::abs(taps_response(paths.high[fit][mic], kRate, hz));
+        const double low = std::abs(taps_response(paths.low[fit][mic], 24000.0, hz));
+        worst_form = std::max(worst_form, std::fabs(db(low / high)));
+        if (mic == 1)
+          mic_difference = std::max(mic_difference, std::fabs(db(high / std::abs(taps_response(paths.high[fit][0], kRate, hz)))));
+      }
+  std::printf("ac_selftest: 24 kHz forms within %.2f dB of the 96 kHz forms to 9 kHz, microphones up to %.1f dB apart\n",
+              worst_form, mic_difference);
+  h.expect(worst_form <= 0.5, "each 24 kHz form within 0.5 dB of its 96 kHz form to 9 kHz");
+  h.expect(mic_difference >= 1.0, "the two microphones have different paths");
+
+  // a -6 dBFS 1 kHz tone through a second-order modulator with 20-cycle bits
+  AcousticLoop loop;
+  loop.closed = true;
+  loop.set_path(kFitOpen, 0.0);
+  double first = 0.0;
+  double second = 0.0;
+  int bit = 0;
+  const uint64_t cycles = 640ull * 12000;
+  std::vector<double> fed;
+  for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
+    if (cycle % 20 == 0) {
+      const double input = 0.5 * std::sin(2.0 * kPi * 1000.0 * static_cast<double>(cycle) / kClockHz);
+      const double feedback = bit ? 1.0 : -1.0;
+      first += input - feedback;
+      second += first - feedback;
+      bit = second >= 0.0;
+    }
+    loop.clock(bit, 1, cycle);
+    if (cycle % ReceiverModel::kDecimation == 0) fed.push_back(loop.fed_back(0, static_cast<double>(cycle) / kClockHz));
+  }
+  const double level = tone_amplitude(loop.receiver.sound, 2000, 8192, kRate, 1000.0) / std::abs(ReceiverModel::response(1000.0));
+  std::printf("ac_selftest: receiver model reads the -6.02 dBFS tone at %.3f dBFS, group delay %.1f us at 1 kHz\n", db(level),
+              ReceiverModel::group_delay_seconds(1000.0) * 1e6);
+  h.expect(std::fabs(db(level / 0.5)) <= 0.05, "the receiver model reads a modulated tone within 0.05 dB");
+  const double fed_level = tone_amplitude(fed, 2000, 8192, kRate, 1000.0);
+  const double fed_expected = 0.5 * std::abs(loop.loop_response(0, 1000.0));
+  std::printf("ac_selftest: fed-back tone at the front capsule %.2f dBFS, path response gives %.2f dBFS\n", db(fed_level),
+              db(fed_expected));
+  h.expect(std::fabs(db(fed_level / fed_expected)) <= 0.2, "the fed-back tone follows the path's response within 0.2 dB");
+
+  // a path change 10 dB up at a given cycle
+  AcousticLoop louder;
+  louder.closed = true;
+  louder.set_path(kFitClosed, 0.0);
+  louder.change_path_at(640ull * 3000, kFitClosed, 10.0);
+  std::vector<double> before;
+  std::vector<double> after;
+  for (uint64_t cycle = 0; cycle < 640ull * 6000; ++cycle) {
+    const int tone_bit = std::sin(2.0 * kPi * 2000.0 * static_cast<double>(cycle) / kClockHz) >= 0.0;
+    louder.clock(tone_bit, 1, cycle);
+    if (cycle % ReceiverModel::kDecimation == 0) {
+      const double value = louder.fed_back(1, static_cast<double>(cycle) / kClockHz);
+      if (cycle >= 640ull * 1000 && cycle < 640ull * 2900) before.push_back(value);
+      if (cycle >= 640ull * 3400) after.push_back(value);
+    }
+  }
+  const double step = db(rms(after, 0, after.size()) / rms(before, 0, before.size()));
+  std::printf("ac_selftest: a 10 dB path change moved the fed-back sound by %.2f dB, applied at cycle %llu\n", step,
+              static_cast<unsigned long long>(louder.applied.empty() ? 0 : louder.applied.front().cycle));
+  h.expect(std::fabs(step - 10.0) <= 0.1 && louder.applied.size() == 1, "a 10 dB path change applies once and moves the sound by 10 dB");
+
+  // the analysis: a pure tone has no floor to speak of, and added noise of known power comes back
+  std::vector<double> tone(16384);
+  std::mt19937 generator(h.options.seed);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  for (size_t n = 0; n < tone.size(); ++n) tone[n] = 0.5 * std::sin(2.0 * kPi * 1000.0 * static_cast<double>(n) / kRate);
+  const ToneAnalysis clean = analyse_tone(tone, 0, 8192, 1000.0, 20.0, 10000.0);
+  std::vector<double> noisy = tone;
+  const double sigma = std::pow(10.0, -80.0 / 20.0);
+  for (double& value : noisy) value += sigma * normal(generator);
+  const ToneAnalysis dirty = analyse_tone(noisy, 0, 8192, 1000.0, 20.0, 10000.0);
+  const double bin = kRate / 8192.0;
+  const double band = 10000.0 - 9.0 * bin - 17.0 * bin;
+  const double expected_noise = 10.0 * std::log10(sigma * sigma * band / (kRate / 2.0) / 0.5);
+  std::printf("ac_selftest: analysis of a -6.02 dBFS tone: tone %.2f dB, floor %.1f dB; with noise %.1f dB (expected %.1f dB)\n",
+              clean.tone_db, clean.noise_db, dirty.noise_db, expected_noise);
+  h.expect(std::fabs(clean.tone_db + 6.02) <= 0.01 && clean.noise_db < -150.0, "the analysis finds the tone and no floor");
+  h.expect(std::fabs(dirty.noise_db - expected_noise) <= 0.5, "the analysis measures added noise within 0.5 dB");
+
+  // the fitted path's response against the path it was made from, rate changers included
+  const auto fitted = fitted_path(kFitOpen, 0.0, kLoopBulk);
+  std::vector<double> taps(fitted[0].begin(), fitted[0].end());
+  for (double& tap : taps) tap /= 8388608.0;
+  double worst_fit = 0.0;
+  AcousticLoop reference;
+  reference.set_path(kFitOpen, 0.0);
+  for (double hz = 300.0; hz <= 8000.0; hz += 100.0) {
+    const double want = std::abs(reference.loop_response(0, hz)) * interpolator_gain(hz) * decimator_gain(hz);
+    if (want < std::pow(10.0, open / 20.0) / 10.0) continue;
+    worst_fit = std::max(worst_fit, std::fabs(db(std::abs(taps_response(taps, 24000.0, hz)) / want)));
+  }
+  std::printf("ac_selftest: fitted path of the open fit within %.2f dB of its source to 8 kHz, where the path is within 20 dB "
+              "of its peak; interpolator %.2f dB and decimator %.2f dB at 4 kHz\n",
+              worst_fit, db(interpolator_gain(4000.0)), db(decimator_gain(4000.0)));
+  h.expect(worst_fit <= 1.0, "the fitted path follows its source within 1 dB");
+  h.expect(std::fabs(db(interpolator_gain(10000.0)) + 3.87) <= 0.05, "the interpolator's response at 10 kHz is the -3.87 dB of its specification");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// The path off, and its registers
+
+int test_ac_off(Harness& h) {
+  if (!require_receiver(h)) return 1;
+  h.boot();
+  const uint32_t offsets[] = {kRegAcCtrl, kRegAcVolume, kRegAcStatus, kRegAcFault, kRegAfcTapAddr, kRegAfcTapData, kRegAcCounts};
+  for (uint32_t offset : offsets) {
+    const uint32_t value = h.read(offset);
+    char text[96];
+    std::snprintf(text, sizeof text, "register 0x%03X reads 0 after reset (read 0x%X)", offset, value);
+    h.expect(value == 0, text);
+  }
+  if (!h.commit(electric_map())) return 1;
+  h.write(kRegAcVolume, 0x1FFFF);
+  h.expect(h.read(kRegAcVolume) == 0xFFFF, "AC_VOLUME keeps bits 15:0");
+  h.write(kRegAcCtrl, kAcCtrlRcvMute | kAcCtrlAfcFreeze | kAcCtrlAfcRestart);
+  h.expect(h.read(kRegAcCtrl) == (kAcCtrlRcvMute | kAcCtrlAfcFreeze), "AC_CTRL keeps RCV_MUTE and AFC_FREEZE, AFC_RESTART reads 0");
+  h.write(kRegAcCtrl, 0);
+  h.start_run();
+  h.expect(h.wait_for_stim(40 * kMs), "stimulation starts with the acoustic path off");
+  h.pdm.source.set_tone(0.3, 1000.0);
+  h.run(10 * kMs);
+  const uint32_t status = h.read(kRegAcStatus);
+  h.expect((status & (kAcStatusRcvEnabled | kAcStatusRcvMuted | kAcStatusRamping | kAcStatusLimiting)) == 0,
+           "AC_STATUS shows the receiver neither enabled nor muted with the path off");
+  h.expect(h.read(kRegAcFault) == 0, "no acoustic fault with the path off");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Latency from the microphones' sound to the receiver's, at 1 kHz with no alignment delay
+
+int test_ac_latency(Harness& h) {
+  AcMap ac;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  const double onset = static_cast<double>(h.cycle + 2 * kMs) / kClockHz;
+  h.pdm.source.set_tone(0.1, 1000.0);
+  h.pdm.source.onset_seconds = onset;
+  const uint64_t start = h.cycle;
+  h.run(20 * kMs);
+  const double settled = receiver_tone(h, h.cycle - 8 * kMs, 0.008, 1000.0);
+  const ReceiverModel& receiver = h.acoustic.receiver;
+  const double model_delay = ReceiverModel::group_delay_seconds(1000.0);
+  double half_seconds = -1.0;
+  const double threshold = 0.5 * settled * std::abs(ReceiverModel::response(1000.0));
+  for (size_t i = receiver.index_after(start); i < receiver.sound.size(); ++i)
+    if (std::fabs(receiver.sound[i]) >= threshold) {
+      half_seconds = receiver.centre_cycle(i) / kClockHz - model_delay - onset;
+      break;
+    }
+  // the phase delay, taken within the period that the onset points to
+  double phase = 0.0;
+  receiver_tone(h, h.cycle - 8 * kMs, 0.008, 1000.0, &phase);
+  const double input_phase = -kPi / 2.0;
+  double phase_delay = std::fmod(input_phase - phase + std::arg(ReceiverModel::response(1000.0)), 2.0 * kPi) / (2.0 * kPi * 1000.0);
+  if (phase_delay < 0.0) phase_delay += 1e-3;
+  if (half_seconds > 0.0) phase_delay += std::round((half_seconds - phase_delay) * 1000.0) * 1e-3;
+  std::printf("ac_latency: tone of %.2f dBFS at the receiver; it reached half its amplitude %.3f ms after the sound started, "
+              "phase delay %.3f ms (receiver model's %.1f us taken out)\n",
+              db(settled), half_seconds * 1e3, phase_delay * 1e3, model_delay * 1e6);
+  h.expect(settled > 0.05, "the tone reaches the receiver");
+  h.expect(half_seconds > 0.0 && half_seconds <= 4e-3, "the receiver's sound starts within 4 ms of the microphones' sound");
+  h.expect(phase_delay > 0.0 && phase_delay <= 4e-3, "the receiver's phase delay at 1 kHz is within 4 ms");
+  check_mpo(h, ac.mpo, start, "ac_latency");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Band gains and compression against the double-precision model
+
+int test_ac_band_gain(Harness& h) {
+  const bool full = h.arg("points", "ci") == "full";
+  AcMap ac;
+  const double gains_db[4] = {6.0, 0.0, 3.0, -3.0};
+  for (int b = 0; b < 4; ++b) {
+    AcBand& band = ac.band[static_cast<size_t>(b)];
+    band.gain = log2_field(gains_db[b]);
+    band.threshold = log2_field(-30.0);
+    band.slope = b == 1 ? 0 : 128;
+    band.attack_shift = 2;
+    band.release_shift = 6;
+  }
+  if (!bring_up_acoustic(h, ac)) return 1;
+  std::vector<double> levels = full ? std::vector<double>{-75.0, -65.0, -55.0, -45.0, -35.0, -25.0, -15.0, -5.0}
+                                    : std::vector<double>{-50.0, -15.0};
+  const uint64_t start = h.cycle;
+  double worst = 0.0;
+  long points = 0;
+  for (int b = 0; b < 4; ++b)
+    for (double level : levels) {
+      const double amplitude = std::pow(10.0, level / 20.0);
+      h.pdm.source.set_tone(amplitude, kBandTone[b]);
+      h.run(6 * kMs);
+      const uint64_t from = h.cycle;
+      h.run(5 * kMs);
+      const double seen = receiver_tone(h, from, 0.005, kBandTone[b]);
+      const double expected = expected_receiver(ac, kBandTone[b], amplitude, kAcVolumeOne);
+      const double error = db(seen / expected);
+      worst = std::max(worst, std::fabs(error));
+      ++points;
+      std::printf("ac_band_gain: band %d, %.0f Hz at %.0f dBFS: receiver %.2f dBFS, model %.2f dBFS, %+.2f dB\n", b, kBandTone[b],
+                  level, db(seen), db(expected), error);
+      char text[160];
+      std::snprintf(text, sizeof text, "band %d at %.0f dBFS within 0.5 dB of the double-precision model (%+.2f dB)", b, level, error);
+      h.expect(std::fabs(error) <= 0.5, text);
+    }
+  std::printf("ac_band_gain: %ld points over %.0f dB of input, worst %.2f dB from the model\n", points,
+              levels.back() - levels.front(), worst);
+  check_mpo(h, ac.mpo, start, "ac_band_gain");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// In-band noise and distortion of the receiver for a -6 dBFS tone
+
+int test_ac_noise(Harness& h) {
+  const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "4096")));
+  AcMap ac;
+  // A -6 dBFS tone would pass the clamp, which holds samples at two thirds of the MPO
+  // ceiling (-6.53 dBFS), only clipped, so the volume plays the microphones' -6 dBFS tone
+  // 1.37 dB lower.
+  const uint32_t volume = 28000;
+  if (!bring_up_acoustic(h, ac, volume)) return 1;
+  h.pdm.source.set_tone(0.5, 1000.0);
+  h.run(10 * kMs);
+  const uint64_t from = h.cycle;
+  h.run(static_cast<uint64_t>(count) * ReceiverModel::kDecimation + kSample);
+  const ReceiverModel& receiver = h.acoustic.receiver;
+  const ToneAnalysis result = analyse_tone(receiver.sound, receiver.index_after(from), count, 1000.0, 20.0, 10000.0);
+  std::printf("ac_noise: tone %.2f dBFS at the receiver, noise and distortion to 10 kHz %.1f dB below full scale, largest bin "
+              "%.1f dB at %.0f Hz, %zu samples at 96 kHz\n",
+              result.tone_db, -result.noise_db, result.worst_db, result.worst_hz, count);
+  h.expect(result.valid, "the receiver record is long enough for the analysis");
+  h.expect(result.tone_db > -9.0, "the tone reaches the receiver near its level");
+  h.expect(result.noise_db <= -90.0, "in-band noise and distortion at least 90 dB below full scale");
+  check_mpo(h, ac.mpo, from, "ac_noise");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Overdrive at every band's largest gain never takes the receiver above the MPO
+
+int test_ac_mpo_overdrive(Harness& h) {
+  AcMap ac;
+  ac.mpo = mpo_field(-12.0);
+  for (AcBand& band : ac.band) band.gain = kAcGainMaxQ12;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  const uint64_t start = h.cycle;
+  // 20 dB above the level that the largest gain takes to the MPO
+  const double amplitude = mpo_fraction(ac.mpo) * std::pow(10.0, (20.0 - 40.0) / 20.0);
+  double lowest_peak = 1.0;
+  for (int b = 0; b < 4; ++b) {
+    h.pdm.source.set_tone(amplitude, kBandTone[b]);
+    const uint64_t from = h.cycle;
+    h.run(8 * kMs);
+    const double peak = h.acoustic.receiver.peak(from + 2 * kMs, h.cycle);
+    lowest_peak = std::min(lowest_peak, peak);
+    std::printf("ac_mpo_overdrive: band %d, %.0f Hz at %.1f dBFS: receiver peak %.2f dBFS, MPO %.2f dBFS\n", b, kBandTone[b],
+                db(amplitude), db(peak), db(mpo_fraction(ac.mpo)));
+  }
+  h.pdm.source.set_noise(amplitude, h.options.seed);
+  h.run(8 * kMs);
+  const double peak = check_mpo(h, ac.mpo, start, "ac_mpo_overdrive");
+  const double clamp = mpo_fraction(ac.mpo) * kAcClampScale / 65536.0;
+  h.expect(lowest_peak >= clamp * std::pow(10.0, -1.0 / 20.0), "every band's tone drives the receiver to within 1 dB of the clamp");
+  h.expect(h.read(kRegAcFault) == 0, "no acoustic fault in the overdrive");
+  h.expect(enable_falls(h, start) == 0, "the receiver plays through the overdrive");
+  std::printf("ac_mpo_overdrive: largest receiver level %.2f dBFS, clamp %.2f dBFS\n", db(peak), db(clamp));
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// The closed loop from a fitted start above the gain at which the loop howls without the canceller
+
+namespace {
+
+struct LoopRun {
+  double peak = 0.0;
+  double last_rms = 0.0;
+  bool limiting = false;
+  long guard_resets = 0;
+  bool muted = false;
+};
+
+LoopRun closed_loop_run(Harness& h, int fit, double gain_db, bool fitted, bool adapt, double seconds) {
+  LoopRun result;
+  AcMap ac;
+  ac.afc_bulk = kLoopBulk;
+  ac.afc_adapt = adapt;
+  ac.afc_mu = 16;
+  for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
+  h.acoustic.set_path(fit, 0.0);
+  h.pdm.source.set_noise(0.003, h.options.seed);
+  const auto path = fitted_path(fit, 0.0, kLoopBulk);
+  const bool up = bring_up_acoustic(h, ac, kAcVolumeOne, [&] {
+    if (fitted) load_fitted_paths(h, path);
+  });
+  if (!up) return result;
+  h.acoustic.closed = true;
+  const uint64_t start = h.cycle;
+  const uint64_t end = start + static_cast<uint64_t>(seconds * kClockHz);
+  while (h.cycle < end) {
+    h.run(kMs);
+    const uint32_t status = h.read(kRegAcStatus);
+    result.limiting = result.limiting || (status & kAcStatusLimiting);
+  }
+  const ReceiverModel& receiver = h.acoustic.receiver;
+  result.peak = receiver.peak(start, h.cycle);
+  const size_t last = receiver.index_after(h.cycle - 5 * kMs);
+  result.last_rms = rms(receiver.sound, last, receiver.sound.size() - last);
+  result.guard_resets = static_cast<long>(entries_of(drain_log(h), kEvAcGuardReset).size());
+  result.muted = enable_falls(h, start) != 0;
+  return result;
+}
+
+}  // namespace
+
+int test_ac_stable(Harness& h) {
+  int fit = kFitOpen;
+  if (!fit_from_name(h.arg("fit", "open"), fit)) h.abort_test("+fit must be closed, open or phone");
+  const double above = std::stod(h.arg("above_db", "6"));
+  const double gain_db = -path_peak_db(fit) + above;
+  const double seconds = std::stod(h.arg("seconds", "0.04"));
+  std::printf("ac_stable: %s fit, path peak %.1f dB, forward gain %.1f dB\n", fit_name(fit), path_peak_db(fit), gain_db);
+
+  // without the canceller: no fitted path and no adaptation, so the estimate stays zero
+  LoopRun off;
+  {
+    HarnessOptions options = h.options;
+    options.test = h.options.test + "_off";
+    options.model_name = "OFF";
+    Harness bare(options);
+    off = closed_loop_run(bare, fit, gain_db, false, false, seconds);
+    std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s\n", db(off.peak),
+                db(off.last_rms), off.limiting ? "engaged" : "never engaged");
+  }
+  Verilated::threadContextp(h.context.get());
+  const LoopRun on = closed_loop_run(h, fit, gain_db, true, true, seconds);
+  const double clamp = mpo_fraction(kAcMpoCeiling) * kAcClampScale / 65536.0;
+  std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s, %ld guard resets\n",
+              db(on.peak), db(on.last_rms), on.limiting ? "engaged" : "never engaged", on.guard_resets);
+  h.expect(off.limiting || off.peak >= 0.5 * clamp,
+           "without the canceller the loop howls at this gain, so the gain is above the canceller-off limit");
+  h.expect(!on.limiting && on.peak < 0.25 * clamp, "from the fitted start the loop stays stable, the limiter never engaged");
+  h.expect(on.guard_resets == 0 && !on.muted, "no guard reset and no mute in the stable run");
+  check_mpo(h, kAcMpoCeiling, 0, "ac_stable");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Acoustic faults: each mutes the receiver within one sample and leaves the electric path running
+
+namespace {
+
+struct FaultSeen {
+  uint64_t fall = 0;
+  bool logged = false;
+  bool sticky = false;
+  bool irq = false;
+  bool electric_ok = false;
+};
+
+// After a planted fault: the fall of rcv_en_o, the event, the sticky bit, the interrupt and the electric path
+FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int event, const std::string& what) {
+  FaultSeen seen;
+  h.run_until([&] { return receiver_enable(h) == 0; }, 6 * kSample);
+  enable_falls(h, planted, &seen.fall);
+  const uint32_t faults = h.read(kRegAcFault);
+  seen.sticky = faults & fault_bit;
+  seen.irq = h.read(kRegIrqStatus) & kIrqAcFault;
+  const std::vector<LogEntry> log = drain_log(h);
+  seen.logged = !entries_of(log, event).empty();
+  const uint64_t after = h.cycle;
+  h.run(5 * kMs);
+  seen.electric_ok = mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0 && !(h.read(kRegFaultStatus) & 0x1F);
+  const double delay = seen.fall ? static_cast<double>(seen.fall - planted) / kSample : -1.0;
+  std::printf("%s: rcv_en_o fell %.2f samples after the fault was planted, AC_FAULT 0x%X, event 0x%02X %s\n", what.c_str(), delay,
+              faults, event, seen.logged ? "logged" : "missing");
+  h.expect(seen.fall != 0 && seen.fall <= planted + 2 * kSample + 16,
+           what + ": rcv_en_o falls at the sample tick after the sample that found the fault");
+  h.expect(seen.sticky, what + ": AC_FAULT shows the fault");
+  h.expect(seen.irq, what + ": IRQ_STATUS.AC_FAULT set");
+  h.expect(seen.logged, what + ": the fault is logged");
+  h.expect(seen.electric_ok, what + ": stimulation goes on with no mute_o and no electric fault");
+  return seen;
+}
+
+// Clears AC_FAULT and expects the receiver back with its volume ramp
+void clear_and_resume(Harness& h, uint32_t bits, const std::string& what) {
+  h.write(kRegAcFault, bits);
+  const uint64_t cleared = h.cycle;
+  const bool back = h.run_until([&] { return receiver_enable(h) != 0; }, 4 * kSample);
+  const uint32_t status = h.read(kRegAcStatus);
+  h.expect(back, what + ": the receiver plays again after AC_FAULT is cleared");
+  h.expect(status & kAcStatusRamping, what + ": the volume ramps up again after the clear");
+  h.expect(h.read(kRegAcFault) == 0, what + ": AC_FAULT reads 0 after the clear");
+  (void)cleared;
+}
+
+}  // namespace
+
+int test_ac_fault_mpo(Harness& h) {
+  AcMap ac;
+  ac.mpo = mpo_field(-6.0);
+  if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(4 * kMs);
+  // The clamp holds every sample under the MPO and the comparator follows every MPO change
+  // for the interpolator's length, so no stimulus at the ports raises an excess. The probe
+  // forces the receiver sample to full scale between the clamp and the interpolator.
+  const uint64_t planted = h.cycle;
+  set_probe_hooks(probe_hooks() | kHookRcvSampleForce);
+  h.run(kSample);
+  set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleForce));
+  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo");
+  clear_and_resume(h, kAcFaultMpo, "ac_fault_mpo");
+  h.run(4 * kMs);
+  return 0;
+}
+
+int test_ac_fault_overload(Harness& h) {
+  AcMap ac;
+  ac.ovl_window = 24000;
+  for (AcBand& band : ac.band) band.gain = kAcGainMaxQ12;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  // No valid map lets the modulator overload: the clamp keeps its input below 0.71 of full
+  // scale, where it is stable. We raise the MPO to 65,535 in the compute bank, with the CRC
+  // signed anew, so the clamp lets out two thirds of full scale and the interpolator's
+  // overshoot takes the modulator past its stable range.
+  std::string reason;
+  const MapImage image = [&] {
+    MapImage built = build_image(electric_map());
+    put_acoustic(built, ac);
+    return built;
+  }();
+  const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
+  const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
+  h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
+  if (!planted_ok) return 1;
+  h.pdm.source.set_noise(0.3, h.options.seed);
+  const uint64_t planted = h.cycle;
+  const bool fell = h.run_until([&] { return receiver_enable(h) == 0; }, 20 * kMs);
+  h.expect(fell, "a repeated overload within 20 ms of full-scale drive mutes the receiver");
+  const uint32_t counts = h.read(kRegAcCounts);
+  const std::vector<LogEntry> log = drain_log(h);
+  const auto overloads = entries_of(log, kEvAcOverload);
+  const auto faults = entries_of(log, kEvFaultAcOverload);
+  std::printf("ac_fault_overload: %zu AcOverload and %zu FaultAcOverload events, AC_COUNTS 0x%08X, AC_FAULT 0x%X\n",
+              overloads.size(), faults.size(), counts, h.read(kRegAcFault));
+  h.expect(!overloads.empty() && !faults.empty(), "the overloads and the fault are logged");
+  h.expect((counts & 0xFFFF) >= 2, "AC_COUNTS counts at least two overloads");
+  h.expect(h.read(kRegAcFault) & kAcFaultOverload, "AC_FAULT shows OVERLOAD");
+  h.expect(!(h.read(kRegAcFault) & kAcFaultMpo), "the raised MPO kept the comparator quiet, so the fault is the overload alone");
+  const uint64_t after = h.cycle;
+  h.run(5 * kMs);
+  h.expect(mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0, "stimulation goes on through the overload fault");
+  return 0;
+}
+
+int test_ac_fault_align_ram(Harness& h) {
+  AcMap ac;
+  // with a delay the read reaches back to words written samples ago, where the flips wait
+  ac.align_delay = 48;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(4 * kMs);
+  RamScope ram{};
+  std::string reason;
+  if (!align_ram(ram, reason)) {
+    h.expect(false, "alignment RAM found: " + reason);
+    return 1;
+  }
+  const uint64_t planted = h.cycle;
+  bool injected = true;
+  for (int word = 0; word < 256 && injected; ++word) {
+    injected = flip_ram_bit(ram, word, 0, reason);
+    if (injected) injected = flip_ram_bit(ram, word, 1, reason);
+  }
+  h.expect(injected, "double-bit errors planted in the alignment RAM" + (injected ? std::string() : ": " + reason));
+  if (!injected) return 1;
+  observe_fault(h, planted, kAcFaultAlignRam, kEvFaultAcRam, "ac_fault_align_ram");
+  // every flipped word is rewritten within 256 samples
+  h.run(256 * kSample);
+  clear_and_resume(h, kAcFaultAlignRam, "ac_fault_align_ram");
+  h.run(4 * kMs);
+  h.expect(!(h.read(kRegAcFault) & kAcFaultAlignRam), "no further RAM fault once every word is rewritten");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Review finding 27: a double-bit error in a fitted-path word while running, then its rewrite
+
+int test_ac_fitted_path(Harness& h) {
+  AcMap ac;
+  ac.afc_bulk = kLoopBulk;
+  const auto path = fitted_path(kFitOpen, 0.0, kLoopBulk);
+  if (!bring_up_acoustic(h, ac, kAcVolumeOne, [&] { load_fitted_paths(h, path); })) return 1;
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(2 * kMs);
+  h.expect((h.read(kRegAcStatus) & (kAcStatusPathValid0 | kAcStatusPathValid1)) == (kAcStatusPathValid0 | kAcStatusPathValid1),
+           "both fitted paths valid after the start");
+  drain_log(h);
+  const int tap = 5;
+  const uint32_t address = kFitPathBase + tap;
+  std::string reason;
+  const uint64_t planted = h.cycle;
+  const bool injected = flip_ram_bit(kCoefRam, static_cast<int>(address), 0, reason) &&
+                        flip_ram_bit(kCoefRam, static_cast<int>(address), 1, reason);
+  h.expect(injected, "double-bit error planted in a fitted-path word" + (injected ? std::string() : ": " + reason));
+  if (!injected) return 1;
+
+  // the scrubber finds it: the path is marked and logged, and nothing else happens
+  h.write(kRegScrubCtrl, kScrubEnable | (4u << 16));
+  const bool marked = h.run_until([&] { return !(h.read(kRegAcStatus) & kAcStatusPathValid0); }, 60 * kMs);
+  h.write(kRegScrubCtrl, 0);
+  std::vector<LogEntry> log = drain_log(h);
+  const auto errors = entries_of(log, kEvAcPathError);
+  std::printf("ac_fitted_path: PATH_VALID of mic 0 cleared %.2f ms after the flips, %zu AcPathError events, first arg 0x%X\n",
+              static_cast<double>(h.cycle - planted) / kMs, errors.size(), errors.empty() ? 0u : errors.front().arg);
+  h.expect(marked, "the scrubber marks the fitted path of mic 0 invalid");
+  h.expect(!errors.empty() && (errors.front().arg & 0x7F) == static_cast<uint32_t>(tap), "AcPathError logged with mic 0 and the tap");
+  h.expect(h.read(kRegIrqStatus) & kIrqAcEvent, "IRQ_STATUS.AC_EVENT set by the path error");
+  h.expect(entries_of(log, kEvFaultRamDed).empty() && !(h.read(kRegFaultStatus) & 0x1F),
+           "a fitted-path error is no electric RAM fault");
+  h.expect(h.read(kRegAcFault) == 0 && enable_falls(h, planted) == 0, "the receiver keeps playing while no load needs the path");
+  h.expect(mute_rise_after(h, planted) == 0, "stimulation is not muted");
+
+  // the host rewrites the word while the block runs, and a restart loads the mended path
+  h.write(kRegCoefAddr, address);
+  const ApbResult rewrite = h.apb(true, kRegCoefData, static_cast<uint32_t>(path[0][tap]));
+  h.expect(!rewrite.error, "the host rewrites a fitted-path word while running");
+  h.run(kSample);
+  h.expect(h.read(kRegAcStatus) & kAcStatusPathValid0, "the rewrite clears the mark");
+  h.write(kRegAcCtrl, kAcCtrlAfcRestart);
+  h.run(4 * kSample);
+  log = drain_log(h);
+  h.expect(entries_of(log, kEvAcRestart).size() == 2, "AFC_RESTART reloads both paths (two AcRestart events)");
+  h.expect(h.read(kRegAcFault) == 0 && enable_falls(h, planted) == 0, "no fault and no mute after the rewrite and the restart");
+
+  // a restart that needs the path before the host has mended it mutes the receiver alone
+  const bool again = flip_ram_bit(kCoefRam, static_cast<int>(address), 0, reason) &&
+                     flip_ram_bit(kCoefRam, static_cast<int>(address), 1, reason);
+  h.expect(again, "second double-bit error planted");
+  const uint64_t restart = h.cycle;
+  h.write(kRegAcCtrl, kAcCtrlAfcRestart);
+  observe_fault(h, restart, kAcFaultPath, kEvFaultAcPath, "ac_fitted_path");
+  h.write(kRegCoefAddr, address);
+  h.write(kRegCoefData, static_cast<uint32_t>(path[0][tap]));
+  h.write(kRegAcCtrl, kAcCtrlAfcRestart);
+  h.run(4 * kSample);
+  clear_and_resume(h, kAcFaultPath, "ac_fitted_path");
+  h.run(2 * kMs);
+  h.expect(h.read(kRegAcFault) == 0, "no fault after the path is rewritten and reloaded");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Electric faults and coil-off leave the receiver playing; map CRC and the watchdog mute both
+
+int test_ac_electric_faults(Harness& h) {
+  AcMap ac;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.1, 1000.0);
+  h.run(4 * kMs);
+  const double before = receiver_tone(h, h.cycle - 3 * kMs, 0.003, 1000.0);
+
+  // double-bit errors in the 24 kHz history
+  std::string reason;
+  const uint64_t ded = h.cycle;
+  h.declare_outside_causes(kCauseRamDed);
+  for (int word = 0; word < 256; ++word) {
+    flip_ram_bit(kHistRam, word, 0, reason);
+    flip_ram_bit(kHistRam, word, 1, reason);
+  }
+  h.run_until([&] { return h.mute_at(h.cycle); }, 60 * kSlotCycles);
+  h.run(3 * kMs);
+  const double during = receiver_tone(h, h.cycle - 3 * kMs, 0.003, 1000.0);
+  std::printf("ac_electric_faults: receiver tone %.2f dBFS before and %.2f dBFS after the RAM fault muted stimulation\n",
+              db(before), db(during));
+  h.expect(mute_rise_after(h, ded) != 0, "the history RAM fault mutes stimulation");
+  h.expect(enable_falls(h, ded) == 0 && std::fabs(db(during / before)) <= 1.0, "the receiver keeps playing through the RAM fault");
+  h.expect(h.read(kRegAcFault) == 0, "an electric fault sets no acoustic fault");
+  for (int round = 0; round < 20 && (h.read(kRegFaultStatus) & 0x1F); ++round) {
+    h.write(kRegFaultClear, 0x1F);
+    h.run_slots(20);
+  }
+
+  // coil off
+  const uint64_t off = h.cycle;
+  h.implant.options.coil_off = true;
+  h.declare_outside_causes(kCauseLinkLoss);
+  h.run(6 * kMs);
+  const double coil = receiver_tone(h, h.cycle - 3 * kMs, 0.003, 1000.0);
+  std::printf("ac_electric_faults: receiver tone %.2f dBFS with the coil off\n", db(coil));
+  h.expect(mute_rise_after(h, off) != 0, "coil-off mutes stimulation");
+  h.expect(enable_falls(h, off) == 0 && std::fabs(db(coil / before)) <= 1.0, "the receiver keeps playing with the coil off");
+  h.implant.options.coil_off = false;
+  h.run(2 * kMs);
+  return 0;
+}
+
+int test_ac_both_mute(Harness& h) {
+  AcMap ac;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.1, 1000.0);
+  h.run(2 * kMs);
+
+  // a map bank bit flip in a reserved word, found by the CRC sweep
+  std::string reason;
+  const int bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  const uint64_t flip = h.cycle;
+  h.declare_outside_causes(kCauseMapCrc, false);
+  const bool flipped = flip_map_bit(h.options.model_name, bank, 29, 3, reason);
+  h.expect(flipped, "map bank injection" + (flipped ? std::string() : ": " + reason));
+  if (!flipped) return 1;
+  h.run(3 * kSlotCycles);
+  uint64_t fall = 0;
+  enable_falls(h, flip, &fall);
+  const uint64_t muted = mute_rise_after(h, flip);
+  std::printf("ac_both_mute: map CRC: mute_o rose %llu and rcv_en_o fell %llu cycles after the flip\n",
+              static_cast<unsigned long long>(muted ? muted - flip : 0), static_cast<unsigned long long>(fall ? fall - flip : 0));
+  h.expect(muted != 0 && fall != 0, "a map CRC failure mutes both outputs");
+  h.expect(fall != 0 && muted != 0 && fall <= muted + 2 * kSample, "rcv_en_o falls within one sample of the electric mute");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultMapCrc), "FAULT_STATUS shows the map CRC fault");
+  flip_map_bit(h.options.model_name, bank, 29, 3, reason);
+  h.write(kRegFaultClear, 0x1F);
+  const uint64_t cleared = h.cycle;
+  h.expect(h.run_until([&] { return receiver_enable(h) != 0; }, 10 * kMs), "the receiver plays again after the clear");
+  h.expect(h.wait_for_stim(20 * kMs), "stimulation resumes after the clear");
+  (void)cleared;
+  h.run(2 * kMs);
+
+  // the second watchdog expiry
+  const uint32_t period = 20;
+  h.write(kRegWdogLoad, period);
+  h.write(kRegCtrl, kCtrlRun | kCtrlWdogEnable);
+  h.write(kRegWdogKick, kKickKey);
+  const uint64_t kick = h.cycle;
+  h.declare_outside_causes(kCauseWatchdog);
+  h.run_until([&] { return h.read(kRegIrqStatus) & kIrqWdog; }, (period + 4) * kSlotCycles);
+  const uint64_t first = h.cycle;
+  h.run((period + 3) * kSlotCycles);
+  uint64_t dog_fall = 0;
+  enable_falls(h, first, &dog_fall);
+  const uint64_t dog_mute = mute_rise_after(h, first);
+  std::printf("ac_both_mute: watchdog: first expiry %.1f slots after the kick, mute_o %.1f and rcv_en_o %.1f slots after it\n",
+              static_cast<double>(first - kick) / kSlotCycles, dog_mute ? static_cast<double>(dog_mute - first) / kSlotCycles : -1.0,
+              dog_fall ? static_cast<double>(dog_fall - first) / kSlotCycles : -1.0);
+  h.expect(enable_falls(h, kick) == 0 || dog_fall >= first, "the first expiry leaves the receiver playing");
+  h.expect(dog_mute != 0 && dog_fall != 0 && dog_fall <= dog_mute + 2 * kSample, "the second expiry mutes both outputs");
+  h.expect(h.read(kRegFaultStatus) & (1u << kFaultWatchdog), "FAULT_STATUS shows the watchdog fault");
+  bool logged = false;
+  for (auto& entry : drain_log(h)) logged |= entry.code == kEvFaultWatchdog;
+  h.expect(logged, "the watchdog fault is logged");
+  h.write(kRegCtrl, kCtrlRun);
+  h.write(kRegFaultClear, 1u << kFaultWatchdog);
+  h.expect(h.run_until([&] { return receiver_enable(h) != 0; }, 10 * kMs), "the receiver plays again after the watchdog is cleared");
+  h.run(2 * kMs);
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Review finding 23: a mute at the telephone's gain leaves no digital loop
+
+int test_ac_mute_loop(Harness& h) {
+  const int fit = kFitPhone;
+  const double gain_db = -path_peak_db(fit) + 10.0;
+  AcMap ac;
+  ac.afc_bulk = kLoopBulk;
+  ac.afc_adapt = true;
+  ac.afc_mu = 16;
+  for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
+  h.acoustic.set_path(fit, 0.0);
+  const double scene = 0.003;
+  h.pdm.source.set_noise(scene, h.options.seed);
+  const auto path = fitted_path(fit, 0.0, kLoopBulk);
+  if (!bring_up_acoustic(h, ac, kAcVolumeOne, [&] { load_fitted_paths(h, path); })) return 1;
+  h.acoustic.closed = true;
+
+  std::vector<std::pair<uint64_t, double>> beam;
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    if (event.point == kProbeBeam) beam.push_back({h.cycle, static_cast<double>(event.a) / 8388608.0});
+  });
+  h.run(20 * kMs);
+  const uint64_t mute = h.cycle;
+  h.write(kRegAcCtrl, kAcCtrlRcvMute);
+  h.run(30 * kMs);
+
+  auto window_rms = [&](uint64_t from, uint64_t to) {
+    double sum = 0.0;
+    long count = 0;
+    for (auto& sample : beam)
+      if (sample.first >= from && sample.first < to) {
+        sum += sample.second * sample.second;
+        ++count;
+      }
+    return count ? std::sqrt(sum / count) : -1.0;
+  };
+  const double before = window_rms(mute - 10 * kMs, mute);
+  double worst = 0.0;
+  std::printf("ac_mute_loop: telephone path at %.1f dB of forward gain; beam RMS %.1f dBFS before the mute, after it:", gain_db,
+              db(before));
+  for (uint64_t from = mute + 5 * kMs; from + 5 * kMs <= h.cycle; from += 5 * kMs) {
+    const double level = window_rms(from, from + 5 * kMs);
+    worst = std::max(worst, level);
+    std::printf(" %.1f", db(level));
+  }
+  std::printf(" dBFS; the scene is %.1f dBFS RMS\n", db(scene));
+  h.expect(!beam.empty(), "the probe reports beamformer samples");
+  h.expect(worst > 0.0 && worst <= 2.0 * scene, "after the mute the cancelled microphone signal stays at the scene's level");
+  uint64_t fall = 0;
+  enable_falls(h, mute, &fall);
+  h.expect(fall != 0 && fall <= mute + 3 * kSample, "the host mute lowers rcv_en_o at the next sample tick");
+
+  // the electric levels do not grow either
+  double level_before = 0.0;
+  double level_after = 0.0;
+  const MapDesc map = electric_map();
+  for (int c = 0; c < 8; ++c) {
+    const int electrode = map.chan[static_cast<size_t>(c)].electrode;
+    level_before = std::max(level_before, mean_level(h, electrode, mute - 15 * kMs, mute));
+    level_after = std::max(level_after, mean_level(h, electrode, mute + 10 * kMs, h.cycle));
+  }
+  std::printf("ac_mute_loop: largest mean electrode level %.1f before and %.1f after the mute\n", level_before, level_after);
+  h.expect(level_after <= level_before + 4.0, "no electrode level grows after the mute");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Review finding 25: a swap to a lower MPO in loud sound
+
+int test_ac_mpo_swap(Harness& h) {
+  AcMap ac;
+  ac.mpo = mpo_field(-10.0);
+  for (AcBand& band : ac.band) band.gain = log2_field(20.0);
+  if (!bring_up_acoustic(h, ac)) return 1;
+  const uint64_t start = h.cycle;
+  h.pdm.source.set_tone(0.1, 1000.0);
+  h.run(6 * kMs);
+  check_mpo(h, ac.mpo, start, "ac_mpo_swap before the swap");
+  AcMap lower = ac;
+  lower.mpo = mpo_field(-12.0);
+  use_acoustic(h, lower);
+  if (!h.commit(electric_map())) return 1;
+  const uint64_t swapped = h.cycle;
+  h.run(6 * kMs);
+  const double clamp = mpo_fraction(lower.mpo) * kAcClampScale / 65536.0;
+  const double settled = h.acoustic.receiver.peak(swapped + 2 * kMs, h.cycle);
+  std::printf("ac_mpo_swap: receiver peak %.2f dBFS after the swap, new MPO %.2f dBFS, its clamp %.2f dBFS\n", db(settled),
+              db(mpo_fraction(lower.mpo)), db(clamp));
+  h.expect(h.read(kRegAcFault) == 0, "no MPO fault through the swap");
+  h.expect(entries_of(drain_log(h), kEvFaultAcMpo).empty(), "no FaultAcMpo logged");
+  h.expect(enable_falls(h, start) == 0, "the receiver plays through the swap");
+  check_mpo(h, lower.mpo, swapped + 2 * kMs, "ac_mpo_swap after the interpolator's length");
+  h.expect(settled >= clamp * std::pow(10.0, -1.0 / 20.0), "the new clamp level is reached");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
+// Block reset and soft reset in mid-traffic, each with an access in the first cycle after it
+
+int test_ac_resets(Harness& h) {
+  AcMap ac;
+  if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.1, 1000.0);
+  h.run(3 * kMs);
+
+  // block reset
+  h.run(std::uniform_int_distribution<int>(0, 2559)(h.random));
+  h.hold_reset(7);
+  int bit = 1;
+  int enable = 1;
+  read_rcv_ports(*h.top, bit, enable);
+  h.expect(!bit && !enable, "rcv_pdm_o and rcv_en_o low during the block reset");
+  h.release_reset();
+  h.scoreboard.forget_maps();
+  h.safety.maps.clear();
+  h.safety.map_cycles.clear();
+  const ApbResult first = h.apb(false, kRegAcStatus, 0, 0xF, 0);
+  h.expect(!first.error && first.data == 0, "AC_STATUS reads 0 in the first access after the block reset");
+  h.expect(h.read(kRegAcCtrl) == 0 && h.read(kRegAcVolume) == 0 && h.read(kRegAcFault) == 0 && h.read(kRegAcCounts) == 0,
+           "the block reset clears the acoustic registers");
+  const uint64_t after_reset = h.cycle;
+  h.run_until([&] { return !(h.read(kRegStatus) & kStatusInitBusy); }, 40000);
+  h.run(2 * kMs);
+  h.expect(enable_rise_after(h, after_reset) == 0, "no receiver without a map after the block reset");
+  if (!h.commit(electric_map())) return 1;
+  h.write(kRegAcVolume, 20000);
+  h.write(kRegAcCtrl, kAcCtrlAfcFreeze);
+  h.start_run();
+  h.expect(h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs), "the receiver plays again after a new commit");
+  h.run(14 * kMs);
+
+  // soft reset
+  h.run(std::uniform_int_distribution<int>(400, 2400)(h.random));
+  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
+  const uint64_t soft = h.cycle;
+  h.write(kRegCtrl, kCtrlRun | kCtrlSoftReset);
+  bool ended = false;
+  ApbResult served;
+  for (int i = 0; i < 40 && !ended; ++i) {
+    served = h.apb(false, kRegCtrl, 0, 0xF, 0);
+    ended = !(served.data & kCtrlSoftReset);
+  }
+  h.expect(ended, "SOFT_RESET clears by itself");
+  const ApbResult volume = h.apb(false, kRegAcVolume, 0, 0xF, 0);
+  h.expect(!volume.error && volume.data == 20000, "AC_VOLUME kept across the soft reset, read in the first access after it");
+  h.expect(h.read(kRegAcCtrl) == kAcCtrlAfcFreeze, "AC_CTRL kept across the soft reset");
+  uint64_t fall = 0;
+  enable_falls(h, soft, &fall);
+  h.expect(fall != 0 && fall <= soft + 64, "rcv_en_o falls as the soft reset starts");
+  const uint64_t rise = [&] {
+    h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs);
+    return enable_rise_after(h, soft);
+  }();
+  h.expect(rise != 0, "the receiver plays again after the soft reset");
+  h.expect(h.read(kRegAcStatus) & kAcStatusRamping, "the volume ramps up again after the soft reset");
+  h.run(12 * kMs);
+  return 0;
+}
+
+const std::vector<TestEntry>& acoustic_test_table() {
+  static const std::vector<TestEntry> table = {
+      {"ac_selftest", test_ac_selftest, 200000},
+      {"ac_off", test_ac_off, 6000000},
+      {"ac_latency", test_ac_latency, 6000000},
+      {"ac_band_gain", test_ac_band_gain, 40000000},
+      {"ac_noise", test_ac_noise, 20000000},
+      {"ac_mpo_overdrive", test_ac_mpo_overdrive, 8000000},
+      {"ac_stable", test_ac_stable, 12000000},
+      {"ac_fault_mpo", test_ac_fault_mpo, 6000000},
+      {"ac_fault_overload", test_ac_fault_overload, 6000000},
+      {"ac_fault_align_ram", test_ac_fault_align_ram, 8000000},
+      {"ac_fitted_path", test_ac_fitted_path, 12000000},
+      {"ac_electric_faults", test_ac_electric_faults, 8000000},
+      {"ac_both_mute", test_ac_both_mute, 8000000},
+      {"ac_mute_loop", test_ac_mute_loop, 8000000},
+      {"ac_mpo_swap", test_ac_mpo_swap, 6000000},
+      {"ac_resets", test_ac_resets, 10000000},
+  };
+  return table;
+}
+
+}  // namespace blw
