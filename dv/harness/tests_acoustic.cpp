@@ -392,8 +392,12 @@ int test_ac_latency(Harness& h) {
   // the phase delay, taken within the period that the onset points to
   double phase = 0.0;
   receiver_tone(h, h.cycle - 8 * kMs, 0.008, 1000.0, &phase);
+  // the fit dates sample n at n / 96 kHz, the centre of its window is a little later
+  const double offset = receiver.centre_cycle(0) / kClockHz;
   const double input_phase = -kPi / 2.0;
-  double phase_delay = std::fmod(input_phase - phase + std::arg(ReceiverModel::response(1000.0)), 2.0 * kPi) / (2.0 * kPi * 1000.0);
+  double phase_delay = std::fmod(input_phase - phase + 2.0 * kPi * 1000.0 * offset + std::arg(ReceiverModel::response(1000.0)),
+                                 2.0 * kPi) /
+                       (2.0 * kPi * 1000.0);
   if (phase_delay < 0.0) phase_delay += 1e-3;
   if (half_seconds > 0.0) phase_delay += std::round((half_seconds - phase_delay) * 1000.0) * 1e-3;
   std::printf("ac_latency: tone of %.2f dBFS at the receiver; it reached half its amplitude %.3f ms after the sound started, "
@@ -602,23 +606,34 @@ struct FaultSeen {
 };
 
 // After a planted fault: the fall of rcv_en_o, the event, the sticky bit, the interrupt and the electric path
-FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int event, const std::string& what) {
+// The fault is found within `find` samples of its cause, and rcv_en_o must fall at the sample
+// tick after the slot that the fault record is dated in.
+FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int event, const std::string& what, int find = 1) {
   FaultSeen seen;
-  h.run_until([&] { return receiver_enable(h) == 0; }, 6 * kSample);
+  h.run_until([&] { return receiver_enable(h) == 0; }, static_cast<uint64_t>(find + 4) * kSample);
   enable_falls(h, planted, &seen.fall);
   const uint32_t faults = h.read(kRegAcFault);
   seen.sticky = faults & fault_bit;
   seen.irq = h.read(kRegIrqStatus) & kIrqAcFault;
+  const uint32_t now_slot = h.read(kRegTimestamp);
+  const uint64_t now_cycle = h.cycle;
   const std::vector<LogEntry> log = drain_log(h);
-  seen.logged = !entries_of(log, event).empty();
+  const std::vector<LogEntry> records = entries_of(log, event);
+  seen.logged = !records.empty();
+  if (seen.logged && seen.fall) {
+    const double fall_slot = static_cast<double>(now_slot) - static_cast<double>(now_cycle - seen.fall) / kSample;
+    const double late = fall_slot - static_cast<double>(records.front().time);
+    std::printf("%s: rcv_en_o fell %.2f slots after the slot of the fault record\n", what.c_str(), late);
+    h.expect(late <= 1.05, what + ": rcv_en_o falls at the sample tick that ends the slot of the fault");
+  }
   const uint64_t after = h.cycle;
   h.run(5 * kMs);
   seen.electric_ok = mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0 && !(h.read(kRegFaultStatus) & 0x1F);
   const double delay = seen.fall ? static_cast<double>(seen.fall - planted) / kSample : -1.0;
   std::printf("%s: rcv_en_o fell %.2f samples after the fault was planted, AC_FAULT 0x%X, event 0x%02X %s\n", what.c_str(), delay,
               faults, event, seen.logged ? "logged" : "missing");
-  h.expect(seen.fall != 0 && seen.fall <= planted + 2 * kSample + 16,
-           what + ": rcv_en_o falls at the sample tick after the sample that found the fault");
+  h.expect(seen.fall != 0 && seen.fall <= planted + static_cast<uint64_t>(find + 1) * kSample + 16,
+           what + ": rcv_en_o falls within one sample of the fault being found");
   h.expect(seen.sticky, what + ": AC_FAULT shows the fault");
   h.expect(seen.irq, what + ": IRQ_STATUS.AC_FAULT set");
   h.expect(seen.logged, what + ": the fault is logged");
@@ -653,7 +668,8 @@ int test_ac_fault_mpo(Harness& h) {
   set_probe_hooks(probe_hooks() | kHookRcvSampleForce);
   h.run(kSample);
   set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleForce));
-  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo");
+  // the forced sample waits for the next sample tick before the interpolator shows it
+  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 2);
   clear_and_resume(h, kAcFaultMpo, "ac_fault_mpo");
   h.run(4 * kMs);
   return 0;
@@ -784,7 +800,8 @@ int test_ac_fitted_path(Harness& h) {
   h.expect(again, "second double-bit error planted");
   const uint64_t restart = h.cycle;
   h.write(kRegAcCtrl, kAcCtrlAfcRestart);
-  observe_fault(h, restart, kAcFaultPath, kEvFaultAcPath, "ac_fitted_path");
+  // the load reads 64 words in the filterbank's idle cycles, so the failure can take a few samples
+  observe_fault(h, restart, kAcFaultPath, kEvFaultAcPath, "ac_fitted_path", 4);
   h.write(kRegCoefAddr, address);
   h.write(kRegCoefData, static_cast<uint32_t>(path[0][tap]));
   h.write(kRegAcCtrl, kAcCtrlAfcRestart);
@@ -1017,8 +1034,10 @@ int test_ac_resets(Harness& h) {
   h.scoreboard.forget_maps();
   h.safety.maps.clear();
   h.safety.map_cycles.clear();
+  // the alignment RAM is cleared in the 256 cycles after every reset
   const ApbResult first = h.apb(false, kRegAcStatus, 0, 0xF, 0);
-  h.expect(!first.error && first.data == 0, "AC_STATUS reads 0 in the first access after the block reset");
+  h.expect(!first.error && first.data == kAcStatusAlignInit,
+           "AC_STATUS shows ALIGN_INIT alone in the first access after the block reset");
   h.expect(h.read(kRegAcCtrl) == 0 && h.read(kRegAcVolume) == 0 && h.read(kRegAcFault) == 0 && h.read(kRegAcCounts) == 0,
            "the block reset clears the acoustic registers");
   const uint64_t after_reset = h.cycle;

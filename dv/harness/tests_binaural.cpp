@@ -2007,6 +2007,7 @@ int test_ac_follower_step(Harness& h) {
   BinSide& follower = pair.follower();
   // stimulation runs but the coil is off, so only the receiver plays
   follower.implant.options.coil_off = true;
+  follower.model.declare_outside_causes(kCauseLinkLoss, follower.cycle, true);
   follower.write(kRegCtrl, kCtrlRun);
   follower.pdm.source.set_tone(0.1, 1000.0);
   if (!wait_for_receiver(h, follower, kAcVolumeOne)) return 1;
