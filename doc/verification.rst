@@ -92,6 +92,61 @@ distance of each follower frame from the leader's slot grid plus the offset, in 
 leader's cycles. Each block is also scored against its own reference model
 (`Reference models in a pair`_).
 
+Acoustic loop
+~~~~~~~~~~~~~
+
+The harness closes the acoustic loop around every block (``dv/harness/acoustic.cpp``).
+A receiver model listens to ``rcv_pdm_o`` and ``rcv_en_o`` in every cycle, from the first
+reset on. While ``rcv_en_o`` is high the class-D driver puts out +1 or -1 of full scale
+for each cycle of the stream, and with it low the driver is off and puts out 0. A
+fourth-order Butterworth low-pass at 20 kHz, run per cycle, stands for the driver and
+the receiver, and we average its output over each 96 kHz period (640 cycles). The model
+therefore integrates the stream over time, so a PDM period of 19 or 21 cycles weighs what
+it lasts. It keeps the 96 kHz record, the largest level of each period after the
+low-pass, and the edges of ``rcv_en_o``.
+
+The receiver's sound reaches each capsule through a feedback path, an impulse response
+of 256 taps at 96 kHz from ``dv/tests/cases`` (below). The capsules hear it on top of the
+test's sound field, and the PDM models modulate the sum. They take it 1.5 samples at
+96 kHz (15.6 us) after the centre of its period, with linear interpolation, so both
+samples they need are known. A test picks the path, can close and open the loop, and can
+change the path or its gain at a given cycle.
+
+The committed paths are written by ``gen_feedback_paths.py``. Each models the receiver (a
+balanced armature with its tube), the leak from the ear canal, about 0.1 ms of air and
+the capsule, with a different distance and shadowing for the two ports:
+
+=========  ===============================  ===========================================
+Path       Peak, stronger microphone        Leak
+=========  ===============================  ===========================================
+closed     -24 dB                           slit leak past a sealed tip (high-pass)
+open       -12 dB                           open dome, almost broadband
+phone      -1 dB                            the open fit with a handset over the ear,
+                                            which adds a second arrival
+=========  ===============================  ===========================================
+
+The peaks are gains from the receiver's full scale to the microphone's, between 100 Hz
+and 10 kHz. Each path is also given at 24 kHz (64 taps, band-limited to 10 kHz) for the
+canceller's unit testbench. That form holds the receiver, the air and the capsule and
+leaves out the interpolator, the modulator, the decimator and the sample pipeline.
+
+A fitted path for a top-level test is computed, not adapted: the 96 kHz path with the
+receiver model, the lag and the magnitudes of the block's interpolator and decimator,
+delayed by the block's own loop delay less the bulk delay and resampled to 24 kHz. The
+loop delay is 22.43 samples from the receiver sample r(n) to the microphone samples that
+hear it. r(n) waits for the slot tick of slot n + 1 and leaves the modulator 3.30 samples
+later (:doc:`units/receiver`), and a microphone sample is centred 46,421 cycles before
+phase 0 of its slot (the last bit at phase 259, less 62 bits of CIC and the half-band
+delays of 9 samples at 96 kHz and 31 samples at 48 kHz). With ``afc_bulk`` = 22 the path
+starts at tap 4.
+
+The receiver model is checked without the design by ``ac_selftest``: a -6.02 dBFS tone
+from an ideal modulator reads -6.021 dBFS, the fed-back tone at a capsule follows the
+path's response within 0.01 dB, a path change of 10 dB moves it by 10.00 dB, and the
+noise analysis finds no floor above -169 dB on a pure tone and measures added noise
+within 0.1 dB. At the ports we allow 0.5 dB between the model's largest level and the MPO
+for its low-pass and the modulator's in-band noise.
+
 Implant checks
 --------------
 
@@ -1144,6 +1199,72 @@ steps of the chain model's level for the whole step, so that the threshold reall
 at half the step. An onset is held until the slowest of those channels has settled, so
 each stream of ``multirate_latency`` times only its own channels and waits for no longer
 delay than its own.
+
+Acoustic tests
+~~~~~~~~~~~~~~
+
+The acoustic tests (``tests_acoustic.cpp``, and the two follower tests in
+``tests_binaural.cpp``) commit the electric test map with the acoustic fields written
+into its image. Unless a test says otherwise the bands have 0 dB of gain and no
+compression, the crossovers sit at 400, 1,000 and 2,500 Hz, the MPO is at its ceiling
+and the volume at unity. Every test that plays checks that the receiver never goes above
+the MPO. Expected levels come from a double-precision model of the chain, written in the
+test from :doc:`units/acoustic`: the Linkwitz-Riley tree with its all-pass branches, and
+each band's detector, gain and compression run sample by sample on the tone, as the unit
+runs them, with the interpolator's and decimator's magnitudes from their coefficients.
+
+======================  ===========================================================================
+Test                    What it does and measures
+======================  ===========================================================================
+ac_selftest             the paths' peaks and spacing, the 24 kHz forms against the 96 kHz ones,
+                        the receiver model, the loop and the noise analysis, without the design
+ac_off                  the acoustic registers after reset and their fields, and the receiver off
+                        while stimulating with the path off
+ac_latency              a 1 kHz tone starting at the microphones, no alignment delay: the time to
+                        half the receiver's final amplitude and the phase delay, each within 4 ms
+ac_band_gain            a tone in each band at two levels (``+points=full``: eight levels from -75
+                        to -5 dBFS), bands with different gains and 2:1 compression above
+                        -30 dBFS, each within 0.5 dB of the model
+ac_noise                a -6 dBFS tone at the microphones played at -7.4 dBFS, because the clamp at
+                        the MPO ceiling sits at -6.53 dBFS: in-band noise and distortion to 10 kHz
+                        at least 90 dB below full scale
+ac_mpo_overdrive        every band at its largest gain, a tone in each band and then noise 20 dB
+                        above the level that reaches the MPO: the receiver reaches the clamp and
+                        never the MPO, with no fault
+ac_stable               one path (``+fit``), a forward gain 6 dB above the path's peak: the loop
+                        howls with no fitted path and no adaptation, and stays quiet from the
+                        fitted start with the canceller adapting
+ac_fault_mpo            the receiver sample forced to full scale for one sample by the probe,
+                        because the clamp and the comparator leave no way from the ports
+ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed anew) so that
+                        loud noise overloads the modulator again and again
+ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
+                        samples so that reads reach back to them
+ac_fitted_path          review finding 27: a double-bit error in a fitted-path word found by the
+                        scrubber, its rewrite while running, a restart, then a restart that needs
+                        the broken path
+ac_electric_faults      a history RAM fault and coil-off mute stimulation, and the receiver plays on
+ac_both_mute            a map CRC fault and the second watchdog expiry mute both outputs
+ac_mute_loop            review finding 23: the telephone path 10 dB above its canceller-off gain,
+                        then a host mute; the beamformer output and the electrode levels must not
+                        grow
+ac_mpo_swap             review finding 25: a swap from -10 to -12 dBFS in loud sound, no fault, and
+                        the new clamp level reached
+ac_resets               block reset and soft reset in mid-traffic, each with an access in the first
+                        cycle after it, the registers they keep and the receiver's return
+ac_follower_noise       review finding 24: the noise target on a follower tracking 200 ppm, with
+                        slots of other than 2,560 cycles counted while it is measured
+ac_follower_step        review finding 26: link up 1,000 cycles off with the coil off and the
+                        receiver playing: no ``BinStep``, no slot above 2,563 cycles, and no
+                        millisecond in which the tone leaves a residual above -40 dB
+======================  ===========================================================================
+
+Each acoustic fault must lower ``rcv_en_o`` at the sample tick that ends the slot its
+fault record is dated in, set its ``AC_FAULT`` bit and ``IRQ_STATUS.AC_FAULT``, and leave
+stimulation running with no ``mute_o`` and no electric fault. The noise analysis takes
+4,096 samples at 96 kHz (8,192 in the long list) through a seven-term Blackman-Harris
+window and sums the bins from 20 Hz to 10 kHz, except the 17 bins around the tone and the
+lowest 8. Levels are given against a full-scale sine.
 
 Test plan
 ---------
