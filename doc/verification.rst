@@ -1240,21 +1240,21 @@ ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed
                         loud noise overloads the modulator again and again
 ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
                         samples so that reads reach back to them
-ac_fitted_path          review finding 27: a double-bit error in a fitted-path word found by the
+ac_fitted_path          review finding 36: a double-bit error in a fitted-path word found by the
                         scrubber, its rewrite while running, a restart, then a restart that needs
                         the broken path
 ac_electric_faults      a history RAM fault and coil-off mute stimulation, and the receiver plays on
 ac_both_mute            a map CRC fault and the second watchdog expiry mute both outputs
-ac_mute_loop            review finding 23: the telephone path 10 dB above its canceller-off gain,
+ac_mute_loop            review finding 32: the telephone path 10 dB above its canceller-off gain,
                         then a host mute; the beamformer output and the electrode levels must not
                         grow
-ac_mpo_swap             review finding 25: a swap from -10 to -12 dBFS in loud sound, no fault, and
+ac_mpo_swap             review finding 34: a swap from -10 to -12 dBFS in loud sound, no fault, and
                         the new clamp level reached
 ac_resets               block reset and soft reset in mid-traffic, each with an access in the first
                         cycle after it, the registers they keep and the receiver's return
-ac_follower_noise       review finding 24: the noise target on a follower tracking 200 ppm, with
+ac_follower_noise       review finding 33: the noise target on a follower tracking 200 ppm, with
                         slots of other than 2,560 cycles counted while it is measured
-ac_follower_step        review finding 26: link up 1,000 cycles off with the coil off and the
+ac_follower_step        review finding 35: link up 1,000 cycles off with the coil off and the
                         receiver playing: no ``BinStep``, no slot above 2,563 cycles, and no
                         millisecond in which the tone leaves a residual above -40 dB
 ======================  ===========================================================================

@@ -73,7 +73,8 @@ uint32_t probe_hooks() { return state().hooks; }
 
 const char* probe_point_name(ProbePoint point) {
   static const char* const names[kProbePoints] = {"front",   "rear",     "aux",      "beam",  "agc",      "filterbank",
-                                                  "envelope", "noise_red", "loudness", "pulse", "list_done"};
+                                                  "envelope", "noise_red", "loudness", "pulse", "list_done",
+                                                  "rcv_sample", "afc_front", "afc_rear"};
   return (point >= 0 && point < kProbePoints) ? names[point] : "unknown";
 }
 

@@ -22,7 +22,11 @@ enum ProbePoint : int {
   kProbeLoudness = 8,
   kProbePulse = 9,
   kProbeListDone = 10,
-  kProbePoints = 11,
+  // acoustic path: the receiver sample and the cancelled microphone samples into the beamformer
+  kProbeRcvSample = 11,
+  kProbeAfcFront = 12,
+  kProbeAfcRear = 13,
+  kProbePoints = 14,
 };
 
 enum ProbeHook : uint32_t {

@@ -745,7 +745,7 @@ int test_ac_fault_align_ram(Harness& h) {
 }
 
 // ------------------------------------------------------------------------------------------
-// Review finding 27: a double-bit error in a fitted-path word while running, then its rewrite
+// Review finding 36: a double-bit error in a fitted-path word while running, then its rewrite
 
 int test_ac_fitted_path(Harness& h) {
   AcMap ac;
@@ -918,7 +918,7 @@ int test_ac_both_mute(Harness& h) {
 }
 
 // ------------------------------------------------------------------------------------------
-// Review finding 23: a mute at the telephone's gain leaves no digital loop
+// Review finding 32: a mute at the telephone's gain leaves no digital loop
 
 int test_ac_mute_loop(Harness& h) {
   const int fit = kFitPhone;
@@ -985,7 +985,7 @@ int test_ac_mute_loop(Harness& h) {
 }
 
 // ------------------------------------------------------------------------------------------
-// Review finding 25: a swap to a lower MPO in loud sound
+// Review finding 34: a swap to a lower MPO in loud sound
 
 int test_ac_mpo_swap(Harness& h) {
   AcMap ac;

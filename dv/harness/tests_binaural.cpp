@@ -1955,7 +1955,7 @@ bool wait_for_receiver(Harness& h, BinSide& side, uint32_t volume) {
   return playing;
 }
 
-// Review finding 24: the in-band noise of a follower's receiver while it tracks 200 ppm
+// Review finding 33: the in-band noise of a follower's receiver while it tracks 200 ppm
 int test_ac_follower_noise(Harness& h) {
   if (!require_ports(h) || !require_receiver(h)) return 1;
   const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "4096")));
@@ -1993,7 +1993,7 @@ int test_ac_follower_noise(Harness& h) {
   return 0;
 }
 
-// Review finding 26: link up with the coil off and the receiver playing, with no step
+// Review finding 35: link up with the coil off and the receiver playing, with no step
 int test_ac_follower_step(Harness& h) {
   if (!require_ports(h) || !require_receiver(h)) return 1;
   BinRun run = run_from_args(h);

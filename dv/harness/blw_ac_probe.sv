@@ -1,0 +1,90 @@
+// Testbench probes and the receiver-sample force of the acoustic units, bound by module
+// name so that they need no instance name of the top
+
+module blw_tb_rcv_probe
+  import blw_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      sample_valid_i,
+    input logic signed [SampleW-1:0] sample_data_i
+);
+
+  localparam int PointRcvSample = 11;
+  localparam int HookRcvSampleForce = 3;
+
+  import "DPI-C" function void blw_probe(
+    input int     point,
+    input int     chan,
+    input longint a,
+    input longint b
+  );
+  import "DPI-C" function int blw_hook();
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && sample_valid_i) blw_probe(PointRcvSample, 0, longint'(sample_data_i), 0);
+  end
+
+  int hook_q = 0;
+
+  always_ff @(posedge clk_i) begin
+    hook_q <= blw_hook();
+  end
+
+  // Only a broken clamp could hand the interpolator a full-scale sample, so the MPO
+  // comparator's fault is planted here.
+  always @(hook_q[HookRcvSampleForce]) begin
+    if (hook_q[HookRcvSampleForce]) begin
+      force rcv_sample.data = {1'b0, {(SampleW - 1) {1'b1}}};
+    end else begin
+      release rcv_sample.data;
+    end
+  end
+
+endmodule
+
+module blw_tb_afc_probe
+  import blw_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      front_valid_i,
+    input logic signed [SampleW-1:0] front_data_i,
+    input logic                      rear_valid_i,
+    input logic signed [SampleW-1:0] rear_data_i
+);
+
+  localparam int PointAfcFront = 12;
+  localparam int PointAfcRear = 13;
+
+  import "DPI-C" function void blw_probe(
+    input int     point,
+    input int     chan,
+    input longint a,
+    input longint b
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (front_valid_i) blw_probe(PointAfcFront, 0, longint'(front_data_i), 0);
+      if (rear_valid_i) blw_probe(PointAfcRear, 0, longint'(rear_data_i), 0);
+    end
+  end
+
+endmodule
+
+bind blw_rcv_out blw_tb_rcv_probe u_tb_rcv_probe (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sample_valid_i(rcv_sample.valid),
+    .sample_data_i (rcv_sample.data)
+);
+
+bind blw_afc blw_tb_afc_probe u_tb_afc_probe (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .front_valid_i(front_out.valid),
+    .front_data_i (front_out.data),
+    .rear_valid_i (rear_out.valid),
+    .rear_data_i  (rear_out.data)
+);
