@@ -1234,6 +1234,9 @@ ac_mpo_overdrive        every band at its largest gain, a tone in each band and 
 ac_stable               one path (``+fit``), a forward gain 6 dB above the path's peak: the loop
                         howls with no fitted path and no adaptation, and stays quiet from the
                         fitted start with the canceller adapting
+ac_fit_measure          (long list) the cancellers adapt from zero taps for 100 ms on white noise in a
+                        stable loop, their taps are read back through ``AFC_TAP_DATA`` and must lie
+                        within -10 dB (misalignment) of the computed fitted path
 ac_fault_mpo            the receiver sample forced to full scale for one sample by the probe,
                         because the clamp and the comparator leave no way from the ports
 ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed anew) so that

@@ -593,6 +593,68 @@ int test_ac_stable(Harness& h) {
 }
 
 // ------------------------------------------------------------------------------------------
+// The cancellers adapt from zero taps in a stable loop, and their taps are read back and held
+// against the computed fitted path
+
+int test_ac_fit_measure(Harness& h) {
+  int fit = kFitOpen;
+  if (!fit_from_name(h.arg("fit", "open"), fit)) h.abort_test("+fit must be closed, open or phone");
+  const double seconds = std::stod(h.arg("seconds", "0.1"));
+  AcMap ac;
+  ac.afc_bulk = kLoopBulk;
+  ac.afc_adapt = true;
+  ac.afc_mu = 128;
+  // white noise held for each 48 kHz period, the same at both capsules
+  const double level = 0.05;
+  auto white = [level](double t) {
+    uint64_t x = static_cast<uint64_t>(t * 48000.0) * 0x9E3779B97F4A7C15ull + 12345;
+    x ^= x >> 31;
+    x *= 0xBF58476D1CE4E5B9ull;
+    x ^= x >> 29;
+    return level * 1.7320508 * (2.0 * static_cast<double>(x >> 11) / 9007199254740992.0 - 1.0);
+  };
+  h.pdm.front.signal = white;
+  h.pdm.rear.signal = white;
+  // a forward gain 6 dB below the path's peak keeps the loop stable while the taps are still zero
+  const double gain_db = std::min(0.0, -path_peak_db(fit) - 6.0);
+  for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
+  h.acoustic.set_path(fit, 0.0);
+  if (!bring_up_acoustic(h, ac)) return 1;
+  h.acoustic.closed = true;
+  h.run(static_cast<uint64_t>(seconds * kClockHz));
+  h.write(kRegAcCtrl, kAcCtrlAfcFreeze);
+  h.run(2 * kSample);
+  h.write(kRegAfcTapAddr, kAfcTapAutoIncrement);
+  std::array<std::vector<double>, 2> taps;
+  for (int mic = 0; mic < 2; ++mic)
+    for (int tap = 0; tap < kAfcTaps; ++tap)
+      taps[static_cast<size_t>(mic)].push_back(static_cast<int32_t>(h.read(kRegAfcTapData)) / 8388608.0);
+  const auto computed = fitted_path(fit, 0.0, kLoopBulk);
+  for (int mic = 0; mic < 2; ++mic) {
+    double error = 0.0;
+    double energy = 0.0;
+    int peak_tap = 0;
+    int computed_peak = 0;
+    for (int tap = 0; tap < kAfcTaps; ++tap) {
+      const double want = computed[static_cast<size_t>(mic)][static_cast<size_t>(tap)] / 8388608.0;
+      const double got = taps[static_cast<size_t>(mic)][static_cast<size_t>(tap)];
+      error += (got - want) * (got - want);
+      energy += want * want;
+      if (std::fabs(got) > std::fabs(taps[static_cast<size_t>(mic)][static_cast<size_t>(peak_tap)])) peak_tap = tap;
+      if (std::fabs(want) > std::fabs(computed[static_cast<size_t>(mic)][static_cast<size_t>(computed_peak)] / 8388608.0))
+        computed_peak = tap;
+    }
+    const double misalignment = 10.0 * std::log10(std::max(error, 1e-30) / std::max(energy, 1e-30));
+    std::printf("ac_fit_measure: %s fit, mic %d after %.0f ms of adaptation: misalignment %.1f dB against the computed path, "
+                "largest tap %d (computed %d)\n",
+                fit_name(fit), mic, seconds * 1e3, misalignment, peak_tap, computed_peak);
+    h.expect(misalignment <= -10.0, "mic " + std::to_string(mic) + ": the adapted taps within -10 dB of the computed fitted path");
+  }
+  check_mpo(h, ac.mpo, 0, "ac_fit_measure");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
 // Acoustic faults: each mutes the receiver within one sample and leaves the electric path running
 
 namespace {
@@ -1088,6 +1150,7 @@ const std::vector<TestEntry>& acoustic_test_table() {
       {"ac_noise", test_ac_noise, 20000000},
       {"ac_mpo_overdrive", test_ac_mpo_overdrive, 8000000},
       {"ac_stable", test_ac_stable, 12000000},
+      {"ac_fit_measure", test_ac_fit_measure, 40000000},
       {"ac_fault_mpo", test_ac_fault_mpo, 6000000},
       {"ac_fault_overload", test_ac_fault_overload, 6000000},
       {"ac_fault_align_ram", test_ac_fault_align_ram, 8000000},
