@@ -133,12 +133,13 @@ leaves out the interpolator, the modulator, the decimator and the sample pipelin
 A fitted path for a top-level test is computed, not adapted: the 96 kHz path with the
 receiver model, the lag and the magnitudes of the block's interpolator and decimator,
 delayed by the block's own loop delay less the bulk delay and resampled to 24 kHz. The
-loop delay is 22.43 samples from the receiver sample r(n) to the microphone samples that
-hear it. r(n) waits for the slot tick of slot n + 1 and leaves the modulator 3.30 samples
-later (:doc:`units/receiver`), and a microphone sample is centred 46,421 cycles before
-phase 0 of its slot (the last bit at phase 259, less 62 bits of CIC and the half-band
-delays of 9 samples at 96 kHz and 31 samples at 48 kHz). With ``afc_bulk`` = 22 the path
-starts at tap 4.
+loop delay is 22.50 samples from the receiver sample r(n) to the microphone samples that
+hear it. r(n) waits for the slot tick of slot n + 1 and leaves the modulator 3.36 samples
+later. That is the 3.3 samples of :doc:`units/receiver`, plus half a bit for the centre of
+a bit on the pin and 132 cycles for the low-pass that the modulator's poles give its input.
+A front microphone sample is centred 46,439 cycles before phase 0 of its slot (the sound
+of its last bit at phase 241, less 62 bits of CIC and the half-band delays of 9 samples at
+96 kHz and 31 samples at 48 kHz). With ``afc_bulk`` = 22 the path starts at tap 4.
 
 The receiver model is checked without the design by ``ac_selftest``: a -6.02 dBFS tone
 from an ideal modulator reads -6.021 dBFS, the fed-back tone at a capsule follows the

@@ -242,11 +242,15 @@ double decimator_gain(double hz);
 
 // Receiver sample r(n) is heard in microphone samples m(n + k) with k about this many samples
 // later, counting only the block's own stages (the fed-back sound's own delay comes on top).
-// r(n) waits for the slot tick that starts slot n + 1 and leaves the modulator 3.30 samples
-// after it. A microphone sample v[n] is centred 46,421 cycles before phase 0 of slot n: the
-// last bit at phase 259, less 62 bits of CIC, 9 samples at 96 kHz and 31 samples at 48 kHz of
-// the two half-band stages.
-constexpr double kBlockLoopDelaySamples = 1.0 + 3.30 + 46421.0 / 2560.0;
+// r(n) is taken at the slot tick that starts slot n + 1 as x[n + 1]. The half-band and linear
+// stages give x[j] out as part of the 96 kHz sample w3 of slot j + 2, which enters the CIC at
+// enable 100 and is centred 62 enables later, at phase 3,259. The modulator puts it on the pin
+// 4 bits and 6 cycles after the next enable, centred half a bit later, and its poles (a
+// fourth-order Butterworth low-pass at 0.0633 of the bit rate) add 132 cycles. A front
+// microphone sample v[n] is centred 46,439 cycles before phase 0 of slot n: the sound of its
+// last bit at phase 241, less 62 bits of CIC and the half-band delays of 9 samples at 96 kHz
+// and 31 samples at 48 kHz.
+constexpr double kBlockLoopDelaySamples = 3.0 + (3259.0 + 1.0 + 80.0 + 6.0 + 10.0 + 132.0) / 2560.0 + 46439.0 / 2560.0;
 
 // The fitted path of each microphone as fitting software would measure it, for a canceller
 // with bulk delay bulk: the feedback path with the harness's receiver and lag and the block's
