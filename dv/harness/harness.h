@@ -111,6 +111,14 @@ struct HarnessOptions {
   std::vector<std::string> args;
 };
 
+// A model that follows the acoustic path can be told about a fault planted past its view
+template <class M>
+auto declare_acoustic_to(M& model, uint64_t cycle, int) -> decltype(model.declare_acoustic_outside(cycle), void()) {
+  model.declare_acoustic_outside(cycle);
+}
+template <class M>
+void declare_acoustic_to(M&, uint64_t, long) {}
+
 class Harness {
  public:
   explicit Harness(const HarnessOptions& options);
@@ -131,6 +139,9 @@ class Harness {
   void declare_outside_causes(unsigned causes, bool reaches_datapath = true) {
     reference.declare_outside_causes(causes, cycle, reaches_datapath);
   }
+  // a forced acoustic sample, a patched acoustic map field or an error planted in the alignment
+  // RAM or a fitted path
+  void declare_acoustic_outside() { declare_acoustic_to(reference, cycle, 0); }
 
   bool boot();
   bool load_coefficients(const std::vector<uint32_t>& words, const std::vector<int>& streams);

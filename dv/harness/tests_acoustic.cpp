@@ -727,6 +727,7 @@ int test_ac_fault_mpo(Harness& h) {
   // for the interpolator's length, so no stimulus at the ports raises an excess. The probe
   // forces the receiver sample to full scale between the clamp and the interpolator.
   const uint64_t planted = h.cycle;
+  h.declare_acoustic_outside();
   set_probe_hooks(probe_hooks() | kHookRcvSampleForce);
   h.run(kSample);
   set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleForce));
@@ -753,6 +754,7 @@ int test_ac_fault_overload(Harness& h) {
     return built;
   }();
   const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
+  h.declare_acoustic_outside();
   const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
   h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
   if (!planted_ok) return 1;
@@ -790,6 +792,7 @@ int test_ac_fault_align_ram(Harness& h) {
     return 1;
   }
   const uint64_t planted = h.cycle;
+  h.declare_acoustic_outside();
   bool injected = true;
   for (int word = 0; word < 256 && injected; ++word) {
     injected = flip_ram_bit(ram, word, 0, reason);
@@ -823,6 +826,7 @@ int test_ac_fitted_path(Harness& h) {
   const uint32_t address = kFitPathBase + tap;
   std::string reason;
   const uint64_t planted = h.cycle;
+  h.declare_acoustic_outside();
   const bool injected = flip_ram_bit(kCoefRam, static_cast<int>(address), 0, reason) &&
                         flip_ram_bit(kCoefRam, static_cast<int>(address), 1, reason);
   h.expect(injected, "double-bit error planted in a fitted-path word" + (injected ? std::string() : ": " + reason));
