@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vblw_top.h"
+#include "acoustic.h"
 #include "blw_link.h"
 #include "blw_map.h"
 #include "blw_tlm.h"
@@ -110,6 +111,14 @@ struct HarnessOptions {
   std::vector<std::string> args;
 };
 
+// A model that follows the acoustic path can be told about a fault planted past its view
+template <class M>
+auto declare_acoustic_to(M& model, uint64_t cycle, int) -> decltype(model.declare_acoustic_outside(cycle), void()) {
+  model.declare_acoustic_outside(cycle);
+}
+template <class M>
+void declare_acoustic_to(M&, uint64_t, long) {}
+
 class Harness {
  public:
   explicit Harness(const HarnessOptions& options);
@@ -130,6 +139,9 @@ class Harness {
   void declare_outside_causes(unsigned causes, bool reaches_datapath = true) {
     reference.declare_outside_causes(causes, cycle, reaches_datapath);
   }
+  // a forced acoustic sample, a patched acoustic map field or an error planted in the alignment
+  // RAM or a fitted path
+  void declare_acoustic_outside() { declare_acoustic_to(reference, cycle, 0); }
 
   bool boot();
   bool load_coefficients(const std::vector<uint32_t>& words, const std::vector<int>& streams);
@@ -153,6 +165,12 @@ class Harness {
   std::mt19937 random;
   PdmPair pdm;
   I2sCodec i2s;
+  // the receiver, its feedback paths to the capsules and the record of rcv_pdm_o and rcv_en_o
+  AcousticLoop acoustic;
+  // set by a test that turns the acoustic path on; otherwise rcv_en_o and rcv_pdm_o must stay low
+  bool acoustic_on = false;
+  // applied to every map image before it is staged, for fields that the map description lacks
+  std::function<void(MapImage&)> map_image_hook;
   LinkReceiver receiver;
   SafetyChecker safety;
   Scoreboard scoreboard;
