@@ -2097,10 +2097,13 @@ following hold, and is muted otherwise:
 * the alignment RAM has been cleared (``AC_STATUS.ALIGN_INIT`` is 0).
 
 The mute is a flop that follows these terms one cycle later, and ``AC_STATUS.RCV_MUTED``
-shows it while ``ac.enable`` is 1. ``AC_STATUS.ALIGN_INIT`` is 1 from the first cycle
-after either reset until the alignment RAM has been cleared, so the receiver stays
-muted without a gap between the reset and the clearing. An acoustic fault raised by a unit in cycle t sets its
-``AC_FAULT`` bit at the end of t and the mute at the end of t + 1. From then on the
+shows it while the compute-side map has ``ac.enable`` = 1. ``AC_STATUS.ALIGN_INIT`` is 1
+from the first cycle after either reset until the alignment RAM has been cleared, so
+the receiver stays muted without a gap between the reset and the clearing.
+
+An acoustic fault raised by a unit in cycle t sets its ``AC_FAULT`` bit at the end of t
+and the mute at the end of t + 1. A write of ``RCV_MUTE``, ``RUN`` or an ``AC_FAULT``
+clear moves the mute at the end of the cycle after its access cycle. From then on the
 receiver sample is zero within one sample (2,560 cycles): the modulator input is forced
 to zero, the cancellers' reference takes the same zero so that their estimates die out
 with the real feedback, adaptation stops, and ``rcv_en_o`` falls at the next sample
