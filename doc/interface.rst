@@ -76,11 +76,15 @@ address is decoded again in the first access cycle after the release. This holds
 for a transfer started during the reset and for one whose access phase the reset cuts.
 The first setup phase may also fall in the first cycle after the release and is served
 normally. After the release the filterbank writes zero codewords into every word of
-both SECDED RAMs (coefficient words 0 to 1,663, fitted paths included, and the history
-RAM). While it does so, ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with
-an error response. The clearing ends 1,664 cycles after the reset is released, and a
-coefficient access in the next cycle is served. The acoustic path clears its alignment
-RAM in the same way, in 256 cycles (`Acoustic faults and receiver mute`_).
+both SECDED RAMs (the coefficient RAM and the history RAM). While it clears the filter
+words (0 to 1,535) and the history RAM, ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA``
+accesses end with an error response. That clearing ends 1,536 cycles after the reset is
+released, and a coefficient access in the next cycle is served. The 128 fitted-path
+words (`Fitted feedback paths`_) are cleared after the filter words, in cycles that the
+MAC and the host leave free. An access to a fitted word before they are cleared waits
+with ``pready_o`` low, and with no other traffic a fitted word can first be reached
+1,664 cycles after the release. The acoustic path clears its alignment RAM in the same
+way, in 256 cycles (`Acoustic faults and receiver mute`_).
 
 After the block reset there is no map, ``RUN`` is 0, the link state is lost and the
 block is muted. The timebase makes a compute tick every six slots.
