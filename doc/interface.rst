@@ -76,11 +76,15 @@ address is decoded again in the first access cycle after the release. This holds
 for a transfer started during the reset and for one whose access phase the reset cuts.
 The first setup phase may also fall in the first cycle after the release and is served
 normally. After the release the filterbank writes zero codewords into every word of
-both SECDED RAMs (coefficient words 0 to 1,663, fitted paths included, and the history
-RAM). While it does so, ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA`` accesses end with
-an error response. The clearing ends 1,664 cycles after the reset is released, and a
-coefficient access in the next cycle is served. The acoustic path clears its alignment
-RAM in the same way, in 256 cycles (`Acoustic faults and receiver mute`_).
+both SECDED RAMs (the coefficient RAM and the history RAM). While it clears the filter
+words (0 to 1,535) and the history RAM, ``STATUS.INIT_BUSY`` reads 1 and ``COEF_DATA``
+accesses end with an error response. That clearing ends 1,536 cycles after the reset is
+released, and a coefficient access in the next cycle is served. The 128 fitted-path
+words (`Fitted feedback paths`_) are cleared after the filter words, in cycles that the
+MAC and the host leave free. An access to a fitted word before they are cleared waits
+with ``pready_o`` low, and with no other traffic a fitted word can first be reached
+1,664 cycles after the release. The acoustic path clears its alignment RAM in the same
+way, in 256 cycles (`Acoustic faults and receiver mute`_).
 
 After the block reset there is no map, ``RUN`` is 0, the link state is lost and the
 block is muted. The timebase makes a compute tick every six slots.
@@ -2097,10 +2101,13 @@ following hold, and is muted otherwise:
 * the alignment RAM has been cleared (``AC_STATUS.ALIGN_INIT`` is 0).
 
 The mute is a flop that follows these terms one cycle later, and ``AC_STATUS.RCV_MUTED``
-shows it while ``ac.enable`` is 1. ``AC_STATUS.ALIGN_INIT`` is 1 from the first cycle
-after either reset until the alignment RAM has been cleared, so the receiver stays
-muted without a gap between the reset and the clearing. An acoustic fault raised by a unit in cycle t sets its
-``AC_FAULT`` bit at the end of t and the mute at the end of t + 1. From then on the
+shows it while the compute-side map has ``ac.enable`` = 1. ``AC_STATUS.ALIGN_INIT`` is 1
+from the first cycle after either reset until the alignment RAM has been cleared, so
+the receiver stays muted without a gap between the reset and the clearing.
+
+An acoustic fault raised by a unit in cycle t sets its ``AC_FAULT`` bit at the end of t
+and the mute at the end of t + 1. A write of ``RCV_MUTE``, ``RUN`` or an ``AC_FAULT``
+clear moves the mute at the end of the cycle after its access cycle. From then on the
 receiver sample is zero within one sample (2,560 cycles): the modulator input is forced
 to zero, the cancellers' reference takes the same zero so that their estimates die out
 with the real feedback, adaptation stops, and ``rcv_en_o`` falls at the next sample
