@@ -25,8 +25,9 @@ struct TimingSpec {
   int no_map_frame_slots = 6;
   int soft_reset_cycles = 16;
   int history_clear_cycles = 1024;
-  // both SECDED RAMs are cleared after the block reset, coefficient words 0 to 1,663 included
-  int block_clear_cycles = 1664;
+  // INIT_BUSY after the block reset covers the filter taps only. The fitted-path words are
+  // swept afterwards, and a host access to one of them waits for that sweep instead of failing.
+  int block_clear_cycles = 1536;
   // the verdict comes in this cycle after the MAP_COMMIT write
   int check_cycles = 649;
   // a back frame takes effect this many cycles after its last chip starts, plus up to 9

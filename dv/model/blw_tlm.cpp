@@ -1077,7 +1077,10 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
     case 0x0D8:
       if (sample_cycle >= acoustic_outside_from_) break;
       if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFEF3u, audio_->acoustic().peek(address) & 0xFFFFFEF3u);
-      else prediction.exact(0xFFFFFE30u, audio_->acoustic().peek(address) & 0xFFFFFE30u);
+      else {
+        prediction.exact(0x30u, (audio_->acoustic().peek(address) >> 4) & 3u);
+        prediction.exact(0xFFFFFE00u, 0);
+      }
       break;
     case 0x0DC:
     case 0x0E4:
@@ -1249,8 +1252,9 @@ void ReferenceModel::compare_access(RegisterPrediction& prediction, bool write, 
   }
   const std::string text = prediction.check(write, data, error);
   if (std::getenv("BLW_MODEL_DEBUG") && !prediction.name.empty())
-    std::printf("MODEL DEBUG: %s %s in cycle %llu, data 0x%08X%s\n", write ? "write to" : "read of", prediction.name.c_str(),
-                static_cast<unsigned long long>(sample_cycle), data, error ? ", refused" : "");
+    std::printf("MODEL DEBUG: %s %s in cycle %llu, data 0x%08X, %d access cycles%s\n", write ? "write to" : "read of",
+                prediction.name.c_str(), static_cast<unsigned long long>(sample_cycle), data, waits + 1,
+                error ? ", refused" : "");
   if (!prediction.error_known) {
     ++responses_open;
     if (std::getenv("BLW_MODEL_DEBUG"))
