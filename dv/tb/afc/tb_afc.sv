@@ -287,9 +287,7 @@ module tb_afc;
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.141592653589793 * u2);
   endfunction
 
-  // ------------------------------------------------------------------
   // Directed checks against the model
-  // ------------------------------------------------------------------
 
   real check_path[AfcMics][PathLenMax];
   int check_len;
@@ -651,9 +649,7 @@ module tb_afc;
              samples_checked, events_compared, model.guard_resets, model.faults, model.restarts);
   endtask
 
-  // ------------------------------------------------------------------
   // Closed loop
-  // ------------------------------------------------------------------
 
   real hilbert[HilbertLen];
   real fwd_hist[HilbertLen];
