@@ -83,6 +83,9 @@ package afc_model_pkg;
     longint load_words[Mics][Taps];
     model_event_t events[$];
     int guard_resets;
+    int saturated_errors;
+    int saturated_gains;
+    int saturated_estimates;
     int restarts;
     int faults;
 
@@ -119,6 +122,7 @@ package afc_model_pkg;
     function longint subtract(int m, longint mic, bit active);
       longint out;
       out = active ? sat24(mic - estimate[m]) : mic;
+      if (active && out != mic - estimate[m]) saturated_errors++;
       mic_kept[m] = mic;
       estimate_kept[m] = estimate[m];
       error_kept[m] = out;
@@ -239,6 +243,7 @@ package afc_model_pkg;
       update_shift = lead - gain_shift;
       for (int m = 0; m < Mics; m++) begin
         gain[m] = sat24(round_shift(step * error_kept[m], gain_shift));
+        if (gain[m] != round_shift(step * error_kept[m], gain_shift)) saturated_gains++;
       end
 
       // Update and tap-distance guard
@@ -270,6 +275,7 @@ package afc_model_pkg;
           sum += taps[m][k] * regressor(c.bulk + k);
         end
         estimate[m] = sat24(sum >>> 23);
+        if (estimate[m] != (sum >>> 23)) saturated_estimates++;
       end
 
       for (int m = 0; m < Mics; m++) begin

@@ -645,6 +645,8 @@ module tb_afc;
     compare_events();
     check(guard_strobes == model.guard_resets, $sformatf(
           "guard strobes %0d, model guard resets %0d", guard_strobes, model.guard_resets));
+    $display("saturated: %0d errors, %0d steps, %0d estimates", model.saturated_errors,
+             model.saturated_gains, model.saturated_estimates);
     $display("checks: %0d samples, %0d events, %0d guard resets, %0d path faults, %0d restarts",
              samples_checked, events_compared, model.guard_resets, model.faults, model.restarts);
   endtask
