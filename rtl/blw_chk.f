@@ -11,6 +11,7 @@ chk/blw_chan_stream_chk.sv
 chk/blw_chip_decoder_chk.sv
 chk/blw_cic_chk.sv
 chk/blw_control_chk.sv
+chk/blw_cover_afc.sv
 chk/blw_cover_agc.sv
 chk/blw_cover_bin.sv
 chk/blw_cover_resamp.sv

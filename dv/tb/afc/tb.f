@@ -14,6 +14,7 @@
 ../../../rtl/audio/blw_afc_events.sv
 ../../../rtl/audio/blw_afc.sv
 ../../../rtl/chk/blw_afc_chk.sv
+../../../rtl/chk/blw_cover_afc.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
 afc_model_pkg.sv
 tb_afc.sv
