@@ -160,6 +160,7 @@ module blw_afc
   logic prod_last_q;
   logic signed [ProdW-1:0] prod_q;
   logic signed [AccW-1:0] acc_q;
+  logic [AfcMics-1:0] estimate_done_q;
   logic signed [AccW-1:0] acc_start;
   logic signed [AccW-1:0] acc_sum;
   logic [EnergyW-1:0] energy_q;
@@ -190,6 +191,8 @@ module blw_afc
   logic power_fire;
   logic [AfcMics-1:0] power_reset;
   logic [AfcMics-1:0] tap_reset;
+  logic [AfcMics-1:0] power_reset_q;
+  logic [AfcMics-1:0] tap_reset_q;
   logic [AfcMics-1:0] guard_reset;
 
   function automatic sample_t saturate_sample(input logic signed [AccW-1:0] value);
@@ -555,11 +558,14 @@ module blw_afc
       if (prod_valid_q && prod_last_q) begin
         unique case (prod_op_q)
           OpPower: energy_q <= EnergyW'(acc_sum);
-          OpEst0:  estimate_q[0] <= saturate_sample(acc_sum >>> EstFrac);
-          OpEst1:  estimate_q[1] <= saturate_sample(acc_sum >>> EstFrac);
           default: begin
           end
         endcase
+      end
+      for (int unsigned m = 0; m < AfcMics; m++) begin
+        if (estimate_done_q[m]) begin
+          estimate_q[m] <= saturate_sample(acc_q >>> EstFrac);
+        end
       end
       if (prod_valid_q && prod_op_q == OpStep) begin
         step_q <= prod_q[StepW-1:0];
@@ -571,6 +577,17 @@ module blw_afc
         gain_q[m] <=
             saturate_sample(AccW'(gain_raw_q[m] >>> 1) + AccW'($signed({1'b0, gain_raw_q[m][0]})));
       end
+    end
+  end
+
+  // An estimate saturates in the cycle after its last product, which is still inside
+  // the sequence for both microphones, to keep the accumulator off the saturation path.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      estimate_done_q <= '0;
+    end else begin
+      estimate_done_q[0] <= prod_valid_q && prod_last_q && (prod_op_q == OpEst0);
+      estimate_done_q[1] <= prod_valid_q && prod_last_q && (prod_op_q == OpEst1);
     end
   end
 
@@ -645,7 +662,7 @@ module blw_afc
         if (distance_hit) begin
           distance_q[distance_mic] <= 1'b1;
         end
-        update_q <= update_q & ~power_reset;
+        update_q <= update_q & ~power_reset_q;
       end
       if (op_q == OpPush) begin
         adapting_q <= update_q;
@@ -655,7 +672,20 @@ module blw_afc
 
   assign tap_reset[0] = (op_q == OpPush) && update_q[0] && distance_q[0];
   assign tap_reset[1] = (op_q == OpFinish) && update_q[1] && distance_q[1];
-  assign guard_reset  = power_reset | tap_reset;
+
+  // Guard resets leave a register before they reach the loader and the event port, to
+  // keep the wide power compare off those paths. Updates start long after.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      power_reset_q <= '0;
+      tap_reset_q   <= '0;
+    end else begin
+      power_reset_q <= power_reset;
+      tap_reset_q   <= tap_reset;
+    end
+  end
+
+  assign guard_reset = power_reset_q | tap_reset_q;
 
   // Events and status
   blw_afc_events u_events (
@@ -664,7 +694,7 @@ module blw_afc
       .fault_i      (load_fail),
       .fault_mic_i  (load_fail_mic),
       .guard_i      (guard_reset),
-      .guard_power_i(power_reset != '0),
+      .guard_power_i(power_reset_q != '0),
       .restart_i    (apply_ok),
       .events       (events)
   );

@@ -77,8 +77,8 @@ bind blw_afc blw_cover_afc u_cover_afc (
     .idle_i       (op_q == OpIdle),
     .restart_i    (ac_ctrl.afc_restart),
     .apply_i      (apply),
-    .tap_reset_i  (tap_reset),
-    .power_reset_i(power_reset),
+    .tap_reset_i  (tap_reset_q),
+    .power_reset_i(power_reset_q),
     .load_fail_i  (load_fail),
     .fit_read_i   (fit.rsp_valid),
     .rsp_ded_i    (fit.rsp_ded)
