@@ -96,7 +96,6 @@ module blw_afc
   sample_t out_q[AfcMics];
   sample_t mic_q[AfcMics];
   sample_t used_estimate_q[AfcMics];
-  sample_t error_q[AfcMics];
   sample_t estimate_q[AfcMics];
   logic [AfcMics-1:0] mic_valid;
   sample_t mic_data[AfcMics];
@@ -116,7 +115,6 @@ module blw_afc
   logic [AfcMics-1:0] base_q;
   logic [AfcMics-1:0] update_q;
   logic [AfcMics-1:0] adapting_q;
-  logic active_now;
   logic start_now;
   logic swap_now;
   logic [AfcMics-1:0] new_request;
@@ -217,7 +215,6 @@ module blw_afc
         out_q[m] <= '0;
         mic_q[m] <= '0;
         used_estimate_q[m] <= '0;
-        error_q[m] <= '0;
       end
     end else begin
       out_valid_q <= mic_valid;
@@ -226,11 +223,9 @@ module blw_afc
           mic_q[m] <= mic_data[m];
           used_estimate_q[m] <= estimate_q[m];
           if (mic_active) begin
-            out_q[m]   <= saturate_sample(AccW'(mic_data[m]) - AccW'(estimate_q[m]));
-            error_q[m] <= saturate_sample(AccW'(mic_data[m]) - AccW'(estimate_q[m]));
+            out_q[m] <= saturate_sample(AccW'(mic_data[m]) - AccW'(estimate_q[m]));
           end else begin
-            out_q[m]   <= mic_data[m];
-            error_q[m] <= mic_data[m];
+            out_q[m] <= mic_data[m];
           end
         end
       end
@@ -304,17 +299,16 @@ module blw_afc
   end
 
   // Start conditions
-  assign active_now = map.valid && map.fields.ac.enable;
-  assign start_now  = active_now && !active_q;
-  assign swap_now   = map.valid && (!map_seen_q || (map.bank != map_bank_q));
-  assign bulk_now   = (map.fields.ac.afc_bulk == '0) ? 6'd1 : map.fields.ac.afc_bulk;
+  assign start_now = mic_active && !active_q;
+  assign swap_now  = map.valid && (!map_seen_q || (map.bank != map_bank_q));
+  assign bulk_now  = (map.fields.ac.afc_bulk == '0) ? 6'd1 : map.fields.ac.afc_bulk;
 
   always_comb begin
     for (int unsigned m = 0; m < AfcMics; m++) begin
       new_request[m] = start_now || restart_pending_q || ac_ctrl.afc_restart
           || (swap_now && fit.path_written[m]);
       path_ok_now[m] = load_ended[m] ? load_ok[m] : path_ok_q[m];
-      base_now[m] = active_now && map.fields.ac.afc_adapt && !ac_ctrl.afc_freeze
+      base_now[m] = mic_active && map.fields.ac.afc_adapt && !ac_ctrl.afc_freeze
           && !ac_ctrl.rcv_mute && path_ok_now[m] && !loading[m] && !new_request[m];
     end
   end
@@ -343,7 +337,7 @@ module blw_afc
         restart_pending_q <= 1'b1;
       end
       if (op_q == OpStart) begin
-        active_q <= active_now;
+        active_q <= mic_active;
         map_seen_q <= map.valid;
         map_bank_q <= map.bank;
         bulk_q <= bulk_now;
@@ -468,7 +462,7 @@ module blw_afc
       end
       OpGain: begin
         issue_a = MulW'(step_q);
-        issue_b = MulW'(error_q[idx_q[0]]);
+        issue_b = MulW'(out_q[idx_q[0]]);
       end
       OpUpdate0: begin
         issue_a = MulW'(gain_q[0]);
