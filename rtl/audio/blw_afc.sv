@@ -96,7 +96,6 @@ module blw_afc
   sample_t out_q[AfcMics];
   sample_t mic_q[AfcMics];
   sample_t used_estimate_q[AfcMics];
-  sample_t error_q[AfcMics];
   sample_t estimate_q[AfcMics];
   logic [AfcMics-1:0] mic_valid;
   sample_t mic_data[AfcMics];
@@ -116,7 +115,6 @@ module blw_afc
   logic [AfcMics-1:0] base_q;
   logic [AfcMics-1:0] update_q;
   logic [AfcMics-1:0] adapting_q;
-  logic active_now;
   logic start_now;
   logic swap_now;
   logic [AfcMics-1:0] new_request;
@@ -160,6 +158,7 @@ module blw_afc
   logic prod_last_q;
   logic signed [ProdW-1:0] prod_q;
   logic signed [AccW-1:0] acc_q;
+  logic [AfcMics-1:0] estimate_done_q;
   logic signed [AccW-1:0] acc_start;
   logic signed [AccW-1:0] acc_sum;
   logic [EnergyW-1:0] energy_q;
@@ -190,6 +189,8 @@ module blw_afc
   logic power_fire;
   logic [AfcMics-1:0] power_reset;
   logic [AfcMics-1:0] tap_reset;
+  logic [AfcMics-1:0] power_reset_q;
+  logic [AfcMics-1:0] tap_reset_q;
   logic [AfcMics-1:0] guard_reset;
 
   function automatic sample_t saturate_sample(input logic signed [AccW-1:0] value);
@@ -214,7 +215,6 @@ module blw_afc
         out_q[m] <= '0;
         mic_q[m] <= '0;
         used_estimate_q[m] <= '0;
-        error_q[m] <= '0;
       end
     end else begin
       out_valid_q <= mic_valid;
@@ -223,11 +223,9 @@ module blw_afc
           mic_q[m] <= mic_data[m];
           used_estimate_q[m] <= estimate_q[m];
           if (mic_active) begin
-            out_q[m]   <= saturate_sample(AccW'(mic_data[m]) - AccW'(estimate_q[m]));
-            error_q[m] <= saturate_sample(AccW'(mic_data[m]) - AccW'(estimate_q[m]));
+            out_q[m] <= saturate_sample(AccW'(mic_data[m]) - AccW'(estimate_q[m]));
           end else begin
-            out_q[m]   <= mic_data[m];
-            error_q[m] <= mic_data[m];
+            out_q[m] <= mic_data[m];
           end
         end
       end
@@ -301,17 +299,16 @@ module blw_afc
   end
 
   // Start conditions
-  assign active_now = map.valid && map.fields.ac.enable;
-  assign start_now  = active_now && !active_q;
-  assign swap_now   = map.valid && (!map_seen_q || (map.bank != map_bank_q));
-  assign bulk_now   = (map.fields.ac.afc_bulk == '0) ? 6'd1 : map.fields.ac.afc_bulk;
+  assign start_now = mic_active && !active_q;
+  assign swap_now  = map.valid && (!map_seen_q || (map.bank != map_bank_q));
+  assign bulk_now  = (map.fields.ac.afc_bulk == '0) ? 6'd1 : map.fields.ac.afc_bulk;
 
   always_comb begin
     for (int unsigned m = 0; m < AfcMics; m++) begin
       new_request[m] = start_now || restart_pending_q || ac_ctrl.afc_restart
           || (swap_now && fit.path_written[m]);
       path_ok_now[m] = load_ended[m] ? load_ok[m] : path_ok_q[m];
-      base_now[m] = active_now && map.fields.ac.afc_adapt && !ac_ctrl.afc_freeze
+      base_now[m] = mic_active && map.fields.ac.afc_adapt && !ac_ctrl.afc_freeze
           && !ac_ctrl.rcv_mute && path_ok_now[m] && !loading[m] && !new_request[m];
     end
   end
@@ -340,7 +337,7 @@ module blw_afc
         restart_pending_q <= 1'b1;
       end
       if (op_q == OpStart) begin
-        active_q <= active_now;
+        active_q <= mic_active;
         map_seen_q <= map.valid;
         map_bank_q <= map.bank;
         bulk_q <= bulk_now;
@@ -465,7 +462,7 @@ module blw_afc
       end
       OpGain: begin
         issue_a = MulW'(step_q);
-        issue_b = MulW'(error_q[idx_q[0]]);
+        issue_b = MulW'(out_q[idx_q[0]]);
       end
       OpUpdate0: begin
         issue_a = MulW'(gain_q[0]);
@@ -555,11 +552,14 @@ module blw_afc
       if (prod_valid_q && prod_last_q) begin
         unique case (prod_op_q)
           OpPower: energy_q <= EnergyW'(acc_sum);
-          OpEst0:  estimate_q[0] <= saturate_sample(acc_sum >>> EstFrac);
-          OpEst1:  estimate_q[1] <= saturate_sample(acc_sum >>> EstFrac);
           default: begin
           end
         endcase
+      end
+      for (int unsigned m = 0; m < AfcMics; m++) begin
+        if (estimate_done_q[m]) begin
+          estimate_q[m] <= saturate_sample(acc_q >>> EstFrac);
+        end
       end
       if (prod_valid_q && prod_op_q == OpStep) begin
         step_q <= prod_q[StepW-1:0];
@@ -571,6 +571,17 @@ module blw_afc
         gain_q[m] <=
             saturate_sample(AccW'(gain_raw_q[m] >>> 1) + AccW'($signed({1'b0, gain_raw_q[m][0]})));
       end
+    end
+  end
+
+  // An estimate saturates in the cycle after its last product, which is still inside
+  // the sequence for both microphones, to keep the accumulator off the saturation path.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      estimate_done_q <= '0;
+    end else begin
+      estimate_done_q[0] <= prod_valid_q && prod_last_q && (prod_op_q == OpEst0);
+      estimate_done_q[1] <= prod_valid_q && prod_last_q && (prod_op_q == OpEst1);
     end
   end
 
@@ -645,7 +656,7 @@ module blw_afc
         if (distance_hit) begin
           distance_q[distance_mic] <= 1'b1;
         end
-        update_q <= update_q & ~power_reset;
+        update_q <= update_q & ~power_reset_q;
       end
       if (op_q == OpPush) begin
         adapting_q <= update_q;
@@ -655,7 +666,20 @@ module blw_afc
 
   assign tap_reset[0] = (op_q == OpPush) && update_q[0] && distance_q[0];
   assign tap_reset[1] = (op_q == OpFinish) && update_q[1] && distance_q[1];
-  assign guard_reset  = power_reset | tap_reset;
+
+  // Guard resets leave a register before they reach the loader and the event port, to
+  // keep the wide power compare off those paths. Updates start long after.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      power_reset_q <= '0;
+      tap_reset_q   <= '0;
+    end else begin
+      power_reset_q <= power_reset;
+      tap_reset_q   <= tap_reset;
+    end
+  end
+
+  assign guard_reset = power_reset_q | tap_reset_q;
 
   // Events and status
   blw_afc_events u_events (
@@ -664,7 +688,7 @@ module blw_afc
       .fault_i      (load_fail),
       .fault_mic_i  (load_fail_mic),
       .guard_i      (guard_reset),
-      .guard_power_i(power_reset != '0),
+      .guard_power_i(power_reset_q != '0),
       .restart_i    (apply_ok),
       .events       (events)
   );
