@@ -239,15 +239,15 @@ With ``shift_hz`` = 0 we send out = I unchanged and hold p at 0, so the shift of
 a plain delay of 23 samples (0.96 ms), the same as the shift on, and the oscillator
 restarts from phase 0 when the shift is turned on.
 
-sin and cos come from a quarter-wave table T(i) = round(2^22 sin(pi i / 512)) for
-i = 0 to 256 and its step table S(i), both in ``blw_ac_rom_pkg``, with linear
-interpolation. The top two bits of p are the quadrant q and
+sin and cos come from a quarter-wave table T(i) = round(2^22 sin(pi i / 512)) with
+linear interpolation. ``blw_ac_rom_pkg`` holds T(i) and S(i) for i = 0 to 255 and the
+last point T(256) = 2^22 on its own, for which r is always 0. The top two bits of p are the quadrant q and
 the lower 22 bits the position u. For odd q we mirror the position to u' = 2^22 - u,
 otherwise u' = u. With i = u' >> 14 and the 14-bit remainder r,
 
 .. code-block:: text
 
-   s = T(i) + round( S(i) x r, 14 )      S(i) = T(i+1) - T(i), and S(256) = 0
+   s = T(i) + round( S(i) x r, 14 )      S(i) = T(i+1) - T(i)
    sin(p) = s for q = 0 and 1, and -s for q = 2 and 3
    cos(p) = sin(p + 2^22)
 
@@ -383,7 +383,7 @@ Verification
 The unit testbench (``dv/tb/ac_path``) compares every receiver sample, and ``ramping``
 and ``limiting`` with it, with a bit-true model in ``gen.py`` written from this page, and
 measures levels against a double-precision model of the same chain whose crossover and
-Hilbert designs are computed afresh in floating point. It runs about 49,000 samples, 300
+Hilbert designs are computed afresh in floating point. It runs about 50,000 samples, 300
 cycles apart, on two seeds: tones in each band over 70 dB, the frequency shift, impulses
 at two alignment delays, mutes and volume ramps, overdrive at the largest band gain with
 five MPO and release settings, planted RAM errors, and two resets in mid-traffic, each

@@ -29,7 +29,6 @@ module blw_ac_shift
   localparam int unsigned RestW = 14;
   localparam int unsigned DeltaW = 16;
   localparam int unsigned InterpW = DeltaW + RestW + 1;
-  localparam int unsigned PairIndexW = $clog2(AcHilbertPairs);
   localparam int unsigned QuadrantW = 2;
   localparam int unsigned PositionW = AcPhaseW - QuadrantW;
 
@@ -203,10 +202,10 @@ module blw_ac_shift
         cos_rest_q <= cos_at.rest;
         sin_negative_q <= sin_at.negative;
         cos_negative_q <= cos_at.negative;
-        sin_base_q <= AcSine[sin_at.index];
-        cos_base_q <= AcSine[cos_at.index];
-        sin_delta_q <= DeltaW'(AcSineStep[sin_at.index]);
-        cos_delta_q <= DeltaW'(AcSineStep[cos_at.index]);
+        sin_base_q <= sin_at.index[IndexW-1] ? AcSineTop : AcSine[sin_at.index[IndexW-2:0]];
+        cos_base_q <= cos_at.index[IndexW-1] ? AcSineTop : AcSine[cos_at.index[IndexW-2:0]];
+        sin_delta_q <= sin_at.index[IndexW-1] ? '0 : DeltaW'(AcSineStep[sin_at.index[IndexW-2:0]]);
+        cos_delta_q <= cos_at.index[IndexW-1] ? '0 : DeltaW'(AcSineStep[cos_at.index[IndexW-2:0]]);
       end
       if (step_q == StepInterp) begin
         sin_interp_q <= sin_delta_q * signed'({1'b0, sin_rest_q});
@@ -242,18 +241,33 @@ module blw_ac_shift
   logic                      issue_first;
   wide_t                     quadrature_q;
   logic        [  StepW-1:0] pair;
-  int unsigned               offset;
+  wide_t                     older;
+  wide_t                     newer;
+  logic signed [AcCoefW-1:0] tap;
+
+  // Pair of history words and its tap, selected with constant indices
+  always_comb begin
+    pair  = step_q - StepFirFirst;
+    older = '0;
+    newer = '0;
+    tap   = '0;
+    for (int i = 0; i < AcHilbertPairs; i++) begin
+      if (pair == StepW'(i)) begin
+        older = history_q[Centre+2*i+1];
+        newer = history_q[Centre-2*i-1];
+        tap   = AcHilbert[i];
+      end
+    end
+  end
 
   always_comb begin
     operand = '0;
     coefficient = '0;
     issue = 1'b0;
     issue_first = 1'b0;
-    pair = step_q - StepFirFirst;
-    offset = 2 * int'(pair) + 1;
     if (busy_q && step_q >= StepFirFirst && step_q <= StepFirLast) begin
-      operand = PairW'(history_q[Centre+offset]) - PairW'(history_q[Centre-offset]);
-      coefficient = AcHilbert[PairIndexW'(pair)];
+      operand = PairW'(older) - PairW'(newer);
+      coefficient = tap;
       issue = 1'b1;
       issue_first = (step_q == StepFirFirst);
     end else if (busy_q && step_q == StepMixCos) begin

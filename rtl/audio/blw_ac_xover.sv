@@ -19,6 +19,8 @@ module blw_ac_xover
 );
 
   localparam int unsigned Sections = 14;
+  // State and table slots, a power of two so that every section index is in range
+  localparam int unsigned Slots = 16;
   localparam int unsigned SectionW = 4;
   localparam int unsigned Steps = 8;
   localparam int unsigned StepW = 3;
@@ -38,10 +40,12 @@ module blw_ac_xover
 
   // Section order: low and high pass of the middle crossover, the branch all-passes,
   // then the low and high pass of the outer crossovers. Input 15 is the aligned sample.
-  localparam logic [Sections-1:0][1:0] SectionXover = {
-    2'd2, 2'd2, 2'd2, 2'd2, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd2, 2'd1, 2'd1, 2'd1, 2'd1
+  localparam logic [Slots-1:0][1:0] SectionXover = {
+    2'd0, 2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0, 2'd0, 2'd0, 2'd0, 2'd0, 2'd2, 2'd1, 2'd1, 2'd1, 2'd1
   };
-  localparam logic [Sections-1:0][1:0] SectionKind = {
+  localparam logic [Slots-1:0][1:0] SectionKind = {
+    KindLow,
+    KindLow,
     KindHigh,
     KindHigh,
     KindLow,
@@ -58,8 +62,23 @@ module blw_ac_xover
     KindLow
   };
   localparam section_t FromSample = section_t'(15);
-  localparam logic [Sections-1:0][SectionW-1:0] SectionInput = {
-    4'd12, 4'd5, 4'd10, 4'd5, 4'd8, 4'd4, 4'd6, 4'd4, 4'd3, 4'd1, 4'd2, FromSample, 4'd0, FromSample
+  localparam logic [Slots-1:0][SectionW-1:0] SectionInput = {
+    4'd0,
+    4'd0,
+    4'd12,
+    4'd5,
+    4'd10,
+    4'd5,
+    4'd8,
+    4'd4,
+    4'd6,
+    4'd4,
+    4'd3,
+    4'd1,
+    4'd2,
+    FromSample,
+    4'd0,
+    FromSample
   };
   localparam section_t LastSection = section_t'(Sections - 1);
   localparam section_t Band0 = section_t'(7);
@@ -68,10 +87,10 @@ module blw_ac_xover
   localparam section_t Band3 = section_t'(13);
 
   // Section states
-  word_t    x1_q       [Sections];
-  word_t    x2_q       [Sections];
-  word_t    y1_q       [Sections];
-  word_t    y2_q       [Sections];
+  word_t    x1_q       [Slots];
+  word_t    x2_q       [Slots];
+  word_t    y1_q       [Slots];
+  word_t    y2_q       [Slots];
   word_t    sample_q;
 
   // Sequencer
@@ -105,18 +124,30 @@ module blw_ac_xover
   end
 
   // Operands
-  word_t                     section_in;
-  logic signed [AcCoefW-1:0] coefficient;
-  word_t                     operand;
-  logic                      issue;
+  word_t                          section_in;
+  logic        [AcXoverCodeW-1:0] code;
+  logic signed [     AcCoefW-1:0] coefficient;
+  word_t                          operand;
+  logic                           issue;
 
   always_comb begin
     section_in = (SectionInput[section_q] == FromSample) ? sample_q : y1_q[SectionInput[section_q]];
+    unique case (SectionXover[section_q])
+      2'd0: code = codes_i[0];
+      2'd1: code = codes_i[1];
+      default: code = codes_i[2];
+    endcase
     coefficient = '0;
     operand = '0;
     issue = busy_q && (step_q < step_t'(Terms));
+    for (int k = 0; k < AcSections; k++) begin
+      for (int t = 0; t < Terms; t++) begin
+        if (issue && SectionKind[section_q] == 2'(k) && step_q == step_t'(t)) begin
+          coefficient = AcXoverCoef[code][k][t];
+        end
+      end
+    end
     if (issue) begin
-      coefficient = AcXoverCoef[codes_i[SectionXover[section_q]]][SectionKind[section_q]][step_q];
       unique case (step_q)
         3'd0: operand = section_in;
         3'd1: operand = x1_q[section_q];
@@ -174,7 +205,7 @@ module blw_ac_xover
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      for (int s = 0; s < Sections; s++) begin
+      for (int s = 0; s < Slots; s++) begin
         x1_q[s] <= '0;
         x2_q[s] <= '0;
         y1_q[s] <= '0;

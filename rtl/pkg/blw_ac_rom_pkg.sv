@@ -115,8 +115,9 @@ package blw_ac_rom_pkg;
       24'sd211655
   };
 
-  // Quarter-wave sine, round(2^22 sin(pi i / 512))
-  localparam logic signed [AcCoefW-1:0] AcSine[257] = '{
+  // Quarter-wave sine, round(2^22 sin(pi i / 512)) for i below 256,
+  // the step from each point to the next, and the last point of the quarter
+  localparam logic signed [AcCoefW-1:0] AcSine[256] = '{
       24'sd0,
       24'sd25736,
       24'sd51471,
@@ -372,12 +373,9 @@ package blw_ac_rom_pkg;
       24'sd4193041,
       24'sd4193593,
       24'sd4193988,
-      24'sd4194225,
-      24'sd4194304
+      24'sd4194225
   };
-
-  // Step from each sine point to the next, zero after the last point
-  localparam logic signed [AcCoefW-1:0] AcSineStep[257] = '{
+  localparam logic signed [AcCoefW-1:0] AcSineStep[256] = '{
       24'sd25736,
       24'sd25735,
       24'sd25732,
@@ -633,9 +631,9 @@ package blw_ac_rom_pkg;
       24'sd552,
       24'sd395,
       24'sd237,
-      24'sd79,
-      24'sd0
+      24'sd79
   };
+  localparam logic signed [AcCoefW-1:0] AcSineTop = 24'sd4194304;
 
   // Phase step per sample of a shift of f Hz, round(f 2^24 / 24000)
   localparam logic signed [AcCoefW-1:0] AcPhaseStep[32] = '{

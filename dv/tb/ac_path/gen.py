@@ -379,6 +379,12 @@ def build(rng):
     second = plan.add(second_block, params(xover=[2, 6, 12], delay=240, release=4))
     plan.checks.append(("align", first + 200, second + 40, 240))
 
+    # 112 samples at 27 Hz and 96 at 31 Hz bring the phase to exactly a quarter turn,
+    # where the sine reads the last table point
+    quarter = params(shift=27, xover=[6, 9, 12], release=4)
+    plan.add(tone(800, -20, 112), quarter)
+    plan.add(tone(800, -20, 150, 1.0), dict(quarter, shift=31))
+
     # Volume ramp, mute and the mute that arrives after the volume step
     flat = params(xover=[4, 9, 13])
     plan.add(tone(1000, -12, 300), flat)
