@@ -303,7 +303,7 @@ module blw_ac_shift
       operand_first_q <= issue && issue_first;
       product_q       <= operand_q * coefficient_q;
       product_first_q <= operand_first_q;
-      acc_q           <= (product_first_q ? '0 : acc_q) + AccW'(product_q);
+      acc_q           <= product_first_q ? AccW'(product_q) : acc_q + AccW'(product_q);
     end
   end
 

@@ -180,7 +180,7 @@ module blw_ac_xover
       operand_first_q <= issue && (step_q == '0);
       product_q       <= operand_q * coefficient_q;
       product_first_q <= operand_first_q;
-      acc_q           <= (product_first_q ? '0 : acc_q) + AccW'(product_q);
+      acc_q           <= product_first_q ? AccW'(product_q) : acc_q + AccW'(product_q);
     end
   end
 
