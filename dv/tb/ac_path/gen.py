@@ -434,6 +434,9 @@ def build(rng):
 
     # Resets in mid-traffic, each followed by a sample in the first cycle after it
     plan.add(tone(700, -10, 30), ram)
+    # The sample lost to the first reset reads a word with a single error, and the RAM
+    # still holds that word on its output when the next sample skips the read
+    plan.add(tone(700, -10, 1, 0.2), ram, flips=[("prev", 8, [9])])
     plan.add(tone(700, -10, 300, 0.3), ram, reset=1)
     plan.add(tone(700, -10, 300, 0.6), ram, reset=2)
     return plan
