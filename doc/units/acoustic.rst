@@ -386,13 +386,14 @@ measures levels against a double-precision model of the same chain whose crossov
 Hilbert designs are computed afresh in floating point. It runs about 50,000 samples, 300
 cycles apart, on two seeds: tones in each band over 70 dB, the frequency shift, impulses
 at two alignment delays, mutes and volume ramps, overdrive at the largest band gain with
-five MPO and release settings, planted RAM errors, and two resets in mid-traffic, each
-followed by a sample in the first cycle after it.
+five MPO and release settings, planted RAM errors (one of them on the word the RAM still
+shows when the first sample after a reset skips its read), and two resets in
+mid-traffic, each followed by a sample in the first cycle after it.
 
 ===================================================  ===========  ================================
 Quantity                                             Target       Measured (seed 1)
 ===================================================  ===========  ================================
-receiver samples against the bit-true model          all equal    49,629 of 49,629
+receiver samples against the bit-true model          all equal    49,892 equal, 2 lost to resets
 band levels against the double-precision model,      0.5 dB       0.003 dB worst (0.005 dB on
 32 tones over 70 dB in four bands                                 seed 2)
 receiver samples above their clamp level             none         none, 552 at the clamp level
@@ -401,12 +402,12 @@ frequency                                                         120.0 dB (20 H
 alignment delay of 240 samples                       240          240 (peak after 24 and 264)
 unmute ramp to unity, samples with ``ramping`` high  255          255 (10.6 ms)
 mute, host and after the volume step                 zero         every muted sample zero
-RAM errors, events as the model gives                5            5 (2 double errors)
+RAM errors, events as the model gives                6            6 (2 double errors)
 RAM clear after each of three resets                 256 cycles   256 cycles
 line and branch coverage of the unit                 90 %         100 % and 100 %
 ===================================================  ===========  ================================
 
-``make test-unit TESTS=ac_path`` runs it in the team simulator (45 s for both seeds) and
+``make test-unit TESTS=ac_path`` runs it in the team simulator (21 to 45 s for both seeds) and
 ``make test-unit-verilator TESTS=ac_path`` under Verilator. The line and branch figures
 come from the unit's coverage build as ``make coverage`` runs it. ``make formal`` proves
 on ``blw_ac_limit`` (task ``ac_clamp``) that every sample leaving it is within its clamp
