@@ -269,9 +269,10 @@ V above the target                  max(V - 128, target)
 otherwise                           V
 ==================================  ==========================================
 
-The sample then becomes U = saturate32(round(S x V, 15)). A mute therefore drops the
-volume to zero at once, and the unmute ramps it up by ``AcVolStep`` = 128 per sample,
-which takes 256 samples (10.7 ms) from zero to unity. A volume change ramps the same way
+The sample then becomes U = round(S x V, 15), which needs no saturation because V is at
+most unity. A mute therefore drops the volume to zero at once, and the unmute ramps it
+up by ``AcVolStep`` = 128 per sample, which takes 256 samples (10.7 ms) from zero to
+unity. A volume change ramps the same way
 in either direction. ``ramping`` is high while V is below the target.
 
 Limiter
@@ -286,7 +287,7 @@ keeps a reduction state Rs (log2 units with 20 fraction bits, zero after reset):
    Rs <= r x 2^8                                  if r x 2^8 > Rs (instant attack)
    Rs <= Rs - ((Rs - r x 2^8) >> lim_release)     otherwise
    (m, e) = exp2( -(Rs >> 8) )
-   Z   = saturate32( round(U x m, 15 - e) )
+   Z   = round(U x m, 15 - e)                     (m / 2^15) x 2^e <= 1, so |Z| <= |U|
 
 The attack takes the whole reduction in the same sample, so the limiter never lets a
 sample through at more than the limit, apart from the small errors of the log2 and exp2
