@@ -8,19 +8,19 @@ module blw_ac_limit
   import blw_pkg::*;
   import blw_ac_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      valid_i,
-    input  logic signed [AcWideW-1:0] sample_i,
-    input  logic        [ AcMpoW-1:0] mpo_i,
-    input  logic        [        4:0] release_i,
-    input  logic                      mute_i,
-    input  logic        [ AcVolW-1:0] volume_i,
-    output logic                      valid_o,
-    output logic signed [SampleW-1:0] sample_o,
-    output logic        [SampleW-1:0] clamp_o,
-    output logic                      ramping_o,
-    output logic                      limiting_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         valid_i,
+    input  logic signed [   AcWideW-1:0] sample_i,
+    input  logic        [    AcMpoW-1:0] mpo_i,
+    input  logic        [AcReleaseW-1:0] release_i,
+    input  logic                         mute_i,
+    input  logic        [    AcVolW-1:0] volume_i,
+    output logic                         valid_o,
+    output logic signed [   SampleW-1:0] sample_o,
+    output logic        [   SampleW-1:0] clamp_o,
+    output logic                         ramping_o,
+    output logic                         limiting_o
 );
 
   localparam int unsigned AppliedW = AcVolW + 1;

@@ -24,8 +24,8 @@ module blw_ac_path
   logic         [AcAlignAddrW-1:0]                   align_delay_q;
   logic         [    AcXovers-1:0][AcXoverCodeW-1:0] xover_q;
   map_ac_band_t [     AcBands-1:0]                   band_q;
-  logic         [             4:0]                   shift_hz_q;
-  logic         [             4:0]                   lim_release_q;
+  logic         [  AcShiftHzW-1:0]                   shift_hz_q;
+  logic         [  AcReleaseW-1:0]                   lim_release_q;
   logic         [      AcMpoW-1:0]                   mpo_q;
 
   always_ff @(posedge clk_i) begin

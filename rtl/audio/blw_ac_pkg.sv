@@ -8,6 +8,10 @@ package blw_ac_pkg;
   localparam int unsigned AcXoverW = 30;
   localparam int unsigned AcWideW = 32;
 
+  // Map fields of the shift in hertz and of the limiter release
+  localparam int unsigned AcShiftHzW = 5;
+  localparam int unsigned AcReleaseW = 5;
+
   // Reduction and detector states carry eight bits below the log domain's fraction
   localparam int unsigned AcStateFrac = 8;
 

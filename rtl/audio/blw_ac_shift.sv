@@ -10,13 +10,13 @@ module blw_ac_shift
   import blw_ac_pkg::*;
   import blw_ac_rom_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   valid_i,
-    input  logic signed [AcBands-1:0][AcWideW-1:0] bands_i,
-    input  logic        [        4:0]              shift_hz_i,
-    output logic                                   valid_o,
-    output logic signed [AcWideW-1:0]              sample_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      valid_i,
+    input  logic signed [   AcBands-1:0][AcWideW-1:0] bands_i,
+    input  logic        [AcShiftHzW-1:0]              shift_hz_i,
+    output logic                                      valid_o,
+    output logic signed [   AcWideW-1:0]              sample_o
 );
 
   localparam int unsigned Centre = AcHilbertTaps / 2;
@@ -56,10 +56,10 @@ module blw_ac_shift
   localparam logic signed [AccW-1:0] WideMin = -WideMax - AccW'(1);
 
   // Sequencer
-  logic                      busy_q;
-  step_t                     step_q;
-  logic signed [AcWideW-1:0] band_q     [AcBands];
-  logic        [        4:0] shift_hz_q;
+  logic                         busy_q;
+  step_t                        step_q;
+  logic signed [   AcWideW-1:0] band_q     [AcBands];
+  logic        [AcShiftHzW-1:0] shift_hz_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
