@@ -239,15 +239,15 @@ With ``shift_hz`` = 0 we send out = I unchanged and hold p at 0, so the shift of
 a plain delay of 23 samples (0.96 ms), the same as the shift on, and the oscillator
 restarts from phase 0 when the shift is turned on.
 
-sin and cos come from a quarter-wave table T(i) = round(2^22 sin(pi i / 512)) for
-i = 0 to 256 and its step table S(i), both in ``blw_ac_rom_pkg``, with linear
-interpolation. The top two bits of p are the quadrant q and
+sin and cos come from a quarter-wave table T(i) = round(2^22 sin(pi i / 512)) with
+linear interpolation. ``blw_ac_rom_pkg`` holds T(i) and S(i) for i = 0 to 255 and the
+last point T(256) = 2^22 on its own, for which r is always 0. The top two bits of p are the quadrant q and
 the lower 22 bits the position u. For odd q we mirror the position to u' = 2^22 - u,
 otherwise u' = u. With i = u' >> 14 and the 14-bit remainder r,
 
 .. code-block:: text
 
-   s = T(i) + round( S(i) x r, 14 )      S(i) = T(i+1) - T(i), and S(256) = 0
+   s = T(i) + round( S(i) x r, 14 )      S(i) = T(i+1) - T(i)
    sin(p) = s for q = 0 and 1, and -s for q = 2 and 3
    cos(p) = sin(p + 2^22)
 
@@ -269,9 +269,10 @@ V above the target                  max(V - 128, target)
 otherwise                           V
 ==================================  ==========================================
 
-The sample then becomes U = saturate32(round(S x V, 15)). A mute therefore drops the
-volume to zero at once, and the unmute ramps it up by ``AcVolStep`` = 128 per sample,
-which takes 256 samples (10.7 ms) from zero to unity. A volume change ramps the same way
+The sample then becomes U = round(S x V, 15), which needs no saturation because V is at
+most unity. A mute therefore drops the volume to zero at once, and the unmute ramps it
+up by ``AcVolStep`` = 128 per sample, which takes 256 samples (10.7 ms) from zero to
+unity. A volume change ramps the same way
 in either direction. ``ramping`` is high while V is below the target.
 
 Limiter
@@ -286,7 +287,7 @@ keeps a reduction state Rs (log2 units with 20 fraction bits, zero after reset):
    Rs <= r x 2^8                                  if r x 2^8 > Rs (instant attack)
    Rs <= Rs - ((Rs - r x 2^8) >> lim_release)     otherwise
    (m, e) = exp2( -(Rs >> 8) )
-   Z   = saturate32( round(U x m, 15 - e) )
+   Z   = round(U x m, 15 - e)                     (m / 2^15) x 2^e <= 1, so |Z| <= |U|
 
 The attack takes the whole reduction in the same sample, so the limiter never lets a
 sample through at more than the limit, apart from the small errors of the log2 and exp2
@@ -383,16 +384,17 @@ Verification
 The unit testbench (``dv/tb/ac_path``) compares every receiver sample, and ``ramping``
 and ``limiting`` with it, with a bit-true model in ``gen.py`` written from this page, and
 measures levels against a double-precision model of the same chain whose crossover and
-Hilbert designs are computed afresh in floating point. It runs about 49,000 samples, 300
+Hilbert designs are computed afresh in floating point. It runs about 50,000 samples, 300
 cycles apart, on two seeds: tones in each band over 70 dB, the frequency shift, impulses
 at two alignment delays, mutes and volume ramps, overdrive at the largest band gain with
-five MPO and release settings, planted RAM errors, and two resets in mid-traffic, each
-followed by a sample in the first cycle after it.
+five MPO and release settings, planted RAM errors (one of them on the word the RAM still
+shows when the first sample after a reset skips its read), and two resets in
+mid-traffic, each followed by a sample in the first cycle after it.
 
 ===================================================  ===========  ================================
 Quantity                                             Target       Measured (seed 1)
 ===================================================  ===========  ================================
-receiver samples against the bit-true model          all equal    49,629 of 49,629
+receiver samples against the bit-true model          all equal    49,892 equal, 2 lost to resets
 band levels against the double-precision model,      0.5 dB       0.003 dB worst (0.005 dB on
 32 tones over 70 dB in four bands                                 seed 2)
 receiver samples above their clamp level             none         none, 552 at the clamp level
@@ -401,12 +403,12 @@ frequency                                                         120.0 dB (20 H
 alignment delay of 240 samples                       240          240 (peak after 24 and 264)
 unmute ramp to unity, samples with ``ramping`` high  255          255 (10.6 ms)
 mute, host and after the volume step                 zero         every muted sample zero
-RAM errors, events as the model gives                5            5 (2 double errors)
+RAM errors, events as the model gives                6            6 (2 double errors)
 RAM clear after each of three resets                 256 cycles   256 cycles
 line and branch coverage of the unit                 90 %         100 % and 100 %
 ===================================================  ===========  ================================
 
-``make test-unit TESTS=ac_path`` runs it in the team simulator (45 s for both seeds) and
+``make test-unit TESTS=ac_path`` runs it in the team simulator (21 to 45 s for both seeds) and
 ``make test-unit-verilator TESTS=ac_path`` under Verilator. The line and branch figures
 come from the unit's coverage build as ``make coverage`` runs it. ``make formal`` proves
 on ``blw_ac_limit`` (task ``ac_clamp``) that every sample leaving it is within its clamp

@@ -10,13 +10,13 @@ module blw_ac_shift
   import blw_ac_pkg::*;
   import blw_ac_rom_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   valid_i,
-    input  logic signed [AcBands-1:0][AcWideW-1:0] bands_i,
-    input  logic        [        4:0]              shift_hz_i,
-    output logic                                   valid_o,
-    output logic signed [AcWideW-1:0]              sample_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      valid_i,
+    input  logic signed [   AcBands-1:0][AcWideW-1:0] bands_i,
+    input  logic        [AcShiftHzW-1:0]              shift_hz_i,
+    output logic                                      valid_o,
+    output logic signed [   AcWideW-1:0]              sample_o
 );
 
   localparam int unsigned Centre = AcHilbertTaps / 2;
@@ -29,7 +29,6 @@ module blw_ac_shift
   localparam int unsigned RestW = 14;
   localparam int unsigned DeltaW = 16;
   localparam int unsigned InterpW = DeltaW + RestW + 1;
-  localparam int unsigned PairIndexW = $clog2(AcHilbertPairs);
   localparam int unsigned QuadrantW = 2;
   localparam int unsigned PositionW = AcPhaseW - QuadrantW;
 
@@ -57,10 +56,10 @@ module blw_ac_shift
   localparam logic signed [AccW-1:0] WideMin = -WideMax - AccW'(1);
 
   // Sequencer
-  logic                      busy_q;
-  step_t                     step_q;
-  logic signed [AcWideW-1:0] band_q     [AcBands];
-  logic        [        4:0] shift_hz_q;
+  logic                         busy_q;
+  step_t                        step_q;
+  logic signed [   AcWideW-1:0] band_q     [AcBands];
+  logic        [AcShiftHzW-1:0] shift_hz_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -203,10 +202,10 @@ module blw_ac_shift
         cos_rest_q <= cos_at.rest;
         sin_negative_q <= sin_at.negative;
         cos_negative_q <= cos_at.negative;
-        sin_base_q <= AcSine[sin_at.index];
-        cos_base_q <= AcSine[cos_at.index];
-        sin_delta_q <= DeltaW'(AcSineStep[sin_at.index]);
-        cos_delta_q <= DeltaW'(AcSineStep[cos_at.index]);
+        sin_base_q <= sin_at.index[IndexW-1] ? AcSineTop : AcSine[sin_at.index[IndexW-2:0]];
+        cos_base_q <= cos_at.index[IndexW-1] ? AcSineTop : AcSine[cos_at.index[IndexW-2:0]];
+        sin_delta_q <= sin_at.index[IndexW-1] ? '0 : DeltaW'(AcSineStep[sin_at.index[IndexW-2:0]]);
+        cos_delta_q <= cos_at.index[IndexW-1] ? '0 : DeltaW'(AcSineStep[cos_at.index[IndexW-2:0]]);
       end
       if (step_q == StepInterp) begin
         sin_interp_q <= sin_delta_q * signed'({1'b0, sin_rest_q});
@@ -242,18 +241,33 @@ module blw_ac_shift
   logic                      issue_first;
   wide_t                     quadrature_q;
   logic        [  StepW-1:0] pair;
-  int unsigned               offset;
+  wide_t                     older;
+  wide_t                     newer;
+  logic signed [AcCoefW-1:0] tap;
+
+  // Pair of history words and its tap, selected with constant indices
+  always_comb begin
+    pair  = step_q - StepFirFirst;
+    older = '0;
+    newer = '0;
+    tap   = '0;
+    for (int i = 0; i < AcHilbertPairs; i++) begin
+      if (pair == StepW'(i)) begin
+        older = history_q[Centre+2*i+1];
+        newer = history_q[Centre-2*i-1];
+        tap   = AcHilbert[i];
+      end
+    end
+  end
 
   always_comb begin
     operand = '0;
     coefficient = '0;
     issue = 1'b0;
     issue_first = 1'b0;
-    pair = step_q - StepFirFirst;
-    offset = 2 * int'(pair) + 1;
     if (busy_q && step_q >= StepFirFirst && step_q <= StepFirLast) begin
-      operand = PairW'(history_q[Centre+offset]) - PairW'(history_q[Centre-offset]);
-      coefficient = AcHilbert[PairIndexW'(pair)];
+      operand = PairW'(older) - PairW'(newer);
+      coefficient = tap;
       issue = 1'b1;
       issue_first = (step_q == StepFirFirst);
     end else if (busy_q && step_q == StepMixCos) begin
@@ -289,7 +303,7 @@ module blw_ac_shift
       operand_first_q <= issue && issue_first;
       product_q       <= operand_q * coefficient_q;
       product_first_q <= operand_first_q;
-      acc_q           <= (product_first_q ? '0 : acc_q) + AccW'(product_q);
+      acc_q           <= product_first_q ? AccW'(product_q) : acc_q + AccW'(product_q);
     end
   end
 
