@@ -303,9 +303,10 @@ Latency
 A sample waits for the next slot tick, at most one slot. From that slot tick, the
 interpolator's group delay is 2.5 samples in the half-band stage, 0.25 in the linear
 stage and 0.48 in the CIC, and the CIC takes its first input at enable index 4 (slot
-phase 99). The integrators add three PDM periods and the modulator one more plus six
-cycles. A tone therefore leaves the unit about 3.3 samples (0.14 ms) after the slot
-tick that took it, and at most 4.3 samples (0.18 ms) after its valid.
+phase 99). The integrators add three PDM periods, and the modulator's loop a little
+more. The unit testbench measures the delay from the phase of a 1 kHz tone in the
+stream: 3.40 samples (0.142 ms) from the slot tick that takes a sample, so at most
+4.4 samples (0.18 ms) from its valid.
 
 Reset
 -----
@@ -363,6 +364,7 @@ A level between the two MPOs after the hold                 one fault     one fa
 Two full-scale samples after a quiet stretch                events, then  two overloads, the
 longer than the window                                      a fault       second a fault
 Mute to modulator input zero                                one cycle     one cycle
+Delay of a 1 kHz tone from its sample's valid at phase 700  4.4 samples   4.13 samples
 Every output and event against the cycle model              no mismatch   14.57 million cycles,
                                                                           none
 ==========================================================  ============  ====================

@@ -2,7 +2,8 @@
 """Inputs of the receiver output testbench, written into the run directory.
 
 lowpass.txt holds the analysis filter of the receiver model: an elliptic low-pass to
-10 kHz in second-order sections, run on 32-cycle sums of the stream. overshoot.txt holds
+10 kHz in second-order sections, run on 32-cycle sums of the stream, and
+analysis_delay.txt the model's group delay at 1 kHz in cycles. overshoot.txt holds
 the input that drives the interpolator to its overshoot bound, from the committed taps.
 """
 
@@ -27,6 +28,18 @@ def lowpass():
     return signal.ellip(12, 0.01, 140, PASS_HZ, btype="low", fs=rate, output="sos")
 
 
+def analysis_delay_cycles(freq_hz=1000.0):
+    """Group delay of the receiver model at freq_hz: four 32-cycle boxcars and the
+    low-pass, in clock cycles."""
+    rate = CLOCK_HZ / WINDOW
+    w = 2 * np.pi * freq_hz / rate
+    delay = 0.0
+    for section in lowpass():
+        _, gd = signal.group_delay((section[:3], section[3:]), w=[w])
+        delay += gd[0]
+    return 4 * (WINDOW - 1) / 2 + delay * WINDOW
+
+
 def worst_input():
     h = tables.composite()
     sums = [np.abs(h[p::tables.INTERP]).sum() for p in range(tables.INTERP)]
@@ -49,6 +62,9 @@ def main():
         f.write(f"{len(sos)}\n")
         for row in sos:
             f.write(" ".join(f"{v:.17e}" for v in row) + "\n")
+
+    with open(out / "analysis_delay.txt", "w") as f:
+        f.write(f"{analysis_delay_cycles():.3f}\n")
 
     bound, signs = worst_input()
     with open(out / "overshoot.txt", "w") as f:

@@ -180,6 +180,7 @@ module tb_rcv_out;
   } source_e;
 
   source_e source;
+  longint unsigned first_valid_cycle;
   real tone_amp;
   real tone_hz;
   longint source_const;
@@ -227,6 +228,7 @@ module tb_rcv_out;
     end else if (tb_phase == SamplePhaseTb && !tb_repeat && rst_n) begin
       sample_valid = 1'b1;
       sample_data  = SampleW'(source_value(source_index));
+      if (source_index == 0) first_valid_cycle = cycle;
       source_index = source_index + 1;
     end
   end
@@ -506,7 +508,8 @@ module tb_rcv_out;
 
   // Least-squares fit of DC and the tone at the slot-rate frequency, and the
   // residual's power relative to a full-scale sine
-  function automatic real residual_db(real freq_per_cycle, output real amplitude);
+  function automatic real residual_db(real freq_per_cycle, output real amplitude,
+                                      output real phase);
     real a[3][4];
     real basis[3];
     real coef[3];
@@ -537,6 +540,7 @@ module tb_rcv_out;
       coef[p] = sum / a[p][p];
     end
     amplitude = $sqrt(coef[1] * coef[1] + coef[2] * coef[2]);
+    phase = $atan2(coef[1], coef[2]);
     sum = 0.0;
     for (int k = 0; k < n; k++) begin
       res = meas_y[k] - coef[0] - coef[1] * $cos(2.0 * 3.14159265358979 * freq_per_cycle * meas_t[k]
@@ -585,9 +589,22 @@ module tb_rcv_out;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  real analysis_delay;
+
+  task automatic load_analysis_delay();
+    int fd;
+    fd = $fopen("analysis_delay.txt", "r");
+    if (fd == 0) $fatal(1, "analysis_delay.txt missing: run gen.py first");
+    if ($fscanf(fd, "%f", analysis_delay) != 1) $fatal(1, "analysis_delay.txt unreadable");
+    $fclose(fd);
+  endtask
+
   task automatic noise_run(string name, real run_ppm, output real noise_db);
     real amplitude;
+    real phase;
     real freq;
+    real delay;
+    real period;
     longint unsigned start_cycles;
     longint unsigned start_slots;
     @(negedge clk);
@@ -612,7 +629,7 @@ module tb_rcv_out;
     // In cycles, the tone runs at 1 kHz of the slot rate
     freq = 1000.0 / 24000.0 * real'(slot_count - start_slots)
         / real'(slot_cycles_total - start_cycles);
-    noise_db = residual_db(freq, amplitude);
+    noise_db = residual_db(freq, amplitude, phase);
     $display(
         "noise %s: %0d samples, slots %0d to %0d cycles, tone %.5f of full scale, in-band noise and distortion %.2f dBFS (target %.1f)",
         name, meas_y.size(), slot_len_min, slot_len_max, amplitude, noise_db, NoiseTargetDb);
@@ -620,6 +637,18 @@ module tb_rcv_out;
           ));
     check(amplitude > 0.49 && amplitude < 0.51, $sformatf("%s tone amplitude %.4f", name, amplitude
           ));
+    // The fitted phase gives the delay from the first sample's valid to the stream,
+    // modulo the tone's period, and the receiver model's own delay comes off
+    if (run_ppm == 0.0) begin
+      period = 1.0 / freq;
+      delay  = -phase / (2.0 * 3.14159265358979 * freq) - real'(first_valid_cycle) - analysis_delay;
+      delay  = delay - period * $floor(delay / period);
+      $display(
+          "latency: %.0f cycles (%.3f samples) from a sample's valid to the stream, %.3f samples after the slot tick that takes it",
+          delay, delay / real'(SlotCycles),
+          (delay - real'(SlotCycles - SamplePhaseTb)) / real'(SlotCycles));
+      check(delay <= 4.4 * real'(SlotCycles), "latency above 4.4 samples");
+    end
     ppm = 0.0;
   endtask
 
@@ -1000,6 +1029,7 @@ module tb_rcv_out;
     sections = 0;
     load_lowpass();
     load_overshoot();
+    load_analysis_delay();
     reset_receiver();
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
