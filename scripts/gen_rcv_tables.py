@@ -204,6 +204,21 @@ def sdm_widths():
     return [c.bit_length() + 1 for c in sdm_limits()]
 
 
+def stable_input(bits_total=30000):
+    """Largest DC input, in steps of 0.01 of full scale, for which the modulator without
+    limits keeps every state within 16 times the limit's calibration level."""
+    ceiling = FULL_SCALE * 46341 / 65536
+    _, reference, _ = sdm_run([int(ceiling)] * bits_total, [PDM_DIV] * bits_total)
+    largest = 0.0
+    for step in range(50, 100):
+        level = step / 100
+        _, peak, _ = sdm_run([int(level * FULL_SCALE)] * bits_total, [PDM_DIV] * bits_total)
+        if any(p > 16 * r for p, r in zip(peak, reference)):
+            break
+        largest = level
+    return largest
+
+
 def follower_noise(weighted, bits_total=3 * 2**16):
     """In-band noise (dBFS) of the stream for a 1 kHz tone at -6 dBFS when a follower
     shortens one PDM period in 51 % of slots (200 ppm), with the modulator weighting
@@ -304,6 +319,7 @@ def report():
     print(f"feedback constants: {feedback_constants()}")
     print(f"limits: {sdm_limits()} widths {sdm_widths()}")
     print(f"group delays (samples): {latency()}")
+    print(f"largest stable DC input: {stable_input():.2f} of full scale")
     print(f"follower at 200 ppm, noise to 10 kHz: {follower_noise(True):.1f} dBFS with length "
           f"weighting, {follower_noise(False):.1f} dBFS without")
 

@@ -14,8 +14,8 @@ feedback by it, which keeps the follower's adjustments out of the audio band.
 All samples are 24-bit signed with full scale at +/-2^23. Rounding is "round half up",
 ``(v + 2^(s-1)) >>> s`` for a right shift by s, and "saturate" clamps to the signed
 range of the result width. The constants quoted here are generated, together with the
-package ``blw_rcv_pkg``, by ``scripts/gen_rcv_tables.py``, which also prints every
-figure below with ``--report``.
+package ``blw_rcv_pkg``, by ``scripts/gen_rcv_tables.py``, which also prints the
+filter and modulator figures below with ``--report``.
 
 Ports and state
 ---------------
@@ -76,7 +76,7 @@ Interpolator
 ------------
 
 We number the samples taken at slot ticks x[n]. The three stages below turn each one
-into 128 interpolated samples u, one per PDM period of the next slot.
+into 128 interpolated samples u, one per PDM period of the slot that the tick starts.
 
 ================  ===========  ===============================  ==========================
 Stage             Rate out     Filter                           Arithmetic
@@ -134,20 +134,20 @@ four comb outputs of slot n are z0 to z3.
 
 The integrators run at the PDM rise enables. We count the rise enables after each slot
 tick from 0, so the enable at slot phase 19 has index 0 and the one at phase 2,559 has
-index 127. Before the first slot tick after a reset the count starts from the reset. At each enable with index i the integrator input is e = z_(i / 32) when i
-mod 32 is 4 and e = 0 otherwise, and all four integrators move at once from their old
-values:
+index 127. Before the first slot tick after a reset the count starts from the reset.
+At each enable with index i the integrator input is e = z_(i / 32) when i mod 32 is 4
+and e = 0 otherwise, and all four integrators move at once from their old values:
 
 * s1 <= s1 + e
 * s2 <= s2 + s1
 * s3 <= s3 + s2
 * s4 <= s4 + s3
 
-The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4
-in the cycle after the enable and valid in the cycle after that (cycle 2, counting the
-enable as cycle 0). Because the CIC taps are positive and each of its 32
-polyphase branches sums to 2^15, u never lies outside the range of the w that made it,
-so it always fits 24 bits and needs no saturation.
+The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4 in the
+cycle after the enable and valid in the cycle after that (cycle 2, counting the enable
+as cycle 0). Because the CIC taps are positive and each of its 32 polyphase branches
+sums to 2^15, u never lies outside the range of the w that made it, so it always fits
+24 bits and needs no saturation.
 
 Response and overshoot bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -208,11 +208,10 @@ Modulator
 ---------
 
 The modulator is a cascade of four delaying integrators with distributed feedback and
-a one-bit quantizer on the last one. Its noise transfer
-function has four zeros at DC and the poles of a fourth-order Butterworth high-pass
-(cut-off 0.0633 of the bit rate), so its peak gain is 1.297. With that choice the
-modulator stays stable to an input of about 0.8 of full scale, above the MPO ceiling
-of 0.707. The loop is scaled so that its DC product of inter-stage gains is exactly
+a one-bit quantizer on the last one. Its noise transfer function has four zeros at DC
+and the poles of a fourth-order Butterworth high-pass (cut-off 0.0633 of the bit
+rate), so its peak gain is 1.297. With that choice the generator's model stays stable
+for DC inputs up to 0.80 of full scale, above the MPO ceiling of 0.707. The loop is scaled so that its DC product of inter-stage gains is exactly
 20 x 2^-14, which lets the first integrator count in cycles and the others take plain
 shifts.
 
@@ -233,9 +232,11 @@ Update
 ~~~~~~
 
 We call the bit that starts at rise enable k bit k, with output y_k (0 or 1, taken as
--1 or +1 for its sign s_k), length L_k and input u_k, the interpolated sample that the
-CIC formed at enable k (zero while muted). At enable k + 1 the integrators take the
-whole of bit k:
+-1 or +1 for its sign s_k), length L_k (taken as 19 to 21 as above) and input u_k. The
+input is the modulator's input register as it stands at enable k + 1. That register
+takes the sample that the CIC formed at enable k in cycle 2 after that enable, and a
+cycle in which the unit is muted clears it until the next sample arrives. At enable
+k + 1 the integrators take the whole of bit k:
 
 * x1' = x1 + 20 u_k + (L_k - 20) u_k - s_k F1(L_k)
 * x2' = x2 + (x1 >>> 8) - s_k F2(L_k)
@@ -247,9 +248,9 @@ the integrators take the new values. Otherwise the update is an overload and all
 integrators are cleared to 0. We clear rather than clamp because a fourth-order loop
 that has reached its limits keeps cycling there. With clamps in their place, the unit
 testbench (``make test-unit-verilator TESTS=rcv_out``) saw two full-scale samples leave
-the modulator overloaded for 147 slots of zero input. The next bit is y_(k+1) = 1 when the new x4 is at least zero. The
-registers are 33 bits wide (``RcvSdmW``). The first integrator is in cycle units, so
-F1(L) is 2^23 L.
+the modulator overloaded for 147 slots of zero input. The next bit is y_(k+1) = 1 when
+the new x4 is at least zero. The registers are 33 bits wide (``RcvSdmW``). The first
+integrator is in cycle units, so F1(L) is 2^23 L.
 
 ========  ===============  ==============  ==============  ==============
 Stage     C_j              F_j(19)         F_j(20)         F_j(21)
@@ -262,11 +263,10 @@ Stage     C_j              F_j(19)         F_j(20)         F_j(21)
 
 The limits are twice the largest state seen with a 1 kHz tone and a slow ramp at the
 MPO ceiling, rounded up to a power of two less one, so they are never reached in
-normal use.
-After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
+normal use. After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
 
-The update at enable k + 1 takes L_k, u_k and y_k in the enable cycle (cycle 0), which
-is why u_k is the modulator input as it stands then. ``rcv_pdm_o`` carries y_k from
+The update at enable k + 1 takes L_k, u_k and y_k in the enable cycle (cycle 0).
+``rcv_pdm_o`` carries y_k from
 cycle 6 after rise enable k to cycle 6 after enable k + 1, so every bit lasts exactly as
 long as the PDM period whose length weighted it.
 
@@ -285,8 +285,8 @@ An overload is a fault when the previous overload was at most W slot ticks earli
 where W is ``ac.ovl_window`` and a window of 0 counts as 1. Two overloads in
 consecutive slots are therefore always a fault. A fault raises ``fault_overload`` for
 one cycle and a ``FaultAcOverload`` event (arg 15:0 the same count) along with the
-overload's own strobe and event. The first overload after a reset or a clear is never a fault. The control unit
-sets ``AC_FAULT.OVERLOAD`` and mutes.
+overload's own strobe and event. The first overload after a reset or a clear is never
+a fault. The control unit sets ``AC_FAULT.OVERLOAD`` and mutes.
 
 Events
 ~~~~~~
