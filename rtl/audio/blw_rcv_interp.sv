@@ -1,7 +1,7 @@
 // Receiver interpolator, 24 kHz to one sample per PDM period. At each slot tick we
 // take the held receiver sample and run a short fixed schedule: an 11-tap half-band on
 // one shared multiplier, a linear stage and the four CIC combs, which leaves four comb
-// outputs for the slot. The CIC integrators then run at the PDM rise enables and take
+// outputs for the slot. The CIC integrators then run once per PDM rise enable and take
 // one comb output every 32 enables. Clear holds everything but the enable index at its
 // reset value, which is how a mute keeps the interpolator silent.
 
@@ -29,25 +29,30 @@ module blw_rcv_interp
   localparam int unsigned PhaseW = $clog2(RcvCicRate);
   localparam int unsigned CicInputPhase = 4;
   localparam logic signed [SampleW:0] RoundHalf = 1;
+  localparam int unsigned CoefLowW = RcvHbCoefW / 2;
+  localparam int unsigned CoefHighW = RcvHbCoefW - CoefLowW;
+  localparam int unsigned PartLowW = PairW + CoefLowW + 1;
+  localparam int unsigned PartHighW = PairW + CoefHighW;
 
   // Schedule after the slot tick
-  typedef enum logic [3:0] {
-    StepIdle   = 4'd0,
-    StepPair0  = 4'd1,
-    StepPair1  = 4'd2,
-    StepPair2  = 4'd3,
-    StepAcc1   = 4'd4,
-    StepAcc2   = 4'd5,
-    StepRound  = 4'd6,
-    StepWord0  = 4'd7,
-    StepWord1  = 4'd8,
-    StepWord2  = 4'd9,
-    StepWord3  = 4'd10,
-    StepCombIn = 4'd11,
-    StepComb0  = 4'd12,
-    StepComb1  = 4'd13,
-    StepComb2  = 4'd14,
-    StepComb3  = 4'd15
+  typedef enum logic [4:0] {
+    StepIdle   = 5'd0,
+    StepPair0  = 5'd1,
+    StepPair1  = 5'd2,
+    StepPair2  = 5'd3,
+    StepAcc0   = 5'd4,
+    StepAcc1   = 5'd5,
+    StepAcc2   = 5'd6,
+    StepRound  = 5'd7,
+    StepWord0  = 5'd8,
+    StepWord1  = 5'd9,
+    StepWord2  = 5'd10,
+    StepWord3  = 5'd11,
+    StepCombIn = 5'd12,
+    StepComb0  = 5'd13,
+    StepComb1  = 5'd14,
+    StepComb2  = 5'd15,
+    StepComb3  = 5'd16
   } step_e;
 
   if (RcvHbTaps != 4 * RcvHbPairs - 1) begin : gen_taps_check
@@ -61,6 +66,8 @@ module blw_rcv_interp
   logic signed [SampleW-1:0] hist_q[HbHistDepth];
   logic signed [PairW-1:0] pair_q;
   logic signed [RcvHbCoefW-1:0] coef_q;
+  logic signed [PartLowW-1:0] part_low_q;
+  logic signed [PartHighW-1:0] part_high_q;
   logic signed [ProductW-1:0] product_q;
   logic signed [AccW-1:0] acc_q;
   logic signed [SampleW-1:0] even_q;
@@ -76,6 +83,8 @@ module blw_rcv_interp
   logic signed [SampleW-1:0] out_q;
   logic out_valid_q;
   logic integ_new_q;
+  logic integ_go_q;
+  logic signed [RcvCicW-1:0] cic_in_q;
 
   logic signed [SampleW-1:0] take;
   logic signed [PairW-1:0] pair_sum;
@@ -84,7 +93,6 @@ module blw_rcv_interp
   logic signed [SampleW-1:0] word_next;
   logic word_next_valid;
   logic signed [AccW-1:0] rounded;
-  logic signed [RcvCicW-1:0] cic_in;
   logic signed [SampleW-1:0] cic_out;
 
   assign take = fresh_q ? held_q : '0;
@@ -151,17 +159,24 @@ module blw_rcv_interp
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      pair_q    <= '0;
-      coef_q    <= '0;
-      product_q <= '0;
-      acc_q     <= '0;
-      even_q    <= '0;
+      pair_q      <= '0;
+      coef_q      <= '0;
+      part_low_q  <= '0;
+      part_high_q <= '0;
+      product_q   <= '0;
+      acc_q       <= '0;
+      even_q      <= '0;
     end else begin
       pair_q <= pair_sum;
       coef_q <= coef;
-      product_q <= pair_q * coef_q;
 
-      if (step_q == StepPair2) begin
+      // The product is split at the coefficient's middle into two short multiplies
+      // and one add, because a 25 x 18 multiply alone takes most of the cycle.
+      part_low_q <= pair_q * $signed({1'b0, coef_q[CoefLowW-1:0]});
+      part_high_q <= pair_q * $signed(coef_q[RcvHbCoefW-1:CoefLowW]);
+      product_q <= (ProductW'(part_high_q) <<< CoefLowW) + ProductW'(part_low_q);
+
+      if (step_q == StepAcc0) begin
         acc_q <= AccW'(product_q);
       end else if (step_q == StepAcc1 || step_q == StepAcc2) begin
         acc_q <= acc_q + AccW'(product_q);
@@ -262,16 +277,32 @@ module blw_rcv_interp
   end
 
   // Integrators
-  assign cic_in = (index_q[PhaseW-1:0] == PhaseW'(CicInputPhase))
-      ? comb_out_q[index_q[IndexW-1:PhaseW]] : '0;
+  // The enable only registers the integrator input here, and the adds run in the next
+  // cycle from flops, because the timebase's decoded enable fans out to every
+  // integrator bit and leaves too little of the cycle for a 40-bit add.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      cic_in_q   <= '0;
+      integ_go_q <= 1'b0;
+    end else begin
+      integ_go_q <= rise_en_i;
+      if (rise_en_i) begin
+        if (index_q[PhaseW-1:0] == PhaseW'(CicInputPhase)) begin
+          cic_in_q <= comb_out_q[index_q[IndexW-1:PhaseW]];
+        end else begin
+          cic_in_q <= '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       for (int k = 0; k < RcvCicOrder; k++) begin
         integ_q[k] <= '0;
       end
-    end else if (rise_en_i) begin
-      integ_q[0] <= integ_q[0] + cic_in;
+    end else if (integ_go_q) begin
+      integ_q[0] <= integ_q[0] + cic_in_q;
       for (int k = 1; k < RcvCicOrder; k++) begin
         integ_q[k] <= integ_q[k] + integ_q[k-1];
       end
@@ -290,7 +321,7 @@ module blw_rcv_interp
       out_valid_q <= 1'b0;
       out_q       <= '0;
     end else begin
-      integ_new_q <= rise_en_i;
+      integ_new_q <= integ_go_q;
       out_valid_q <= integ_new_q;
       if (integ_new_q) begin
         out_q <= cic_out;

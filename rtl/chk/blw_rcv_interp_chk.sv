@@ -28,6 +28,7 @@ module blw_rcv_interp_chk
   // The slot's schedule ends long before the CIC takes its first comb output
   rcv_schedule_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_i |-> !rise_en_i);
+  rcv_schedule_start_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) slot_tick_i |=> busy_i);
 
 endmodule
