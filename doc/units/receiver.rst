@@ -135,17 +135,17 @@ four comb outputs of slot n are z0 to z3.
 The integrators run at the PDM rise enables. We count the rise enables after each slot
 tick from 0, so the enable at slot phase 19 has index 0 and the one at phase 2,559 has
 index 127. Before the first slot tick after a reset the count starts from the reset.
-At each enable with index i the integrator input is e = z_(i / 32) when i mod 32 is 4
-and e = 0 otherwise, and all four integrators move at once from their old values:
+At each enable with index i the integrator input e is registered, z_(i / 32) when
+i mod 32 is 4 and 0 otherwise, and in the next cycle all four integrators move at once
+from their old values:
 
 * s1 <= s1 + e
 * s2 <= s2 + s1
 * s3 <= s3 + s2
 * s4 <= s4 + s3
 
-The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4 in the
-cycle after the enable and valid in the cycle after that (cycle 2, counting the enable
-as cycle 0). Because the CIC taps are positive and each of its 32 polyphase branches
+The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4 and valid
+in cycle 3, counting the enable as cycle 0. Because the CIC taps are positive and each of its 32 polyphase branches
 sums to 2^15, u never lies outside the range of the w that made it, so it always fits
 24 bits and needs no saturation.
 
@@ -186,9 +186,9 @@ MPO comparator
 --------------
 
 The comparator is independent of the acoustic path's clamp. It takes the magnitude of
-every interpolated sample u in cycle 2 and compares it in cycle 3 with the bound
-B = M << 7, as M stands in cycle 3. An excess is \|u\| > B, and its strobe is high in
-cycle 4. M is the map's ``ac.mpo`` except after a change.
+every interpolated sample u in cycle 3 and compares it in cycle 4 with the bound
+B = M << 7, as M stands in cycle 4. An excess is \|u\| > B, and its strobe is high in
+cycle 5. M is the map's ``ac.mpo`` except after a change.
 
 When the view's ``ac.mpo`` differs from the value the unit last took, we keep the old
 value as a held MPO for the next 10 slot ticks (if a held value is already running, the
@@ -234,7 +234,7 @@ Update
 We call the bit that starts at rise enable k bit k, with output y_k (0 or 1, taken as
 -1 or +1 for its sign s_k), length L_k (taken as 19 to 21 as above) and input u_k. The
 input is the modulator's input register as it stands at enable k + 1. That register
-takes the sample that the CIC formed at enable k in cycle 2 after that enable, and a
+takes the sample that the CIC formed at enable k in cycle 3 after that enable, and a
 cycle in which the unit is muted clears it until the next sample arrives. At enable
 k + 1 the integrators take the whole of bit k:
 
@@ -382,7 +382,7 @@ cycles while muted, turns the path off through ``ac.enable`` and through the map
 validity, applies a block reset (timebase included) and a soft reset in mid-traffic
 with a sample in the first cycle after each, and stalls the event log so that events
 are counted lost. Run alone on the coverage build that ``make coverage`` uses, the
-testbench covers all 295 lines and 113 of the 114 branches of the three RTL files. The
+testbench covers all 306 lines and 115 of the 116 branches of the three RTL files. The
 branch it misses is the saturation of the count of slots since the last overload, which
 needs more than 131,071 quiet slots (5.5 s). It reaches the checker's five cover points
 (``cov_rcv_fault_mpo``, ``cov_rcv_fault_overload``, ``cov_rcv_overload_alone``,

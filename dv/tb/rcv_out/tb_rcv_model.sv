@@ -63,6 +63,8 @@ module tb_rcv_model
   int index;
   bit pend;
   longint u_pend;
+  bit pend_next;
+  longint u_next;
 
   // Modulator state
   longint x[4];
@@ -97,8 +99,10 @@ module tb_rcv_model
     foreach (comb_prev[i]) comb_prev[i] = '0;
     foreach (z[i]) z[i] = '0;
     foreach (s[i]) s[i] = '0;
-    pend   = 0;
+    pend = 0;
     u_pend = 0;
+    pend_next = 0;
+    u_next = 0;
   endtask
 
   task automatic clear_modulator();
@@ -239,7 +243,9 @@ module tb_rcv_model
         end else if (slot_tick_i) begin
           fresh = 0;
         end
-        pend = 0;
+        pend = pend_next;
+        u_pend = u_next;
+        pend_next = 0;
         if (slot_tick_i) run_slot(take);
         if (rise_en_i) begin
           logic signed [39:0] e;
@@ -248,8 +254,8 @@ module tb_rcv_model
           old = s;
           s[0] = old[0] + e;
           for (int k = 1; k < 4; k++) s[k] = old[k] + old[k-1];
-          u_pend = sat24((longint'(s[3]) + (longint'(1) << 14)) >>> 15);
-          pend   = 1;
+          u_next = sat24((longint'(s[3]) + (longint'(1) << 14)) >>> 15);
+          pend_next = 1;
         end
       end
       if (slot_tick_i) index = 0;
