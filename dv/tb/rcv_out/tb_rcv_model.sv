@@ -1,5 +1,4 @@
-// Cycle model of the receiver output, written from its specification. Outputs are the
-// values the unit's registers hold after each clock edge.
+// Cycle model of the receiver output, written from its specification
 
 module tb_rcv_model
   import blw_pkg::*;

@@ -1,5 +1,4 @@
-// Receiver output testbench: every output, strobe and event against the cycle model,
-// and the stream's in-band noise from a receiver model that integrates it over time
+// Receiver output testbench against a cycle model, with a follower timebase and a receiver model
 
 module tb_rcv_out;
   import blw_pkg::*;
@@ -53,10 +52,9 @@ module tb_rcv_out;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Timebase as a binaural follower drives it: held phases 100, 140 and 180, the
-  // skipped phase 120 and a step that holds phase 2,559
-  // ---------------------------------------------------------------------------
+  // Follower timebase
+  // It holds phases 100, 140 and 180, skips phase 120 and steps by holding phase 2,559,
+  // as a binaural follower's timebase does.
   int tb_phase;
   bit tb_repeat;
   int extend_cycles;
@@ -169,9 +167,7 @@ module tb_rcv_out;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Acoustic path stand-in: one sample per slot at a fixed phase
-  // ---------------------------------------------------------------------------
+  // Acoustic path stand-in
   typedef enum int {
     SrcZero,
     SrcTone,
@@ -236,9 +232,7 @@ module tb_rcv_out;
   assign rcv_sample.valid = sample_valid;
   assign rcv_sample.data  = sample_data;
 
-  // ---------------------------------------------------------------------------
-  // Map view, control and event log stand-ins
-  // ---------------------------------------------------------------------------
+  // Map, control and event log stand-ins
   logic map_valid;
   logic ac_enable;
   logic [AcMpoW-1:0] mpo;
@@ -281,9 +275,7 @@ module tb_rcv_out;
     events.ready <= !ready_low && ($urandom_range(999) < int'(ready_prob * 1000.0));
   end
 
-  // ---------------------------------------------------------------------------
   // Cycle model and comparison
-  // ---------------------------------------------------------------------------
   logic model_pdm;
   logic model_en;
   logic model_interp_valid;
@@ -384,8 +376,9 @@ module tb_rcv_out;
     end
   end
 
-  // Event log: a taken event must be the oldest expected one of its kind. Dropped
-  // events are counted on lost and come off the front of their queue.
+  // Event log
+  // A taken event must be the oldest expected one of its kind, with its argument. The
+  // stall test checks only that every event is taken or counted lost.
   always @(posedge clk) begin
     if (rst_n) begin
       events_lost += int'(events.lost);
@@ -425,11 +418,9 @@ module tb_rcv_out;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Receiver model: the stream summed over every cycle by four integrators,
-  // dumped every 32 cycles, then an elliptic low-pass to 10 kHz and every 40th
-  // output kept
-  // ---------------------------------------------------------------------------
+  // Receiver model
+  // The stream is summed in every cycle by four integrators and dumped every 32 cycles.
+  // A single integrate-and-dump would fold the noise near 1.92 MHz into the audio band.
   localparam int MaxSections = 8;
   int sections;
   real sos[MaxSections][6];
@@ -550,9 +541,7 @@ module tb_rcv_out;
     return 10.0 * $log10(sum / real'(n) / 0.5);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Helpers
-  // ---------------------------------------------------------------------------
   // Both end on a falling edge, where the tests change their inputs
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
@@ -586,9 +575,7 @@ module tb_rcv_out;
     return int'((longint'(m) * 128 * AcClampScale) >> 16);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Tests
-  // ---------------------------------------------------------------------------
   real analysis_delay;
 
   task automatic load_analysis_delay();
