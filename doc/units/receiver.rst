@@ -354,6 +354,7 @@ Same, follower 200 ppm slow (a 21-cycle period in 51 % of   -90 dBFS      -97.0 
 slots)
 Interpolated peak over clamped input, worst-case sequence   1.4173        1.41728
 at the MPO ceiling
+Same, 1 kHz square wave at the clamp                        1.4173        1.16790
 Comparator, a DC level 4,000 LSB above the bound            one fault     one fault, muted,
                                                                           driver off
 Swap from an MPO of 20,724 to 16,462 in loud sound          no fault      none, with samples
@@ -365,7 +366,7 @@ Two full-scale samples after a quiet stretch                events, then  two ov
 longer than the window                                      a fault       second a fault
 Mute to modulator input zero                                one cycle     one cycle
 Delay of a 1 kHz tone from its sample's valid at phase 700  4.4 samples   4.13 samples
-Every output and event against the cycle model              no mismatch   14.57 million cycles,
+Every output and event against the cycle model              no mismatch   15.19 million cycles,
                                                                           none
 ==========================================================  ============  ====================
 

@@ -698,6 +698,25 @@ module tb_rcv_out;
     check(ratio >= overshoot_bound - 0.001, "worst-case input did not reach the bound");
     check(peak <= longint'(MpoCeiling) << AcMpoShift, "interpolated sample above the MPO");
     check(count_fault_mpo == faults_before, "comparator fault on clamped input");
+
+    // A 1 kHz square wave at the clamp, which is what a limiter in hard overdrive sends
+    pattern.delete();
+    for (int i = 0; i < 24; i++) pattern.push_back(i < 12 ? 1 : -1);
+    pattern_gap = 0;
+    pattern_amp = level;
+    source_index = 0;
+    source = SrcPattern;
+    peak = 0;
+    track_peak = 1'b1;
+    wait_slots(240);
+    track_peak = 1'b0;
+    source = SrcZero;
+    ratio = real'(peak) / real'(level);
+    $display("overshoot: 1 kHz square wave at the clamp, ratio %.5f (bound %.4f)", ratio,
+             overshoot_bound);
+    check(real'(peak) <= overshoot_bound * real'(level) + 1.5,
+          "square wave above the stated bound");
+    check(count_fault_mpo == faults_before, "comparator fault on the square wave");
     wait_slots(10);
   endtask
 
