@@ -222,11 +222,12 @@ A follower lengthens a PDM period to 21 cycles or shortens one to 19, and a one-
 stream turns every such period into a full-scale error pulse. The class-D driver and
 the receiver integrate the stream over time, so we make the modulator integrate over
 time as well. A counter gives the length L of each bit in cycles (the cycles from one
-rise enable to the next, saturating at 63), and the modulator's input and all four of
+rise enable to the next, saturating at 21), and the modulator's input and all four of
 its feedback terms are weighted by L / 20. The length error is then inside the loop and
 gets the same fourth-order shaping as the quantization noise. L outside 19 to 21 is
-taken as the nearer of 19 and 21 for the weights. Such lengths only come from a
-follower's step, which is refused while the receiver plays, and after a reset.
+taken as the nearer of 19 and 21 for the weights. Longer bits only come from a
+follower's step, which is refused while the receiver plays, and shorter ones only from
+the first enable after a reset or a clear.
 
 Update
 ~~~~~~

@@ -20,10 +20,10 @@ module blw_rcv_sdm
     output logic                      overload_o
 );
 
-  localparam int unsigned LengthW = 6;
   localparam int unsigned LengthNominal = PdmDiv;
   localparam int unsigned LengthShort = PdmDiv - 1;
   localparam int unsigned LengthLong = PdmDiv + 1;
+  localparam int unsigned LengthW = $clog2(LengthLong + 1);
   localparam int unsigned SumW = RcvSdmW + 2;
   localparam int unsigned UpdateStages = 5;
 
@@ -64,12 +64,13 @@ module blw_rcv_sdm
   end
 
   // Bit length in cycles
+  // Every length from 21 up weighs the same, so the count stops there.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       length_q <= LengthW'(LengthNominal);
     end else if (rise_en_i) begin
       length_q <= LengthW'(1);
-    end else if (length_q != '1) begin
+    end else if (length_q != LengthW'(LengthLong)) begin
       length_q <= length_q + 1'b1;
     end
   end

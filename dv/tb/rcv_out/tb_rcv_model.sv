@@ -278,7 +278,7 @@ module tb_rcv_model
         end
         bit_line[0] = y;
         if (rise_en_i) length = 1;
-        else if (length != 63) length++;
+        else if (length != 21) length++;
       end
       // The input register takes what the interpolator delivered before this edge
       if (!active_i || muted) in_reg = 0;

@@ -865,6 +865,36 @@ module tb_rcv_out;
   longint unsigned fall_cycle;
   longint unsigned rise_cycle;
 
+  // An overload reported in the cycle of a slot tick belongs to the slot that ends. That
+  // needs the update of the enable at phase 2,559 to overload and a step of exactly four
+  // cycles, so we step every slot under a full-scale tone until it happens.
+  int unsigned tick_overloads;
+  always @(posedge clk) begin
+    if (rst_n && slot_tick && u_dut.sdm_overload) tick_overloads++;
+  end
+
+  task automatic overload_edge_test();
+    int unsigned slots;
+    @(negedge clk);
+    mute_on_fault = 1'b0;
+    mpo = 16'(MpoCeiling);
+    source = SrcTone;
+    tone_amp = 0.99;
+    tone_hz = 2900.0;
+    tick_overloads = 0;
+    slots = 0;
+    while (tick_overloads < 3 && slots < 600) begin
+      step_request = 4;
+      wait_slots(1);
+      slots++;
+    end
+    source = SrcZero;
+    wait_slots(20);
+    $display("overload: %0d overloads reported in a slot tick's cycle within %0d stepped slots",
+             tick_overloads, slots);
+    check(tick_overloads > 0, "no overload reported in a slot tick's cycle");
+  endtask
+
   task automatic mute_test();
     @(negedge clk);
     source = SrcTone;
@@ -1056,6 +1086,7 @@ module tb_rcv_out;
     comparator_test();
     swap_test();
     overload_test();
+    overload_edge_test();
     mute_test();
     step_test();
     off_test();
