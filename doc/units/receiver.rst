@@ -14,8 +14,8 @@ feedback by it, which keeps the follower's adjustments out of the audio band.
 All samples are 24-bit signed with full scale at +/-2^23. Rounding is "round half up",
 ``(v + 2^(s-1)) >>> s`` for a right shift by s, and "saturate" clamps to the signed
 range of the result width. The constants quoted here are generated, together with the
-package ``blw_rcv_pkg``, by ``scripts/gen_rcv_tables.py``, which also prints every
-figure below with ``--report``.
+package ``blw_rcv_pkg``, by ``scripts/gen_rcv_tables.py``, which also prints the
+filter and modulator figures below with ``--report``.
 
 Ports and state
 ---------------
@@ -76,7 +76,7 @@ Interpolator
 ------------
 
 We number the samples taken at slot ticks x[n]. The three stages below turn each one
-into 128 interpolated samples u, one per PDM period of the next slot.
+into 128 interpolated samples u, one per PDM period of the slot that the tick starts.
 
 ================  ===========  ===============================  ==========================
 Stage             Rate out     Filter                           Arithmetic
@@ -134,20 +134,20 @@ four comb outputs of slot n are z0 to z3.
 
 The integrators run at the PDM rise enables. We count the rise enables after each slot
 tick from 0, so the enable at slot phase 19 has index 0 and the one at phase 2,559 has
-index 127. Before the first slot tick after a reset the count starts from the reset. At each enable with index i the integrator input is e = z_(i / 32) when i
-mod 32 is 4 and e = 0 otherwise, and all four integrators move at once from their old
-values:
+index 127. Before the first slot tick after a reset the count starts from the reset.
+At each enable with index i the integrator input e is registered, z_(i / 32) when
+i mod 32 is 4 and 0 otherwise, and in the next cycle all four integrators move at once
+from their old values:
 
 * s1 <= s1 + e
 * s2 <= s2 + s1
 * s3 <= s3 + s2
 * s4 <= s4 + s3
 
-The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4
-in the cycle after the enable and valid in the cycle after that (cycle 2, counting the
-enable as cycle 0). Because the CIC taps are positive and each of its 32
-polyphase branches sums to 2^15, u never lies outside the range of the w that made it,
-so it always fits 24 bits and needs no saturation.
+The interpolated sample is u = (s4 + 2^14) >>> 15, formed from the new s4 and valid
+in cycle 3, counting the enable as cycle 0. Because the CIC taps are positive and each of its 32 polyphase branches
+sums to 2^15, u never lies outside the range of the w that made it, so it always fits
+24 bits and needs no saturation.
 
 Response and overshoot bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,9 +186,9 @@ MPO comparator
 --------------
 
 The comparator is independent of the acoustic path's clamp. It takes the magnitude of
-every interpolated sample u in cycle 2 and compares it in cycle 3 with the bound
-B = M << 7, as M stands in cycle 3. An excess is \|u\| > B, and its strobe is high in
-cycle 4. M is the map's ``ac.mpo`` except after a change.
+every interpolated sample u in cycle 3 and compares it in cycle 4 with the bound
+B = M << 7, as M stands in cycle 4. An excess is \|u\| > B, and its strobe is high in
+cycle 5. M is the map's ``ac.mpo`` except after a change.
 
 When the view's ``ac.mpo`` differs from the value the unit last took, we keep the old
 value as a held MPO for the next 10 slot ticks (if a held value is already running, the
@@ -208,11 +208,10 @@ Modulator
 ---------
 
 The modulator is a cascade of four delaying integrators with distributed feedback and
-a one-bit quantizer on the last one. Its noise transfer
-function has four zeros at DC and the poles of a fourth-order Butterworth high-pass
-(cut-off 0.0633 of the bit rate), so its peak gain is 1.297. With that choice the
-modulator stays stable to an input of about 0.8 of full scale, above the MPO ceiling
-of 0.707. The loop is scaled so that its DC product of inter-stage gains is exactly
+a one-bit quantizer on the last one. Its noise transfer function has four zeros at DC
+and the poles of a fourth-order Butterworth high-pass (cut-off 0.0633 of the bit
+rate), so its peak gain is 1.297. With that choice the generator's model stays stable
+for DC inputs up to 0.80 of full scale, above the MPO ceiling of 0.707. The loop is scaled so that its DC product of inter-stage gains is exactly
 20 x 2^-14, which lets the first integrator count in cycles and the others take plain
 shifts.
 
@@ -223,19 +222,22 @@ A follower lengthens a PDM period to 21 cycles or shortens one to 19, and a one-
 stream turns every such period into a full-scale error pulse. The class-D driver and
 the receiver integrate the stream over time, so we make the modulator integrate over
 time as well. A counter gives the length L of each bit in cycles (the cycles from one
-rise enable to the next, saturating at 63), and the modulator's input and all four of
+rise enable to the next, saturating at 21), and the modulator's input and all four of
 its feedback terms are weighted by L / 20. The length error is then inside the loop and
 gets the same fourth-order shaping as the quantization noise. L outside 19 to 21 is
-taken as the nearer of 19 and 21 for the weights. Such lengths only come from a
-follower's step, which is refused while the receiver plays, and after a reset.
+taken as the nearer of 19 and 21 for the weights. Longer bits only come from a
+follower's step, which is refused while the receiver plays, and shorter ones only from
+the first enable after a reset or a clear.
 
 Update
 ~~~~~~
 
 We call the bit that starts at rise enable k bit k, with output y_k (0 or 1, taken as
--1 or +1 for its sign s_k), length L_k and input u_k, the interpolated sample that the
-CIC formed at enable k (zero while muted). At enable k + 1 the integrators take the
-whole of bit k:
+-1 or +1 for its sign s_k), length L_k (taken as 19 to 21 as above) and input u_k. The
+input is the modulator's input register as it stands at enable k + 1. That register
+takes the sample that the CIC formed at enable k in cycle 3 after that enable, and a
+cycle in which the unit is muted clears it until the next sample arrives. At enable
+k + 1 the integrators take the whole of bit k:
 
 * x1' = x1 + 20 u_k + (L_k - 20) u_k - s_k F1(L_k)
 * x2' = x2 + (x1 >>> 8) - s_k F2(L_k)
@@ -247,9 +249,9 @@ the integrators take the new values. Otherwise the update is an overload and all
 integrators are cleared to 0. We clear rather than clamp because a fourth-order loop
 that has reached its limits keeps cycling there. With clamps in their place, the unit
 testbench (``make test-unit-verilator TESTS=rcv_out``) saw two full-scale samples leave
-the modulator overloaded for 147 slots of zero input. The next bit is y_(k+1) = 1 when the new x4 is at least zero. The
-registers are 33 bits wide (``RcvSdmW``). The first integrator is in cycle units, so
-F1(L) is 2^23 L.
+the modulator overloaded for 147 slots of zero input. The next bit is y_(k+1) = 1 when
+the new x4 is at least zero. The registers are 33 bits wide (``RcvSdmW``). The first
+integrator is in cycle units, so F1(L) is 2^23 L.
 
 ========  ===============  ==============  ==============  ==============
 Stage     C_j              F_j(19)         F_j(20)         F_j(21)
@@ -262,11 +264,10 @@ Stage     C_j              F_j(19)         F_j(20)         F_j(21)
 
 The limits are twice the largest state seen with a 1 kHz tone and a slow ramp at the
 MPO ceiling, rounded up to a power of two less one, so they are never reached in
-normal use.
-After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
+normal use. After a reset or a clear, x1 to x4 are 0, y is 0 and L counts from 20.
 
-The update at enable k + 1 takes L_k, u_k and y_k in the enable cycle (cycle 0), which
-is why u_k is the modulator input as it stands then. ``rcv_pdm_o`` carries y_k from
+The update at enable k + 1 takes L_k, u_k and y_k in the enable cycle (cycle 0).
+``rcv_pdm_o`` carries y_k from
 cycle 6 after rise enable k to cycle 6 after enable k + 1, so every bit lasts exactly as
 long as the PDM period whose length weighted it.
 
@@ -285,8 +286,8 @@ An overload is a fault when the previous overload was at most W slot ticks earli
 where W is ``ac.ovl_window`` and a window of 0 counts as 1. Two overloads in
 consecutive slots are therefore always a fault. A fault raises ``fault_overload`` for
 one cycle and a ``FaultAcOverload`` event (arg 15:0 the same count) along with the
-overload's own strobe and event. The first overload after a reset or a clear is never a fault. The control unit
-sets ``AC_FAULT.OVERLOAD`` and mutes.
+overload's own strobe and event. The first overload after a reset or a clear is never
+a fault. The control unit sets ``AC_FAULT.OVERLOAD`` and mutes.
 
 Events
 ~~~~~~
@@ -303,9 +304,10 @@ Latency
 A sample waits for the next slot tick, at most one slot. From that slot tick, the
 interpolator's group delay is 2.5 samples in the half-band stage, 0.25 in the linear
 stage and 0.48 in the CIC, and the CIC takes its first input at enable index 4 (slot
-phase 99). The integrators add three PDM periods and the modulator one more plus six
-cycles. A tone therefore leaves the unit about 3.3 samples (0.14 ms) after the slot
-tick that took it, and at most 4.3 samples (0.18 ms) after its valid.
+phase 99). The integrators add three PDM periods, and the modulator's loop a little
+more. The unit testbench measures the delay from the phase of a 1 kHz tone in the
+stream: 3.40 samples (0.142 ms) from the slot tick that takes a sample, so at most
+4.4 samples (0.18 ms) from its valid.
 
 Reset
 -----
@@ -353,6 +355,7 @@ Same, follower 200 ppm slow (a 21-cycle period in 51 % of   -90 dBFS      -97.0 
 slots)
 Interpolated peak over clamped input, worst-case sequence   1.4173        1.41728
 at the MPO ceiling
+Same, 1 kHz square wave at the clamp                        1.4173        1.16790
 Comparator, a DC level 4,000 LSB above the bound            one fault     one fault, muted,
                                                                           driver off
 Swap from an MPO of 20,724 to 16,462 in loud sound          no fault      none, with samples
@@ -363,7 +366,8 @@ A level between the two MPOs after the hold                 one fault     one fa
 Two full-scale samples after a quiet stretch                events, then  two overloads, the
 longer than the window                                      a fault       second a fault
 Mute to modulator input zero                                one cycle     one cycle
-Every output and event against the cycle model              no mismatch   14.57 million cycles,
+Delay of a 1 kHz tone from its sample's valid at phase 700  4.4 samples   4.13 samples
+Every output and event against the cycle model              no mismatch   15.19 million cycles,
                                                                           none
 ==========================================================  ============  ====================
 
@@ -380,7 +384,7 @@ cycles while muted, turns the path off through ``ac.enable`` and through the map
 validity, applies a block reset (timebase included) and a soft reset in mid-traffic
 with a sample in the first cycle after each, and stalls the event log so that events
 are counted lost. Run alone on the coverage build that ``make coverage`` uses, the
-testbench covers all 295 lines and 113 of the 114 branches of the three RTL files. The
+testbench covers all 306 lines and 115 of the 116 branches of the three RTL files. The
 branch it misses is the saturation of the count of slots since the last overload, which
 needs more than 131,071 quiet slots (5.5 s). It reaches the checker's five cover points
 (``cov_rcv_fault_mpo``, ``cov_rcv_fault_overload``, ``cov_rcv_overload_alone``,

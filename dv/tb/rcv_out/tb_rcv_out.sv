@@ -1,5 +1,4 @@
-// Receiver output testbench: every output, strobe and event against the cycle model,
-// and the stream's in-band noise from a receiver model that integrates it over time
+// Receiver output testbench against a cycle model, with a follower timebase and a receiver model
 
 module tb_rcv_out;
   import blw_pkg::*;
@@ -53,10 +52,9 @@ module tb_rcv_out;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Timebase as a binaural follower drives it: held phases 100, 140 and 180, the
-  // skipped phase 120 and a step that holds phase 2,559
-  // ---------------------------------------------------------------------------
+  // Follower timebase
+  // It holds phases 100, 140 and 180, skips phase 120 and steps by holding phase 2,559,
+  // as a binaural follower's timebase does.
   int tb_phase;
   bit tb_repeat;
   int extend_cycles;
@@ -169,9 +167,7 @@ module tb_rcv_out;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Acoustic path stand-in: one sample per slot at a fixed phase
-  // ---------------------------------------------------------------------------
+  // Acoustic path stand-in
   typedef enum int {
     SrcZero,
     SrcTone,
@@ -180,6 +176,7 @@ module tb_rcv_out;
   } source_e;
 
   source_e source;
+  longint unsigned first_valid_cycle;
   real tone_amp;
   real tone_hz;
   longint source_const;
@@ -227,6 +224,7 @@ module tb_rcv_out;
     end else if (tb_phase == SamplePhaseTb && !tb_repeat && rst_n) begin
       sample_valid = 1'b1;
       sample_data  = SampleW'(source_value(source_index));
+      if (source_index == 0) first_valid_cycle = cycle;
       source_index = source_index + 1;
     end
   end
@@ -234,9 +232,7 @@ module tb_rcv_out;
   assign rcv_sample.valid = sample_valid;
   assign rcv_sample.data  = sample_data;
 
-  // ---------------------------------------------------------------------------
-  // Map view, control and event log stand-ins
-  // ---------------------------------------------------------------------------
+  // Map, control and event log stand-ins
   logic map_valid;
   logic ac_enable;
   logic [AcMpoW-1:0] mpo;
@@ -279,9 +275,7 @@ module tb_rcv_out;
     events.ready <= !ready_low && ($urandom_range(999) < int'(ready_prob * 1000.0));
   end
 
-  // ---------------------------------------------------------------------------
   // Cycle model and comparison
-  // ---------------------------------------------------------------------------
   logic model_pdm;
   logic model_en;
   logic model_interp_valid;
@@ -382,8 +376,9 @@ module tb_rcv_out;
     end
   end
 
-  // Event log: a taken event must be the oldest expected one of its kind. Dropped
-  // events are counted on lost and come off the front of their queue.
+  // Event log
+  // A taken event must be the oldest expected one of its kind, with its argument. The
+  // stall test checks only that every event is taken or counted lost.
   always @(posedge clk) begin
     if (rst_n) begin
       events_lost += int'(events.lost);
@@ -423,11 +418,9 @@ module tb_rcv_out;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Receiver model: the stream summed over every cycle by four integrators,
-  // dumped every 32 cycles, then an elliptic low-pass to 10 kHz and every 40th
-  // output kept
-  // ---------------------------------------------------------------------------
+  // Receiver model
+  // The stream is summed in every cycle by four integrators and dumped every 32 cycles.
+  // A single integrate-and-dump would fold the noise near 1.92 MHz into the audio band.
   localparam int MaxSections = 8;
   int sections;
   real sos[MaxSections][6];
@@ -506,7 +499,8 @@ module tb_rcv_out;
 
   // Least-squares fit of DC and the tone at the slot-rate frequency, and the
   // residual's power relative to a full-scale sine
-  function automatic real residual_db(real freq_per_cycle, output real amplitude);
+  function automatic real residual_db(real freq_per_cycle, output real amplitude,
+                                      output real phase);
     real a[3][4];
     real basis[3];
     real coef[3];
@@ -537,6 +531,7 @@ module tb_rcv_out;
       coef[p] = sum / a[p][p];
     end
     amplitude = $sqrt(coef[1] * coef[1] + coef[2] * coef[2]);
+    phase = $atan2(coef[1], coef[2]);
     sum = 0.0;
     for (int k = 0; k < n; k++) begin
       res = meas_y[k] - coef[0] - coef[1] * $cos(2.0 * 3.14159265358979 * freq_per_cycle * meas_t[k]
@@ -546,9 +541,7 @@ module tb_rcv_out;
     return 10.0 * $log10(sum / real'(n) / 0.5);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Helpers
-  // ---------------------------------------------------------------------------
   // Both end on a falling edge, where the tests change their inputs
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
@@ -582,12 +575,23 @@ module tb_rcv_out;
     return int'((longint'(m) * 128 * AcClampScale) >> 16);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Tests
-  // ---------------------------------------------------------------------------
+  real analysis_delay;
+
+  task automatic load_analysis_delay();
+    int fd;
+    fd = $fopen("analysis_delay.txt", "r");
+    if (fd == 0) $fatal(1, "analysis_delay.txt missing: run gen.py first");
+    if ($fscanf(fd, "%f", analysis_delay) != 1) $fatal(1, "analysis_delay.txt unreadable");
+    $fclose(fd);
+  endtask
+
   task automatic noise_run(string name, real run_ppm, output real noise_db);
     real amplitude;
+    real phase;
     real freq;
+    real delay;
+    real period;
     longint unsigned start_cycles;
     longint unsigned start_slots;
     @(negedge clk);
@@ -612,7 +616,7 @@ module tb_rcv_out;
     // In cycles, the tone runs at 1 kHz of the slot rate
     freq = 1000.0 / 24000.0 * real'(slot_count - start_slots)
         / real'(slot_cycles_total - start_cycles);
-    noise_db = residual_db(freq, amplitude);
+    noise_db = residual_db(freq, amplitude, phase);
     $display(
         "noise %s: %0d samples, slots %0d to %0d cycles, tone %.5f of full scale, in-band noise and distortion %.2f dBFS (target %.1f)",
         name, meas_y.size(), slot_len_min, slot_len_max, amplitude, noise_db, NoiseTargetDb);
@@ -620,6 +624,18 @@ module tb_rcv_out;
           ));
     check(amplitude > 0.49 && amplitude < 0.51, $sformatf("%s tone amplitude %.4f", name, amplitude
           ));
+    // The fitted phase gives the delay from the first sample's valid to the stream,
+    // modulo the tone's period, and the receiver model's own delay comes off
+    if (run_ppm == 0.0) begin
+      period = 1.0 / freq;
+      delay  = -phase / (2.0 * 3.14159265358979 * freq) - real'(first_valid_cycle) - analysis_delay;
+      delay  = delay - period * $floor(delay / period);
+      $display(
+          "latency: %.0f cycles (%.3f samples) from a sample's valid to the stream, %.3f samples after the slot tick that takes it",
+          delay, delay / real'(SlotCycles),
+          (delay - real'(SlotCycles - SamplePhaseTb)) / real'(SlotCycles));
+      check(delay <= 4.4 * real'(SlotCycles), "latency above 4.4 samples");
+    end
     ppm = 0.0;
   endtask
 
@@ -682,6 +698,25 @@ module tb_rcv_out;
     check(ratio >= overshoot_bound - 0.001, "worst-case input did not reach the bound");
     check(peak <= longint'(MpoCeiling) << AcMpoShift, "interpolated sample above the MPO");
     check(count_fault_mpo == faults_before, "comparator fault on clamped input");
+
+    // A 1 kHz square wave at the clamp, which is what a limiter in hard overdrive sends
+    pattern.delete();
+    for (int i = 0; i < 24; i++) pattern.push_back(i < 12 ? 1 : -1);
+    pattern_gap = 0;
+    pattern_amp = level;
+    source_index = 0;
+    source = SrcPattern;
+    peak = 0;
+    track_peak = 1'b1;
+    wait_slots(240);
+    track_peak = 1'b0;
+    source = SrcZero;
+    ratio = real'(peak) / real'(level);
+    $display("overshoot: 1 kHz square wave at the clamp, ratio %.5f (bound %.4f)", ratio,
+             overshoot_bound);
+    check(real'(peak) <= overshoot_bound * real'(level) + 1.5,
+          "square wave above the stated bound");
+    check(count_fault_mpo == faults_before, "comparator fault on the square wave");
     wait_slots(10);
   endtask
 
@@ -829,6 +864,36 @@ module tb_rcv_out;
   longint unsigned release_cycle;
   longint unsigned fall_cycle;
   longint unsigned rise_cycle;
+
+  // An overload reported in the cycle of a slot tick belongs to the slot that ends. That
+  // needs the update of the enable at phase 2,559 to overload and a step of exactly four
+  // cycles, so we step every slot under a full-scale tone until it happens.
+  int unsigned tick_overloads;
+  always @(posedge clk) begin
+    if (rst_n && slot_tick && u_dut.sdm_overload) tick_overloads++;
+  end
+
+  task automatic overload_edge_test();
+    int unsigned slots;
+    @(negedge clk);
+    mute_on_fault = 1'b0;
+    mpo = 16'(MpoCeiling);
+    source = SrcTone;
+    tone_amp = 0.99;
+    tone_hz = 2900.0;
+    tick_overloads = 0;
+    slots = 0;
+    while (tick_overloads < 3 && slots < 600) begin
+      step_request = 4;
+      wait_slots(1);
+      slots++;
+    end
+    source = SrcZero;
+    wait_slots(20);
+    $display("overload: %0d overloads reported in a slot tick's cycle within %0d stepped slots",
+             tick_overloads, slots);
+    check(tick_overloads > 0, "no overload reported in a slot tick's cycle");
+  endtask
 
   task automatic mute_test();
     @(negedge clk);
@@ -1000,6 +1065,7 @@ module tb_rcv_out;
     sections = 0;
     load_lowpass();
     load_overshoot();
+    load_analysis_delay();
     reset_receiver();
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
@@ -1020,6 +1086,7 @@ module tb_rcv_out;
     comparator_test();
     swap_test();
     overload_test();
+    overload_edge_test();
     mute_test();
     step_test();
     off_test();
