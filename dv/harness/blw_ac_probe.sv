@@ -4,10 +4,9 @@
 module blw_tb_rcv_probe
   import blw_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      sample_valid_i,
-    input logic signed [SampleW-1:0] sample_data_i
+    input logic clk_i,
+    input logic rst_ni,
+    blw_sample_if.tx sample
 );
 
   localparam int PointRcvSample = 11;
@@ -22,7 +21,7 @@ module blw_tb_rcv_probe
   import "DPI-C" function int blw_hook();
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && sample_valid_i) blw_probe(PointRcvSample, 0, longint'(sample_data_i), 0);
+    if (rst_ni && sample.valid) blw_probe(PointRcvSample, 0, longint'(sample.data), 0);
   end
 
   int hook_q = 0;
@@ -35,9 +34,9 @@ module blw_tb_rcv_probe
   // comparator's fault is planted here.
   always @(hook_q[HookRcvSampleForce]) begin
     if (hook_q[HookRcvSampleForce]) begin
-      force rcv_sample.data = {1'b0, {(SampleW - 1) {1'b1}}};
+      force sample.data = {1'b0, {(SampleW - 1) {1'b1}}};
     end else begin
-      release rcv_sample.data;
+      release sample.data;
     end
   end
 
@@ -73,11 +72,10 @@ module blw_tb_afc_probe
 
 endmodule
 
-bind blw_rcv_out blw_tb_rcv_probe u_tb_rcv_probe (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .sample_valid_i(rcv_sample.valid),
-    .sample_data_i (rcv_sample.data)
+bind blw_ac_path blw_tb_rcv_probe u_tb_rcv_probe (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .sample(rcv_sample)
 );
 
 bind blw_afc blw_tb_afc_probe u_tb_afc_probe (

@@ -110,8 +110,10 @@ bool bring_up_acoustic(Harness& h, const AcMap& ac, uint32_t volume = kAcVolumeO
 double receiver_tone(Harness& h, uint64_t from, double seconds, double hz, double* phase = nullptr) {
   const ReceiverModel& receiver = h.acoustic.receiver;
   const size_t first = receiver.index_after(from);
-  const size_t count = static_cast<size_t>(seconds * kRate);
-  if (first + count > receiver.sound.size()) return 0.0;
+  size_t count = static_cast<size_t>(seconds * kRate);
+  // the window that ends at the last cycle run may not be complete yet
+  if (first + count > receiver.sound.size() && first + count <= receiver.sound.size() + 2) count = receiver.sound.size() - first;
+  if (count == 0 || first + count > receiver.sound.size()) return 0.0;
   return tone_amplitude(receiver.sound, first, count, kRate, hz, phase) / std::abs(ReceiverModel::response(hz));
 }
 
@@ -180,8 +182,8 @@ std::array<std::complex<double>, 4> band_responses(const AcMap& ac, double hz) {
   const double f2 = crossover_hz(ac.xover[2]);
   auto low = [&](double corner) { return std::pow(butterworth(hz, corner, false), 2.0); };
   auto high = [&](double corner) { return std::pow(butterworth(hz, corner, true), 2.0); };
-  // each section's all-pass has its own poles, so it is the sum of its low and high pass
-  auto all_pass = [&](double corner) { return butterworth(hz, corner, false) + butterworth(hz, corner, true); };
+  // the all-pass with a section's own poles equals the sum of the fourth-order low and high pass
+  auto all_pass = [&](double corner) { return low(corner) + high(corner); };
   const std::complex<double> l = low(f1) * all_pass(f2);
   const std::complex<double> u = high(f1) * all_pass(f0);
   return {l * low(f0), l * high(f0), u * low(f2), u * high(f2)};
@@ -345,11 +347,13 @@ int test_ac_off(Harness& h) {
   if (!require_receiver(h)) return 1;
   h.boot();
   const uint32_t offsets[] = {kRegAcCtrl, kRegAcVolume, kRegAcStatus, kRegAcFault, kRegAfcTapAddr, kRegAfcTapData, kRegAcCounts};
+  // no double-bit error is known in either fitted path after reset, so both PATH_VALID bits are set
   for (uint32_t offset : offsets) {
     const uint32_t value = h.read(offset);
-    char text[96];
-    std::snprintf(text, sizeof text, "register 0x%03X reads 0 after reset (read 0x%X)", offset, value);
-    h.expect(value == 0, text);
+    const uint32_t expected = offset == kRegAcStatus ? kAcStatusPathValid0 | kAcStatusPathValid1 : 0;
+    char text[120];
+    std::snprintf(text, sizeof text, "register 0x%03X reads 0x%X after reset (read 0x%X)", offset, expected, value);
+    h.expect(value == expected, text);
   }
   if (!h.commit(electric_map())) return 1;
   h.write(kRegAcVolume, 0x1FFFF);
@@ -362,8 +366,11 @@ int test_ac_off(Harness& h) {
   h.pdm.source.set_tone(0.3, 1000.0);
   h.run(10 * kMs);
   const uint32_t status = h.read(kRegAcStatus);
-  h.expect((status & (kAcStatusRcvEnabled | kAcStatusRcvMuted | kAcStatusRamping | kAcStatusLimiting)) == 0,
-           "AC_STATUS shows the receiver neither enabled nor muted with the path off");
+  // RAMPING may show, because the applied volume stays at zero below the target while off
+  char text[120];
+  std::snprintf(text, sizeof text, "AC_STATUS shows the receiver neither enabled nor muted with the path off (read 0x%X)", status);
+  h.expect((status & (kAcStatusRcvEnabled | kAcStatusRcvMuted | kAcStatusLimiting | kAcStatusAdapting0 | kAcStatusAdapting1)) == 0,
+           text);
   h.expect(h.read(kRegAcFault) == 0, "no acoustic fault with the path off");
   return 0;
 }
@@ -1102,8 +1109,8 @@ int test_ac_resets(Harness& h) {
   h.safety.map_cycles.clear();
   // the alignment RAM is cleared in the 256 cycles after every reset
   const ApbResult first = h.apb(false, kRegAcStatus, 0, 0xF, 0);
-  h.expect(!first.error && first.data == kAcStatusAlignInit,
-           "AC_STATUS shows ALIGN_INIT alone in the first access after the block reset");
+  h.expect(!first.error && first.data == (kAcStatusAlignInit | kAcStatusPathValid0 | kAcStatusPathValid1),
+           "AC_STATUS shows ALIGN_INIT and both PATH_VALID in the first access after the block reset");
   h.expect(h.read(kRegAcCtrl) == 0 && h.read(kRegAcVolume) == 0 && h.read(kRegAcFault) == 0 && h.read(kRegAcCounts) == 0,
            "the block reset clears the acoustic registers");
   const uint64_t after_reset = h.cycle;
