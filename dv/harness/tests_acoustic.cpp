@@ -680,6 +680,8 @@ struct FaultSeen {
 FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int event, const std::string& what, int find = 1) {
   FaultSeen seen;
   h.run_until([&] { return receiver_enable(h) == 0; }, static_cast<uint64_t>(find + 4) * kSample);
+  // the receiver model notes an edge when it samples the pins of the next cycle
+  h.run(2);
   enable_falls(h, planted, &seen.fall);
   const uint32_t faults = h.read(kRegAcFault);
   seen.sticky = faults & fault_bit;
@@ -698,6 +700,13 @@ FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int ev
   const uint64_t after = h.cycle;
   h.run(5 * kMs);
   seen.electric_ok = mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0 && !(h.read(kRegFaultStatus) & 0x1F);
+  if (!seen.fall) {
+    const auto& edges = h.acoustic.receiver.enable_edges;
+    std::printf("%s: no fall of rcv_en_o after cycle %llu; rcv_en_o %d now, last edge at cycle %llu to %d, AC_STATUS 0x%X\n",
+                what.c_str(), static_cast<unsigned long long>(planted), receiver_enable(h),
+                static_cast<unsigned long long>(edges.empty() ? 0 : edges.back().first), edges.empty() ? -1 : edges.back().second,
+                h.read(kRegAcStatus));
+  }
   const double delay = seen.fall ? static_cast<double>(seen.fall - planted) / kSample : -1.0;
   std::printf("%s: rcv_en_o fell %.2f samples after the fault was planted, AC_FAULT 0x%X, event 0x%02X %s\n", what.c_str(), delay,
               faults, event, seen.logged ? "logged" : "missing");
@@ -1144,6 +1153,7 @@ int test_ac_resets(Harness& h) {
   h.expect(fall != 0 && fall <= soft + 64, "rcv_en_o falls as the soft reset starts");
   const uint64_t rise = [&] {
     h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs);
+    h.run(2);
     return enable_rise_after(h, soft);
   }();
   h.expect(rise != 0, "the receiver plays again after the soft reset");
