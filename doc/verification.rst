@@ -1240,8 +1240,9 @@ ac_fit_measure          (long list) the cancellers adapt from zero taps for 100 
                         within -10 dB (misalignment) of the computed fitted path
 ac_fault_mpo            the receiver sample forced to full scale for one sample by the probe,
                         because the clamp and the comparator leave no way from the ports
-ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed anew) so that
-                        loud noise overloads the modulator again and again
+ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed anew) and the
+                        receiver sample forced to 0.9 of full scale by the probe, because loud
+                        noise with the raised MPO gave a single overload in 20 ms
 ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
                         samples so that reads reach back to them
 ac_fitted_path          review finding 36: a double-bit error in a fitted-path word found by the

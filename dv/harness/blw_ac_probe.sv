@@ -11,6 +11,8 @@ module blw_tb_rcv_probe
 
   localparam int PointRcvSample = 11;
   localparam int HookRcvSampleForce = 3;
+  localparam int HookRcvSampleHigh = 4;
+  localparam int RcvSampleHigh = 7549747;
 
   import "DPI-C" function void blw_probe(
     input int     point,
@@ -31,10 +33,13 @@ module blw_tb_rcv_probe
   end
 
   // Only a broken clamp could hand the interpolator a full-scale sample, so the MPO
-  // comparator's fault is planted here.
-  always @(hook_q[HookRcvSampleForce]) begin
+  // comparator's fault is planted here. The 0.9 of full scale stays under an MPO raised to
+  // 65,535 but lies past the modulator's stable range, which plants repeated overloads.
+  always @(hook_q[HookRcvSampleForce] or hook_q[HookRcvSampleHigh]) begin
     if (hook_q[HookRcvSampleForce]) begin
       force sample.data = {1'b0, {(SampleW - 1) {1'b1}}};
+    end else if (hook_q[HookRcvSampleHigh]) begin
+      force sample.data = SampleW'(RcvSampleHigh);
     end else begin
       release sample.data;
     end

@@ -38,6 +38,8 @@ enum ProbeHook : uint32_t {
   // the receiver sample between the acoustic path's clamp and the interpolator reads full
   // scale, which only a broken clamp could give
   kHookRcvSampleForce = 1u << 3,
+  // the same sample at 0.9 of full scale, past the modulator's stable range
+  kHookRcvSampleHigh = 1u << 4,
 };
 
 struct ProbeEvent {

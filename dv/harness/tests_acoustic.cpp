@@ -747,8 +747,9 @@ int test_ac_fault_mpo(Harness& h) {
   set_probe_hooks(probe_hooks() | kHookRcvSampleForce);
   h.run(kSample);
   set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleForce));
-  // the forced sample waits for the next sample tick before the interpolator shows it
-  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 2);
+  // the forced sample waits for the next sample tick, and the half-band stage holds it back
+  // for 2.5 samples more before the comparator sees it
+  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 4);
   clear_and_resume(h, kAcFaultMpo, "ac_fault_mpo");
   h.run(4 * kMs);
   return 0;
@@ -757,37 +758,48 @@ int test_ac_fault_mpo(Harness& h) {
 int test_ac_fault_overload(Harness& h) {
   AcMap ac;
   ac.ovl_window = 24000;
-  for (AcBand& band : ac.band) band.gain = kAcGainMaxQ12;
   if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(4 * kMs);
   // No valid map lets the modulator overload: the clamp keeps its input below 0.71 of full
-  // scale, where it is stable. We raise the MPO to 65,535 in the compute bank, with the CRC
-  // signed anew, so the clamp lets out two thirds of full scale and the interpolator's
-  // overshoot takes the modulator past its stable range.
+  // scale, where it is stable, and even with the MPO raised to 65,535 loud noise gave a single
+  // overload in 20 ms. We raise the MPO in the compute bank (with the CRC signed anew), so that
+  // the comparator stays quiet, and the probe forces the receiver sample to 0.9 of full scale.
   std::string reason;
-  const MapImage image = [&] {
-    MapImage built = build_image(electric_map());
-    put_acoustic(built, ac);
-    return built;
-  }();
+  MapImage image = build_image(electric_map());
+  put_acoustic(image, ac);
   const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
   h.declare_acoustic_outside();
   const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
   h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
   if (!planted_ok) return 1;
-  h.pdm.source.set_noise(0.3, h.options.seed);
+  h.run(2 * kSample);
   const uint64_t planted = h.cycle;
-  const bool fell = h.run_until([&] { return receiver_enable(h) == 0; }, 20 * kMs);
-  h.expect(fell, "a repeated overload within 20 ms of full-scale drive mutes the receiver");
+  set_probe_hooks(probe_hooks() | kHookRcvSampleHigh);
+  const bool fell = h.run_until([&] { return receiver_enable(h) == 0; }, 20 * kSample);
+  set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleHigh));
+  h.run(2);
+  uint64_t fall = 0;
+  enable_falls(h, planted, &fall);
   const uint32_t counts = h.read(kRegAcCounts);
+  const uint32_t faults = h.read(kRegAcFault);
   const std::vector<LogEntry> log = drain_log(h);
   const auto overloads = entries_of(log, kEvAcOverload);
-  const auto faults = entries_of(log, kEvFaultAcOverload);
-  std::printf("ac_fault_overload: %zu AcOverload and %zu FaultAcOverload events, AC_COUNTS 0x%08X, AC_FAULT 0x%X\n",
-              overloads.size(), faults.size(), counts, h.read(kRegAcFault));
-  h.expect(!overloads.empty() && !faults.empty(), "the overloads and the fault are logged");
+  const auto fault_records = entries_of(log, kEvFaultAcOverload);
+  std::printf("ac_fault_overload: rcv_en_o fell %.2f samples after the force, %zu AcOverload and %zu FaultAcOverload events, "
+              "AC_COUNTS 0x%08X, AC_FAULT 0x%X\n",
+              fall ? static_cast<double>(fall - planted) / kSample : -1.0, overloads.size(), fault_records.size(), counts, faults);
+  h.expect(fell, "repeated overloads mute the receiver");
+  h.expect(!overloads.empty() && !fault_records.empty(), "the overloads and the fault are logged");
   h.expect((counts & 0xFFFF) >= 2, "AC_COUNTS counts at least two overloads");
-  h.expect(h.read(kRegAcFault) & kAcFaultOverload, "AC_FAULT shows OVERLOAD");
-  h.expect(!(h.read(kRegAcFault) & kAcFaultMpo), "the raised MPO kept the comparator quiet, so the fault is the overload alone");
+  h.expect(faults & kAcFaultOverload, "AC_FAULT shows OVERLOAD");
+  h.expect(!(faults & kAcFaultMpo), "the raised MPO kept the comparator quiet, so the fault is the overload alone");
+  if (!fault_records.empty() && fall) {
+    const uint32_t now_slot = h.read(kRegTimestamp);
+    const double fall_slot = static_cast<double>(now_slot) - static_cast<double>(h.cycle - fall) / kSample;
+    h.expect(fall_slot - static_cast<double>(fault_records.front().time) <= 1.05,
+             "rcv_en_o falls at the sample tick that ends the slot of the fault");
+  }
   const uint64_t after = h.cycle;
   h.run(5 * kMs);
   h.expect(mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0, "stimulation goes on through the overload fault");
@@ -900,8 +912,9 @@ int test_ac_fitted_path(Harness& h) {
 int test_ac_electric_faults(Harness& h) {
   AcMap ac;
   if (!bring_up_acoustic(h, ac)) return 1;
+  // the tone needs about 3 ms to reach the receiver
   h.pdm.source.set_tone(0.1, 1000.0);
-  h.run(4 * kMs);
+  h.run(8 * kMs);
   const double before = receiver_tone(h, h.cycle - 3 * kMs, 0.003, 1000.0);
 
   // double-bit errors in the 24 kHz history
