@@ -135,9 +135,13 @@ std::vector<LogEntry> entries_of(const std::vector<LogEntry>& log, int code) {
   return kept;
 }
 
-// Reads the compute bank, changes one word, signs the image anew and writes both words back
+// Reads the compute bank, changes one word, signs the image anew and writes both words back.
+// The CRC sweep reads one word a cycle, so a sweep that had read the old word and then read the
+// new CRC would fail. A write to FAULT_CLEAR restarts the sweep, and we patch the bank within
+// the few cycles before it reaches the word.
 bool patch_compute_bank(Harness& h, int word, uint32_t value, std::string& reason) {
   const int bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  h.apb(true, kRegFaultClear, 1u << kFaultRamDed, 0xF, 0);
   MapImage image{};
   for (int w = 0; w < kMapWords; ++w)
     if (!read_map_word(h.options.model_name, bank, w, image[static_cast<size_t>(w)], reason)) return false;
@@ -534,7 +538,7 @@ struct LoopRun {
   bool muted = false;
 };
 
-LoopRun closed_loop_run(Harness& h, int fit, double gain_db, bool fitted, bool adapt, double seconds) {
+LoopRun closed_loop_run(Harness& h, int fit, double gain_db, double scene, bool fitted, bool adapt, double seconds) {
   LoopRun result;
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
@@ -542,7 +546,7 @@ LoopRun closed_loop_run(Harness& h, int fit, double gain_db, bool fitted, bool a
   ac.afc_mu = 16;
   for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
   h.acoustic.set_path(fit, 0.0);
-  h.pdm.source.set_noise(0.003, h.options.seed);
+  h.pdm.source.set_noise(scene, h.options.seed);
   const auto path = fitted_path(fit, 0.0, kLoopBulk);
   const bool up = bring_up_acoustic(h, ac, kAcVolumeOne, [&] {
     if (fitted) load_fitted_paths(h, path);
@@ -573,7 +577,11 @@ int test_ac_stable(Harness& h) {
   const double above = std::stod(h.arg("above_db", "6"));
   const double gain_db = -path_peak_db(fit) + above;
   const double seconds = std::stod(h.arg("seconds", "0.04"));
-  std::printf("ac_stable: %s fit, path peak %.1f dB, forward gain %.1f dB\n", fit_name(fit), path_peak_db(fit), gain_db);
+  // the scene is set so that the forward gain alone plays it at -35 dBFS RMS, well below the limiter
+  const double expected = std::pow(10.0, -35.0 / 20.0);
+  const double scene = expected / std::pow(10.0, gain_db / 20.0);
+  std::printf("ac_stable: %s fit, path peak %.1f dB, forward gain %.1f dB, scene %.1f dBFS RMS\n", fit_name(fit), path_peak_db(fit),
+              gain_db, db(scene));
 
   // without the canceller: no fitted path and no adaptation, so the estimate stays zero
   LoopRun off;
@@ -582,18 +590,19 @@ int test_ac_stable(Harness& h) {
     options.test = h.options.test + "_off";
     options.model_name = "OFF";
     Harness bare(options);
-    off = closed_loop_run(bare, fit, gain_db, false, false, seconds);
+    off = closed_loop_run(bare, fit, gain_db, scene, false, false, seconds);
     std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s\n", db(off.peak),
                 db(off.last_rms), off.limiting ? "engaged" : "never engaged");
   }
   Verilated::threadContextp(h.context.get());
-  const LoopRun on = closed_loop_run(h, fit, gain_db, true, true, seconds);
-  const double clamp = mpo_fraction(kAcMpoCeiling) * kAcClampScale / 65536.0;
-  std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s, %ld guard resets\n",
-              db(on.peak), db(on.last_rms), on.limiting ? "engaged" : "never engaged", on.guard_resets);
-  h.expect(off.limiting || off.peak >= 0.5 * clamp,
+  const LoopRun on = closed_loop_run(h, fit, gain_db, scene, true, true, seconds);
+  std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS (the forward gain alone gives "
+              "%.2f dBFS), limiter %s, %ld guard resets\n",
+              db(on.peak), db(on.last_rms), db(expected), on.limiting ? "engaged" : "never engaged", on.guard_resets);
+  h.expect(off.limiting || off.last_rms >= expected * std::pow(10.0, 10.0 / 20.0),
            "without the canceller the loop howls at this gain, so the gain is above the canceller-off limit");
-  h.expect(!on.limiting && on.peak < 0.25 * clamp, "from the fitted start the loop stays stable, the limiter never engaged");
+  h.expect(!on.limiting && on.last_rms <= expected * std::pow(10.0, 3.0 / 20.0),
+           "from the fitted start the loop stays within 3 dB of the forward gain alone, the limiter never engaged");
   h.expect(on.guard_resets == 0 && !on.muted, "no guard reset and no mute in the stable run");
   check_mpo(h, kAcMpoCeiling, 0, "ac_stable");
   return 0;
