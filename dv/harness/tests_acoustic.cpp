@@ -590,7 +590,8 @@ int test_ac_stable(Harness& h) {
     options.test = h.options.test + "_off";
     options.model_name = "OFF";
     Harness bare(options);
-    off = closed_loop_run(bare, fit, gain_db, scene, false, false, seconds);
+    // a howl starts from the scene's level and may take a while to reach the limiter
+    off = closed_loop_run(bare, fit, gain_db, scene, false, false, 2.0 * seconds);
     std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s\n", db(off.peak),
                 db(off.last_rms), off.limiting ? "engaged" : "never engaged");
   }
