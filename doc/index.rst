@@ -21,9 +21,12 @@ swap and the binaural link. Each unit has a bit-true description of its own.
    signoff
    mutants
    units/audio
+   units/canceller
    units/filterbank
    units/frame
    units/link
    units/binaural
+   units/acoustic
+   units/receiver
    units/control
    units/library

@@ -1,5 +1,8 @@
+chk/blw_afc_chk.sv
 chk/blw_agc_chk.sv
+chk/blw_ac_path_chk.sv
 chk/blw_apb_regs_chk.sv
+chk/blw_ac_regs_chk.sv
 chk/blw_bin_agc_pair_chk.sv
 chk/blw_beamformer_chk.sv
 chk/blw_bin_link_chk.sv
@@ -38,6 +41,8 @@ chk/blw_map_swap_formal_chk.sv
 chk/blw_mic_health_chk.sv
 chk/blw_noise_red_chk.sv
 chk/blw_pdm_rx_chk.sv
+chk/blw_rcv_interp_chk.sv
+chk/blw_rcv_out_chk.sv
 chk/blw_ram_1p_chk.sv
 chk/blw_ram_2p_chk.sv
 chk/blw_scheduler_chk.sv

@@ -24,7 +24,11 @@ PROOFS := \
   slot_bound:requests \
   slot_bound:requests_cover \
   mailbox:prove \
-  mailbox:cover
+  mailbox:cover \
+  ac_clamp:prove \
+  ac_clamp:cover \
+  rcv_mute:prove \
+  rcv_mute:cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 
