@@ -12,7 +12,7 @@ DESIGN_FILES ?= -F $(ROOT)/rtl/blw.f -F $(ROOT)/rtl/blw_chk.f -F $(ROOT)/dv/sim/
 # no map bank registers to reach, and with VPI the simulator builds a netlist into a
 # program about fifty times slower.
 RTL_BUILD = $(findstring rtl/blw.f,$(DESIGN_FILES))
-PROBE_FILES = $(if $(RTL_BUILD),$(ROOT)/dv/harness/blw_tb_probe.sv $(ROOT)/dv/harness/blw_bin_probe.sv)
+PROBE_FILES = $(if $(RTL_BUILD),$(ROOT)/dv/harness/blw_tb_probe.sv $(ROOT)/dv/harness/blw_bin_probe.sv $(ROOT)/dv/harness/blw_ac_probe.sv)
 HARNESS_SOURCES := $(wildcard $(ROOT)/dv/harness/*.cpp) $(wildcard $(ROOT)/dv/model/*.cpp)
 HARNESS_HEADERS := $(wildcard $(ROOT)/dv/harness/*.h) $(wildcard $(ROOT)/dv/model/*.h)
 PUBLIC_CONFIG := $(ROOT)/dv/harness/public.vlt
