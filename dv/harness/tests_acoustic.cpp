@@ -110,8 +110,10 @@ bool bring_up_acoustic(Harness& h, const AcMap& ac, uint32_t volume = kAcVolumeO
 double receiver_tone(Harness& h, uint64_t from, double seconds, double hz, double* phase = nullptr) {
   const ReceiverModel& receiver = h.acoustic.receiver;
   const size_t first = receiver.index_after(from);
-  const size_t count = static_cast<size_t>(seconds * kRate);
-  if (first + count > receiver.sound.size()) return 0.0;
+  size_t count = static_cast<size_t>(seconds * kRate);
+  // the window that ends at the last cycle run may not be complete yet
+  if (first + count > receiver.sound.size() && first + count <= receiver.sound.size() + 2) count = receiver.sound.size() - first;
+  if (count == 0 || first + count > receiver.sound.size()) return 0.0;
   return tone_amplitude(receiver.sound, first, count, kRate, hz, phase) / std::abs(ReceiverModel::response(hz));
 }
 
@@ -133,9 +135,13 @@ std::vector<LogEntry> entries_of(const std::vector<LogEntry>& log, int code) {
   return kept;
 }
 
-// Reads the compute bank, changes one word, signs the image anew and writes both words back
+// Reads the compute bank, changes one word, signs the image anew and writes both words back.
+// The CRC sweep reads one word a cycle, so a sweep that had read the old word and then read the
+// new CRC would fail. A write to FAULT_CLEAR restarts the sweep, and we patch the bank within
+// the few cycles before it reaches the word.
 bool patch_compute_bank(Harness& h, int word, uint32_t value, std::string& reason) {
   const int bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  h.apb(true, kRegFaultClear, 1u << kFaultRamDed, 0xF, 0);
   MapImage image{};
   for (int w = 0; w < kMapWords; ++w)
     if (!read_map_word(h.options.model_name, bank, w, image[static_cast<size_t>(w)], reason)) return false;
@@ -180,8 +186,8 @@ std::array<std::complex<double>, 4> band_responses(const AcMap& ac, double hz) {
   const double f2 = crossover_hz(ac.xover[2]);
   auto low = [&](double corner) { return std::pow(butterworth(hz, corner, false), 2.0); };
   auto high = [&](double corner) { return std::pow(butterworth(hz, corner, true), 2.0); };
-  // each section's all-pass has its own poles, so it is the sum of its low and high pass
-  auto all_pass = [&](double corner) { return butterworth(hz, corner, false) + butterworth(hz, corner, true); };
+  // the all-pass with a section's own poles equals the sum of the fourth-order low and high pass
+  auto all_pass = [&](double corner) { return low(corner) + high(corner); };
   const std::complex<double> l = low(f1) * all_pass(f2);
   const std::complex<double> u = high(f1) * all_pass(f0);
   return {l * low(f0), l * high(f0), u * low(f2), u * high(f2)};
@@ -345,11 +351,13 @@ int test_ac_off(Harness& h) {
   if (!require_receiver(h)) return 1;
   h.boot();
   const uint32_t offsets[] = {kRegAcCtrl, kRegAcVolume, kRegAcStatus, kRegAcFault, kRegAfcTapAddr, kRegAfcTapData, kRegAcCounts};
+  // no double-bit error is known in either fitted path after reset, so both PATH_VALID bits are set
   for (uint32_t offset : offsets) {
     const uint32_t value = h.read(offset);
-    char text[96];
-    std::snprintf(text, sizeof text, "register 0x%03X reads 0 after reset (read 0x%X)", offset, value);
-    h.expect(value == 0, text);
+    const uint32_t expected = offset == kRegAcStatus ? kAcStatusPathValid0 | kAcStatusPathValid1 : 0;
+    char text[120];
+    std::snprintf(text, sizeof text, "register 0x%03X reads 0x%X after reset (read 0x%X)", offset, expected, value);
+    h.expect(value == expected, text);
   }
   if (!h.commit(electric_map())) return 1;
   h.write(kRegAcVolume, 0x1FFFF);
@@ -362,8 +370,11 @@ int test_ac_off(Harness& h) {
   h.pdm.source.set_tone(0.3, 1000.0);
   h.run(10 * kMs);
   const uint32_t status = h.read(kRegAcStatus);
-  h.expect((status & (kAcStatusRcvEnabled | kAcStatusRcvMuted | kAcStatusRamping | kAcStatusLimiting)) == 0,
-           "AC_STATUS shows the receiver neither enabled nor muted with the path off");
+  // RAMPING may show, because the applied volume stays at zero below the target while off
+  char text[120];
+  std::snprintf(text, sizeof text, "AC_STATUS shows the receiver neither enabled nor muted with the path off (read 0x%X)", status);
+  h.expect((status & (kAcStatusRcvEnabled | kAcStatusRcvMuted | kAcStatusLimiting | kAcStatusAdapting0 | kAcStatusAdapting1)) == 0,
+           text);
   h.expect(h.read(kRegAcFault) == 0, "no acoustic fault with the path off");
   return 0;
 }
@@ -527,7 +538,7 @@ struct LoopRun {
   bool muted = false;
 };
 
-LoopRun closed_loop_run(Harness& h, int fit, double gain_db, bool fitted, bool adapt, double seconds) {
+LoopRun closed_loop_run(Harness& h, int fit, double gain_db, double scene, bool fitted, bool adapt, double seconds) {
   LoopRun result;
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
@@ -535,7 +546,7 @@ LoopRun closed_loop_run(Harness& h, int fit, double gain_db, bool fitted, bool a
   ac.afc_mu = 16;
   for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
   h.acoustic.set_path(fit, 0.0);
-  h.pdm.source.set_noise(0.003, h.options.seed);
+  h.pdm.source.set_noise(scene, h.options.seed);
   const auto path = fitted_path(fit, 0.0, kLoopBulk);
   const bool up = bring_up_acoustic(h, ac, kAcVolumeOne, [&] {
     if (fitted) load_fitted_paths(h, path);
@@ -566,7 +577,11 @@ int test_ac_stable(Harness& h) {
   const double above = std::stod(h.arg("above_db", "6"));
   const double gain_db = -path_peak_db(fit) + above;
   const double seconds = std::stod(h.arg("seconds", "0.04"));
-  std::printf("ac_stable: %s fit, path peak %.1f dB, forward gain %.1f dB\n", fit_name(fit), path_peak_db(fit), gain_db);
+  // the scene is set so that the forward gain alone plays it at -35 dBFS RMS, well below the limiter
+  const double expected = std::pow(10.0, -35.0 / 20.0);
+  const double scene = expected / std::pow(10.0, gain_db / 20.0);
+  std::printf("ac_stable: %s fit, path peak %.1f dB, forward gain %.1f dB, scene %.1f dBFS RMS\n", fit_name(fit), path_peak_db(fit),
+              gain_db, db(scene));
 
   // without the canceller: no fitted path and no adaptation, so the estimate stays zero
   LoopRun off;
@@ -575,18 +590,20 @@ int test_ac_stable(Harness& h) {
     options.test = h.options.test + "_off";
     options.model_name = "OFF";
     Harness bare(options);
-    off = closed_loop_run(bare, fit, gain_db, false, false, seconds);
+    // a howl starts from the scene's level and may take a while to reach the limiter
+    off = closed_loop_run(bare, fit, gain_db, scene, false, false, 2.0 * seconds);
     std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s\n", db(off.peak),
                 db(off.last_rms), off.limiting ? "engaged" : "never engaged");
   }
   Verilated::threadContextp(h.context.get());
-  const LoopRun on = closed_loop_run(h, fit, gain_db, true, true, seconds);
-  const double clamp = mpo_fraction(kAcMpoCeiling) * kAcClampScale / 65536.0;
-  std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s, %ld guard resets\n",
-              db(on.peak), db(on.last_rms), on.limiting ? "engaged" : "never engaged", on.guard_resets);
-  h.expect(off.limiting || off.peak >= 0.5 * clamp,
+  const LoopRun on = closed_loop_run(h, fit, gain_db, scene, true, true, seconds);
+  std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS (the forward gain alone gives "
+              "%.2f dBFS), limiter %s, %ld guard resets\n",
+              db(on.peak), db(on.last_rms), db(expected), on.limiting ? "engaged" : "never engaged", on.guard_resets);
+  h.expect(off.limiting || off.last_rms >= expected * std::pow(10.0, 10.0 / 20.0),
            "without the canceller the loop howls at this gain, so the gain is above the canceller-off limit");
-  h.expect(!on.limiting && on.peak < 0.25 * clamp, "from the fitted start the loop stays stable, the limiter never engaged");
+  h.expect(!on.limiting && on.last_rms <= expected * std::pow(10.0, 3.0 / 20.0),
+           "from the fitted start the loop stays within 3 dB of the forward gain alone, the limiter never engaged");
   h.expect(on.guard_resets == 0 && !on.muted, "no guard reset and no mute in the stable run");
   check_mpo(h, kAcMpoCeiling, 0, "ac_stable");
   return 0;
@@ -673,6 +690,8 @@ struct FaultSeen {
 FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int event, const std::string& what, int find = 1) {
   FaultSeen seen;
   h.run_until([&] { return receiver_enable(h) == 0; }, static_cast<uint64_t>(find + 4) * kSample);
+  // the receiver model notes an edge when it samples the pins of the next cycle
+  h.run(2);
   enable_falls(h, planted, &seen.fall);
   const uint32_t faults = h.read(kRegAcFault);
   seen.sticky = faults & fault_bit;
@@ -691,6 +710,13 @@ FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int ev
   const uint64_t after = h.cycle;
   h.run(5 * kMs);
   seen.electric_ok = mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0 && !(h.read(kRegFaultStatus) & 0x1F);
+  if (!seen.fall) {
+    const auto& edges = h.acoustic.receiver.enable_edges;
+    std::printf("%s: no fall of rcv_en_o after cycle %llu; rcv_en_o %d now, last edge at cycle %llu to %d, AC_STATUS 0x%X\n",
+                what.c_str(), static_cast<unsigned long long>(planted), receiver_enable(h),
+                static_cast<unsigned long long>(edges.empty() ? 0 : edges.back().first), edges.empty() ? -1 : edges.back().second,
+                h.read(kRegAcStatus));
+  }
   const double delay = seen.fall ? static_cast<double>(seen.fall - planted) / kSample : -1.0;
   std::printf("%s: rcv_en_o fell %.2f samples after the fault was planted, AC_FAULT 0x%X, event 0x%02X %s\n", what.c_str(), delay,
               faults, event, seen.logged ? "logged" : "missing");
@@ -731,8 +757,9 @@ int test_ac_fault_mpo(Harness& h) {
   set_probe_hooks(probe_hooks() | kHookRcvSampleForce);
   h.run(kSample);
   set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleForce));
-  // the forced sample waits for the next sample tick before the interpolator shows it
-  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 2);
+  // the forced sample waits for the next sample tick, and the half-band stage holds it back
+  // for 2.5 samples more before the comparator sees it
+  observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 4);
   clear_and_resume(h, kAcFaultMpo, "ac_fault_mpo");
   h.run(4 * kMs);
   return 0;
@@ -741,37 +768,48 @@ int test_ac_fault_mpo(Harness& h) {
 int test_ac_fault_overload(Harness& h) {
   AcMap ac;
   ac.ovl_window = 24000;
-  for (AcBand& band : ac.band) band.gain = kAcGainMaxQ12;
   if (!bring_up_acoustic(h, ac)) return 1;
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(4 * kMs);
   // No valid map lets the modulator overload: the clamp keeps its input below 0.71 of full
-  // scale, where it is stable. We raise the MPO to 65,535 in the compute bank, with the CRC
-  // signed anew, so the clamp lets out two thirds of full scale and the interpolator's
-  // overshoot takes the modulator past its stable range.
+  // scale, where it is stable, and even with the MPO raised to 65,535 loud noise gave a single
+  // overload in 20 ms. We raise the MPO in the compute bank (with the CRC signed anew), so that
+  // the comparator stays quiet, and the probe forces the receiver sample to 0.9 of full scale.
   std::string reason;
-  const MapImage image = [&] {
-    MapImage built = build_image(electric_map());
-    put_acoustic(built, ac);
-    return built;
-  }();
+  MapImage image = build_image(electric_map());
+  put_acoustic(image, ac);
   const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
   h.declare_acoustic_outside();
   const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
   h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
   if (!planted_ok) return 1;
-  h.pdm.source.set_noise(0.3, h.options.seed);
+  h.run(2 * kSample);
   const uint64_t planted = h.cycle;
-  const bool fell = h.run_until([&] { return receiver_enable(h) == 0; }, 20 * kMs);
-  h.expect(fell, "a repeated overload within 20 ms of full-scale drive mutes the receiver");
+  set_probe_hooks(probe_hooks() | kHookRcvSampleHigh);
+  const bool fell = h.run_until([&] { return receiver_enable(h) == 0; }, 20 * kSample);
+  set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleHigh));
+  h.run(2);
+  uint64_t fall = 0;
+  enable_falls(h, planted, &fall);
   const uint32_t counts = h.read(kRegAcCounts);
+  const uint32_t faults = h.read(kRegAcFault);
   const std::vector<LogEntry> log = drain_log(h);
   const auto overloads = entries_of(log, kEvAcOverload);
-  const auto faults = entries_of(log, kEvFaultAcOverload);
-  std::printf("ac_fault_overload: %zu AcOverload and %zu FaultAcOverload events, AC_COUNTS 0x%08X, AC_FAULT 0x%X\n",
-              overloads.size(), faults.size(), counts, h.read(kRegAcFault));
-  h.expect(!overloads.empty() && !faults.empty(), "the overloads and the fault are logged");
+  const auto fault_records = entries_of(log, kEvFaultAcOverload);
+  std::printf("ac_fault_overload: rcv_en_o fell %.2f samples after the force, %zu AcOverload and %zu FaultAcOverload events, "
+              "AC_COUNTS 0x%08X, AC_FAULT 0x%X\n",
+              fall ? static_cast<double>(fall - planted) / kSample : -1.0, overloads.size(), fault_records.size(), counts, faults);
+  h.expect(fell, "repeated overloads mute the receiver");
+  h.expect(!overloads.empty() && !fault_records.empty(), "the overloads and the fault are logged");
   h.expect((counts & 0xFFFF) >= 2, "AC_COUNTS counts at least two overloads");
-  h.expect(h.read(kRegAcFault) & kAcFaultOverload, "AC_FAULT shows OVERLOAD");
-  h.expect(!(h.read(kRegAcFault) & kAcFaultMpo), "the raised MPO kept the comparator quiet, so the fault is the overload alone");
+  h.expect(faults & kAcFaultOverload, "AC_FAULT shows OVERLOAD");
+  h.expect(!(faults & kAcFaultMpo), "the raised MPO kept the comparator quiet, so the fault is the overload alone");
+  if (!fault_records.empty() && fall) {
+    const uint32_t now_slot = h.read(kRegTimestamp);
+    const double fall_slot = static_cast<double>(now_slot) - static_cast<double>(h.cycle - fall) / kSample;
+    h.expect(fall_slot - static_cast<double>(fault_records.front().time) <= 1.05,
+             "rcv_en_o falls at the sample tick that ends the slot of the fault");
+  }
   const uint64_t after = h.cycle;
   h.run(5 * kMs);
   h.expect(mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0, "stimulation goes on through the overload fault");
@@ -884,8 +922,9 @@ int test_ac_fitted_path(Harness& h) {
 int test_ac_electric_faults(Harness& h) {
   AcMap ac;
   if (!bring_up_acoustic(h, ac)) return 1;
+  // the tone needs about 3 ms to reach the receiver
   h.pdm.source.set_tone(0.1, 1000.0);
-  h.run(4 * kMs);
+  h.run(8 * kMs);
   const double before = receiver_tone(h, h.cycle - 3 * kMs, 0.003, 1000.0);
 
   // double-bit errors in the 24 kHz history
@@ -1102,8 +1141,8 @@ int test_ac_resets(Harness& h) {
   h.safety.map_cycles.clear();
   // the alignment RAM is cleared in the 256 cycles after every reset
   const ApbResult first = h.apb(false, kRegAcStatus, 0, 0xF, 0);
-  h.expect(!first.error && first.data == kAcStatusAlignInit,
-           "AC_STATUS shows ALIGN_INIT alone in the first access after the block reset");
+  h.expect(!first.error && first.data == (kAcStatusAlignInit | kAcStatusPathValid0 | kAcStatusPathValid1),
+           "AC_STATUS shows ALIGN_INIT and both PATH_VALID in the first access after the block reset");
   h.expect(h.read(kRegAcCtrl) == 0 && h.read(kRegAcVolume) == 0 && h.read(kRegAcFault) == 0 && h.read(kRegAcCounts) == 0,
            "the block reset clears the acoustic registers");
   const uint64_t after_reset = h.cycle;
@@ -1137,6 +1176,7 @@ int test_ac_resets(Harness& h) {
   h.expect(fall != 0 && fall <= soft + 64, "rcv_en_o falls as the soft reset starts");
   const uint64_t rise = [&] {
     h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs);
+    h.run(2);
     return enable_rise_after(h, soft);
   }();
   h.expect(rise != 0, "the receiver plays again after the soft reset");
