@@ -28,8 +28,35 @@ module blw_ac_path_chk
 );
 
   localparam int unsigned Latency = 179;
+  localparam int unsigned MuteWindow = 20;
+  localparam int unsigned SinceW = $clog2(Latency + 2);
+  localparam int unsigned MuteRunW = $clog2(MuteWindow + 1);
 
-  logic [SampleW-1:0] magnitude;
+  logic [ SampleW-1:0] magnitude;
+  logic [  SinceW-1:0] since_beam_q;
+  logic [MuteRunW-1:0] mute_run_q;
+
+  // Counters stand in for deep $past terms, which the simulator keeps as long shift chains.
+  // Both start saturated, so nothing after reset looks like an old beam sample or mute.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_beam_q <= '1;
+    end else if (beam_valid_i) begin
+      since_beam_q <= SinceW'(1);
+    end else if (since_beam_q != '1) begin
+      since_beam_q <= since_beam_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mute_run_q <= MuteRunW'(MuteWindow);
+    end else if (!mute_i) begin
+      mute_run_q <= '0;
+    end else if (mute_run_q != MuteRunW'(MuteWindow)) begin
+      mute_run_q <= mute_run_q + 1'b1;
+    end
+  end
 
   assign magnitude = out_data_i[SampleW-1] ? SampleW'(-out_data_i) : SampleW'(out_data_i);
 
@@ -55,9 +82,8 @@ module blw_ac_path_chk
   else $error("%m: no receiver sample %0d cycles after a beam sample", Latency);
 
   a_no_extra :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> $past(
-      beam_valid_i, Latency
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_i |-> since_beam_q == SinceW'(Latency))
   else $error("%m: receiver sample without a beam sample");
 
   // Sequenced stages start only when idle
@@ -95,11 +121,8 @@ module blw_ac_path_chk
   cov_ac_ramp_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(ramping_i) && !mute_i);
   cov_ac_mute_in_path :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i && $past(
-      mute_i
-  ) && !$past(
-      mute_i, 20
-  ));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_i && mute_run_q != '0 && mute_run_q < MuteRunW'(MuteWindow));
   cov_ac_shift_on :
   cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i && shift_on_i);
   cov_ac_ram_single :
