@@ -29,8 +29,6 @@ module blw_afc
   localparam int unsigned EnergyW = 53;
   localparam int unsigned EnergyMsbW = $clog2(EnergyW);
   localparam int unsigned EnergyEpsShift = 30;
-  localparam int unsigned RecipIdxW = 4;
-  localparam int unsigned RecipW = 16;
   localparam int unsigned StepW = 23;
   localparam int unsigned EstFrac = AfcTapW - 1;
   localparam int unsigned UpdateW = 34;
@@ -43,8 +41,9 @@ module blw_afc
   localparam int unsigned GuardW = ProdW + 16;
   localparam int unsigned CountW = 16;
   localparam int unsigned IdxW = AfcTapIdxW;
+  localparam int unsigned OpW = 4;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [OpW-1:0] {
     OpIdle,
     OpStart,
     OpGuardPow,
@@ -62,31 +61,9 @@ module blw_afc
 
   typedef logic signed [SampleW-1:0] sample_t;
 
-  // Reciprocal of 1 + (i + 0.5) / 16 in Q1.15, as in the beamformer
-  localparam logic [RecipW-1:0] RecipTable[1<<RecipIdxW] = '{
-      16'd31775,
-      16'd29959,
-      16'd28340,
-      16'd26887,
-      16'd25575,
-      16'd24385,
-      16'd23302,
-      16'd22310,
-      16'd21400,
-      16'd20560,
-      16'd19784,
-      16'd19065,
-      16'd18396,
-      16'd17772,
-      16'd17190,
-      16'd16644
-  };
-
   // Sequencer
   op_e op_q;
   logic [IdxW-1:0] idx_q;
-  logic drain_q;
-  logic [1:0] drain_count_q;
   logic op_last;
   logic product_op;
 
@@ -144,26 +121,21 @@ module blw_afc
   logic signed [AfcTapW-1:0] tap_read;
   logic signed [MulW-1:0] issue_a;
   logic signed [MulW-1:0] issue_b;
-  logic issue_valid_q;
-  op_e issue_op_q;
-  logic [IdxW-1:0] issue_idx_q;
-  logic issue_first_q;
-  logic issue_last_q;
-  logic signed [MulW-1:0] mul_a_q;
-  logic signed [MulW-1:0] mul_b_q;
-  logic prod_valid_q;
-  op_e prod_op_q;
-  logic [IdxW-1:0] prod_idx_q;
-  logic prod_first_q;
-  logic prod_last_q;
-  logic signed [ProdW-1:0] prod_q;
-  logic signed [AccW-1:0] acc_q;
+  logic drain;
+  logic advance;
+  logic [OpW-1:0] prod_op_bits;
+  logic prod_valid;
+  op_e prod_op;
+  logic [IdxW-1:0] prod_idx;
+  logic prod_last;
+  logic signed [ProdW-1:0] prod;
+  logic signed [AccW-1:0] acc;
   logic [AfcMics-1:0] estimate_done_q;
   logic signed [AccW-1:0] acc_start;
   logic signed [AccW-1:0] acc_sum;
   logic [EnergyW-1:0] energy_q;
   logic [EnergyMsbW-1:0] energy_msb;
-  logic [RecipIdxW-1:0] recip_index;
+  logic [NlmsRecipW-1:0] recip;
   logic [EnergyMsbW-1:0] gain_shift_q;
   logic [EnergyMsbW-1:0] update_shift_q;
   logic [StepW-1:0] step_q;
@@ -252,10 +224,8 @@ module blw_afc
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      op_q <= OpIdle;
+      op_q  <= OpIdle;
       idx_q <= '0;
-      drain_q <= 1'b0;
-      drain_count_q <= '0;
     end else begin
       unique case (op_q)
         OpIdle: begin
@@ -271,17 +241,10 @@ module blw_afc
           op_q <= OpIdle;
         end
         default: begin
-          if (drain_q) begin
-            if (drain_count_q == 2'd1) begin
-              drain_q <= 1'b0;
-              idx_q <= '0;
-              op_q <= op_e'(op_q + 1'b1);
-            end
-            drain_count_q <= drain_count_q - 1'b1;
-          end else if (op_last) begin
-            drain_q <= 1'b1;
-            drain_count_q <= 2'd2;
-          end else begin
+          if (advance) begin
+            idx_q <= '0;
+            op_q  <= op_e'(op_q + 1'b1);
+          end else if (!drain && !op_last) begin
             idx_q <= idx_q + 1'b1;
           end
         end
@@ -412,15 +375,13 @@ module blw_afc
   );
 
   // Reciprocal of the reference energy
-  always_comb begin
-    energy_msb = '0;
-    for (int unsigned b = 0; b < EnergyW; b++) begin
-      if (energy_q[b]) begin
-        energy_msb = EnergyMsbW'(b);
-      end
-    end
-    recip_index = RecipIdxW'(energy_q >> (energy_msb - EnergyMsbW'(RecipIdxW)));
-  end
+  blw_nlms_recip #(
+      .EnergyW(EnergyW)
+  ) u_recip (
+      .energy_i(energy_q),
+      .msb_o   (energy_msb),
+      .recip_o (recip)
+  );
 
   // Margin as a power of two
   // The exp2 runs every cycle on the margin taken at the start, and its three
@@ -458,7 +419,7 @@ module blw_afc
       end
       OpStep: begin
         issue_a = MulW'(mu_q);
-        issue_b = MulW'(RecipTable[recip_index]);
+        issue_b = MulW'(recip);
       end
       OpGain: begin
         issue_a = MulW'(step_q);
@@ -484,41 +445,45 @@ module blw_afc
   end
 
   // Issue and multiply
+  blw_nlms_mac #(
+      .OpW (OpW),
+      .IdxW(IdxW),
+      .AW  (MulW),
+      .BW  (MulW)
+  ) u_mac (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .product_op_i(product_op),
+      .op_i        (op_q),
+      .idx_i       (idx_q),
+      .last_i      (op_last),
+      .a_i         (issue_a),
+      .b_i         (issue_b),
+      .drain_o     (drain),
+      .advance_o   (advance),
+      .prod_valid_o(prod_valid),
+      .prod_op_o   (prod_op_bits),
+      .prod_idx_o  (prod_idx),
+      .prod_last_o (prod_last),
+      .prod_o      (prod),
+      .acc_start_i (acc_start),
+      .acc_sum_o   (acc_sum),
+      .acc_o       (acc)
+  );
+
+  assign prod_op = op_e'(prod_op_bits);
+
+  // Only the reference energy is taken from a sum before it leaves the accumulator
+  logic unused_acc_top;
+  assign unused_acc_top = ^acc_sum[AccW-1:EnergyW];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_op_q <= OpIdle;
-      issue_idx_q <= '0;
-      issue_first_q <= 1'b0;
-      issue_last_q <= 1'b0;
-      mul_a_q <= '0;
-      mul_b_q <= '0;
-      prod_valid_q <= 1'b0;
-      prod_op_q <= OpIdle;
-      prod_idx_q <= '0;
-      prod_first_q <= 1'b0;
-      prod_last_q <= 1'b0;
-      prod_q <= '0;
-      gain_shift_q <= '0;
+      gain_shift_q   <= '0;
       update_shift_q <= '0;
-    end else begin
-      issue_valid_q <= product_op && !drain_q;
-      issue_op_q <= op_q;
-      issue_idx_q <= idx_q;
-      issue_first_q <= (idx_q == '0);
-      issue_last_q <= op_last;
-      mul_a_q <= issue_a;
-      mul_b_q <= issue_b;
-      if (op_q == OpStep && !drain_q) begin
-        gain_shift_q   <= energy_msb >> 1;
-        update_shift_q <= energy_msb - (energy_msb >> 1);
-      end
-      prod_valid_q <= issue_valid_q;
-      prod_op_q <= issue_op_q;
-      prod_idx_q <= issue_idx_q;
-      prod_first_q <= issue_first_q;
-      prod_last_q <= issue_last_q;
-      prod_q <= mul_a_q * mul_b_q;
+    end else if (op_q == OpStep && !drain) begin
+      gain_shift_q   <= energy_msb >> 1;
+      update_shift_q <= energy_msb - (energy_msb >> 1);
     end
   end
 
@@ -526,31 +491,25 @@ module blw_afc
   // Sums start from their offset with the rounding half already in place, so the
   // products are their only addends.
   always_comb begin
-    unique case (prod_op_q)
+    unique case (prod_op)
       OpPower: acc_start = AccW'(1) <<< EnergyEpsShift;
       OpEst0, OpEst1: acc_start = AccW'(1) <<< (EstFrac - 1);
       default: acc_start = '0;
     endcase
   end
 
-  assign acc_sum = (prod_first_q ? acc_start : acc_q) + AccW'(prod_q);
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      acc_q <= '0;
       energy_q <= EnergyW'(1) << EnergyEpsShift;
-      step_q <= '0;
+      step_q   <= '0;
       for (int unsigned m = 0; m < AfcMics; m++) begin
         gain_raw_q[m] <= '0;
         gain_q[m] <= '0;
         estimate_q[m] <= '0;
       end
     end else begin
-      if (prod_valid_q) begin
-        acc_q <= acc_sum;
-      end
-      if (prod_valid_q && prod_last_q) begin
-        unique case (prod_op_q)
+      if (prod_valid && prod_last) begin
+        unique case (prod_op)
           OpPower: energy_q <= EnergyW'(acc_sum);
           default: begin
           end
@@ -558,14 +517,14 @@ module blw_afc
       end
       for (int unsigned m = 0; m < AfcMics; m++) begin
         if (estimate_done_q[m]) begin
-          estimate_q[m] <= saturate_sample(acc_q >>> EstFrac);
+          estimate_q[m] <= saturate_sample(acc >>> EstFrac);
         end
       end
-      if (prod_valid_q && prod_op_q == OpStep) begin
-        step_q <= prod_q[StepW-1:0];
+      if (prod_valid && prod_op == OpStep) begin
+        step_q <= prod[StepW-1:0];
       end
-      if (prod_valid_q && prod_op_q == OpGain) begin
-        gain_raw_q[prod_idx_q[0]] <= prod_q >>> (gain_shift_q - 1'b1);
+      if (prod_valid && prod_op == OpGain) begin
+        gain_raw_q[prod_idx[0]] <= prod >>> (gain_shift_q - 1'b1);
       end
       for (int unsigned m = 0; m < AfcMics; m++) begin
         gain_q[m] <=
@@ -580,8 +539,8 @@ module blw_afc
     if (!rst_ni) begin
       estimate_done_q <= '0;
     end else begin
-      estimate_done_q[0] <= prod_valid_q && prod_last_q && (prod_op_q == OpEst0);
-      estimate_done_q[1] <= prod_valid_q && prod_last_q && (prod_op_q == OpEst1);
+      estimate_done_q[0] <= prod_valid && prod_last && (prod_op == OpEst0);
+      estimate_done_q[1] <= prod_valid && prod_last && (prod_op == OpEst1);
     end
   end
 
@@ -593,24 +552,24 @@ module blw_afc
       update_tap_q   <= '0;
       update_value_q <= '0;
     end else begin
-      update_valid_q <= prod_valid_q
-          && ((prod_op_q == OpUpdate0 && update_q[0]) || (prod_op_q == OpUpdate1 && update_q[1]));
-      update_mic_q <= (prod_op_q == OpUpdate1);
-      update_tap_q <= prod_idx_q;
-      update_value_q <= UpdateW'(prod_q >>> (update_shift_q - 1'b1));
+      update_valid_q <= prod_valid
+          && ((prod_op == OpUpdate0 && update_q[0]) || (prod_op == OpUpdate1 && update_q[1]));
+      update_mic_q <= (prod_op == OpUpdate1);
+      update_tap_q <= prod_idx;
+      update_value_q <= UpdateW'(prod >>> (update_shift_q - 1'b1));
     end
   end
 
   // Power guard
-  assign compare_mic = prod_idx_q[0];
+  assign compare_mic = prod_idx[0];
   assign power_hit = (GuardW'(estimate_power_q[compare_mic] >> GuardPowerShift) << MarginMantFrac)
-      > (GuardW'(prod_q) << margin_q[15:MarginFrac]);
+      > (GuardW'(prod) << margin_q[15:MarginFrac]);
   assign power_fire = base_q[compare_mic] && power_hit && (hold_q != '0)
       && (run_q[compare_mic] + 1'b1 >= hold_q);
 
   always_comb begin
     power_reset = '0;
-    if (prod_valid_q && prod_op_q == OpGuardCmp && power_fire) begin
+    if (prod_valid && prod_op == OpGuardCmp && power_fire) begin
       power_reset[compare_mic] = 1'b1;
     end
   end
@@ -622,15 +581,15 @@ module blw_afc
         mic_power_q[m] <= '0;
         run_q[m] <= '0;
       end
-    end else if (prod_valid_q && prod_op_q == OpGuardPow) begin
-      if (prod_idx_q[0]) begin
-        mic_power_q[prod_idx_q[1]] <= mic_power_q[prod_idx_q[1]]
-            - (mic_power_q[prod_idx_q[1]] >> PowerShift) + PowerW'(prod_q >>> PowerInShift);
+    end else if (prod_valid && prod_op == OpGuardPow) begin
+      if (prod_idx[0]) begin
+        mic_power_q[prod_idx[1]] <= mic_power_q[prod_idx[1]]
+            - (mic_power_q[prod_idx[1]] >> PowerShift) + PowerW'(prod >>> PowerInShift);
       end else begin
-        estimate_power_q[prod_idx_q[1]] <= estimate_power_q[prod_idx_q[1]]
-            - (estimate_power_q[prod_idx_q[1]] >> PowerShift) + PowerW'(prod_q >>> PowerInShift);
+        estimate_power_q[prod_idx[1]] <= estimate_power_q[prod_idx[1]]
+            - (estimate_power_q[prod_idx[1]] >> PowerShift) + PowerW'(prod >>> PowerInShift);
       end
-    end else if (prod_valid_q && prod_op_q == OpGuardCmp) begin
+    end else if (prod_valid && prod_op == OpGuardCmp) begin
       if (power_fire || !base_q[compare_mic] || !power_hit) begin
         run_q[compare_mic] <= '0;
       end else if (run_q[compare_mic] != '1) begin

@@ -33,8 +33,6 @@ module blw_beamformer
   localparam int unsigned EnergyW = 2 * SampleW + 4;
   localparam logic [EnergyW-1:0] EnergyEps = EnergyW'(1) << (16 + 2 * ExtraBits);
   localparam int unsigned EnergyMsbW = $clog2(EnergyW);
-  localparam int unsigned RecipIdxW = 4;
-  localparam int unsigned RecipW = 16;
   localparam int unsigned GainShift = 16 + ExtraBits;
   localparam int unsigned UpdateBias = FirFrac + ExtraBits;
   localparam int unsigned PowerW = 25 + ExtraBits;
@@ -47,8 +45,9 @@ module blw_beamformer
   localparam int unsigned CountW = 16;
   localparam int unsigned GuardW = ProdW + 16;
   localparam int unsigned IdxW = $clog2(BfFirTaps);
+  localparam int unsigned OpW = 4;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [OpW-1:0] {
     OpIdle,
     OpFwd,
     OpBwd,
@@ -66,30 +65,8 @@ module blw_beamformer
   typedef logic signed [SampleW-1:0] sample_t;
   typedef logic signed [NlmsTapW-1:0] tap_t;
 
-  // Reciprocal of 1 + (i + 0.5) / 16 in Q1.15
-  localparam logic [RecipW-1:0] RecipTable[1<<RecipIdxW] = '{
-      16'd31775,
-      16'd29959,
-      16'd28340,
-      16'd26887,
-      16'd25575,
-      16'd24385,
-      16'd23302,
-      16'd22310,
-      16'd21400,
-      16'd20560,
-      16'd19784,
-      16'd19065,
-      16'd18396,
-      16'd17772,
-      16'd17190,
-      16'd16644
-  };
-
   op_e op_q;
   logic [IdxW-1:0] idx_q;
-  logic drain_q;
-  logic [1:0] drain_count_q;
 
   sample_t front_hist_q[BfFirTaps];
   sample_t rear_hist_q[BfFirTaps];
@@ -112,21 +89,15 @@ module blw_beamformer
   logic signed [LogW-LogFrac-1:0] margin_shift;
   logic [CountW-1:0] div_run_q;
 
-  logic issue_valid_q;
-  op_e issue_op_q;
-  logic [IdxW-1:0] issue_idx_q;
-  logic issue_first_q;
-  logic issue_last_q;
-  logic signed [MulAW-1:0] mul_a_q;
-  logic signed [MulBW-1:0] mul_b_q;
-
-  logic prod_valid_q;
-  op_e prod_op_q;
-  logic [IdxW-1:0] prod_idx_q;
-  logic prod_first_q;
-  logic prod_last_q;
-  logic signed [ProdW-1:0] prod_q;
-  logic signed [AccW-1:0] acc_q;
+  logic product_op;
+  logic drain;
+  logic advance;
+  logic [OpW-1:0] prod_op_bits;
+  logic prod_valid;
+  op_e prod_op;
+  logic [IdxW-1:0] prod_idx;
+  logic prod_last;
+  logic signed [ProdW-1:0] prod;
 
   logic out_valid_q;
   sample_t out_q;
@@ -145,8 +116,9 @@ module blw_beamformer
   logic signed [MulBW-1:0] issue_b;
   logic signed [AccW-1:0] acc_start;
   logic signed [AccW-1:0] acc_sum;
+  logic signed [AccW-1:0] acc;
   logic [EnergyMsbW-1:0] energy_msb;
-  logic [RecipIdxW-1:0] recip_index;
+  logic [NlmsRecipW-1:0] recip;
   logic signed [ProdW-1:0] update_scaled;
   logic update_valid_q;
   logic [IdxW-1:0] update_idx_q;
@@ -202,12 +174,12 @@ module blw_beamformer
   assign op_last = (op_q == OpFwd || op_q == OpBwd || op_q == OpFilter || op_q == OpEnergy
       || op_q == OpUpdate) ? (idx_q == IdxW'(BfFirTaps - 1)) : 1'b1;
 
+  assign product_op = (op_q != OpIdle) && (op_q != OpFinish);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      op_q <= OpIdle;
+      op_q  <= OpIdle;
       idx_q <= '0;
-      drain_q <= 1'b0;
-      drain_count_q <= '0;
     end else if (op_q == OpIdle) begin
       if (front.valid) begin
         op_q  <= OpFwd;
@@ -215,17 +187,10 @@ module blw_beamformer
       end
     end else if (op_q == OpFinish) begin
       op_q <= OpIdle;
-    end else if (drain_q) begin
-      if (drain_count_q == 2'd1) begin
-        drain_q <= 1'b0;
-        idx_q <= '0;
-        op_q <= op_e'(op_q + 1'b1);
-      end
-      drain_count_q <= drain_count_q - 1'b1;
-    end else if (op_last) begin
-      drain_q <= 1'b1;
-      drain_count_q <= 2'd2;
-    end else begin
+    end else if (advance) begin
+      idx_q <= '0;
+      op_q  <= op_e'(op_q + 1'b1);
+    end else if (!drain && !op_last) begin
       idx_q <= idx_q + 1'b1;
     end
   end
@@ -252,15 +217,13 @@ module blw_beamformer
   end
 
   // Reciprocal of the window energy
-  always_comb begin
-    energy_msb = '0;
-    for (int unsigned b = 0; b < EnergyW; b++) begin
-      if (energy_q[b]) begin
-        energy_msb = EnergyMsbW'(b);
-      end
-    end
-    recip_index = RecipIdxW'(energy_q >> (energy_msb - EnergyMsbW'(RecipIdxW)));
-  end
+  blw_nlms_recip #(
+      .EnergyW(EnergyW)
+  ) u_recip (
+      .energy_i(energy_q),
+      .msb_o   (energy_msb),
+      .recip_o (recip)
+  );
 
   // Operand select
   always_comb begin
@@ -284,7 +247,7 @@ module blw_beamformer
         issue_b = bwd_hist_q[idx_q];
       end
       OpStep: begin
-        issue_a = MulAW'(RecipTable[recip_index]);
+        issue_a = MulAW'(recip);
         issue_b = MulBW'(map.fields.bf_mu);
       end
       OpGain: begin
@@ -333,39 +296,43 @@ module blw_beamformer
   assign unused_margin = ^{margin_valid, margin_shift};
 
   // Issue and multiply
+  blw_nlms_mac #(
+      .OpW (OpW),
+      .IdxW(IdxW),
+      .AW  (MulAW),
+      .BW  (MulBW)
+  ) u_mac (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .product_op_i(product_op),
+      .op_i        (op_q),
+      .idx_i       (idx_q),
+      .last_i      (op_last),
+      .a_i         (issue_a),
+      .b_i         (issue_b),
+      .drain_o     (drain),
+      .advance_o   (advance),
+      .prod_valid_o(prod_valid),
+      .prod_op_o   (prod_op_bits),
+      .prod_idx_o  (prod_idx),
+      .prod_last_o (prod_last),
+      .prod_o      (prod),
+      .acc_start_i (acc_start),
+      .acc_sum_o   (acc_sum),
+      .acc_o       (acc)
+  );
+
+  assign prod_op = op_e'(prod_op_bits);
+
+  // Every sum is taken as it completes, so the accumulator itself is never read
+  logic unused_acc;
+  assign unused_acc = ^acc;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_op_q <= OpIdle;
-      issue_idx_q <= '0;
-      issue_first_q <= 1'b0;
-      issue_last_q <= 1'b0;
-      mul_a_q <= '0;
-      mul_b_q <= '0;
-      prod_valid_q <= 1'b0;
-      prod_op_q <= OpIdle;
-      prod_idx_q <= '0;
-      prod_first_q <= 1'b0;
-      prod_last_q <= 1'b0;
-      prod_q <= '0;
       update_shift_q <= '0;
-    end else begin
-      issue_valid_q <= (op_q != OpIdle) && (op_q != OpFinish) && !drain_q;
-      issue_op_q <= op_q;
-      issue_idx_q <= idx_q;
-      issue_first_q <= (idx_q == '0);
-      issue_last_q <= op_last;
-      mul_a_q <= issue_a;
-      mul_b_q <= issue_b;
-      if (op_q == OpStep && !drain_q) begin
-        update_shift_q <= energy_msb - EnergyMsbW'(UpdateBias);
-      end
-      prod_valid_q <= issue_valid_q;
-      prod_op_q <= issue_op_q;
-      prod_idx_q <= issue_idx_q;
-      prod_first_q <= issue_first_q;
-      prod_last_q <= issue_last_q;
-      prod_q <= mul_a_q * mul_b_q;
+    end else if (op_q == OpStep && !drain) begin
+      update_shift_q <= energy_msb - EnergyMsbW'(UpdateBias);
     end
   end
 
@@ -373,7 +340,7 @@ module blw_beamformer
   // A sum starts from its own offset with the rounding half already set, so the
   // products, negated at issue, are its only addends.
   always_comb begin
-    unique case (prod_op_q)
+    unique case (prod_op)
       OpFwd:    acc_start = AccW'($signed({front_hist_q[0], 1'b1, (FirFrac - 1)'(0)}));
       OpBwd:    acc_start = AccW'($signed({rear_hist_q[0], 1'b1, (FirFrac - 1)'(0)}));
       OpFilter: acc_start = AccW'($signed({fwd_q, 1'b1, (TapFrac - 1)'(0)}));
@@ -382,11 +349,8 @@ module blw_beamformer
     endcase
   end
 
-  assign acc_sum = (prod_first_q ? acc_start : acc_q) + AccW'(prod_q);
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      acc_q <= '0;
       fwd_q <= '0;
       filtered_q <= '0;
       energy_q <= '0;
@@ -399,11 +363,8 @@ module blw_beamformer
         bwd_hist_q[k] <= '0;
       end
     end else begin
-      if (prod_valid_q) begin
-        acc_q <= acc_sum;
-      end
-      if (prod_valid_q && prod_last_q) begin
-        unique case (prod_op_q)
+      if (prod_valid && prod_last) begin
+        unique case (prod_op)
           OpFwd: begin
             fwd_q <= saturate_sample(acc_sum >>> FirFrac);
           end
@@ -420,22 +381,22 @@ module blw_beamformer
             energy_q <= EnergyW'(acc_sum);
           end
           OpStep: begin
-            step_q <= prod_q[MulAW-1:0];
+            step_q <= prod[MulAW-1:0];
           end
           OpGain: begin
-            gain_q <= MulAW'(round_shift(AccW'(prod_q), GainShift));
+            gain_q <= MulAW'(round_shift(AccW'(prod), GainShift));
           end
           OpOutPower: begin
             out_power_q <= out_power_q - (out_power_q >> PowerShift)
-                + PowerW'(prod_q >>> PowerInShift);
+                + PowerW'(prod >>> PowerInShift);
           end
           OpFwdPower: begin
             fwd_power_q <= fwd_power_q - (fwd_power_q >> PowerShift)
-                + PowerW'(prod_q >>> PowerInShift);
+                + PowerW'(prod >>> PowerInShift);
           end
           OpGuard: begin
             guard_hit_q <= (GuardW'(out_power_q >> PowerShift) << MarginMantFrac)
-                > (GuardW'(prod_q) << map.fields.bf_div_margin[CoefW-1:MarginFrac]);
+                > (GuardW'(prod) << map.fields.bf_div_margin[CoefW-1:MarginFrac]);
           end
           default: begin
           end
@@ -456,7 +417,7 @@ module blw_beamformer
   // Rounding half up by 2^s equals shifting by s - 1 and then adding the lowest
   // remaining bit to the value shifted once more, which rides on the tap adder as
   // its carry in.
-  assign update_scaled = prod_q >>> (update_shift_q - 1'b1);
+  assign update_scaled = prod >>> (update_shift_q - 1'b1);
   assign update_round = ProdW'($signed({1'b0, update_q[0]}));
   assign update_sum = ProdW'(taps_q[update_idx_q]) + (update_q >>> 1) + update_round;
 
@@ -466,8 +427,8 @@ module blw_beamformer
       update_idx_q <= '0;
       update_q <= '0;
     end else begin
-      update_valid_q <= prod_valid_q && (prod_op_q == OpUpdate) && adaptive;
-      update_idx_q <= prod_idx_q;
+      update_valid_q <= prod_valid && (prod_op == OpUpdate) && adaptive;
+      update_idx_q <= prod_idx;
       update_q <= update_scaled;
     end
   end

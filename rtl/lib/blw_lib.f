@@ -13,3 +13,5 @@ blw_log2_rom.sv
 blw_log2.sv
 blw_exp2_rom.sv
 blw_exp2.sv
+blw_nlms_recip.sv
+blw_nlms_mac.sv

@@ -145,6 +145,30 @@ package blw_pkg;
     BfAdaptive = 2'd2
   } bf_mode_e;
 
+  // NLMS step normalization
+  // Reciprocal of 1 + (i + 0.5) / 16 in Q1.15, shared by the beamformer and the
+  // feedback cancellers
+  localparam int unsigned NlmsRecipIdxW = 4;
+  localparam int unsigned NlmsRecipW = 16;
+  localparam logic [NlmsRecipW-1:0] NlmsRecipTable[1<<NlmsRecipIdxW] = '{
+      16'd31775,
+      16'd29959,
+      16'd28340,
+      16'd26887,
+      16'd25575,
+      16'd24385,
+      16'd23302,
+      16'd22310,
+      16'd21400,
+      16'd20560,
+      16'd19784,
+      16'd19065,
+      16'd18396,
+      16'd17772,
+      16'd17190,
+      16'd16644
+  };
+
   // Acoustic path
   localparam int unsigned AcBands = 4;
   localparam int unsigned AcXovers = AcBands - 1;

@@ -8,6 +8,8 @@
 ../../../rtl/lib/blw_event_hold.sv
 ../../../rtl/lib/blw_exp2_rom.sv
 ../../../rtl/lib/blw_exp2.sv
+../../../rtl/lib/blw_nlms_recip.sv
+../../../rtl/lib/blw_nlms_mac.sv
 ../../../rtl/audio/blw_afc_hist.sv
 ../../../rtl/audio/blw_afc_taps.sv
 ../../../rtl/audio/blw_afc_load.sv
