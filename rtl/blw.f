@@ -38,6 +38,7 @@ audio/blw_afc.sv
 audio/blw_beamformer.sv
 audio/blw_agc.sv
 audio/blw_ac_align.sv
+audio/blw_ac_mac.sv
 audio/blw_ac_xover.sv
 audio/blw_ac_comp.sv
 audio/blw_ac_shift.sv

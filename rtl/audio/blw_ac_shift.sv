@@ -22,8 +22,7 @@ module blw_ac_shift
   localparam int unsigned Centre = AcHilbertTaps / 2;
   localparam int unsigned StepW = 5;
   localparam int unsigned PairW = AcWideW + 1;
-  localparam int unsigned ProductW = PairW + AcCoefW;
-  localparam int unsigned AccW = ProductW + 5;
+  localparam int unsigned GuardW = 5;
   localparam int unsigned SumW = AcWideW + 2;
   localparam int unsigned IndexW = 9;
   localparam int unsigned RestW = 14;
@@ -51,9 +50,8 @@ module blw_ac_shift
   localparam step_t StepMixSin = step_t'(17);
   localparam step_t StepOut = step_t'(20);
 
-  localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (AcCoefFrac - 1);
-  localparam logic signed [AccW-1:0] WideMax = AccW'({1'b0, {(AcWideW - 1) {1'b1}}});
-  localparam logic signed [AccW-1:0] WideMin = -WideMax - AccW'(1);
+  localparam logic signed [SumW-1:0] WideMax = SumW'({1'b0, {(AcWideW - 1) {1'b1}}});
+  localparam logic signed [SumW-1:0] WideMin = -WideMax - SumW'(1);
 
   // Sequencer
   logic                         busy_q;
@@ -105,9 +103,9 @@ module blw_ac_shift
   assign sum = sum_low_q + sum_high_q;
 
   always_comb begin
-    if (sum > SumW'(WideMax)) begin
+    if (sum > WideMax) begin
       sum_saturated = wide_t'(WideMax);
-    end else if (sum < SumW'(WideMin)) begin
+    end else if (sum < WideMin) begin
       sum_saturated = wide_t'(WideMin);
     end else begin
       sum_saturated = wide_t'(sum);
@@ -237,7 +235,6 @@ module blw_ac_shift
   // Shared multiplier: Hilbert pairs, then centre times cos and quadrature times -sin
   logic signed [  PairW-1:0] operand;
   logic signed [AcCoefW-1:0] coefficient;
-  logic                      issue;
   logic                      issue_first;
   wide_t                     quadrature_q;
   logic        [  StepW-1:0] pair;
@@ -263,65 +260,38 @@ module blw_ac_shift
   always_comb begin
     operand = '0;
     coefficient = '0;
-    issue = 1'b0;
     issue_first = 1'b0;
     if (busy_q && step_q >= StepFirFirst && step_q <= StepFirLast) begin
       operand = PairW'(older) - PairW'(newer);
       coefficient = tap;
-      issue = 1'b1;
       issue_first = (step_q == StepFirFirst);
     end else if (busy_q && step_q == StepMixCos) begin
       operand = PairW'(history_q[Centre]);
       coefficient = cosine_q;
-      issue = 1'b1;
       issue_first = 1'b1;
     end else if (busy_q && step_q == StepMixSin) begin
       operand = PairW'(quadrature_q);
       coefficient = minus_sine_q;
-      issue = 1'b1;
     end
   end
 
-  logic signed [   PairW-1:0] operand_q;
-  logic signed [ AcCoefW-1:0] coefficient_q;
-  logic                       operand_first_q;
-  logic signed [ProductW-1:0] product_q;
-  logic                       product_first_q;
-  logic signed [    AccW-1:0] acc_q;
+  // Multiply, accumulate, round and saturate, for the FIR sum and for the mix
+  wide_t acc_saturated;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      operand_q       <= '0;
-      coefficient_q   <= '0;
-      operand_first_q <= 1'b0;
-      product_q       <= '0;
-      product_first_q <= 1'b0;
-      acc_q           <= '0;
-    end else begin
-      operand_q       <= operand;
-      coefficient_q   <= coefficient;
-      operand_first_q <= issue && issue_first;
-      product_q       <= operand_q * coefficient_q;
-      product_first_q <= operand_first_q;
-      acc_q           <= product_first_q ? AccW'(product_q) : acc_q + AccW'(product_q);
-    end
-  end
-
-  // Round and saturate the accumulator, for the FIR sum and for the mix
-  logic signed [AccW-1:0] acc_rounded;
-  wide_t                  acc_saturated;
-
-  assign acc_rounded = (acc_q + Half) >>> AcCoefFrac;
-
-  always_comb begin
-    if (acc_rounded > WideMax) begin
-      acc_saturated = wide_t'(WideMax);
-    end else if (acc_rounded < WideMin) begin
-      acc_saturated = wide_t'(WideMin);
-    end else begin
-      acc_saturated = wide_t'(acc_rounded);
-    end
-  end
+  blw_ac_mac #(
+      .OperandW(PairW),
+      .CoefW   (AcCoefW),
+      .GuardW  (GuardW),
+      .FracW   (AcCoefFrac),
+      .ResultW (AcWideW)
+  ) u_mac (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_i      (issue_first),
+      .operand_i    (operand),
+      .coefficient_i(coefficient),
+      .result_o     (acc_saturated)
+  );
 
   // The FIR sum is complete at StepQuadrature, one cycle before the mix products
   // restart the accumulator

@@ -25,8 +25,7 @@ module blw_ac_xover
   localparam int unsigned Steps = 8;
   localparam int unsigned StepW = 3;
   localparam int unsigned Terms = AcSectionCoefs;
-  localparam int unsigned ProductW = AcXoverW + AcCoefW;
-  localparam int unsigned AccW = ProductW + 3;
+  localparam int unsigned GuardW = 3;
 
   typedef logic signed [AcXoverW-1:0] word_t;
   typedef logic [SectionW-1:0] section_t;
@@ -158,51 +157,28 @@ module blw_ac_xover
     end
   end
 
-  // Multiply and accumulate
-  word_t                      operand_q;
-  logic signed [ AcCoefW-1:0] coefficient_q;
-  logic                       operand_first_q;
-  logic signed [ProductW-1:0] product_q;
-  logic                       product_first_q;
-  logic signed [    AccW-1:0] acc_q;
+  // Multiply, accumulate, round and saturate
+  logic  issue_first;
+  word_t section_out;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      operand_q       <= '0;
-      coefficient_q   <= '0;
-      operand_first_q <= 1'b0;
-      product_q       <= '0;
-      product_first_q <= 1'b0;
-      acc_q           <= '0;
-    end else begin
-      operand_q       <= operand;
-      coefficient_q   <= coefficient;
-      operand_first_q <= issue && (step_q == '0);
-      product_q       <= operand_q * coefficient_q;
-      product_first_q <= operand_first_q;
-      acc_q           <= product_first_q ? AccW'(product_q) : acc_q + AccW'(product_q);
-    end
-  end
+  assign issue_first = issue && (step_q == '0);
 
-  // Round, saturate and write the section states
-  localparam logic signed [AccW-1:0] Half = AccW'(1) <<< (AcCoefFrac - 1);
-  localparam logic signed [AccW-1:0] WordMax = AccW'({1'b0, {(AcXoverW - 1) {1'b1}}});
-  localparam logic signed [AccW-1:0] WordMin = -WordMax - AccW'(1);
+  blw_ac_mac #(
+      .OperandW(AcXoverW),
+      .CoefW   (AcCoefW),
+      .GuardW  (GuardW),
+      .FracW   (AcCoefFrac),
+      .ResultW (AcXoverW)
+  ) u_mac (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_i      (issue_first),
+      .operand_i    (operand),
+      .coefficient_i(coefficient),
+      .result_o     (section_out)
+  );
 
-  logic signed [AccW-1:0] shifted;
-  word_t                  section_out;
-
-  always_comb begin
-    shifted = (acc_q + Half) >>> AcCoefFrac;
-    if (shifted > WordMax) begin
-      section_out = word_t'(WordMax);
-    end else if (shifted < WordMin) begin
-      section_out = word_t'(WordMin);
-    end else begin
-      section_out = word_t'(shifted);
-    end
-  end
-
+  // Write the section states
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int s = 0; s < Slots; s++) begin

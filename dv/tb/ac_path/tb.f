@@ -17,6 +17,7 @@
 ../../../dv/sim/blw_sram_model.sv
 ../../../dv/sim/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
 ../../../rtl/audio/blw_ac_align.sv
+../../../rtl/audio/blw_ac_mac.sv
 ../../../rtl/audio/blw_ac_xover.sv
 ../../../rtl/audio/blw_ac_comp.sv
 ../../../rtl/audio/blw_ac_shift.sv
