@@ -2,6 +2,7 @@
 
 module blw_ac_path_chk
   import blw_pkg::*;
+  import blw_ac_pkg::*;
 (
     input logic                      clk_i,
     input logic                      rst_ni,
@@ -9,6 +10,7 @@ module blw_ac_path_chk
     input logic                      out_valid_i,
     input logic signed [SampleW-1:0] out_data_i,
     input logic        [SampleW-1:0] clamp_i,
+    input logic        [ AcMpoW-1:0] mpo_i,
     input logic                      mute_i,
     input logic                      ram_req_i,
     input logic                      ram_we_i,
@@ -31,6 +33,7 @@ module blw_ac_path_chk
   localparam int unsigned MuteWindow = 20;
   localparam int unsigned SinceW = $clog2(Latency + 2);
   localparam int unsigned MuteRunW = $clog2(MuteWindow + 1);
+  localparam int unsigned BoundW = 2 * AcMpoW;
 
   logic [ SampleW-1:0] magnitude;
   logic [  SinceW-1:0] since_beam_q;
@@ -60,10 +63,35 @@ module blw_ac_path_chk
 
   assign magnitude = out_data_i[SampleW-1] ? SampleW'(-out_data_i) : SampleW'(out_data_i);
 
+  // Clamp level of the sample in the path, from its own MPO. Only one sample is in the
+  // path at a time, so the MPO taken with the last beam sample belongs to the output.
+  logic [AcMpoW-1:0] sample_mpo_q;
+  logic [BoundW-1:0] bound;
+  logic [BoundW-1:0] mpo_level;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sample_mpo_q <= '0;
+    end else if (beam_valid_i) begin
+      sample_mpo_q <= mpo_i;
+    end
+  end
+
+  assign bound     = (BoundW'(sample_mpo_q) * BoundW'(AcClampScale)) >> AcClampShift;
+  assign mpo_level = BoundW'(sample_mpo_q) << AcMpoShift;
+
   // Output bound and mute
   a_clamp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> magnitude <= clamp_i)
-  else $error("%m: receiver sample %0d above the clamp level %0d", out_data_i, clamp_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> BoundW'(magnitude) <= bound)
+  else $error("%m: receiver sample %0d above the clamp level %0d", out_data_i, bound);
+
+  a_clamp_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> BoundW'(clamp_i) == bound)
+  else $error("%m: clamp level %0d, the MPO %0d gives %0d", clamp_i, sample_mpo_q, bound);
+
+  a_clamp_below_mpo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bound <= mpo_level)
+  else $error("%m: clamp level %0d above the MPO level %0d", bound, mpo_level);
 
   a_muted_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i && $past(
@@ -141,6 +169,7 @@ bind blw_ac_path blw_ac_path_chk u_blw_ac_path_chk (
     .out_valid_i  (rcv_sample.valid),
     .out_data_i   (rcv_sample.data),
     .clamp_i      (clamp_level),
+    .mpo_i        (map.fields.ac.mpo),
     .mute_i       (ac_ctrl.rcv_mute),
     .ram_req_i    (u_align.ram_req),
     .ram_we_i     (u_align.ram_we),
