@@ -29,11 +29,11 @@ The forward path takes the beamformer output (``beam``), before the AGC, and ret
 exactly one receiver sample (``rcv_sample``) for each beam sample, a fixed number of
 cycles later. The steps are, in order:
 
-#. alignment delay of 0 to 255 samples in a SECDED RAM,
+#. alignment delay of 0 to 240 samples in a SECDED RAM,
 #. three fourth-order Linkwitz-Riley crossovers that split the signal into four bands,
 #. a gain and a log-domain compressor per band,
 #. the band sum,
-#. a frequency shift of 0 to 31 Hz (a Hilbert FIR and an oscillator),
+#. a frequency shift of 0 to 20 Hz (a Hilbert FIR and an oscillator),
 #. the host volume with its ramp,
 #. a fast limiter,
 #. the MPO clamp and the mute.
@@ -42,7 +42,9 @@ Each step runs once per sample and finishes long before the next sample arrives,
 so the crossovers and the frequency shift each sequence one multiplier over a few
 dozen cycles, and the other steps are short pipelines with one multiply or one wide add
 per stage. The unit is split into ``blw_ac_align``, ``blw_ac_xover``, ``blw_ac_comp``,
-``blw_ac_shift`` and ``blw_ac_limit``, with the generated constants in ``blw_ac_rom``.
+``blw_ac_shift`` and ``blw_ac_limit``, with the generated constants in ``blw_ac_rom_pkg``.
+The crossovers and the frequency shift each use their own copy of ``blw_ac_mac``, a
+multiply, accumulate, round and saturate pipeline.
 
 Map fields and the sample's own copy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -56,13 +58,21 @@ the path off the unit keeps running on whatever the fields hold and sends zeros.
 ==================  ==================================================================
 Field               Used by
 ==================  ==================================================================
-``align_delay``     alignment delay, taken as 0 to 255 (the checker allows up to 240)
+``align_delay``     alignment delay, 0 to 240 samples
 ``xover[0..2]``     crossover codes into the frequency table
 ``band[b]``         gain, threshold, slope, attack and release of band b
-``shift_hz``        frequency shift, 0 to 31 Hz (the map defines 0 to 20)
+``shift_hz``        frequency shift, 0 to 20 Hz
 ``lim_release``     limiter release shift
 ``mpo``             limit and clamp level
 ==================  ==================================================================
+
+Both ranges are those of the map checker's rules. The unit itself does not check them
+and takes every value its field can hold. An ``align_delay`` of 241 to 255 delays by
+that many samples, because the RAM has 256 words, but the checker refuses such a map
+with the path on, so the receiver never plays it. The checker does not bound
+``shift_hz``, and a value of 21 to 31 shifts by that many hertz, because the phase step
+table holds all 32 codes. The oscillator and the Hilbert FIR work the same at any of
+them, so nothing else changes.
 
 From ``blw_ac_ctrl_if`` the unit takes ``rcv_mute`` and ``volume`` and returns
 ``ramping``, ``limiting``, ``align_init`` and the one-cycle strobe ``fault_align_ram``.
@@ -167,7 +177,7 @@ bits, and c1 = -a1, c2 = -a2 of the usual form. For each frequency f the generat
 ``scripts/gen_ac_tables.py`` designs the Butterworth low and high pass of order two by
 the bilinear transform with the edge prewarped to f at 24 kHz (``scipy.signal.butter``),
 takes the all-pass as b = (a2, a1, 1) over the same a, and rounds each of the 15 values
-to the nearest multiple of 2^-22 on its own. The table is in ``blw_ac_rom``. Each of the
+to the nearest multiple of 2^-22 on its own. The table is in ``blw_ac_rom_pkg``. Each of the
 14 sections keeps its own x(n-1), x(n-2), y(n-1) and y(n-2), all zero after reset. The
 sections are computed in the order of the tree above, each from the output its input
 section produced for the same sample.
@@ -354,12 +364,17 @@ leaves before a waiting correction (``EvRamCorrected``), and a second event of a
 that is still waiting is dropped and counted on ``lost``. The ``fault_align_ram`` strobe
 reaches control in the cycle of the double error, whether the event is taken or not.
 
-The bound checker ``blw_ac_path_chk`` asserts that every receiver sample stays within
-the clamp level of its own sample and is zero after a cycle with ``rcv_mute`` high, that
-exactly one receiver sample leaves 179 cycles after each beam sample and none at any
-other time, that no beam sample arrives within 179 cycles of the previous one, that the
-crossovers and the shift only start when idle, that no read reaches the RAM while it is
-being cleared, and that an event stays unchanged until it is taken.
+The bound checker ``blw_ac_path_chk`` asserts the following:
+
+* every receiver sample is within ``(mpo x 43,690) >> 9`` of the MPO that came with its
+  beam sample, a bound the checker computes itself, and the unit's clamp level equals
+  that bound, which never exceeds ``mpo << 7``,
+* a receiver sample after a cycle with ``rcv_mute`` high is zero,
+* exactly one receiver sample leaves 179 cycles after each beam sample and none at any
+  other time, and no beam sample arrives within 179 cycles of the previous one,
+* the crossovers and the shift only start when idle,
+* no read reaches the RAM while it is being cleared,
+* an event stays unchanged until it is taken, and a double error always raises one.
 
 Ports
 ~~~~~
@@ -386,15 +401,16 @@ and ``limiting`` with it, with a bit-true model in ``gen.py`` written from this 
 measures levels against a double-precision model of the same chain whose crossover and
 Hilbert designs are computed afresh in floating point. It runs about 50,000 samples, 300
 cycles apart, on two seeds: tones in each band over 70 dB, the frequency shift, impulses
-at two alignment delays, mutes and volume ramps, overdrive at the largest band gain with
-five MPO and release settings, planted RAM errors (one of them on the word the RAM still
-shows when the first sample after a reset skips its read), and two resets in
-mid-traffic, each followed by a sample in the first cycle after it.
+at two alignment delays, a tone at a delay of 255 (which only the path off can reach),
+mutes and volume ramps, overdrive at the largest band gain with five MPO and release
+settings, planted RAM errors (one of them on the word the RAM still shows when the first
+sample after a reset skips its read), and two resets in mid-traffic, each followed by a
+sample in the first cycle after it.
 
 ===================================================  ===========  ================================
 Quantity                                             Target       Measured (seed 1)
 ===================================================  ===========  ================================
-receiver samples against the bit-true model          all equal    49,892 equal, 2 lost to resets
+receiver samples against the bit-true model          all equal    50,192 equal, 2 lost to resets
 band levels against the double-precision model,      0.5 dB       0.003 dB worst (0.005 dB on
 32 tones over 70 dB in four bands                                 seed 2)
 receiver samples above their clamp level             none         none, 552 at the clamp level

@@ -378,6 +378,8 @@ def build(rng):
     second_block[40] = 1 << 21
     second = plan.add(second_block, params(xover=[2, 6, 12], delay=240, release=4))
     plan.checks.append(("align", first + 200, second + 40, 240))
+    # A delay past the checker's limit of 240 is taken as it is, up to the RAM's 255
+    plan.add(tone(900, -20, 300), params(xover=[2, 6, 12], delay=255, release=4))
 
     # 112 samples at 27 Hz and 96 at 31 Hz bring the phase to exactly a quarter turn,
     # where the sine reads the last table point
