@@ -314,7 +314,10 @@ Reset
 
 The block reset and the soft reset both reach the unit as the datapath reset. Every
 register returns to its reset value, so both outputs are 0 during the reset and the
-unit starts again as described under Ports and state. The overload count, pending
+unit starts again as described under Ports and state. The reset takes hold at the first
+clock edge with ``rst_ni`` low, so until that edge both outputs hold their power-up
+values, like every other output of the block. The clock must therefore run while
+``rst_ni`` is low at power-up, to avoid the driver being enabled by a random flop. The overload count, pending
 events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUNTS``
 live in the control unit, which keeps them through a soft reset, so after a soft reset
 the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
@@ -365,9 +368,12 @@ Swap from an MPO of 20,724 to 16,462 in loud sound          no fault      none, 
 A level between the two MPOs after the hold                 one fault     one fault
 Two full-scale samples after a quiet stretch                events, then  two overloads, the
 longer than the window                                      a fault       second a fault
+Overload reported in the cycle of a slot tick, under a      counted in    3 in 92 stepped
+full-scale tone with 4-cycle timebase steps                 the slot      slots, all as the
+                                                            that ends     model predicts
 Mute to modulator input zero                                one cycle     one cycle
 Delay of a 1 kHz tone from its sample's valid at phase 700  4.4 samples   4.13 samples
-Every output and event against the cycle model              no mismatch   15.19 million cycles,
+Every output and event against the cycle model              no mismatch   15.47 million cycles,
                                                                           none
 ==========================================================  ============  ====================
 
