@@ -99,36 +99,45 @@ the block reset are combined into the datapath reset, which covers the audio hal
 reduction, loudness, selector), the scheduler, the framer and the link supervisor.
 The table lists what each reset does.
 
-=======================================  ===========  ================
-State                                    Block reset  Soft reset
-=======================================  ===========  ================
-Registers of the control unit            cleared      kept
-Map banks and derived values             cleared      kept
-Map swap state (pending swap, views)     cleared      kept
-Event log and dropped count              cleared      kept
-Sticky faults and fault timestamps       cleared      kept
-Impedance registers, auto-disable mask   cleared      kept
-Timebase, slot and frame counters        cleared      kept
-Stream selects                           cleared      kept
-Coefficient RAM contents                 zeroed       kept
-History RAM contents                     zeroed       zeroed
-I2S resampler buffer                     kept         kept
-Audio and frame-half state               cleared      cleared
-Pulse lists (scheduler)                  flushed      flushed
-Framer (frame in progress)               cleared      cleared
-Supervisor (link state, command queue)   cleared      cleared
-``AC_CTRL``, ``AC_VOLUME``, tap address  cleared      kept
-``AC_FAULT`` and ``AC_COUNTS``           cleared      kept
-Fitted-path bad marks (``PATH_VALID``)   cleared      kept
-Fitted-path words (coefficient RAM)      zeroed       kept
-Canceller taps                           fitted path  fitted path
-Acoustic path, interpolator, modulator   cleared      cleared
-Alignment RAM contents                   zeroed       zeroed
-=======================================  ===========  ================
+==================================================  ===========  ================
+State                                               Block reset  Soft reset
+==================================================  ===========  ================
+Registers of the control unit                       cleared      kept
+Map banks and derived values                        cleared      kept
+Map swap state (pending swap, views)                cleared      kept
+Event log and dropped count                         cleared      kept
+Sticky faults and fault timestamps                  cleared      kept
+Impedance registers, auto-disable mask              cleared      kept
+Timebase, slot and frame counters                   cleared      kept
+Stream selects                                      cleared      kept
+Coefficient RAM, filter words                       zeroed       kept
+History RAM contents                                zeroed       zeroed
+I2S resampler buffer                                kept         kept
+Audio and frame-half state                          cleared      cleared
+Pulse lists (scheduler)                             flushed      flushed
+Framer (frame in progress)                          cleared      cleared
+Supervisor (link state, command queue)              cleared      cleared
+``AC_CTRL``, ``AC_VOLUME``, ``AFC_TAP_ADDR``        cleared      kept
+``AC_FAULT`` and ``AC_COUNTS``                      cleared      kept
+Fitted-path bad marks (``AC_STATUS.PATH_VALID``)    cleared      kept
+Coefficient RAM, fitted-path words                  zeroed       kept
+Canceller taps and fitted copies                    zeroed       zeroed
+Acoustic path, interpolator, modulator              cleared      cleared
+Alignment RAM contents                              zeroed       zeroed
+Receiver mute                                       set          set
+``rcv_pdm_o`` and ``rcv_en_o``                      0            0
+==================================================  ===========  ================
 
-After either reset the cancellers start again from the fitted paths, and the receiver
-stays muted until the alignment RAM has been cleared. It then unmutes with the volume
-ramp of `Acoustic faults and receiver mute`_ if nothing else mutes it.
+After either reset the cancellers start again from the fitted paths. ``AFC_TAP_DATA``
+reads 0 until a canceller has loaded its path, which happens at its first sample with
+``ac.enable`` set in the compute-side map (:doc:`units/canceller`). The receiver stays
+muted until the alignment RAM has been cleared, 256 cycles after the reset, and then
+unmutes with the volume ramp of `Acoustic faults and receiver mute`_ if nothing else
+mutes it. Until then ``AC_STATUS.ALIGN_INIT`` reads 1 and ``AC_STATUS.RCV_ENABLED``
+reads 0. After a block reset there is no map, so the receiver stays muted until a map
+with ``ac.enable`` set is in use and ``RUN`` is 1. A soft reset keeps the map, ``RUN``,
+``AC_CTRL`` and ``AC_FAULT``, so a receiver that played before it plays again once the
+alignment RAM has been cleared.
 
 The I2S resampler counts its words again from zero after either reset and reads no
 entry of its buffer before writing it again, so the kept contents never reach the
