@@ -73,6 +73,17 @@ module blw_ac_regs_chk
       read_ok_i && hit_tap_data
   ));
 
+  // Fault split and release
+  cov_ctrl_rcv_crc_mute :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !mute_q && map_crc_fault_i);
+
+  cov_ctrl_rcv_wdog_mute :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !mute_q && watchdog_fault_i);
+
+  cov_ctrl_ac_clear_unmute :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      write_ok_i && hit_fault && (fault_q != '0) ##2 !mute_q);
+
 endmodule
 
 bind blw_ac_regs blw_ac_regs_chk u_blw_ac_regs_chk (.*);

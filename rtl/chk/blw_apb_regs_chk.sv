@@ -84,6 +84,11 @@ module blw_apb_regs_chk
       cmd_arg_o
   ));
 
+  // Fitted-path rewrite while running
+  cov_ctrl_fit_write_running :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      run_q && host_req_o && host_gnt_i && host_we_o);
+
 endmodule
 
 bind blw_apb_regs blw_apb_regs_chk u_blw_apb_regs_chk (.*);

@@ -52,7 +52,11 @@ module blw_cover_top
     input logic                          coef_single_i,
     input logic                          coef_double_i,
     input logic                          hist_single_i,
-    input logic                          hist_double_i
+    input logic                          hist_double_i,
+    input logic                          slot_tick_i,
+    input logic                          link_mute_i,
+    input logic                          rcv_en_i,
+    input logic                          pull_in_i
 );
 
   // Derived conditions
@@ -260,6 +264,11 @@ module blw_cover_top
   cov_ram_double :
   cover property (@(posedge clk_i) disable iff (!block_rst_ni) coef_double_i || hist_double_i);
 
+  // A follower that only plays its receiver pulls in instead of stepping
+  cov_ctrl_receiver_pull_in :
+  cover property (@(posedge clk_i) disable iff (!block_rst_ni)
+      slot_tick_i && pull_in_i && link_mute_i && rcv_en_i);
+
 endmodule
 
 bind blw_top blw_cover_top u_cover_top (
@@ -314,5 +323,9 @@ bind blw_top blw_cover_top u_cover_top (
     .hist_single_i     ((u_filterbank.hist_a_valid && u_filterbank.hist_a_single) ||
         (u_filterbank.hist_b_valid && u_filterbank.hist_b_single)),
     .hist_double_i     ((u_filterbank.hist_a_valid && u_filterbank.hist_a_double) ||
-        (u_filterbank.hist_b_valid && u_filterbank.hist_b_double))
+        (u_filterbank.hist_b_valid && u_filterbank.hist_b_double)),
+    .slot_tick_i(tick.slot_tick),
+    .link_mute_i(mute_o),
+    .rcv_en_i(rcv_en_o),
+    .pull_in_i(bin.adjust == blw_bin_pkg::AdjExtend)
 );
