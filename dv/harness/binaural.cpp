@@ -241,7 +241,11 @@ void BinSide::edge(int64_t time, int rx_line) {
   int receiver_bit = 0;
   int receiver_enable = 0;
   read_rcv_ports(*top, receiver_bit, receiver_enable);
-  acoustic.clock(receiver_bit, receiver_enable, cycle);
+  // power-up values before the first edge with rst_ni low are left open
+  if (reset_taken)
+    acoustic.clock(receiver_bit, receiver_enable, cycle);
+  else
+    acoustic.clock(0, 0, cycle);
   if (!in_reset) {
     pdm.observe_clock(top->pdm_clk_o, cycle);
     receiver.sample(top->link_tx_o, cycle);
@@ -259,6 +263,7 @@ void BinSide::edge(int64_t time, int rx_line) {
   top->eval();
   context->timeInc(1);
   ++cycle;
+  if (!top->rst_ni) reset_taken = true;
   current_side() = nullptr;
   Verilated::threadContextp(thread_context);
   model_after_edge();
@@ -880,7 +885,9 @@ BinPair::~BinPair() {
     if (!sides[i] || sides[i]->acoustic_on || !kTopHasRcvPorts) continue;
     const ReceiverModel& receiver = sides[i]->acoustic.receiver;
     h.expect(receiver.cycles_enabled == 0 && receiver.bits_while_disabled == 0,
-             sides[i]->name + ": rcv_en_o and rcv_pdm_o stay low with the acoustic path off");
+             sides[i]->name + ": rcv_en_o and rcv_pdm_o stay low with the acoustic path off (high for " +
+                 std::to_string(receiver.cycles_enabled) + " and " + std::to_string(receiver.bits_while_disabled) +
+                 " cycles, first rise of rcv_en_o at cycle " + std::to_string(first_rise(receiver.enable_edges)) + ")");
   }
 }
 

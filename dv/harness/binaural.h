@@ -148,6 +148,7 @@ class BinSide {
   std::vector<std::pair<uint64_t, int>> mute_edges;
   std::vector<std::pair<uint64_t, int>> agc_samples;
   bool in_reset = true;
+  bool reset_taken = false;
   int64_t last_edge_time = 0;
   // every change of the host and reset pins, and a recording to drive them from instead of the test
   std::vector<HostPins> host_changes;

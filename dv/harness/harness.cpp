@@ -117,7 +117,12 @@ void Harness::step() {
   int receiver_bit = 0;
   int receiver_enable = 0;
   read_rcv_ports(*top, receiver_bit, receiver_enable);
-  acoustic.clock(receiver_bit, receiver_enable, cycle);
+  // Until the first edge with rst_ni low the flops hold their power-up values, which the
+  // specification leaves open, so the receiver model hears silence there instead.
+  if (reset_taken_)
+    acoustic.clock(receiver_bit, receiver_enable, cycle);
+  else
+    acoustic.clock(0, 0, cycle);
   // Before the reset takes hold pdm_clk_o is a register at its power-up value, so a
   // microphone that followed it would start from a state that differs from run to run.
   if (!in_reset_) {
@@ -158,6 +163,7 @@ void Harness::step() {
   top->eval();
   context->timeInc(1);
   ++cycle;
+  if (!top->rst_ni) reset_taken_ = true;
 
   if (context->errorCount() != design_errors_) {
     design_errors_ = context->errorCount();
@@ -426,8 +432,10 @@ int Harness::finish() {
     if (kTopHasRcvPorts) {
       char text[160];
       std::snprintf(text, sizeof text,
-                    "rcv_en_o and rcv_pdm_o stay low with the acoustic path off (high for %ld and %ld cycles)",
-                    acoustic.receiver.cycles_enabled, acoustic.receiver.bits_while_disabled);
+                    "rcv_en_o and rcv_pdm_o stay low with the acoustic path off (high for %ld and %ld cycles, "
+                    "first rise of rcv_en_o at cycle %lld)",
+                    acoustic.receiver.cycles_enabled, acoustic.receiver.bits_while_disabled,
+                    first_rise(acoustic.receiver.enable_edges));
       expect(acoustic.receiver.cycles_enabled == 0 && acoustic.receiver.bits_while_disabled == 0, text);
     } else {
       note("the top has no receiver ports, so rcv_en_o and rcv_pdm_o are not checked");

@@ -20,6 +20,13 @@
 
 namespace blw {
 
+// cycle of the first rising edge in a list of (cycle, level) changes, -1 without one
+inline long long first_rise(const std::vector<std::pair<uint64_t, int>>& edges) {
+  for (auto& edge : edges)
+    if (edge.second) return static_cast<long long>(edge.first);
+  return -1;
+}
+
 // Register offsets and fields as the interface specification gives them
 enum Reg : uint32_t {
   kRegId = 0x000,
@@ -212,6 +219,7 @@ class Harness {
   long checks_ = 0;
   std::vector<std::string> failures_;
   bool in_reset_ = false;
+  bool reset_taken_ = false;
   int design_errors_ = 0;
   uint64_t digest_ = 0;
 };
