@@ -41,6 +41,8 @@ constexpr double kSumToEnvelope = 1.0 / 65536.0;
 constexpr int kCoefRamWords = 1536;
 constexpr int kStoredTaps = kCoefRamWords / 24;
 constexpr int kHistoryWords = 1024;
+// the scrubber also reads the 128 fitted-path words after the filter words
+constexpr int kFittedPathWords = 128;
 
 // The rear capsule is sampled half a PDM period after the front one
 constexpr double kRearSampleOffset = 10.0 / kClockHz;
@@ -1360,7 +1362,7 @@ int test_scrubber(Harness& h) {
   h.run_slots(20);
   h.expect(h.read(kRegScrubStatus) == 0, "no sweep while the scrubber is disabled");
 
-  // the interval adds exactly INTERVAL cycles before each of the 2,560 reads of a sweep
+  // the interval adds exactly INTERVAL cycles before each of the 2,688 reads of a sweep
   const uint32_t short_gap = 4;
   const uint32_t long_gap = 20;
   h.write(kRegScrubCtrl, (short_gap << 16) | 1);
@@ -1368,7 +1370,7 @@ int test_scrubber(Harness& h) {
   const double short_sweep = sweep_cycles(h, 2);
   h.write(kRegScrubCtrl, (long_gap << 16) | 1);
   const double long_sweep = sweep_cycles(h, 2);
-  const double reads = kCoefRamWords + kHistoryWords;
+  const double reads = kCoefRamWords + kFittedPathWords + kHistoryWords;
   const double per_read = (long_sweep - short_sweep) / reads;
   std::printf("scrubber: sweep %.0f cycles at INTERVAL %u and %.0f at %u, %.3f cycles per read per interval step of %u, "
               "%.2f cycles per read besides the interval\n",
