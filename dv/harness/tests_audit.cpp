@@ -37,7 +37,7 @@ constexpr uint32_t kIrqWdog = 1u << 3;
 constexpr uint32_t kIrqCmdDone = 1u << 4;
 constexpr uint32_t kIrqLinkChange = 1u << 5;
 constexpr uint32_t kIrqImpReport = 1u << 6;
-constexpr uint32_t kIrqAll = 0x7FF;
+constexpr uint32_t kIrqAll = 0x1FFF;
 
 constexpr uint32_t kCmdLevelMask = 0x7;
 constexpr uint32_t kCmdWaiting = 1u << 4;
@@ -520,7 +520,7 @@ int test_apb_errors(Harness& h) {
   h.expect(level >= 1, "a rejected commit leaves an entry in the log");
 
   // case 1: unmapped or unaligned addresses
-  for (uint32_t address : {0x03Cu, 0x05Cu, 0x078u, 0x07Cu, 0x094u, 0x0FCu, 0x160u, 0x1FCu, 0x600u, 0xFFCu})
+  for (uint32_t address : {0x03Cu, 0x05Cu, 0x078u, 0x07Cu, 0x094u, 0x0C4u, 0x0CCu, 0x0ECu, 0x0FCu, 0x160u, 0x1FCu, 0x600u, 0xFFCu})
     expect_refused(h, false, address, 0, 0xF, "unmapped address");
   for (uint32_t address : {0x006u, 0x059u, 0x201u, 0x402u}) expect_refused(h, false, address, 0, 0xF, "unaligned address");
   expect_refused(h, true, 0x0FC, 0x1, 0xF, "write to an unmapped address");
@@ -530,8 +530,8 @@ int test_apb_errors(Harness& h) {
   // case 2: writes to read-only registers
   for (uint32_t address : std::initializer_list<uint32_t>{kRegId, kRegStatus, kRegFaultStatus, kRegMapStatus, kRegTimestamp, kRegFrameCount,
                            kRegEventCount, kRegEventTime, kRegEventData, kRegFaultTime, kRegFaultTime + 20, kRegLinkStatus,
-                           kRegCmdStatus, kRegScrubStatus, kRegImpedance, kRegImpedance + 92, kRegMapActive,
-                           kRegMapActive + 508})
+                           kRegCmdStatus, kRegScrubStatus, kRegAcStatus, kRegAfcTapData, kRegAcCounts, kRegImpedance,
+                           kRegImpedance + 92, kRegMapActive, kRegMapActive + 508})
     expect_refused(h, true, address, 0xFFFFFFFF, 0xF, "write to a read-only register");
   h.expect((h.read(kRegEventCount) & 0x3F) == level, "a refused write to EVENT_DATA pops nothing");
   h.expect(h.read(kRegId) == kBlockId && h.read(kRegMapActive) == 0, "read-only registers unchanged by refused writes");
@@ -554,7 +554,7 @@ int test_apb_errors(Harness& h) {
 
   // unlisted bits read 0
   h.write(kRegIrqEnable, 0xFFFFFFFF);
-  h.expect(h.read(kRegIrqEnable) == kIrqAll, "IRQ_ENABLE keeps bits 10:0 only");
+  h.expect(h.read(kRegIrqEnable) == kIrqAll, "IRQ_ENABLE keeps bits 12:0 only");
   h.write(kRegIrqEnable, 0);
   h.write(kRegCoefAddr, 0x7FFFF005);
   h.expect(h.read(kRegCoefAddr) == 0x005, "COEF_ADDR keeps ADDRESS and AUTO_INCREMENT only");
@@ -563,21 +563,31 @@ int test_apb_errors(Harness& h) {
   h.write(kRegCoefAddr, 0xFFF);
   h.expect(h.read(kRegCoefAddr) == 0xFFF, "COEF_ADDR holds 4,095");
   expect_refused(h, false, kRegCoefData, 0, 0xF, "COEF_DATA read at address 4,095");
-  h.write(kRegCoefAddr, 1536);
-  expect_refused(h, false, kRegCoefData, 0, 0xF, "COEF_DATA read at address 1,536");
-  expect_refused(h, true, kRegCoefData, 0x1111, 0xF, "COEF_DATA write at address 1,536");
-  const uint32_t last_words[2] = {0x7FFF8001, 0x12345678};
-  h.write(kRegCoefAddr, 0x80000000u | 1534);
+  h.write(kRegCoefAddr, 1664);
+  expect_refused(h, false, kRegCoefData, 0, 0xF, "COEF_DATA read at address 1,664");
+  expect_refused(h, true, kRegCoefData, 0x1111, 0xF, "COEF_DATA write at address 1,664");
+
+  // the fitted-path words follow the filter words without a gap
+  const uint32_t boundary_words[2] = {0x7FFF8001, 0xA5800001};
+  h.write(kRegCoefAddr, 0x80000000u | 1535);
+  h.write(kRegCoefData, boundary_words[0]);
+  h.write(kRegCoefData, boundary_words[1]);
+  h.expect(h.read(kRegCoefAddr) == (0x80000000u | 1537), "AUTO_INCREMENT steps from the filter words into the fitted paths");
+  const uint32_t last_words[2] = {0x12345678, 0xFF7FFFFF};
+  h.write(kRegCoefAddr, 0x80000000u | 1662);
   h.write(kRegCoefData, last_words[0]);
   h.write(kRegCoefData, last_words[1]);
-  h.expect(h.read(kRegCoefAddr) == (0x80000000u | 1536), "AUTO_INCREMENT steps past the last word to 1,536");
+  h.expect(h.read(kRegCoefAddr) == (0x80000000u | 1664), "AUTO_INCREMENT steps past the last word to 1,664");
   expect_refused(h, true, kRegCoefData, 0x2222, 0xF, "COEF_DATA write after the last word");
-  h.expect(h.read(kRegCoefAddr) == (0x80000000u | 1536), "an access with an error does not increment the address");
-  h.write(kRegCoefAddr, 1534);
-  const uint32_t read_first = h.read(kRegCoefData);
-  h.write(kRegCoefAddr, 1535);
-  const uint32_t read_second = h.read(kRegCoefData);
-  h.expect(read_first == last_words[0] && read_second == last_words[1], "words 1,534 and 1,535 read back as written");
+  h.expect(h.read(kRegCoefAddr) == (0x80000000u | 1664), "an access with an error does not increment the address");
+  auto read_word = [&](uint32_t address) {
+    h.write(kRegCoefAddr, address);
+    return h.read(kRegCoefData);
+  };
+  h.expect(read_word(1535) == boundary_words[0] && read_word(1536) == boundary_words[1],
+           "words 1,535 and 1,536 read back as written");
+  h.expect(read_word(1662) == last_words[0] && read_word(1663) == last_words[1],
+           "words 1,662 and 1,663 read back as written, bits 31:24 included");
   h.write(kRegCoefAddr, 0x80000000u | 20);
   h.read(kRegCoefData);
   h.expect(h.read(kRegCoefAddr) == (0x80000000u | 21), "a COEF_DATA read increments the address as well");
@@ -630,6 +640,13 @@ int test_apb_errors(Harness& h) {
   expect_refused(h, true, kRegCoefData, 0x5555AAAA, 0xF, "COEF_DATA write while RUN");
   expect_refused(h, true, kRegStreamSel0, 0x1, 0xF, "STREAM_SEL0 write while RUN");
   expect_refused(h, true, kRegStreamSel1, 0x1, 0xF, "STREAM_SEL1 write while RUN");
+  // the fitted-path words stay open while running
+  h.write(kRegCoefAddr, 1600);
+  const ApbResult fitted_write = h.apb(true, kRegCoefData, 0x00123456);
+  const ApbResult fitted_read = h.apb(false, kRegCoefData, 0);
+  h.expect(!fitted_write.error && !fitted_read.error && fitted_read.data == 0x00123456,
+           "a fitted-path word is written and read back while RUN");
+  h.write(kRegCoefAddr, word);
   h.write(kRegCtrl, 0);
   h.run_slots(1);
   h.expect(h.read(kRegCoefAddr) == static_cast<uint32_t>(word) && h.read(kRegCoefData) == value,

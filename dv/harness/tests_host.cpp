@@ -14,7 +14,8 @@ namespace {
 constexpr uint32_t kKickKey = 0x4B49434B;
 constexpr uint32_t kCtrlImpAutoDisable = 1u << 3;
 constexpr int kMapWordsTotal = 128;
-constexpr int kCoefWords = 24 * 64;
+// filter words and then the two fitted paths of 64 taps
+constexpr int kCoefWords = 24 * 64 + 2 * 64;
 
 // Registers whose every read the model predicts at least in part, so a read of one that the model
 // did not compare means the prediction went missing
@@ -112,6 +113,7 @@ bool wait_swap_done(Harness& h) {
 std::vector<uint32_t> every_address() {
   std::vector<uint32_t> addresses;
   for (uint32_t address = 0; address < 0x094; address += 4) addresses.push_back(address);
+  for (uint32_t address = kRegAcCtrl; address <= kRegAcCounts; address += 4) addresses.push_back(address);
   for (int e = 0; e < kNumElectrodes; ++e) addresses.push_back(kRegImpedance + 4u * e);
   for (int i = 0; i < kMapWordsTotal; ++i) addresses.push_back(kRegMapStaging + 4u * i);
   for (int i = 0; i < kMapWordsTotal; ++i) addresses.push_back(kRegMapActive + 4u * i);
@@ -185,9 +187,13 @@ int test_host_register_classes(Harness& h) {
     step.write(kRegStreamSel0, 0x66666666);
     step.write(kRegStreamSel1, 0x9999);
     step.write(kRegScrubCtrl, 0xFFFFFFFE);
+    step.write(kRegAcCtrl, kAcCtrlRcvMute | kAcCtrlAfcFreeze);
+    step.write(kRegAcVolume, 0xFFFFFFFF);
+    step.write(kRegAfcTapAddr, 0xFFFFFFFF);
     // write 1 to clear
     step.write(kRegIrqStatus, 0xFFFFFFFF);
     step.write(kRegElecAutoDisable, 0xFFFFFFFF);
+    step.write(kRegAcFault, 0xFFFFFFFF);
     // write only
     step.write(kRegFaultClear, 0xFFFFFFFF);
     step.write(kRegWdogKick, kKickKey);
@@ -195,7 +201,8 @@ int test_host_register_classes(Harness& h) {
     // read only, each refused
     for (uint32_t address : std::vector<uint32_t>{kRegId, kRegStatus, kRegFaultStatus, kRegMapStatus, kRegTimestamp,
                                                   kRegFrameCount, kRegEventCount, kRegEventTime, kRegEventData,
-                                                  kRegLinkStatus, kRegCmdStatus, kRegScrubStatus})
+                                                  kRegLinkStatus, kRegCmdStatus, kRegScrubStatus, kRegAcStatus,
+                                                  kRegAfcTapData, kRegAcCounts})
       step.write(address, 0xFFFFFFFF);
     for (int f = 0; f < 6; ++f) step.write(kRegFaultTime + 4u * f, 0xFFFFFFFF);
     for (int e = 0; e < kNumElectrodes; ++e) step.write(kRegImpedance + 4u * e, 0xFFFFFFFF);
@@ -218,8 +225,10 @@ int test_host_register_classes(Harness& h) {
     for (int i = 0; i < kCoefWords; ++i) served += !step.read(kRegCoefData).error;
     h.expect(served == kCoefWords, "every coefficient word read back");
     // one past the end is refused and does not move the address
-    step.read(kRegCoefData);
-    step.read(kRegCoefAddr);
+    const ApbResult past_end = step.read(kRegCoefData);
+    const ApbResult address = step.read(kRegCoefAddr);
+    h.expect(past_end.error && address.data == (0x80000000u | kCoefWords),
+             "a read past the last fitted-path word is refused and leaves the address");
     step.close(served);
   }
 
