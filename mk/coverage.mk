@@ -20,10 +20,16 @@ coverage:
 	-$(MAKE) -f $(COV_MAKEFILE) -j2 coverage-unit coverage-top
 	$(MAKE) -f $(COV_MAKEFILE) coverage-report
 
-# One coverage model per unit testbench, built by its first seed and run by every seed
+# One coverage model per unit testbench, run by every seed. The models are built first,
+# because the canceller's takes longer to compile than a seed's wall-clock limit on a busy
+# machine. A model that fails to build is tried again by its first seed, which then fails.
 coverage-unit:
 	rm -rf $(COV_BUILD)/unit $(COV_BUILD)/unit-obj
 	mkdir -p $(COV_BUILD)/unit
+	printf '%s\n' $(COV_UNIT_NAMES) | \
+	  COV_OBJ_DIR=$(abspath $(COV_BUILD))/unit-obj \
+	  xargs -P $(COV_JOBS) -I{} dv/coverage/sim_unit_cov.sh --build dv/tb/{}/tb.f tb_{} \
+	  > $(COV_BUILD)/unit-build.log 2>&1 || true
 	printf '%s\n' $(COV_UNIT_NAMES) | \
 	  SIM_UNIT=$(abspath dv/coverage/sim_unit_cov.sh) COV_OBJ_DIR=$(abspath $(COV_BUILD))/unit-obj \
 	  xargs -P $(COV_JOBS) -I{} scripts/run_unit_tests.sh $(COV_BUILD)/unit {} > $(COV_BUILD)/unit.log 2>&1; \
