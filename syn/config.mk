@@ -25,9 +25,11 @@ export CORNERS = slow fast
 # register flop through logic any more
 export HOLD_SLACK_MARGIN = 0.2
 
-# Floorplan, about half full; the macros sit in a row along the top edge, pins facing down
-export DIE_AREA = 0 0 2800 2800
-export CORE_AREA = 30 30 2770 2770
+# Floorplan, about half full; the macros sit in a row along the top edge, pins facing down.
+# The acoustic path took the cells from 4.2 to 6.1 mm2 (macros included), so the die
+# grew from 2.8 to 3.5 mm on a side to keep the same fill.
+export DIE_AREA = 0 0 3500 3500
+export CORE_AREA = 30 30 3470 3470
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 40 40
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
