@@ -36,6 +36,10 @@ module tb_gate_reset;
   logic               link_tx_o;
   logic               mute_o;
   logic               bt_rx_i;
+  logic               bin_tx_o;
+  logic               bin_rx_i;
+  logic               rcv_pdm_o;
+  logic               rcv_en_o;
 
   int unsigned        checks = 0;
   int unsigned        errors = 0;
@@ -64,7 +68,11 @@ module tb_gate_reset;
       .i2s_sd_i  (i2s_sd_i),
       .link_tx_o (link_tx_o),
       .mute_o    (mute_o),
-      .bt_rx_i   (bt_rx_i)
+      .bt_rx_i   (bt_rx_i),
+      .bin_tx_o  (bin_tx_o),
+      .bin_rx_i  (bin_rx_i),
+      .rcv_pdm_o (rcv_pdm_o),
+      .rcv_en_o  (rcv_en_o)
   );
 
   // Watchdog
@@ -75,19 +83,24 @@ module tb_gate_reset;
     end
   end
 
-  function automatic logic [5:0] control_outputs();
-    return {mute_o, irq_o, pready_o, pslverr_o, link_tx_o, pdm_clk_o};
+  function automatic logic [8:0] control_outputs();
+    return {
+      mute_o, irq_o, pready_o, pslverr_o, link_tx_o, pdm_clk_o, bin_tx_o, rcv_pdm_o, rcv_en_o
+    };
   endfunction
 
   function automatic string control_text();
     return $sformatf(
-        "mute_o=%b irq_o=%b pready_o=%b pslverr_o=%b link_tx_o=%b pdm_clk_o=%b",
+        "mute_o=%b irq_o=%b pready_o=%b pslverr_o=%b link_tx_o=%b pdm_clk_o=%b bin_tx_o=%b rcv_pdm_o=%b rcv_en_o=%b",
         mute_o,
         irq_o,
         pready_o,
         pslverr_o,
         link_tx_o,
-        pdm_clk_o
+        pdm_clk_o,
+        bin_tx_o,
+        rcv_pdm_o,
+        rcv_en_o
     );
   endfunction
 
@@ -95,17 +108,21 @@ module tb_gate_reset;
   task automatic check_in_reset(int unsigned index);
     checks++;
     if (pready_o !== 1'b0 || pslverr_o !== 1'b0 || prdata_o !== '0 || irq_o !== 1'b0 ||
-        pdm_clk_o !== 1'b0 || link_tx_o !== 1'b0 || mute_o !== 1'b1) begin
+        pdm_clk_o !== 1'b0 || link_tx_o !== 1'b0 || mute_o !== 1'b1 || bin_tx_o !== 1'b0 ||
+        rcv_pdm_o !== 1'b0 || rcv_en_o !== 1'b0) begin
       errors++;
       $error("reset cycle %0d: %s prdata_o=%h", index, control_text(), prdata_o);
     end
   endtask
 
-  // After the release every control output must be 0 or 1, and the block stays
-  // muted because no map has been loaded
+  // After the release every control output must be 0 or 1, the block stays muted
+  // because no map has been loaded, and the receiver stays off with the acoustic
+  // path in its reset state
   task automatic check_after_reset(int unsigned index);
     checks++;
-    if ($isunknown(control_outputs()) || mute_o !== 1'b1) begin
+    if ($isunknown(
+            control_outputs()
+        ) || mute_o !== 1'b1 || rcv_pdm_o !== 1'b0 || rcv_en_o !== 1'b0) begin
       errors++;
       if (errors <= 20) begin
         $error("cycle %0d after release: %s", index, control_text());
@@ -133,6 +150,7 @@ module tb_gate_reset;
     i2s_ws_i = 1'b0;
     i2s_sd_i = 1'b0;
     bt_rx_i = 1'b0;
+    bin_rx_i = 1'b0;
 
     // Clock runs with every register unknown
     repeat (PowerUpCycles) @(negedge clk_i);
