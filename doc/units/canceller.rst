@@ -73,6 +73,15 @@ Each output is registered, so ``front_out`` and ``rear_out`` are valid exactly o
 cycle after their inputs in every mode. The canceller keeps m_m(n), y_m(n) and e_m(n)
 for its sequence. After a reset y_m is zero until the first sequence has computed it.
 
+This register is the only delay that the canceller adds to the audio path. The
+beamformer now takes its samples at phase 425 instead of 424, and its output and the
+AGC's move by the same cycle, so the AGC sample is still written long before the
+compute tick at phase 600. D therefore stays at 2,309 cycles. The top-level audio
+check expects the beamformer output 68 cycles after the front end's sample (the
+beamformer's own 67 plus this stage) and finds every sample at that cycle, and
+``latency_onset`` (``make test-top``) finds D between 2,309 and 2,329 cycles, its
+search step, against the limit of 2,400 on all three maps.
+
 The sequence
 ------------
 
@@ -298,10 +307,9 @@ the DUT would howl 1 dB above the limit exactly as the model does. The howl run 
 the off limit, and the loss is the output power at 1,020 Hz over the last half second
 against the same run with adaptation off, which the model gives.
 
-The closed loop takes most of the run time and runs on seed 1 only. Seed 2 runs the
-first half with other random choices. The figures below are from
-``make test-unit-verilator TESTS=afc``, seed 1, and the simulator gives the same ones
-(``make test-unit TESTS=afc``).
+The closed loop takes most of the run time and runs on seed 1 only. Seeds 2 and 3 run
+the first half with other random choices. The figures below are from
+``make test-unit-verilator TESTS=afc``, seed 1.
 
 ===============================  =============  =============  ==================
 Path (24 kHz model)              closed fit     open fit       telephone
@@ -317,8 +325,8 @@ howl after a 10 dB change        ends 286 ms    ends 276 ms    ends 215 ms
 Muted at 17 dB on the telephone path (10 dB above its off limit), the front output in
 the last 100 ms of the mute equals the source to within 0.01 dB, 0.11 dB below its
 level in the 100 ms before the mute. All 319,200 DUT samples of the closed loop match
-the model. The first half compared 1,809, 1,792 and 1,799 samples on seeds 1 to 3, with
-242, 186 and 174 events, 97, 73 and 66 guard resets and three path faults each, and
+the model. The first half compared 1,732, 1,789 and 1,856 samples on seeds 1 to 3, with
+254, 208 and 378 events, 106, 82 and 167 guard resets and three path faults each, and
 found no difference. No assertion of the bound checker fired.
 
 The figures depend on choices of the testbench that the fitting software would make
