@@ -106,11 +106,16 @@ module blw_rcv_sdm
     end
   end
 
-  // The feedback sign is that of the bit being closed: a 1 subtracts.
+  // The feedback sign is that of the bit being closed: a 1 subtracts. The table has three
+  // columns, so the unused weight code reads the nominal one rather than past the end.
   function automatic logic signed [RcvSdmW-1:0] feedback(input logic [1:0] stage, input weight_e w,
                                                          input logic b);
     logic signed [RcvSdmW-1:0] value;
-    value = RcvSdmFeedback[stage][w];
+    unique case (w)
+      WeightShort: value = RcvSdmFeedback[stage][WeightShort];
+      WeightLong:  value = RcvSdmFeedback[stage][WeightLong];
+      default:     value = RcvSdmFeedback[stage][WeightNominal];
+    endcase
     return b ? -value : value;
   endfunction
 
