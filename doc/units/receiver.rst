@@ -385,6 +385,23 @@ follower's figures are
 limited by the slot grid itself: the samples land on slot ticks that are up to a cycle
 off the leader's time, which alone gives about -100 dBFS for this tone.
 
+At the top level the same limits are measured at the ports, with the receiver model of
+the harness integrating ``rcv_pdm_o`` over time. The tests belong to ``make test-top``.
+
+=====================================================  ============  =====================
+Check (top-level test)                                 Target        Result
+=====================================================  ============  =====================
+Noise and distortion to 10 kHz, single block           -90 dBFS      -93.8 dBFS, tone at
+(``ac_noise``)                                                       -7.88 dBFS
+Same, binaural follower 200 ppm from its leader        -90 dBFS      -94.6 dBFS, tone at
+(``ac_follower_noise +ppm=200``)                                     -7.42 dBFS
+Largest receiver level with 20 dB of overdrive in      below the     -14.85 dBFS against
+every band (``ac_mpo_overdrive``)                      MPO           -12.00 dBFS
+Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
+                                                                     -15.53 dBFS against
+                                                                     -12.00 dBFS
+=====================================================  ============  =====================
+
 The testbench also mutes and releases at random phases, steps the timebase by 700
 cycles while muted, turns the path off through ``ac.enable`` and through the map's
 validity, applies a block reset (timebase included) and a soft reset in mid-traffic
