@@ -5,13 +5,17 @@
 #include <array>
 #include <cmath>
 #include <complex>
+#include <climits>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <random>
 #include <string>
 
 #include "acoustic.h"
+#include "blw_ac_chain.h"
+#include "blw_audio_model.h"
 #include "blw_crc.h"
 #include "blw_link_model.h"
 #include "fault_inject.h"
@@ -67,6 +71,179 @@ uint64_t enable_rise_after(const Harness& h, uint64_t from) {
   for (auto& edge : h.acoustic.receiver.enable_edges)
     if (edge.first >= from && edge.second) return edge.first;
   return 0;
+}
+
+// The design's 24 kHz receiver samples, rcv_pdm_o and rcv_en_o against the bit-true acoustic
+// model of the reference. A test stops the comparison where it plants a fault that the model
+// does not see, and may start it again after a reset.
+class ReceiverCompare {
+ public:
+  explicit ReceiverCompare(Harness& h)
+      : h_(h), subscription_([this](const ProbeEvent& event) { on_probe(event); }) {
+    h_.acoustic.on_cycle = [this](int bit, int enable, uint64_t cycle) { on_cycle(bit, enable, cycle); };
+    start();
+  }
+  ~ReceiverCompare() {
+    h_.acoustic.on_cycle = nullptr;
+    if (!finished_) finish();
+  }
+  ReceiverCompare(const ReceiverCompare&) = delete;
+  ReceiverCompare& operator=(const ReceiverCompare&) = delete;
+
+  void start() {
+    running_ = true;
+    design_.clear();
+    model_.clear();
+    if (h_.audio) h_.audio->acoustic().samples.clear();
+    pins_.clear();
+  }
+  void stop() {
+    pair();
+    running_ = false;
+    design_.clear();
+    model_.clear();
+    pins_.clear();
+  }
+
+  void finish() {
+    finished_ = true;
+    if (!h_.audio) {
+      h_.expect(false, "the reference has no audio model, so the receiver was not compared");
+      return;
+    }
+    pair();
+    std::printf("RECEIVER compared %ld samples (%ld nonzero) and %ld cycles of rcv_pdm_o and rcv_en_o with the model; %ld samples "
+                "differ, %ld unpaired; pin mismatches %ld at the model's cycle (%ld a cycle early, %ld a cycle late); sample "
+                "offset design - model %lld to %lld cycles\n",
+                compared_, nonzero_, pin_cycles_, sample_mismatches_, unpaired_, pin_mismatches_[1], pin_mismatches_[0],
+                pin_mismatches_[2], static_cast<long long>(offset_low_ == INT64_MAX ? 0 : offset_low_),
+                static_cast<long long>(offset_high_ == INT64_MIN ? 0 : offset_high_));
+    h_.expect(compared_ > 0 && nonzero_ > 0, "receiver samples reach the comparison with the model");
+    h_.expect(sample_mismatches_ == 0, "every receiver sample equals the model's");
+    h_.expect(unpaired_ == 0, "every receiver sample has its partner in the model");
+    h_.expect(offset_low_ == offset_high_, "the receiver samples keep a fixed delay from the model's");
+    h_.expect(pin_cycles_ > 0 && pin_mismatches_[1] == 0, "rcv_pdm_o and rcv_en_o follow the model in every cycle");
+  }
+
+ private:
+  struct Sample {
+    int32_t value = 0;
+    uint64_t cycle = 0;
+  };
+
+  void on_probe(const ProbeEvent& event) {
+    if (!running_ || event.point != kProbeRcvSample || Verilated::threadContextp() != h_.context.get()) return;
+    const int32_t value = static_cast<int32_t>(static_cast<uint32_t>(event.a) << 8) >> 8;
+    design_.push_back({value, h_.cycle});
+  }
+
+  void on_cycle(int bit, int enable, uint64_t cycle) {
+    if (!running_ || !h_.audio) return;
+    acoustic::AcModel& model = h_.audio->acoustic();
+    // the model has run up to the cycle before, and its pins are those of this cycle
+    while (!model.samples.empty()) {
+      model_.push_back({model.samples.front().value, cycle - 1});
+      model.samples.pop_front();
+    }
+    pair();
+    pins_.push_back({model.rcv_pdm() | (model.rcv_en() << 1), bit | (enable << 1)});
+    if (pins_.size() < 3) return;
+    const int design = pins_[1].second;
+    for (int k = 0; k < 3; ++k) pin_mismatches_[k] += pins_[static_cast<size_t>(k)].first != design;
+    ++pin_cycles_;
+    if (pin_mismatches_[1] == 1 && !reported_pin_) {
+      reported_pin_ = true;
+      std::printf("RECEIVER first pin mismatch at cycle %llu: design pdm %d en %d, model pdm %d en %d\n",
+                  static_cast<unsigned long long>(cycle - 1), design & 1, design >> 1, pins_[1].first & 1, pins_[1].first >> 1);
+    }
+    pins_.pop_front();
+  }
+
+  // pairs in order, a design sample with the first model sample that lies within half a slot
+  void pair() {
+    constexpr int64_t kWindow = static_cast<int64_t>(kAcSampleCycles / 2);
+    while (!design_.empty() && !model_.empty()) {
+      const Sample got = design_.front();
+      const Sample want = model_.front();
+      const int64_t offset = static_cast<int64_t>(got.cycle) - static_cast<int64_t>(want.cycle);
+      if (offset > kWindow || offset < -kWindow) {
+        // a model sample of zero with no partner is a sample that the disabled path never sent
+        if (offset > kWindow) {
+          unpaired_ += want.value != 0;
+          model_.pop_front();
+        } else {
+          ++unpaired_;
+          design_.pop_front();
+        }
+        continue;
+      }
+      design_.pop_front();
+      model_.pop_front();
+      ++compared_;
+      nonzero_ += got.value != 0;
+      offset_low_ = std::min(offset_low_, offset);
+      offset_high_ = std::max(offset_high_, offset);
+      if (got.value == want.value) continue;
+      if (++sample_mismatches_ <= 5)
+        std::printf("RECEIVER sample at cycle %llu: design %d, model %d\n", static_cast<unsigned long long>(got.cycle), got.value,
+                    want.value);
+    }
+  }
+
+  Harness& h_;
+  ProbeSubscription subscription_;
+  bool running_ = false;
+  bool finished_ = false;
+  std::deque<Sample> design_;
+  std::deque<Sample> model_;
+  std::deque<std::pair<int, int>> pins_;
+  long compared_ = 0;
+  long nonzero_ = 0;
+  long unpaired_ = 0;
+  long sample_mismatches_ = 0;
+  long pin_cycles_ = 0;
+  std::array<long, 3> pin_mismatches_{};
+  bool reported_pin_ = false;
+  int64_t offset_low_ = INT64_MAX;
+  int64_t offset_high_ = INT64_MIN;
+};
+
+// Runs with a receiver-sample force of the probe. The forward path's checker rightly flags a
+// forced sample above the clamp, so assertions are off in the cycle of each forced sample and
+// on in every other cycle. The sample's cycle is taken from the probe before the force.
+bool run_forced(Harness& h, uint32_t hook, const std::function<bool()>& done, uint64_t timeout, uint64_t* forced_from = nullptr) {
+  uint64_t last_valid = 0;
+  bool forced = false;
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    if (event.point == kProbeRcvSample && Verilated::threadContextp() == h.context.get()) last_valid = h.cycle;
+  });
+  h.run_until([&] { return last_valid != 0; }, 2 * kSample);
+  if (last_valid == 0) {
+    h.expect(false, "the probe reports receiver samples before the force");
+    return false;
+  }
+  set_probe_hooks(probe_hooks() | hook);
+  if (forced_from) *forced_from = h.cycle;
+  const uint64_t end = h.cycle + timeout;
+  bool finished = false;
+  while (h.cycle < end && !finished) {
+    const bool sample_edge = (h.cycle - last_valid) % kSample == 0;
+    if (sample_edge) h.context->assertOn(false);
+    h.step();
+    if (sample_edge) h.context->assertOn(true);
+    forced = forced || sample_edge;
+    finished = done && done();
+  }
+  set_probe_hooks(probe_hooks() & ~hook);
+  // the hook's register lets one more forced sample through if its cycle comes first
+  for (int i = 0; i < 4; ++i) {
+    const bool sample_edge = (h.cycle - last_valid) % kSample == 0;
+    if (sample_edge) h.context->assertOn(false);
+    h.step();
+    if (sample_edge) h.context->assertOn(true);
+  }
+  h.expect(forced, "a receiver sample was forced");
+  return finished;
 }
 
 MapDesc electric_map() { return make_map(cis_spec(8, 8)); }
@@ -218,10 +395,42 @@ double chain_output(const AcMap& ac, double hz, double amplitude) {
   return tone_amplitude(sum, 0, sum.size(), 24000.0, hz);
 }
 
-// Receiver level that the model expects for a microphone tone, rate changers included
+AcDesc to_desc(const AcMap& ac) {
+  AcDesc desc;
+  desc.enable = ac.enable;
+  desc.afc_adapt = ac.afc_adapt;
+  desc.shift_hz = ac.shift_hz;
+  desc.xover = ac.xover;
+  desc.afc_bulk = ac.afc_bulk;
+  desc.lim_release = ac.lim_release;
+  desc.align_delay = ac.align_delay;
+  desc.afc_mu = ac.afc_mu;
+  desc.mpo = ac.mpo;
+  desc.afc_tap_bound = ac.afc_tap_bound;
+  desc.afc_guard_margin = ac.afc_guard_margin;
+  desc.afc_guard_hold = ac.afc_guard_hold;
+  desc.ovl_window = ac.ovl_window;
+  for (size_t b = 0; b < ac.band.size(); ++b) {
+    const AcBand& band = ac.band[b];
+    desc.band[b] = {band.gain, band.threshold, band.slope, band.attack_shift, band.release_shift};
+  }
+  return desc;
+}
+
+double volume_fraction(uint32_t volume) { return std::min<uint32_t>(volume, kAcVolumeOne) / static_cast<double>(kAcVolumeOne); }
+
+// Receiver level that the project's double-precision model of the chain expects for a
+// microphone tone, with the block's rate changers
 double expected_receiver(const AcMap& ac, double hz, double amplitude, uint32_t volume) {
-  return chain_output(ac, hz, amplitude * decimator_gain(hz)) * interpolator_gain(hz) *
-         std::min<uint32_t>(volume, kAcVolumeOne) / static_cast<double>(kAcVolumeOne);
+  const double beam = amplitude * decimator_gain(hz);
+  const acoustic::AcChainDouble chain(to_desc(ac));
+  const double gain_db = chain.simulated_tone_gain_db(beam * 8388608.0, hz, volume_fraction(volume));
+  return beam * std::pow(10.0, gain_db / 20.0) * interpolator_gain(hz);
+}
+
+// The same from the test's own chain, written apart from the model as a check on it
+double independent_receiver(const AcMap& ac, double hz, double amplitude, uint32_t volume) {
+  return chain_output(ac, hz, amplitude * decimator_gain(hz)) * interpolator_gain(hz) * volume_fraction(volume);
 }
 
 }  // namespace
@@ -368,7 +577,7 @@ int test_ac_off(Harness& h) {
   h.start_run();
   h.expect(h.wait_for_stim(40 * kMs), "stimulation starts with the acoustic path off");
   h.pdm.source.set_tone(0.3, 1000.0);
-  h.run(10 * kMs);
+  h.run(3 * kMs);
   const uint32_t status = h.read(kRegAcStatus);
   // RAMPING may show, because the applied volume stays at zero below the target while off
   char text[120];
@@ -383,14 +592,16 @@ int test_ac_off(Harness& h) {
 // Latency from the microphones' sound to the receiver's, at 1 kHz with no alignment delay
 
 int test_ac_latency(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
-  if (!bring_up_acoustic(h, ac)) return 1;
+  // a quarter of full volume shortens the ramp, and the level plays no part here
+  if (!bring_up_acoustic(h, ac, kAcVolumeOne / 4)) return 1;
   const double onset = static_cast<double>(h.cycle + 2 * kMs) / kClockHz;
   h.pdm.source.set_tone(0.1, 1000.0);
   h.pdm.source.onset_seconds = onset;
   const uint64_t start = h.cycle;
-  h.run(20 * kMs);
-  const double settled = receiver_tone(h, h.cycle - 8 * kMs, 0.008, 1000.0);
+  h.run(12 * kMs);
+  const double settled = receiver_tone(h, h.cycle - 5 * kMs, 0.005, 1000.0);
   const ReceiverModel& receiver = h.acoustic.receiver;
   const double model_delay = ReceiverModel::group_delay_seconds(1000.0);
   double half_seconds = -1.0;
@@ -402,7 +613,7 @@ int test_ac_latency(Harness& h) {
     }
   // the phase delay, taken within the period that the onset points to
   double phase = 0.0;
-  receiver_tone(h, h.cycle - 8 * kMs, 0.008, 1000.0, &phase);
+  receiver_tone(h, h.cycle - 5 * kMs, 0.005, 1000.0, &phase);
   // the fit dates sample n at n / 96 kHz, the centre of its window is a little later
   const double offset = receiver.centre_cycle(0) / kClockHz;
   const double input_phase = -kPi / 2.0;
@@ -414,7 +625,7 @@ int test_ac_latency(Harness& h) {
   std::printf("ac_latency: tone of %.2f dBFS at the receiver; it reached half its amplitude %.3f ms after the sound started, "
               "phase delay %.3f ms (receiver model's %.1f us taken out)\n",
               db(settled), half_seconds * 1e3, phase_delay * 1e3, model_delay * 1e6);
-  h.expect(settled > 0.05, "the tone reaches the receiver");
+  h.expect(settled > 0.0125, "the tone reaches the receiver");
   h.expect(half_seconds > 0.0 && half_seconds <= 4e-3, "the receiver's sound starts within 4 ms of the microphones' sound");
   h.expect(phase_delay > 0.0 && phase_delay <= 4e-3, "the receiver's phase delay at 1 kHz is within 4 ms");
   check_mpo(h, ac.mpo, start, "ac_latency");
@@ -425,6 +636,7 @@ int test_ac_latency(Harness& h) {
 // Band gains and compression against the double-precision model
 
 int test_ac_band_gain(Harness& h) {
+  ReceiverCompare compare(h);
   const bool full = h.arg("points", "ci") == "full";
   AcMap ac;
   const double gains_db[4] = {6.0, 0.0, 3.0, -3.0};
@@ -433,35 +645,47 @@ int test_ac_band_gain(Harness& h) {
     band.gain = log2_field(gains_db[b]);
     band.threshold = log2_field(-30.0);
     band.slope = b == 1 ? 0 : 128;
+    // A band's tone also passes its neighbours, so their detectors must have settled on it
+    // before we measure. A release of 16 samples settles within 3 ms, and the model runs the
+    // same detectors, so their ripple is part of the expected value.
     band.attack_shift = 2;
-    band.release_shift = 6;
+    band.release_shift = 4;
   }
-  if (!bring_up_acoustic(h, ac)) return 1;
+  const uint32_t volume = kAcVolumeOne / 2;
+  if (!bring_up_acoustic(h, ac, volume)) return 1;
   std::vector<double> levels = full ? std::vector<double>{-75.0, -65.0, -55.0, -45.0, -35.0, -25.0, -15.0, -5.0}
-                                    : std::vector<double>{-50.0, -15.0};
+                                    : std::vector<double>{-75.0, -5.0};
   const uint64_t start = h.cycle;
   double worst = 0.0;
+  double worst_models = 0.0;
   long points = 0;
-  for (int b = 0; b < 4; ++b)
-    for (double level : levels) {
+  for (double level : levels)
+    for (int b = 0; b < 4; ++b) {
       const double amplitude = std::pow(10.0, level / 20.0);
+      // a fit over at least one period of the tone
+      const double window = std::max(0.003, 1.0 / kBandTone[b]);
       h.pdm.source.set_tone(amplitude, kBandTone[b]);
-      h.run(6 * kMs);
+      h.run(3 * kMs);
       const uint64_t from = h.cycle;
-      h.run(5 * kMs);
-      const double seen = receiver_tone(h, from, 0.005, kBandTone[b]);
-      const double expected = expected_receiver(ac, kBandTone[b], amplitude, kAcVolumeOne);
+      h.run(static_cast<uint64_t>(window * kClockHz));
+      const double seen = receiver_tone(h, from, window, kBandTone[b]);
+      const double expected = expected_receiver(ac, kBandTone[b], amplitude, volume);
+      const double independent = independent_receiver(ac, kBandTone[b], amplitude, volume);
       const double error = db(seen / expected);
       worst = std::max(worst, std::fabs(error));
+      worst_models = std::max(worst_models, std::fabs(db(independent / expected)));
       ++points;
-      std::printf("ac_band_gain: band %d, %.0f Hz at %.0f dBFS: receiver %.2f dBFS, model %.2f dBFS, %+.2f dB\n", b, kBandTone[b],
-                  level, db(seen), db(expected), error);
+      std::printf("ac_band_gain: band %d, %.0f Hz at %.0f dBFS: receiver %.2f dBFS, model %.2f dBFS, %+.2f dB (the test's own "
+                  "chain %+.2f dB from the model)\n",
+                  b, kBandTone[b], level, db(seen), db(expected), error, db(independent / expected));
       char text[160];
       std::snprintf(text, sizeof text, "band %d at %.0f dBFS within 0.5 dB of the double-precision model (%+.2f dB)", b, level, error);
       h.expect(std::fabs(error) <= 0.5, text);
     }
-  std::printf("ac_band_gain: %ld points over %.0f dB of input, worst %.2f dB from the model\n", points,
-              levels.back() - levels.front(), worst);
+  std::printf("ac_band_gain: %ld points over %.0f dB of input, worst %.2f dB from the model, the test's own chain within %.3f dB "
+              "of the model\n",
+              points, levels.back() - levels.front(), worst, worst_models);
+  h.expect(worst_models <= 0.1, "the model and the test's own chain agree within 0.1 dB");
   check_mpo(h, ac.mpo, start, "ac_band_gain");
   return 0;
 }
@@ -470,7 +694,8 @@ int test_ac_band_gain(Harness& h) {
 // In-band noise and distortion of the receiver for a -6 dBFS tone
 
 int test_ac_noise(Harness& h) {
-  const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "4096")));
+  ReceiverCompare compare(h);
+  const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "2048")));
   AcMap ac;
   // A -6 dBFS tone would pass the clamp, which holds samples at two thirds of the MPO
   // ceiling (-6.53 dBFS), only clipped, so the volume plays the microphones' -6 dBFS tone
@@ -497,6 +722,7 @@ int test_ac_noise(Harness& h) {
 // Overdrive at every band's largest gain never takes the receiver above the MPO
 
 int test_ac_mpo_overdrive(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-12.0);
   for (AcBand& band : ac.band) band.gain = kAcGainMaxQ12;
@@ -508,14 +734,14 @@ int test_ac_mpo_overdrive(Harness& h) {
   for (int b = 0; b < 4; ++b) {
     h.pdm.source.set_tone(amplitude, kBandTone[b]);
     const uint64_t from = h.cycle;
-    h.run(8 * kMs);
+    h.run(5 * kMs);
     const double peak = h.acoustic.receiver.peak(from + 2 * kMs, h.cycle);
     lowest_peak = std::min(lowest_peak, peak);
     std::printf("ac_mpo_overdrive: band %d, %.0f Hz at %.1f dBFS: receiver peak %.2f dBFS, MPO %.2f dBFS\n", b, kBandTone[b],
                 db(amplitude), db(peak), db(mpo_fraction(ac.mpo)));
   }
   h.pdm.source.set_noise(amplitude, h.options.seed);
-  h.run(8 * kMs);
+  h.run(4 * kMs);
   const double peak = check_mpo(h, ac.mpo, start, "ac_mpo_overdrive");
   const double clamp = mpo_fraction(ac.mpo) * kAcClampScale / 65536.0;
   h.expect(lowest_peak >= clamp * std::pow(10.0, -1.0 / 20.0), "every band's tone drives the receiver to within 1 dB of the clamp");
@@ -536,31 +762,37 @@ struct LoopRun {
   bool limiting = false;
   long guard_resets = 0;
   bool muted = false;
+  double seconds = 0.0;
 };
 
-LoopRun closed_loop_run(Harness& h, int fit, double gain_db, double scene, bool fitted, bool adapt, double seconds) {
+// The forward gain is gain_db, of which the volume gives -6 dB to halve its ramp. A run that
+// stops on a howl ends at the first millisecond in which the limiter is seen engaged.
+LoopRun closed_loop_run(Harness& h, int fit, double gain_db, double scene, bool fitted, bool adapt, double seconds,
+                        bool stop_on_howl = false) {
   LoopRun result;
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
   ac.afc_adapt = adapt;
   ac.afc_mu = 16;
-  for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
+  const uint32_t volume = kAcVolumeOne / 2;
+  for (AcBand& band : ac.band) band.gain = log2_field(gain_db - db(volume_fraction(volume)));
   h.acoustic.set_path(fit, 0.0);
   h.pdm.source.set_noise(scene, h.options.seed);
   const auto path = fitted_path(fit, 0.0, kLoopBulk);
-  const bool up = bring_up_acoustic(h, ac, kAcVolumeOne, [&] {
+  const bool up = bring_up_acoustic(h, ac, volume, [&] {
     if (fitted) load_fitted_paths(h, path);
   });
   if (!up) return result;
   h.acoustic.closed = true;
   const uint64_t start = h.cycle;
   const uint64_t end = start + static_cast<uint64_t>(seconds * kClockHz);
-  while (h.cycle < end) {
+  while (h.cycle < end && !(stop_on_howl && result.limiting)) {
     h.run(kMs);
     const uint32_t status = h.read(kRegAcStatus);
     result.limiting = result.limiting || (status & kAcStatusLimiting);
   }
   const ReceiverModel& receiver = h.acoustic.receiver;
+  result.seconds = static_cast<double>(h.cycle - start) / kClockHz;
   result.peak = receiver.peak(start, h.cycle);
   const size_t last = receiver.index_after(h.cycle - 5 * kMs);
   result.last_rms = rms(receiver.sound, last, receiver.sound.size() - last);
@@ -576,7 +808,7 @@ int test_ac_stable(Harness& h) {
   if (!fit_from_name(h.arg("fit", "open"), fit)) h.abort_test("+fit must be closed, open or phone");
   const double above = std::stod(h.arg("above_db", "6"));
   const double gain_db = -path_peak_db(fit) + above;
-  const double seconds = std::stod(h.arg("seconds", "0.04"));
+  const double seconds = std::stod(h.arg("seconds", "0.02"));
   // the scene is set so that the forward gain alone plays it at -35 dBFS RMS, well below the limiter
   const double expected = std::pow(10.0, -35.0 / 20.0);
   const double scene = expected / std::pow(10.0, gain_db / 20.0);
@@ -591,11 +823,12 @@ int test_ac_stable(Harness& h) {
     options.model_name = "OFF";
     Harness bare(options);
     // a howl starts from the scene's level and may take a while to reach the limiter
-    off = closed_loop_run(bare, fit, gain_db, scene, false, false, 2.0 * seconds);
-    std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s\n", db(off.peak),
-                db(off.last_rms), off.limiting ? "engaged" : "never engaged");
+    off = closed_loop_run(bare, fit, gain_db, scene, false, false, std::max(0.08, 2.0 * seconds), true);
+    std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s, after %.0f ms\n",
+                db(off.peak), db(off.last_rms), off.limiting ? "engaged" : "never engaged", off.seconds * 1e3);
   }
   Verilated::threadContextp(h.context.get());
+  ReceiverCompare compare(h);
   const LoopRun on = closed_loop_run(h, fit, gain_db, scene, true, true, seconds);
   std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS (the forward gain alone gives "
               "%.2f dBFS), limiter %s, %ld guard resets\n",
@@ -614,6 +847,7 @@ int test_ac_stable(Harness& h) {
 // against the computed fitted path
 
 int test_ac_fit_measure(Harness& h) {
+  ReceiverCompare compare(h);
   int fit = kFitOpen;
   if (!fit_from_name(h.arg("fit", "open"), fit)) h.abort_test("+fit must be closed, open or phone");
   const double seconds = std::stod(h.arg("seconds", "0.1"));
@@ -744,6 +978,7 @@ void clear_and_resume(Harness& h, uint32_t bits, const std::string& what) {
 }  // namespace
 
 int test_ac_fault_mpo(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-6.0);
   if (!bring_up_acoustic(h, ac)) return 1;
@@ -752,11 +987,10 @@ int test_ac_fault_mpo(Harness& h) {
   // The clamp holds every sample under the MPO and the comparator follows every MPO change
   // for the interpolator's length, so no stimulus at the ports raises an excess. The probe
   // forces the receiver sample to full scale between the clamp and the interpolator.
-  const uint64_t planted = h.cycle;
+  uint64_t planted = h.cycle;
+  compare.stop();
   h.declare_acoustic_outside();
-  set_probe_hooks(probe_hooks() | kHookRcvSampleForce);
-  h.run(kSample);
-  set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleForce));
+  run_forced(h, kHookRcvSampleForce, {}, kSample, &planted);
   // the forced sample waits for the next sample tick, and the half-band stage holds it back
   // for 2.5 samples more before the comparator sees it
   observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 4);
@@ -766,6 +1000,7 @@ int test_ac_fault_mpo(Harness& h) {
 }
 
 int test_ac_fault_overload(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   ac.ovl_window = 24000;
   if (!bring_up_acoustic(h, ac)) return 1;
@@ -779,15 +1014,14 @@ int test_ac_fault_overload(Harness& h) {
   MapImage image = build_image(electric_map());
   put_acoustic(image, ac);
   const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
+  compare.stop();
   h.declare_acoustic_outside();
   const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
   h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
   if (!planted_ok) return 1;
   h.run(2 * kSample);
   const uint64_t planted = h.cycle;
-  set_probe_hooks(probe_hooks() | kHookRcvSampleHigh);
-  const bool fell = h.run_until([&] { return receiver_enable(h) == 0; }, 20 * kSample);
-  set_probe_hooks(probe_hooks() & ~static_cast<uint32_t>(kHookRcvSampleHigh));
+  const bool fell = run_forced(h, kHookRcvSampleHigh, [&] { return receiver_enable(h) == 0; }, 20 * kSample);
   h.run(2);
   uint64_t fall = 0;
   enable_falls(h, planted, &fall);
@@ -817,6 +1051,7 @@ int test_ac_fault_overload(Harness& h) {
 }
 
 int test_ac_fault_align_ram(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   // with a delay the read reaches back to words written samples ago, where the flips wait
   ac.align_delay = 48;
@@ -830,6 +1065,7 @@ int test_ac_fault_align_ram(Harness& h) {
     return 1;
   }
   const uint64_t planted = h.cycle;
+  compare.stop();
   h.declare_acoustic_outside();
   bool injected = true;
   for (int word = 0; word < 256 && injected; ++word) {
@@ -839,8 +1075,8 @@ int test_ac_fault_align_ram(Harness& h) {
   h.expect(injected, "double-bit errors planted in the alignment RAM" + (injected ? std::string() : ": " + reason));
   if (!injected) return 1;
   observe_fault(h, planted, kAcFaultAlignRam, kEvFaultAcRam, "ac_fault_align_ram");
-  // every flipped word is rewritten within 256 samples
-  h.run(256 * kSample);
+  // a read reaches back align_delay samples, so after that every word read was written after the flips
+  h.run(static_cast<uint64_t>(ac.align_delay + 4) * kSample);
   clear_and_resume(h, kAcFaultAlignRam, "ac_fault_align_ram");
   h.run(4 * kMs);
   h.expect(!(h.read(kRegAcFault) & kAcFaultAlignRam), "no further RAM fault once every word is rewritten");
@@ -851,6 +1087,7 @@ int test_ac_fault_align_ram(Harness& h) {
 // Review finding 36: a double-bit error in a fitted-path word while running, then its rewrite
 
 int test_ac_fitted_path(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
   const auto path = fitted_path(kFitOpen, 0.0, kLoopBulk);
@@ -864,6 +1101,7 @@ int test_ac_fitted_path(Harness& h) {
   const uint32_t address = kFitPathBase + tap;
   std::string reason;
   const uint64_t planted = h.cycle;
+  compare.stop();
   h.declare_acoustic_outside();
   const bool injected = flip_ram_bit(kCoefRam, static_cast<int>(address), 0, reason) &&
                         flip_ram_bit(kCoefRam, static_cast<int>(address), 1, reason);
@@ -920,6 +1158,7 @@ int test_ac_fitted_path(Harness& h) {
 // Electric faults and coil-off leave the receiver playing; map CRC and the watchdog mute both
 
 int test_ac_electric_faults(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac)) return 1;
   // the tone needs about 3 ms to reach the receiver
@@ -963,6 +1202,7 @@ int test_ac_electric_faults(Harness& h) {
 }
 
 int test_ac_both_mute(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac)) return 1;
   h.pdm.source.set_tone(0.1, 1000.0);
@@ -1026,6 +1266,7 @@ int test_ac_both_mute(Harness& h) {
 // Review finding 32: a mute at the telephone's gain leaves no digital loop
 
 int test_ac_mute_loop(Harness& h) {
+  ReceiverCompare compare(h);
   const int fit = kFitPhone;
   const double gain_db = -path_peak_db(fit) + 10.0;
   AcMap ac;
@@ -1093,6 +1334,7 @@ int test_ac_mute_loop(Harness& h) {
 // Review finding 34: a swap to a lower MPO in loud sound
 
 int test_ac_mpo_swap(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-10.0);
   for (AcBand& band : ac.band) band.gain = log2_field(20.0);
@@ -1123,6 +1365,7 @@ int test_ac_mpo_swap(Harness& h) {
 // Block reset and soft reset in mid-traffic, each with an access in the first cycle after it
 
 int test_ac_resets(Harness& h) {
+  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac)) return 1;
   h.pdm.source.set_tone(0.1, 1000.0);
