@@ -21,7 +21,6 @@
 #include "fault_inject.h"
 #include "probe.h"
 #include "tests_common.h"
-#include "verilated_syms.h"
 
 namespace blw {
 
@@ -39,6 +38,9 @@ constexpr uint32_t kKickKey = 0x4B49434B;
 constexpr uint32_t kIrqWdog = 1u << 3;
 constexpr int kEvFaultWatchdog = 0x84;
 constexpr uint32_t kScrubEnable = 1u << 0;
+// A quarter of full volume ramps up in 64 samples instead of 256, for tests where the level
+// plays no part.
+constexpr uint32_t kQuickVolume = kAcVolumeOne / 4;
 // the bulk delay that leaves the block's own loop delay to the first few taps
 constexpr int kLoopBulk = static_cast<int>(kBlockLoopDelaySamples);
 
@@ -246,6 +248,14 @@ bool run_forced(Harness& h, uint32_t hook, const std::function<bool()>& done, ui
   return finished;
 }
 
+// Before a fault that the model does not see is planted, the log is read empty, because a
+// record logged before the plant but read after it is no longer compared with the model.
+void plant_outside(Harness& h, ReceiverCompare& compare) {
+  drain_log(h);
+  compare.stop();
+  h.declare_acoustic_outside();
+}
+
 MapDesc electric_map() { return make_map(cis_spec(8, 8)); }
 
 void use_acoustic(Harness& h, const AcMap& ac) {
@@ -328,25 +338,8 @@ bool patch_compute_bank(Harness& h, int word, uint32_t value, std::string& reaso
          write_map_word(h.options.model_name, bank, kMapWords - 1, image[kMapWords - 1], reason);
 }
 
-// The alignment RAM's macro model, found by its place under the acoustic path
-bool align_ram(RamScope& ram, std::string& reason) {
-  static std::string name;
-  if (name.empty()) {
-    const VerilatedScopeNameMap* scopes = Verilated::threadContextp()->scopeNameMap();
-    if (scopes)
-      for (auto& entry : *scopes) {
-        const std::string scope = entry.first;
-        if (scope.find("u_ac_path") != std::string::npos && scope.size() > 8 && scope.rfind("u_macro") == scope.size() - 7)
-          name = scope;
-      }
-  }
-  if (name.empty()) {
-    reason = "no RAM macro scope under u_ac_path";
-    return false;
-  }
-  ram = {"alignment RAM", name.c_str(), 256, 32};
-  return true;
-}
+// The alignment RAM's macro model
+const RamScope kAlignRam = {"alignment RAM", "TOP.blw_top.u_ac_path.u_align.u_ram.g_macro_256.u_macro", 256, 32};
 
 // ------------------------------------------------------------------------------------------
 // Double-precision model of the acoustic chain's static response, written from the specification
@@ -594,8 +587,7 @@ int test_ac_off(Harness& h) {
 int test_ac_latency(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
-  // a quarter of full volume shortens the ramp, and the level plays no part here
-  if (!bring_up_acoustic(h, ac, kAcVolumeOne / 4)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   const double onset = static_cast<double>(h.cycle + 2 * kMs) / kClockHz;
   h.pdm.source.set_tone(0.1, 1000.0);
   h.pdm.source.onset_seconds = onset;
@@ -981,15 +973,14 @@ int test_ac_fault_mpo(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-6.0);
-  if (!bring_up_acoustic(h, ac)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
   h.run(4 * kMs);
   // The clamp holds every sample under the MPO and the comparator follows every MPO change
   // for the interpolator's length, so no stimulus at the ports raises an excess. The probe
   // forces the receiver sample to full scale between the clamp and the interpolator.
   uint64_t planted = h.cycle;
-  compare.stop();
-  h.declare_acoustic_outside();
+  plant_outside(h, compare);
   run_forced(h, kHookRcvSampleForce, {}, kSample, &planted);
   // the forced sample waits for the next sample tick, and the half-band stage holds it back
   // for 2.5 samples more before the comparator sees it
@@ -1003,7 +994,7 @@ int test_ac_fault_overload(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
   ac.ovl_window = 24000;
-  if (!bring_up_acoustic(h, ac)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
   h.run(4 * kMs);
   // No valid map lets the modulator overload: the clamp keeps its input below 0.71 of full
@@ -1014,8 +1005,7 @@ int test_ac_fault_overload(Harness& h) {
   MapImage image = build_image(electric_map());
   put_acoustic(image, ac);
   const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
-  compare.stop();
-  h.declare_acoustic_outside();
+  plant_outside(h, compare);
   const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
   h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
   if (!planted_ok) return 1;
@@ -1055,18 +1045,13 @@ int test_ac_fault_align_ram(Harness& h) {
   AcMap ac;
   // with a delay the read reaches back to words written samples ago, where the flips wait
   ac.align_delay = 48;
-  if (!bring_up_acoustic(h, ac)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
   h.run(4 * kMs);
-  RamScope ram{};
+  const RamScope& ram = kAlignRam;
   std::string reason;
-  if (!align_ram(ram, reason)) {
-    h.expect(false, "alignment RAM found: " + reason);
-    return 1;
-  }
+  plant_outside(h, compare);
   const uint64_t planted = h.cycle;
-  compare.stop();
-  h.declare_acoustic_outside();
   bool injected = true;
   for (int word = 0; word < 256 && injected; ++word) {
     injected = flip_ram_bit(ram, word, 0, reason);
@@ -1091,7 +1076,7 @@ int test_ac_fitted_path(Harness& h) {
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
   const auto path = fitted_path(kFitOpen, 0.0, kLoopBulk);
-  if (!bring_up_acoustic(h, ac, kAcVolumeOne, [&] { load_fitted_paths(h, path); })) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume, [&] { load_fitted_paths(h, path); })) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
   h.run(2 * kMs);
   h.expect((h.read(kRegAcStatus) & (kAcStatusPathValid0 | kAcStatusPathValid1)) == (kAcStatusPathValid0 | kAcStatusPathValid1),
@@ -1100,9 +1085,8 @@ int test_ac_fitted_path(Harness& h) {
   const int tap = 5;
   const uint32_t address = kFitPathBase + tap;
   std::string reason;
+  plant_outside(h, compare);
   const uint64_t planted = h.cycle;
-  compare.stop();
-  h.declare_acoustic_outside();
   const bool injected = flip_ram_bit(kCoefRam, static_cast<int>(address), 0, reason) &&
                         flip_ram_bit(kCoefRam, static_cast<int>(address), 1, reason);
   h.expect(injected, "double-bit error planted in a fitted-path word" + (injected ? std::string() : ": " + reason));
@@ -1160,7 +1144,7 @@ int test_ac_fitted_path(Harness& h) {
 int test_ac_electric_faults(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
-  if (!bring_up_acoustic(h, ac)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   // the tone needs about 3 ms to reach the receiver
   h.pdm.source.set_tone(0.1, 1000.0);
   h.run(8 * kMs);
@@ -1204,7 +1188,7 @@ int test_ac_electric_faults(Harness& h) {
 int test_ac_both_mute(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
-  if (!bring_up_acoustic(h, ac)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.1, 1000.0);
   h.run(2 * kMs);
 
@@ -1273,22 +1257,24 @@ int test_ac_mute_loop(Harness& h) {
   ac.afc_bulk = kLoopBulk;
   ac.afc_adapt = true;
   ac.afc_mu = 16;
-  for (AcBand& band : ac.band) band.gain = log2_field(gain_db);
+  // half volume ramps in half the time, and the bands make up its 6 dB
+  const uint32_t volume = kAcVolumeOne / 2;
+  for (AcBand& band : ac.band) band.gain = log2_field(gain_db - db(volume_fraction(volume)));
   h.acoustic.set_path(fit, 0.0);
   const double scene = 0.003;
   h.pdm.source.set_noise(scene, h.options.seed);
   const auto path = fitted_path(fit, 0.0, kLoopBulk);
-  if (!bring_up_acoustic(h, ac, kAcVolumeOne, [&] { load_fitted_paths(h, path); })) return 1;
+  if (!bring_up_acoustic(h, ac, volume, [&] { load_fitted_paths(h, path); })) return 1;
   h.acoustic.closed = true;
 
   std::vector<std::pair<uint64_t, double>> beam;
   ProbeSubscription watch([&](const ProbeEvent& event) {
     if (event.point == kProbeBeam) beam.push_back({h.cycle, static_cast<double>(event.a) / 8388608.0});
   });
-  h.run(20 * kMs);
+  h.run(12 * kMs);
   const uint64_t mute = h.cycle;
   h.write(kRegAcCtrl, kAcCtrlRcvMute);
-  h.run(30 * kMs);
+  h.run(25 * kMs);
 
   auto window_rms = [&](uint64_t from, uint64_t to) {
     double sum = 0.0;
@@ -1322,7 +1308,7 @@ int test_ac_mute_loop(Harness& h) {
   const MapDesc map = electric_map();
   for (int c = 0; c < 8; ++c) {
     const int electrode = map.chan[static_cast<size_t>(c)].electrode;
-    level_before = std::max(level_before, mean_level(h, electrode, mute - 15 * kMs, mute));
+    level_before = std::max(level_before, mean_level(h, electrode, mute - 10 * kMs, mute));
     level_after = std::max(level_after, mean_level(h, electrode, mute + 10 * kMs, h.cycle));
   }
   std::printf("ac_mute_loop: largest mean electrode level %.1f before and %.1f after the mute\n", level_before, level_after);
@@ -1337,8 +1323,9 @@ int test_ac_mpo_swap(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-10.0);
-  for (AcBand& band : ac.band) band.gain = log2_field(20.0);
-  if (!bring_up_acoustic(h, ac)) return 1;
+  // 32 dB of gain and a quarter of full volume drive the 1 kHz tone to 0 dBFS before the limiter
+  for (AcBand& band : ac.band) band.gain = log2_field(32.0);
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   const uint64_t start = h.cycle;
   h.pdm.source.set_tone(0.1, 1000.0);
   h.run(6 * kMs);
@@ -1367,7 +1354,7 @@ int test_ac_mpo_swap(Harness& h) {
 int test_ac_resets(Harness& h) {
   ReceiverCompare compare(h);
   AcMap ac;
-  if (!bring_up_acoustic(h, ac)) return 1;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.1, 1000.0);
   h.run(3 * kMs);
 

@@ -2015,7 +2015,8 @@ int test_ac_follower_step(Harness& h) {
   const uint64_t enable_cycle = follower.cycle;
   enable_link(pair, run);
   StatusLog log;
-  run_polling(pair, 500, log, 10);
+  // a stimulating follower must be aligned within 1,440 slots of the link going up
+  run_polling(pair, 1440 + 200, log, 10);
   const std::vector<GridPoint> errors = grid_errors(pair, run.offset, enable_cycle);
   h.expect(!errors.empty(), "the follower's frames are measured against the leader's");
   uint64_t aligned_cycle = 0;
