@@ -21,9 +21,9 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 
 # Corners
 export CORNERS = slow fast
-# Hold repair keeps the flow's usual 0.2 ns in hand; no port reaches a map bank or
-# register flop through logic any more
-export HOLD_SLACK_MARGIN = 0.2
+# Hold repair keeps 0.3 ns in hand. On the 3.5 mm die the detailed routes took up to
+# 0.2 ns off the slack that repair left on the APB address inputs at the slow corner.
+export HOLD_SLACK_MARGIN = 0.3
 
 # Floorplan, about half full; the macros sit in a row along the top edge, pins facing down.
 # The acoustic path took the cells from 4.2 to 6.1 mm2 (macros included), so the die
