@@ -66,13 +66,13 @@ Field               Used by
 ``mpo``             limit and clamp level
 ==================  ==================================================================
 
-Both ranges are those of the map checker's rules. The unit itself does not check them
-and takes every value its field can hold. An ``align_delay`` of 241 to 255 delays by
-that many samples, because the RAM has 256 words, but the checker refuses such a map
-with the path on, so the receiver never plays it. The checker does not bound
-``shift_hz``, and a value of 21 to 31 shifts by that many hertz, because the phase step
-table holds all 32 codes. The oscillator and the Hilbert FIR work the same at any of
-them, so nothing else changes.
+The alignment delay's range is enforced by the map checker (``RejAcDelay``), and the
+shift's range is the one the map defines. The unit itself checks neither and takes every
+value its field can hold. An ``align_delay`` of 241 to 255 delays by that many samples,
+because the RAM has 256 words, but the checker refuses such a map with the path on, so
+the receiver never plays it. The checker does not bound ``shift_hz``, so a value of 21
+to 31 can reach the receiver, and it shifts by that many hertz because the phase step
+table holds all 32 codes. The Hilbert FIR and the oscillator work the same at every code.
 
 From ``blw_ac_ctrl_if`` the unit takes ``rcv_mute`` and ``volume`` and returns
 ``ramping``, ``limiting``, ``align_init`` and the one-cycle strobe ``fault_align_ram``.
