@@ -366,9 +366,9 @@ reaches control in the cycle of the double error, whether the event is taken or 
 
 The bound checker ``blw_ac_path_chk`` asserts the following:
 
-* every receiver sample is within ``(mpo x 43,690) >> 9`` of the MPO that came with its
-  beam sample, a bound the checker computes itself, and the unit's clamp level equals
-  that bound, which never exceeds ``mpo << 7``,
+* every receiver sample is within ``(mpo x 43,690) >> 9`` and within ``mpo << 7`` of the
+  MPO that came with its beam sample, bounds the checker computes itself, and the unit's
+  clamp level equals the first of them,
 * a receiver sample after a cycle with ``rcv_mute`` high is zero,
 * exactly one receiver sample leaves 179 cycles after each beam sample and none at any
   other time, and no beam sample arrives within 179 cycles of the previous one,
@@ -428,7 +428,7 @@ line and branch coverage of the unit                 90 %         100 % and 100 
 ``make test-unit-verilator TESTS=ac_path`` under Verilator. The line and branch figures
 come from the unit's coverage build as ``make coverage`` runs it. ``make formal`` proves
 on ``blw_ac_limit`` (task ``ac_clamp``) that every sample leaving it is within its clamp
-level, that the clamp level is ``(mpo x 43,690) >> 9`` of that sample's MPO and never
-above ``mpo << 7``, and that a sample leaving after a cycle with the mute high is zero.
+level and within ``mpo << 7``, that the clamp level is ``(mpo x 43,690) >> 9`` of that
+sample's MPO, and that a sample leaving after a cycle with the mute high is zero.
 The proof cuts the word that enters the clamp loose, so it holds whatever the limiter
 delivers.

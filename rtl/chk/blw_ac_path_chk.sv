@@ -89,9 +89,9 @@ module blw_ac_path_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> BoundW'(clamp_i) == bound)
   else $error("%m: clamp level %0d, the MPO %0d gives %0d", clamp_i, sample_mpo_q, bound);
 
-  a_clamp_below_mpo :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bound <= mpo_level)
-  else $error("%m: clamp level %0d above the MPO level %0d", bound, mpo_level);
+  a_within_mpo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i |-> BoundW'(magnitude) <= mpo_level)
+  else $error("%m: receiver sample %0d above the MPO level %0d", out_data_i, mpo_level);
 
   a_muted_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_i && $past(

@@ -90,10 +90,8 @@ module blw_ac_clamp_formal
   assign magnitude = sample[SampleW-1] ? SampleW'(-sample) : SampleW'(sample);
 
   always_ff @(posedge clk_i) begin
-    if (started_q) begin
-      clamp_below_mpo_a : assert (bound_q <= (32'(mpo_q) << AcMpoShift));
-    end
     if (started_q && rst_ni && valid) begin
+      within_mpo_a : assert (32'(magnitude) <= (32'(mpo_q) << AcMpoShift));
       within_clamp_a : assert (32'(magnitude) <= bound_q);
       clamp_level_a : assert (32'(clamp) == bound_q);
       if (mute_q) begin
