@@ -407,7 +407,7 @@ cycles while muted, turns the path off through ``ac.enable`` and through the map
 validity, applies a block reset (timebase included) and a soft reset in mid-traffic
 with a sample in the first cycle after each, and stalls the event log so that events
 are counted lost. Run alone on the coverage build that ``make coverage`` uses, the
-testbench covers all 306 lines and 115 of the 116 branches of the three RTL files. The
+testbench covers all 309 lines and 118 of the 119 branches of the three RTL files. The
 branch it misses is the saturation of the count of slots since the last overload, which
 needs more than 131,071 quiet slots (5.5 s). It reaches the checker's five cover points
 (``cov_rcv_fault_mpo``, ``cov_rcv_fault_overload``, ``cov_rcv_overload_alone``,
