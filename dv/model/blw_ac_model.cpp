@@ -725,16 +725,20 @@ void AcModel::clock(const AcCycle& in) {
       beam.ac = view_ac_;
       beam.clearing = clearing;
     }
-    if (beam.cycle + static_cast<uint64_t>(timing_.volume_offset) == cycle_) beam.mute_volume = mute_;
+    if (beam.cycle + static_cast<uint64_t>(timing_.volume_offset) == cycle_) {
+      beam.mute_volume = mute_;
+      beam.volume = volume_;
+    }
+    if (beam.cycle + static_cast<uint64_t>(timing_.path_latency) == cycle_ + 1) beam.mute_out = mute_;
   }
   while (!beams_.empty() && beams_.front().cycle + static_cast<uint64_t>(timing_.path_latency) <= cycle_) {
     const PendingBeam beam = beams_.front();
     beams_.pop_front();
     const long index = path_.index;
-    sample = path_.step(beam.beam, beam.ac, volume_, beam.clearing, beam.mute_volume, mute_, raised, strobes);
+    sample = path_.step(beam.beam, beam.ac, beam.volume, beam.clearing, beam.mute_volume, beam.mute_out, raised, strobes);
     sample_valid = true;
     take(raised, index);
-    samples.push_back({index, cycle_, sample, mute_});
+    samples.push_back({index, cycle_, sample, beam.mute_out});
     references_.push_back({cycle_ + static_cast<uint64_t>(timing_.sequence_delay), sample});
   }
 

@@ -228,12 +228,12 @@ class ReceiverModel {
   long ticks_since_overload_ = 0;
 };
 
-// Cycles that the unit descriptions leave without a figure, and the values the model takes
+// Cycle counts of the unit descriptions
 struct AcTiming {
-  // beam.valid to rcv_sample.valid ("fixed" in the forward path's description)
-  int path_latency = 64;
-  // beam.valid to the volume step, where rcv_mute is first looked at
-  int volume_offset = 40;
+  // beam.valid to rcv_sample.valid; rcv_mute is looked at again in the cycle before
+  int path_latency = 179;
+  // beam.valid to the volume step, where rcv_mute and the volume are first looked at
+  int volume_offset = 159;
   // rcv_sample.valid to the first cycle of the canceller's sequence
   int sequence_delay = 1;
   // cycles after reset in which the alignment RAM is cleared
@@ -304,6 +304,8 @@ class AcModel {
     AcDesc ac;
     bool clearing = false;
     bool mute_volume = false;
+    uint32_t volume = 0;
+    bool mute_out = false;
   };
   void raise(const AcEvent& event);
   void take(std::vector<AcEvent>& list, long index);
