@@ -174,6 +174,20 @@ std::string RecordPrediction::match(const ObservedRecord& seen, const DropHistor
   return error;
 }
 
+void RecordPrediction::make_optional(int low, int high) {
+  for (auto& record : pending_)
+    if (record.code >= low && record.code <= high) record.optional = true;
+}
+
+bool RecordPrediction::take_if_predicted(const ObservedRecord& seen) {
+  auto found = std::find_if(pending_.begin(), pending_.end(), [&](const PredictedRecord& record) {
+    return record.code == seen.code && !((record.arg ^ seen.arg) & record.arg_mask) && record.earliest < seen.pop_cycle;
+  });
+  if (found == pending_.end()) return false;
+  pending_.erase(found);
+  return true;
+}
+
 std::string RecordPrediction::settle(uint64_t before_cycle, const DropHistory& drops) {
   std::string error;
   for (auto it = pending_.begin(); it != pending_.end();) {

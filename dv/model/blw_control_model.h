@@ -119,6 +119,10 @@ class RecordPrediction {
   std::string settle(uint64_t before_cycle, const DropHistory& drops);
   uint64_t signature(uint64_t hash) const;
   void clear() { pending_.clear(); }
+  // every pending record of a code in [low, high] may now go unread
+  void make_optional(int low, int high);
+  // removes the oldest prediction that the record fits, if there is one, and checks nothing else
+  bool take_if_predicted(const ObservedRecord& seen);
   size_t pending() const { return pending_.size(); }
 
   uint64_t first_cycle = 0;

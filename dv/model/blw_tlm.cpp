@@ -364,6 +364,19 @@ void ReferenceModel::declare_outside_causes(unsigned causes, uint64_t from_cycle
   }
 }
 
+void ReferenceModel::declare_acoustic_outside(uint64_t from_cycle) {
+  acoustic_outside_from_ = std::min(acoustic_outside_from_, from_cycle);
+  log_open_from_ = std::min(log_open_from_, from_cycle);
+  // A record predicted before the declaration can still be read after it, where acoustic
+  // records are no longer checked, so its prediction must not be reported missing.
+  for (auto* list : {&hypotheses_, &forks_})
+    for (auto& hypothesis : *list) {
+      hypothesis.records.make_optional(acoustic::kAcOverload, acoustic::kAcOverload);
+      hypothesis.records.make_optional(acoustic::kAcGuardReset, acoustic::kAcRestart);
+      hypothesis.records.make_optional(acoustic::kAcFaultMpo, acoustic::kAcFaultPath);
+    }
+}
+
 void ReferenceModel::block_reset(uint64_t first_cycle) {
   first_cycle_ = first_cycle;
   matched_before_ = records_matched();
@@ -472,6 +485,10 @@ void ReferenceModel::observe_record(const ObservedRecord& seen) {
   const bool poison_open =
       seen.code == kLogListPoisoned && (outside_causes_ & (kCauseRamDed | kCauseMapCrc | kCauseLoudness | kCauseFramer));
   if ((!record_predicted(seen.code) && !(audio_code && use_audio)) || poison_open) {
+    // an acoustic record read after the declaration answers its prediction if it has one
+    if (acoustic_code)
+      for (auto* list : {&hypotheses_, &forks_})
+        for (auto& hypothesis : *list) hypothesis.records.take_if_predicted(seen);
     ++records_unchecked;
     return;
   }

@@ -137,10 +137,8 @@ class ReferenceModel {
   // the alignment RAM or the fitted paths without telling the acoustic model declares it here.
   // From then on the acoustic records are not checked, the log level is open and the acoustic
   // status, fault, tap and count registers are not predicted.
-  void declare_acoustic_outside(uint64_t from_cycle) {
-    acoustic_outside_from_ = std::min(acoustic_outside_from_, from_cycle);
-    log_open_from_ = std::min(log_open_from_, from_cycle);
-  }
+  void declare_acoustic_outside(uint64_t from_cycle);
+  uint64_t acoustic_outside_from() const { return acoustic_outside_from_; }
   unsigned outside_causes() const { return outside_causes_; }
   bool external_causes() const { return outside_causes_ != 0; }
 
