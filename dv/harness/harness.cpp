@@ -136,6 +136,7 @@ void Harness::step() {
     }
     if (implant.options.coil_off || implant.options.telemetry_loss) reference.back_line_off(cycle);
     reference.clock(cycle, top->mute_o, top->irq_o, top->pdm_data_i, top->i2s_sck_i, top->i2s_ws_i, top->i2s_sd_i);
+    if (on_receiver_ports) on_receiver_ports(receiver_bit, receiver_enable);
   }
   if (top->mute_o != last_mute_) {
     last_mute_ = top->mute_o;

@@ -176,6 +176,8 @@ class Harness {
   AcousticLoop acoustic;
   // set by a test that turns the acoustic path on; otherwise rcv_en_o and rcv_pdm_o must stay low
   bool acoustic_on = false;
+  // called in every cycle out of reset after the reference model, with rcv_pdm_o and rcv_en_o
+  std::function<void(int bit, int enable)> on_receiver_ports;
   // applied to every map image before it is staged, for fields that the map description lacks
   std::function<void(MapImage&)> map_image_hook;
   LinkReceiver receiver;
