@@ -338,7 +338,11 @@ void BinSide::model_sample() {
   give_far_frames();
   const int phase = timebase.phase();
   const long slot = timebase.slot();
-  const int worth = timebase.clock(cycle, top->mute_o);
+  // a playing receiver counts as stimulating
+  int receiver_bit = 0;
+  int receiver_enable = 0;
+  read_rcv_ports(*top, receiver_bit, receiver_enable);
+  const int worth = timebase.clock(cycle, top->mute_o && !receiver_enable);
   if (model_live && phase == 0 && worth > 0) decide_pairing(slot, cycle);
   if (model_live && phase == kFrameStartPhase && (model.bin_ctrl() & kBinCtrlEnable)) predict_bin_frame(slot, cycle);
   grid_shift_ += worth - 1;
