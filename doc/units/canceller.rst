@@ -121,9 +121,10 @@ The sequence then runs these steps in order.
       sU  = p - sG
       G_m = sat24( round( S * e_m(n), sG ) )
 
-   RecipTable[i] is round(2^15 / (1 + (i + 0.5) / 16)), the beamformer's table, from
-   31,775 down to 16,644. R * 2^-(p+15) approximates 1 / E, so a tap read as a
-   fraction moves by about (``afc_mu`` / 256) e x_k / E, with no divide.
+   RecipTable[i] is round(2^15 / (1 + (i + 0.5) / 16)), from 31,775 down to 16,644.
+   It is the beamformer's table (``NlmsRecipTable`` in the package), and both units
+   read it through the same normalization block. R * 2^-(p+15) approximates 1 / E, so
+   a tap read as a fraction moves by about (``afc_mu`` / 256) e x_k / E, with no divide.
 4. **Update.** For each m with update_m = base_m and no power-guard reset of m in
    step 2, every tap becomes
 
