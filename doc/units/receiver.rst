@@ -412,3 +412,21 @@ branch it misses is the saturation of the count of slots since the last overload
 needs more than 131,071 quiet slots (5.5 s). It reaches the checker's five cover points
 (``cov_rcv_fault_mpo``, ``cov_rcv_fault_overload``, ``cov_rcv_overload_alone``,
 ``cov_rcv_mpo_held`` and ``cov_rcv_unmute``).
+
+Formal proof
+------------
+
+The proof ``rcv_mute`` (``make formal``) takes the whole unit with every input free,
+apart from a reset in the first cycle and the timebase's rule that the slot tick and a
+PDM enable never coincide. It shows, by induction and with no bound on the length of a
+run, that
+
+* a cycle in which the unit is muted leaves the modulator input at zero in the next
+  cycle,
+* a muted slot tick leaves ``rcv_en_o`` low in the next cycle, and
+* a reset cycle or a cycle with the path off leaves both outputs low in the next cycle.
+
+Its cover task reaches a played 1 on ``rcv_pdm_o`` and a mute that meets a modulator
+update in flight. The first property is also the concurrent assertion
+``rcv_mute_input_a`` of the bound checker, so every simulation of the unit and of the
+top checks it as well.
