@@ -2093,7 +2093,7 @@ Link loss, coil off                         plays     muted     ``FAULT_STATUS``
 Fitted-path word double error (no load)     plays     goes on   ``PATH_VALID``
 ==========================================  ========  ========  ======================
 
-A single modulator overload clamps the modulator's integrators, counts in
+A single modulator overload clears the modulator's integrators, counts in
 ``AC_COUNTS.OVERLOADS`` and logs ``AcOverload``, and it becomes a fault only when the next
 one follows within ``ac.ovl_window`` samples. A fitted-path word with a double-bit error
 only clears ``PATH_VALID`` until a load needs the path (`Fitted feedback paths`_).
