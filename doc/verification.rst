@@ -721,6 +721,14 @@ both microphones stuck, and a saturated rear microphone. It also reads every aud
 (``MicFlags``, ``MicsBothOut``, ``I2sSlip``, ``BfReset``) from the log and compares code,
 argument and timestamp with the model's events.
 
+The same check holds the acoustic path against the acoustic model: the cancelled microphone
+samples into the beamformer (one cycle after the microphone samples), every 24 kHz receiver
+sample (179 cycles after its beam sample), and ``rcv_en_o`` and ``rcv_pdm_o`` in every cycle
+out of reset. The ``RECEIVER`` line gives the counts, and a test that turns the path on fails
+if no receiver sample was compared. These comparisons stop in the cycle in which a test
+declares an acoustic cause that the model does not know (a forced receiver sample or a planted
+RAM error). The two-block runs do not make them.
+
 Accuracy
 ~~~~~~~~
 
