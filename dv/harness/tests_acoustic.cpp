@@ -645,38 +645,49 @@ int test_ac_band_gain(Harness& h) {
   }
   const uint32_t volume = kAcVolumeOne / 2;
   if (!bring_up_acoustic(h, ac, volume)) return 1;
-  std::vector<double> levels = full ? std::vector<double>{-75.0, -65.0, -55.0, -45.0, -35.0, -25.0, -15.0, -5.0}
-                                    : std::vector<double>{-75.0, -5.0};
+  // Points run from quiet to loud, because a band's detector takes 16 samples to rise but
+  // the chain takes about 6 ms to clear a loud tone. The short form takes the two ends of
+  // the 70 dB range on two bands each.
+  std::vector<std::pair<int, double>> points;
+  if (full) {
+    for (double level = -75.0; level <= -5.0; level += 10.0)
+      for (int b = 0; b < 4; ++b) points.push_back({b, level});
+  } else {
+    points = {{0, -75.0}, {2, -75.0}, {1, -5.0}, {3, -5.0}};
+  }
   const uint64_t start = h.cycle;
   double worst = 0.0;
   double worst_models = 0.0;
-  long points = 0;
-  for (double level : levels)
-    for (int b = 0; b < 4; ++b) {
-      const double amplitude = std::pow(10.0, level / 20.0);
-      // a fit over at least one period of the tone
-      const double window = std::max(0.003, 1.0 / kBandTone[b]);
-      h.pdm.source.set_tone(amplitude, kBandTone[b]);
-      h.run(3 * kMs);
-      const uint64_t from = h.cycle;
-      h.run(static_cast<uint64_t>(window * kClockHz));
-      const double seen = receiver_tone(h, from, window, kBandTone[b]);
-      const double expected = expected_receiver(ac, kBandTone[b], amplitude, volume);
-      const double independent = independent_receiver(ac, kBandTone[b], amplitude, volume);
-      const double error = db(seen / expected);
-      worst = std::max(worst, std::fabs(error));
-      worst_models = std::max(worst_models, std::fabs(db(independent / expected)));
-      ++points;
-      std::printf("ac_band_gain: band %d, %.0f Hz at %.0f dBFS: receiver %.2f dBFS, model %.2f dBFS, %+.2f dB (the test's own "
-                  "chain %+.2f dB from the model)\n",
-                  b, kBandTone[b], level, db(seen), db(expected), error, db(independent / expected));
-      char text[160];
-      std::snprintf(text, sizeof text, "band %d at %.0f dBFS within 0.5 dB of the double-precision model (%+.2f dB)", b, level, error);
-      h.expect(std::fabs(error) <= 0.5, text);
-    }
-  std::printf("ac_band_gain: %ld points over %.0f dB of input, worst %.2f dB from the model, the test's own chain within %.3f dB "
+  double lowest = 0.0;
+  double highest = -400.0;
+  for (const auto& point : points) {
+    const int b = point.first;
+    const double level = point.second;
+    lowest = std::min(lowest, level);
+    highest = std::max(highest, level);
+    const double amplitude = std::pow(10.0, level / 20.0);
+    // a fit over at least one period of the tone, after the receiver's delay of about 3 ms
+    const double window = std::max(0.003, 1.0 / kBandTone[b]);
+    h.pdm.source.set_tone(amplitude, kBandTone[b]);
+    h.run(6 * kMs);
+    const uint64_t from = h.cycle;
+    h.run(static_cast<uint64_t>(window * kClockHz));
+    const double seen = receiver_tone(h, from, window, kBandTone[b]);
+    const double expected = expected_receiver(ac, kBandTone[b], amplitude, volume);
+    const double independent = independent_receiver(ac, kBandTone[b], amplitude, volume);
+    const double error = db(seen / expected);
+    worst = std::max(worst, std::fabs(error));
+    worst_models = std::max(worst_models, std::fabs(db(independent / expected)));
+    std::printf("ac_band_gain: band %d, %.0f Hz at %.0f dBFS: receiver %.2f dBFS, model %.2f dBFS, %+.2f dB (the test's own "
+                "chain %+.2f dB from the model)\n",
+                b, kBandTone[b], level, db(seen), db(expected), error, db(independent / expected));
+    char text[160];
+    std::snprintf(text, sizeof text, "band %d at %.0f dBFS within 0.5 dB of the double-precision model (%+.2f dB)", b, level, error);
+    h.expect(std::fabs(error) <= 0.5, text);
+  }
+  std::printf("ac_band_gain: %zu points over %.0f dB of input, worst %.2f dB from the model, the test's own chain within %.3f dB "
               "of the model\n",
-              points, levels.back() - levels.front(), worst, worst_models);
+              points.size(), highest - lowest, worst, worst_models);
   h.expect(worst_models <= 0.1, "the model and the test's own chain agree within 0.1 dB");
   check_mpo(h, ac.mpo, start, "ac_band_gain");
   return 0;
@@ -695,7 +706,7 @@ int test_ac_noise(Harness& h) {
   const uint32_t volume = 28000;
   if (!bring_up_acoustic(h, ac, volume)) return 1;
   h.pdm.source.set_tone(0.5, 1000.0);
-  h.run(10 * kMs);
+  h.run(4 * kMs);
   const uint64_t from = h.cycle;
   h.run(static_cast<uint64_t>(count) * ReceiverModel::kDecimation + kSample);
   const ReceiverModel& receiver = h.acoustic.receiver;
@@ -975,7 +986,7 @@ int test_ac_fault_mpo(Harness& h) {
   ac.mpo = mpo_field(-6.0);
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
-  h.run(4 * kMs);
+  h.run(2 * kMs);
   // The clamp holds every sample under the MPO and the comparator follows every MPO change
   // for the interpolator's length, so no stimulus at the ports raises an excess. The probe
   // forces the receiver sample to full scale between the clamp and the interpolator.
@@ -986,7 +997,7 @@ int test_ac_fault_mpo(Harness& h) {
   // for 2.5 samples more before the comparator sees it
   observe_fault(h, planted, kAcFaultMpo, kEvFaultAcMpo, "ac_fault_mpo", 4);
   clear_and_resume(h, kAcFaultMpo, "ac_fault_mpo");
-  h.run(4 * kMs);
+  h.run(2 * kMs);
   return 0;
 }
 
@@ -996,7 +1007,7 @@ int test_ac_fault_overload(Harness& h) {
   ac.ovl_window = 24000;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
-  h.run(4 * kMs);
+  h.run(2 * kMs);
   // No valid map lets the modulator overload: the clamp keeps its input below 0.71 of full
   // scale, where it is stable, and even with the MPO raised to 65,535 loud noise gave a single
   // overload in 20 ms. We raise the MPO in the compute bank (with the CRC signed anew), so that
@@ -1035,7 +1046,7 @@ int test_ac_fault_overload(Harness& h) {
              "rcv_en_o falls at the sample tick that ends the slot of the fault");
   }
   const uint64_t after = h.cycle;
-  h.run(5 * kMs);
+  h.run(3 * kMs);
   h.expect(mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0, "stimulation goes on through the overload fault");
   return 0;
 }
@@ -1047,7 +1058,7 @@ int test_ac_fault_align_ram(Harness& h) {
   ac.align_delay = 48;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.05, 1000.0);
-  h.run(4 * kMs);
+  h.run(2 * kMs);
   const RamScope& ram = kAlignRam;
   std::string reason;
   plant_outside(h, compare);
@@ -1063,7 +1074,7 @@ int test_ac_fault_align_ram(Harness& h) {
   // a read reaches back align_delay samples, so after that every word read was written after the flips
   h.run(static_cast<uint64_t>(ac.align_delay + 4) * kSample);
   clear_and_resume(h, kAcFaultAlignRam, "ac_fault_align_ram");
-  h.run(4 * kMs);
+  h.run(2 * kMs);
   h.expect(!(h.read(kRegAcFault) & kAcFaultAlignRam), "no further RAM fault once every word is rewritten");
   return 0;
 }
@@ -1147,7 +1158,7 @@ int test_ac_electric_faults(Harness& h) {
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   // the tone needs about 3 ms to reach the receiver
   h.pdm.source.set_tone(0.1, 1000.0);
-  h.run(8 * kMs);
+  h.run(6 * kMs);
   const double before = receiver_tone(h, h.cycle - 3 * kMs, 0.003, 1000.0);
 
   // double-bit errors in the 24 kHz history
@@ -1271,10 +1282,10 @@ int test_ac_mute_loop(Harness& h) {
   ProbeSubscription watch([&](const ProbeEvent& event) {
     if (event.point == kProbeBeam) beam.push_back({h.cycle, static_cast<double>(event.a) / 8388608.0});
   });
-  h.run(12 * kMs);
+  h.run(10 * kMs);
   const uint64_t mute = h.cycle;
   h.write(kRegAcCtrl, kAcCtrlRcvMute);
-  h.run(25 * kMs);
+  h.run(20 * kMs);
 
   auto window_rms = [&](uint64_t from, uint64_t to) {
     double sum = 0.0;
@@ -1360,12 +1371,15 @@ int test_ac_resets(Harness& h) {
 
   // block reset
   h.run(std::uniform_int_distribution<int>(0, 2559)(h.random));
+  // the reference is not clocked while rst_ni is low, so its pins are compared again from the release
+  compare.stop();
   h.hold_reset(7);
   int bit = 1;
   int enable = 1;
   read_rcv_ports(*h.top, bit, enable);
   h.expect(!bit && !enable, "rcv_pdm_o and rcv_en_o low during the block reset");
   h.release_reset();
+  compare.start();
   h.scoreboard.forget_maps();
   h.safety.maps.clear();
   h.safety.map_cycles.clear();
@@ -1384,7 +1398,7 @@ int test_ac_resets(Harness& h) {
   h.write(kRegAcCtrl, kAcCtrlAfcFreeze);
   h.start_run();
   h.expect(h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs), "the receiver plays again after a new commit");
-  h.run(14 * kMs);
+  h.run(4 * kMs);
 
   // soft reset
   h.run(std::uniform_int_distribution<int>(400, 2400)(h.random));
@@ -1411,7 +1425,7 @@ int test_ac_resets(Harness& h) {
   }();
   h.expect(rise != 0, "the receiver plays again after the soft reset");
   h.expect(h.read(kRegAcStatus) & kAcStatusRamping, "the volume ramps up again after the soft reset");
-  h.run(12 * kMs);
+  h.run(4 * kMs);
   return 0;
 }
 

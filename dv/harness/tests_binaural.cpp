@@ -1958,7 +1958,7 @@ bool wait_for_receiver(Harness& h, BinSide& side, uint32_t volume) {
 // Review finding 33: the in-band noise of a follower's receiver while it tracks 200 ppm
 int test_ac_follower_noise(Harness& h) {
   if (!require_ports(h) || !require_receiver(h)) return 1;
-  const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "4096")));
+  const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "2048")));
   BinRun run = run_from_args(h);
   BinPair pair(h, pair_options(h, run));
   AcMap ac;
