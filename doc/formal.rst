@@ -32,45 +32,43 @@ given with it is only the induction length. Each proof has a cover task next to 
 must reach a few interesting states, so that an assumption that rules out all useful
 behaviour shows up as a failure.
 
-The run times below were measured by ``make formal``, one task after another, on the
-project's build machine while other jobs ran (a load of about 27 on 8 cores). All tasks
-together took 88 s of wall time. Every proof is unbounded. None of them is a bounded
-model check.
+The run times below come from one run of ``make formal`` on the tree with the acoustic
+path, one task after another, while other jobs kept the machine at a load of about 22 on
+8 cores. All tasks together took 958 s of wall time. Every proof is unbounded. None of
+them is a bounded model check.
+
+That run failed, because the slot-length cover task reached its time-out of 600 s. It
+had reached all its covers in 296 s in an earlier run at a lower load, and it has not been
+run again since. The other 23 tasks passed.
 
 ==========================  ============================  ==========
 Task                        Engine                        Run time
 ==========================  ============================  ==========
-fifo prove                  abc pdr                       2 s
-fifo cover                  smtbmc yices, depth 16        0 s
-event_log prove             smtbmc yices, k-induction 10  7 s
-event_log cover             smtbmc yices, depth 24        1 s
+fifo prove                  abc pdr                       3 s
+fifo cover                  smtbmc yices, depth 16        1 s
+event_log prove             smtbmc yices, k-induction 10  24 s
+event_log cover             smtbmc yices, depth 24        3 s
 map_swap order_alternate    abc pdr                       1 s
 map_swap order_free         abc pdr                       1 s
-map_swap banks              smtbmc yices, k-induction 3   22 s
-map_swap cover              smtbmc yices, depth 20        8 s
-scheduler prove             abc pdr                       6 s
-scheduler cover             smtbmc yices, depth 24        8 s
+map_swap banks              smtbmc yices, k-induction 3   34 s
+map_swap cover              smtbmc yices, depth 20        13 s
+scheduler prove             abc pdr                       9 s
+scheduler cover             smtbmc yices, depth 24        13 s
 mac_reads prove             smtbmc yices, k-induction 4   2 s
-mac_reads cover             smtbmc yices, depth 80        12 s
-handover prove              smtbmc yices, k-induction 6   12 s
-handover cover              smtbmc yices, depth 30        5 s
-slot_bound prove            smtbmc yices, k-induction 4   7 s
-slot_bound cover            smtbmc yices, depth 190       296 s
-slot_bound requests         smtbmc yices, k-induction 2   2 s
-slot_bound requests_cover   smtbmc yices, depth 40        2 s
-mailbox prove               abc pdr                       59 s
-mailbox cover               smtbmc yices, depth 24        1 s
-ac_clamp prove              smtbmc yices, k-induction 24  2 s
-ac_clamp cover              smtbmc yices, depth 60        1 s
-rcv_mute prove              smtbmc yices, k-induction 2   3 s
-rcv_mute cover              smtbmc yices, depth 20        5 s
+mac_reads cover             smtbmc yices, depth 80        22 s
+handover prove              smtbmc yices, k-induction 6   16 s
+handover cover              smtbmc yices, depth 30        11 s
+slot_bound prove            smtbmc yices, k-induction 4   4 s
+slot_bound cover            smtbmc yices, depth 190       time-out at 602 s
+slot_bound requests         smtbmc yices, k-induction 2   5 s
+slot_bound requests_cover   smtbmc yices, depth 40        6 s
+mailbox prove               abc pdr                       151 s
+mailbox cover               smtbmc yices, depth 24        3 s
+ac_clamp prove              smtbmc yices, k-induction 24  8 s
+ac_clamp cover              smtbmc yices, depth 60        7 s
+rcv_mute prove              smtbmc yices, k-induction 2   7 s
+rcv_mute cover              smtbmc yices, depth 20        12 s
 ==========================  ============================  ==========
-
-The two ``ac_clamp`` rows were measured by their ``proof-<task>`` targets alone. The
-last six rows before them, and the map swap rows after the timed commit's inputs were freed
-(2 s, 1 s, 26 s and 5 s in table order), were measured by the ``proof-<task>`` targets
-of ``dv/formal/Makefile``, two at a time, at a load of about 12. They are not part of
-the 88 s above. The two receiver rows were measured the same way, one after the other.
 
 FIFO
 ----
@@ -562,6 +560,7 @@ blw_bin_mailbox lost numbers counted modulo 16                      ``lost_a``, 
 blw_map_swap    compute side ignores ``swap_allow``                 ``compute_at_tick_a``,
                                                                     ``cancel_a`` fail
 blw_map_swap    cancel ignored                                      ``cancel_a`` fails
+blw_rcv_sdm     modulator input register not cleared by the mute    ``mute_input_a`` unproven
 ==============  ==================================================  ===========================
 
 "Unproven" means the induction step failed while the base case, which is only as deep
@@ -577,7 +576,10 @@ plays only in a later frame. The helpers catch it at once. The position 3 bug pa
 proof with the position fixed at 1, as the former ``prove_later`` task had it.
 
 The timebase rows were run against the ``slot_bound`` ``prove`` task, the mailbox rows
-against ``mailbox`` ``prove`` and the map swap rows against ``order_free``. With the
+against ``mailbox`` ``prove``, the map swap rows against ``order_free`` and the receiver
+row against ``rcv_mute`` ``prove``. A bounded check of the receiver bug found no trace in
+the 21 cycles it reached within six minutes, because a sample needs longer than that to
+pass the interpolator, so ``mute_input_a`` itself was not seen to fail on it. With the
 lost-count and ``RX_VALID`` assertions removed from a copy of the harness, the first two
 mailbox bugs also fail ``deliver_a``. In the first timebase row a helper fails first.
 The property it breaks, ``length_stimulating_a``, needs a whole slot of about 2,560
@@ -610,7 +612,7 @@ A sample that leaves after a cycle with the mute    unbounded  ``muted_zero_a`` 
 high is zero
 ==================================================  =========  ======================  ============================
 
-The cover task reaches a muted sample and a negative sample at exactly the clamp level.
+k-induction proves all four with an induction length of 24. The cover task reaches a muted sample and a negative sample at exactly the clamp level.
 A copy of the unit whose clamp let one more step through failed the proof.
 
 Limits
