@@ -329,10 +329,10 @@ level in the 100 ms before the mute. All 319,200 DUT samples of the closed loop 
 the model. The first half compared 1,732, 1,789 and 1,856 samples on seeds 1 to 3, with
 254, 208 and 378 events, 106, 82 and 167 guard resets and three path faults each, and
 found no difference. No assertion of the bound checker fired. The simulator draws other
-random choices from the same seed, and its run of seed 2 alone (the seed 2 step of
-``make test-unit TESTS=afc``)
-compared 1,792 samples with 186 events and 73 guard resets and passed as well. The
-closed loop was not run on the simulator for this revision.
+random choices from the same seed. Its run of seed 2 alone (the seed 2 step of
+``make test-unit TESTS=afc``) compared 1,792 samples with 186 events and 73 guard
+resets and passed as well. The closed loop was not run on the simulator for this
+revision.
 
 The figures depend on choices of the testbench that the fitting software would make
 for a real user: ``afc_mu`` = 2, a 20 Hz shift and the 23-sample bulk delay. With
