@@ -386,21 +386,30 @@ limited by the slot grid itself: the samples land on slot ticks that are up to a
 off the leader's time, which alone gives about -100 dBFS for this tone.
 
 At the top level the same limits are measured at the ports, with the receiver model of
-the harness integrating ``rcv_pdm_o`` over time. The tests belong to ``make test-top``.
+the harness integrating ``rcv_pdm_o`` over time. The tests belong to ``make test-top``,
+and the harness compares every receiver sample, ``rcv_en_o`` and ``rcv_pdm_o`` in every
+cycle with its own bit-true model of the acoustic chain.
 
 =====================================================  ============  =====================
 Check (top-level test)                                 Target        Result
 =====================================================  ============  =====================
-Noise and distortion to 10 kHz, single block           -90 dBFS      -93.8 dBFS, tone at
-(``ac_noise``)                                                       -7.88 dBFS
+Noise and distortion to 10 kHz, single block           -90 dBFS      -95.0 dBFS, tone at
+(``ac_noise``)                                                       -8.01 dBFS
 Same, binaural follower 200 ppm from its leader        -90 dBFS      -94.6 dBFS, tone at
 (``ac_follower_noise +ppm=200``)                                     -7.42 dBFS
-Largest receiver level with 20 dB of overdrive in      below the     -14.85 dBFS against
+Largest receiver level with 20 dB of overdrive in      below the     -15.45 dBFS against
 every band (``ac_mpo_overdrive``)                      MPO           -12.00 dBFS
 Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
                                                                      -15.53 dBFS against
                                                                      -12.00 dBFS
+``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 5,589,010
+model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``)                 cycles
 =====================================================  ============  =====================
+
+Note that the runs of ``ac_noise``, ``ac_mpo_swap`` and ``ac_resets`` that gave these
+figures still failed, because the harness holds a second receiver comparison that takes
+its model samples from the same queue and so receives none. That failure is in the
+harness and not in the figures above.
 
 The testbench also mutes and releases at random phases, steps the timebase by 700
 cycles while muted, turns the path off through ``ac.enable`` and through the map's
