@@ -149,11 +149,14 @@ class ReceiverCheck {
       flush();
     };
     harness_.on_receiver_ports = [this](int bit, int enable) { on_cycle(bit, enable); };
+    // a listener, so that a test may still pop the model's receiver samples for checks of its own
+    harness_.audio->acoustic().on_receiver_sample = [this](const acoustic::ReceiverSample& sample) {
+      on_receiver_sample(sample);
+    };
   }
 
   void finish() {
     if (!harness_.audio) return;
-    drain_model();
     for (int s = 0; s < kStreams; ++s) {
       const size_t left = std::max(model_[s].size(), design_[s].size());
       if (left > 2 && !outside_)
@@ -225,16 +228,13 @@ class ReceiverCheck {
     predicted_ = clocked;
     predicted_enable_ = model.rcv_en();
     predicted_bit_ = model.rcv_pdm();
-    drain_model();
   }
 
-  void drain_model() {
-    acoustic::ReceiverSample sample;
-    while (harness_.audio->pop_receiver(sample)) {
-      if (outside_) continue;
-      model_[kReceiver].push_back({sample.value, harness_.cycle, 0, sample.index});
-      match(kReceiver);
-    }
+  // the model gives the sample while the reference model clocks this cycle
+  void on_receiver_sample(const acoustic::ReceiverSample& sample) {
+    if (outside_) return;
+    model_[kReceiver].push_back({sample.value, harness_.cycle, 0, sample.index});
+    match(kReceiver);
   }
 
   void match(int s) {
@@ -260,9 +260,6 @@ class ReceiverCheck {
     for (int s = 0; s < kStreams; ++s) {
       model_[s].clear();
       design_[s].clear();
-    }
-    acoustic::ReceiverSample sample;
-    while (harness_.audio->pop_receiver(sample)) {
     }
     predicted_ = false;
   }

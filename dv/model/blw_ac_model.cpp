@@ -739,6 +739,7 @@ void AcModel::clock(const AcCycle& in) {
     sample_valid = true;
     take(raised, index);
     samples.push_back({index, cycle_, sample, beam.mute_out});
+    if (on_receiver_sample) on_receiver_sample(samples.back());
     references_.push_back({cycle_ + static_cast<uint64_t>(timing_.sequence_delay), sample});
   }
 

@@ -296,6 +296,8 @@ class AcModel {
   std::deque<AcEvent> events;
   std::deque<ReceiverSample> samples;
   std::function<void(const AcEvent&)> on_event;
+  // called for every receiver sample as it is added to samples, which it leaves in place
+  std::function<void(const ReceiverSample&)> on_receiver_sample;
 
  private:
   struct PendingBeam {
