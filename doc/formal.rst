@@ -606,8 +606,8 @@ Property                                            Kind       Formal assertion 
 ==================================================  =========  ======================  ============================
 A receiver sample is within the clamp level of its  unbounded  ``within_clamp_a``      ``a_clamp``
 own MPO
-The clamp level the unit uses is that of its MPO    unbounded  ``clamp_level_a``       none
-The clamp level is never above ``mpo << 7``         unbounded  ``clamp_below_mpo_a``   none
+The clamp level the unit uses is that of its MPO    unbounded  ``clamp_level_a``       ``a_clamp_level``
+A receiver sample is never above ``mpo << 7``       unbounded  ``within_mpo_a``        ``a_within_mpo``
 A sample that leaves after a cycle with the mute    unbounded  ``muted_zero_a``        ``a_muted_zero``
 high is zero
 ==================================================  =========  ======================  ============================
