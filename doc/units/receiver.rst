@@ -439,3 +439,19 @@ Its cover task reaches a played 1 on ``rcv_pdm_o`` and a mute that meets a modul
 update in flight. The first property is also the concurrent assertion
 ``rcv_mute_input_a`` of the bound checker, so every simulation of the unit and of the
 top checks it as well.
+
+On the whole unit a nonzero sample has to pass the interpolator before it reaches the
+modulator's input register, which takes far more cycles than the two that the
+induction's base case looks at. A modulator that ignored the mute would then leave the
+whole-unit proof undecided, with no trace. We
+therefore prove the same property a second time on ``blw_rcv_sdm`` alone, with the
+sample stream, the enables, the clear and the mute all free (tasks ``sdm_prove`` and
+``sdm_cover``). There a fault shows up within four cycles. The table below gives the
+deliberate test bugs we applied to a copy of the RTL to check that.
+
+=================================================  ==============================
+Deliberate test bug in ``blw_rcv_sdm``             ``sdm_prove``
+=================================================  ==============================
+Input register not cleared by the mute             fails, trace at step 3
+A sample arriving with the mute wins over it       fails, trace at step 3
+=================================================  ==============================

@@ -28,7 +28,9 @@ PROOFS := \
   ac_clamp:prove \
   ac_clamp:cover \
   rcv_mute:prove \
-  rcv_mute:cover
+  rcv_mute:cover \
+  rcv_mute:sdm_prove \
+  rcv_mute:sdm_cover
 
 TARGETS := $(addprefix proof-,$(subst :,.,$(PROOFS)))
 
