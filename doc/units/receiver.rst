@@ -314,14 +314,16 @@ Reset
 
 The block reset and the soft reset both reach the unit as the datapath reset. Every
 register returns to its reset value, so both outputs are 0 during the reset and the
-unit starts again as described under Ports and state. The reset takes hold at the first
-clock edge with ``rst_ni`` low, so until that edge both outputs hold their power-up
-values, like every other output of the block. The clock must therefore run while
-``rst_ni`` is low at power-up, to avoid the driver being enabled by a random flop. The overload count, pending
+unit starts again as described under Ports and state. The overload count, pending
 events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUNTS``
 live in the control unit, which keeps them through a soft reset, so after a soft reset
 the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
 not.
+
+The reset takes hold at the first clock edge with ``rst_ni`` low. Until that edge both
+outputs hold their power-up values, like every other output of the block. The clock
+must therefore run while ``rst_ni`` is low at power-up, to avoid the driver being
+enabled by a random flop.
 
 Testbench
 ---------
@@ -406,8 +408,8 @@ Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
 model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``)                 cycles
 =====================================================  ============  =====================
 
-Note that the runs of ``ac_noise``, ``ac_mpo_swap`` and ``ac_resets`` that gave these
-figures still failed, because the harness holds a second receiver comparison that takes
+Note that the runs of ``ac_noise``, ``ac_mpo_overdrive``, ``ac_mpo_swap`` and
+``ac_resets`` that gave these figures still failed, because the harness holds a second receiver comparison that takes
 its model samples from the same queue and so receives none. That failure is in the
 harness and not in the figures above.
 
