@@ -404,12 +404,13 @@ every band (``ac_mpo_overdrive``)                      MPO           -12.00 dBFS
 Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
                                                                      -15.53 dBFS against
                                                                      -12.00 dBFS
-``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 5,589,010
-model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``)                 cycles
+``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 9,160,212
+model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``,                 cycles
+``ac_mute_loop``, ``ac_latency``)
 =====================================================  ============  =====================
 
-Note that the runs of ``ac_noise``, ``ac_mpo_overdrive``, ``ac_mpo_swap`` and
-``ac_resets`` that gave these figures still failed, because the harness holds a second receiver comparison that takes
+Note that the runs of ``ac_noise``, ``ac_mpo_overdrive``, ``ac_mpo_swap``,
+``ac_resets``, ``ac_mute_loop`` and ``ac_latency`` that gave these figures still failed, because the harness holds a second receiver comparison that takes
 its model samples from the same queue and so receives none. That failure is in the
 harness and not in the figures above.
 
