@@ -314,14 +314,16 @@ Reset
 
 The block reset and the soft reset both reach the unit as the datapath reset. Every
 register returns to its reset value, so both outputs are 0 during the reset and the
-unit starts again as described under Ports and state. The reset takes hold at the first
-clock edge with ``rst_ni`` low, so until that edge both outputs hold their power-up
-values, like every other output of the block. The clock must therefore run while
-``rst_ni`` is low at power-up, to avoid the driver being enabled by a random flop. The overload count, pending
+unit starts again as described under Ports and state. The overload count, pending
 events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUNTS``
 live in the control unit, which keeps them through a soft reset, so after a soft reset
 the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
 not.
+
+The reset takes hold at the first clock edge with ``rst_ni`` low. Until that edge both
+outputs hold their power-up values, like every other output of the block. The clock
+must therefore run while ``rst_ni`` is low at power-up, to avoid the driver being
+enabled by a random flop.
 
 Testbench
 ---------
@@ -402,12 +404,13 @@ every band (``ac_mpo_overdrive``)                      MPO           -12.00 dBFS
 Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
                                                                      -15.53 dBFS against
                                                                      -12.00 dBFS
-``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 5,589,010
-model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``)                 cycles
+``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 9,160,212
+model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``,                 cycles
+``ac_mute_loop``, ``ac_latency``)
 =====================================================  ============  =====================
 
-Note that the runs of ``ac_noise``, ``ac_mpo_swap`` and ``ac_resets`` that gave these
-figures still failed, because the harness holds a second receiver comparison that takes
+Note that the runs of ``ac_noise``, ``ac_mpo_overdrive``, ``ac_mpo_swap``,
+``ac_resets``, ``ac_mute_loop`` and ``ac_latency`` that gave these figures still failed, because the harness holds a second receiver comparison that takes
 its model samples from the same queue and so receives none. That failure is in the
 harness and not in the figures above.
 
@@ -439,3 +442,19 @@ Its cover task reaches a played 1 on ``rcv_pdm_o`` and a mute that meets a modul
 update in flight. The first property is also the concurrent assertion
 ``rcv_mute_input_a`` of the bound checker, so every simulation of the unit and of the
 top checks it as well.
+
+On the whole unit a nonzero sample has to pass the interpolator before it reaches the
+modulator's input register, which takes far more cycles than the two that the
+induction's base case looks at. A modulator that ignored the mute would then leave the
+whole-unit proof undecided, with no trace. We
+therefore prove the same property a second time on ``blw_rcv_sdm`` alone, with the
+sample stream, the enables, the clear and the mute all free (tasks ``sdm_prove`` and
+``sdm_cover``). There a fault shows up within four cycles. The table below gives the
+deliberate test bugs we applied to a copy of the RTL to check that.
+
+=================================================  ==============================
+Deliberate test bug in ``blw_rcv_sdm``             ``sdm_prove``
+=================================================  ==============================
+Input register not cleared by the mute             fails, trace at step 3
+A sample arriving with the mute wins over it       fails, trace at step 3
+=================================================  ==============================
