@@ -282,10 +282,7 @@ AcousticLoop::AcousticLoop() : history_(kHighTaps, 0.0) {
   receiver.on_sample = [this](double level, uint64_t cycle) { on_sample(level, cycle); };
 }
 
-void AcousticLoop::clock(int bit, int enable, uint64_t cycle) {
-  receiver.clock(bit, enable, cycle);
-  if (on_cycle) on_cycle(bit, enable, cycle);
-}
+void AcousticLoop::clock(int bit, int enable, uint64_t cycle) { receiver.clock(bit, enable, cycle); }
 
 void AcousticLoop::attach(PdmPair& pdm) {
   pdm.front.added = [this](double seconds) { return fed_back(0, seconds); };

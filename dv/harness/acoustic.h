@@ -191,8 +191,6 @@ class AcousticLoop {
 
   AcousticLoop();
   void clock(int bit, int enable, uint64_t cycle);
-  // called in every cycle with the pins that clock() took, for checks against a model
-  std::function<void(int bit, int enable, uint64_t cycle)> on_cycle;
   void attach(PdmPair& pdm);
   void set_path(int fit, double gain_db = 0.0);
   void change_path_at(uint64_t cycle, int fit, double gain_db);

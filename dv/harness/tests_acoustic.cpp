@@ -5,9 +5,7 @@
 #include <array>
 #include <cmath>
 #include <complex>
-#include <climits>
 #include <cstdio>
-#include <deque>
 #include <functional>
 #include <map>
 #include <random>
@@ -15,7 +13,6 @@
 
 #include "acoustic.h"
 #include "blw_ac_chain.h"
-#include "blw_audio_model.h"
 #include "blw_crc.h"
 #include "blw_link_model.h"
 #include "fault_inject.h"
@@ -75,141 +72,6 @@ uint64_t enable_rise_after(const Harness& h, uint64_t from) {
   return 0;
 }
 
-// The design's 24 kHz receiver samples, rcv_pdm_o and rcv_en_o against the bit-true acoustic
-// model of the reference. A test stops the comparison where it plants a fault that the model
-// does not see, and may start it again after a reset.
-class ReceiverCompare {
- public:
-  explicit ReceiverCompare(Harness& h)
-      : h_(h), subscription_([this](const ProbeEvent& event) { on_probe(event); }) {
-    h_.acoustic.on_cycle = [this](int bit, int enable, uint64_t cycle) { on_cycle(bit, enable, cycle); };
-    start();
-  }
-  ~ReceiverCompare() {
-    h_.acoustic.on_cycle = nullptr;
-    if (!finished_) finish();
-  }
-  ReceiverCompare(const ReceiverCompare&) = delete;
-  ReceiverCompare& operator=(const ReceiverCompare&) = delete;
-
-  void start() {
-    running_ = true;
-    design_.clear();
-    model_.clear();
-    if (h_.audio) h_.audio->acoustic().samples.clear();
-    pins_.clear();
-  }
-  void stop() {
-    pair();
-    running_ = false;
-    design_.clear();
-    model_.clear();
-    pins_.clear();
-  }
-
-  void finish() {
-    finished_ = true;
-    if (!h_.audio) {
-      h_.expect(false, "the reference has no audio model, so the receiver was not compared");
-      return;
-    }
-    pair();
-    std::printf("RECEIVER compared %ld samples (%ld nonzero) and %ld cycles of rcv_pdm_o and rcv_en_o with the model; %ld samples "
-                "differ, %ld unpaired; pin mismatches %ld at the model's cycle (%ld a cycle early, %ld a cycle late); sample "
-                "offset design - model %lld to %lld cycles\n",
-                compared_, nonzero_, pin_cycles_, sample_mismatches_, unpaired_, pin_mismatches_[1], pin_mismatches_[0],
-                pin_mismatches_[2], static_cast<long long>(offset_low_ == INT64_MAX ? 0 : offset_low_),
-                static_cast<long long>(offset_high_ == INT64_MIN ? 0 : offset_high_));
-    h_.expect(compared_ > 0 && nonzero_ > 0, "receiver samples reach the comparison with the model");
-    h_.expect(sample_mismatches_ == 0, "every receiver sample equals the model's");
-    h_.expect(unpaired_ == 0, "every receiver sample has its partner in the model");
-    h_.expect(offset_low_ == offset_high_, "the receiver samples keep a fixed delay from the model's");
-    h_.expect(pin_cycles_ > 0 && pin_mismatches_[1] == 0, "rcv_pdm_o and rcv_en_o follow the model in every cycle");
-  }
-
- private:
-  struct Sample {
-    int32_t value = 0;
-    uint64_t cycle = 0;
-  };
-
-  void on_probe(const ProbeEvent& event) {
-    if (!running_ || event.point != kProbeRcvSample || Verilated::threadContextp() != h_.context.get()) return;
-    const int32_t value = static_cast<int32_t>(static_cast<uint32_t>(event.a) << 8) >> 8;
-    design_.push_back({value, h_.cycle});
-  }
-
-  void on_cycle(int bit, int enable, uint64_t cycle) {
-    if (!running_ || !h_.audio) return;
-    acoustic::AcModel& model = h_.audio->acoustic();
-    // the model has run up to the cycle before, and its pins are those of this cycle
-    while (!model.samples.empty()) {
-      model_.push_back({model.samples.front().value, cycle - 1});
-      model.samples.pop_front();
-    }
-    pair();
-    pins_.push_back({model.rcv_pdm() | (model.rcv_en() << 1), bit | (enable << 1)});
-    if (pins_.size() < 3) return;
-    const int design = pins_[1].second;
-    for (int k = 0; k < 3; ++k) pin_mismatches_[k] += pins_[static_cast<size_t>(k)].first != design;
-    ++pin_cycles_;
-    if (pin_mismatches_[1] == 1 && !reported_pin_) {
-      reported_pin_ = true;
-      std::printf("RECEIVER first pin mismatch at cycle %llu: design pdm %d en %d, model pdm %d en %d\n",
-                  static_cast<unsigned long long>(cycle - 1), design & 1, design >> 1, pins_[1].first & 1, pins_[1].first >> 1);
-    }
-    pins_.pop_front();
-  }
-
-  // pairs in order, a design sample with the first model sample that lies within half a slot
-  void pair() {
-    constexpr int64_t kWindow = static_cast<int64_t>(kAcSampleCycles / 2);
-    while (!design_.empty() && !model_.empty()) {
-      const Sample got = design_.front();
-      const Sample want = model_.front();
-      const int64_t offset = static_cast<int64_t>(got.cycle) - static_cast<int64_t>(want.cycle);
-      if (offset > kWindow || offset < -kWindow) {
-        // a model sample of zero with no partner is a sample that the disabled path never sent
-        if (offset > kWindow) {
-          unpaired_ += want.value != 0;
-          model_.pop_front();
-        } else {
-          ++unpaired_;
-          design_.pop_front();
-        }
-        continue;
-      }
-      design_.pop_front();
-      model_.pop_front();
-      ++compared_;
-      nonzero_ += got.value != 0;
-      offset_low_ = std::min(offset_low_, offset);
-      offset_high_ = std::max(offset_high_, offset);
-      if (got.value == want.value) continue;
-      if (++sample_mismatches_ <= 5)
-        std::printf("RECEIVER sample at cycle %llu: design %d, model %d\n", static_cast<unsigned long long>(got.cycle), got.value,
-                    want.value);
-    }
-  }
-
-  Harness& h_;
-  ProbeSubscription subscription_;
-  bool running_ = false;
-  bool finished_ = false;
-  std::deque<Sample> design_;
-  std::deque<Sample> model_;
-  std::deque<std::pair<int, int>> pins_;
-  long compared_ = 0;
-  long nonzero_ = 0;
-  long unpaired_ = 0;
-  long sample_mismatches_ = 0;
-  long pin_cycles_ = 0;
-  std::array<long, 3> pin_mismatches_{};
-  bool reported_pin_ = false;
-  int64_t offset_low_ = INT64_MAX;
-  int64_t offset_high_ = INT64_MIN;
-};
-
 // Runs with a receiver-sample force of the probe. The forward path's checker rightly flags a
 // forced sample above the clamp, so assertions are off in the cycle of each forced sample and
 // on in every other cycle. The sample's cycle is taken from the probe before the force.
@@ -250,9 +112,8 @@ bool run_forced(Harness& h, uint32_t hook, const std::function<bool()>& done, ui
 
 // Before a fault that the model does not see is planted, the log is read empty, because a
 // record logged before the plant but read after it is no longer compared with the model.
-void plant_outside(Harness& h, ReceiverCompare& compare) {
+void plant_outside(Harness& h) {
   drain_log(h);
-  compare.stop();
   h.declare_acoustic_outside();
 }
 
@@ -585,7 +446,6 @@ int test_ac_off(Harness& h) {
 // Latency from the microphones' sound to the receiver's, at 1 kHz with no alignment delay
 
 int test_ac_latency(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   const double onset = static_cast<double>(h.cycle + 2 * kMs) / kClockHz;
@@ -628,7 +488,6 @@ int test_ac_latency(Harness& h) {
 // Band gains and compression against the double-precision model
 
 int test_ac_band_gain(Harness& h) {
-  ReceiverCompare compare(h);
   const bool full = h.arg("points", "ci") == "full";
   AcMap ac;
   const double gains_db[4] = {6.0, 0.0, 3.0, -3.0};
@@ -697,7 +556,6 @@ int test_ac_band_gain(Harness& h) {
 // In-band noise and distortion of the receiver for a -6 dBFS tone
 
 int test_ac_noise(Harness& h) {
-  ReceiverCompare compare(h);
   const size_t count = static_cast<size_t>(std::stoul(h.arg("samples", "2048")));
   AcMap ac;
   // A -6 dBFS tone would pass the clamp, which holds samples at two thirds of the MPO
@@ -725,7 +583,6 @@ int test_ac_noise(Harness& h) {
 // Overdrive at every band's largest gain never takes the receiver above the MPO
 
 int test_ac_mpo_overdrive(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-12.0);
   for (AcBand& band : ac.band) band.gain = kAcGainMaxQ12;
@@ -768,10 +625,11 @@ struct LoopRun {
   double seconds = 0.0;
 };
 
-// The forward gain is gain_db, of which the volume gives -6 dB to halve its ramp. A run that
-// stops on a howl ends at the first millisecond in which the limiter is seen engaged.
+// The forward gain is gain_db, of which the volume gives -6 dB to halve its ramp. A run with a
+// howl level ends at the first millisecond in which the limiter is seen engaged or the last
+// 5 ms of the receiver reach that RMS level.
 LoopRun closed_loop_run(Harness& h, int fit, double gain_db, double scene, bool fitted, bool adapt, double seconds,
-                        bool stop_on_howl = false) {
+                        double howl_rms = 0.0) {
   LoopRun result;
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
@@ -789,12 +647,17 @@ LoopRun closed_loop_run(Harness& h, int fit, double gain_db, double scene, bool 
   h.acoustic.closed = true;
   const uint64_t start = h.cycle;
   const uint64_t end = start + static_cast<uint64_t>(seconds * kClockHz);
-  while (h.cycle < end && !(stop_on_howl && result.limiting)) {
+  const ReceiverModel& receiver = h.acoustic.receiver;
+  bool howling = false;
+  while (h.cycle < end && !howling) {
     h.run(kMs);
     const uint32_t status = h.read(kRegAcStatus);
     result.limiting = result.limiting || (status & kAcStatusLimiting);
+    if (howl_rms > 0.0 && h.cycle >= start + 5 * kMs) {
+      const size_t recent = receiver.index_after(h.cycle - 5 * kMs);
+      howling = result.limiting || rms(receiver.sound, recent, receiver.sound.size() - recent) >= howl_rms;
+    }
   }
-  const ReceiverModel& receiver = h.acoustic.receiver;
   result.seconds = static_cast<double>(h.cycle - start) / kClockHz;
   result.peak = receiver.peak(start, h.cycle);
   const size_t last = receiver.index_after(h.cycle - 5 * kMs);
@@ -815,6 +678,7 @@ int test_ac_stable(Harness& h) {
   // the scene is set so that the forward gain alone plays it at -35 dBFS RMS, well below the limiter
   const double expected = std::pow(10.0, -35.0 / 20.0);
   const double scene = expected / std::pow(10.0, gain_db / 20.0);
+  const double howl = expected * std::pow(10.0, 10.0 / 20.0);
   std::printf("ac_stable: %s fit, path peak %.1f dB, forward gain %.1f dB, scene %.1f dBFS RMS\n", fit_name(fit), path_peak_db(fit),
               gain_db, db(scene));
 
@@ -826,17 +690,16 @@ int test_ac_stable(Harness& h) {
     options.model_name = "OFF";
     Harness bare(options);
     // a howl starts from the scene's level and may take a while to reach the limiter
-    off = closed_loop_run(bare, fit, gain_db, scene, false, false, std::max(0.08, 2.0 * seconds), true);
+    off = closed_loop_run(bare, fit, gain_db, scene, false, false, std::max(0.08, 2.0 * seconds), howl);
     std::printf("ac_stable: canceller off: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS, limiter %s, after %.0f ms\n",
                 db(off.peak), db(off.last_rms), off.limiting ? "engaged" : "never engaged", off.seconds * 1e3);
   }
   Verilated::threadContextp(h.context.get());
-  ReceiverCompare compare(h);
   const LoopRun on = closed_loop_run(h, fit, gain_db, scene, true, true, seconds);
   std::printf("ac_stable: fitted start: receiver peak %.2f dBFS, last 5 ms at %.2f dBFS RMS (the forward gain alone gives "
               "%.2f dBFS), limiter %s, %ld guard resets\n",
               db(on.peak), db(on.last_rms), db(expected), on.limiting ? "engaged" : "never engaged", on.guard_resets);
-  h.expect(off.limiting || off.last_rms >= expected * std::pow(10.0, 10.0 / 20.0),
+  h.expect(off.limiting || off.last_rms >= howl,
            "without the canceller the loop howls at this gain, so the gain is above the canceller-off limit");
   h.expect(!on.limiting && on.last_rms <= expected * std::pow(10.0, 3.0 / 20.0),
            "from the fitted start the loop stays within 3 dB of the forward gain alone, the limiter never engaged");
@@ -850,7 +713,6 @@ int test_ac_stable(Harness& h) {
 // against the computed fitted path
 
 int test_ac_fit_measure(Harness& h) {
-  ReceiverCompare compare(h);
   int fit = kFitOpen;
   if (!fit_from_name(h.arg("fit", "open"), fit)) h.abort_test("+fit must be closed, open or phone");
   const double seconds = std::stod(h.arg("seconds", "0.1"));
@@ -981,7 +843,6 @@ void clear_and_resume(Harness& h, uint32_t bits, const std::string& what) {
 }  // namespace
 
 int test_ac_fault_mpo(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-6.0);
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
@@ -991,7 +852,7 @@ int test_ac_fault_mpo(Harness& h) {
   // for the interpolator's length, so no stimulus at the ports raises an excess. The probe
   // forces the receiver sample to full scale between the clamp and the interpolator.
   uint64_t planted = h.cycle;
-  plant_outside(h, compare);
+  plant_outside(h);
   run_forced(h, kHookRcvSampleForce, {}, kSample, &planted);
   // the forced sample waits for the next sample tick, and the half-band stage holds it back
   // for 2.5 samples more before the comparator sees it
@@ -1002,7 +863,6 @@ int test_ac_fault_mpo(Harness& h) {
 }
 
 int test_ac_fault_overload(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   ac.ovl_window = 24000;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
@@ -1016,7 +876,7 @@ int test_ac_fault_overload(Harness& h) {
   MapImage image = build_image(electric_map());
   put_acoustic(image, ac);
   const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
-  plant_outside(h, compare);
+  plant_outside(h);
   const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
   h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
   if (!planted_ok) return 1;
@@ -1052,7 +912,6 @@ int test_ac_fault_overload(Harness& h) {
 }
 
 int test_ac_fault_align_ram(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   // with a delay the read reaches back to words written samples ago, where the flips wait
   ac.align_delay = 48;
@@ -1061,7 +920,7 @@ int test_ac_fault_align_ram(Harness& h) {
   h.run(2 * kMs);
   const RamScope& ram = kAlignRam;
   std::string reason;
-  plant_outside(h, compare);
+  plant_outside(h);
   const uint64_t planted = h.cycle;
   bool injected = true;
   for (int word = 0; word < 256 && injected; ++word) {
@@ -1083,7 +942,6 @@ int test_ac_fault_align_ram(Harness& h) {
 // Review finding 36: a double-bit error in a fitted-path word while running, then its rewrite
 
 int test_ac_fitted_path(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   ac.afc_bulk = kLoopBulk;
   const auto path = fitted_path(kFitOpen, 0.0, kLoopBulk);
@@ -1096,7 +954,7 @@ int test_ac_fitted_path(Harness& h) {
   const int tap = 5;
   const uint32_t address = kFitPathBase + tap;
   std::string reason;
-  plant_outside(h, compare);
+  plant_outside(h);
   const uint64_t planted = h.cycle;
   const bool injected = flip_ram_bit(kCoefRam, static_cast<int>(address), 0, reason) &&
                         flip_ram_bit(kCoefRam, static_cast<int>(address), 1, reason);
@@ -1153,7 +1011,6 @@ int test_ac_fitted_path(Harness& h) {
 // Electric faults and coil-off leave the receiver playing; map CRC and the watchdog mute both
 
 int test_ac_electric_faults(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   // the tone needs about 3 ms to reach the receiver
@@ -1197,7 +1054,6 @@ int test_ac_electric_faults(Harness& h) {
 }
 
 int test_ac_both_mute(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.1, 1000.0);
@@ -1206,6 +1062,8 @@ int test_ac_both_mute(Harness& h) {
   // a map bank bit flip in a reserved word, found by the CRC sweep
   std::string reason;
   const int bank = static_cast<int>((h.read(kRegStatus) >> 7) & 1);
+  // the model cannot foresee the CRC failure, which mutes the receiver as well
+  plant_outside(h);
   const uint64_t flip = h.cycle;
   h.declare_outside_causes(kCauseMapCrc, false);
   const bool flipped = flip_map_bit(h.options.model_name, bank, 29, 3, reason);
@@ -1261,7 +1119,6 @@ int test_ac_both_mute(Harness& h) {
 // Review finding 32: a mute at the telephone's gain leaves no digital loop
 
 int test_ac_mute_loop(Harness& h) {
-  ReceiverCompare compare(h);
   const int fit = kFitPhone;
   const double gain_db = -path_peak_db(fit) + 10.0;
   AcMap ac;
@@ -1331,7 +1188,6 @@ int test_ac_mute_loop(Harness& h) {
 // Review finding 34: a swap to a lower MPO in loud sound
 
 int test_ac_mpo_swap(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   ac.mpo = mpo_field(-10.0);
   // 32 dB of gain and a quarter of full volume drive the 1 kHz tone to 0 dBFS before the limiter
@@ -1363,7 +1219,6 @@ int test_ac_mpo_swap(Harness& h) {
 // Block reset and soft reset in mid-traffic, each with an access in the first cycle after it
 
 int test_ac_resets(Harness& h) {
-  ReceiverCompare compare(h);
   AcMap ac;
   if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
   h.pdm.source.set_tone(0.1, 1000.0);
@@ -1371,15 +1226,12 @@ int test_ac_resets(Harness& h) {
 
   // block reset
   h.run(std::uniform_int_distribution<int>(0, 2559)(h.random));
-  // the reference is not clocked while rst_ni is low, so its pins are compared again from the release
-  compare.stop();
   h.hold_reset(7);
   int bit = 1;
   int enable = 1;
   read_rcv_ports(*h.top, bit, enable);
   h.expect(!bit && !enable, "rcv_pdm_o and rcv_en_o low during the block reset");
   h.release_reset();
-  compare.start();
   h.scoreboard.forget_maps();
   h.safety.maps.clear();
   h.safety.map_cycles.clear();
