@@ -14,7 +14,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
 REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.csv")
-TABLE_SIZE = 40
+TABLE_SIZE = 46
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.csv")
 MAX_WAIVERS = 2
 PROOF_SECONDS = 1800
