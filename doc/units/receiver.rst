@@ -395,8 +395,8 @@ cycle with its own bit-true model of the acoustic chain.
 =====================================================  ============  =====================
 Check (top-level test)                                 Target        Result
 =====================================================  ============  =====================
-Noise and distortion to 10 kHz, single block           -90 dBFS      -95.0 dBFS, tone at
-(``ac_noise``)                                                       -8.01 dBFS
+Noise and distortion to 10 kHz, single block           -90 dBFS      -94.8 dBFS, tone at
+(``ac_noise``)                                                       -8.10 dBFS
 Same, binaural follower 200 ppm from its leader        -90 dBFS      -94.6 dBFS, tone at
 (``ac_follower_noise +ppm=200``)                                     -7.42 dBFS
 Largest receiver level with 20 dB of overdrive in      below the     -15.45 dBFS against
@@ -404,15 +404,14 @@ every band (``ac_mpo_overdrive``)                      MPO           -12.00 dBFS
 Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
                                                                      -15.53 dBFS against
                                                                      -12.00 dBFS
-``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 9,160,212
-model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``,                 cycles
-``ac_mute_loop``, ``ac_latency``)
+``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 9,414,004
+model (``ac_noise``, ``ac_mpo_overdrive``,                           cycles
+``ac_mpo_swap``, ``ac_resets``, ``ac_mute_loop``,
+``ac_latency``)
 =====================================================  ============  =====================
 
-Note that the runs of ``ac_noise``, ``ac_mpo_overdrive``, ``ac_mpo_swap``,
-``ac_resets``, ``ac_mute_loop`` and ``ac_latency`` that gave these figures still failed, because the harness holds a second receiver comparison that takes
-its model samples from the same queue and so receives none. That failure is in the
-harness and not in the figures above.
+The two-block driver does not compare the receiver with the model yet, so the
+follower's row has no pin comparison behind it.
 
 The testbench also mutes and releases at random phases, steps the timebase by 700
 cycles while muted, turns the path off through ``ac.enable`` and through the map's
