@@ -2057,11 +2057,9 @@ Receiver output
 ``rcv_pdm_o`` and ``rcv_en_o`` are driven from flops. ``rcv_en_o`` enables the external
 driver and changes only at the receiver's sample boundary, once per slot, at the phase
 that :doc:`units/receiver` gives. The one exception is the path being switched off. When
-the compute-side map no longer enables the acoustic path (a swap to a map with
-``ac.enable`` at 0, or no map in use), ``rcv_en_o`` and ``rcv_pdm_o`` fall in the next
-cycle, so the driver never plays the cleared modulator. While ``rcv_en_o`` is 0 the
-modulator input is zero.
-The limiter and the clamp keep every 24 kHz receiver sample at or below
+a swap brings a map with ``ac.enable`` at 0 to the compute side, ``rcv_en_o`` and
+``rcv_pdm_o`` fall in the next cycle, so the driver never plays the cleared modulator.
+While ``rcv_en_o`` is 0 the modulator input is zero. The limiter and the clamp keep every 24 kHz receiver sample at or below
 ``ac.mpo`` << 7 x 43,690 / 65,536 in magnitude, which leaves room for the interpolator's
 overshoot of at most 1.5. A comparator that is independent of the clamp checks every
 interpolated sample against ``ac.mpo`` << 7 and raises the MPO fault on an excess. For
