@@ -2059,12 +2059,13 @@ driver and changes only at the receiver's sample boundary, once per slot, at the
 that :doc:`units/receiver` gives. The one exception is the path being switched off. When
 a swap brings a map with ``ac.enable`` at 0 to the compute side, ``rcv_en_o`` and
 ``rcv_pdm_o`` fall in the next cycle, so the driver never plays the cleared modulator.
-While ``rcv_en_o`` is 0 the modulator input is zero. The limiter and the clamp keep every 24 kHz receiver sample at or below
-``ac.mpo`` << 7 x 43,690 / 65,536 in magnitude, which leaves room for the interpolator's
-overshoot of at most 1.5. A comparator that is independent of the clamp checks every
-interpolated sample against ``ac.mpo`` << 7 and raises the MPO fault on an excess. For
-the interpolator's length after a map swap it checks against the larger of the old and
-the new MPO, so a swap to a lower MPO in loud sound is not a fault.
+While ``rcv_en_o`` is 0 the modulator input is zero. The limiter and the clamp keep every
+24 kHz receiver sample at or below ``ac.mpo`` << 7 x 43,690 / 65,536 in magnitude, which
+leaves room for the interpolator's overshoot of at most 1.5. A comparator that is
+independent of the clamp checks every interpolated sample against ``ac.mpo`` << 7 and
+raises the MPO fault on an excess. For the interpolator's length after a map swap it
+checks against the larger of the old and the new MPO, so a swap to a lower MPO in loud
+sound is not a fault.
 
 ``AC_VOLUME`` sets the target of the applied volume. The applied volume moves toward
 its target by at most 128 (Q1.15) per sample, so a step from 0 to unity takes 256
