@@ -367,6 +367,8 @@ void ReferenceModel::declare_outside_causes(unsigned causes, uint64_t from_cycle
 void ReferenceModel::declare_acoustic_outside(uint64_t from_cycle) {
   acoustic_outside_from_ = std::min(acoustic_outside_from_, from_cycle);
   log_open_from_ = std::min(log_open_from_, from_cycle);
+  // the cancellers feed the beamformer, so the electric stage values are no longer scored either
+  datapath_cause_from_ = std::min(datapath_cause_from_, from_cycle);
   // A record predicted before the declaration can still be read after it, where acoustic
   // records are no longer checked, so its prediction must not be reported missing.
   for (auto* list : {&hypotheses_, &forks_})
@@ -1080,12 +1082,12 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       if (event_level(sample_cycle) >= 0) prediction.exact(1u << kIrqBitEvent, static_cast<uint32_t>(event_level(sample_cycle)));
       prediction.exact(0xFFFFE000u | (bin_ran_ ? 0 : 0x780u) | (irq_.acoustic_open ? 0 : kIrqAcousticBits), 0);
       break;
-    // The acoustic registers. AC_STATUS, AFC_TAP_DATA and the fault bits follow the samples at
-    // cycles that the model takes from assumed latencies, so they are predicted while the path
-    // has not run and left open otherwise, apart from the fitted paths' validity, which changes
-    // only with host writes and planted errors. RAMPING and LIMITING move with every sample of
-    // the forward path, which runs with the path off as well, and ALIGN_INIT falls at a cycle
-    // that the reset's timing decides, so these three stay open.
+    // The acoustic registers. While the path runs, the driver enable, the receiver mute, the
+    // fault bits and the counts follow the model cycle by cycle, as the receiver ports do. The
+    // canceller taps and ADAPTING change within the canceller's sequence, whose inner cycles the
+    // model does not keep, so they are predicted only while the path has not run. RAMPING and
+    // LIMITING move with every sample of the forward path, which runs with the path off as well,
+    // and ALIGN_INIT falls at a cycle that the reset's timing decides, so these three stay open.
     case 0x0D0:
     case 0x0D4:
     case 0x0E0:
@@ -1095,13 +1097,16 @@ RegisterPrediction ReferenceModel::predict_read(uint32_t address, uint64_t sampl
       if (sample_cycle >= acoustic_outside_from_) break;
       if (!audio_->acoustic().ran()) prediction.exact(0xFFFFFEF3u, audio_->acoustic().peek(address) & 0xFFFFFEF3u);
       else {
+        prediction.exact(0x3u, audio_->acoustic().peek(address) & 3u);
         prediction.exact(0x30u, (audio_->acoustic().peek(address) >> 4) & 3u);
         prediction.exact(0xFFFFFE00u, 0);
       }
       break;
     case 0x0DC:
-    case 0x0E4:
     case 0x0E8:
+      if (sample_cycle < acoustic_outside_from_) prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
+      break;
+    case 0x0E4:
       if (!audio_->acoustic().ran() && sample_cycle < acoustic_outside_from_) prediction.exact(0xFFFFFFFF, audio_->acoustic().peek(address));
       break;
     case 0x0A0:
