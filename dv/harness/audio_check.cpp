@@ -22,6 +22,8 @@ namespace {
 constexpr int kAudioPoints = 5;
 constexpr int kReportLimit = 10;
 const char* const kPointNames[kAudioPoints] = {"front", "rear", "aux", "beamformer", "AGC"};
+// the first point behind the cancellers
+constexpr int kAfterCancellers = 3;
 
 struct Observation {
   int64_t value = 0;
@@ -50,7 +52,7 @@ class AudioCheck {
       compared += compared_[p];
       // the last sample or two can still be in flight in either
       const size_t left = std::max(model_[p].size(), design_[p].size());
-      if (left > 2) {
+      if (left > 2 && !(outside_ && p >= kAfterCancellers)) {
         harness_.expect(false, std::string("audio ") + kPointNames[p] + ": " + std::to_string(model_[p].size()) +
                                    " model and " + std::to_string(design_[p].size()) + " design samples unpaired");
       }
@@ -60,13 +62,28 @@ class AudioCheck {
       return;
     }
     std::printf("AUDIO compared %ld samples (front %ld, rear %ld, aux %ld, beamformer %ld, AGC %ld), "
-                "%ld differ, cycle offset design - model %lld to %lld\n",
+                "%ld differ, cycle offset design - model %lld to %lld%s\n",
                 compared, compared_[0], compared_[1], compared_[2], compared_[3], compared_[4], mismatches_,
-                static_cast<long long>(offset_low_), static_cast<long long>(offset_high_));
+                static_cast<long long>(offset_low_), static_cast<long long>(offset_high_),
+                outside_ ? ", beamformer and AGC not compared after the test planted an acoustic cause" : "");
     if (compared_[4] > 0) harness_.expect(offset_low_ == 0 && offset_high_ == 0, "audio samples leave at the model's cycles");
   }
 
  private:
+  // An acoustic cause that the model does not know reaches the beamformer through the
+  // cancellers, so from its declaration the beamformer and AGC outputs are not compared.
+  bool after_cancellers(int p) {
+    if (p < kAfterCancellers || harness_.cycle < harness_.reference.acoustic_outside_from()) return false;
+    if (!outside_) {
+      outside_ = true;
+      for (int q = kAfterCancellers; q < kAudioPoints; ++q) {
+        model_[q].clear();
+        design_[q].clear();
+      }
+    }
+    return true;
+  }
+
   void on_model(const AudioSample& sample) {
     const AudioTiming& timing = harness_.audio->timing();
     const uint64_t agc_cycle = harness_.cycle;
@@ -75,6 +92,7 @@ class AudioCheck {
     const std::array<int64_t, kAudioPoints> values = {sample.front, sample.rear, sample.aux, sample.beam, sample.out};
     const std::array<uint64_t, kAudioPoints> cycles = {front_cycle, front_cycle, front_cycle, beam_cycle, agc_cycle};
     for (int p = 0; p < kAudioPoints; ++p) {
+      if (after_cancellers(p)) continue;
       model_[p].push_back({values[p], cycles[p], sample.slot, sample.index});
       match(p);
     }
@@ -82,7 +100,7 @@ class AudioCheck {
 
   void on_probe(const ProbeEvent& event) {
     const int p = static_cast<int>(event.point);
-    if (p < 0 || p >= kAudioPoints) return;
+    if (p < 0 || p >= kAudioPoints || after_cancellers(p)) return;
     design_[p].push_back({event.a, harness_.cycle, 0, 0});
     match(p);
   }
@@ -127,6 +145,7 @@ class AudioCheck {
   std::array<long, kAudioPoints> compared_{};
   long mismatches_ = 0;
   bool trace_ = false;
+  bool outside_ = false;
   int64_t offset_low_ = INT64_MAX;
   int64_t offset_high_ = INT64_MIN;
 };
@@ -169,10 +188,11 @@ class ReceiverCheck {
                 compared_[kReceiver], mismatches_[kReceiver], offsets(kReceiver).c_str(),
                 compared_[kFront] + compared_[kRear], mismatches_[kFront] + mismatches_[kRear], offsets(kFront).c_str(),
                 port_cycles_, enable_mismatches_, bit_mismatches_,
-                outside_ ? ", not compared after the test planted an acoustic cause" : "");
-    if (harness_.acoustic_on && compared_[kReceiver] == 0)
+                outside_ ? ", not compared after the test planted an acoustic cause, a map CRC fault or a watchdog expiry"
+                         : "");
+    if (harness_.acoustic_on && compared_[kReceiver] == 0 && !outside_)
       harness_.expect(false, "no receiver sample compared with the acoustic model while the path was on");
-    if (harness_.acoustic_on && port_cycles_ == 0)
+    if (harness_.acoustic_on && port_cycles_ == 0 && !outside_)
       harness_.expect(false, "rcv_en_o and rcv_pdm_o never compared with the acoustic model while the path was on");
     for (int s = 0; s < kStreams; ++s)
       if (compared_[s] > 0)
@@ -209,7 +229,10 @@ class ReceiverCheck {
   // runs after the reference model has clocked this cycle
   void on_cycle(int bit, int enable) {
     const uint64_t now = harness_.cycle;
-    if (!outside_ && now >= harness_.reference.acoustic_outside_from()) {
+    // A planted map CRC fault or watchdog expiry mutes the receiver at a cycle that the model
+    // does not know, and the model cannot see the clear either.
+    const bool receiver_mute_outside = harness_.reference.outside_causes() & (kCauseMapCrc | kCauseWatchdog);
+    if (!outside_ && (now >= harness_.reference.acoustic_outside_from() || receiver_mute_outside)) {
       outside_ = true;
       flush();
     }

@@ -885,6 +885,10 @@ BinPair::~BinPair() {
   for (int i = 0; i < 2; ++i)
     if (sides[i] && !sides[i]->in_reset)
       h.expect(sides[i]->safety.errors.empty(), sides[i]->name + ": every forward frame passes the implant's safety checks");
+  for (int i = 0; i < 2; ++i)
+    if (sides[i] && sides[i]->acoustic_on)
+      h.note(sides[i]->name + ": the two-block driver does not compare the receiver samples, rcv_en_o and rcv_pdm_o "
+                              "with the acoustic model");
   for (int i = 0; i < 2; ++i) {
     if (!sides[i] || sides[i]->acoustic_on || !kTopHasRcvPorts) continue;
     const ReceiverModel& receiver = sides[i]->acoustic.receiver;
