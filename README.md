@@ -275,3 +275,16 @@ Binaural link:
   around the slot tick and in steps of 64 over the slot, and it still changes
   `DOWN_SLOTS` while enabled in three of its cases, which the register block
   refuses at the ports.
+- The model self-checks (`make -C dv/model/selftest run`) fail two of their
+  figures. The sample-level loop on the closed feedback path is stable to
+  +27 dB of band gain with the cancellers off and still stable at the map's
+  largest band gain of 40 dB with them on, so the probe can show only 13 dB of
+  added stable gain against the 15 dB target, with the shift off and at 12 Hz.
+  The open and phone paths meet the target there.
+- The reference model leaves `AFC_TAP_DATA`, `AC_STATUS.ADAPTING`, `RAMPING`,
+  `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
+  they change inside the canceller's sequence or at cycles that the model does
+  not keep. The receiver samples, `rcv_en_o` and `rcv_pdm_o` are compared in
+  every single-block test, but not in the two-block runs, and not after a test
+  plants an acoustic cause, a map CRC fault or a watchdog expiry that the
+  model does not know.
