@@ -532,7 +532,10 @@ run times held.
      - The canceller's reference is the receiver sample after every mute, the same
        zero that the modulator gets, so the estimate dies out with the real feedback
        within the bulk delay plus 64 samples. Adaptation stops while muted.
-     - planned
+     - ``ac_mute_loop`` (``make test-top``): on the telephone path at 11 dB of
+       forward gain, a host mute leaves the beam at -50.8, -51.7 and -51.7 dBFS RMS
+       in the 5 ms windows after it, against -50.2 dBFS before and a scene of
+       -50.5 dBFS, and the largest mean electrode level stays at 40.0.
    * - 33
      - On a binaural follower every 19 or 21-cycle PDM period is a full-scale error
        pulse on the one-bit receiver stream. Tracking 200 ppm put the in-band noise
@@ -544,7 +547,8 @@ run times held.
        the stream over every cycle: -96.8 and -97.0 dBFS with a follower 200 ppm fast
        and slow, -116.9 dBFS with 20-cycle periods. Without the length weighting the
        generator's model of the modulator gives -69.1 dBFS. The top-level run on a
-       follower is planned.
+       follower, ``ac_follower_noise`` (``make test-top-long``), has not been run on
+       the present tree.
    * - 34
      - A map swap to a lower MPO in loud sound (-10 to -12 dBFS) left samples clamped
        to the old level in the interpolator, which the MPO comparator took as an
@@ -555,8 +559,10 @@ run times held.
      - The receiver output unit test (``rcv_out``): a swap from an MPO of 20,724 to
        16,462 in a sequence that drives the interpolator to its overshoot bound gives
        no fault with samples up to 2,506,352 against the new bound of 2,107,136, and
-       a level between the two MPOs after the hold gives one fault. The top-level run
-       is planned.
+       a level between the two MPOs after the hold gives one fault.
+       ``ac_mpo_swap`` (``make test-top``) swaps from -10 to -12 dBFS with a 1 kHz
+       tone driven to 0 dBFS before the limiter: no fault, and the receiver settles
+       at -15.53 dBFS against the new clamp level of -15.52 dBFS.
    * - 35
      - With stimulation muted by coil-off, a follower 1,000 cycles off stepped its grid
        at link up and dropped 50 PDM periods of microphone and receiver bits, which
@@ -564,7 +570,7 @@ run times held.
      - medium
      - A playing receiver counts as stimulating, so the follower pulls in by
        lengthening slots instead.
-     - planned
+     - ``ac_follower_step`` (``make test-top-long``), not run on the present tree.
    * - 36
      - A double-bit error in a fitted-path word muted the receiver, and the host could
        rewrite coefficient words only with the block stopped.
@@ -572,4 +578,9 @@ run times held.
      - The host may rewrite the fitted paths while the block runs. A double-bit error
        there marks the path invalid and is logged, and the receiver mutes only if a
        start or a guard reset needs that path before it has been rewritten.
-     - planned
+     - ``ac_fitted_path`` (``make test-top``): the scrubber marks the path 0.23 ms
+       after the flips and logs one ``AcPathError``, the host rewrites the word
+       while the block runs, a restart reloads both paths, and a restart that needs
+       the unmended path mutes the receiver alone within a sample. The run still
+       fails on the audio comparison after the planted error (see the known
+       issues).

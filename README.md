@@ -275,3 +275,30 @@ Binaural link:
   around the slot tick and in steps of 64 over the slot, and it still changes
   `DOWN_SLOTS` while enabled in three of its cases, which the register block
   refuses at the ports.
+- `ac_fitted_path 1` (CI list) is listed in `dv/tests/known_failures_top.txt`.
+  Every check of the test holds, but once the test has planted the double-bit
+  error in a fitted-path word, the beamformer and AGC samples differ from the
+  reference model by a few LSB (from slot 141). The model is told that the
+  acoustic records are outside its view from then on, but the audio comparison
+  still scores the samples that follow the canceller.
+- `ac_noise` and `ac_follower_noise` play the microphones' -6 dBFS tone 1.37 dB
+  lower through the volume register. The clamp at the MPO ceiling holds receiver
+  samples at -6.53 dBFS, so a -6 dBFS tone cannot reach the receiver unclipped.
+- No stimulus at the ports raises an MPO excess or repeated modulator overloads,
+  so `ac_fault_mpo` and `ac_fault_overload` force the receiver sample where the
+  forward path hands it to the receiver output. The forward path's checker
+  rightly flags the forced samples, so assertions are switched off in the one
+  cycle of each forced sample. Verilator switches all assertions together, so no
+  other checker is armed in those cycles either.
+- The acoustic entries of the long list (`ac_stable` 1, 2 and 4 to 6,
+  `ac_follower_noise` 1 and 2, `ac_follower_step 1`, `ac_band_gain 2`,
+  `ac_noise 2` and `ac_fit_measure` 1 and 2) have not been run on the present
+  tree. Earlier forms of `ac_stable` 1 and 2 and `ac_follower_noise 1` ran past
+  the 600 s wall-clock limit on a loaded machine, and `ac_follower_step 1`
+  failed on a model prediction that has since been changed. The CI list closes
+  the loop on the telephone path alone (`ac_stable 3`, 10 dB above the path's
+  peak, where the loop without the canceller reaches 10 dB above the forward
+  gain alone within 13 ms). The closed and open fits run in the long list only.
+- The acoustic tests of the CI list take 717 s of processor time together
+  (`make test-top`, summed from the result files of the 16 entries), against an
+  aim of about 12 minutes.
