@@ -314,14 +314,16 @@ Reset
 
 The block reset and the soft reset both reach the unit as the datapath reset. Every
 register returns to its reset value, so both outputs are 0 during the reset and the
-unit starts again as described under Ports and state. The reset takes hold at the first
-clock edge with ``rst_ni`` low, so until that edge both outputs hold their power-up
-values, like every other output of the block. The clock must therefore run while
-``rst_ni`` is low at power-up, to avoid the driver being enabled by a random flop. The overload count, pending
+unit starts again as described under Ports and state. The overload count, pending
 events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUNTS``
 live in the control unit, which keeps them through a soft reset, so after a soft reset
 the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
 not.
+
+The reset takes hold at the first clock edge with ``rst_ni`` low. Until that edge both
+outputs hold their power-up values, like every other output of the block. The clock
+must therefore run while ``rst_ni`` is low at power-up, to avoid the driver being
+enabled by a random flop.
 
 Testbench
 ---------
@@ -386,21 +388,31 @@ limited by the slot grid itself: the samples land on slot ticks that are up to a
 off the leader's time, which alone gives about -100 dBFS for this tone.
 
 At the top level the same limits are measured at the ports, with the receiver model of
-the harness integrating ``rcv_pdm_o`` over time. The tests belong to ``make test-top``.
+the harness integrating ``rcv_pdm_o`` over time. The tests belong to ``make test-top``,
+and the harness compares every receiver sample, ``rcv_en_o`` and ``rcv_pdm_o`` in every
+cycle with its own bit-true model of the acoustic chain.
 
 =====================================================  ============  =====================
 Check (top-level test)                                 Target        Result
 =====================================================  ============  =====================
-Noise and distortion to 10 kHz, single block           -90 dBFS      -93.8 dBFS, tone at
-(``ac_noise``)                                                       -7.88 dBFS
+Noise and distortion to 10 kHz, single block           -90 dBFS      -95.0 dBFS, tone at
+(``ac_noise``)                                                       -8.01 dBFS
 Same, binaural follower 200 ppm from its leader        -90 dBFS      -94.6 dBFS, tone at
 (``ac_follower_noise +ppm=200``)                                     -7.42 dBFS
-Largest receiver level with 20 dB of overdrive in      below the     -14.85 dBFS against
+Largest receiver level with 20 dB of overdrive in      below the     -15.45 dBFS against
 every band (``ac_mpo_overdrive``)                      MPO           -12.00 dBFS
 Swap to a lower MPO in loud sound (``ac_mpo_swap``)    no fault      none, peak
                                                                      -15.53 dBFS against
                                                                      -12.00 dBFS
+``rcv_en_o`` and ``rcv_pdm_o`` against the harness's   no mismatch   none in 9,160,212
+model (``ac_noise``, ``ac_mpo_swap``, ``ac_resets``,                 cycles
+``ac_mute_loop``, ``ac_latency``)
 =====================================================  ============  =====================
+
+Note that the runs of ``ac_noise``, ``ac_mpo_overdrive``, ``ac_mpo_swap``,
+``ac_resets``, ``ac_mute_loop`` and ``ac_latency`` that gave these figures still failed, because the harness holds a second receiver comparison that takes
+its model samples from the same queue and so receives none. That failure is in the
+harness and not in the figures above.
 
 The testbench also mutes and releases at random phases, steps the timebase by 700
 cycles while muted, turns the path off through ``ac.enable`` and through the map's
@@ -412,3 +424,37 @@ branch it misses is the saturation of the count of slots since the last overload
 needs more than 131,071 quiet slots (5.5 s). It reaches the checker's five cover points
 (``cov_rcv_fault_mpo``, ``cov_rcv_fault_overload``, ``cov_rcv_overload_alone``,
 ``cov_rcv_mpo_held`` and ``cov_rcv_unmute``).
+
+Formal proof
+------------
+
+The proof ``rcv_mute`` (``make formal``) takes the whole unit with every input free,
+apart from a reset in the first cycle and the timebase's rule that the slot tick and a
+PDM enable never coincide. It shows, by induction and with no bound on the length of a
+run, that
+
+* a cycle in which the unit is muted leaves the modulator input at zero in the next
+  cycle,
+* a muted slot tick leaves ``rcv_en_o`` low in the next cycle, and
+* a reset cycle or a cycle with the path off leaves both outputs low in the next cycle.
+
+Its cover task reaches a played 1 on ``rcv_pdm_o`` and a mute that meets a modulator
+update in flight. The first property is also the concurrent assertion
+``rcv_mute_input_a`` of the bound checker, so every simulation of the unit and of the
+top checks it as well.
+
+On the whole unit a nonzero sample has to pass the interpolator before it reaches the
+modulator's input register, which takes far more cycles than the two that the
+induction's base case looks at. A modulator that ignored the mute would then leave the
+whole-unit proof undecided, with no trace. We
+therefore prove the same property a second time on ``blw_rcv_sdm`` alone, with the
+sample stream, the enables, the clear and the mute all free (tasks ``sdm_prove`` and
+``sdm_cover``). There a fault shows up within four cycles. The table below gives the
+deliberate test bugs we applied to a copy of the RTL to check that.
+
+=================================================  ==============================
+Deliberate test bug in ``blw_rcv_sdm``             ``sdm_prove``
+=================================================  ==============================
+Input register not cleared by the mute             fails, trace at step 3
+A sample arriving with the mute wins over it       fails, trace at step 3
+=================================================  ==============================
