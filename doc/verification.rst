@@ -1216,11 +1216,14 @@ The acoustic tests (``tests_acoustic.cpp``, and the two follower tests in
 ``tests_binaural.cpp``) commit the electric test map with the acoustic fields written
 into its image. Unless a test says otherwise the bands have 0 dB of gain and no
 compression, the crossovers sit at 400, 1,000 and 2,500 Hz, the MPO is at its ceiling
-and the volume at unity. Every test that plays checks that the receiver never goes above
-the MPO. Expected levels come from a double-precision model of the chain, written in the
-test from :doc:`units/acoustic`: the Linkwitz-Riley tree with its all-pass branches, and
-each band's detector, gain and compression run sample by sample on the tone, as the unit
-runs them, with the interpolator's and decimator's magnitudes from their coefficients.
+and the volume at unity. Tests where the level plays no part play at a quarter of full
+volume, which ramps up in 64 samples instead of 256. Every test that plays checks that
+the receiver never goes above the MPO, and the harness compares every receiver sample,
+every cancelled microphone sample and ``rcv_en_o`` and ``rcv_pdm_o`` in every cycle with
+the bit-true model until a test plants a cause the model cannot see. Expected levels come
+from the double-precision model of the chain in ``dv/model`` (``AcChainDouble``), with
+the interpolator's and decimator's magnitudes from their coefficients. A second chain,
+written in the test from :doc:`units/acoustic`, must agree with it within 0.1 dB.
 
 ======================  ===========================================================================
 Test                    What it does and measures
@@ -1231,8 +1234,9 @@ ac_off                  the acoustic registers after reset and their fields, and
                         while stimulating with the path off
 ac_latency              a 1 kHz tone starting at the microphones, no alignment delay: the time to
                         half the receiver's final amplitude and the phase delay, each within 4 ms
-ac_band_gain            a tone in each band at two levels (``+points=full``: eight levels from -75
-                        to -5 dBFS), bands with different gains and 2:1 compression above
+ac_band_gain            -75 dBFS in bands 0 and 2 and -5 dBFS in bands 1 and 3 (``+points=full``:
+                        every band at eight levels from -75 to -5 dBFS), from quiet to loud, at
+                        half volume, bands with different gains and 2:1 compression above
                         -30 dBFS, each within 0.5 dB of the model
 ac_noise                a -6 dBFS tone at the microphones played at -7.4 dBFS, because the clamp at
                         the MPO ceiling sits at -6.53 dBFS: in-band noise and distortion to 10 kHz
@@ -1240,19 +1244,23 @@ ac_noise                a -6 dBFS tone at the microphones played at -7.4 dBFS, b
 ac_mpo_overdrive        every band at its largest gain, a tone in each band and then noise 20 dB
                         above the level that reaches the MPO: the receiver reaches the clamp and
                         never the MPO, with no fault
-ac_stable               one path (``+fit``), a forward gain 6 dB above the path's peak: the loop
-                        howls with no fitted path and no adaptation, and stays quiet from the
-                        fitted start with the canceller adapting
+ac_stable               one path (``+fit``), a forward gain 6 dB above the path's peak
+                        (``+above_db``, 10 dB in the CI list): the loop howls with no fitted path
+                        and no adaptation (the limiter engages or the last 5 ms reach 10 dB above
+                        the forward gain alone), and from the fitted start with the canceller
+                        adapting it stays within 3 dB of the forward gain alone
 ac_fit_measure          (long list) the cancellers adapt from zero taps for 100 ms on white noise in a
                         stable loop, their taps are read back through ``AFC_TAP_DATA`` and must lie
                         within -10 dB (misalignment) of the computed fitted path
 ac_fault_mpo            the receiver sample forced to full scale for one sample by the probe,
-                        because the clamp and the comparator leave no way from the ports
+                        because the clamp and the comparator leave no way from the ports, with
+                        assertions off in the forced sample's cycle
 ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed anew) and the
                         receiver sample forced to 0.9 of full scale by the probe, because loud
                         noise with the raised MPO gave a single overload in 20 ms
 ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
-                        samples so that reads reach back to them
+                        samples so that reads reach back to them, and no further fault once every
+                        word read has been written after the flips
 ac_fitted_path          review finding 36: a double-bit error in a fitted-path word found by the
                         scrubber, its rewrite while running, a restart, then a restart that needs
                         the broken path
@@ -1265,17 +1273,19 @@ ac_mpo_swap             review finding 34: a swap from -10 to -12 dBFS in loud s
                         the new clamp level reached
 ac_resets               block reset and soft reset in mid-traffic, each with an access in the first
                         cycle after it, the registers they keep and the receiver's return
-ac_follower_noise       review finding 33: the noise target on a follower tracking 200 ppm, with
-                        slots of other than 2,560 cycles counted while it is measured
-ac_follower_step        review finding 35: link up 1,000 cycles off with the coil off and the
-                        receiver playing: no ``BinStep``, no slot above 2,563 cycles, and no
-                        millisecond in which the tone leaves a residual above -40 dB
+ac_follower_noise       (long list) review finding 33: the noise target on a follower tracking
+                        200 ppm, with slots of other than 2,560 cycles counted while it is measured
+ac_follower_step        (long list) review finding 35: link up 1,000 cycles off with the coil off
+                        and the receiver playing, run for 1,640 slots: no ``BinStep``, no slot
+                        above 2,563 cycles, aligned within one link bit, and no millisecond in
+                        which the tone leaves a residual above -40 dB
 ======================  ===========================================================================
 
 Each acoustic fault must lower ``rcv_en_o`` at the sample tick that ends the slot its
 fault record is dated in, set its ``AC_FAULT`` bit and ``IRQ_STATUS.AC_FAULT``, and leave
-stimulation running with no ``mute_o`` and no electric fault. The noise analysis takes
-4,096 samples at 96 kHz (8,192 in the long list) through a seven-term Blackman-Harris
+stimulation running with no ``mute_o`` and no electric fault. A test that plants such a
+fault reads the event log empty first. The noise analysis takes
+2,048 samples at 96 kHz (8,192 in the long list) through a seven-term Blackman-Harris
 window and sums the bins from 20 Hz to 10 kHz, except the 17 bins around the tone and the
 lowest 8. Levels are given against a full-scale sine.
 
