@@ -285,6 +285,7 @@ Binaural link:
   `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
   they change inside the canceller's sequence or at cycles that the model does
   not keep. The receiver samples, `rcv_en_o` and `rcv_pdm_o` are compared in
-  every single-block test, but not in the two-block runs, and not after a test
-  plants an acoustic cause, a map CRC fault or a watchdog expiry that the
-  model does not know.
+  single-block RTL test, but not in the two-block runs, not in a netlist build
+  (which has no testbench probe, and the check is left out with it), and not
+  after a test plants an acoustic cause, a map CRC fault or a watchdog expiry
+  that the model does not know.
