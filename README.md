@@ -315,3 +315,7 @@ Binaural link:
 - The acoustic tests of the CI list take 717 s of processor time together
   (`make test-top`, summed from the result files of the 16 entries), against an
   aim of about 12 minutes.
+  single-block RTL test, but not in the two-block runs, not in a netlist build
+  (which has no testbench probe, and the check is left out with it), and not
+  after a test plants an acoustic cause, a map CRC fault or a watchdog expiry
+  that the model does not know.
