@@ -312,11 +312,13 @@ def sim_logs_match(dest, pattern):
     A kill needs the simulator's report of a failed check, an assertion or the watchdog,
     which a wall-clock limit, a crash or a stop from outside does not leave.
     """
+    # Line by line, because a mutant that fires an assertion in every cycle can leave a
+    # log of many gigabytes
     for folder, _, files in os.walk(os.path.join(dest, "build")):
         for name in files:
             if name == "sim.log":
                 with open(os.path.join(folder, name), errors="replace") as handle:
-                    if pattern.search(handle.read()):
+                    if any(pattern.search(line) for line in handle):
                         return True
     return False
 
