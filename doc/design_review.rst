@@ -8,7 +8,8 @@ covered the changes that followed it (the soft datapath reset, the scrubber, the
 multirate history and the command numbering) and the error budget. The third covered the
 revised timing: the one-slot compute budget, the pre-added filterbank and the playout
 from the next slot tick. Every finding is listed below with the test or run that covers
-it. A test marked "planned" is not written yet.
+it. A test marked "planned" is not written yet, and a test that is written but has not
+been seen to pass is named as such.
 
 First review
 ------------
@@ -532,7 +533,10 @@ run times held.
      - The canceller's reference is the receiver sample after every mute, the same
        zero that the modulator gets, so the estimate dies out with the real feedback
        within the bulk delay plus 64 samples. Adaptation stops while muted.
-     - planned
+     - The canceller unit test (``afc``) mutes at 17 dB on the telephone path and
+       passes under Verilator with coverage on all three seeds. The top-level test
+       ``ac_mute_loop`` is written (regular list) but has not been seen to pass on the
+       integrated tree, so it does not count yet.
    * - 33
      - On a binaural follower every 19 or 21-cycle PDM period is a full-scale error
        pulse on the one-bit receiver stream. Tracking 200 ppm put the in-band noise
@@ -543,8 +547,9 @@ run times held.
      - The receiver output unit test (``rcv_out``), with a receiver model that sums
        the stream over every cycle: -96.8 and -97.0 dBFS with a follower 200 ppm fast
        and slow, -116.9 dBFS with 20-cycle periods. Without the length weighting the
-       generator's model of the modulator gives -69.1 dBFS. The top-level run on a
-       follower is planned.
+       generator's model of the modulator gives -69.1 dBFS. The top-level test on a
+       follower, ``ac_follower_noise``, is written and now runs in the long list. It has
+       not been seen to pass on the integrated tree.
    * - 34
      - A map swap to a lower MPO in loud sound (-10 to -12 dBFS) left samples clamped
        to the old level in the interpolator, which the MPO comparator took as an
@@ -555,8 +560,9 @@ run times held.
      - The receiver output unit test (``rcv_out``): a swap from an MPO of 20,724 to
        16,462 in a sequence that drives the interpolator to its overshoot bound gives
        no fault with samples up to 2,506,352 against the new bound of 2,107,136, and
-       a level between the two MPOs after the hold gives one fault. The top-level run
-       is planned.
+       a level between the two MPOs after the hold gives one fault. The top-level test
+       ``ac_mpo_swap`` is written (regular list) but has not been seen to pass on the
+       integrated tree.
    * - 35
      - With stimulation muted by coil-off, a follower 1,000 cycles off stepped its grid
        at link up and dropped 50 PDM periods of microphone and receiver bits, which
@@ -564,7 +570,9 @@ run times held.
      - medium
      - A playing receiver counts as stimulating, so the follower pulls in by
        lengthening slots instead.
-     - planned
+     - ``ac_follower_step`` is written and now runs in the long list, because the
+       two-block run after link up does not fit the time of the regular list. It has
+       not been seen to pass on the integrated tree.
    * - 36
      - A double-bit error in a fitted-path word muted the receiver, and the host could
        rewrite coefficient words only with the block stopped.
@@ -572,4 +580,9 @@ run times held.
      - The host may rewrite the fitted paths while the block runs. A double-bit error
        there marks the path invalid and is logged, and the receiver mutes only if a
        start or a guard reset needs that path before it has been rewritten.
-     - planned
+     - The canceller unit test (``afc``) reads a double-bit error at a load and
+       refuses a start on a path marked bad (cover points ``cov_afc_fail_read`` and
+       ``cov_afc_fail_start``). The top-level test ``ac_fitted_path`` is written
+       (regular list) but has not been seen to pass on the integrated tree. Its
+       reference model is not yet told of the bits that the test flips in the
+       coefficient RAM.
