@@ -11,108 +11,190 @@ block reset with every control output known. Finally the top-level harness runs 
 test on the synthesized netlist. ``make pnr`` passes only if every one of these passes. The tools
 behind each step and their versions are listed in ``tools/README.rst``.
 
+The block is far past 40,000 cells, and we still lay it out whole at full size from the
+one config and SDC in ``syn/``, because the whole layout finishes in about 40 minutes on
+a shared build machine. The acoustic units are therefore placed and routed together with
+the rest of the block and get no runs of their own.
+
 Results
 -------
 
-Every figure below comes from one ``make pnr`` on the design files of commit 3b40c2d,
-which finishes the binaural link: the linked AGC paired from the state of both frames,
-the AGC with one wide add per pipeline stage, the I2S path read through the fractional
-resampler, the shared chip decoder of both receivers and the event log's records behind
-the RAM wrapper. The later changes to ``rtl/`` until this release add bound checkers and
-formal checkers only, which synthesis does not read. The run passed as a whole. The
-synthesized netlist has 234,044 cells, 31,277 of them registers (4.16 mm² of cells), plus
-the two SRAM macros. Release 1.1 had 218,858 cells and 29,004 registers. Most of the
-growth is in the front end (46,997 cells against 31,264), which now holds the resampler's
-64-word buffer in flops, its two multipliers and its loop.
+The figures below come from the design files of commit 4b11bb2, which adds the acoustic
+path: the two cancellers (``blw_afc``), the forward path with its alignment RAM on the
+1P 256x32 macro (``blw_ac_path``) and the receiver output (``blw_rcv_out``). The release
+does **not** pass ``make pnr`` as a whole. The layout meets timing at both corners
+with no router DRC violation, the routed netlist equals the synthesized one, and the
+synthesized netlist leaves reset from X and passes ``boot_commit_run``. The synthesized
+netlist could not be proved equal to the RTL within the checker's budget, so neither
+netlist is proved equal to the RTL. The README's known issues list this.
 
-==================================  =================================================  =======
-Check (make target)                 Figure                                             Result
-==================================  =================================================  =======
-Synthesis (``synth``)               setup slack 0.070 ns by the layout estimate        pass
-Layout (``pnr``)                    setup slack 3.462 ns slow, 7.296 ns fast           pass
-                                    hold slack 0.318 ns slow, 0.155 ns fast
-                                    0 router DRC violations, 0 wiring faults
-Synthesized = RTL (``equiv``)       equivalent                                         pass
-Routed = synthesized                equivalent register by register in 18.3 s         pass
+=====================================  ==============================================  =======
+Check (make target)                    Figure                                          Result
+=====================================  ==============================================  =======
+Elaboration (``elab``)                 no latch, loop, undriven or multiply driven     pass
+                                       net; one warning (see below)
+Synthesis (``synth``)                  setup slack 0.040 ns by the layout estimate     pass
+                                       at the slow corner
+Layout (``pnr``)                       setup slack +1.437 ns slow, +6.765 ns fast      pass
+                                       hold slack +0.152 ns slow, +0.259 ns fast
+                                       0 router DRC violations, 0 wiring faults,
+                                       power grid connected
+Synthesized = RTL (``equiv``)          no answer within the 900 s budget               fail
+Routed = synthesized                   equivalent register by register in 35.7 s       pass
 (``equiv-layout``)
-Reset from X (``gate-reset``)       10,243 checks over 4 slots, seed 1                 pass
-``boot_commit_run`` on the          every frame equal to the reference model,          pass
-synthesized netlist (``gate-top``)  150 s
-Routed = RTL, direct                not run in this sign-off, see below                not in
-(``pnr-signoff-direct``)                                                                the pass
-==================================  =================================================  =======
+Reset from X (``gate-reset``)          10,243 checks over 4 slots, seed 1              pass
+``boot_commit_run`` on the             every frame equal to the reference model,       pass
+synthesized netlist (``gate-top``)     245 s
+Routed = RTL, direct                   not run                                         not in
+(``pnr-signoff-direct``)                                                               the pass
+=====================================  ==============================================  =======
 
-The latest path of the synthesis estimate in this run goes from the valid flag of the
-rear half-band decimator's product stage into its accumulator (``u_rear_hb.acc_q``), at
-0.070 ns. A separate ``make synth`` on the RTL with the split AGC, before the resampler
-was wired, gave 0.012 ns, with the latest path from the map swap's bank select through
-the map view, the variable shift of the AGC's slow detector and its add into
-``u_agc.slow_q``. The AGC's old latest path (variable shift, rounding add and saturation
-in one stage, 0.257 ns in release 1.1) is gone, because each of those operations now has
-its own stage. The estimate is pessimistic against the layout, which closes with 3.462 ns
-at the slow corner. On a build machine shared with other jobs the whole of ``make pnr``
-took 16 minutes.
+``make synth`` was run on its own on commit a033f3d and again as the first step of the
+layout on 4b11bb2. Between the two, the shift and the crossovers of the forward path
+came to share one multiply-accumulate module. Both netlists have 49,900 registers.
+
+=========================  ==============  ==============  ===================================
+Figure (``make synth``)    a033f3d         4b11bb2         Release 1.2
+=========================  ==============  ==============  ===================================
+Cells                      360,522         360,164         234,044
+Area, macros included      6.124 mm²       6.127 mm²       4.16 mm²
+Setup slack, estimate      0.045 ns        0.040 ns        0.070 ns
+=========================  ==============  ==============  ===================================
+
+Synthesis times the slow corner only. The fast corner is timed after layout. The new
+units account for most of the growth (cells and area of 4b11bb2):
+
+=================  ========  ===========  =============================================
+Unit               Cells     Area (mm²)   Note
+=================  ========  ===========  =============================================
+``blw_afc``        59,187    0.975        taps and fitted copies of both cancellers and
+                                          the 128-word reference history in flops
+``blw_ac_path``    52,539    0.787        includes the 256x32 macro (0.049 mm²)
+``blw_rcv_out``    10,290    0.159
+=================  ========  ===========  =============================================
+
+In the canceller, the tap and fitted-copy arrays (2 x 64 words of 24 bits each) and the
+history (128 x 24 bits) account for about three quarters of the unit's gates. They are
+flops because a finished load is applied to all 64 taps of a microphone in one cycle.
+
+The latest path of the synthesis estimate on 4b11bb2 runs inside the shared
+multiply-accumulate of the frequency shift, from ``u_shift.u_mac.product_first_q`` into
+its accumulator ``acc_q``, at 0.040 ns. On a033f3d it ran from ``re_square_q`` into
+``energy_q`` in the envelope unit, at 0.045 ns. As in earlier releases the estimate is
+pessimistic against the layout.
+
+The elaboration check printed one warning on both commits: the modulator of the receiver
+reads its feedback table with a two-bit weight code, and code 3 lies past the table's
+three columns. Code 3 is never loaded after reset, but simulation gives x there and the
+netlist may give any value. The RTL has since been changed to map every other code to the
+nominal column. That change is not part of the figures here.
+
+Die size and layout attempts
+----------------------------
+
+The acoustic path took the block from 4.16 to 6.13 mm² of cells and macros, so the die
+grew from 2.8 mm to 3.5 mm on a side (``DIE_AREA`` in ``syn/config.mk``). This keeps
+the placement at about 49 % utilization, close to that of release 1.2. The three macros
+still sit in one row under the top edge of the core, and the 256x32 macro is placed to
+the right of the other two, with the same 60 µm gap and its own power straps.
+
+We needed two layouts:
+
+======================  ========  =============  =============  ================  ========
+Layout                  Hold      Setup slack    Hold slack     Hold buffers      Result
+                        margin    slow / fast    slow / fast
+======================  ========  =============  =============  ================  ========
+a033f3d                 0.2 ns    +2.620 /       -0.003 /       36,871            fail
+                                  +6.797 ns      +0.121 ns
+4b11bb2                 0.3 ns    +1.437 /       +0.152 /       48,802            pass
+                                  +6.765 ns      +0.259 ns
+======================  ========  =============  =============  ================  ========
+
+The first layout missed hold by 3 ps at the slow corner, from ``paddr_i[5]`` into the
+address register of the host port (``u_control.u_regs.addr_q[5]``). The clock reaches that
+register 1.64 ns after the port at the slow corner, against a minimum input delay of
+0.5 ns, so the repair has to add about 1.2 ns of data delay behind the port. Repair left
+0.200 ns after global routing, and the detailed routes took all of it. The next two
+address bits were at +0.09 and +0.21 ns. Release 1.0 saw the same loss on the write-data
+inputs (up to 0.22 ns), so the second layout keeps 0.3 ns in hand
+(``HOLD_SLACK_MARGIN``). The load enable in front of the register stays, because it is the
+request capture of the host port, and a register with no logic in front of it would
+still need the same delay.
 
 Hold repair
 -----------
 
-The layout repairs hold at the fast corner with 0.2 ns kept in hand
-(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), the flow's usual margin. Release 1.0 kept
-0.3 ns, because routed wires took up to 0.22 ns off the repaired slack of four paths
-from ``pwdata_i`` into the map banks. The host port now loads the request into a
-register in the setup cycle, so no input port reaches a map bank or register flop
-through logic, and the 0.2 ns margin holds.
-
-The repair still inserts many buffers (both repair passes counted). We ran the layout
-four times on the way to this release:
+The layout repairs hold at both corners with 0.3 ns kept in hand (``HOLD_SLACK_MARGIN``
+in ``syn/config.mk``). After clock tree synthesis 47,987 endpoints were short of the
+margin, and the repair inserted 47,598 buffers. After global routing it inserted 1,204
+more, for 2,292 endpoints that the routes had pushed back under the margin. The routed
+block has 439,214 cells besides the fill cells and the macros, so the 48,802 hold
+buffers are 11.1 % of it:
 
 ===========================================  =========  ==============  ============
 Layout                                       Margin     Hold buffers    Of the cells
 ===========================================  =========  ==============  ============
-Wider samples and registered host port       0.3 ns     27,187          12.9 %
-Same RTL                                     0.2 ns     18,997          9.0 %
-Release 1.1, with the binaural link          0.2 ns     20,917          9.6 %
-This release                                 0.2 ns     22,130          9.5 %
+Release 1.2                                  0.2 ns     22,130          9.5 %
+a033f3d, acoustic path                       0.2 ns     36,871          8.7 %
+4b11bb2, acoustic path                       0.3 ns     48,802          11.1 %
 ===========================================  =========  ==============  ============
 
-Before repair the router's timer finds about 21,600 endpoints short of the margin. The
-largest shortfall (0.91 ns) is at the I2S pin synchronizer behind its input port, and
-the total of 21 ns over 26,000 endpoints means that nearly all of them are flop-to-flop
-paths a few picoseconds short of the margin at the fast corner. The hold buffers stay
-above the aim of 5 % of the cells, and the known issues in the README list this.
+Setup slack at the slow corner fell from +2.620 to +1.437 ns between the two layouts,
+which differ in the margin and in the forward path's shared multiply-accumulate. We did
+not run them apart to tell which change cost the slack. The worst setup path of the
+second layout ends in the map sweep (``u_control.u_sweep.clean_q``). The hold buffers stay well above the aim of 5 % of the cells,
+and the known issues in the README list this.
 
 Equivalence
 -----------
 
 The reference is the RTL as synthesis reads it, written out unoptimized and without the
-assertions. The checker compares the 39 output bits and the 604 input pins of the two
+assertions. The checker compares the 41 output bits and the 758 input pins of the three
 SRAM macros, which are compared at their pins and not looked into. Registers are matched
-freely, not one to one, because synthesis merges and removes them (on the previous
-release 27,006 bits in the reference against 26,214 in the netlist). The claim is one way: every power-up state of
+freely, not one to one, because synthesis merges and removes them (51,449 bits in the
+reference against 49,900 in the netlist). The claim is one way: every power-up state of
 the netlist behaves as some power-up state of the RTL. This also covers the registers
 that no reset sets and that synthesis turned into constants.
 
-An x in the RTL (two are reported, both in ``blw_top``) is not taken as a don't-care, so
-the netlist has to agree whatever value the x takes. Only the checker's exit 0 counts as
-a pass. A run that ends without an answer within its budget of 900 s fails like a
-difference does.
+An x in the RTL (three are reported, two in ``blw_top`` and one in the event log's
+granted event) is not taken as a don't-care, so the netlist has to agree whatever value
+the x takes. Only the checker's exit 0 counts as a pass. A run that ends without an
+answer within its budget of 900 s fails like a difference does.
 
 Synthesis writes its intermediate stages next to the netlist, and the checker reads them
-as hints. They guide the search and nothing in them is taken as proved. They are needed
-in practice, because the same proof of the synthesized netlist without them ended with
-74 points open after 900 s. The stages do not change the netlist. A run with them and a
-run without them gave the same netlist, byte for byte.
+as hints. They guide the search and nothing in them is taken as proved.
+
+On this release the proof of the synthesized netlist did not finish. We ran it three
+times, with the stages as hints, while the layout or the netlist simulation used the
+other cores:
+
+==========  ==========  =========  ============  ======================================
+Netlist     Threads     Wall       CPU           Outcome
+==========  ==========  =========  ============  ======================================
+a033f3d     1           900 s      257 s or      no answer, 49,312 compare points open
+                                   less
+a033f3d     3           888 s      647 s         no answer, 49,230 compare points open
+4b11bb2     3           891 s      1,359 s       no answer, 49,226 compare points open
+==========  ==========  =========  ============  ======================================
+
+None of the runs had started comparing points when its budget ran out. The block is
+54 % larger than release 1.2, and the build machine was shared with other jobs, so the
+checker got well under one core per thread. We did not run it with a longer budget or
+on an idle machine. Proving the block unit by unit, with each unit synthesized as its own
+netlist, is the next step, because the units are kept as modules in synthesis already.
+
+The routed netlist is proved equal to the synthesized one register by register, because
+the layout moves no register. The floorplan step of the flow removes unused instances,
+and on this release that took out two registers whose outputs nothing reads (a valid
+flag of the log2 in the forward path's limiter and one of the beamformer's margin
+exp2), so the routed netlist has 49,898 registers against 49,900. The proof paired all
+the others and passed. Together with a proof of the synthesized netlist against
+the RTL, this makes the same one-way claim for the routed netlist. Without the first
+proof the second one shows only that the layout did not change the logic.
 
 The direct proof of the routed netlist against the RTL is not part of the pass of
-``make pnr``. On the previous release it ended with no answer after its 900 s budget
-(22,913 points open), because the layout adds tens of thousands of buffers and resized
-cells and the search has more to undo. A second run that also took the synthesized
-netlist as a hint left 768 points open after 900 s. An undecided proof is a failure, not
-a pass, so we prove the routed netlist in two steps instead. The routed netlist equals
-the synthesized one register by register, because the layout moves no register, and the
-synthesized netlist equals the RTL as above. Together the two steps make the same
-one-way claim for the routed netlist. The direct proof can still be run on its own with
-``make signoff-direct``, and its outcome is not counted.
+``make pnr``. On release 1.1 it ended with no answer after its 900 s budget, and it was
+not run on this release. It can be run on its own with ``make signoff-direct``.
 
 Note what these proofs leave out. The block has one clock, so the checker's guard
 against clock-domain crossings has nothing to check, and the asynchronous inputs are
@@ -127,37 +209,41 @@ cell models, with timing off and with every flip-flop at x. The clock runs for e
 cycles before ``rst_ni`` falls, and the outputs are still unknown then. The reset is held
 for one clock edge, which is the shortest block reset that :doc:`interface` allows
 (section "Block reset"). A longer one can be set with ``RESET_CYCLES``. All inputs stay
-quiet, with no APB transfer and the PDM, I2S and back-telemetry lines low.
+quiet, with no APB transfer and the PDM, I2S, back-telemetry and binaural lines low.
 
 The testbench checks two things against the specification:
 
 * During the reset and the two cycles of the reset synchronizer, the outputs hold their
-  reset values (``pready_o``, ``pslverr_o``, ``prdata_o``, ``irq_o``, ``pdm_clk_o`` and
-  ``link_tx_o`` at 0, ``mute_o`` at 1).
+  reset values (``pready_o``, ``pslverr_o``, ``prdata_o``, ``irq_o``, ``pdm_clk_o``,
+  ``link_tx_o``, ``bin_tx_o``, ``rcv_pdm_o`` and ``rcv_en_o`` at 0, ``mute_o`` at 1).
 * For four slots after the release (10,240 cycles), ``mute_o``, ``irq_o``, ``pready_o``,
-  ``pslverr_o``, ``link_tx_o`` and ``pdm_clk_o`` are 0 or 1 in every cycle, and
-  ``mute_o`` stays 1 because no map has been loaded.
+  ``pslverr_o``, ``link_tx_o``, ``pdm_clk_o``, ``bin_tx_o``, ``rcv_pdm_o`` and
+  ``rcv_en_o`` are 0 or 1 in every cycle. ``mute_o`` stays 1 because no map has been
+  loaded, and ``rcv_pdm_o`` and ``rcv_en_o`` stay 0 because the acoustic path is off.
 
-No output stayed unknown, so no unreset register had to be traced. The four-state cell
-models are pessimistic about x, so a known output here is not an artifact of the
-simulation. The SRAM models start with random words drawn from the seed, not with x.
-This run therefore does not show what a read of an uncleared word would do. The
-filterbank clears both RAMs after every reset before it reads them.
+Up to release 1.2 the testbench left the binaural and receiver ports unconnected, so
+``bin_rx_i`` floated and those outputs were not checked. This release connects and checks
+all of them. The netlists of both a033f3d and 4b11bb2 passed with seed 1. No output
+stayed unknown, so no unreset register had to be traced. The SRAM models start with
+random words drawn from the seed, not with x, so this run does not show what a read of an
+uncleared word would do. The filterbank and the acoustic path clear their RAMs after
+every reset before they read them.
 
-To make sure that both checks can fail, a deliberate test bug was planted in a copy of
-the synthesized netlist of the previous release. It is not part of the design, and it
-was not repeated on this release.
+To make sure that the checks can fail, deliberate test bugs were planted in copies of the
+synthesized netlists. They are not part of the design.
 
-=========================================  ==============================================
-Deliberate test bug (copy of the netlist)  Outcome
-=========================================  ==============================================
-The mute register takes its own output as  ``gate-reset``: ``mute_o`` stays x and all
-its next value, so no reset reaches it     10,243 checks fail.
-                                           ``equiv-layout``: not equivalent, at the mute
-                                           register's data input.
-                                           ``equiv`` against the RTL: not
-                                           equivalent, at ``mute_o``.
-=========================================  ==============================================
+===========================================  ==============================================
+Deliberate test bug (copy of the netlist)    Outcome
+===========================================  ==============================================
+The mute register takes its own output as    ``gate-reset``: ``mute_o`` stays x and all
+its next value, so no reset reaches it       10,243 checks fail.
+(release 1.1)                                ``equiv-layout``: not equivalent, at the mute
+                                             register's data input.
+                                             ``equiv`` against the RTL: not
+                                             equivalent, at ``mute_o``.
+The receiver enable register takes its own   ``gate-reset``: ``rcv_en_o`` stays x and all
+output as its next value (4b11bb2)           10,243 checks fail.
+===========================================  ==============================================
 
 Top-level test on the netlist
 -----------------------------
@@ -170,19 +256,35 @@ the implant model and the scoreboard and compared with the reference model. A ne
 build also leaves out the VPI access to the map banks, which only fault tests use.
 
 ``boot_commit_run`` loads the coefficients and a CIS map of eight channels, commits it,
-and runs 400 slots with the implant's checks and the scoreboard on. This simulation is
-two-state and starts from random register values, as the harness does on the RTL. The
-reset from unknown values is covered by the testbench above.
+and runs 400 slots with the implant's checks and the scoreboard on. On the netlist of
+4b11bb2 it ran 1,228,884 cycles and compared 480 frames (401 of them STIM) with the
+reference model, with no mismatch, and matched all 778 host responses (245 s). This
+simulation is two-state and starts from random register values, as the harness does on
+the RTL. The reset from unknown values is covered by the testbench above.
+
+The harness of 4b11bb2 did not build on a netlist. Its acoustic tests found the alignment
+RAM's model through a table of scopes that only the lint and coverage simulator
+provides. The harness now names that RAM by its scope, as the other fault tests do, so
+the run above used the harness of the later commit ba3592e with the netlist of 4b11bb2.
+
+``boot_commit_run`` keeps the acoustic path off. To see the new units working in gates we
+also ran ``ac_latency`` on the same build, outside the pass. At the ports the receiver
+output reached half its amplitude 2.786 ms after the sound started (the target is 4 ms),
+and ``rcv_pdm_o`` and ``rcv_en_o`` equalled the acoustic model in all 942,096 cycles
+compared. The test still fails, because its two checks on the receiver samples need the
+testbench probe and found no samples to compare.
 
 What was not run
 ----------------
 
+* The proof of the synthesized netlist against the RTL to an answer (see Equivalence),
+  and so no proof of either netlist against the RTL.
+* Other top-level tests on the netlist. Each takes about as long as
+  ``boot_commit_run`` and can be run by the same build with ``TOP_TEST``.
 * Netlist simulation with timing (SDF back-annotation). The static timing of the layout
   at both corners stands for it.
 * The reset from X on the routed netlist, with a 16-cycle reset and with seeds 2 and 3.
-  The previous release passed each of them, and this release ran seed 1 on the
-  synthesized netlist only.
 * The direct proof of the routed netlist against the RTL (``make signoff-direct``).
-* The other top-level tests on the netlist. Each takes about as long as
-  ``boot_commit_run`` and can be run by the same build with ``TOP_TEST``.
-* Equivalence at reduced sizes or unit by unit. The whole block fitted in one run.
+* Equivalence at reduced sizes or unit by unit.
+* A layout of the RTL after 4b11bb2. Later changes to ``rtl/`` are not covered by these
+  figures.
