@@ -159,24 +159,34 @@ logs of one `.ci/run` on the final RTL and tests.
 | Formal proofs | pass | 20 of 20 tasks: 11 proofs, all unbounded (FIFO, event log, map swap and banks with the timed commit's inputs free, scheduler, MAC reads, list handover, the slot-length bound of the timebase, the follower's requests, the mailbox accept rule and lost count), and 9 covers | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows, 30 of release 1.0 and 10 of the binaural link: 32 killed, 6 proved equivalent (one of them by a SymbiYosys miter), 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived; rows 1 to 39 from one run of the table before rows 40 to 43 were drawn, and rows 40 to 43 run alone | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
-| Setup slack after layout, slow / fast corner | 0 ns or more | +3.462 / +7.296 ns | `make pnr` |
-| Hold slack after layout, slow / fast corner | 0 ns or more | +0.318 / +0.155 ns | `make pnr` |
+| Setup slack after layout, slow / fast corner | 0 ns or more | +1.437 / +6.765 ns | `make pnr` |
+| Hold slack after layout, slow / fast corner | 0 ns or more | +0.152 / +0.259 ns | `make pnr` |
 | Router DRC violations, wiring faults | none | none | `make pnr` |
-| Synthesized netlist against the RTL, routed against synthesized | equivalent | equivalent, equivalent | `make pnr` |
+| Synthesized netlist against the RTL, routed against synthesized | equivalent | no answer within the 900 s budget (missed, see the known issues); routed equals synthesized | `make pnr` |
 | Reset from X on the synthesized netlist | every control output known | known (10,243 checks) | `make pnr` |
-| Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, every frame equal to the reference model | `make pnr` |
-| Cells after synthesis | | 234,044 (31,277 registers, 4.16 mm²); release 1.1 had 218,858. The layout added 22,130 hold buffers. The synthesis estimate leaves 0.070 ns of setup slack | `make pnr` |
+| Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, 480 frames equal to the reference model | `make pnr` |
+| Cells after synthesis | | 360,164 (49,900 registers, 6.13 mm² with the three macros); release 1.2 had 234,044. The layout added 48,802 hold buffers. The synthesis estimate leaves 0.040 ns of setup slack at the slow corner | `make pnr` |
 
 The whole block is laid out at full size, not at reduced sizes or unit by
 unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 ## Known issues
 
-- The hold repair inserts 22,130 buffers (9.5 % of the cells) against an aim of
-  under 5 %. Earlier layouts gave 27,187 at a 0.3 ns margin and 18,997 (9.0 %)
-  and 20,917 (9.6 %) at the flow's usual 0.2 ns. Nearly all repaired endpoints
-  are flop-to-flop paths a few picoseconds short of the margin at the fast
-  corner (`doc/signoff.rst`, Hold repair); no RTL cause was found.
+- The hold repair inserts 48,802 buffers (11.1 % of the cells) against an aim of
+  under 5 %. The block with the acoustic path needs a 0.3 ns margin, because at
+  0.2 ns (36,871 buffers, 8.7 %) the routes left the APB address input
+  `paddr_i[5]` 3 ps short of hold at the slow corner. Release 1.2 had 22,130
+  (9.5 %) at 0.2 ns (`doc/signoff.rst`, Hold repair); no RTL cause was found.
+- `make pnr` does not pass with the acoustic path: the synthesized netlist
+  (360,164 cells) was not proved equal to the RTL. Three runs ended with no
+  answer within the 900 s budget on a shared build machine, before comparing
+  any point, so neither netlist is proved equal to the RTL. The layout, the
+  routed-against-synthesized proof, the reset from X and `boot_commit_run` on
+  the netlist pass. A unit-by-unit proof has not been written.
+- `ac_latency` on the synthesized netlist (outside `make pnr`) fails its two
+  receiver-sample checks, because a netlist build has no testbench probe and
+  no sample reaches the comparison. `rcv_pdm_o` and `rcv_en_o` equal the
+  model in every cycle there, and the latency at the ports is 2.786 ms.
 - The error budget's `level_range` check covers a tone at the band centre. At
   the accuracy tests' lowest scored filter output (38), the budget's 4 x RMS
   bound is 0.19 dB, above a third of the 0.5 dB target, while the measured
