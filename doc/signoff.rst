@@ -177,11 +177,12 @@ a033f3d     3           888 s      647 s         no answer, 49,230 compare point
 4b11bb2     3           891 s      1,359 s       no answer, 49,226 compare points open
 ==========  ==========  =========  ============  ======================================
 
-Neither of the last two runs had started comparing points when its budget ran out (the report of the first was not kept). The block is
-54 % larger than release 1.2, and the build machine was shared with other jobs, so the
-checker got well under one core per thread. We did not run it with a longer budget or
-on an idle machine. Proving the block unit by unit, with each unit synthesized as its own
-netlist, is the next step, because the units are kept as modules in synthesis already.
+Neither of the last two runs had started comparing points when its budget ran out (the
+report of the first was not kept). The block is 54 % larger than release 1.2, and the
+build machine was shared with other jobs, so the checker got well under one core per
+thread. We did not run it with a longer budget or on an idle machine. Proving the block
+unit by unit, with each unit synthesized as its own netlist, is the next step, because
+the units are kept as modules in synthesis already.
 
 The routed netlist is proved equal to the synthesized one register by register, because
 the layout moves no register. The floorplan step of the flow removes unused instances,
