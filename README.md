@@ -295,9 +295,10 @@ Binaural link:
   `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
   they change inside the canceller's sequence or at cycles that the model does
   not keep. The receiver samples, `rcv_en_o` and `rcv_pdm_o` are compared in
-  every single-block test, but not in the two-block runs, and not after a test
-  plants an acoustic cause, a map CRC fault or a watchdog expiry that the
-  model does not know.
+  every single-block RTL test, but not in the two-block runs, not in a netlist
+  build (which has no testbench probe, and the check is left out with it), and
+  not after a test plants an acoustic cause, a map CRC fault or a watchdog
+  expiry that the model does not know.
 - `ac_fitted_path 1` (CI list) is listed in `dv/tests/known_failures_top.txt`.
   Every check of the test holds, but once the test has planted the double-bit
   error in a fitted-path word, the beamformer and AGC samples differ from the
@@ -325,7 +326,3 @@ Binaural link:
 - The acoustic tests of the CI list take 717 s of processor time together
   (`make test-top`, summed from the result files of the 16 entries), against an
   aim of about 12 minutes.
-  single-block RTL test, but not in the two-block runs, not in a netlist build
-  (which has no testbench probe, and the check is left out with it), and not
-  after a test plants an acoustic cause, a map CRC fault or a watchdog expiry
-  that the model does not know.
