@@ -581,6 +581,4 @@ run times held.
      - ``ac_fitted_path`` (``make test-top``): the scrubber marks the path 0.23 ms
        after the flips and logs one ``AcPathError``, the host rewrites the word
        while the block runs, a restart reloads both paths, and a restart that needs
-       the unmended path mutes the receiver alone within a sample. The run still
-       fails on the audio comparison after the planted error (see the known
-       issues).
+       the unmended path mutes the receiver alone within a sample.

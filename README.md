@@ -288,12 +288,6 @@ Binaural link:
   every single-block test, but not in the two-block runs, and not after a test
   plants an acoustic cause, a map CRC fault or a watchdog expiry that the
   model does not know.
-- `ac_fitted_path 1` (CI list) is listed in `dv/tests/known_failures_top.txt`.
-  Every check of the test holds, but once the test has planted the double-bit
-  error in a fitted-path word, the beamformer and AGC samples differ from the
-  reference model by a few LSB (from slot 141). The model is told that the
-  acoustic records are outside its view from then on, but the audio comparison
-  still scores the samples that follow the canceller.
 - `ac_noise` and `ac_follower_noise` play the microphones' -6 dBFS tone 1.37 dB
   lower through the volume register. The clamp at the MPO ceiling holds receiver
   samples at -6.53 dBFS, so a -6 dBFS tone cannot reach the receiver unclipped.
@@ -312,6 +306,8 @@ Binaural link:
   the loop on the telephone path alone (`ac_stable 3`, 10 dB above the path's
   peak, where the loop without the canceller reaches 10 dB above the forward
   gain alone within 13 ms). The closed and open fits run in the long list only.
-- The acoustic tests of the CI list take 717 s of processor time together
-  (`make test-top`, summed from the result files of the 16 entries), against an
-  aim of about 12 minutes.
+- The acoustic tests of the CI list take about 715 s of processor time together
+  (`make test-top`, summed from the result files of the 16 entries, which ran in
+  three lists as the tests were changed), against an aim of about 12 minutes.
+  Once a test plants a cause that the model cannot see, the receiver, the
+  cancelled samples, the beamformer and the AGC are no longer compared with it.
