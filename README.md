@@ -294,17 +294,7 @@ Binaural link:
 - The reference model leaves `AFC_TAP_DATA`, `AC_STATUS.ADAPTING`, `RAMPING`,
   `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
   they change inside the canceller's sequence or at cycles that the model does
-  not keep. The receiver samples, `rcv_en_o` and `rcv_pdm_o` are compared in
-  every single-block RTL test, but not in the two-block runs, not in a netlist
-  build (which has no testbench probe, and the check is left out with it), and
-  not after a test plants an acoustic cause, a map CRC fault or a watchdog
-  expiry that the model does not know.
-- `ac_fitted_path 1` (CI list) is listed in `dv/tests/known_failures_top.txt`.
-  Every check of the test holds, but once the test has planted the double-bit
-  error in a fitted-path word, the beamformer and AGC samples differ from the
-  reference model by a few LSB (from slot 141). The model is told that the
-  acoustic records are outside its view from then on, but the audio comparison
-  still scores the samples that follow the canceller.
+  not keep.
 - `ac_noise` and `ac_follower_noise` play the microphones' -6 dBFS tone 1.37 dB
   lower through the volume register. The clamp at the MPO ceiling holds receiver
   samples at -6.53 dBFS, so a -6 dBFS tone cannot reach the receiver unclipped.
@@ -323,6 +313,13 @@ Binaural link:
   the loop on the telephone path alone (`ac_stable 3`, 10 dB above the path's
   peak, where the loop without the canceller reaches 10 dB above the forward
   gain alone within 13 ms). The closed and open fits run in the long list only.
-- The acoustic tests of the CI list take 717 s of processor time together
-  (`make test-top`, summed from the result files of the 16 entries), against an
-  aim of about 12 minutes.
+- The acoustic tests of the CI list take about 715 s of processor time together
+  (`make test-top`, summed from the result files of the 16 entries, which ran in
+  three lists as the tests were changed), against an aim of about 12 minutes.
+- The receiver samples, the cancelled microphone samples, `rcv_en_o` and
+  `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
+  test, but not in the two-block runs, not in a netlist build (which has no
+  testbench probe, and the check is left out with it), and not after a test
+  plants an acoustic cause, a map CRC fault or a watchdog expiry that the model
+  does not know. From an acoustic cause on, the beamformer and AGC outputs are not
+  compared either.
