@@ -11,7 +11,7 @@ Draw and table
 
 ``scripts/mutants.py draw`` lists every logic line of the files named in
 ``dv/mutants/units.csv``, shuffles the control and the datapath lines separately with
-``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 40
+``shuf`` from a fixed seed, and adds rows of each kind until it holds half of the 46
 rows. The first operator of a fixed list that changes a line gives its fault (for
 example ``==`` to ``!=``, ``<`` to ``<=``, ``1'b0`` to ``1'b1``, or a dropped ``!``).
 A line whose text stands more than once in its file is skipped, because it could not
@@ -28,6 +28,16 @@ the control testbench checks, and its datapath rows in the I2S resampler, so non
 them lay in ``rtl/bin``. Two control and two datapath rows were then drawn from the
 files of ``rtl/bin`` alone (rows 40 to 43), so that the binaural link's own testbench
 is measured too, and the table holds 40 rows.
+
+The acoustic path added its share the same way, once the unit testbenches of the
+canceller, the forward path and the receiver output passed. A prune first removed row
+10, whose line in the map checker now stands four times, and a draw over the units of
+release 1.2 brought the table back to 40 with row 44 in the framer. The draw for the
+acoustic share then named only the units whose test is ``afc``, ``ac_path`` or
+``rcv_out`` and sized the table at 46. Its three control rows fell in the canceller's
+loader and event files (rows 45 to 47) and its three datapath rows in the receiver's
+modulator and the band compressors (rows 48 to 50). Each of the three new testbenches
+therefore holds rows of its own, and no further rows were drawn.
 
 The RTL changes under the table, so ``scripts/mutants.py prune`` runs before a draw.
 A row whose text has moved gets its new line number. A row whose line is gone moves
@@ -47,6 +57,9 @@ Id     File           Why it left the table
        .sv            offset, and the row's reset line now stands seven times in
                       the file, so it cannot be placed. Row 33 was drawn in its
                       place.
+10     blw_map        The checker gained the acoustic rules, and the row's reset
+       _checker.sv    line now stands four times in the file. Row 44 was drawn in
+                      its place.
 =====  =============  ===========================================================
 
 Run
@@ -140,6 +153,50 @@ Id    Test           Outcome
 
 Rows 40 to 43 were drawn after that run and have so far been run alone, with
 ``--only`` and the same command. The whole table has not been run since.
+
+Rows 44 to 50 were run alone with ``--only`` and ``--jobs 3`` once they were drawn,
+and each took no more than a few minutes of wall-clock time. Row 46 is the exception
+(below).
+
+====  =============  ==============================================================
+Id    Test           Outcome
+====  =============  ==============================================================
+44    framer         SURVIVED (see below)
+45    afc            proved equivalent by ``equiv/45.eqy``
+46    afc            no verdict from the runner, which stopped on its 27 GB log
+47    afc            NO VERDICT (see below)
+48    rcv_out        killed
+49    ac_path        SURVIVED (see below)
+50    ac_path        killed
+====  =============  ==============================================================
+
+Row 44 sets the framer's ``check_done_q`` instead of clearing it when a slot's content
+is taken. The flag is only read together with ``check_ok_q``, which the same capture
+clears and which is set only in the cycle that also sets ``check_done_q``, so the
+pulse decision looks unchanged. No proof of that has been written.
+
+Row 45 lets the loader's loop run one step past the two microphones. That step only
+writes one past the pending and ended flags, which does nothing, and the proof shows
+that the loader's ports do not change. Run against a real fault in the same loop (the
+ended flag set by an apply), the proof fails.
+
+Row 46 runs the event loop of the canceller one place too far. Seed 1 fired the event
+holder's checker in every cycle and wrote a simulation log of 27 GB, and the runner ran
+out of memory reading it. The runner now reads logs line by line. The row has not been
+run again.
+
+Row 47 never marks an event as found. All three seeds of ``afc`` fail on the
+testbench's own event counts ("0 events, expected 158"), but the testbench prints them
+with ``$display`` and ends without the simulator's error report, so the runner cannot
+call it a kill.
+
+Row 49 narrows the cast of the band gain in the compressor from ``ReductionW + 1`` to
+``ReductionW - 1`` bits. The gain is a 16-bit signed field and is sign-extended either
+way, so the row looks equivalent. ``equiv/49.eqy`` did not finish within ten minutes on
+the partition of the compressor's multiplier, so it is not in ``equivalent.csv``.
+
+The table of 46 rows has not been run whole, and ``make mutants`` therefore has no
+result on it yet.
 
 Rows 5, 22 and 30 turn a loop bound ``<`` into ``<=``. The extra step only reads
 and writes one element past the end of an array, and an out-of-range write does

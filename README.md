@@ -11,6 +11,12 @@ map commit, a host mailbox, and an I2S input that follows a codec on its own
 crystal. The samples are 24 bits wide from the decimators to the filterbank,
 and both accuracy targets are met over the whole 70 dB input range.
 
+The acoustic path with feedback cancellation, for users who also wear a
+hearing-aid receiver, is being added on top of release 1.2. Its canceller,
+forward path and receiver output are in the RTL with two new ports,
+`rcv_pdm_o` and `rcv_en_o`, and the path is off after reset. It is not part of
+a release yet. The known issues below list what is still open.
+
 ```
  pdm_data_i ──► frontend ──► beamformer ──► AGC ──► filterbank ──► envelope ──► noise ──► loudness ──► selector
  i2s_*      ──►  (CIC, half-band,  (omni, fixed,  (linked   (24 linear-phase (log2,      reduction   (dual path,     (CIS or
@@ -24,6 +30,20 @@ and both accuracy targets are met over the whole 70 dB input range.
                           ▼                                                                                   │     ▼
  bt_rx_i ────────────► link supervisor (back telemetry, re-lock, commands) ──► link framer (CRC-16, Manchester) ◄─┘
                                                                                └──► link_tx_o
+
+ Acoustic path, off after reset (the canceller then passes both microphones through):
+
+ frontend ──► canceller ──────────────► beamformer ──┬──► AGC ──► filterbank ...
+  front,      (two 64-tap NLMS,                      │ before the AGC
+  rear        one shared multiplier)                 ▼
+                   ▲ reference            acoustic path (alignment delay, four bands with gain
+                   │                      and compression, frequency shift, volume, limiter,
+                   │                      MPO clamp)
+                   │                                 │ receiver sample
+                   └─────────────────────────────────┤
+                                                     ▼
+                  rcv_pdm_o, rcv_en_o ◄── receiver output (interpolation by 128, sigma-delta
+                                          modulator, MPO comparator)
 ```
 
 ## Features
@@ -60,6 +80,15 @@ and both accuracy targets are met over the whole 70 dB input range.
   host mailbox that delivers every message once or counts it lost. With the
   link disabled the block behaves as it does without it. The binaural and
   back-telemetry receivers share one chip decoder.
+- An acoustic path for a hearing-aid receiver, off after reset and not yet
+  released: two 64-tap NLMS feedback cancellers on one shared multiplier
+  between the front end and the beamformer, an alignment delay in a SECDED
+  RAM, four bands with gain and log-domain compression, a frequency shift,
+  volume, a fast limiter, an MPO clamp, and interpolation by 128 into a
+  fourth-order one-bit sigma-delta modulator with an MPO comparator. Its unit
+  testbenches pass, and the top-level tests of latency, band gain, noise and
+  MPO overdrive pass on a coverage build. Its fault, follower and closed-loop
+  tests at the top level have not been seen to pass yet.
 
 The specification is in `doc/` (`doc/index.rst`).
 
@@ -167,6 +196,29 @@ logs of one `.ci/run` on the final RTL and tests.
 | Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, every frame equal to the reference model | `make pnr` |
 | Cells after synthesis | | 234,044 (31,277 registers, 4.16 mm²); release 1.1 had 218,858. The layout added 22,130 hold buffers. The synthesis estimate leaves 0.070 ns of setup slack | `make pnr` |
 
+### Acoustic path
+
+These figures come from the acoustic part of the coverage flow, run on the
+tree just before the forward path's shared multiply-accumulate module and the
+canceller's shared NLMS pieces were split out: the three acoustic unit
+testbenches and the `ac_*` entries of the top-level list that finished, on
+the coverage builds that `make coverage` makes. The whole `make coverage` did
+not run to its end on that tree (Known issues).
+
+| Quantity | Target | Measured | Make target |
+|---|---|---|---|
+| Receiver output after the microphone sound at 1 kHz, alignment delay 0, at the ports | 4 ms | half amplitude after 2.880 ms, phase delay 2.393 ms (`ac_latency`) | `make test-top` |
+| Band gain and compression against the double-precision model | 0.5 dB over 70 dB of input | 0.09 dB worst over 8 points spanning 35 dB (`ac_band_gain` 1); the 70 dB sweep of the long list was not run | `make test-top` |
+| In-band noise and distortion to 10 kHz, -6 dBFS tone, single block | 90 dB below full scale | 93.8 dB (`ac_noise` 1) | `make test-top` |
+| Same, receiver output unit on a follower 200 ppm fast and slow | -90 dBFS | -96.82 and -96.97 dBFS, -116.88 dBFS with 20-cycle periods (`rcv_out` seed 1) | `make coverage` |
+| Receiver samples above the MPO, 20 dB of overdrive at every band's largest gain | none | none, largest -14.85 dBFS against an MPO of -12.00 dBFS (`ac_mpo_overdrive`) | `make test-top` |
+| Canceller, added stable gain over the canceller off, closed, open and telephone paths | 15 dB | 36, 34 and 37 dB (`afc` seed 1) | `make coverage` |
+| Canceller, howl after a 10 dB path change | none later than 500 ms | ends 286, 276 and 215 ms after the change (`afc` seed 1) | `make coverage` |
+| Canceller, loss of a 2 s pure tone with the frequency shift on | 3 dB | 1.85, 1.87 and 1.87 dB (`afc` seed 1) | `make coverage` |
+| Line and branch coverage of the acoustic files, unit testbenches and six `ac_*` tests | 90 % each | every file of the forward path, the receiver output, the canceller's loader, taps, history and events and the acoustic map rules at 100 % of lines; `blw_afc.sv` 98.9 % and 97.9 %, `blw_rcv_out.sv` 100 % and 97.1 %, `blw_ac_regs.sv` 91.2 % and 93.8 %, `blw_fb_fit.sv` 94.5 % and 86.4 % | `make coverage` |
+| Cover points of the acoustic units | every one reached | 21 of 21 (8 of the forward path, 5 of the receiver output, 8 of the canceller); the five control points added later were not in that tree | `make coverage` |
+| Formal proofs | pass | 23 of 24 tasks pass, among them `ac_clamp` (no sample leaving the clamp above its MPO, k-induction of length 24) and `rcv_mute` (a mute zeroes the modulator input in the next cycle, k-induction of length 2); the slot-length cover task timed out at 600 s on a loaded machine | `make formal` |
+
 The whole block is laid out at full size, not at reduced sizes or unit by
 unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
@@ -226,6 +278,39 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
   on a machine with two cores. Its processor time puts a two-core run near or
   above CI's two-hour limit, so a session on two cores must first move the
   coverage-neutral long runs to a plain build or cut the list's processor time.
+
+Acoustic path:
+
+- The version stays 1.2 until the acoustic path meets every target below and is
+  laid out.
+- `make pnr` and `make synth` with the 256 x 32 alignment RAM macro at both
+  corners have no reported result yet, so the layout figures above are those of
+  release 1.2.
+- The fault, follower and closed-loop tests at the top level (`ac_stable`,
+  `ac_fault_mpo`, `ac_fault_overload`, `ac_fault_align_ram`, `ac_fitted_path`,
+  `ac_electric_faults`, `ac_both_mute`, `ac_mute_loop`, `ac_mpo_swap`,
+  `ac_resets`, and `ac_follower_noise` and `ac_follower_step` of the long list)
+  have not been seen to pass on the integrated tree. On the coverage build of
+  the earlier tree `ac_stable` 1 and 2 failed on beamformer samples one or two
+  LSB from the reference model, whose forward-path timing was corrected later.
+- `ac_fitted_path` needs the reference model to be told of the coefficient RAM
+  bits that it flips.
+- Band gain over the whole 70 dB input range (`ac_band_gain` 2 of the long list)
+  and the canceller's tap read-back against the fitted path (`ac_fit_measure`)
+  were not run for these results.
+- `make coverage` did not run to its end on the tree with the acoustic path. The
+  canceller's coverage model took longer to compile than a seed's wall-clock
+  limit of 900 s on a loaded machine, so the flow now builds every model before
+  its seeds run. The block's figures in the table above are those of release
+  1.2, and the acoustic figures come from a part of the flow.
+- The line and branch figures of `blw_afc.sv` count the positive and negative
+  saturation of its shared saturation function as never run, although
+  `cov_afc_error_saturated` is reached 35 times. This has not been traced.
+- The slot-length cover task of `make formal` reached its 600 s time-out at a
+  machine load of about 22. It passed in 296 s in an earlier run.
+- The mutant rows of the acoustic share are listed with their outcome in
+  `doc/mutants.rst`. One mutant of the canceller's events fires an assertion in
+  every cycle and left a simulation log of 27 GB.
 
 Binaural link:
 
