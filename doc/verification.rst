@@ -1782,8 +1782,11 @@ Coverage of the new and changed RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Beside the figure of the whole block, ``make coverage`` prints the line and branch figure
-of the RTL that the binaural link added or changed, and fails when either is below 90 %,
-the target of the block. The files are listed with a reason each in
+of the RTL that the binaural link and the acoustic path added or changed, and fails when
+either is below 90 %, the target of the block. The acoustic part counts the canceller,
+forward path and receiver output files, the acoustic registers and map rules, the
+fitted-path port of the filterbank, and the register block, control, checker and
+coefficient files that the acoustic path changed. The files are listed with a reason each in
 ``dv/coverage/new_rtl.csv``. A changed file counts whole, not only its changed lines, and
 a listed file that is not in the design or has no coverage points fails the report.
 
