@@ -1778,6 +1778,42 @@ only by the I2S unit testbenches, because no top-level test of the regular list 
 codec off its nominal rate. ``bin_agc_link`` reaches the paired sample too, but the report
 counts no run that failed.
 
+Acoustic cover points
+~~~~~~~~~~~~~~~~~~~~~
+
+The points of the acoustic units are cover properties in the checkers bound to
+``blw_ac_path``, ``blw_rcv_out`` and ``blw_afc``, so the unit testbenches reach them. In
+the acoustic part of the coverage flow every one of them was reached by the unit
+testbench named below. The five points of the control side (``cov_ctrl_*``), which the
+top-level tests ``ac_both_mute``, ``ac_fault_*``, ``ac_fitted_path`` and
+``ac_follower_step`` are meant to reach, came later and were not in that run.
+
+==================================================  =============================  ============
+Cover point                                         Property                       Reached by
+==================================================  =============================  ============
+Receiver sample at the MPO clamp level              ``cov_ac_clamp_hit``           ac_path unit
+Receiver sample while the limiter reduces the gain  ``cov_ac_limiting``            ac_path unit
+Unmute or volume ramp reaches its target            ``cov_ac_ramp_end``            ac_path unit
+Mute after the sample's volume step zeroes it       ``cov_ac_mute_in_path``        ac_path unit
+Receiver sample with the frequency shift on         ``cov_ac_shift_on``            ac_path unit
+Corrected single error in the alignment RAM         ``cov_ac_ram_single``          ac_path unit
+Double error in the alignment RAM                   ``cov_ac_ram_double``          ac_path unit
+Beam sample in the first cycle after the reset      ``cov_ac_sample_after_reset``  ac_path unit
+MPO comparator excess                               ``cov_rcv_fault_mpo``          rcv_out unit
+Modulator overload repeated within the window       ``cov_rcv_fault_overload``     rcv_out unit
+Modulator overload that is not a fault              ``cov_rcv_overload_alone``     rcv_out unit
+Comparator bound held above the MPO after a swap    ``cov_rcv_mpo_held``           rcv_out unit
+Receiver released from a mute                       ``cov_rcv_unmute``             rcv_out unit
+Guard reset by the tap-distance rule                ``cov_afc_tap_reset``          afc unit
+Guard reset by the power rule                       ``cov_afc_power_reset``        afc unit
+Fitted-path load that read a double-bit error       ``cov_afc_fail_read``          afc unit
+Load refused at its start on a path marked bad      ``cov_afc_fail_start``         afc unit
+AFC_RESTART in a sequence's start cycle             ``cov_afc_restart_at_start``   afc unit
+Both cancellers' loads applied at one start         ``cov_afc_apply_both``         afc unit
+Fitted-path word read while a sequence runs         ``cov_afc_load_in_sequence``   afc unit
+Canceller output saturated                          ``cov_afc_error_saturated``    afc unit
+==================================================  =============================  ============
+
 Coverage of the new and changed RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
