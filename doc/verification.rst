@@ -1783,13 +1783,14 @@ Acoustic cover points
 
 The points of the acoustic units are cover properties in the checkers bound to
 ``blw_ac_path``, ``blw_rcv_out`` and ``blw_afc``, so the unit testbenches reach them. In
-the acoustic part of the coverage flow every one of them was reached by the unit
-testbench named below. The five points of the control side (``cov_ctrl_*``), which the
+the acoustic part of the coverage flow every one of them was reached, in the merged data
+of the three acoustic unit testbenches and the six top-level ``ac_*`` tests that finished.
+The table names the testbench meant to reach each one. The five points of the control side (``cov_ctrl_*``), which the
 top-level tests ``ac_both_mute``, ``ac_fault_*``, ``ac_fitted_path`` and
 ``ac_follower_step`` are meant to reach, came later and were not in that run.
 
 ==================================================  =============================  ============
-Cover point                                         Property                       Reached by
+Cover point                                         Property                       Meant for 
 ==================================================  =============================  ============
 Receiver sample at the MPO clamp level              ``cov_ac_clamp_hit``           ac_path unit
 Receiver sample while the limiter reduces the gain  ``cov_ac_limiting``            ac_path unit
