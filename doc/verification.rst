@@ -1790,7 +1790,7 @@ top-level tests ``ac_both_mute``, ``ac_fault_*``, ``ac_fitted_path`` and
 ``ac_follower_step`` are meant to reach, came later and were not in that run.
 
 ==================================================  =============================  ============
-Cover point                                         Property                       Meant for 
+Cover point                                         Property                       Meant for
 ==================================================  =============================  ============
 Receiver sample at the MPO clamp level              ``cov_ac_clamp_hit``           ac_path unit
 Receiver sample while the limiter reduces the gain  ``cov_ac_limiting``            ac_path unit
