@@ -188,13 +188,13 @@ logs of one `.ci/run` on the final RTL and tests.
 | Formal proofs | pass | 20 of 20 tasks: 11 proofs, all unbounded (FIFO, event log, map swap and banks with the timed commit's inputs free, scheduler, MAC reads, list handover, the slot-length bound of the timebase, the follower's requests, the mailbox accept rule and lost count), and 9 covers | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows, 30 of release 1.0 and 10 of the binaural link: 32 killed, 6 proved equivalent (one of them by a SymbiYosys miter), 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived; rows 1 to 39 from one run of the table before rows 40 to 43 were drawn, and rows 40 to 43 run alone | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
-| Setup slack after layout, slow / fast corner | 0 ns or more | +3.462 / +7.296 ns | `make pnr` |
-| Hold slack after layout, slow / fast corner | 0 ns or more | +0.318 / +0.155 ns | `make pnr` |
+| Setup slack after layout, slow / fast corner | 0 ns or more | +1.437 / +6.765 ns | `make pnr` |
+| Hold slack after layout, slow / fast corner | 0 ns or more | +0.152 / +0.259 ns | `make pnr` |
 | Router DRC violations, wiring faults | none | none | `make pnr` |
-| Synthesized netlist against the RTL, routed against synthesized | equivalent | equivalent, equivalent | `make pnr` |
+| Synthesized netlist against the RTL, routed against synthesized | equivalent | no answer within the 900 s budget (missed, see the known issues); routed equals synthesized | `make pnr` |
 | Reset from X on the synthesized netlist | every control output known | known (10,243 checks) | `make pnr` |
-| Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, every frame equal to the reference model | `make pnr` |
-| Cells after synthesis | | 234,044 (31,277 registers, 4.16 mm²); release 1.1 had 218,858. The layout added 22,130 hold buffers. The synthesis estimate leaves 0.070 ns of setup slack | `make pnr` |
+| Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, 480 frames equal to the reference model | `make pnr` |
+| Cells after synthesis | | 360,164 (49,900 registers, 6.13 mm² with the three macros); release 1.2 had 234,044. The layout added 48,802 hold buffers. The synthesis estimate leaves 0.040 ns of setup slack at the slow corner | `make pnr` |
 
 ### Acoustic path
 
@@ -225,11 +225,21 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 ## Known issues
 
-- The hold repair inserts 22,130 buffers (9.5 % of the cells) against an aim of
-  under 5 %. Earlier layouts gave 27,187 at a 0.3 ns margin and 18,997 (9.0 %)
-  and 20,917 (9.6 %) at the flow's usual 0.2 ns. Nearly all repaired endpoints
-  are flop-to-flop paths a few picoseconds short of the margin at the fast
-  corner (`doc/signoff.rst`, Hold repair); no RTL cause was found.
+- The hold repair inserts 48,802 buffers (11.1 % of the cells) against an aim of
+  under 5 %. The block with the acoustic path needs a 0.3 ns margin, because at
+  0.2 ns (36,871 buffers, 8.7 %) the routes left the APB address input
+  `paddr_i[5]` 3 ps short of hold at the slow corner. Release 1.2 had 22,130
+  (9.5 %) at 0.2 ns (`doc/signoff.rst`, Hold repair); no RTL cause was found.
+- `make pnr` does not pass with the acoustic path: the synthesized netlist
+  (360,164 cells) was not proved equal to the RTL. Three runs ended with no
+  answer within the 900 s budget on a shared build machine, before comparing
+  any point, so neither netlist is proved equal to the RTL. The layout, the
+  routed-against-synthesized proof, the reset from X and `boot_commit_run` on
+  the netlist pass. A unit-by-unit proof has not been written.
+- `ac_latency` on the synthesized netlist (outside `make pnr`) fails its two
+  receiver-sample checks, because a netlist build has no testbench probe and
+  no sample reaches the comparison. `rcv_pdm_o` and `rcv_en_o` equal the
+  model in every cycle there, and the latency at the ports is 2.786 ms.
 - The error budget's `level_range` check covers a tone at the band centre. At
   the accuracy tests' lowest scored filter output (38), the budget's 4 x RMS
   bound is 0.19 dB, above a third of the 0.5 dB target, while the measured
@@ -369,3 +379,44 @@ Binaural link:
   around the slot tick and in steps of 64 over the slot, and it still changes
   `DOWN_SLOTS` while enabled in three of its cases, which the register block
   refuses at the ports.
+- The model self-checks (`make -C dv/model/selftest run`) fail two of their
+  figures. The sample-level loop on the closed feedback path is stable to
+  +27 dB of band gain with the cancellers off and still stable at the map's
+  largest band gain of 40 dB with them on, so the probe can show only 13 dB of
+  added stable gain against the 15 dB target, with the shift off and at 12 Hz.
+  The open and phone paths meet the target there.
+- The reference model leaves `AFC_TAP_DATA`, `AC_STATUS.ADAPTING`, `RAMPING`,
+  `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
+  they change inside the canceller's sequence or at cycles that the model does
+  not keep. The receiver samples, `rcv_en_o` and `rcv_pdm_o` are compared in
+  every single-block RTL test, but not in the two-block runs, not in a netlist
+  build (which has no testbench probe, and the check is left out with it), and
+  not after a test plants an acoustic cause, a map CRC fault or a watchdog
+  expiry that the model does not know.
+- `ac_fitted_path 1` (CI list) is listed in `dv/tests/known_failures_top.txt`.
+  Every check of the test holds, but once the test has planted the double-bit
+  error in a fitted-path word, the beamformer and AGC samples differ from the
+  reference model by a few LSB (from slot 141). The model is told that the
+  acoustic records are outside its view from then on, but the audio comparison
+  still scores the samples that follow the canceller.
+- `ac_noise` and `ac_follower_noise` play the microphones' -6 dBFS tone 1.37 dB
+  lower through the volume register. The clamp at the MPO ceiling holds receiver
+  samples at -6.53 dBFS, so a -6 dBFS tone cannot reach the receiver unclipped.
+- No stimulus at the ports raises an MPO excess or repeated modulator overloads,
+  so `ac_fault_mpo` and `ac_fault_overload` force the receiver sample where the
+  forward path hands it to the receiver output. The forward path's checker
+  rightly flags the forced samples, so assertions are switched off in the one
+  cycle of each forced sample. Verilator switches all assertions together, so no
+  other checker is armed in those cycles either.
+- The acoustic entries of the long list (`ac_stable` 1, 2 and 4 to 6,
+  `ac_follower_noise` 1 and 2, `ac_follower_step 1`, `ac_band_gain 2`,
+  `ac_noise 2` and `ac_fit_measure` 1 and 2) have not been run on the present
+  tree. Earlier forms of `ac_stable` 1 and 2 and `ac_follower_noise 1` ran past
+  the 600 s wall-clock limit on a loaded machine, and `ac_follower_step 1`
+  failed on a model prediction that has since been changed. The CI list closes
+  the loop on the telephone path alone (`ac_stable 3`, 10 dB above the path's
+  peak, where the loop without the canceller reaches 10 dB above the forward
+  gain alone within 13 ms). The closed and open fits run in the long list only.
+- The acoustic tests of the CI list take 717 s of processor time together
+  (`make test-top`, summed from the result files of the 16 entries), against an
+  aim of about 12 minutes.
