@@ -39,7 +39,7 @@ them is a bounded model check.
 
 That run failed, because the slot-length cover task reached its time-out of 600 s. It
 had reached all its covers in 296 s in an earlier run at a lower load, and it has not been
-run again since. The other 23 tasks passed.
+run again since. The other 23 tasks of that run passed.
 
 ==========================  ============================  ==========
 Task                        Engine                        Run time
@@ -68,7 +68,14 @@ ac_clamp prove              smtbmc yices, k-induction 24  8 s
 ac_clamp cover              smtbmc yices, depth 60        7 s
 rcv_mute prove              smtbmc yices, k-induction 2   7 s
 rcv_mute cover              smtbmc yices, depth 20        12 s
+rcv_mute sdm_prove          smtbmc yices, k-induction 4   1 s
+rcv_mute sdm_cover          smtbmc yices, depth 6         1 s
 ==========================  ============================  ==========
+
+The two ``sdm`` rows were added to the list after that run. They and the other four
+acoustic rows were then run again on their own through their ``proof-<task>`` targets,
+on the tree with the changed clamp assertions, and all six passed (4, 3, 2, 6, 1 and 1 s
+in table order).
 
 FIFO
 ----
