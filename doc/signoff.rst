@@ -51,15 +51,19 @@ Routed = RTL, direct                   not run                                  
 
 ``make synth`` was run on its own on commit a033f3d and again as the first step of the
 layout on 4b11bb2. Between the two, the shift and the crossovers of the forward path
-came to share one multiply-accumulate module. Both netlists have 49,900 registers.
+came to share one multiply-accumulate module. All netlists below have 49,900 registers.
 
-=========================  ==============  ==============  ===================================
-Figure (``make synth``)    a033f3d         4b11bb2         Release 1.2
-=========================  ==============  ==============  ===================================
-Cells                      360,522         360,164         234,044
-Area, macros included      6.124 mm²       6.127 mm²       4.16 mm²
-Setup slack, estimate      0.045 ns        0.040 ns        0.070 ns
-=========================  ==============  ==============  ===================================
+=========================  ==============  ==============  ==============  ============
+Figure (``make synth``)    a033f3d         4b11bb2         8206ef2         Release 1.2
+=========================  ==============  ==============  ==============  ============
+Cells                      360,522         360,164         360,227         234,044
+Area, macros included      6.124 mm²       6.127 mm²       6.121 mm²       4.16 mm²
+Setup slack, estimate      0.045 ns        0.040 ns        0.002 ns        0.070 ns
+=========================  ==============  ==============  ==============  ============
+
+The last ``make synth`` ran on the later commit 8206ef2, which was not laid out. Its
+latest path is in the envelope unit again, from ``re_square_q`` into ``energy_q``, with
+only 2 ps to spare by the estimate.
 
 Synthesis times the slow corner only. The fast corner is timed after layout. The new
 units account for most of the growth (cells and area of 4b11bb2):
@@ -87,7 +91,8 @@ The elaboration check printed one warning on both commits: the modulator of the 
 reads its feedback table with a two-bit weight code, and code 3 lies past the table's
 three columns. Code 3 is never loaded after reset, but simulation gives x there and the
 netlist may give any value. The RTL has since been changed to map every other code to the
-nominal column. That change is not part of the figures here.
+nominal column. That change is not part of the layout, and ``make elab`` on 8206ef2
+prints no warning.
 
 Die size and layout attempts
 ----------------------------
