@@ -49,8 +49,8 @@ Routed = RTL, direct                   not run                                  
 (``pnr-signoff-direct``)                                                               the pass
 =====================================  ==============================================  =======
 
-``make synth`` was run on its own on commit a033f3d and again as the first step of the
-layout on 4b11bb2. Between the two, the shift and the crossovers of the forward path
+``make synth`` was run on its own on commits a033f3d and 8206ef2, and as the first step
+of the layout on 4b11bb2. Between the two, the shift and the crossovers of the forward path
 came to share one multiply-accumulate module. All netlists below have 49,900 registers.
 
 =========================  ==============  ==============  ==============  ============
