@@ -176,9 +176,11 @@ module tb_afc;
     if (cycles > MaxCycles) $fatal(1, "cycle watchdog: %0d cycles", cycles);
   end
 
+  // Every failure goes through $error, so the simulator reports it and fails the run.
+  // A run that stops at its first error then keeps a short log.
   task automatic fail(string what);
     errors++;
-    if (errors < 30) $display("ERROR at %0t: %s", $time, what);
+    if (errors < 30) $error("%s", what);
   endtask
 
   task automatic check(bit ok, string what);
@@ -1016,6 +1018,7 @@ module tb_afc;
     $fflush();
     if (added_gain[p] < 15.0 || !confirmed || howl_exit_ms[p] > 500.0 || tone_loss_db[p] > 3.0) begin
       loop_pass = 0;
+      $error("path %s: the closed loop misses a target", path_name[p]);
     end
   endtask
 
@@ -1083,13 +1086,13 @@ module tb_afc;
     if (only != "loop") begin
       run_checks();
     end else begin
-      $display("directed checks skipped by +only=loop");
       errors++;
+      $error("directed checks skipped by +only=loop");
     end
     // The closed loop takes most of the run time, so only the first seed runs it
     if (only == "checks") begin
-      $display("closed loop skipped by +only=checks");
       loop_pass = 0;
+      $error("closed loop skipped by +only=checks");
     end else if (seed == 1 || only == "loop") begin
       for (int p = 0; p < NumPaths; p++) run_path(p);
     end else begin
