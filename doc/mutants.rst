@@ -67,7 +67,9 @@ Run
 
 ``make mutants`` copies ``rtl``, the testbenches, the SRAM models, the test inputs
 and the scripts into one folder per row, replaces the line and runs the row's unit
-test with every seed in the simulator. A row ends in one of these states:
+test with every seed in the simulator. Every unit simulation ends at its first error
+report, so a checker that fails in every cycle leaves a log of a few lines. A row ends
+in one of these states:
 
 ===================  ==============================================================
 State                Meaning
@@ -155,16 +157,17 @@ Rows 40 to 43 were drawn after that run and have so far been run alone, with
 ``--only`` and the same command. The whole table has not been run since.
 
 Rows 44 to 50 were run alone with ``--only`` and ``--jobs 3`` once they were drawn,
-and each took no more than a few minutes of wall-clock time. Row 46 is the exception
-(below).
+and each took no more than a few minutes of wall-clock time. Rows 45 to 47 were run
+again with ``--only 45,46,47`` and ``--jobs 1`` after the two changes described below,
+which took 83 s of wall-clock time.
 
 ====  =============  ==============================================================
 Id    Test           Outcome
 ====  =============  ==============================================================
 44    framer         SURVIVED (see below)
 45    afc            proved equivalent by ``equiv/45.eqy``
-46    afc            no verdict from the runner, which stopped on its 27 GB log
-47    afc            NO VERDICT (see below)
+46    afc            killed by the event holder's checker of the extra place
+47    afc            killed by the testbench's event count
 48    rcv_out        killed
 49    ac_path        SURVIVED (see below)
 50    ac_path        killed
@@ -180,15 +183,20 @@ writes one past the pending and ended flags, which does nothing, and the proof s
 that the loader's ports do not change. Run against a real fault in the same loop (the
 ended flag set by an apply), the proof fails.
 
-Row 46 runs the event loop of the canceller one place too far. Seed 1 fired the event
-holder's checker in every cycle and wrote a simulation log of 27 GB, and the runner ran
-out of memory reading it. The runner now reads logs line by line. The row has not been
-run again.
+Row 46 builds one event holder too many in the canceller's event port. The copy
+compiles, and the extra place reads its raise and take bits past the end of their
+vectors, which gives x. Its checker then fails in every cycle from the first clock
+after reset. Before the change to the unit runs, seed 1 kept the simulation going
+with one report per cycle and wrote a log of 27 GB, and the runner ran out of memory
+reading it. Now every seed ends at 45 ns with that one report, and the runner also
+reads logs line by line.
 
-Row 47 never marks an event as found. All three seeds of ``afc`` fail on the
-testbench's own event counts ("0 events, expected 158"), but the testbench prints them
-with ``$display`` and ends without the simulator's error report, so the runner cannot
-call it a kill.
+Row 47 never marks an event as found, so the port offers no events. All three seeds of
+``afc`` fail on the testbench's own event count ("0 events, expected 158" on seed 1).
+The testbench used to print its failures with ``$display`` and end as a pass to the
+simulator, which left the runner no error report to find. Every failure of the
+canceller testbench now goes through ``$error``, as do a missed closed-loop target and
+a skipped half of the test, so the run ends with the simulator's error line.
 
 Row 49 narrows the cast of the band gain in the compressor from ``ReductionW + 1`` to
 ``ReductionW - 1`` bits. The gain is a 16-bit signed field and is sign-extended either
