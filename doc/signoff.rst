@@ -169,7 +169,7 @@ answer within its budget of 900 s fails like a difference does.
 Synthesis writes its intermediate stages next to the netlist, and the checker reads them
 as hints. They guide the search and nothing in them is taken as proved.
 
-On this release the proof of the synthesized netlist did not finish. We ran it three
+On this release the proof of the synthesized netlist did not finish. We ran it four
 times, with the stages as hints, while the layout or the netlist simulation used the
 other cores:
 
@@ -180,12 +180,16 @@ a033f3d     1           900 s      257 s or      no answer, 49,312 compare point
                                    less
 a033f3d     3           888 s      647 s         no answer, 49,230 compare points open
 4b11bb2     3           891 s      1,359 s       no answer, 49,226 compare points open
+4b11bb2     3           1,369 s    2,221 s       no answer, no relation between the
+                                                 registers found (budget raised to
+                                                 1,380 s, outside the pass)
 ==========  ==========  =========  ============  ======================================
 
-Neither of the last two runs had started comparing points when its budget ran out (the
+None of the last three runs had started comparing points when its budget ran out (the
 report of the first was not kept). The block is 54 % larger than release 1.2, and the
 build machine was shared with other jobs, so the checker got well under one core per
-thread. We did not run it with a longer budget or on an idle machine. Proving the block
+thread. A fourth run with the budget raised to 1,380 s, outside the pass, also ended without an
+answer and had compared no point. We did not run it on an idle machine. Proving the block
 unit by unit, with each unit synthesized as its own netlist, is the next step, because
 the units are kept as modules in synthesis already.
 
