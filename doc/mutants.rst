@@ -166,14 +166,21 @@ Id    Test           Outcome
 46    afc            no verdict from the runner, which stopped on its 27 GB log
 47    afc            NO VERDICT (see below)
 48    rcv_out        killed
-49    ac_path        SURVIVED (see below)
+49    ac_path        proved equivalent by ``equiv/49.sby``
 50    ac_path        killed
 ====  =============  ==============================================================
 
 Row 44 sets the framer's ``check_done_q`` instead of clearing it when a slot's content
 is taken. The flag is only read together with ``check_ok_q``, which the same capture
 clears and which is set only in the cycle that also sets ``check_done_q``, so the
-pulse decision looks unchanged. No proof of that has been written.
+pulse decision cannot change at the framer's ports. ``equiv/44.sby`` is a miter of both
+copies (``equiv/44_miter.sv`` around the flat shell ``equiv/framer_flat.sv``). Both
+copies start in the same state, and the miter asserts that the ports and every
+register but ``check_done_q`` agree and that neither copy holds ``check_ok_q`` without
+``check_done_q``. The table of the current is mapped to logic first, because a ROM left
+as a memory is free in the induction step. The induction step of depth 3 passes in
+under two minutes, but the base case of depth 3 had no verdict after ten minutes, so the
+row is not yet in ``equivalent.csv`` and still survives.
 
 Row 45 lets the loader's loop run one step past the two microphones. That step only
 writes one past the pending and ended flags, which does nothing, and the proof shows
@@ -191,9 +198,14 @@ with ``$display`` and ends without the simulator's error report, so the runner c
 call it a kill.
 
 Row 49 narrows the cast of the band gain in the compressor from ``ReductionW + 1`` to
-``ReductionW - 1`` bits. The gain is a 16-bit signed field and is sign-extended either
-way, so the row looks equivalent. ``equiv/49.eqy`` did not finish within ten minutes on
-the partition of the compressor's multiplier, so it is not in ``equivalent.csv``.
+``ReductionW - 1`` bits. The gain is a 16-bit signed field, so the 26-bit cast keeps it
+whole, and only the low 18 bits of the difference reach ``gain_q`` in any case. An eqy
+proof of the whole compressor did not finish within ten minutes on the partition of
+its multiplier, which the row does not touch. ``equiv/49.sby`` therefore cuts both
+copies at the reduction stage, feeds them the same reduction, band and valid, and
+proves by k-induction of depth 3 that ``gain_q`` and its valid agree, in about two
+seconds. No bound from the map checker is assumed. Run against a real fault (the gain
+cast to ``GainW - 1`` bits, which drops its sign), the base case fails at step 2.
 
 The table of 46 rows has not been run whole, and ``make mutants`` therefore has no
 result on it yet.
