@@ -159,12 +159,13 @@ Rows 40 to 43 were drawn after that run and have so far been run alone, with
 Rows 44 to 50 were run alone with ``--only`` and ``--jobs 3`` once they were drawn,
 and each took no more than a few minutes of wall-clock time. Rows 45 to 47 were run
 again with ``--only 45,46,47`` and ``--jobs 1`` after the two changes described below,
-which took 83 s of wall-clock time.
+which took 83 s of wall-clock time, and rows 44 and 49 alone once their proofs were
+written.
 
 ====  =============  ==============================================================
 Id    Test           Outcome
 ====  =============  ==============================================================
-44    framer         SURVIVED (see below)
+44    framer         proved equivalent by ``equiv/44.sby``
 45    afc            proved equivalent by ``equiv/45.eqy``
 46    afc            killed by the event holder's checker of the extra place
 47    afc            killed by the testbench's event count
@@ -181,9 +182,12 @@ copies (``equiv/44_miter.sv`` around the flat shell ``equiv/framer_flat.sv``). B
 copies start in the same state, and the miter asserts that the ports and every
 register but ``check_done_q`` agree and that neither copy holds ``check_ok_q`` without
 ``check_done_q``. The table of the current is mapped to logic first, because a ROM left
-as a memory is free in the induction step. The induction step of depth 3 passes in
-under two minutes, but the base case of depth 3 had no verdict after ten minutes, so the
-row is not yet in ``equivalent.csv`` and still survives.
+as a memory is free in the induction step. These assertions are inductive in one step,
+so the proof runs k-induction of length 1, where the base case is the common start
+state. It passes in about a minute. A base case of depth 3 had no verdict after ten
+minutes, because it unrolls the two copies' charge multipliers. Run against a real
+fault (``check_ok_q`` set instead of cleared at the capture), the proof fails on the
+``check_ok_q`` comparison.
 
 Row 45 lets the loader's loop run one step past the two microphones. That step only
 writes one past the pending and ended flags, which does nothing, and the proof shows

@@ -4,7 +4,7 @@
 # that every other register and every port stay the same.
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
 smtbmc yices

@@ -219,7 +219,7 @@ not run to its end on that tree (Known issues).
 | Line and branch coverage of the acoustic files, unit testbenches and six `ac_*` tests | 90 % each | every file of the forward path, the receiver output, the canceller's loader, taps, history and events and the acoustic map rules at 100 % of lines; `blw_afc.sv` 98.9 % and 97.9 %, `blw_rcv_out.sv` 100 % and 97.1 %, `blw_ac_regs.sv` 91.2 % and 93.8 %, `blw_fb_fit.sv` 94.5 % and 86.4 % | `make coverage` |
 | Cover points of the acoustic units | every one reached | 21 of 21 (8 of the forward path, 5 of the receiver output, 8 of the canceller); the five control points added later were not in that tree | `make coverage` |
 | Formal proofs | pass | 23 of 24 tasks of one run pass, among them `ac_clamp` (no sample leaving the clamp above its MPO, k-induction of length 24) and `rcv_mute` (a mute zeroes the modulator input in the next cycle, k-induction of length 2); the slot-length cover task timed out at 600 s on a loaded machine. The six acoustic tasks of the present list, `rcv_mute` `sdm_prove` (k-induction of length 4) and `sdm_cover` among them, pass when run alone | `make formal` |
-| Mutants of the acoustic share and the row that replaced a pruned one | every one killed or proved equivalent, at most two waived | rows 44 to 50 run alone: 4 killed, 2 proved equivalent, 1 survived (row 44, equivalent by reasoning, whose miter proof has no verdict in its base case); rows 45 to 47 and 49 from later runs of those rows alone; the 46-row table has not been run whole | `make mutants` |
+| Mutants of the acoustic share and the row that replaced a pruned one | every one killed or proved equivalent, at most two waived | rows 44 to 50 run alone: 4 killed, 3 proved equivalent, 0 survived; rows 44, 45 to 47 and 49 from later runs of those rows alone; the 46-row table has not been run whole | `make mutants` |
 
 The whole block is laid out at full size, not at reduced sizes or unit by
 unit. The figures and the commit are recorded in `doc/signoff.rst`.
@@ -315,10 +315,6 @@ Acoustic path:
   `cov_afc_error_saturated` is reached 35 times. This has not been traced.
 - The slot-length cover task of `make formal` reached its 600 s time-out at a
   machine load of about 22. It passed in 296 s in an earlier run.
-- Mutant row 44 (framer) survives. It looks equivalent, and the induction
-  step of its miter proof passes, but the base case had no verdict within ten
-  minutes, so the row has no proof yet and the table already holds its two
-  waivers (`doc/mutants.rst`).
 - The 46-row mutant table has not been run whole, so `make mutants` has no
   result on it. The run time of the new rows was a few minutes each.
 
