@@ -516,59 +516,59 @@ and ran the matching task once on each. The last six rows were run against the h
 ``prove`` task with a free position. These are deliberate test bugs, not part of the
 design, and no script in the project repeats them.
 
-==============  ==================================================  ===========================
-Unit            Deliberate bug                                      Result
-==============  ==================================================  ===========================
-blw_fifo        head read at the write pointer                      ``head_value_a`` fails
-blw_fifo        read pointer wraps after entry 2                    ``head_value_a`` fails
-blw_event_log   plain records allowed up to ``Depth`` - 3           ``level_a``,
-                                                                    ``plain_reserve_a`` fail
-blw_event_log   drops of fault records not counted                  ``dropped_a`` unproven
-blw_event_log   highest source index granted first                  ``grant_a`` fails
-blw_event_log   timestamp stored plus one                           ``head_a`` fails
-blw_scheduler   poisoned lists not checked at the boundary          ``poisoned_silent_a`` fails
-blw_scheduler   issue check ignores the list's bank                 ``bank_owned_a`` fails
-blw_scheduler   repeat check removed                                ``electrode_once_a`` fails
-blw_map_swap    compute side switches while the playout side waits  ``roles_a`` fails
-blw_map_swap    playout side switches on a pending swap             ``playout_at_tick_a`` fails
-blw_map_banks   bank 1 written when the playout side uses it        ``compute_word_a`` unproven
-blw_fb_mac      far tap equal to the near tap                       ``pair_distinct_a`` fails
-blw_fb_mac      6 kHz addresses placed in the 12 kHz buffer         ``near_in_buffer_a``,
-                                                                    ``far_in_buffer_a`` fail
-blw_fb_mac      stream read from the live select, not the latched   ``near_in_buffer_a``,
-                one                                                 ``far_in_buffer_a`` fail
-blw_scheduler   boundary slot read from the list that played        ``own_entry_a`` unproven
-                before
-blw_scheduler   a list that is not whole plays                      ``overrun_silent_a`` fails
-blw_scheduler   entry data written into the playing list (both      ``fill_entry_h`` fails
-                data lines)
-blw_scheduler   entry valid bits set in the playing list            ``fill_has_h`` fails
-blw_scheduler   mute release tried before the overrun check         ``overrun_silent_a``,
-                                                                    ``overrun_no_release_a``
-                                                                    fail
-blw_scheduler   level of the entry for position 3 stored with its   ``fill_entry_h`` fails
-                lowest bit inverted
-blw_timebase    step taken although the block stimulates at the     ``step_sum_h``,
-                slot tick                                           ``step_left_h`` fail
-blw_timebase    pull-in phases held again in their repeated cycle   ``extend_once_a``,
-                                                                    ``extend_h`` unproven
-blw_timebase    shortened slot skips phase 121 in place of 120      ``skip_phase_h`` unproven
-blw_timebase    PDM sub-counter runs on through a held phase        ``pdm_clk_a``,
-                                                                    ``pdm_phase_h`` unproven
-blw_bin_mailbox ``count_low`` not compared                          ``deliver_a``, ``valid_a``
-                                                                    fail
-blw_bin_mailbox three slot ticks allowed between two bytes          ``lost_a``, ``lost_inc_a``,
-                                                                    ``lost_event_a``,
-                                                                    ``valid_a`` fail
-blw_bin_mailbox e left at n after a delivery                        ``lost_a``, ``lost_inc_a``,
-                                                                    ``lost_event_a`` fail
-blw_bin_mailbox lost numbers counted modulo 16                      ``lost_a``, ``lost_inc_a``
-                                                                    fail
-blw_map_swap    compute side ignores ``swap_allow``                 ``compute_at_tick_a``,
-                                                                    ``cancel_a`` fail
-blw_map_swap    cancel ignored                                      ``cancel_a`` fails
-blw_rcv_sdm     modulator input register not cleared by the mute    ``mute_input_a`` unproven
-==============  ==================================================  ===========================
+================  ==================================================  ===========================
+Unit              Deliberate bug                                      Result
+================  ==================================================  ===========================
+blw_fifo          head read at the write pointer                      ``head_value_a`` fails
+blw_fifo          read pointer wraps after entry 2                    ``head_value_a`` fails
+blw_event_log     plain records allowed up to ``Depth`` - 3           ``level_a``,
+                                                                      ``plain_reserve_a`` fail
+blw_event_log     drops of fault records not counted                  ``dropped_a`` unproven
+blw_event_log     highest source index granted first                  ``grant_a`` fails
+blw_event_log     timestamp stored plus one                           ``head_a`` fails
+blw_scheduler     poisoned lists not checked at the boundary          ``poisoned_silent_a`` fails
+blw_scheduler     issue check ignores the list's bank                 ``bank_owned_a`` fails
+blw_scheduler     repeat check removed                                ``electrode_once_a`` fails
+blw_map_swap      compute side switches while the playout side waits  ``roles_a`` fails
+blw_map_swap      playout side switches on a pending swap             ``playout_at_tick_a`` fails
+blw_map_banks     bank 1 written when the playout side uses it        ``compute_word_a`` unproven
+blw_fb_mac        far tap equal to the near tap                       ``pair_distinct_a`` fails
+blw_fb_mac        6 kHz addresses placed in the 12 kHz buffer         ``near_in_buffer_a``,
+                                                                      ``far_in_buffer_a`` fail
+blw_fb_mac        stream read from the live select, not the latched   ``near_in_buffer_a``,
+                  one                                                 ``far_in_buffer_a`` fail
+blw_scheduler     boundary slot read from the list that played        ``own_entry_a`` unproven
+                  before
+blw_scheduler     a list that is not whole plays                      ``overrun_silent_a`` fails
+blw_scheduler     entry data written into the playing list (both      ``fill_entry_h`` fails
+                  data lines)
+blw_scheduler     entry valid bits set in the playing list            ``fill_has_h`` fails
+blw_scheduler     mute release tried before the overrun check         ``overrun_silent_a``,
+                                                                      ``overrun_no_release_a``
+                                                                      fail
+blw_scheduler     level of the entry for position 3 stored with its   ``fill_entry_h`` fails
+                  lowest bit inverted
+blw_timebase      step taken although the block stimulates at the     ``step_sum_h``,
+                  slot tick                                           ``step_left_h`` fail
+blw_timebase      pull-in phases held again in their repeated cycle   ``extend_once_a``,
+                                                                      ``extend_h`` unproven
+blw_timebase      shortened slot skips phase 121 in place of 120      ``skip_phase_h`` unproven
+blw_timebase      PDM sub-counter runs on through a held phase        ``pdm_clk_a``,
+                                                                      ``pdm_phase_h`` unproven
+blw_bin_mailbox   ``count_low`` not compared                          ``deliver_a``, ``valid_a``
+                                                                      fail
+blw_bin_mailbox   three slot ticks allowed between two bytes          ``lost_a``, ``lost_inc_a``,
+                                                                      ``lost_event_a``,
+                                                                      ``valid_a`` fail
+blw_bin_mailbox   e left at n after a delivery                        ``lost_a``, ``lost_inc_a``,
+                                                                      ``lost_event_a`` fail
+blw_bin_mailbox   lost numbers counted modulo 16                      ``lost_a``, ``lost_inc_a``
+                                                                      fail
+blw_map_swap      compute side ignores ``swap_allow``                 ``compute_at_tick_a``,
+                                                                      ``cancel_a`` fail
+blw_map_swap      cancel ignored                                      ``cancel_a`` fails
+blw_rcv_sdm       modulator input register not cleared by the mute    ``mute_input_a`` unproven
+================  ==================================================  ===========================
 
 "Unproven" means the induction step failed while the base case, which is only as deep
 as the induction length, found no trace. The task then reports UNKNOWN, which the run
