@@ -293,30 +293,55 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 Acoustic path:
 
-- The version stays 1.2 until the acoustic path meets every target below and is
-  laid out.
-- The coverage flow here ran only six of the top-level `ac_*` entries to their
-  end (`ac_selftest`, `ac_off`, `ac_latency`, `ac_band_gain` 1, `ac_noise` 1 and
-  `ac_mpo_overdrive`), all passing. `ac_stable` 1 and 2 failed there, on
-  beamformer samples one or two LSB from the reference model, whose forward-path
-  timing was corrected after that tree. The fault, reset and closed-loop tests
-  were not run by it, and `ac_follower_noise` and `ac_follower_step` of the long
-  list have not been run on the present tree.
-- Band gain over the whole 70 dB input range (`ac_band_gain` 2 of the long list)
-  and the canceller's tap read-back against the fitted path (`ac_fit_measure`)
-  were not run for these results.
-- `make coverage` did not run to its end on the tree with the acoustic path. The
-  canceller's coverage model took longer to compile than a seed's wall-clock
-  limit of 900 s on a loaded machine, so the flow now builds every model before
-  its seeds run. The block's figures in the table above are those of release
-  1.2, and the acoustic figures come from a part of the flow.
+- The acoustic path is not released, and the version stays 1.2, because
+  `make pnr` does not pass with it (above) and the items below are open.
+- Long-list runs (`make test-top-long`, the acoustic entries run alone on the
+  present RTL): `ac_stable` 1 and 2 (closed and open fits), `ac_band_gain 2`
+  (32 points over 70 dB), `ac_noise 2`, `ac_follower_noise 1` (200 ppm fast)
+  and `ac_follower_step 1` pass. `ac_fit_measure` 1 and 2, `ac_follower_noise 2`
+  and `ac_stable` 4 to 6 fail and are listed with their reasons in
+  `dv/tests/known_failures_top.txt`: the cancellers' taps after 100 ms stay 10
+  to 19 dB away from the computed fitted paths against the test's -10 dB (not
+  traced), the follower 200 ppm slow is measured before it has locked, and the
+  0.2 s closed-loop runs reach the harness's cycle watchdog.
+- The CI list closes the loop on the telephone path alone (`ac_stable 3`, 10 dB
+  above the path's peak, where the loop without the canceller reaches 10 dB above
+  the forward gain alone within 13 ms). The closed and open fits close it in the
+  long list only. The canceller-off run counts as howling when its level has
+  risen by 10 dB, not when the limiter engages.
 - The line and branch figures of `blw_afc.sv` count the positive and negative
   saturation of its shared saturation function as never run, although
   `cov_afc_error_saturated` is reached 35 times. This has not been traced.
-- The slot-length cover task of `make formal` reached its 600 s time-out at a
-  machine load of about 22. It passed in 296 s in an earlier run.
-- The 46-row mutant table has not been run whole, so `make mutants` has no
-  result on it. The run time of the new rows was a few minutes each.
+- The receiver outputs hold their power-up values until the first clock edge
+  with `rst_ni` low, as every output of the block does, so the clock must run
+  while `rst_ni` is low at power-up, or the receiver driver may be enabled for
+  that time.
+- The model self-checks (`make -C dv/model/selftest run`) fail two of their
+  figures. The sample-level loop on the closed feedback path is stable to
+  +27 dB of band gain with the cancellers off and still stable at the map's
+  largest band gain of 40 dB with them on, so the probe can show only 13 dB of
+  added stable gain against the 15 dB target, with the shift off and at 12 Hz.
+  The open and phone paths meet the target there.
+- The reference model leaves `AFC_TAP_DATA`, `AC_STATUS.ADAPTING`, `RAMPING`,
+  `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
+  they change inside the canceller's sequence or at cycles that the model does
+  not keep.
+- `ac_noise` and `ac_follower_noise` play the microphones' -6 dBFS tone 1.37 dB
+  lower through the volume register. The clamp at the MPO ceiling holds receiver
+  samples at -6.53 dBFS, so a -6 dBFS tone cannot reach the receiver unclipped.
+- No stimulus at the ports raises an MPO excess or repeated modulator overloads,
+  so `ac_fault_mpo` and `ac_fault_overload` force the receiver sample where the
+  forward path hands it to the receiver output. The forward path's checker
+  rightly flags the forced samples, so assertions are switched off in the one
+  cycle of each forced sample. Verilator switches all assertions together, so no
+  other checker is armed in those cycles either.
+- The receiver samples, the cancelled microphone samples, `rcv_en_o` and
+  `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
+  test, but not in the two-block runs, not in a netlist build (which has no
+  testbench probe, and the check is left out with it), and not after a test
+  plants an acoustic cause, a map CRC fault or a watchdog expiry that the model
+  does not know. From an acoustic cause on, the beamformer and AGC outputs are not
+  compared either.
 
 Binaural link:
 
@@ -366,41 +391,3 @@ Binaural link:
   around the slot tick and in steps of 64 over the slot, and it still changes
   `DOWN_SLOTS` while enabled in three of its cases, which the register block
   refuses at the ports.
-- The model self-checks (`make -C dv/model/selftest run`) fail two of their
-  figures. The sample-level loop on the closed feedback path is stable to
-  +27 dB of band gain with the cancellers off and still stable at the map's
-  largest band gain of 40 dB with them on, so the probe can show only 13 dB of
-  added stable gain against the 15 dB target, with the shift off and at 12 Hz.
-  The open and phone paths meet the target there.
-- The reference model leaves `AFC_TAP_DATA`, `AC_STATUS.ADAPTING`, `RAMPING`,
-  `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
-  they change inside the canceller's sequence or at cycles that the model does
-  not keep.
-- `ac_noise` and `ac_follower_noise` play the microphones' -6 dBFS tone 1.37 dB
-  lower through the volume register. The clamp at the MPO ceiling holds receiver
-  samples at -6.53 dBFS, so a -6 dBFS tone cannot reach the receiver unclipped.
-- No stimulus at the ports raises an MPO excess or repeated modulator overloads,
-  so `ac_fault_mpo` and `ac_fault_overload` force the receiver sample where the
-  forward path hands it to the receiver output. The forward path's checker
-  rightly flags the forced samples, so assertions are switched off in the one
-  cycle of each forced sample. Verilator switches all assertions together, so no
-  other checker is armed in those cycles either.
-- The acoustic entries of the long list (`ac_stable` 1, 2 and 4 to 6,
-  `ac_follower_noise` 1 and 2, `ac_follower_step 1`, `ac_band_gain 2`,
-  `ac_noise 2` and `ac_fit_measure` 1 and 2) have not been run on the present
-  tree. Earlier forms of `ac_stable` 1 and 2 and `ac_follower_noise 1` ran past
-  the 600 s wall-clock limit on a loaded machine, and `ac_follower_step 1`
-  failed on a model prediction that has since been changed. The CI list closes
-  the loop on the telephone path alone (`ac_stable 3`, 10 dB above the path's
-  peak, where the loop without the canceller reaches 10 dB above the forward
-  gain alone within 13 ms). The closed and open fits run in the long list only.
-- The acoustic tests of the CI list take about 715 s of processor time together
-  (`make test-top`, summed from the result files of the 16 entries, which ran in
-  three lists as the tests were changed), against an aim of about 12 minutes.
-- The receiver samples, the cancelled microphone samples, `rcv_en_o` and
-  `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
-  test, but not in the two-block runs, not in a netlist build (which has no
-  testbench probe, and the check is left out with it), and not after a test
-  plants an acoustic cause, a map CRC fault or a watchdog expiry that the model
-  does not know. From an acoustic cause on, the beamformer and AGC outputs are not
-  compared either.
