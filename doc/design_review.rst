@@ -549,9 +549,10 @@ run times held.
      - The receiver output unit test (``rcv_out``), with a receiver model that sums
        the stream over every cycle: -96.8 and -97.0 dBFS with a follower 200 ppm fast
        and slow, -116.9 dBFS with 20-cycle periods. Without the length weighting the
-       generator's model of the modulator gives -69.1 dBFS. The top-level test on a
-       follower, ``ac_follower_noise``, runs in the long list (``make
-       test-top-long``) and has not been run on the present tree.
+       generator's model of the modulator gives -69.1 dBFS. At the top level
+       ``ac_follower_noise 1`` (``make test-top-long``, a follower 200 ppm fast)
+       gives 94.8 dB below full scale. ``ac_follower_noise 2`` (200 ppm slow) starts
+       its record before the follower has locked and fails (known issues).
    * - 34
      - A map swap to a lower MPO in loud sound (-10 to -12 dBFS) left samples clamped
        to the old level in the interpolator, which the MPO comparator took as an
@@ -573,9 +574,11 @@ run times held.
      - medium
      - A playing receiver counts as stimulating, so the follower pulls in by
        lengthening slots instead.
-     - ``ac_follower_step`` runs in the long list (``make test-top-long``), because
-       the two-block run after link up does not fit the time of the regular list. It
-       has not been run on the present tree.
+     - ``ac_follower_step 1`` (``make test-top-long``, since the two-block run after
+       link up does not fit the time of the regular list): a grid error of 864.5
+       cycles at link up is pulled in 27.99 ms later with no ``BinStep`` event and no
+       slot longer than 2,563 cycles, and the receiver tone's residual stays at
+       -60.3 dB or below in every 1 ms window.
    * - 36
      - A double-bit error in a fitted-path word muted the receiver, and the host could
        rewrite coefficient words only with the block stopped.
