@@ -1275,7 +1275,7 @@ ac_resets               block reset and soft reset in mid-traffic, each with an 
                         cycle after it, the registers they keep and the receiver's return
 ac_follower_noise       (long list) review finding 33: the noise target on a follower tracking
                         200 ppm, with slots of other than 2,560 cycles counted while it is measured
-ac_follower_step        (long list) review finding 35: link up 1,000 cycles off with the coil off
+ac_follower_step        review finding 35: link up 1,000 cycles off with the coil off
                         and the receiver playing, run for 1,640 slots: no ``BinStep``, no slot
                         above 2,563 cycles, aligned within one link bit, and no millisecond in
                         which the tone leaves a residual above -40 dB
