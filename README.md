@@ -86,10 +86,8 @@ a release yet. The known issues below list what is still open.
   RAM, four bands with gain and log-domain compression, a frequency shift,
   volume, a fast limiter, an MPO clamp, and interpolation by 128 into a
   fourth-order one-bit sigma-delta modulator with an MPO comparator. Its unit
-  testbenches pass, and the top-level tests of latency, band gain, noise and
-  MPO overdrive pass on a coverage build. The follower tests at the top level
-  have not been run on the present tree, and `ac_fitted_path` is a known
-  failure.
+  testbenches and every `ac_*` test of the CI list pass; the long list's
+  results are in the known issues.
 
 The specification is in `doc/` (`doc/index.rst`).
 
@@ -108,13 +106,16 @@ lines or branches, or an unreached cover point fails it), `make budget` (the
 error budget of the fixed-point chain), `make elab` (the synthesis front end
 refuses latches, combinational loops, undriven and multiply driven nets),
 `make formal` (SymbiYosys proofs) and `make mutants`. `.ci/run` installs what
-it needs and calls it. On this 8-core machine, with one other simulation running,
-a full `.ci/run` from a clean clone reached the end of `make coverage` after 35
-minutes (the top-level list alone took 10,137 s of processor time). `make formal`
-then takes about 5 minutes and `make mutants` about 15 (its 36-row table took 14
-minutes at two rows at a time), so the whole run takes about 55 minutes. That run
-was not timed to its end. It prints
-its own processor time, and half of it is the floor for a machine with two cores.
+it needs and calls it. On this 8-core machine a `.ci/run` from a clean clone of
+the tree with the acoustic path reached the end of `make coverage` after 60
+minutes: the coverage build of the top-level harness alone took 22 minutes, and
+the top-level list 16,762 s of processor time (1,656 s of it the `ac_*` tests;
+release 1.2's list took 10,137 s). That run stopped at the coverage gate on the
+cover point of `ac_follower_step`, which was then moved into the CI list, so
+`make formal` and `make mutants` were run apart on the present tree (see the
+known issues). The run printed a processor time of 368 minutes up to that
+point, and half of a run's processor time is the floor for a machine with two
+cores.
 Other targets run outside CI:
 
 | Target | What it does |
@@ -199,27 +200,28 @@ logs of one `.ci/run` on the final RTL and tests.
 
 ### Acoustic path
 
-These figures come from the acoustic part of the coverage flow, run on the
-tree just before the forward path's shared multiply-accumulate module and the
-canceller's shared NLMS pieces were split out: the three acoustic unit
-testbenches and the `ac_*` entries of the top-level list that finished, on
-the coverage builds that `make coverage` makes. The whole `make coverage` did
-not run to its end on that tree (Known issues).
+The top-level and coverage figures come from the `.ci/run` named in Build and
+test, on the present RTL (its `make coverage` ran both lists and the report, and
+stopped only at the one cover point that the CI list now reaches), and the
+long-list figures from the acoustic entries of `tests_long.list` run alone.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Receiver output after the microphone sound at 1 kHz, alignment delay 0, at the ports | 4 ms | half amplitude after 2.880 ms, phase delay 2.393 ms (`ac_latency`) | `make test-top` |
-| Band gain and compression against the double-precision model | 0.5 dB over 70 dB of input | 0.09 dB worst over 8 points spanning 35 dB (`ac_band_gain` 1); the 70 dB sweep of the long list was not run | `make test-top` |
-| In-band noise and distortion to 10 kHz, -6 dBFS tone, single block | 90 dB below full scale | 93.8 dB (`ac_noise` 1) | `make test-top` |
-| Same, receiver output unit on a follower 200 ppm fast and slow | -90 dBFS | -96.82 and -96.97 dBFS, -116.88 dBFS with 20-cycle periods (`rcv_out` seed 1) | `make coverage` |
-| Receiver samples above the MPO, 20 dB of overdrive at every band's largest gain | none | none, largest -14.85 dBFS against an MPO of -12.00 dBFS (`ac_mpo_overdrive`) | `make test-top` |
+| Receiver output after the microphone sound at 1 kHz, alignment delay 0, at the ports | 4 ms | half amplitude after 2.786 ms, phase delay 2.393 ms (`ac_latency`) | `make test-top` |
+| Band gain and compression against the double-precision model | 0.5 dB over 70 dB of input | 0.17 dB worst over 4 points per band spanning 70 dB (`ac_band_gain` 1); 0.21 dB over 32 points (`ac_band_gain` 2) | `make test-top`, `make test-top-long` |
+| In-band noise and distortion to 10 kHz, -6 dBFS tone at the microphones, single block | 90 dB below full scale | 94.8 dB (`ac_noise` 1 and 2) | `make test-top`, `make test-top-long` |
+| Same, binaural follower 200 ppm from its leader | 90 dB below full scale | 94.8 dB at +200 ppm (`ac_follower_noise` 1); -200 ppm fails, measured before lock (known issues); receiver output unit -96.8 and -97.0 dBFS at +200 and -200 ppm (`rcv_out` seed 1) | `make test-top-long`, `make coverage` |
+| Receiver samples above the MPO, 20 dB of overdrive at every band's largest gain | none | none, largest -15.45 dBFS against a clamp level of -15.52 dBFS for an MPO of -12.00 dBFS (`ac_mpo_overdrive`) | `make test-top` |
+| Loop stable from a fitted start above the canceller-off limit | stable | telephone path at 11 dB of forward gain, 10 dB above the level where the loop without the canceller rises 10 dB in 13 ms: -36.3 dBFS against -35.0 dBFS from the forward gain alone, limiter never engaged (`ac_stable` 3); closed and open fits stable (`ac_stable` 1 and 2) | `make test-top`, `make test-top-long` |
+| Receiver mute after an MPO excess, repeated overloads or a double error in the alignment RAM, electric path going on | within one sample, logged | `rcv_en_o` falls 0.99 slots after the fault record in `ac_fault_mpo` and `ac_fault_align_ram`, and 7.97 samples after the forced overloads began in `ac_fault_overload` (two overload events, then the fault), with records 0x85, 0x86 and 0x87 logged and stimulation going on; modulator input zero in the cycle after a mute (`rcv_mute` proof) | `make test-top`, `make formal` |
 | Canceller, added stable gain over the canceller off, closed, open and telephone paths | 15 dB | 36, 34 and 37 dB (`afc` seed 1) | `make coverage` |
 | Canceller, howl after a 10 dB path change | none later than 500 ms | ends 286, 276 and 215 ms after the change (`afc` seed 1) | `make coverage` |
 | Canceller, loss of a 2 s pure tone with the frequency shift on | 3 dB | 1.85, 1.87 and 1.87 dB (`afc` seed 1) | `make coverage` |
-| Line and branch coverage of the acoustic files, unit testbenches and six `ac_*` tests | 90 % each | every file of the forward path, the receiver output, the canceller's loader, taps, history and events and the acoustic map rules at 100 % of lines; `blw_afc.sv` 98.9 % and 97.9 %, `blw_rcv_out.sv` 100 % and 97.1 %, `blw_ac_regs.sv` 91.2 % and 93.8 %, `blw_fb_fit.sv` 94.5 % and 86.4 % | `make coverage` |
-| Cover points of the acoustic units | every one reached | 21 of 21 (8 of the forward path, 5 of the receiver output, 8 of the canceller); the five control points added later were not in that tree | `make coverage` |
-| Formal proofs | pass | 23 of 24 tasks of one run pass, among them `ac_clamp` (no sample leaving the clamp above its MPO, k-induction of length 24) and `rcv_mute` (a mute zeroes the modulator input in the next cycle, k-induction of length 2); the slot-length cover task timed out at 600 s on a loaded machine. The six acoustic tasks of the present list, `rcv_mute` `sdm_prove` (k-induction of length 4) and `sdm_cover` among them, pass when run alone | `make formal` |
-| Mutants of the acoustic share and the row that replaced a pruned one | every one killed or proved equivalent, at most two waived | rows 44 to 50 run alone: 4 killed, 3 proved equivalent, 0 survived; rows 44, 45 to 47 and 49 from later runs of those rows alone; the 46-row table has not been run whole | `make mutants` |
+| Line and branch coverage, whole block | 90 % each | 99.6 % lines (5,437 of 5,460), 99.0 % branches (1,970 of 1,989) | `make coverage` |
+| Same, new and changed RTL of the binaural link and the acoustic path (`dv/coverage/new_rtl.csv`) | 90 % each | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156); every file of the forward path 100 %, `blw_afc.sv` 98.6 % and 97.7 %, `blw_rcv_out.sv` 100 % and 97.1 % | `make coverage` |
+| Cover points of the acoustic units and control | every one reached | 25 of 26 in that run; `cov_ctrl_receiver_pull_in` is reached by `ac_follower_step`, which ran in the long list then and is in the CI list now | `make coverage` |
+| Formal proofs of the acoustic path | pass | `ac_clamp` (no sample leaving the clamp above its MPO, k-induction of length 24), `rcv_mute` (a mute zeroes the modulator input in the next cycle, k-induction of length 2, and on the modulator alone, length 4) | `make formal` |
+| Mutants of the acoustic share and the row that replaced a pruned one | every one killed or proved equivalent, at most two waived | rows 44 to 50 run alone: 4 killed, 3 proved equivalent, 0 survived | `make mutants` |
 
 The whole block is laid out at full size, not at reduced sizes or unit by
 unit. The figures and the commit are recorded in `doc/signoff.rst`.
@@ -286,10 +288,16 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
-- CI misses its half-hour aim on 8 cores (see Build and test) and was not run
-  on a machine with two cores. Its processor time puts a two-core run near or
-  above CI's two-hour limit, so a session on two cores must first move the
-  coverage-neutral long runs to a plain build or cut the list's processor time.
+- CI misses its half-hour aim on 8 cores (about 60 minutes to the end of
+  `make coverage`, see Build and test) and cannot pass within CI's two-hour
+  limit on a machine with two cores: 368 minutes of processor time up to the
+  end of `make coverage` give at least 184 minutes there. The top-level list's
+  processor time grew by about 65 % with the acoustic path, most of it in tests
+  that keep the path off: the forward path runs on every beam sample whether
+  the path is enabled or not, and every cycle of the larger design is
+  simulated. A session on two cores must first cut the list's processor time
+  (the forward path idle while the path is off, the coverage-neutral long runs
+  on a plain build) before CI can pass there.
 
 Acoustic path:
 
