@@ -1792,12 +1792,13 @@ Acoustic cover points
 ~~~~~~~~~~~~~~~~~~~~~
 
 The points of the acoustic units are cover properties in the checkers bound to
-``blw_ac_path``, ``blw_rcv_out`` and ``blw_afc``, so the unit testbenches reach them. In
-the acoustic part of the coverage flow every one of them was reached, in the merged data
-of the three acoustic unit testbenches and the six top-level ``ac_*`` tests that finished.
-The table names the testbench meant to reach each one. The five points of the control side (``cov_ctrl_*``), which the
-top-level tests ``ac_both_mute``, ``ac_fault_*``, ``ac_fitted_path`` and
-``ac_follower_step`` are meant to reach, came later and were not in that run.
+``blw_ac_path``, ``blw_rcv_out`` and ``blw_afc``, so the unit testbenches reach them,
+and the five points of the control side (``cov_ctrl_*``) are in the top's cover checker.
+In the run of ``make coverage`` on the present tree every one was reached except
+``cov_ctrl_receiver_pull_in``, because its test, ``ac_follower_step``, was then in the
+long list. On its own coverage build that test reaches the point 1,193 times on the
+follower, and it now runs in the CI list. The table names the testbench meant to reach
+each point.
 
 ==================================================  =============================  ============
 Cover point                                         Property                       Meant for

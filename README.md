@@ -152,8 +152,10 @@ and SciPy, and for `make model` the Debian package `rumur`.
 
 Every figure below comes from the top-level list (`dv/harness/tests.list`),
 which `make test-top` runs and which CI runs under `make coverage`, unless the
-row names another target. The top-level and coverage figures were read from the
-logs of one `.ci/run` on the final RTL and tests.
+row names another target. The top-level figures of the table below were read
+from the logs of release 1.2's `.ci/run`; the present tree passes the same
+tests with the acoustic path off, and its coverage, proof and mutant figures,
+which are given here, come from the runs named in Build and test.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -185,10 +187,10 @@ logs of one `.ci/run` on the final RTL and tests.
 | I2S input from a codec 300 ppm off the sample tick | no slip; error of the resampled tone within -70 dB | no slip; -93.3 dB over 3 s (+300 ppm, `bin_aux_resampler` 1) and -71.0 dB (-300 ppm, `bin_aux_resampler` 2); unit testbench -78.9 / -79.0 dB at 10 kHz and -81.8 dB at 8 kHz (`i2s_resamp`) | `make test-top-long`, `make test-unit` |
 | Binaural link disabled | frames as without the link | 606 frames per block (527 STIM), equal to each block alone, 2,560-cycle slots (`bin_disabled_alone`) | `make test-top` |
 | Both blocks of every two-block test against their own reference model | every frame equal | 17,879 link frames (7,661 STIM) and 14,250 binaural frames compared field by field over the 23 two-block runs, 0 differ; 32,129 frame starts on the predicted follower grid, 0 off it; 107,513 `BIN_STATUS` reads, all matched; 222,727 host responses matched (scored up to a commit written with `ARM` set, see the known issues) | `make test-top` |
-| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.5 % lines (3,962 of 3,982), 98.9 % branches (1,452 of 1,468); with the generated tables 99.6 % and 99.4 %; 48 of 48 cover points, 20 of them the binaural link's | `make coverage` |
-| Same, the RTL that the binaural link added or changed (`dv/coverage/new_rtl.csv`, 13 files counted whole) | 90 % each, the link's cover points | 99.1 % lines (1,099 of 1,109), 97.7 % branches (381 of 390), every binaural cover point reached | `make coverage` |
-| Formal proofs | pass | 20 of 20 tasks: 11 proofs, all unbounded (FIFO, event log, map swap and banks with the timed commit's inputs free, scheduler, MAC reads, list handover, the slot-length bound of the timebase, the follower's requests, the mailbox accept rule and lost count), and 9 covers | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 40 rows, 30 of release 1.0 and 10 of the binaural link: 32 killed, 6 proved equivalent (one of them by a SymbiYosys miter), 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived; rows 1 to 39 from one run of the table before rows 40 to 43 were drawn, and rows 40 to 43 run alone | `make mutants` |
+| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,437 of 5,460), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point but `cov_ctrl_receiver_pull_in`, whose test has since moved into the CI list (Acoustic path) | `make coverage` |
+| Same, the RTL that the binaural link and the acoustic path added or changed (`dv/coverage/new_rtl.csv`) | 90 % each, the new cover points | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156) | `make coverage` |
+| Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there (see the known issues) | `make formal` |
+| Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
 | Setup slack after layout, slow / fast corner | 0 ns or more | +1.437 / +6.765 ns | `make pnr` |
 | Hold slack after layout, slow / fast corner | 0 ns or more | +0.152 / +0.259 ns | `make pnr` |
@@ -317,6 +319,11 @@ Acoustic path:
   the forward gain alone within 13 ms). The closed and open fits close it in the
   long list only. The canceller-off run counts as howling when its level has
   risen by 10 dB, not when the limiter engages.
+- The slot-length cover task of `make formal` timed out at 600 s in the run on
+  the present tree, at a machine load of about 14, while the other 25 tasks
+  passed; run alone it takes the time given in `doc/formal.rst`. The run to the
+  coverage gate did not reach `make formal` and `make mutants`; both were run
+  apart on the present tree (`make mutants` passed whole, 46 rows).
 - The line and branch figures of `blw_afc.sv` count the positive and negative
   saturation of its shared saturation function as never run, although
   `cov_afc_error_saturated` is reached 35 times. This has not been traced.
