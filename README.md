@@ -189,7 +189,7 @@ which are given here, come from the runs named in Build and test.
 | Both blocks of every two-block test against their own reference model | every frame equal | 17,879 link frames (7,661 STIM) and 14,250 binaural frames compared field by field over the 23 two-block runs, 0 differ; 32,129 frame starts on the predicted follower grid, 0 off it; 107,513 `BIN_STATUS` reads, all matched; 222,727 host responses matched (scored up to a commit written with `ARM` set, see the known issues) | `make test-top` |
 | Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,437 of 5,460), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point but `cov_ctrl_receiver_pull_in`, whose test has since moved into the CI list (Acoustic path) | `make coverage` |
 | Same, the RTL that the binaural link and the acoustic path added or changed (`dv/coverage/new_rtl.csv`) | 90 % each, the new cover points | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156) | `make coverage` |
-| Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there (see the known issues) | `make formal` |
+| Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there and passed in 367 s run alone (see the known issues) | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
 | Setup slack after layout, slow / fast corner | 0 ns or more | +1.437 / +6.765 ns | `make pnr` |
@@ -321,7 +321,7 @@ Acoustic path:
   risen by 10 dB, not when the limiter engages.
 - The slot-length cover task of `make formal` timed out at 600 s in the run on
   the present tree, at a machine load of about 14, while the other 25 tasks
-  passed; run alone it takes the time given in `doc/formal.rst`. The run to the
+  passed; run alone right after, it passed in 367 s. The run to the
   coverage gate did not reach `make formal` and `make mutants`; both were run
   apart on the present tree (`make mutants` passed whole, 46 rows).
 - The line and branch figures of `blw_afc.sv` count the positive and negative
