@@ -38,8 +38,10 @@ path, one task after another, while other jobs kept the machine at a load of abo
 them is a bounded model check.
 
 That run failed, because the slot-length cover task reached its time-out of 600 s. It
-had reached all its covers in 296 s in an earlier run at a lower load, and it has not been
-run again since. The other 23 tasks of that run passed.
+had reached all its covers in 296 s in an earlier run at a lower load. The other 23 tasks
+of that run passed. A later ``make formal`` on the present tree, with the modulator's own
+mute tasks, ran at a load of about 14: the same task timed out again while the other 25
+passed, and run alone right after, it passed in 367 s.
 
 ==========================  ============================  ==========
 Task                        Engine                        Run time
