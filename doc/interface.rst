@@ -106,6 +106,7 @@ Registers of the control unit                       cleared      kept
 Map banks and derived values                        cleared      kept
 Map swap state (pending swap, views)                cleared      kept
 Event log and dropped count                         cleared      kept
+Events that a unit holds for the log                cleared      kept
 Sticky faults and fault timestamps                  cleared      kept
 Impedance registers, auto-disable mask              cleared      kept
 Timebase, slot and frame counters                   cleared      kept
@@ -165,6 +166,12 @@ No port accepts a transfer while the logic behind it is in reset:
 * Back-telemetry chips on ``bt_rx_i`` are ignored.
 
 All other registers stay accessible during the soft reset.
+
+Every unit keeps the events that it holds for the log, and its event port, on the block
+reset alone. An event that is still waiting when the soft reset starts is therefore
+logged after it, or counted in ``DROPPED`` as any other, and a fault among them sets its
+``FAULT_STATUS`` bit and ``FAULT_TIME`` when it is logged. A unit in reset raises no new
+event.
 
 Host port (APB4)
 ----------------
@@ -1348,7 +1355,9 @@ host command cannot be taken for a repeat.
 
 Host commands are written to ``CMD_PUSH`` and wait in a four-entry queue. The head of
 the queue is sent only in the locked state, after the relock ack, and only in a slot
-that carries no pulse. While every slot carries a pulse (P equal to F) the command
+that carries no pulse. No host command goes out in the slot whose tick ends the locked
+state, whatever the cause. It stays in the queue and goes out after the re-lock with a
+new number. While every slot carries a pulse (P equal to F) the command
 waits and ``CMD_STATUS.WAITING`` and ``STATUS.CMD_WAITING`` read 1. It goes out once a
 slot is idle, for instance after the host sets ``HOST_MUTE``. RELOCK never waits,
 because it is sent while the block is muted and every slot is idle.
@@ -1655,8 +1664,10 @@ falls one cycle before, on or one cycle after a tick is lined up with the same s
 
 While it is locked with ``COUNT_VALID`` at 1, a follower checks every good frame from
 the leader. When the frame's ``count_low`` differs from bits 3:0 of the follower's shared
-count of the slot lined up with that frame, the link is no longer locked and ``STATE``
-falls to up, so the next lock learns the offset again. This catches a leader that was
+count of the slot lined up with that frame, or when the frame completes a whole count c
+(below) that differs from that shared count, the link is no longer locked and ``STATE``
+falls to up, so the next lock learns the offset again. The whole count catches a new
+count that is a multiple of 16 away from the old one, which ``count_low`` cannot see. This catches a leader that was
 reset while its new grid fell inside the lock window and all of its frames while down
 were lost (:doc:`protocol`, reset_in_window). For example, with ``DOWN_SLOTS`` at 15 and
 the leader's frames cut for six slots, the follower falls to up in the second slot
