@@ -366,10 +366,11 @@ the host port was reworked. Each one was shown on a concrete case.
        could hold the supervisor and the control unit's own events off without bound.
      - medium
      - The log alternates between faults and other events while both wait, and each
-       class serves its sources in turn. Every event is taken within 41 cycles (35
-       before the binaural link added three sources) and a fault within 11.
+       class serves its sources in turn. With 24 sources an event that reaches its
+       port in cycle t is taken by cycle t + 47, and a fault by t + 17
+       (:doc:`interface`, Event log).
      - The event log proof (``make formal``) checks every grant against an
-       independent model of the new rule, and the log's checker asserts the 41-cycle
+       independent model of the new rule, and the log's checker asserts the 47-cycle
        bound in every test that includes the control unit. No test yet floods the
        log with faults at the top level.
    * - 24

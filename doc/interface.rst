@@ -312,7 +312,7 @@ Offset        Name                       Access  Reset       Function
 0x0D0         ``AC_CTRL``                RW      0           receiver mute, canceller freeze
                                                              and restart
 0x0D4         ``AC_VOLUME``              RW      0           receiver volume
-0x0D8         ``AC_STATUS``              RO      0           acoustic path state
+0x0D8         ``AC_STATUS``              RO      see fields  acoustic path state
 0x0DC         ``AC_FAULT``               W1C     0           sticky acoustic faults
 0x0E0         ``AFC_TAP_ADDR``           RW      0           canceller tap index
 0x0E4         ``AFC_TAP_DATA``           RO      0           canceller tap at the index
@@ -1026,7 +1026,7 @@ below 17 samples           a sample is repeated         0
 above 46 samples           a sample is dropped          1
 =========================  ===========================  ====================
 
-A codec that stops raises no ``I2sSlip``. The exact arithmetic, from the cycle in
+A codec within the range that stops raises no ``I2sSlip``. The exact arithmetic, from the cycle in
 which a word is written to the rounding of the output, is given in
 :doc:`units/audio`.
 
@@ -1245,8 +1245,9 @@ and its CRC matches. The receiver decides at the end of the middle half of the l
 chip. Let c be the cycle in which the last chip starts on ``bt_rx_i`` (the edge in the
 middle of the last bit) and d, from 0 to 9, the number of cycles from cycle c + 2 to the
 next ``bt_sample_en`` (slot phase a multiple of 10). The frame's valid or error strobe
-is then high in cycle c + 113 + d, and the supervisor's state, its counts and the
-impedance report change at the end of that cycle. A Manchester violation gives the
+is then high in cycle c + 113 + d, and the supervisor's state and its counts change at
+the end of that cycle, and ``IMPEDANCE[e]``, ``ELEC_AUTO_DISABLE`` and
+``IRQ_STATUS.IMP_REPORT`` at the end of the next. A Manchester violation gives the
 error strobe at the decision point of the second chip of the bad pair. A frame with a CRC error or a Manchester violation in its data
 logs ``BtCrcError``. Other kinds are
 ignored but count as valid frames. For example, a status heartbeat with seq 0 and
@@ -2384,8 +2385,8 @@ Command queue against re-lock
 Run-time electrode disable in the same frame as a map swap
     A write to ``ELEC_DISABLE`` (or a new bit in ``ELEC_AUTO_DISABLE``) applies to both
     map views from the next cycle, whatever the swap state. The selector reads the mask
-    once per pass, in the cycle after the last channel record. That cycle is 1,610
-    cycles after the compute tick (phase 2,210), plus one cycle for each cycle in which
+    once per pass, in the cycle after the last channel record. That cycle is 1,611
+    cycles after the compute tick (phase 2,211), plus one cycle for each cycle in which
     a scrub write-back held the pass. A write whose access cycle comes before it leaves
     the electrode out of the list, and a write in that cycle or later does not. A list that was already
     being ranked may still hold it, and the scheduler drops any entry for it that issues

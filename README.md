@@ -68,8 +68,8 @@ a release yet. The known issues below list what is still open.
   list plays idle and is logged as an overrun.
 - A double-buffered map with CRC-32 and a checker that rejects unsafe maps,
   swapped only at a frame boundary. Every event is either logged or counted,
-  and the event log serves faults and other events in turn, so no source waits
-  more than 41 cycles.
+  and the event log serves faults and other events in turn, so an event waits
+  at most 47 cycles and a fault at most 17.
 - The APB request is registered at the block edge in the setup cycle. Writes
   complete in their first access cycle and reads one cycle later.
 - A binaural synchronization link on `bin_tx_o` and `bin_rx_i`, off after reset:
@@ -282,8 +282,9 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - In `ded_swap` the error found by the scrubber is only bounded to 40,000
   cycles from its injection, because the scrub position is not visible at the
   ports. The latency tests locate the worst onset within 20 cycles.
-- No top-level test floods the event log with faults. The 41-cycle wait bound
-  is checked by the log's assertion and the event-log proof.
+- No top-level test floods the event log with faults. The log's assertion holds
+  every source to the 47-cycle bound but does not check the 17-cycle bound of a
+  fault, and the event-log proof checks the arbitration rule with three sources.
 - Some specified behaviour has no top-level check because it cannot be placed
   or seen from the ports; doc/verification.rst (Test plan) lists each item with
   its reason.
