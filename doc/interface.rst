@@ -366,7 +366,8 @@ IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two registers have the same bits. ``irq_o`` is the OR over the bits that are
-pending and enabled. A pending bit is set by its cause and cleared by writing 1 to it.
+pending and enabled. ``irq_o`` shows that OR one cycle later.
+A pending bit is set by its cause and cleared by writing 1 to it.
 When a cause and a clear of the same bit fall in one cycle, the bit stays set.
 
 ====  ================  ====================================================================
@@ -400,15 +401,16 @@ sets no ``IRQ_STATUS.FAULT`` and logs nothing.
 ``FAULT_TIME[f]`` at 0x060 + 4f holds ``TIMESTAMP`` at the first occurrence of class
 f since its last clear. Writing 1 to bit f of ``FAULT_CLEAR`` clears sticky bit f (bits
 0 to 4) and re-arms ``FAULT_TIME[f]`` (bits 0 to 5), so the next occurrence is recorded.
-``FAULT_TIME[f]`` keeps its value until then.
+``FAULT_TIME[f]`` keeps its value until then. A watchdog fault is stamped with the
+``TIMESTAMP`` of the slot that its expiring tick starts.
 
 An occurrence of the link-loss class is the link leaving the locked state, for any
 cause including a soft reset, and it is stamped in the cycle in which
 ``FAULT_STATUS.LINK_LOSS`` rises. Being lost is not an occurrence. A clear of bit 5
 while the link is lost therefore records nothing, and ``FAULT_TIME[5]`` stays 0 after
 the block reset until the link has locked and been lost again. For example, if the
-link locks in slot 40 and is lost in slot 90, a clear in slot 95 leaves 90, and the
-next loss after a later lock is recorded.
+link locks while ``TIMESTAMP`` reads 40 and is lost while it reads 90, a clear while it
+reads 95 leaves 90, and the next loss after a later lock is recorded.
 
 MAP_STATUS (0x020)
 ~~~~~~~~~~~~~~~~~~
@@ -444,12 +446,14 @@ Watchdog (0x02C, 0x030)
 reaches the period without a kick, the first expiry sets ``IRQ_STATUS.WDOG``, logs
 ``WatchdogFirst`` and restarts the count. A second expiry without a kick in between
 raises the watchdog fault, after which the watchdog stops until it is kicked or
-disabled. Setting ``WDOG_ENABLE`` starts the count from zero.
+disabled. Setting ``WDOG_ENABLE`` starts the count from zero. A period written at or
+below the count expires at the next slot tick.
 
 Counters (0x034, 0x038)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``TIMESTAMP`` is the 32-bit slot counter, incremented at every slot tick.
+In slot s, ``TIMESTAMP`` reads s + 1 from the cycle after the slot's tick.
 ``FRAME_COUNT`` is the 32-bit compute-tick counter. Both wrap and are cleared only by
 the block reset.
 
@@ -571,14 +575,15 @@ Scrubber (0x08C, 0x090)
 Reg     Bits    Field             Meaning
 ======  ======  ================  ===========================================================
 CTRL    0       ``ENABLE``        enables the SRAM scrubber
-CTRL    31:16   ``INTERVAL``      cycles between two scrub reads
+CTRL    31:16   ``INTERVAL``      idle cycles before each scrub read
 STATUS  15:0    ``CORRECTED``     words found with a single-bit error, saturating
 STATUS  31:16   ``SWEEPS``        completed sweeps over both RAMs, wrapping
 ======  ======  ================  ===========================================================
 
 The scrubber reads coefficient words 0 to 1,663 (the fitted paths included) and then
 history words 0 to 1,023, waiting ``INTERVAL`` cycles before each read, in cycles that
-the MAC leaves free. A word with a single-bit error is written back corrected and logged
+the MAC leaves free. A word takes ``INTERVAL`` + 5 cycles when the MAC leaves the RAM
+free. A word with a single-bit error is written back corrected and logged
 (``ScrubCorrected``). A double-bit error in a filter word or a history word raises the
 RAM fault and logs one ``FaultRamDed``, as a double-bit error found by any other read
 does, so each read that finds one gives exactly one record. A double-bit error in a
@@ -1297,7 +1302,8 @@ other. Every other kind carries no locked bit.
 The supervisor reads ``bt_timeout``, ``cmd_timeout`` and ``cmd_retries`` from the
 playout-side map, the map of the list now playing, at every slot tick. A swap changes
 them at its playout boundary, and the new values apply at once to a silence or a
-command timeout already being counted.
+command timeout already being counted. The boundary tick itself still uses the old
+map's values.
 
 The link loss timeout is ``bt_timeout`` slot ticks, an unsigned count. Values 1 to 36
 are used as they are, and 0, values above 36 and the absence of a map give 36, so the
@@ -1690,7 +1696,8 @@ count goes on with the last offset (holdover), and ``COUNT_VALID`` stays 1. Ever
 lock learns the offset again. When that moves the shared count by more than one slot,
 ``BinCountJump`` is logged with the change in its argument (signed, bits 23:0) and a
 pending timed commit swaps at once (`Timed commit`_). A change of one slot is expected
-after a step and is not logged. ``COUNT_VALID`` is cleared by the block reset and by
+after a step and is not logged. The first offset learned while ``COUNT_VALID`` is 0
+logs no ``BinCountJump``. ``COUNT_VALID`` is cleared by the block reset and by
 clearing ``ENABLE``. The event log keeps stamping its entries with ``TIMESTAMP``.
 
 Linked AGC
@@ -2035,13 +2042,17 @@ tick), when all of the following hold:
   at its compute tick, no fault occurred between that tick and its playout boundary,
   and it was complete at that boundary.
 
-The first five conditions are sampled in the cycle of the list's compute tick, so a
-list is armed for release exactly when ``STATUS.RELEASE_ARMED`` is 1 in that cycle.
+The first five conditions are sampled in the cycle of the list's compute tick and
+again at its boundary. A list is armed for release exactly when
+``STATUS.RELEASE_ARMED`` is 1 in the cycle of its compute tick.
 The link counts as locked from the cycle after the strobe that locks it (`States`_). A
-list that is not armed plays idle, and a later list can release. The clean sweep also restarts at every bank
+list that is not armed plays idle, and a later list can release. Arming matters only
+for a release. While ``mute_o`` is 0 a complete list plays.
+The clean sweep also restarts at every bank
 switch of a swap. ``STATUS.RELEASE_ARMED`` shows the first five conditions. At the boundary where the last one is met, that list
 plays and ``mute_o`` falls in the next cycle. A host mute or a cleared ``RUN`` mutes
-within one slot like a fault, but is not logged as one.
+within one slot like a fault, but is not logged as one. A host mute or a cleared
+``RUN`` flushes the lists only when it raises ``mute_o``, and poisons no list.
 
 Acoustic path
 -------------
@@ -2070,7 +2081,8 @@ Receiver output
 driver and changes only at the receiver's sample boundary, once per slot, at the phase
 that :doc:`units/receiver` gives. The one exception is the path being switched off. When
 a swap brings a map with ``ac.enable`` at 0 to the compute side, ``rcv_en_o`` and
-``rcv_pdm_o`` fall in the next cycle, so the driver never plays the cleared modulator.
+``rcv_pdm_o`` are 0 from the second cycle after that compute tick,
+so the driver never plays the cleared modulator.
 While ``rcv_en_o`` is 0 the modulator input is zero. The limiter and the clamp keep every
 24 kHz receiver sample at or below ``ac.mpo`` << 7 x 43,690 / 65,536 in magnitude, which
 leaves room for the interpolator's overshoot of at most 1.5. A comparator that is

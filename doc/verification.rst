@@ -1959,8 +1959,8 @@ cycles after injection (ded_swap)        that finds it               pending, fo
                                                                      history RAM 1,897 and 63
 Comparator mismatch to mute              one slot (2,560 cycles)     1 cycle after the corrupted
 (loudness_mismatch)                                                  record
-Scrubber read rate (scrubber)            INTERVAL cycles per read    16 cycles per INTERVAL step
-                                                                     plus 5 per read
+Scrubber read rate (scrubber)            INTERVAL + 5 cycles         16 cycles per INTERVAL step
+                                         per read                    plus 5 per read
 Events of a same-cycle burst             each logged or counted      200 raised, 28 logged, 172
 (event_burst)                                                        counted
 Glitched back frames (bt_glitch)         no frame lost               40 frames, 3,840 glitches,
