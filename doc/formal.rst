@@ -111,7 +111,8 @@ Event log
 The harness runs ``blw_event_log`` with 3 sources and ``Depth`` = 8, so the last four
 entries are reserved for fault records as in the full-size log. Sources keep an event
 until it is taken, as the event interface requires. The harness has its own model of
-the arbitration (faults first, then the lowest source index) and of the log level and
+the arbitration (faults and other events in turn while both wait, each class walking
+round its sources from the one after its last grant) and of the log level and
 drop counter from the rule in :doc:`units/control` (a record is stored below
 ``Depth`` - 4 entries, a fault record below ``Depth``). The record order is checked with
 one tracked record, picked by a free input among the stored ones, as for the FIFO.
