@@ -103,6 +103,8 @@ module blw_bin_lock
   logic                                          complementary;
   logic                                          from_leader;
   logic                                          locked_now;
+  logic                                          low_mismatch;
+  logic                                          whole_mismatch;
   logic                                          count_mismatch;
 
   // Link state
@@ -279,10 +281,14 @@ module blw_bin_lock
   assign from_leader = (frame_role_q == BinLeader);
   assign aligned = (final_q <= LockLimit) && (final_q >= -LockLimit);
 
-  // A locked follower whose learned offset no longer fits the leader's count bits has
-  // missed a restart of the leader's count, so it falls back to up and learns again
+  // A locked follower whose learned offset no longer fits the leader's count has missed
+  // a restart of that count, so it falls back to up and learns again. count_low is
+  // checked on every good frame and the whole count on every frame that completes one,
+  // because a restart by a multiple of 16 slots leaves count_low as it was.
+  assign low_mismatch = (new_offset_q[BinCountLowW-1:0] != count_offset_q[BinCountLowW-1:0]);
+  assign whole_mismatch = far_count_ok_q && (new_offset_q != count_offset_q);
   assign count_mismatch = count_valid_q && !learn_pending_q && (state_q == BinLocked) &&
-      (new_offset_q[BinCountLowW-1:0] != count_offset_q[BinCountLowW-1:0]);
+      (low_mismatch || whole_mismatch);
 
   always_comb begin
     if (role_i == BinFollower) begin
