@@ -17,6 +17,9 @@ module tb_bin_link;
   localparam int WindowDownCount = 15;
   localparam int WindowResetHold = 50;
   localparam int EnableOffSlots = 6;
+  localparam int RestartGridShift = 3;
+  localparam int RestartCutSlots = 6;
+  localparam int StrobeToStateCycles = 5;
 
   // Run parameters written by gen.py
   int stimulating_pull_in;
@@ -500,6 +503,101 @@ module tb_bin_link;
     board.check(side_b.count_jumps == jumps_before + 1,
                 $sformatf("follower gave %0d count jumps after the leader reset inside the window, expected 1",
                           side_b.count_jumps - jumps_before));
+  endtask
+
+  // Leader reset late in a slot whose count is a multiple of 16, with its new grid a few
+  // cycles after the old one and its frames of the next six slots lost. The restarted
+  // count then agrees with the follower's shared count in count_low, so only the whole
+  // count shows the restart. The new grid is measured, not assumed, and must lie inside
+  // the lock window for the case to mean anything.
+  task automatic reset_on_whole_count();
+    link_model view;
+    longint old_count;
+    real old_tick_time;
+    int shift;
+    int jumps_before;
+    int jumps_wanted;
+    int fall_frame;
+    bit reached;
+    wait_lock(PullInStimulatingMs, reached);
+    slots_b(LockedSlotsToSettle);
+    board.check(side_b.bin.state == BinLocked && side_b.bin.count_valid === 1'b1 &&
+                board.holdover_known[1],
+                "follower not locked with a learned shared count before the leader reset");
+    jumps_before = side_b.count_jumps;
+    down_slots <= BinDownSlotsW'(WindowDownCount);
+    board.down_slots[0] = WindowDownCount;
+    board.down_slots[1] = WindowDownCount;
+
+    // The tick that starts the slot of count 16m, still showing 16m - 1
+    @(posedge clk_a iff side_a.tick.slot_tick && side_a.count % 16 == 15);
+    old_tick_time = $realtime;
+    old_count = side_a.count + 1;
+    side_a.line_off = 1;
+    @(posedge clk_a iff side_a.phase == int'(SlotCycles) - WindowResetHold + RestartGridShift - 2);
+    rst_a_n <= 0;
+    board.side_reset(0);
+    repeat (WindowResetHold) @(posedge clk_a);
+    rst_a_n <= 1;
+
+    @(posedge clk_a iff side_a.tick.slot_tick);
+    shift = wrap_slot(int'(($realtime - old_tick_time) / board.period[0] + 0.5));
+    $display("whole count restart: leader count %0d restarted, new grid %0d cycles after the old one",
+             old_count, shift);
+    board.check(shift == RestartGridShift,
+                $sformatf("new leader grid %0d cycles after the old one, not %0d", shift,
+                          RestartGridShift));
+    @(posedge clk_a iff side_a.tick.slot_tick && side_a.count == RestartCutSlots);
+    side_a.line_off = 0;
+    board.check(side_a.bin.state == BinUp || side_a.bin.state == BinLocked,
+                $sformatf("leader state %0d at the end of the cut", side_a.bin.state));
+    board.check(side_b.bin.state == BinLocked,
+                $sformatf("follower state %0d at the end of the cut, the lock should hold",
+                          side_b.bin.state));
+
+    // The model's receiver and count check over the frames after the cut. The new count
+    // c lines up with the old count 16m + c, which the follower's offset still gives.
+    // The slot that starts at the release has count 1.
+    view = new();
+    fall_frame = 0;
+    for (int frame = 1; frame <= 2 * BinPieces && fall_frame == 0; frame++) begin
+      longint count;
+      count = RestartCutSlots + frame;
+      view.tick(WindowDownCount);
+      view.frame(1, int'(count % 16), board.reset_epoch[0], 0.0);
+      if (count_breaks_lock(count, old_count + count, view.whole_run)) fall_frame = frame;
+    end
+    board.check(fall_frame > 0, "model keeps the lock on a restarted leader count");
+    jumps_wanted = (old_count > 1) ? 1 : 0;
+
+    // Locked up to the strobe of that frame plus the state delay, up from the cycle after
+    for (int frame = 1; frame <= fall_frame; frame++) begin
+      @(posedge clk_b iff side_b.u_dut.rx_frame_valid);
+      repeat (StrobeToStateCycles - 1) @(posedge clk_b);
+      board.check(side_b.bin.state == BinLocked,
+                  $sformatf("follower state %0d before the count check of leader frame %0d",
+                            side_b.bin.state, frame));
+      @(posedge clk_b);
+      if (frame < fall_frame) begin
+        board.check(side_b.bin.state == BinLocked,
+                    $sformatf("follower state %0d after leader frame %0d, model locked",
+                              side_b.bin.state, frame));
+      end else begin
+        board.check(side_b.bin.state == BinUp,
+                    $sformatf("follower state %0d after leader frame %0d, model up",
+                              side_b.bin.state, frame));
+      end
+    end
+
+    wait_lock(PullInStimulatingMs, reached);
+    board.check(reached, "no lock after the leader restarted its count by a multiple of 16");
+    slots_b(LockedSlotsToSettle);
+    board.check(side_b.count_jumps == jumps_before + jumps_wanted,
+                $sformatf("follower gave %0d count jumps after the whole count restart, model %0d",
+                          side_b.count_jumps - jumps_before, jumps_wanted));
+    down_slots <= BinDownSlotsW'(down_count);
+    board.down_slots[0] = down_count;
+    board.down_slots[1] = down_count;
   endtask
 
   // Two messages numbered 1 on either side of a leader reset, lined up so that the
@@ -996,6 +1094,9 @@ module tb_bin_link;
     phase_mark("enable cleared and set");
     enable_toggle();
     traffic(40);
+
+    phase_mark("leader count restart by a multiple of 16");
+    reset_on_whole_count();
 
     // A quiet follower steps, then tracks once stimulating
     stimulating_b <= 0;

@@ -149,6 +149,18 @@ package tb_bin_model_pkg;
     endfunction
   endclass
 
+  // Count check of a locked follower with a learned offset. Every good frame from the
+  // leader is compared in count_low with our shared count of the lined-up slot, and a
+  // frame that completes a whole far count is compared in all its bits.
+  function automatic bit count_breaks_lock(input longint frame_count, input longint shared,
+                                           input int whole_run);
+    longint difference;
+    difference = (frame_count - shared) % (longint'(1) << BinCountW);
+    if (difference < 0) difference += longint'(1) << BinCountW;
+    if (difference % (1 << BinCountLowW) != 0) return 1;
+    return whole_run >= BinPieces && difference != 0;
+  endfunction
+
   // The same receive rules taken cycle by cycle, for runs in which the testbench knows
   // the exact cycle of every strobe. A strobe in the cycle of a slot tick counts as after
   // that tick, so the tick is taken first.
