@@ -1663,16 +1663,29 @@ the cycle of a slot tick belongs to the slot that this tick starts, although
 falls one cycle before, on or one cycle after a tick is lined up with the same slot.
 
 While it is locked with ``COUNT_VALID`` at 1, a follower checks every good frame from
-the leader. When the frame's ``count_low`` differs from bits 3:0 of the follower's shared
-count of the slot lined up with that frame, or when the frame completes a whole count c
-(below) that differs from that shared count, the link is no longer locked and ``STATE``
-falls to up, so the next lock learns the offset again. The whole count catches a new
-count that is a multiple of 16 away from the old one, which ``count_low`` cannot see. This catches a leader that was
-reset while its new grid fell inside the lock window and all of its frames while down
-were lost (:doc:`protocol`, reset_in_window). For example, with ``DOWN_SLOTS`` at 15 and
-the leader's frames cut for six slots, the follower falls to up in the second slot
-after the cut, locks again and logs ``BinCountJump`` once the four frames of a whole
-count are in.
+the leader against its shared count of the slot lined up with that frame. The link is
+no longer locked when the frame's ``count_low`` differs from bits 3:0 of that shared
+count, or when the frame completes a whole count c (below) that differs from it. For
+either check ``STATE`` reads up from the fifth cycle after the frame's good strobe, and
+the next lock learns the offset again. The checks catch a leader that was reset while
+its new grid fell inside the lock window and all of its frames while down were lost
+(:doc:`protocol`, reset_in_window). ``count_low`` shows such a restart at the first good
+frame after the gap, unless the new count is a multiple of 16 away from the old one.
+The whole count shows that case at the fourth good frame after the gap, because the
+first three do not complete one.
+
+For example, let ``DOWN_SLOTS`` be 15 and the follower locked on a leader whose block
+reset falls late in its slot of count 884,000. The leader's count restarts on a grid 3
+cycles after the old one, so each of its new slots lines up with a follower slot whose
+shared count is 884,000 higher, and its frames of the first six slots after the reset
+are lost. The first three good frames after the gap agree with the follower's shared
+count in ``count_low``. The fourth completes a whole count that is 884,000 below the
+follower's shared count of its slot, and ``STATE`` reads up from the fifth cycle after
+its strobe. The fifth good frame brings the follower back to locked. It completes a
+whole count too, so the offset is learned at once and ``BinCountJump`` is logged with
+-884,000 (0xF282E0 in bits 23:0). When the new count is not a multiple of 16 away from
+the old one, the first good frame after the gap already differs in ``count_low`` and
+``STATE`` falls at that frame.
 
 The whole 32-bit count c comes from a frame and the three good frames before it. These
 four must have ``count_low`` rising by one from frame to frame, with no bad frame

@@ -552,13 +552,14 @@ reset_in_window
 ^^^^^^^^^^^^^^^
 
 When the leader's grid after a block reset lands within the lock window of the
-follower's,
-and the frames that the leader sends while down are all lost, the follower stays locked
-with its old offset. It never learns again and logs no ``BinCountJump``, so the two
-shared counts differ for as long as the link holds. The main run assumes that a reset
-moves the leader's grid out of the lock window. The specification has no rule against
-this yet. A follower that compared ``count_low`` of each good leader frame with its own
-shared count, and went back to up on a mismatch, would learn again.
+follower's, and the frames that the leader sends while down are all lost, the follower
+hears the new count without ever losing the link. The model does not carry count bits,
+so the main run assumes that a reset moves the leader's grid out of the lock window.
+The specification closes the case with the count check of a locked follower (Binaural
+link, Shared slot count). ``count_low`` of the first good frame after the gap catches
+most restarts, and the whole count of the fourth catches a new count that is a multiple
+of 16 away from the old one. The follower then falls to up, learns the offset again at
+the next lock and logs ``BinCountJump``. The unit testbench runs both variants.
 
 unseen_sender_reset
 ^^^^^^^^^^^^^^^^^^^

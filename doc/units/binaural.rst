@@ -206,11 +206,16 @@ offset through one more adder, so it takes a new offset in the cycle in which
 ``BinCountJump`` with the difference.
 
 While a follower is locked with a learned offset, every frame from the leader is checked
-against it: the low four bits of the offset that the frame gives must equal those of
-the learned one. A leader that was reset can come back with its grid inside our lock
-window, and if we lose its frames of state down we would otherwise stay locked on an
-offset that no longer holds. A frame that fails the check breaks the lock, the state
-falls to up, and the next lock learns the offset again.
+against it. The low four bits of the offset that the frame gives must equal those of
+the learned one, and when the frame completes a whole far count the whole offset must
+equal it. A leader that was reset can come back with its grid inside our lock window,
+and if we lose its frames of state down we would otherwise stay locked on an offset
+that no longer holds. The low bits catch most restarts at the first frame after the
+gap, and the whole offset catches a restart by a multiple of 16 slots at the fourth.
+Both comparisons read the new offset register and the learned one when the lock is
+decided, four cycles after the good strobe, so they add one 32-bit equality ahead of
+the state register and no stage. A frame that fails either check breaks the lock, the
+state falls to up, and the next lock learns the offset again.
 
 AGC pairing
 ~~~~~~~~~~~
