@@ -22,6 +22,7 @@ chk/blw_cover_timed.sv
 chk/blw_envelope_chk.sv
 chk/blw_event_hold_chk.sv
 chk/blw_event_log_chk.sv
+chk/blw_event_reset_chk.sv
 chk/blw_event_log_formal_chk.sv
 chk/blw_fault_ctrl_chk.sv
 chk/blw_fb_mac_formal_chk.sv

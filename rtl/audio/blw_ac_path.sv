@@ -10,6 +10,7 @@ module blw_ac_path
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic blk_rst_ni,
     blw_tick_if.dst tick,
     blw_map_if.unit map,
     blw_sample_if.rx beam,
@@ -176,8 +177,8 @@ module blw_ac_path
       .CountW(EventLostW)
   ) u_fault_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(EventLostW'(align_double)),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(EventLostW'(rst_ni && align_double)),
       .arg_i        (fault_arg),
       .take_i       (take_fault),
       .held_o       (fault_held),
@@ -190,8 +191,8 @@ module blw_ac_path
       .CountW(EventLostW)
   ) u_fix_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(EventLostW'(align_single)),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(EventLostW'(rst_ni && align_single)),
       .arg_i        (fix_arg),
       .take_i       (take_fix),
       .held_o       (fix_held),

@@ -9,6 +9,7 @@ module blw_afc
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic blk_rst_ni,
     blw_tick_if.dst tick,
     blw_map_if.unit map,
     blw_sample_if.rx front,
@@ -644,6 +645,7 @@ module blw_afc
   blw_afc_events u_events (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .blk_rst_ni   (blk_rst_ni),
       .fault_i      (load_fail),
       .fault_mic_i  (load_fail_mic),
       .guard_i      (guard_reset),

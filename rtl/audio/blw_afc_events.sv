@@ -6,6 +6,7 @@ module blw_afc_events
 (
     input logic                          clk_i,
     input logic                          rst_ni,
+    input logic                          blk_rst_ni,
     input logic                          fault_i,
     input logic                          fault_mic_i,
     input logic            [AfcMics-1:0] guard_i,
@@ -43,9 +44,9 @@ module blw_afc_events
   // Raises
   always_comb begin
     for (int unsigned m = 0; m < AfcMics; m++) begin
-      raise[m] = fault_i && (fault_mic_i == m[0]);
-      raise[AfcMics+m] = guard_i[m];
-      raise[2*AfcMics+m] = restart_i[m];
+      raise[m] = rst_ni && fault_i && (fault_mic_i == m[0]);
+      raise[AfcMics+m] = rst_ni && guard_i[m];
+      raise[2*AfcMics+m] = rst_ni && restart_i[m];
       raise_arg[m] = ArgW'(m);
       raise_arg[AfcMics+m] = {guard_power_i, m[0]};
       raise_arg[2*AfcMics+m] = ArgW'(m);
@@ -58,7 +59,7 @@ module blw_afc_events
         .CountW(1)
     ) u_hold (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (blk_rst_ni),
         .raise_count_i(raise[i]),
         .arg_i        (raise_arg[i]),
         .take_i       (take[i]),
@@ -85,7 +86,7 @@ module blw_afc_events
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!blk_rst_ni) begin
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvAcRestart, arg: '0};
     end else if (evt_valid_q) begin

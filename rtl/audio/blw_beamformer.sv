@@ -11,6 +11,7 @@ module blw_beamformer
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic blk_rst_ni,
     blw_tick_if.dst tick,
     blw_map_if.unit map,
     blw_sample_if.rx front,
@@ -513,12 +514,16 @@ module blw_beamformer
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       both_out_q <= 1'b0;
+    end else if (op_q == OpFinish) begin
+      both_out_q <= (excluded_q == 2'b11);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!blk_rst_ni) begin
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvBfReset, arg: '0};
     end else begin
-      if (op_q == OpFinish) begin
-        both_out_q <= (excluded_q == 2'b11);
-      end
       if (evt_valid_q && events.ready) begin
         evt_valid_q <= 1'b0;
       end else if (both_move) begin
@@ -533,8 +538,8 @@ module blw_beamformer
 
   // Pending events leave only outside OpFinish, so one that waits there is still
   // pending when the next of its kind arrives.
-  assign both_raise  = (op_q == OpFinish) && (excluded_q == 2'b11) && !both_out_q;
-  assign reset_raise = (op_q == OpFinish) && divergence;
+  assign both_raise  = rst_ni && (op_q == OpFinish) && (excluded_q == 2'b11) && !both_out_q;
+  assign reset_raise = rst_ni && (op_q == OpFinish) && divergence;
   assign both_move   = !evt_valid_q && (op_q != OpFinish) && both_pending;
   assign reset_move  = !evt_valid_q && (op_q != OpFinish) && !both_pending && reset_pending;
 
@@ -543,7 +548,7 @@ module blw_beamformer
       .CountW(1)
   ) u_both_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .raise_count_i(both_raise),
       .arg_i        (1'b0),
       .take_i       (both_move),
@@ -557,7 +562,7 @@ module blw_beamformer
       .CountW(1)
   ) u_reset_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .raise_count_i(reset_raise),
       .arg_i        (EventArgW'({power_diverged, tap_diverged})),
       .take_i       (reset_move),

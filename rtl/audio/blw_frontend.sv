@@ -10,6 +10,7 @@ module blw_frontend
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic blk_rst_ni,
     blw_tick_if.dst tick,
     input logic pdm_data_i,
     input logic i2s_sck_i,
@@ -246,8 +247,8 @@ module blw_frontend
       .CountW(1)
   ) u_mic_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(mic_event),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(mic_event && rst_ni),
       .arg_i        (mic_event_arg),
       .take_i       (mic_move),
       .held_o       (mic_pending),
@@ -260,8 +261,8 @@ module blw_frontend
       .CountW(1)
   ) u_slip_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(slip),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(slip && rst_ni),
       .arg_i        (EventArgW'(slip_drop)),
       .take_i       (slip_move),
       .held_o       (slip_pending),
@@ -270,7 +271,7 @@ module blw_frontend
   );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!blk_rst_ni) begin
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvMicFlags, arg: '0};
     end else begin

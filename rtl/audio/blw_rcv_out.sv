@@ -10,6 +10,7 @@ module blw_rcv_out
 (
     input  logic              clk_i,
     input  logic              rst_ni,
+    input  logic              blk_rst_ni,
            blw_tick_if.dst    tick,
            blw_map_if.unit    map,
            blw_sample_if.rx   rcv_sample,
@@ -227,8 +228,8 @@ module blw_rcv_out
       .CountW(1)
   ) u_mpo_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(fault_mpo_q),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(rst_ni && fault_mpo_q),
       .arg_i        (mpo_arg_q),
       .take_i       (mpo_move),
       .held_o       (mpo_pending),
@@ -241,8 +242,8 @@ module blw_rcv_out
       .CountW(1)
   ) u_fault_overload_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(fault_overload_q),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(rst_ni && fault_overload_q),
       .arg_i        (EventArgW'(overload_count_q)),
       .take_i       (fault_overload_move),
       .held_o       (fault_overload_pending),
@@ -255,8 +256,8 @@ module blw_rcv_out
       .CountW(1)
   ) u_overload_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(overload_q),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(rst_ni && overload_q),
       .arg_i        (EventArgW'(overload_count_q)),
       .take_i       (overload_move),
       .held_o       (overload_pending),
@@ -265,7 +266,7 @@ module blw_rcv_out
   );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!blk_rst_ni) begin
       event_valid_q <= 1'b0;
       event_q <= '{code: EvAcOverload, arg: '0};
     end else begin

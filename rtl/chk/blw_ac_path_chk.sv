@@ -187,3 +187,17 @@ bind blw_ac_path blw_ac_path_chk u_blw_ac_path_chk (
     .event_ready_i(events.ready),
     .event_i      (events.evt)
 );
+
+bind blw_ac_path blw_event_reset_chk #(
+    .Raises    (2),
+    .StablePort(1'b0)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   ({rst_ni && align_double, rst_ni && align_single}),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

@@ -138,3 +138,17 @@ bind blw_afc blw_afc_chk u_blw_afc_chk (
     .evt_ready_i(events.ready),
     .evt_i(events.evt)
 );
+
+bind blw_afc_events blw_event_reset_chk #(
+    .Raises    (6),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   (raise),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

@@ -67,3 +67,17 @@ bind blw_beamformer blw_beamformer_chk u_blw_beamformer_chk (
     .evt_ready_i(events.ready),
     .evt_i(events.evt)
 );
+
+bind blw_beamformer blw_event_reset_chk #(
+    .Raises    (2),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   ({both_raise, reset_raise}),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

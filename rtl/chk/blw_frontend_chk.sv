@@ -65,3 +65,17 @@ bind blw_frontend blw_frontend_chk u_blw_frontend_chk (
     .evt_ready_i     (events.ready),
     .evt_i           (events.evt)
 );
+
+bind blw_frontend blw_event_reset_chk #(
+    .Raises    (2),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   ({mic_event && rst_ni, slip && rst_ni}),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

@@ -91,3 +91,17 @@ bind blw_link_framer blw_link_framer_chk u_link_framer_chk (
     .event_ready_i   (events.ready),
     .event_i         (events.evt)
 );
+
+bind blw_link_framer blw_event_reset_chk #(
+    .Raises    (1),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   (fault_raise),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

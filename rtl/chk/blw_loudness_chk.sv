@@ -163,3 +163,17 @@ bind blw_loudness blw_loudness_chk u_loudness_chk (
     .b_busy_i     (b_busy),
     .b_done_i     (b_done)
 );
+
+bind blw_loudness blw_event_reset_chk #(
+    .Raises    (1),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   (raise),
+    .lost_i    (fault.lost),
+    .valid_i   (fault.valid),
+    .ready_i   (fault.ready),
+    .evt_i     (fault.evt)
+);

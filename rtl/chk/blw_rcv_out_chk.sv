@@ -129,3 +129,17 @@ bind blw_rcv_out blw_rcv_out_chk u_blw_rcv_out_chk (
     .rcv_pdm_i        (rcv_pdm_o),
     .rcv_en_i         (rcv_en_o)
 );
+
+bind blw_rcv_out blw_event_reset_chk #(
+    .Raises    (3),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   ({rst_ni && fault_mpo_q, rst_ni && fault_overload_q, rst_ni && overload_q}),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

@@ -137,3 +137,17 @@ bind blw_scheduler blw_scheduler_chk u_scheduler_chk (
     .event_ready_i   (events.ready),
     .event_i         (events.evt)
 );
+
+bind blw_scheduler blw_event_reset_chk #(
+    .Raises    (1),
+    .StablePort(1'b1)
+) u_blw_event_reset_chk (
+    .clk_i     (clk_i),
+    .blk_rst_ni(blk_rst_ni),
+    .rst_ni    (rst_ni),
+    .raise_i   (event_count != 0),
+    .lost_i    (events.lost),
+    .valid_i   (events.valid),
+    .ready_i   (events.ready),
+    .evt_i     (events.evt)
+);

@@ -9,6 +9,7 @@ module blw_loudness
 (
     input logic            clk_i,
     input logic            rst_ni,
+    input logic            blk_rst_ni,
           blw_map_if.unit  map,
           blw_chan_if.rx   in,
           blw_chan_if.tx   out,
@@ -176,14 +177,14 @@ module blw_loudness
   logic                 event_lost;
 
   assign event_fire = fault.valid && fault.ready;
-  assign raise = (state_q == Busy) && both_have && mismatch;
+  assign raise = rst_ni && (state_q == Busy) && both_have && mismatch;
 
   blw_event_hold #(
       .ArgW  (EventArgW),
       .CountW(1)
   ) u_event_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .raise_count_i(raise),
       .arg_i        (EventArgW'(chan_q)),
       .take_i       (event_fire),

@@ -11,6 +11,7 @@ module blw_link_framer
 (
     input  logic            clk_i,
     input  logic            rst_ni,
+    input  logic            blk_rst_ni,
            blw_tick_if.dst  tick,
            blw_slot_if.rx   slot,
            blw_cmd_if.rx    cmd,
@@ -161,6 +162,7 @@ module blw_link_framer
   // Fault event
   logic   event_lost;
   event_t framer_event;
+  logic   fault_raise;
 
   assign events.lost = EventLostW'(event_lost);
 
@@ -171,13 +173,15 @@ module blw_link_framer
     framer_event.arg[8+:ElecW] = content_q.electrode;
   end
 
+  assign fault_raise = rst_ni && check_failed;
+
   blw_event_hold #(
       .ArgW  ($bits(event_t)),
       .CountW(1)
   ) u_event_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(check_failed),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(fault_raise),
       .arg_i        (framer_event),
       .take_i       (event_pending && events.ready),
       .held_o       (event_pending),

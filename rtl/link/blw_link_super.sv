@@ -13,6 +13,7 @@ module blw_link_super
 (
     input logic                clk_i,
     input logic                rst_ni,
+    input logic                blk_rst_ni,
           blw_tick_if.dst      tick,
           blw_map_if.unit      map,
     input logic                bt_rx_i,
@@ -403,15 +404,15 @@ module blw_link_super
   logic crc_arg;
   logic unused_args;
 
-  assign lost_raise   = (state_q == LinkLocked) && (state_d == LinkLost);
-  assign locked_raise = (state_q != LinkLocked) && (state_d == LinkLocked);
+  assign lost_raise   = rst_ni && (state_q == LinkLocked) && (state_d == LinkLost);
+  assign locked_raise = rst_ni && (state_q != LinkLocked) && (state_d == LinkLocked);
 
   blw_event_hold #(
       .ArgW  (1),
       .CountW(1)
   ) u_lost_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .raise_count_i(lost_raise),
       .arg_i        (1'b0),
       .take_i       (event_take && (event_out.code == EvLinkLost)),
@@ -425,7 +426,7 @@ module blw_link_super
       .CountW(1)
   ) u_locked_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .raise_count_i(locked_raise),
       .arg_i        (1'b0),
       .take_i       (event_take && (event_out.code == EvLinkLocked)),
@@ -439,8 +440,8 @@ module blw_link_super
       .CountW(1)
   ) u_failed_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(cmd_failed),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(rst_ni && cmd_failed),
       .arg_i        ({cmd_seq_q, head.opcode}),
       .take_i       (event_take && (event_out.code == EvCmdFailed)),
       .held_o       (failed_pending),
@@ -453,8 +454,8 @@ module blw_link_super
       .CountW(1)
   ) u_done_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(cmd_done),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(rst_ni && cmd_done),
       .arg_i        ({cmd_seq_q, head.opcode}),
       .take_i       (event_take && (event_out.code == EvCmdDone)),
       .held_o       (done_pending),
@@ -467,8 +468,8 @@ module blw_link_super
       .CountW(1)
   ) u_crc_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .raise_count_i(rx_error),
+      .rst_ni       (blk_rst_ni),
+      .raise_count_i(rst_ni && rx_error),
       .arg_i        (1'b0),
       .take_i       (event_take && (event_out.code == EvBtCrcError)),
       .held_o       (crc_pending),

@@ -14,6 +14,7 @@ module blw_scheduler
 (
     input logic            clk_i,
     input logic            rst_ni,
+    input logic            blk_rst_ni,
           blw_tick_if.dst  tick,
           blw_list_if.rx   list,
     input logic            pass_busy_i,
@@ -331,7 +332,7 @@ module blw_scheduler
       .CountW(EventLostW)
   ) u_event_hold (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .raise_count_i(event_count),
       .arg_i        (new_event_data),
       .take_i       (event_pending && events.ready),

@@ -119,6 +119,7 @@ module blw_top
   blw_frontend u_frontend (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
+      .blk_rst_ni    (blk_rst_n),
       .tick          (tick),
       .pdm_data_i    (pdm_data_i),
       .i2s_sck_i     (i2s_sck_i),
@@ -138,6 +139,7 @@ module blw_top
   blw_afc u_afc (
       .clk_i    (clk_i),
       .rst_ni   (dp_rst_n),
+      .blk_rst_ni(blk_rst_n),
       .tick     (tick),
       .map      (compute_map),
       .front    (front),
@@ -153,6 +155,7 @@ module blw_top
   blw_beamformer u_beamformer (
       .clk_i         (clk_i),
       .rst_ni        (dp_rst_n),
+      .blk_rst_ni    (blk_rst_n),
       .tick          (tick),
       .map           (compute_map),
       .front         (front_cancelled),
@@ -176,6 +179,7 @@ module blw_top
   blw_ac_path u_ac_path (
       .clk_i     (clk_i),
       .rst_ni    (dp_rst_n),
+      .blk_rst_ni(blk_rst_n),
       .tick      (tick),
       .map       (compute_map),
       .beam      (beam),
@@ -187,6 +191,7 @@ module blw_top
   blw_rcv_out u_rcv_out (
       .clk_i     (clk_i),
       .rst_ni    (dp_rst_n),
+      .blk_rst_ni(blk_rst_n),
       .tick      (tick),
       .map       (compute_map),
       .rcv_sample(rcv_sample),
@@ -233,6 +238,7 @@ module blw_top
   blw_loudness u_loudness (
       .clk_i (clk_i),
       .rst_ni(dp_rst_n),
+      .blk_rst_ni(blk_rst_n),
       .map   (compute_map),
       .in    (nr_out),
       .out   (loud_out),
@@ -252,6 +258,7 @@ module blw_top
   blw_scheduler u_scheduler (
       .clk_i      (clk_i),
       .rst_ni     (dp_rst_n),
+      .blk_rst_ni (blk_rst_n),
       .tick       (tick),
       .list       (pulse_list),
       .pass_busy_i(pass_busy),
@@ -265,6 +272,7 @@ module blw_top
   blw_link_framer u_link_framer (
       .clk_i      (clk_i),
       .rst_ni     (dp_rst_n),
+      .blk_rst_ni (blk_rst_n),
       .tick       (tick),
       .slot       (slot),
       .cmd        (command),
@@ -277,6 +285,7 @@ module blw_top
   blw_link_super u_link_super (
       .clk_i    (clk_i),
       .rst_ni   (dp_rst_n),
+      .blk_rst_ni(blk_rst_n),
       .tick     (tick),
       .map      (playout_map),
       .bt_rx_i  (bt_rx_i),

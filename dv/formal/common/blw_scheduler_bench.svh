@@ -52,6 +52,7 @@ assign events.ready = event_ready_i;
 blw_scheduler u_scheduler (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .blk_rst_ni (rst_ni),
     .tick       (tick),
     .list       (list),
     .pass_busy_i(pass_busy_i),

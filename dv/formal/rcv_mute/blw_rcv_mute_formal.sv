@@ -58,6 +58,7 @@ module blw_rcv_mute_formal
   blw_rcv_out u_dut (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .blk_rst_ni(rst_ni),
       .tick      (tick),
       .map       (map),
       .rcv_sample(rcv_sample),

@@ -25,5 +25,6 @@
 ../../../rtl/audio/blw_ac_path.sv
 ../../../rtl/chk/blw_ram_1p_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 ../../../rtl/chk/blw_ac_path_chk.sv
 tb_ac_path.sv

@@ -36,6 +36,7 @@ module tb_ac_path;
   blw_ac_path u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
+      .blk_rst_ni(rst_n),
       .tick      (tick),
       .map       (map),
       .beam      (beam),

@@ -18,5 +18,6 @@
 ../../../rtl/chk/blw_afc_chk.sv
 ../../../rtl/chk/blw_cover_afc.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 afc_model_pkg.sv
 tb_afc.sv

@@ -40,6 +40,7 @@ module tb_afc;
   blw_afc u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .blk_rst_ni(rst_n),
       .tick     (tick),
       .map      (map),
       .front    (front),

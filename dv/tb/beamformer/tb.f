@@ -11,4 +11,5 @@
 ../../../rtl/audio/blw_beamformer.sv
 ../../../rtl/chk/blw_beamformer_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 tb_beamformer.sv

@@ -23,6 +23,7 @@ module tb_beamformer;
   blw_beamformer u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .blk_rst_ni    (rst_n),
       .tick          (tick),
       .map           (map),
       .front         (front),

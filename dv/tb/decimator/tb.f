@@ -28,4 +28,5 @@
 ../../../rtl/chk/blw_mic_health_chk.sv
 ../../../rtl/chk/blw_frontend_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 tb_decimator.sv

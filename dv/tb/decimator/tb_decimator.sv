@@ -39,6 +39,7 @@ module tb_decimator;
   blw_frontend u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .blk_rst_ni    (rst_n),
       .tick          (tick),
       .pdm_data_i    (pdm_data),
       .i2s_sck_i     (1'b0),

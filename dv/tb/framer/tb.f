@@ -10,4 +10,5 @@
 ../../../rtl/link/blw_link_framer.sv
 ../../../rtl/chk/blw_link_framer_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 tb_framer.sv

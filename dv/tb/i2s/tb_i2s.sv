@@ -60,6 +60,7 @@ module tb_i2s;
   blw_frontend u_dut (
       .clk_i         (clk),
       .rst_ni        (front_rst_n),
+      .blk_rst_ni    (front_rst_n),
       .tick          (tick),
       .pdm_data_i    (1'b0),
       .i2s_sck_i     (sck),

@@ -15,4 +15,5 @@
 ../../../rtl/chk/blw_link_super_chk.sv
 ../../../rtl/chk/blw_chip_decoder_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 tb_link_super.sv

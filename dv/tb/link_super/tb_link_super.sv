@@ -31,6 +31,7 @@ module tb_link_super;
   blw_link_super dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .blk_rst_ni(rst_n),
       .tick     (tick),
       .map      (map),
       .bt_rx_i  (bt_line),

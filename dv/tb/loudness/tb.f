@@ -9,4 +9,5 @@
 ../../../rtl/chk/blw_chan_stream_chk.sv
 ../../../rtl/chk/blw_loudness_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 tb_loudness.sv

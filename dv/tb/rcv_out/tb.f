@@ -12,5 +12,6 @@
 ../../../rtl/chk/blw_rcv_interp_chk.sv
 ../../../rtl/chk/blw_rcv_out_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv
 tb_rcv_model.sv
 tb_rcv_out.sv

@@ -30,6 +30,7 @@ module tb_rcv_out;
   blw_rcv_out u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
+      .blk_rst_ni(rst_n),
       .tick      (tick),
       .map       (map),
       .rcv_sample(rcv_sample),

@@ -11,3 +11,4 @@
 tb_scheduler.sv
 ../../../rtl/chk/blw_scheduler_formal_chk.sv
 ../../../rtl/chk/blw_event_hold_chk.sv
+../../../rtl/chk/blw_event_reset_chk.sv

@@ -35,6 +35,7 @@ module tb_scheduler;
   blw_scheduler dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .blk_rst_ni (rst_n),
       .tick       (tick),
       .list       (list),
       .pass_busy_i(pass_busy),
