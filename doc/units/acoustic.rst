@@ -384,6 +384,7 @@ Port            Type                     Use
 ==============  =======================  ===============================================
 ``clk_i``       input                    block clock
 ``rst_ni``      input                    datapath reset (block or soft reset), low active
+``blk_rst_ni``  input                    block reset alone, for the event places and port
 ``tick``        ``blw_tick_if.dst``      not used, the unit runs on its own sample
 ``map``         ``blw_map_if.unit``      compute-side map view, ``fields.ac`` only
 ``beam``        ``blw_sample_if.rx``     beamformer output

@@ -369,10 +369,11 @@ Source index      Code              Argument
 The three acoustic sources sit between the binaural link and our own events, so with no
 acoustic event pending the log takes events in the same order as before.
 
-The supervisor is in the datapath reset, and a soft reset clears its pending events
-with it. Source 21 therefore logs the loss of the lock when ``link.locked`` falls while
-the soft reset is asserted, so that a soft reset of a locked link leaves a record of the
-fault interrupt it causes.
+The supervisor keeps its pending events through a soft reset, but it restarts in the
+lost state without raising ``LinkLost``, because a unit in reset raises no event. Source
+21 therefore logs the loss of the lock when ``link.locked`` falls while the soft reset is
+asserted, so that a soft reset of a locked link leaves a record of the fault interrupt it
+causes.
 
 Watchdog and scrubber
 ---------------------

@@ -195,6 +195,8 @@ Ports
 
 Every module has ``clk_i`` and ``rst_ni`` (synchronous, active low) first. The map
 view is ``blw_map_if.unit`` everywhere.
+The loudness stage also takes ``blk_rst_ni``, the block reset alone, for its fault event
+place.
 
 ====================  ================================================================
 Module                Ports besides clock, reset and map view

@@ -210,6 +210,7 @@ Port            Direction Description
 =============== ========= ==========================================================
 ``clk_i``       in        clock
 ``rst_ni``      in        datapath reset, synchronous, active low
+``blk_rst_ni``  in        block reset alone, for the event places and port
 ``tick``        dst       ``slot_tick``, ``compute_tick``, ``playout_tick``, ``frame_count``
 ``list``        rx        pulse list from the selector
 ``compute_map`` unit      compute side map view
@@ -226,6 +227,7 @@ Port            Direction Description
 =============== ========= ==========================================================
 ``clk_i``       in        clock
 ``rst_ni``      in        datapath reset, synchronous, active low
+``blk_rst_ni``  in        block reset alone, for the event places and port
 ``tick``        dst       ``slot_tick``, ``slot_phase``, ``chip_en``
 ``slot``        rx        slot content from the scheduler
 ``cmd``         rx        command from the link supervisor

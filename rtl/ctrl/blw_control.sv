@@ -531,8 +531,9 @@ module blw_control
   end
 
   // Link lost by a soft reset
-  // The soft reset clears the supervisor together with its pending events, so we log
-  // the loss of a locked link here when the lock drops while the reset is asserted.
+  // The supervisor restarts in the lost state without raising LinkLost, because a unit
+  // in reset raises no event. We log the loss of a locked link here when the lock drops
+  // while the reset is asserted.
   logic link_locked_q;
   logic reset_link_lost;
 
