@@ -1,4 +1,5 @@
-// Loudness stage against the Python model, then one forced path B mismatch
+// Loudness stage against the Python model, then one forced path B mismatch that waits
+// through a datapath reset
 
 module tb_loudness;
   import blw_pkg::*;
@@ -10,6 +11,7 @@ module tb_loudness;
 
   logic clk_i = 1'b0;
   logic rst_ni;
+  logic blk_rst_ni;
   always #5 clk_i = ~clk_i;
 
   int unsigned errors = 0;
@@ -31,11 +33,12 @@ module tb_loudness;
 
   blw_loudness dut (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .map   (map),
-      .in    (in),
-      .out   (out),
-      .fault (fault)
+      .rst_ni    (rst_ni),
+      .blk_rst_ni(blk_rst_ni),
+      .map       (map),
+      .in        (in),
+      .out       (out),
+      .fault     (fault)
   );
 
   // Vectors
@@ -96,7 +99,7 @@ module tb_loudness;
       end
       received++;
     end
-    if (rst_ni && fault.valid && fault.ready) begin
+    if (blk_rst_ni && fault.valid && fault.ready) begin
       events++;
       event_arg = fault.evt.arg;
       checks++;
@@ -109,10 +112,39 @@ module tb_loudness;
   end
 
   // Random back pressure on the output and the event port
+  logic hold_fault = 1'b0;
+
   always @(posedge clk_i) begin
     out.ready   <= ($urandom_range(0, 3) != 0);
-    fault.ready <= ($urandom_range(0, 4) == 0);
+    fault.ready <= !hold_fault && ($urandom_range(0, 4) == 0);
   end
+
+  // The fault event must wait unchanged through a datapath reset, and nothing is
+  // raised or counted while the unit is in reset
+  task automatic check_held(string when);
+    checks++;
+    if (!fault.valid || fault.evt.code != EvFaultLoudness ||
+        fault.evt.arg != EventArgW'(force_chan) || fault.lost != '0) begin
+      errors++;
+      $error("%s: fault event valid %0b code %0h arg %0d lost %0d, want channel %0d held",
+             when, fault.valid, fault.evt.code, fault.evt.arg, fault.lost, force_chan);
+    end
+  endtask
+
+  task automatic datapath_reset(int unsigned length);
+    @(negedge clk_i);
+    check_held("before the datapath reset");
+    rst_ni = 1'b0;
+    repeat (length) begin
+      @(negedge clk_i);
+      check_held("in the datapath reset");
+    end
+    rst_ni = 1'b1;
+    repeat (4) begin
+      @(negedge clk_i);
+      check_held("after the datapath reset");
+    end
+  endtask
 
   // Driver, on the falling edge so that ready is settled when it is sampled
   task automatic drive_record(int unsigned record);
@@ -158,8 +190,10 @@ module tb_loudness;
     in.last  = 1'b0;
     in.data  = '0;
     rst_ni   = 1'b0;
+    blk_rst_ni = 1'b0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
+    blk_rst_ni <= 1'b1;
     @(posedge clk_i);
 
     // Model comparison, one map at a time
@@ -185,6 +219,7 @@ module tb_loudness;
         wait_drained(r);
         dut.u_loudness_chk.allow_mismatch = 1'b1;
         force_level = LevelW'(field(r, 5)) ^ LevelW'(1);
+        hold_fault = 1'b1;
         force dut.u_path_b.level_o = force_level;
         drive_record(r);
         wait_drained(r + 1);
@@ -195,6 +230,11 @@ module tb_loudness;
       end
     end
     wait_drained(num_records);
+
+    // Datapath reset at the frame boundary while the event is not taken
+    repeat (2) @(posedge clk_i);
+    datapath_reset(16);
+    hold_fault = 1'b0;
     repeat (200) @(posedge clk_i);
 
     checks++;
