@@ -11,6 +11,8 @@ module tb_framer;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic blk_rst_n;
+  bit hold_events;
   always #5 clk = !clk;
 
   blw_tick_if tick ();
@@ -24,6 +26,7 @@ module tb_framer;
   blw_link_framer dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .blk_rst_ni (blk_rst_n),
       .tick       (tick),
       .slot       (slot),
       .cmd        (cmd),
@@ -203,7 +206,7 @@ module tb_framer;
     playout_map.elec_disable = disable_mask;
 
     mute = mute_level;
-    events.ready = $urandom_range(3, 0) != 0;
+    events.ready = !hold_events && ($urandom_range(3, 0) != 0);
   endfunction
 
   // Final check of the captured pulse against the map seen from phase 1
@@ -288,7 +291,6 @@ module tb_framer;
     frame_open = 1'b0;
     pending_valid = 1'b0;
     expect_valid = 1'b0;
-    expected_events.delete();
   endfunction
 
   // Watchdog
@@ -311,6 +313,8 @@ module tb_framer;
     cmd_wait = 0;
     line_prev = 1'b0;
     reset_all();
+    expected_events.delete();
+    hold_events = 1'b0;
     new_map();
     new_slot();
 
@@ -318,10 +322,12 @@ module tb_framer;
     if (crc16_ascii_check() !== 16'h29B1) fail("reference CRC-16 gives the wrong check value");
 
     rst_n = 1'b0;
+    blk_rst_n = 1'b0;
     drive_inputs();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    blk_rst_n = 1'b1;
 
     // Idle line before the first slot tick
     repeat (300) begin
@@ -337,13 +343,25 @@ module tb_framer;
       in_reset = slot_number == ResetSlot && phase >= ResetPhase && phase < ResetPhase + 5;
       rst_n = !in_reset;
 
+      // The pulse of the slot before the datapath reset fails its check, and its fault
+      // event is not taken until after the reset
+      hold_events = (slot_number == ResetSlot - 1) ||
+          (slot_number == ResetSlot && phase < ResetPhase + 20);
+
       // Map and disables change right after the slot tick, as the playout view does
       if (phase == 1) begin
         if ($urandom_range(4, 0) == 0) new_map();
         if ($urandom_range(3, 0) == 0) disable_mask[$urandom_range(23, 0)] ^= 1'b1;
         if ($urandom_range(15, 0) == 0) disable_mask = '0;
       end
-      if (phase == 2) new_slot();
+      if (phase == 1 && slot_number == ResetSlot - 1) map_now.elec[cap_electrode].enable = 1'b0;
+      if (phase == 2) begin
+        new_slot();
+        if (slot_number == ResetSlot - 2) begin
+          slot_stim = 1'b1;
+          slot_electrode = slot_electrode % 5'(NumElectrodes);
+        end
+      end
       // A disable written after the framer's check leaves that slot's pulse on the link
       if (phase == late_disable_phase && line_armed && cap_stim && cap_check_ok && !cap_disabled) begin
         disable_mask[cap_electrode] = 1'b1;
@@ -367,6 +385,12 @@ module tb_framer;
 
       if (in_reset) begin
         reset_all();
+        checks++;
+        if (expected_events.size() == 0) fail("no fault event waits at the datapath reset");
+        if (!events.valid || events.evt !== expected_events[0] || events.lost != '0) begin
+          fail($sformatf("held fault event in reset: valid %b event %02x arg %06x lost %0d",
+                         events.valid, events.evt.code, events.evt.arg, events.lost));
+        end
         if (link_tx !== 1'b0 && phase > ResetPhase) fail("line not low in reset");
       end else begin
         // Command handshake
