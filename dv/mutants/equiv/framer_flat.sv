@@ -74,6 +74,7 @@ module framer_flat
   blw_link_framer u_framer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .blk_rst_ni (rst_ni),
       .tick       (tick),
       .slot       (slot),
       .cmd        (cmd),
