@@ -171,7 +171,9 @@ Every unit keeps the events that it holds for the log, and its event port, on th
 reset alone. An event that is still waiting when the soft reset starts is therefore
 logged after it, or counted in ``DROPPED`` as any other, and a fault among them sets its
 ``FAULT_STATUS`` bit and ``FAULT_TIME`` when it is logged. A unit in reset raises no new
-event.
+event, with one exception. The filterbank registers the RAM errors of each read before
+it raises them, so an error found by a read in the cycle before the reset is raised in
+its first cycle and logged like any other.
 
 Host port (APB4)
 ----------------
