@@ -1356,8 +1356,10 @@ host command cannot be taken for a repeat.
 Host commands are written to ``CMD_PUSH`` and wait in a four-entry queue. The head of
 the queue is sent only in the locked state, after the relock ack, and only in a slot
 that carries no pulse. No host command goes out in the slot whose tick ends the locked
-state, whatever the cause. It stays in the queue and goes out after the re-lock with a
-new number. While every slot carries a pulse (P equal to F) the command
+state, whatever the cause. That includes a status frame with the locked bit 0 whose
+valid strobe falls in the cycle of the slot tick. The command stays in the queue and
+goes out after the re-lock with a new number. While every slot carries a pulse (P equal
+to F) the command
 waits and ``CMD_STATUS.WAITING`` and ``STATUS.CMD_WAITING`` read 1. It goes out once a
 slot is idle, for instance after the host sets ``HOST_MUTE``. RELOCK never waits,
 because it is sent while the block is muted and every slot is idle.

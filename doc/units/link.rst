@@ -200,6 +200,13 @@ control. The events (``LinkLost``, ``LinkLocked``, ``CmdFailed``, ``CmdDone``,
 order. A soft reset clears the supervisor and those places, so the control unit logs the
 ``LinkLost`` of a soft reset that finds the link locked.
 
+The head is offered to the framer while locked, but not in a cycle in which the silence
+timeout or a status frame with the locked bit 0 ends the lock. A head taken in that
+cycle would go out in the slot of the loss and carry its sent mark into the lost state.
+There it would miss the failure at the loss and be sent again after the re-lock with
+its old number, which the implant no longer remembers. The 15th failure in a row needs
+no such term, because it only ends a head that waits for its ack.
+
 Ports
 -----
 
@@ -258,10 +265,12 @@ cycle, that a command is taken only in a valid slot without a pulse, that the li
 changes only in the cycle after ``chip_en``, and that the kind is never 3.
 ``blw_link_super_chk`` asserts that the state is one of the three and locks only from
 relocking after four good frames, that a RELOCK goes out only while lost and a host
-command only while locked, that a command frame is held while not taken, that a retry
-keeps its number and the retries stay within ``cmd_retries``, that done and failed
-never meet, the queue rules, that the receiver never gives both strobes at once, and
-how ``VALID_FRAMES`` steps. All three check that a pending event is held until taken.
+command only while locked and never in the cycle that ends the locked state, that a
+command frame is held while not taken, that an offer is withdrawn only at a change of
+state, in the cycle that ends the locked state or after the end of a command, that a
+retry keeps its number and the retries stay within ``cmd_retries``, that done and failed
+never meet, the queue rules, that the receiver never gives both strobes at once, and how
+``VALID_FRAMES`` steps. All three check that a pending event is held until taken.
 
 Verification
 ------------

@@ -7,6 +7,7 @@ module blw_link_super_chk
     input logic            rst_ni,
     input logic            slot_tick_i,
     input logic      [1:0] state_i,
+    input logic      [1:0] state_next_i,
     input logic            locked_i,
     input logic      [2:0] good_i,
     input logic            cmd_valid_i,
@@ -41,10 +42,12 @@ module blw_link_super_chk
   logic cmd_sent;
   logic relock_sent;
   logic host_sent;
+  logic lock_ending;
 
   assign cmd_sent = cmd_valid_i && cmd_ready_i;
   assign relock_sent = cmd_sent && (cmd_i.opcode == CmdRelock);
   assign host_sent = cmd_sent && (cmd_i.opcode != CmdRelock);
+  assign lock_ending = (state_i == Locked) && (state_next_i != Locked);
 
   // Link state
   state_known_a :
@@ -77,7 +80,9 @@ module blw_link_super_chk
       state_i
   ) || $past(
       cmd_done_i || cmd_failed_i
-  ));
+  ) || lock_ending);
+  host_not_at_lock_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_sent |-> !lock_ending);
   relock_only_when_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) relock_sent |-> state_i == Lost);
   relock_new_number_a :
@@ -158,6 +163,7 @@ bind blw_link_super blw_link_super_chk u_link_super_chk (
     .rst_ni         (rst_ni),
     .slot_tick_i    (tick.slot_tick),
     .state_i        (state_q),
+    .state_next_i   (state_d),
     .locked_i       (link_ctrl.locked),
     .good_i         (good_q),
     .cmd_valid_i    (cmd.valid),

@@ -4,9 +4,10 @@
 // slots, relocking once the implant acknowledges our last RELOCK, and locked after
 // four more valid frames. While lost we send RELOCK in idle slots, every 36 slots until
 // one is answered. Host commands wait in a four-entry queue and the head is sent only
-// while locked, numbered from the shared 4-bit counter and retried from its own
-// transmission slot until it is acknowledged or runs out of retries. For the host we
-// also count valid back frames in a row, which a bad frame or a missing one clears.
+// while locked and never at the tick that ends the lock, numbered from the shared 4-bit
+// counter and retried from its own transmission slot until it is acknowledged or runs
+// out of retries. For the host we also count valid back frames in a row, which a bad
+// frame or a missing one clears.
 
 module blw_link_super
   import blw_pkg::*;
@@ -106,6 +107,7 @@ module blw_link_super
   logic                            host_req;
   logic                            relock_sent;
   logic                            host_sent;
+  logic                            lock_ending;
 
   // Status towards control
   logic                            last_done_q;
@@ -158,9 +160,19 @@ module blw_link_super
 
   assign frame_missing = tick.slot_tick && !rx_valid && ((silence_q + 1'b1) == MissingSlots);
 
+  // A status frame whose locked bit is clear says the implant has missed our
+  // frames, so the link counts as lost at once.
+  assign implant_unlocked = rx_valid && (rx_head.kind == BtStatus) && !rx_head.payload[0];
+
+  // A frame handed over at the tick that loses the lock would carry sent_q into the lost
+  // state and escape the failure at the loss, so we hold the head back in that cycle. The
+  // failure limit needs no term here, because it only ends a head that waits for its ack.
+  assign lock_ending = silence_expired || implant_unlocked;
+
   // Command frame requests
   assign relock_req = (state_q == LinkLost) && (relock_timer_q == '0);
-  assign host_req = (state_q == LinkLocked) && !queue_empty && (!sent_q || resend_q);
+  assign host_req = (state_q == LinkLocked) && !lock_ending && !queue_empty &&
+      (!sent_q || resend_q);
   assign relock_sent = relock_req && cmd.ready;
   assign host_sent = host_req && cmd.ready;
 
@@ -190,9 +202,6 @@ module blw_link_super
   assign fail_limit_hit = !ack_match && sent_q && cmd_expired && (tries_q >= retry_limit) &&
       (fails_q == FailLimit - 1'b1);
 
-  // A status frame whose locked bit is clear says the implant has missed our
-  // frames, so the link counts as lost at once.
-  assign implant_unlocked = rx_valid && (rx_head.kind == BtStatus) && !rx_head.payload[0];
 
   // Link state
   always_comb begin
