@@ -266,11 +266,13 @@ changes only in the cycle after ``chip_en``, and that the kind is never 3.
 ``blw_link_super_chk`` asserts that the state is one of the three and locks only from
 relocking after four good frames, that a RELOCK goes out only while lost and a host
 command only while locked and never in the cycle that ends the locked state, that a
-command frame is held while not taken, that an offer is withdrawn only at a change of
-state, in the cycle that ends the locked state or after the end of a command, that a
-retry keeps its number and the retries stay within ``cmd_retries``, that done and failed
-never meet, the queue rules, that the receiver never gives both strobes at once, and how
-``VALID_FRAMES`` steps. All three check that a pending event is held until taken.
+command frame is held while not taken (a command that ends while its retry waits gives
+way to the next head, which has not been sent yet), that an offer is withdrawn only at a
+change of state, in the cycle that ends the locked state or after the end of a command,
+that a retry keeps its number and the retries stay within ``cmd_retries``, that done and
+failed never meet, the queue rules, that the receiver never gives both strobes at once,
+and how ``VALID_FRAMES`` steps. All three check that a pending event is held until
+taken.
 
 Verification
 ------------

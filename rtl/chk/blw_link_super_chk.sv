@@ -69,11 +69,15 @@ module blw_link_super_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) relock_out_i |-> state_i == Lost);
 
   // Command frames
+  // A command that ends while its retry waits is replaced by the next head, which has
+  // not been sent yet
   cmd_held_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && !cmd_ready_i |=> !cmd_valid_i || $stable(
       cmd_i
-  ));
+  ) || ($past(
+      cmd_done_i || cmd_failed_i
+  ) && !sent_i));
   cmd_withdrawn_on_state_change_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_valid_i && !cmd_ready_i |=> cmd_valid_i || state_i != $past(
