@@ -310,19 +310,23 @@ table entry would not be found here.
 
 ``tb_link_super`` drives ``bt_rx_i`` from an implant model that answers RELOCK and host
 commands, queues its replies and reports impedances, and takes the forward frames from
-the supervisor through a framer stand-in. In turn it runs the boot quiet time, a command,
-frame errors and Manchester violations, a status frame with the locked bit clear,
-one-sample glitches in every chip, a missing frame, impedance reports, retries up to a
-failure, a command waiting behind pulses, a coil taken off three times (``bt_timeout``
-24, 12 and 200, which counts as 36), a soft reset with a relock ack on its way, 15
-failed commands in a row, late acks, 400 slots of random traffic, saturating counts and
-an event burst against a stalled event port. It checks that the lock drops at exactly the
-``bt_timeout``-th slot tick after the last valid strobe, that every unanswered RELOCK
-repeats exactly 36 slots after it while all slots are idle, that the first RELOCK after
-every reset goes at the 37th slot tick counted from the first cycle out of reset, that a
-queued command goes out in the first idle slot whose tick follows the end of the one
-before it, and every command number,
-retry, ack, status field and event against its own bookkeeping.
+the supervisor through a framer stand-in. In turn it runs the boot quiet time, a
+command, frame errors and Manchester violations, a status frame with the locked bit
+clear, one-sample glitches in every chip, a missing frame, impedance reports, retries up
+to a failure, a command waiting behind pulses, a coil taken off three times
+(``bt_timeout`` 24, 12 and 200, which counts as 36), a soft reset with a relock ack on
+its way, 15 failed commands in a row, late acks, a command that waits behind pulses
+until the idle slot whose tick loses the link (once by the silence timeout and once by a
+status frame with the locked bit 0 whose strobe the testbench moves onto that tick), a
+late ack of a command whose retry waits for an idle slot, 400 slots of random traffic,
+saturating counts and an event burst against a stalled event port. It checks that the
+lock drops at exactly the ``bt_timeout``-th slot tick after the last valid strobe, that
+every unanswered RELOCK repeats exactly 36 slots after it while all slots are idle, that
+the first RELOCK after every reset goes at the 37th slot tick counted from the first
+cycle out of reset, that a queued command goes out in the first idle slot whose tick
+follows the end of the one before it, that no host command is handed over in the cycle
+that ends the lock, and every command number, retry, ack, status field and event against
+its own bookkeeping.
 
 The three testbenches run on seeds 1, 2 and 3 under the simulator and under Verilator
 (``make test-unit TESTS="scheduler framer link_super"`` and ``make test-unit-verilator``

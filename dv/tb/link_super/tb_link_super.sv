@@ -68,6 +68,9 @@ module tb_link_super;
   longint cycle = 0;
   int phase = 0;
   int slot_number = 0;
+  // A follower's slot adjustments move the slot tick against the sample enable, so a
+  // back frame's strobe can meet any slot phase
+  int sample_skew = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -83,7 +86,7 @@ module tb_link_super;
     tick.slot_phase = SlotPhaseW'(phase);
     tick.chip_en = 1'b0;
     tick.bit_en = 1'b0;
-    tick.bt_sample_en = (phase % 10 == 0);
+    tick.bt_sample_en = ((phase + sample_skew) % 10 == 0);
     tick.compute_tick = 1'b0;
     tick.playout_tick = 1'b0;
     tick.slot_count = TimestampW'(slot_number);
@@ -124,12 +127,14 @@ module tb_link_super;
     return map_valid_now ? cmd_retries_now : 0;
   endfunction
 
-  // Framer stand-in with a pulse in stim_percent of the slots
+  // Framer stand-in with a pulse in stim_percent of the slots, except idle_slot
   int stim_percent = 0;
+  int idle_slot = -1;
   bit slot_stim;
 
   always @(posedge clk) begin
-    if (phase == SlotCycles - 1) slot_stim <= ($urandom_range(99, 0) < stim_percent);
+    if (phase == SlotCycles - 1)
+      slot_stim <= (slot_number + 1 != idle_slot) && ($urandom_range(99, 0) < stim_percent);
   end
 
   assign cmd.ready = tick.slot_tick && !slot_stim;
@@ -267,6 +272,9 @@ module tb_link_super;
   int frames_in_row = 0;
   longint frame_start_cycle = 0;
   longint reset_end_cycle = 0;
+  // Quiet line before the next back frame, to move the frames against the slots
+  int gap_cycles = 0;
+  int gap_left = 0;
 
   function automatic logic [BackChips-1:0] encode(input logic [23:0] head);
     logic [BackChips-1:0] line;
@@ -355,6 +363,14 @@ module tb_link_super;
       end
       line_active <= 1'b0;
       bt_rx <= 1'b0;
+    end else if (gap_left > 0) begin
+      gap_left <= gap_left - 1;
+    end else if (line_active && chip_index == BackChips - 1 && chip_timer >= chip_cycles - 1 &&
+                 gap_cycles > 0) begin
+      line_active <= 1'b0;
+      bt_rx <= 1'b0;
+      gap_left <= gap_cycles;
+      gap_cycles = 0;
     end else if (!line_active || chip_timer >= chip_cycles - 1) begin
       chip_timer <= 0;
       if (!line_active || chip_index == BackChips - 1) begin
@@ -482,6 +498,18 @@ module tb_link_super;
           check(issue_tx[head_issue] <= 1 + retry_limit(), "more transmissions than retries allow");
         end
       end
+    end
+  end
+
+  // A host command is never handed over in the cycle that ends the locked state
+  bit host_handed = 1'b0;
+  int host_handovers = 0;
+
+  always @(posedge clk) begin
+    host_handed <= rst_n && cmd.valid && cmd.ready && cmd.cmd.opcode != CmdRelock;
+    if (rst_n && host_handed) begin
+      host_handovers++;
+      check(link_ctrl.locked, "host command handed over in the cycle that ends the lock");
     end
   end
 
@@ -975,6 +1003,126 @@ module tb_link_super;
     cmd_retries_now = 2;
   endtask
 
+  // A command waits behind pulses until the idle slot s whose tick loses the link by
+  // silence. It must not go out in s, and goes out once after the re-lock with a new number.
+  task automatic case_loss_tick_silence();
+    int issue;
+    int loss_slot;
+    int lost_before;
+    int drops_before;
+    lost_before = lost_events;
+    drops_before = lock_drops;
+    stim_percent = 100;
+    wait_slots(2);
+    @(posedge clk iff dut.rx_valid);
+    loss_slot = slot_number + link_limit();
+    idle_slot = loss_slot;
+    // Off early in the next frame, so no frame is cut after its sync
+    wait (line_active && chip_index == 2);
+    coil_on = 1'b0;
+    while (slot_number < loss_slot - 4) @(posedge clk);
+    issue = issues;
+    push_command(CmdMeasSetup, 24'h0000A5);
+    while (slot_number < loss_slot) @(posedge clk);
+    check(link_ctrl.locked, "loss_tick_silence: lock lost before the tick of the idle slot");
+    while (phase != 2) @(posedge clk);
+    check(!link_ctrl.locked && lock_drops == drops_before + 1 && lock_drop_phase == 1,
+          "loss_tick_silence: lock not lost at the tick of the idle slot");
+    check(issue_tx[issue] == 0, "loss_tick_silence: command sent in the slot that loses the link");
+    check(issue_end[issue] == 0 && link_ctrl.queue_level == 1,
+          "loss_tick_silence: command left the queue at the loss");
+    stim_percent = 0;
+    idle_slot = -1;
+    coil_on = 1'b1;
+    wait_locked(120, "loss_tick_silence");
+    check(lost_events == lost_before + 1, "loss_tick_silence: no LinkLost event");
+    wait_issue_end(issue, 50, "loss_tick_silence");
+    check(issue_end[issue] == 1 && issue_tx[issue] == 1 && issue_exec[issue] == 1,
+          "loss_tick_silence: command not done once after the re-lock");
+  endtask
+
+  // The same with a status frame whose locked bit is clear and whose valid strobe falls
+  // on the tick of the idle slot. The frames are moved onto the tick first: the sample
+  // enable sets the strobe's cycle within ten, and a quiet gap before a frame the rest.
+  task automatic case_loss_tick_unlocked();
+    int issue;
+    int loss_slot;
+    int lost_before;
+    int strobe_phase;
+    int drops_before;
+    lost_before = lost_events;
+    drops_before = lock_drops;
+    strobe_phase = -1;
+    for (int tries = 0; tries < 8 && strobe_phase != 0; tries++) begin
+      @(posedge clk iff dut.rx_valid);
+      strobe_phase = phase;
+      if (strobe_phase % 10 != 0) begin
+        gap_cycles = 10;
+        wait (gap_left > 0);
+        sample_skew = (sample_skew + strobe_phase) % 10;
+      end else if (strobe_phase != 0) begin
+        // The line starts the frame after the gap one cycle later still
+        gap_cycles = SlotCycles - strobe_phase - 1;
+      end
+    end
+    check(strobe_phase == 0, "loss_tick_unlocked: back frames not moved onto the slot tick");
+    // Frames now follow every 6 slots at phase 0, and the next one says unlocked
+    unlocked_next = 1'b1;
+    loss_slot = slot_number + 6;
+    idle_slot = loss_slot;
+    stim_percent = 100;
+    while (slot_number < loss_slot - 4) @(posedge clk);
+    issue = issues;
+    push_command(CmdMeasSetup, 24'h0000A6);
+    while (slot_number < loss_slot) @(posedge clk);
+    check(link_ctrl.locked, "loss_tick_unlocked: lock lost before the tick of the idle slot");
+    while (phase != 2) @(posedge clk);
+    check(!link_ctrl.locked && lock_drops == drops_before + 1 && lock_drop_phase == 1 &&
+              !unlocked_next,
+          "loss_tick_unlocked: lock not lost at the tick of the idle slot");
+    check(issue_tx[issue] == 0, "loss_tick_unlocked: command sent in the slot that loses the link");
+    check(issue_end[issue] == 0 && link_ctrl.queue_level == 1,
+          "loss_tick_unlocked: command left the queue at the loss");
+    stim_percent = 0;
+    idle_slot = -1;
+    wait_locked(200, "loss_tick_unlocked");
+    check(lost_events == lost_before + 1, "loss_tick_unlocked: no LinkLost event");
+    wait_issue_end(issue, 50, "loss_tick_unlocked");
+    check(issue_end[issue] == 1 && issue_tx[issue] == 1 && issue_exec[issue] == 1,
+          "loss_tick_unlocked: command not done once after the re-lock");
+  endtask
+
+  // A late ack ends a command whose retry waits for an idle slot. The next command takes
+  // its place on the port, and no retry frame goes out.
+  task automatic case_late_ack_waiting_retry();
+    int first;
+    int second;
+    cmd_timeout_now = 32;
+    cmd_retries_now = 1;
+    ack_delay_frames = 7;
+    first = issues;
+    push_command(CmdStatusPoll, 24'h000007);
+    while (issue_exec[first] == 0) @(posedge clk);
+    ack_delay_frames = 0;
+    stim_percent = 100;
+    while (slot_number < issue_last_slot[first] + cmd_limit() + 2) @(posedge clk);
+    check(link_ctrl.cmd_waiting, "late_ack: retry not waiting");
+    second = issues;
+    push_command(CmdMeasSetup, 24'h000008);
+    wait_issue_end(first, 30, "late_ack");
+    check(issue_end[first] == 1 && issue_tx[first] == 1 && issue_exec[first] == 1,
+          "late_ack: first command not done by its late ack");
+    wait_slots(2);
+    check(issue_tx[second] == 0, "late_ack: next command sent in a pulse slot");
+    stim_percent = 0;
+    wait_issue_end(second, 40, "late_ack next");
+    check(issue_end[second] == 1 && issue_tx[second] == 1 && issue_exec[second] == 1,
+          "late_ack: next command not done");
+    check(issue_tx[first] == 1, "late_ack: retry frame sent after the ack");
+    cmd_timeout_now = 40;
+    cmd_retries_now = 2;
+  endtask
+
   // Random losses on both sides with pulses and pushes
   task automatic case_random(input int slots);
     fwd_loss_percent = 10;
@@ -1045,6 +1193,12 @@ module tb_link_super;
     case_fail_no_relock();
     $display("%0t: untimed_retry", $time);
     case_untimed_retry();
+    $display("%0t: loss_tick_silence", $time);
+    case_loss_tick_silence();
+    $display("%0t: loss_tick_unlocked", $time);
+    case_loss_tick_unlocked();
+    $display("%0t: late_ack_waiting_retry", $time);
+    case_late_ack_waiting_retry();
     $display("%0t: random", $time);
     case_random(400);
     $display("%0t: saturate", $time);
@@ -1070,6 +1224,7 @@ module tb_link_super;
     check(relock_repeats > 0, "no unanswered RELOCK was repeated");
     check(first_relocks_timed > 1, "no first RELOCK after a reset was timed");
     check(next_commands_timed > 0, "no command after the end of another was timed");
+    check(host_handovers == host_frames, "host handovers and host frames differ");
     check(
         done_events + failed_events == head_issue - (issues - head_issue > 0 ? 0 : 0) -
               count_dropped(),
