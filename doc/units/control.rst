@@ -389,7 +389,10 @@ drops the write-back if the word was written since the read. A double error is l
 as EvFaultRamDed, except in a fitted-path word (1,536 and up), where the filterbank
 marks the word bad and logs EvAcPathError on its own source. The scrubber
 restarts the current word whenever the datapath is in reset or the filterbank
-initializes its RAMs.
+initializes its RAMs. A read that waits for its grant then drops its request in the
+next cycle, because the responder is held. The scrub port checker therefore asks for a
+held request only outside those times, and asserts that the request is low in the cycle
+after either of them.
 
 Acoustic registers and receiver mute
 ------------------------------------
@@ -520,13 +523,15 @@ block reset. The coefficient case writes words 1,535 to 1,663 with auto incremen
 refuses 1,664, refuses a filter word while running and serves fitted words then, and
 reads a fitted word in the first cycle after a soft reset while running. The scrub case
 plants a double error in fitted word 1,600 that must not give EvFaultRamDed, and checks
-that the sweep reaches word 1,663.
+that the sweep reaches word 1,663. The scrub abort case holds every grant back so that a
+read waits on the port, then starts the RAM clearing and later a soft reset. The request
+must fall one cycle after each starts and stay low while it lasts, and the next read
+must be of the same word.
 
 The bound checkers ``blw_apb_regs_chk``, ``blw_ac_regs_chk``, ``blw_control_chk``,
 ``blw_fault_ctrl_chk`` and ``blw_event_log_chk`` run in ``tb_control``, and
 ``blw_map_checker_chk`` runs in both testbenches.
 
-These are not tested in the unit testbench: the scrubber restarting a word during a
-datapath reset, and the hold of the soft reset behind a running coefficient access (the
-APB port cannot create that case, so only the bound checker watches it). The unit runs
-at the top level in every test of the top-level list.
+The hold of the soft reset behind a running coefficient access is not tested in the
+unit testbench (the APB port cannot create that case, so only the bound checker watches
+it). The unit runs at the top level in every test of the top-level list.

@@ -21,6 +21,8 @@ module blw_control_chk
     input logic    [NumSources-1:0] src_valid,
     input event_t                   src_evt       [NumSources],
     input logic                     mute_o,
+    input logic                     dp_rst_no,
+    input logic                     fb_init_busy_i,
     input logic                     scrub_req,
     input logic                     scrub_gnt,
     input logic                     scrub_we,
@@ -82,8 +84,16 @@ module blw_control_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 16'(SlotCycles));
 
   // Scrub port
+  // The scrubber withdraws a waiting read when the datapath reset or the RAM clearing
+  // takes the responder, and reads the same word again afterwards
+  logic scrub_abort;
+
+  assign scrub_abort = !dp_rst_no || fb_init_busy_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_abort |=> !scrub_req);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_req && !scrub_gnt |=> scrub_req && $stable(
+      scrub_req && !scrub_gnt && !scrub_abort |=> scrub_req && $stable(
       scrub_we
   ) && $stable(
       scrub_ram

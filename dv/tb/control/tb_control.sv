@@ -254,6 +254,8 @@ module tb_control;
   // A double error in a fitted-path word is the filterbank's to mark, not a RAM fault
   localparam logic [11:0] FitDoubleAddr = 12'd1600;
   int scrub_coef_last = -1;
+  // Holds every grant back, so a read waits on the port
+  bit scrub_stall = 1'b0;
   assign scrub_mem.gnt = scrub_gnt;
   assign scrub_mem.rvalid = scrub_rvalid;
   assign scrub_mem.rdata = scrub_rdata;
@@ -264,7 +266,7 @@ module tb_control;
     scrub_rvalid <= 1'b0;
     scrub_corr <= 1'b0;
     scrub_double <= 1'b0;
-    scrub_gnt <= scrub_mem.req && !scrub_gnt && ($urandom_range(0, 3) != 0);
+    scrub_gnt <= scrub_mem.req && !scrub_gnt && !scrub_stall && ($urandom_range(0, 3) != 0);
     if (scrub_mem.req && scrub_gnt) begin
       if (scrub_mem.we) begin
         scrub_writebacks <= scrub_writebacks + 1;
@@ -1117,6 +1119,73 @@ module tb_control;
         expect_equal("log entries after a soft reset of a lost link", data[5:0], 0);
       end
     end
+    follow_reset = 1'b0;
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state  = 2'd2;
+    wait_cycles(2);
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+    drain_log();
+  endtask
+
+  // A read that waits for its grant is dropped when the RAM clearing or the datapath reset
+  // takes the responder, and the same word is read once the responder is back
+  task automatic scrub_wait_read(output ram_id_e ram, output logic [CoefAddrW-1:0] addr);
+    scrub_stall = 1'b1;
+    @(negedge clk);
+    while (!scrub_mem.req) @(negedge clk);
+    ram  = scrub_mem.ram;
+    addr = scrub_mem.addr;
+  endtask
+
+  task automatic scrub_read_again(input string what, input ram_id_e ram,
+                                  input logic [CoefAddrW-1:0] addr);
+    scrub_stall = 1'b0;
+    @(posedge clk iff (scrub_mem.req && scrub_gnt));
+    expect_equal({what, ": RAM read after the abort"}, scrub_mem.ram, ram);
+    expect_equal({what, ": word read after the abort"}, scrub_mem.addr, addr);
+  endtask
+
+  task automatic test_scrub_abort();
+    ram_id_e ram;
+    logic [CoefAddrW-1:0] addr;
+    logic [31:0] ctrl;
+    int low;
+    drain_log();
+    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+    write_reg(RegScrubCtrl, 32'h0000_0001, 1'b0);
+    wait_cycles(500);
+
+    // RAM clearing
+    scrub_wait_read(ram, addr);
+    fb_init_busy = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      expect_equal("scrub request during the RAM clearing", scrub_mem.req, 0);
+    end
+    fb_init_busy = 1'b0;
+    scrub_read_again("RAM clearing", ram, addr);
+
+    // Soft reset, with the supervisor model following it
+    follow_reset = 1'b1;
+    read_reg(RegCtrl, ctrl);
+    scrub_wait_read(ram, addr);
+    write_reg(RegCtrl, ctrl | 32'h4, 1'b0);
+    @(negedge clk);
+    while (dp_rst_n) @(negedge clk);
+    // The request falls one cycle into the reset
+    @(negedge clk);
+    low = 0;
+    while (!dp_rst_n) begin
+      expect_equal("scrub request during the soft reset", scrub_mem.req, 0);
+      low++;
+      @(negedge clk);
+    end
+    expect_equal("soft reset seen by the scrub port", low > 0, 1);
+    scrub_read_again("soft reset", ram, addr);
+    write_reg(RegScrubCtrl, 32'h0, 1'b0);
+
     follow_reset = 1'b0;
     @(negedge clk);
     link_locked = 1'b1;
@@ -2723,6 +2792,7 @@ module tb_control;
     test_coefficients();
     test_soft_reset_timing();
     test_soft_reset_link_loss();
+    test_scrub_abort();
     test_maps();
     run_and_release();
     test_faults();
