@@ -245,7 +245,7 @@ void Implant::receive(const FwdFrame& frame, uint64_t cycle) {
   if (frame.kind() == kFrameStim) {
     ++stim_received;
     const int electrode = frame.electrode();
-    if (electrode < 24 && !report_pending_[electrode]) {
+    if (electrode < 24 && !report_pending_[electrode] && options.impedance_reports) {
       report_pending_[electrode] = true;
       reports_.push_back(electrode);
     }
@@ -275,7 +275,7 @@ void Implant::receive(const FwdFrame& frame, uint64_t cycle) {
 
 void Implant::next_back_frame() {
   uint32_t head;
-  if (!replies_.empty()) {
+  if (!replies_.empty() && !options.hold_replies) {
     head = replies_.front();
     replies_.pop_front();
   } else if (!reports_.empty()) {

@@ -89,6 +89,9 @@ struct ImplantOptions {
   bool coil_off = false;
   bool telemetry_loss = false;
   bool drop_acks = false;
+  // replies wait in the queue while set, and status or reports go out instead
+  bool hold_replies = false;
+  bool impedance_reports = true;
   double forward_error_rate = 0.0;
   double back_error_rate = 0.0;
   // inverts bt_rx_i for this many cycles inside every chip, at a position that moves from chip to chip
