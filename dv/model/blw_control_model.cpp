@@ -347,6 +347,8 @@ void SupervisorModel::reset(uint64_t first_cycle, uint64_t until) {
   failed_in_row_ = 0;
   command_ = Command();
   state_changed_ = until;
+  last_loss_ = 0;
+  handoff_open_until_ = 0;
   valid_low_ = 0;
   valid_high_ = 0;
   partial_since_valid_ = false;
@@ -499,12 +501,12 @@ void SupervisorModel::link_status(uint64_t cycle, RegisterPrediction& prediction
   prediction.exact(0x3, state_ == State::kLost ? 0 : state_ == State::kRelocking ? 1 : 2);
   prediction.range(0xFF00, static_cast<uint32_t>(valid_low_), static_cast<uint32_t>(valid_high_));
   // LAST_SEQ follows the host commands only
-  if (last_known_ && !(cycle >= finish_from_ && cycle <= finish_to_ + 2))
+  if (last_known_ && !(cycle >= finish_from_ && cycle <= finish_to_ + 2) && cycle >= handoff_open_until_)
     prediction.exact(0xF0, static_cast<uint32_t>(last_seq_));
 }
 
 void SupervisorModel::cmd_status(uint64_t cycle, RegisterPrediction& prediction) const {
-  if (!queue_known_) return;
+  if (!queue_known_ || cycle < handoff_open_until_) return;
   const bool finishing = cycle >= finish_from_ && cycle <= finish_to_ + 2;
   // a push reaches the queue a few cycles after its write, at a time the specification does not give
   const bool pushing = last_push_ && cycle <= last_push_ + kPushCycles;
@@ -524,7 +526,7 @@ void SupervisorModel::cmd_status(uint64_t cycle, RegisterPrediction& prediction)
 bool SupervisorModel::queue_full(uint64_t cycle, bool& known) const {
   const bool finishing = cycle >= finish_from_ && cycle <= finish_to_ + 2;
   const bool pushing = last_push_ && cycle <= last_push_ + kPushCycles;
-  known = queue_known_ && !finishing && !pushing;
+  known = queue_known_ && !finishing && !pushing && cycle >= handoff_open_until_;
   return queue_level_ >= 4;
 }
 
@@ -591,6 +593,18 @@ void SupervisorModel::command_frame(int seq, int opcode, long slot, uint64_t cyc
     make_due(relock_due_, cycle, slot + 36);
     return;
   }
+  // A command taken at the tick of its slot while still locked is on the link even when the
+  // loss comes later in that slot. The model only sees the frame a slot later, so it fails the
+  // command here, in the cycle of that loss and right after its LinkLost.
+  const uint64_t tick = first_cycle_ + static_cast<uint64_t>(slot) * kSlotCycles;
+  if (state_ == State::kLost && last_loss_ == state_changed_ && last_loss_ >= tick && !skip_command_frame_) {
+    const bool failed_at_loss = last_known_ && last_failed_ && last_seq_ == seq && finish_from_ == state_changed_;
+    if (!failed_at_loss) finish_command(false, seq, opcode, state_changed_, state_changed_ + 1 + kTakeCycles);
+    command_ = Command();
+    command_due_ = Due();
+    return;
+  }
+
   // a command that goes unanswered is sent again from the slot after its timeout
   const bool retry = command_.active && seq == command_.seq && opcode == command_.opcode;
   const bool retry_left = (retry ? command_.sends + 1 : 1) <= settings_.cmd_retries;
@@ -618,6 +632,14 @@ void SupervisorModel::command_frame(int seq, int opcode, long slot, uint64_t cyc
 
 void SupervisorModel::lose(uint64_t from, uint64_t to) {
   set_state(State::kLost, from);
+  last_loss_ = from;
+  // A host command that was due at the tick of this slot may be on the link, and the model
+  // learns it only from the frame, so CMD_STATUS and LAST_SEQ stay open until it is decoded.
+  const long slot = static_cast<long>((from - first_cycle_) / kSlotCycles);
+  const uint64_t tick = first_cycle_ + static_cast<uint64_t>(slot) * kSlotCycles;
+  if (!command_.active && command_due_.active && slot >= command_due_.low && tick >= command_due_.from &&
+      tick < command_due_.cancel)
+    handoff_open_until_ = tick + 2 * kSlotCycles;
   ++losses;
   record(kLogLinkLost, 0, from, to);
   if (on_fault) on_fault(5, from, to);

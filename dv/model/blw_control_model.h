@@ -317,6 +317,10 @@ class SupervisorModel {
 
   // register views
   uint64_t state_changed_ = 0;
+  // the cycle of the last loss out of the locked state
+  uint64_t last_loss_ = 0;
+  // CMD_STATUS and LAST_SEQ are open before this cycle
+  uint64_t handoff_open_until_ = 0;
   // VALID_FRAMES lies in this range
   int valid_low_ = 0;
   int valid_high_ = 0;

@@ -313,6 +313,7 @@ void PlayoutModel::link_state(bool locked, bool certain, uint64_t cycle) {
   }
   // leaving the locked state mutes within one slot
   if (!locked && link_ == LinkState::kLocked) {
+    link_left_ = cycle;
     mute_cause_from_ = cycle;
     mute_cause_until_ = cycle + kSlotCycles;
   }
@@ -710,7 +711,9 @@ std::string PlayoutModel::check_frame(const FwdFrame& observed, long slot, bool 
       else if (opcode == kCmdRelock) {
         if (link_ == LinkState::kLocked && !external_causes) mismatch = "RELOCK while the model holds the link locked";
       } else if (opcode == kCmdStatusPoll || opcode == kCmdMeasSetup) {
-        if (link_ == LinkState::kLost) mismatch = "host command while the link is lost";
+        // the frame is decoded a slot after its tick, so a loss later in its own slot is allowed
+        const bool locked_at_tick = link_left_ > slot_cycle(slot) + 1;
+        if (link_ == LinkState::kLost && !locked_at_tick) mismatch = "host command while the link is lost";
         else if (host_sent_ >= host_queue_.size()) mismatch = "host command that was never pushed";
         else if (host_queue_[host_sent_].opcode != opcode || host_queue_[host_sent_].arg != arg)
           mismatch = "host command out of order or with the wrong argument";

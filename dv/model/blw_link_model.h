@@ -279,6 +279,8 @@ class PlayoutModel {
   uint64_t mute_cause_from_ = 0;
   uint64_t mute_cause_until_ = 0;
   LinkState link_ = LinkState::kLost;
+  // first cycle in which the pulse side saw the link no longer locked
+  uint64_t link_left_ = 0;
 
   // supervisor commands
   int next_seq_ = 0;
