@@ -1582,6 +1582,12 @@ Command queue                       commands, command_queue,    waiting at P = F
 Retry and failure                   commands, cmd_retry_ack,    same number, timeout from transmission
                                     p_equals_f_commands
 Ack pending at a loss               link_timeout                no retry after the re-lock, CmdFailed
+Command due at the tick of a loss   cmd_at_link_loss            no host command in the slot of a loss
+                                                                at its tick, one execution after the
+                                                                re-lock with a new number; a loss one
+                                                                cycle after the tick fails the command
+Ack while the retry waits           cmd_late_ack                CmdDone, no retry frame, the next
+                                                                command with the next number
 15 failures in a row                command_queue               loss and re-lock at the 15th
 Sequence after a reset              cmd_after_soft_reset        implant executes the reused number
 Impedance reports                   commands, impedance         IMPEDANCE fields and IMP_REPORT
@@ -1626,7 +1632,8 @@ Disable against a pulse at issue    disable_race                drop, IDLE or ST
 Several event sources, full log     event_burst,                every event logged or counted
                                     event_frontend_burst,
                                     event_stall, event_log
-Command queue against a re-lock     link_timeout, link_relock   pending command fails, queued ones wait
+Command queue against a re-lock     link_timeout, link_relock,  pending command fails, queued ones wait
+                                    cmd_at_link_loss
 Fault against its clear             watchdog_race               bit and FAULT_TIME around the setting
                                                                 cycle
 Interrupt cause against a clear     watchdog_race               bit stays set in the same cycle
@@ -1690,6 +1697,11 @@ These features have no top-level test that checks them, for the reason given:
   ``TIMESTAMP``, ``FRAME_COUNT`` and ``SWEEPS``, which need far longer runs than the list
   allows.
 * Audio inputs and back-telemetry chips ignored during the 16 cycles of a soft reset.
+* A status frame with the locked bit 0 whose valid strobe falls in the cycle of a slot
+  tick. The strobe comes 111 cycles after a sample enable, so at a slot phase of 1 mod 10,
+  and a tick is at phase 0 while every slot lasts 2,560 cycles. ``cmd_at_link_loss``
+  places the strobe one cycle after the tick (seed 2) and nine cycles before it (seed 4)
+  instead.
 * ``ImpDisable`` only with a map in use and only for a new bit. The implant model
   reports only on electrodes that were stimulated, so a report never comes without a
   map or for an electrode that is already disabled.
