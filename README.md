@@ -284,11 +284,6 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
   ports. The latency tests locate the worst onset within 20 cycles.
 - No top-level test floods the event log with faults. The 41-cycle wait bound
   is checked by the log's assertion and the event-log proof.
-- `cmd_late_ack` fails on an assertion of the link supervisor's checker
-  (`cmd_held_stable_a`). When the ack of a command comes while its retry waits for
-  an idle slot, the command offered to the framer changes to the next queued one
-  without a withdrawal, which the checker does not yet allow. The ports are right.
-  The test is listed in `dv/tests/known_failures_top.txt`.
 - Some specified behaviour has no top-level check because it cannot be placed
   or seen from the ports; doc/verification.rst (Test plan) lists each item with
   its reason.
