@@ -195,6 +195,10 @@ void BinLinkModel::good(const BinFields& f, int phase_error, bool restart_count)
   if (status.state == kBinLocked) status.count_valid = true;
 }
 
+void BinLinkModel::count_mismatch() {
+  if (status.state == kBinLocked) set_state(kBinUp);
+}
+
 // A bad frame neither restarts the down count nor changes the state, but it breaks the run to up
 void BinLinkModel::bad() {
   if (!enabled_) return;

@@ -148,6 +148,8 @@ class BinLinkModel {
   void strobe_good();
   void bad();
   void slot_tick();
+  // a locked follower whose learned count no longer fits the leader's frames
+  void count_mismatch();
 
  private:
   void set_state(int next);

@@ -144,19 +144,28 @@ void BinTimebaseModel::take_good(const Pending& frame) {
                                                           : -((kBinSlotCycles / 2 - 1 - unwrapped) / kBinSlotCycles);
   const long aligned = frame.aligned_slot - wraps;
 
-  // a locked follower falls back to up when the leader's count no longer fits the learned offset
+  // A locked follower falls back to up when the leader's count no longer fits the learned
+  // offset: count_low in every frame, and the whole count where the frame completes one.
   const bool was_locked = link_.status.state == kBinLocked;
   link_.good(frame.fields, phase_error(), !frame.strobe_seen);
-  if (follower && was_locked && count_valid_ && from_leader && link_.status.state == kBinLocked &&
-      ((slot_count(aligned) ^ static_cast<uint32_t>(frame.fields.count_low)) & 0xFu)) {
-    link_.status.state = kBinUp;
-    ++count_falls;
+  if (follower && was_locked && count_valid_ && from_leader && link_.status.state == kBinLocked) {
+    const uint32_t ours = slot_count(aligned);
+    const bool low_differs = (ours ^ static_cast<uint32_t>(frame.fields.count_low)) & 0xFu;
+    if (low_differs || (whole_count && far_count != ours)) {
+      link_.count_mismatch();
+      ++count_falls;
+    }
   }
   if (link_.status.state != kBinLocked) learned_in_lock_ = false;
   if (link_.status.state == kBinLocked) {
     if (!follower) count_valid_ = true;
     else if (!learned_in_lock_ && whole_count && from_leader) {
-      offset_ = far_count - static_cast<uint32_t>(aligned + 1);
+      const uint32_t learned = far_count - static_cast<uint32_t>(aligned + 1);
+      // a new lock that moves the shared count by more than one slot logs the change
+      const int32_t change = static_cast<int32_t>(learned - offset_);
+      if (count_valid_ && std::abs(change) > 1)
+        link_.events.push_back({now_, kEvBinCountJump, static_cast<uint32_t>(change) & 0xFFFFFFu});
+      offset_ = learned;
       count_valid_ = true;
       learned_in_lock_ = true;
     }

@@ -37,6 +37,8 @@ class BinTimebaseModel {
   long slot() const { return slot_; }
   int phase_error() const { return estimate_valid_ ? bin_wrap_error(estimate_ + moves_ - moves_at_decision_) : 0; }
   const BinLinkModel& link() const { return link_; }
+  // BinState and BinCountJump as the log should show them, with the cycle of the frame take
+  const std::vector<BinEvent>& events() const { return link_.events; }
   bool estimate_valid() const { return estimate_valid_; }
   // the count a frame starting in this slot carries: the shared count once it is valid, TIMESTAMP before
   bool count_valid() const { return count_valid_; }
