@@ -1152,6 +1152,13 @@ bin_relock_commit       the leader is reset while the follower's timed commit wa
                         at the next compute tick with
                         ``TimedLate`` 1. Then ``ENABLE`` is cleared with a commit waiting, which
                         swaps with ``TimedLate`` 2 and no ``BinState``
+bin_leader_reset_16     the leader is reset in its slot of count 400, its new grid 3 cycles after the
+                        old one, and its first six frames after the reset are lost, so the follower
+                        stays within the lock window with ``DOWN_SLOTS`` 15. The shared count moves
+                        by a multiple of 16, so only the whole count shows the change. The follower
+                        must fall to up, lock again with the leader's count and log the
+                        ``BinCountJump`` and ``BinState`` events of the model. Seed 2 resets in the
+                        slot of count 405, which ``count_low`` already catches
 bin_disabled_alone      with the link disabled, each block gives exactly the frames it gives alone,
                         with every slot 2,560 cycles long
 bin_aux_resampler       a codec 300 ppm off, for 0.4 s (more than two slip periods of a two-entry
@@ -1663,6 +1670,10 @@ Resets                              bin_resets                  lock, count, com
 Timed commit                        bin_timed_commit            agreed S, fade, range, late check,
                                                                 cancel, TimedLate 0, TimedCancel
 Re-lock against a pending commit    bin_relock_commit           BinCountJump, TimedLate 1 and 2, LATE
+Leader reset inside the lock        bin_leader_reset_16         fall to up on the whole count, re-lock,
+window                                                          BinCountJump and BinState against the
+                                                                model, shared count against the
+                                                                leader's TIMESTAMP
 Link disabled                       bin_disabled_alone          frames equal to the block alone
 Both blocks against their own       every two-block test        forward and binaural frames, mute,
 reference models                                                host port, grid, AGC pairing

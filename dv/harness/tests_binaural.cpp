@@ -1844,6 +1844,148 @@ int test_bin_relock_commit(Harness& h) {
 }
 
 // ------------------------------------------------------------------------------------------
+// A leader reset whose new grid stays in the follower's lock window, with its first frames lost
+
+// BIN_STATUS of one side, read a few times per slot
+struct StatePoll {
+  uint64_t cycle = 0;
+  BinStatus status;
+};
+
+int test_bin_leader_reset_16(Harness& h) {
+  if (!require_ports(h)) return 1;
+  BinRun run = run_from_args(h);
+  run.follower_stim = false;
+  run.leader_stim = false;
+  run.down_slots = 15;
+  const long old_count = std::stol(h.arg("old_count", "400"));
+  const uint64_t grid_move = std::stoull(h.arg("grid_move", "3"));
+  constexpr long kLostFrames = 6;
+  // the reset starts after the last chip of the slot's frames, so that no frame is cut
+  constexpr int kResetPhase = 2540;
+  constexpr uint64_t kReenableCycles = 600;
+  BinPair pair(h, pair_options(h, run));
+  if (!bring_up(h, pair, run)) return 1;
+  enable_link(pair, run);
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  const bool locked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
+                      leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles);
+  h.expect(locked, "both sides lock");
+  if (!locked) return 1;
+  follower.run_slots(6);
+  h.expect(follower.status().count_valid, "the follower has learned the leader's count");
+
+  // run the leader to the slot whose TIMESTAMP is old_count
+  const long reset_slot = old_count - 1;
+  if (leader.timebase.slot() + 4 >= reset_slot) {
+    h.expect(false, "the leader's count is still below " + std::to_string(old_count) + " when the reset is placed");
+    return 1;
+  }
+  leader.run_until([&] { return leader.timebase.slot() == reset_slot - 1 && leader.timebase.phase() >= 1000; },
+                   static_cast<uint64_t>(old_count + 2) * kBinSlotCycles);
+  drain_side_log(follower);
+  follower.write(kRegIrqStatus, 0xFFFFFFFFu);
+  leader.run_until([&] { return leader.timebase.slot() == reset_slot && leader.timebase.phase() >= 1000; }, 2 * kBinSlotCycles);
+  const uint32_t timestamp_before = leader.read(kRegTimestamp);
+  const uint32_t shared_before = follower.read(kRegBinSharedCount);
+  h.expect(timestamp_before == static_cast<uint32_t>(old_count),
+           "the leader's TIMESTAMP reads " + std::to_string(old_count) + " in the slot of the reset (" + std::to_string(timestamp_before) + ")");
+  h.expect(shared_before == timestamp_before, "the follower counts with the leader's count before the reset");
+
+  // block reset of the leader, its new slot 0 placed grid_move cycles after its old slot
+  // boundary, and its next six frames lost on the modem
+  leader.run_until([&] { return leader.timebase.phase() >= kResetPhase; }, kBinSlotCycles);
+  const uint64_t old_boundary = leader.cycle + static_cast<uint64_t>(kBinSlotCycles - leader.timebase.phase());
+  const uint64_t release = old_boundary + grid_move - kResetReleaseCycles;
+  for (long k = 0; k < kLostFrames; ++k) pair.modem[0].lose_frames.push_back(pair.modem[0].frames_in + k);
+  const uint64_t follower_reset_cycle = follower.cycle;
+  leader.hold_reset(8);
+  leader.run(release - leader.cycle);
+  leader.release_reset();
+  const uint64_t slot_zero = leader.cycle + kResetReleaseCycles;
+  // The host enables the link well after the follower's frame of slot 0 has started, because
+  // the specification leaves open whether a frame that started before ENABLE counts.
+  leader.run(kReenableCycles);
+  leader.write(kRegBinTiming, bin_timing_word(run.modem_delay, run.offset));
+  leader.write(kRegBinCtrl, bin_ctrl_word(true, kBinLeader, run.down_slots));
+  std::printf("bin_leader_reset_16: leader reset in its slot of count %u, old slot boundary at cycle %llu, new slot 0 from cycle %llu; "
+              "follower's shared count %u\n",
+              timestamp_before, static_cast<unsigned long long>(old_boundary), static_cast<unsigned long long>(slot_zero), shared_before);
+
+  // BIN_STATUS of the follower four times a slot while it hears the leader again
+  std::vector<StatePoll> polls;
+  const uint64_t watch_end = leader.cycle + 30ull * kBinSlotCycles;
+  while (leader.cycle < watch_end) {
+    const ApbResult result = follower.apb(false, kRegBinStatus, 0);
+    polls.push_back({result.done_cycle, bin_status_decode(result.data)});
+    follower.run(kBinSlotCycles / 4);
+  }
+  long up_reads = 0;
+  bool down_seen = false;
+  for (auto& poll : polls) {
+    up_reads += poll.status.state == kBinUp;
+    down_seen = down_seen || poll.status.state == kBinDown;
+  }
+  h.expect(!down_seen, "the follower never goes down, because fewer than DOWN_SLOTS + 1 frames are missed");
+  h.expect(pair.modem[0].frames_lost == kLostFrames, "the modem lost six of the leader's frames (" +
+                                                         std::to_string(pair.modem[0].frames_lost) + ")");
+
+  // the follower counts with the leader's new count, read in the middle of the leader's slot
+  leader.run_until([&] { return leader.timebase.phase() >= 1000 && leader.timebase.phase() < 1100; }, kBinSlotCycles);
+  const uint32_t model_count = follower.timebase.slot_count(follower.timebase.slot());
+  const uint32_t leader_first = leader.read(kRegTimestamp);
+  const uint32_t shared_after = follower.read(kRegBinSharedCount);
+  const uint32_t leader_last = leader.read(kRegTimestamp);
+  const uint32_t status_word = follower.read(kRegBinStatus);
+  const BinStatus final_status = bin_status_decode(status_word);
+
+  // the log against the model's BinState and BinCountJump
+  const std::vector<LogEntry> log = drain_side_log(follower);
+  std::vector<BinEvent> expected;
+  for (auto& event : follower.timebase.events())
+    if (event.cycle >= follower_reset_cycle) expected.push_back(event);
+  const std::vector<LogEntry> states = with_code(log, {kEvBinState});
+  const std::vector<LogEntry> jumps = with_code(log, {kEvBinCountJump});
+  std::vector<BinEvent> expected_jumps;
+  for (auto& event : expected)
+    if (event.code == kEvBinCountJump) expected_jumps.push_back(event);
+  bool fell = false;
+  bool relocked = false;
+  for (auto& entry : states) {
+    if (entry.arg == ((kBinLocked << 2) | kBinUp)) fell = true;
+    if (fell && entry.arg == ((kBinUp << 2) | kBinLocked)) relocked = true;
+  }
+  const int32_t predicted = expected_jumps.empty() ? 0 : static_cast<int32_t>(expected_jumps.front().arg << 8) >> 8;
+  std::printf("bin_leader_reset_16: after the reset the follower logged %zu BinState and %zu BinCountJump (arg 0x%06X), the model "
+              "%zu events with %zu BinCountJump of %d slots; %ld of %zu BIN_STATUS reads show up; BIN_SHARED_COUNT %u (model %u), "
+              "leader's TIMESTAMP %u and %u, BIN_STATUS 0x%X\n",
+              states.size(), jumps.size(), jumps.empty() ? 0u : jumps.front().arg, expected.size(), expected_jumps.size(),
+              predicted, up_reads, polls.size(), shared_after, model_count, leader_first, leader_last,
+              status_word);
+  compare_events(h, "bin_leader_reset_16: RIGHT", log, expected, {kEvBinState});
+  compare_events(h, "bin_leader_reset_16: RIGHT", log, expected, {kEvBinCountJump});
+  h.expect(fell && relocked, "the follower falls from locked to up and locks again");
+  // new slot 0 has TIMESTAMP 1 and lines up with the old slot of count old_count + 1
+  h.expect(expected_jumps.size() == 1 && predicted == -old_count,
+           "the model expects one BinCountJump of -" + std::to_string(old_count) + " slots");
+  h.expect(jumps.size() == 1 && !expected_jumps.empty() && jumps.front().arg == expected_jumps.front().arg,
+           "one BinCountJump with the change of the shared count that the model learned");
+  h.expect(final_status.state == kBinLocked && final_status.count_valid && final_status.far_role == kBinLeader &&
+               !final_status.role_mismatch,
+           "BIN_STATUS reads locked with COUNT_VALID and a leader on the far side");
+  h.expect(leader_first == leader_last, "no slot tick of the leader between the count reads");
+  h.expect(shared_after == leader_first, "the follower's BIN_SHARED_COUNT equals the leader's TIMESTAMP of the lined-up slot");
+  h.expect(shared_after == model_count, "the follower's BIN_SHARED_COUNT is the model's shared count");
+  const CountMatch after_match = follower_counts_match(pair, run.offset, follower.cycle - 8ull * kBinSlotCycles, follower.cycle);
+  std::printf("bin_leader_reset_16: the follower's locked frames carry the leader's lined-up count in %ld of %ld frames after the "
+              "re-lock\n",
+              after_match.compared - after_match.differ, after_match.compared);
+  h.expect(after_match.compared >= 4 && after_match.differ == 0, "the follower sends the leader's count of the lined-up slot");
+  return 0;
+}
+
+// ------------------------------------------------------------------------------------------
 // Auxiliary tone from a codec 300 ppm off through the resampler
 
 int test_bin_aux_resampler(Harness& h) {
@@ -2083,6 +2225,7 @@ const std::vector<TestEntry>& binaural_test_table() {
       {"bin_resets", test_bin_resets, 20000000},
       {"bin_timed_commit", test_bin_timed_commit, 20000000},
       {"bin_relock_commit", test_bin_relock_commit, 30000000},
+      {"bin_leader_reset_16", test_bin_leader_reset_16, 20000000},
       {"bin_aux_resampler", test_bin_aux_resampler, 400000000},
       {"ac_follower_noise", test_ac_follower_noise, 40000000},
       {"ac_follower_step", test_ac_follower_step, 40000000},
