@@ -12,6 +12,7 @@
 #include "tests_audit.h"
 #include "tests_binaural.h"
 #include "tests_host.h"
+#include "tests_reset.h"
 
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
@@ -32,6 +33,7 @@ int main(int argc, char** argv) {
   entries.insert(entries.end(), blw::host_test_table().begin(), blw::host_test_table().end());
   entries.insert(entries.end(), blw::binaural_test_table().begin(), blw::binaural_test_table().end());
   entries.insert(entries.end(), blw::acoustic_test_table().begin(), blw::acoustic_test_table().end());
+  entries.insert(entries.end(), blw::reset_test_table().begin(), blw::reset_test_table().end());
   for (auto& entry : entries) {
     if (options.test != entry.name) continue;
     options.max_cycles = entry.watchdog_cycles;
