@@ -279,6 +279,12 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - A scrub read that is in flight when a soft reset stops the scrubber reports
   no double-bit error. The word is kept and its error is reported at its next
   read by the MAC or the scrubber.
+- `scrub_soft_reset` fails and is listed in `dv/tests/known_failures_top.txt`.
+  When a soft reset aborts a scrub read that waits for its
+  grant, the scrubber drops its request, and the control checker's assertion
+  that an ungranted request stays up fires. The word is read again after the
+  reset and the ports are right: `SCRUB_CTRL` is kept, the sweeps go on and the
+  planted single-bit error is corrected once.
 - In `ded_swap` the error found by the scrubber is only bounded to 40,000
   cycles from its injection, because the scrub position is not visible at the
   ports. The latency tests locate the worst onset within 20 cycles.
