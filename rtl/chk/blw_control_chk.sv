@@ -5,30 +5,30 @@ module blw_control_chk
 #(
     parameter int unsigned NumSources = 18
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-          blw_tick_if.dst           tick,
-    input logic                     staging_write,
-    input logic                     staging_bank,
-    input logic                     compute_bank,
-    input logic                     playout_bank,
-    input logic                     compute_valid,
-    input logic                     playout_valid,
-    input logic                     swap_pending,
-    input logic                     check_busy,
-    input logic                     compute_switch,
-    input logic                     playout_switch,
-    input logic    [NumSources-1:0] src_valid,
-    input event_t                   src_evt       [NumSources],
-    input logic                     mute_o,
-    input logic                     dp_rst_no,
-    input logic                     fb_init_busy_i,
-    input logic                     scrub_req,
-    input logic                     scrub_gnt,
-    input logic                     scrub_we,
-    input ram_id_e                  scrub_ram,
-    input logic    [ CoefAddrW-1:0] scrub_addr,
-    input logic    [ CoefDataW-1:0] scrub_wdata
+    input logic                            clk_i,
+    input logic                            rst_ni,
+          blw_tick_if.dst                  tick,
+    input logic                            staging_write,
+    input logic                            staging_bank,
+    input logic                            compute_bank,
+    input logic                            playout_bank,
+    input logic                            compute_valid,
+    input logic                            playout_valid,
+    input logic                            swap_pending,
+    input logic                            check_busy,
+    input logic                            compute_switch,
+    input logic                            playout_switch,
+    input logic           [NumSources-1:0] src_valid,
+    input event_t                          src_evt       [NumSources],
+    input logic                            mute_o,
+    input logic                            dp_rst_no,
+    input logic                            fb_init_busy_i,
+    input logic                            scrub_req,
+    input logic                            scrub_gnt,
+    input logic                            scrub_we,
+    input ram_id_e                         scrub_ram,
+    input logic           [ CoefAddrW-1:0] scrub_addr,
+    input logic           [ CoefDataW-1:0] scrub_wdata
 );
 
   // A bank in use is never written
@@ -105,8 +105,4 @@ module blw_control_chk
 
 endmodule
 
-bind blw_control blw_control_chk #(
-    .NumSources(NumSources)
-) u_blw_control_chk (
-    .*
-);
+bind blw_control blw_control_chk #(.NumSources(NumSources)) u_blw_control_chk (.*);

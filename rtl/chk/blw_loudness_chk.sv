@@ -108,8 +108,7 @@ module blw_loudness_chk
   else $error("%m: mismatch without a fault event");
 
   a_path_b_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_start_i |-> ##[1:BudgetCycles] b_done_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_start_i |-> ##[1:BudgetCycles] b_done_i)
   else $error("%m: path B took longer than %0d cycles", BudgetCycles);
 
   a_path_b_idle_start :

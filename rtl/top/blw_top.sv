@@ -137,19 +137,19 @@ module blw_top
   // The canceller's subtract adds one cycle between the front end and the
   // beamformer, in every mode
   blw_afc u_afc (
-      .clk_i    (clk_i),
-      .rst_ni   (dp_rst_n),
+      .clk_i     (clk_i),
+      .rst_ni    (dp_rst_n),
       .blk_rst_ni(blk_rst_n),
-      .tick     (tick),
-      .map      (compute_map),
-      .front    (front),
-      .rear     (rear),
-      .reference(rcv_sample),
-      .front_out(front_cancelled),
-      .rear_out (rear_cancelled),
-      .fit      (fit_paths),
-      .ac_ctrl  (ac_ctrl),
-      .events   (ev_afc)
+      .tick      (tick),
+      .map       (compute_map),
+      .front     (front),
+      .rear      (rear),
+      .reference (rcv_sample),
+      .front_out (front_cancelled),
+      .rear_out  (rear_cancelled),
+      .fit       (fit_paths),
+      .ac_ctrl   (ac_ctrl),
+      .events    (ev_afc)
   );
 
   blw_beamformer u_beamformer (
@@ -236,13 +236,13 @@ module blw_top
   );
 
   blw_loudness u_loudness (
-      .clk_i (clk_i),
-      .rst_ni(dp_rst_n),
+      .clk_i     (clk_i),
+      .rst_ni    (dp_rst_n),
       .blk_rst_ni(blk_rst_n),
-      .map   (compute_map),
-      .in    (nr_out),
-      .out   (loud_out),
-      .fault (ev_loudness)
+      .map       (compute_map),
+      .in        (nr_out),
+      .out       (loud_out),
+      .fault     (ev_loudness)
   );
 
   blw_chan_select u_chan_select (
@@ -283,15 +283,15 @@ module blw_top
   );
 
   blw_link_super u_link_super (
-      .clk_i    (clk_i),
-      .rst_ni   (dp_rst_n),
+      .clk_i     (clk_i),
+      .rst_ni    (dp_rst_n),
       .blk_rst_ni(blk_rst_n),
-      .tick     (tick),
-      .map      (playout_map),
-      .bt_rx_i  (bt_rx_i),
-      .cmd      (command),
-      .link_ctrl(link_ctrl),
-      .events   (ev_super)
+      .tick      (tick),
+      .map       (playout_map),
+      .bt_rx_i   (bt_rx_i),
+      .cmd       (command),
+      .link_ctrl (link_ctrl),
+      .events    (ev_super)
   );
 
   // Binaural link

@@ -38,19 +38,19 @@ module tb_afc;
   blw_event_if evt ();
 
   blw_afc u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
       .blk_rst_ni(rst_n),
-      .tick     (tick),
-      .map      (map),
-      .front    (front),
-      .rear     (rear),
-      .reference(reference),
-      .front_out(front_out),
-      .rear_out (rear_out),
-      .fit      (fit),
-      .ac_ctrl  (ac_ctrl),
-      .events   (evt)
+      .tick      (tick),
+      .map       (map),
+      .front     (front),
+      .rear      (rear),
+      .reference (reference),
+      .front_out (front_out),
+      .rear_out  (rear_out),
+      .fit       (fit),
+      .ac_ctrl   (ac_ctrl),
+      .events    (evt)
   );
 
   initial begin

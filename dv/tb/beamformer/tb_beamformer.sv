@@ -30,7 +30,7 @@ module tb_beamformer;
       .rear          (rear),
       .mic_excluded_i(mic_excluded),
       .out           (out),
-      .events           (evt)
+      .events        (evt)
   );
 
   initial begin

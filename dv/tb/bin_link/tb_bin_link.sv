@@ -43,7 +43,9 @@ module tb_bin_link;
     int value;
     fd = $fopen("run.txt", "r");
     if (fd == 0) $fatal(1, "run.txt is missing, run gen.py first");
-    while ($fscanf(fd, "%s %d\n", key, value) == 2) begin
+    while ($fscanf(
+        fd, "%s %d\n", key, value
+    ) == 2) begin
       case (key)
         "stimulating_pull_in": stimulating_pull_in = value;
         "ppm": ppm = value;
@@ -67,8 +69,8 @@ module tb_bin_link;
 
   // Clocks, the follower's off by ppm
   longint half_period[NumSides];
-  logic clk_a;
-  logic clk_b;
+  logic   clk_a;
+  logic   clk_b;
 
   initial begin
     clk_a = 0;
@@ -234,12 +236,14 @@ module tb_bin_link;
 
   // Waits until the follower has been locked for a number of slots
   task automatic wait_lock(input real limit_ms, output bit reached);
-    int locked_run;
+    int  locked_run;
     real start_time;
     start_time = $realtime;
     locked_run = 0;
     reached = 0;
-    while (cycles_to_ms($realtime - start_time) < limit_ms + 5.0) begin
+    while (cycles_to_ms(
+        $realtime - start_time
+    ) < limit_ms + 5.0) begin
       slots_b(1);
       if (side_b.bin.state == BinLocked && side_a.bin.state == BinLocked) locked_run++;
       else locked_run = 0;
@@ -255,7 +259,7 @@ module tb_bin_link;
   string pull_in_names[$];
 
   task automatic pull_in(input string name, input real limit_ms);
-    bit reached;
+    bit  reached;
     real taken_ms;
     real start_time;
     real up_time;
@@ -267,15 +271,15 @@ module tb_bin_link;
     board.check(reached, $sformatf("%s: no lock within %0.1f ms", name, limit_ms + 5.0));
     if (!reached) return;
     // With the link already up, as after a role change, we count from the start
-    up_time = board.model_up_time[1] >= 0.0 ? board.model_up_time[1] : start_time;
+    up_time  = board.model_up_time[1] >= 0.0 ? board.model_up_time[1] : start_time;
     taken_ms = cycles_to_ms(side_b.aligned_since_time - up_time);
     if (taken_ms < 0.0) taken_ms = 0.0;
     pull_in_ms.push_back(taken_ms);
     pull_in_names.push_back(name);
     $display("%s: error at link up %0d cycles, aligned within one link bit %0.3f ms after link up",
              name, side_b.error_at_up, taken_ms);
-    board.check(taken_ms <= limit_ms,
-                $sformatf("%s: pull-in took %0.3f ms, limit %0.1f ms", name, taken_ms, limit_ms));
+    board.check(taken_ms <= limit_ms, $sformatf(
+                "%s: pull-in took %0.3f ms, limit %0.1f ms", name, taken_ms, limit_ms));
   endtask
 
   // Mail traffic in both directions
@@ -334,7 +338,8 @@ module tb_bin_link;
   endtask
 
   function automatic bit sent_position(input int side, input longint slot, input int position);
-    if (side == 0) return side_a.sent_mail_position.exists(slot) && side_a.sent_mail_position[slot] == position;
+    if (side == 0)
+      return side_a.sent_mail_position.exists(slot) && side_a.sent_mail_position[slot] == position;
     return side_b.sent_mail_position.exists(slot) && side_b.sent_mail_position[slot] == position;
   endfunction
 
@@ -351,8 +356,8 @@ module tb_bin_link;
     sweep_write(side, first);
     sender_slots(side, 8);
     mail_latency = side == 0 ? int'(side_a.last_mail_start - first) : int'(side_b.last_mail_start - first);
-    board.check(mail_latency >= 1 && mail_latency <= 3,
-                $sformatf("mailbox latency of %0d slots from write to first byte", mail_latency));
+    board.check(mail_latency >= 1 && mail_latency <= 3, $sformatf(
+                "mailbox latency of %0d slots from write to first byte", mail_latency));
     if (mail_latency < 1 || mail_latency > 3) return;
 
     for (int position = 0; position < BinMailBytes; position++) begin
@@ -360,15 +365,15 @@ module tb_bin_link;
       sweep_write(side, first);
       sender_drop(side, first + position);
       sender_slots(side, 6);
-      board.check(sent_position(side, first + position, position),
-                  $sformatf("sweep drop missed byte %0d", position));
+      board.check(sent_position(side, first + position, position), $sformatf(
+                  "sweep drop missed byte %0d", position));
       sweep_cases++;
       // Frame cut short
       sweep_write(side, first);
       sender_cut(side, first + position, SweepChip, first + position + 1, 0);
       sender_slots(side, 6);
-      board.check(sent_position(side, first + position, position),
-                  $sformatf("sweep cut missed byte %0d", position));
+      board.check(sent_position(side, first + position, position), $sformatf(
+                  "sweep cut missed byte %0d", position));
       sweep_cases++;
       // Single chip error
       sweep_write(side, first);
@@ -395,10 +400,10 @@ module tb_bin_link;
     sweep_cases++;
 
     // A clean message after it counts the gap
-    delivered_before = board.delivered[1 - side];
+    delivered_before = board.delivered[1-side];
     sweep_write(side, first);
     sender_slots(side, 8);
-    board.check(board.delivered[1 - side] == delivered_before + 1 || !board.early[1 - side].up,
+    board.check(board.delivered[1-side] == delivered_before + 1 || !board.early[1-side].up,
                 "clean message after the sweep not delivered");
   endtask
 
@@ -431,8 +436,8 @@ module tb_bin_link;
       rst_a_n <= 1;
       side_a.mail_tx_valid <= 0;
       side_a.write_mail($urandom);
-      board.check(side_a.last_write_wait == 1,
-                  $sformatf("leader took %0d cycles for the write after reset", side_a.last_write_wait));
+      board.check(side_a.last_write_wait == 1, $sformatf(
+                  "leader took %0d cycles for the write after reset", side_a.last_write_wait));
     end else begin
       fork
         side_b.send_mail($urandom);
@@ -445,8 +450,8 @@ module tb_bin_link;
       rst_b_n <= 1;
       side_b.mail_tx_valid <= 0;
       side_b.write_mail($urandom);
-      board.check(side_b.last_write_wait == 1,
-                  $sformatf("follower took %0d cycles for the write after reset", side_b.last_write_wait));
+      board.check(side_b.last_write_wait == 1, $sformatf(
+                  "follower took %0d cycles for the write after reset", side_b.last_write_wait));
     end
   endtask
 
@@ -481,28 +486,32 @@ module tb_bin_link;
     slots_a(1);
     side_a.line_off = 0;
     board.check(waited < 16, "leader not up again behind the cut");
-    board.check(side_b.bin.state == BinLocked,
-                $sformatf("follower state %0d at the end of the cut, the lock should hold", side_b.bin.state));
+    board.check(side_b.bin.state == BinLocked, $sformatf(
+                "follower state %0d at the end of the cut, the lock should hold", side_b.bin.state
+                ));
 
     // The first leader frames show the new count, and the follower falls to up, not down
-    follower_up_slots = 0;
+    follower_up_slots   = 0;
     follower_down_slots = 0;
     repeat (4) begin
       slots_b(1);
       if (side_b.bin.state == BinUp) follower_up_slots++;
       if (side_b.bin.state == BinDown) follower_down_slots++;
     end
-    board.check(follower_up_slots > 0 && follower_down_slots == 0,
-                $sformatf("follower kept its lock on a restarted leader count (up in %0d, down in %0d of 4 slots)",
-                          follower_up_slots, follower_down_slots));
+    board.check(follower_up_slots > 0 && follower_down_slots == 0, $sformatf(
+                "follower kept its lock on a restarted leader count (up in %0d, down in %0d of 4 slots)",
+                follower_up_slots,
+                follower_down_slots
+                ));
     down_slots <= BinDownSlotsW'(down_count);
     board.down_slots[0] = down_count;
     board.down_slots[1] = down_count;
     wait_lock(PullInStimulatingMs, reached);
     board.check(reached, "no lock after the leader reset inside the window");
-    board.check(side_b.count_jumps == jumps_before + 1,
-                $sformatf("follower gave %0d count jumps after the leader reset inside the window, expected 1",
-                          side_b.count_jumps - jumps_before));
+    board.check(side_b.count_jumps == jumps_before + 1, $sformatf(
+                "follower gave %0d count jumps after the leader reset inside the window, expected 1",
+                side_b.count_jumps - jumps_before
+                ));
   endtask
 
   // Leader reset late in a slot whose count is a multiple of 16, with its new grid a few
@@ -521,9 +530,9 @@ module tb_bin_link;
     bit reached;
     wait_lock(PullInStimulatingMs, reached);
     slots_b(LockedSlotsToSettle);
-    board.check(side_b.bin.state == BinLocked && side_b.bin.count_valid === 1'b1 &&
-                board.holdover_known[1],
-                "follower not locked with a learned shared count before the leader reset");
+    board.check(
+        side_b.bin.state == BinLocked && side_b.bin.count_valid === 1'b1 && board.holdover_known[1],
+        "follower not locked with a learned shared count before the leader reset");
     jumps_before = side_b.count_jumps;
     down_slots <= BinDownSlotsW'(WindowDownCount);
     board.down_slots[0] = WindowDownCount;
@@ -542,18 +551,18 @@ module tb_bin_link;
 
     @(posedge clk_a iff side_a.tick.slot_tick);
     shift = wrap_slot(int'(($realtime - old_tick_time) / board.period[0] + 0.5));
-    $display("whole count restart: leader count %0d restarted, new grid %0d cycles after the old one",
-             old_count, shift);
-    board.check(shift == RestartGridShift,
-                $sformatf("new leader grid %0d cycles after the old one, not %0d", shift,
-                          RestartGridShift));
+    $display(
+        "whole count restart: leader count %0d restarted, new grid %0d cycles after the old one",
+        old_count, shift);
+    board.check(shift == RestartGridShift, $sformatf(
+                "new leader grid %0d cycles after the old one, not %0d", shift, RestartGridShift));
     @(posedge clk_a iff side_a.tick.slot_tick && side_a.count == RestartCutSlots);
     side_a.line_off = 0;
-    board.check(side_a.bin.state == BinUp || side_a.bin.state == BinLocked,
-                $sformatf("leader state %0d at the end of the cut", side_a.bin.state));
-    board.check(side_b.bin.state == BinLocked,
-                $sformatf("follower state %0d at the end of the cut, the lock should hold",
-                          side_b.bin.state));
+    board.check(side_a.bin.state == BinUp || side_a.bin.state == BinLocked, $sformatf(
+                "leader state %0d at the end of the cut", side_a.bin.state));
+    board.check(side_b.bin.state == BinLocked, $sformatf(
+                "follower state %0d at the end of the cut, the lock should hold", side_b.bin.state
+                ));
 
     // The model's receiver and count check over the frames after the cut. The new count
     // c lines up with the old count 16m + c, which the follower's offset still gives.
@@ -574,27 +583,30 @@ module tb_bin_link;
     for (int frame = 1; frame <= fall_frame; frame++) begin
       @(posedge clk_b iff side_b.u_dut.rx_frame_valid);
       repeat (StrobeToStateCycles - 1) @(posedge clk_b);
-      board.check(side_b.bin.state == BinLocked,
-                  $sformatf("follower state %0d before the count check of leader frame %0d",
-                            side_b.bin.state, frame));
+      board.check(
+          side_b.bin.state == BinLocked, $sformatf(
+          "follower state %0d before the count check of leader frame %0d", side_b.bin.state, frame
+          ));
       @(posedge clk_b);
       if (frame < fall_frame) begin
-        board.check(side_b.bin.state == BinLocked,
-                    $sformatf("follower state %0d after leader frame %0d, model locked",
-                              side_b.bin.state, frame));
+        board.check(
+            side_b.bin.state == BinLocked, $sformatf(
+            "follower state %0d after leader frame %0d, model locked", side_b.bin.state, frame));
       end else begin
-        board.check(side_b.bin.state == BinUp,
-                    $sformatf("follower state %0d after leader frame %0d, model up",
-                              side_b.bin.state, frame));
+        board.check(side_b.bin.state == BinUp, $sformatf(
+                    "follower state %0d after leader frame %0d, model up", side_b.bin.state, frame
+                    ));
       end
     end
 
     wait_lock(PullInStimulatingMs, reached);
     board.check(reached, "no lock after the leader restarted its count by a multiple of 16");
     slots_b(LockedSlotsToSettle);
-    board.check(side_b.count_jumps == jumps_before + jumps_wanted,
-                $sformatf("follower gave %0d count jumps after the whole count restart, model %0d",
-                          side_b.count_jumps - jumps_before, jumps_wanted));
+    board.check(side_b.count_jumps == jumps_before + jumps_wanted, $sformatf(
+                "follower gave %0d count jumps after the whole count restart, model %0d",
+                side_b.count_jumps - jumps_before,
+                jumps_wanted
+                ));
     down_slots <= BinDownSlotsW'(down_count);
     board.down_slots[0] = down_count;
     board.down_slots[1] = down_count;
@@ -619,9 +631,11 @@ module tb_bin_link;
     side_a.write_mail($urandom);
     @(posedge clk_a iff side_a.tick.slot_tick && side_a.count == first_count + 1);
     side_a.line_off = 1;
-    board.check(side_a.last_mail_start_count == first_count,
-                $sformatf("splice: first message started at count %0d, wanted %0d",
-                          side_a.last_mail_start_count, first_count));
+    board.check(side_a.last_mail_start_count == first_count, $sformatf(
+                "splice: first message started at count %0d, wanted %0d",
+                side_a.last_mail_start_count,
+                first_count
+                ));
     @(posedge clk_a iff side_a.phase == int'(SlotCycles) - WindowResetHold);
     rst_a_n <= 0;
     board.side_reset(0);
@@ -632,9 +646,9 @@ module tb_bin_link;
     @(posedge clk_a iff side_a.tick.slot_tick && side_a.count == 9);
     side_a.line_off = 0;
     slots_a(6);
-    board.check(side_a.last_mail_start_count == 8,
-                $sformatf("splice: second message started at count %0d, wanted 8",
-                          side_a.last_mail_start_count));
+    board.check(
+        side_a.last_mail_start_count == 8, $sformatf(
+        "splice: second message started at count %0d, wanted 8", side_a.last_mail_start_count));
     board.check(board.delivered[1] == delivered_before,
                 "splice: the follower delivered a word joined from two messages numbered 1");
     down_slots <= BinDownSlotsW'(down_count);
@@ -670,19 +684,23 @@ module tb_bin_link;
     for (int round = 0; round < 2; round++) begin
       bin_role_e both;
       both = round == 0 ? BinLeader : BinFollower;
-      events_a = board.events_of[0].exists(int'(EvBinMismatch)) ? board.events_of[0][int'(EvBinMismatch)] : 0;
-      events_b = board.events_of[1].exists(int'(EvBinMismatch)) ? board.events_of[1][int'(EvBinMismatch)] : 0;
+      events_a = board.events_of[0].exists(int'(EvBinMismatch)) ?
+          board.events_of[0][int'(EvBinMismatch)] : 0;
+      events_b = board.events_of[1].exists(int'(EvBinMismatch)) ?
+          board.events_of[1][int'(EvBinMismatch)] : 0;
       side_a.mismatch_slots = 0;
       side_b.mismatch_slots = 0;
       change_roles(both, both);
       slots_a(40);
-      board.check(side_a.mismatch_slots > 0 && side_b.mismatch_slots > 0,
-                  $sformatf("%s: link never up with the mismatch flag", round == 0 ? "two leaders" : "two followers"));
-      board.check(board.events_of[0].exists(int'(EvBinMismatch)) &&
-                  board.events_of[0][int'(EvBinMismatch)] == events_a + 1 &&
-                  board.events_of[1].exists(int'(EvBinMismatch)) &&
-                  board.events_of[1][int'(EvBinMismatch)] == events_b + 1,
-                  "role mismatch not logged once on each side");
+      board.check(
+          side_a.mismatch_slots > 0 && side_b.mismatch_slots > 0, $sformatf(
+          "%s: link never up with the mismatch flag", round == 0 ? "two leaders" : "two followers"
+          ));
+      board.check(
+          board.events_of[0].exists(int'(EvBinMismatch)
+          ) && board.events_of[0][int'(EvBinMismatch)] == events_a + 1 && board.events_of[1].exists(
+          int'(EvBinMismatch)) && board.events_of[1][int'(EvBinMismatch)] == events_b + 1,
+          "role mismatch not logged once on each side");
     end
     change_roles(BinLeader, BinFollower);
   endtask
@@ -693,22 +711,22 @@ module tb_bin_link;
     real lead;
     longint follower_release;
     drift = SlotCycles * (real'(half_period[1]) / real'(half_period[0]) - 1.0);
-    lead = real'(offset_cycles) + real'(error_cycles) - 6.0 * drift;
+    lead  = real'(offset_cycles) + real'(error_cycles) - 6.0 * drift;
     while (lead < 0.0) lead += SlotCycles;
     @(posedge clk_a);
-    rst_a_n <= 1;
+    rst_a_n  <= 1;
     enable_a <= 1;
     board.enabled[0] = 1;
     follower_release = $time + longint'(lead * 2.0 * half_period[0]);
     while ($time < follower_release) @(posedge clk_b);
-    rst_b_n <= 1;
+    rst_b_n  <= 1;
     enable_b <= 1;
     board.enabled[1] = 1;
   endtask
 
   function automatic void phase_mark(input string name);
-    $display("leader cycle %0.0f (%0.3f ms): %s", $realtime / board.period[0],
-             cycles_to_ms($realtime), name);
+    $display("leader cycle %0.0f (%0.3f ms): %s", $realtime / board.period[0], cycles_to_ms(
+             $realtime), name);
   endfunction
 
 
@@ -850,7 +868,7 @@ module tb_bin_link;
 
     // Receive rules, the tick of this cycle first
     good_now = strobe_pending && sweep_cycle == strobe_cycle && strobe_good;
-    bad_now = strobe_pending && sweep_cycle == strobe_cycle && !strobe_good;
+    bad_now  = strobe_pending && sweep_cycle == strobe_cycle && !strobe_good;
     if (strobe_pending && sweep_cycle == strobe_cycle) strobe_pending = 0;
     change = follower_model.cycle(tick, good_now, bad_now, strobe_low);
     if (good_now) begin
@@ -858,8 +876,13 @@ module tb_bin_link;
       last_good_sync_phase = strobe_sync_phase;
       side_index = tick_side(side_b.phase);
       if (side_index >= 0) strobe_on_tick[side_index]++;
-      if (!near_moves(strobe_sync_phase) && !near_moves(side_b.phase) &&
-          !near_moves(side_b.phase + ErrorCheckLag)) begin
+      if (!near_moves(
+              strobe_sync_phase
+          ) && !near_moves(
+              side_b.phase
+          ) && !near_moves(
+              side_b.phase + ErrorCheckLag
+          )) begin
         error_check_pending = 1;
         error_check_cycle = sweep_cycle + ErrorCheckLag;
         error_check_value = estimate(strobe_sync_phase);
@@ -873,9 +896,12 @@ module tb_bin_link;
     dut_up = side_b.bin.state != BinDown;
     if (!(model_up_before && sweep_cycle <= up_change_cycle + StateLagCycles)) begin
       sweep_state_checks++;
-      board.check(dut_up == model_up_before,
-                  $sformatf("tick sweep: follower STATE %0d, model %s, last good strobe at phase %0d",
-                            side_b.bin.state, model_up_before ? "up" : "down", last_good_phase));
+      board.check(dut_up == model_up_before, $sformatf(
+                  "tick sweep: follower STATE %0d, model %s, last good strobe at phase %0d",
+                  side_b.bin.state,
+                  model_up_before ? "up" : "down",
+                  last_good_phase
+                  ));
     end
     if (change == 1) begin
       sweep_down_checks++;
@@ -892,9 +918,12 @@ module tb_bin_link;
       sweep_error_checks++;
       side_index = tick_side(strobe_sync_phase);
       if (side_index >= 0) error_on_tick[side_index]++;
-      board.check(int'(side_b.bin.phase_error) == want,
-                  $sformatf("tick sweep: PHASE_ERROR %0d, model %0d (sync at phase %0d)",
-                            side_b.bin.phase_error, want, strobe_sync_phase));
+      board.check(int'(side_b.bin.phase_error) == want, $sformatf(
+                  "tick sweep: PHASE_ERROR %0d, model %0d (sync at phase %0d)",
+                  side_b.bin.phase_error,
+                  want,
+                  strobe_sync_phase
+                  ));
     end
 
     // The learned shared count, checked in the middle of the slot
@@ -911,11 +940,16 @@ module tb_bin_link;
         sweep_learn_checks++;
         side_index = tick_side(learn_sync_phase);
         if (side_index >= 0) learn_on_tick[side_index]++;
-        board.check(longint'(side_b.bin.shared_count) == (leader_count & 64'hFFFF_FFFF),
-                    $sformatf("tick sweep: shared count %0d learned from a sync at phase %0d, model %0d (grid error %0d)",
-                              side_b.bin.shared_count, learn_sync_phase, leader_count, error));
+        board.check(longint'(side_b.bin.shared_count) == (leader_count & 64'hFFFF_FFFF), $sformatf(
+                    "tick sweep: shared count %0d learned from a sync at phase %0d, model %0d (grid error %0d)",
+                    side_b.bin.shared_count,
+                    learn_sync_phase,
+                    leader_count,
+                    error
+                    ));
       end else begin
-        board.check(0, "tick sweep: no leader slot lines up with the follower's slot after the learn");
+        board.check(0,
+                    "tick sweep: no leader slot lines up with the follower's slot after the learn");
       end
     end
   endfunction
@@ -956,8 +990,8 @@ module tb_bin_link;
     @(posedge clk_a iff side_a.phase == int'(FrameStartPhase) + 4);
     side_a.line_off = 1;
     slots_b(down_count + 4);
-    board.check(!follower_model.up && side_b.bin.state == BinDown,
-                $sformatf("tick sweep: follower not down after the cut with a modem delay of %0d", delay));
+    board.check(!follower_model.up && side_b.bin.state == BinDown, $sformatf(
+                "tick sweep: follower not down after the cut with a modem delay of %0d", delay));
     side_a.line_off = 0;
   endtask
 
@@ -973,24 +1007,30 @@ module tb_bin_link;
     for (int delay = fine_sync - SweepFineWidth; delay <= fine_sync + SweepFineWidth; delay++) begin
       if (delay >= 0 && delay <= int'(BinModemDelayMax)) sweep_point(delay);
     end
-    for (int delay = fine_strobe - SweepFineWidth; delay <= fine_strobe + SweepFineWidth; delay++) begin
+    for (
+        int delay = fine_strobe - SweepFineWidth; delay <= fine_strobe + SweepFineWidth; delay++
+    ) begin
       if (delay >= 0 && delay <= int'(BinModemDelayMax)) sweep_point(delay);
     end
     for (int delay = 0; delay <= int'(BinModemDelayMax); delay += sweep_step) sweep_point(delay);
     sweep_on = 0;
     for (int side = 0; side < TickSides; side++) begin
-      board.check(sync_on_tick[side] > 0 && learn_on_tick[side] > 0 && error_on_tick[side] > 0,
-                  $sformatf("tick sweep: no sync decision at phase %0d with a learn and a PHASE_ERROR check",
-                            side - 1));
-      board.check(strobe_on_tick[side] > 0 && down_on_tick[side] > 0,
-                  $sformatf("tick sweep: no last good strobe at phase %0d before a fall to down", side - 1));
+      board.check(
+          sync_on_tick[side] > 0 && learn_on_tick[side] > 0 && error_on_tick[side] > 0, $sformatf(
+          "tick sweep: no sync decision at phase %0d with a learn and a PHASE_ERROR check", side - 1
+          ));
+      board.check(strobe_on_tick[side] > 0 && down_on_tick[side] > 0, $sformatf(
+                  "tick sweep: no last good strobe at phase %0d before a fall to down", side - 1));
     end
-    $display("tick sweep: %0d delays, %0d state checks, %0d PHASE_ERROR checks, %0d learned counts, %0d falls to down",
-             sweep_points, sweep_state_checks, sweep_error_checks, sweep_learn_checks, sweep_down_checks);
-    $display("tick sweep at phases -1, 0, 1: syncs %0d %0d %0d, strobes %0d %0d %0d, learns %0d %0d %0d, PHASE_ERROR checks %0d %0d %0d, falls %0d %0d %0d",
-             sync_on_tick[0], sync_on_tick[1], sync_on_tick[2], strobe_on_tick[0], strobe_on_tick[1],
-             strobe_on_tick[2], learn_on_tick[0], learn_on_tick[1], learn_on_tick[2], error_on_tick[0],
-             error_on_tick[1], error_on_tick[2], down_on_tick[0], down_on_tick[1], down_on_tick[2]);
+    $display(
+        "tick sweep: %0d delays, %0d state checks, %0d PHASE_ERROR checks, %0d learned counts, %0d falls to down",
+        sweep_points, sweep_state_checks, sweep_error_checks, sweep_learn_checks,
+        sweep_down_checks);
+    $display(
+        "tick sweep at phases -1, 0, 1: syncs %0d %0d %0d, strobes %0d %0d %0d, learns %0d %0d %0d, PHASE_ERROR checks %0d %0d %0d, falls %0d %0d %0d",
+        sync_on_tick[0], sync_on_tick[1], sync_on_tick[2], strobe_on_tick[0], strobe_on_tick[1],
+        strobe_on_tick[2], learn_on_tick[0], learn_on_tick[1], learn_on_tick[2], error_on_tick[0],
+        error_on_tick[1], error_on_tick[2], down_on_tick[0], down_on_tick[1], down_on_tick[2]);
   endtask
 
   // Report
@@ -1003,17 +1043,21 @@ module tb_bin_link;
     $display("frames sent %0d and %0d, corrupted by the modem %0d and %0d", side_a.frames_sent,
              side_b.frames_sent, side_a.frames_corrupted, side_b.frames_corrupted);
     $display("messages sent %0d and %0d, delivered %0d and %0d, lost %0d and %0d", board.sent[0],
-             board.sent[1], board.delivered[1], board.delivered[0], board.rx_lost[1], board.rx_lost[0]);
-    $display("since the last resets: BinMailLost taken %0d and %0d, model %0d and %0d; BinState taken %0d and %0d, changes %0d and %0d; events dropped %0d and %0d",
-             board.lost_taken[0].size(), board.lost_taken[1].size(), board.lost_raised[0].size(),
-             board.lost_raised[1].size(), board.state_taken[0].size(), board.state_taken[1].size(),
-             board.state_raised[0].size(), board.state_raised[1].size(), board.events_dropped[0],
-             board.events_dropped[1]);
-    $display("linked AGC slots %0d, samples good on both sides %0d, pairs compared across sides %0d, sweep cases %0d",
-             board.agc_linked_slots, board.agc_good_samples, board.agc_pairs, sweep_cases);
-    $display("follower requests: extend %0d, shorten %0d, step %0d, checked against the rule %0d; count jumps %0d",
-             side_b.adjust_extend, side_b.adjust_shorten, side_b.adjust_step,
-             side_b.requests_checked, side_b.count_jumps);
+             board.sent[1], board.delivered[1], board.delivered[0], board.rx_lost[1],
+             board.rx_lost[0]);
+    $display(
+        "since the last resets: BinMailLost taken %0d and %0d, model %0d and %0d; BinState taken %0d and %0d, changes %0d and %0d; events dropped %0d and %0d",
+        board.lost_taken[0].size(), board.lost_taken[1].size(), board.lost_raised[0].size(),
+        board.lost_raised[1].size(), board.state_taken[0].size(), board.state_taken[1].size(),
+        board.state_raised[0].size(), board.state_raised[1].size(), board.events_dropped[0],
+        board.events_dropped[1]);
+    $display(
+        "linked AGC slots %0d, samples good on both sides %0d, pairs compared across sides %0d, sweep cases %0d",
+        board.agc_linked_slots, board.agc_good_samples, board.agc_pairs, sweep_cases);
+    $display(
+        "follower requests: extend %0d, shorten %0d, step %0d, checked against the rule %0d; count jumps %0d",
+        side_b.adjust_extend, side_b.adjust_shorten, side_b.adjust_step, side_b.requests_checked,
+        side_b.count_jumps);
   endfunction
 
   initial begin
@@ -1032,12 +1076,13 @@ module tb_bin_link;
     board.down_slots[1] = down_count;
     board.offset[0] = offset_cycles;
     board.offset[1] = offset_cycles;
-    $display("run: follower %0d ppm, modem delay %0d cycles, offset %0d, down count %0d, start error %0d, %s pull-in",
-             ppm, delay_cycles, offset_cycles, down_count, start_error,
-             stimulating_pull_in ? "stimulating" : "quiet");
+    $display(
+        "run: follower %0d ppm, modem delay %0d cycles, offset %0d, down count %0d, start error %0d, %s pull-in",
+        ppm, delay_cycles, offset_cycles, down_count, start_error,
+        stimulating_pull_in ? "stimulating" : "quiet");
 
-    rst_a_n = 0;
-    rst_b_n = 0;
+    rst_a_n  = 0;
+    rst_b_n  = 0;
     enable_a = 0;
     enable_b = 0;
     set_roles(BinLeader, BinFollower);
@@ -1128,23 +1173,28 @@ module tb_bin_link;
     slots_b(4);
 
     // Closing checks
-    board.check(side_b.count_jumps == side_b.jumps_expected,
-                $sformatf("follower gave %0d count jumps, model %0d", side_b.count_jumps,
-                          side_b.jumps_expected));
+    board.check(
+        side_b.count_jumps == side_b.jumps_expected, $sformatf(
+        "follower gave %0d count jumps, model %0d", side_b.count_jumps, side_b.jumps_expected));
     board.check(side_a.count_jumps == 0, "leader gave a count jump");
-    board.check(!board.events_of[1].exists(int'(EvBinCountJump)) && side_b.count_jumps == 0 ||
-                board.events_of[1].exists(int'(EvBinCountJump)) &&
-                board.events_of[1][int'(EvBinCountJump)] == side_b.count_jumps,
+    board.check(!board.events_of[1].exists(int'(EvBinCountJump)
+                ) && side_b.count_jumps == 0 || board.events_of[1].exists(int'(EvBinCountJump)
+                ) && board.events_of[1][int'(EvBinCountJump)] == side_b.count_jumps,
                 "count jumps and their events differ");
     for (int side = 0; side < NumSides; side++) begin
-      board.check(board.expected[side].size() == 0,
-                  $sformatf("side %0d still owes %0d deliveries", side, board.expected[side].size()));
+      board.check(board.expected[side].size() == 0, $sformatf(
+                  "side %0d still owes %0d deliveries", side, board.expected[side].size()));
     end
     board.check(board.agc_pairs > 0, "no linked AGC value compared across the sides");
     for (int side = 0; side < NumSides; side++) begin
-      board.check(int'(side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost) == board.rx_lost[side],
-                  $sformatf("side %0d lost count %0d at the end, model %0d", side,
-                            side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost, board.rx_lost[side]));
+      board.check(
+          int'(side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost) == board.rx_lost[side],
+          $sformatf(
+          "side %0d lost count %0d at the end, model %0d",
+          side,
+          side == 0 ? side_a.bin.mail_lost : side_b.bin.mail_lost,
+          board.rx_lost[side]
+          ));
     end
     board.check(board.alignment_samples > 0, "no locked follower slot measured");
     for (int side = 0; side < NumSides; side++) board.check_events(side);

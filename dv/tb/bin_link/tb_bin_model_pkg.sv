@@ -38,7 +38,7 @@ package tb_bin_model_pkg;
 
   function automatic logic [FrameChips-1:0] frame_chips(input bin_head_t head);
     logic [FrameChips-1:0] chips;
-    logic [DataBits-1:0] data;
+    logic [  DataBits-1:0] data;
     data = {head, crc16(head)};
     chips[FrameChips-1-:16] = SyncChips;
     for (int i = 0; i < DataBits; i++) begin
@@ -56,7 +56,7 @@ package tb_bin_model_pkg;
     for (int i = 0; i < DataBits; i++) begin
       logic first;
       logic second;
-      first = chips[FrameChips-17-2*i];
+      first  = chips[FrameChips-17-2*i];
       second = chips[FrameChips-18-2*i];
       if (first === second || $isunknown(first)) good = 0;
       data[DataBits-1-i] = first;
@@ -79,7 +79,9 @@ package tb_bin_model_pkg;
   function automatic int mail_gap(input int last, input int number);
     int gap;
     gap = 0;
-    while (next_mail_number(last) != number && gap < MailNumbers) begin
+    while (next_mail_number(
+        last
+    ) != number && gap < MailNumbers) begin
       last = next_mail_number(last);
       gap++;
     end
@@ -100,13 +102,13 @@ package tb_bin_model_pkg;
   // Receiver acceptance: up after four good frames in a row with rising count_low, down
   // at the (n + 2)-th slot tick after the last good frame
   class link_model;
-    int consecutive;
-    bit up;
-    int ticks_without;
-    int last_low;
-    int last_good_epoch;
+    int  consecutive;
+    bit  up;
+    int  ticks_without;
+    int  last_low;
+    int  last_good_epoch;
     real last_good_start;
-    int whole_run;
+    int  whole_run;
 
     function new();
       clear();
@@ -136,7 +138,7 @@ package tb_bin_model_pkg;
         if (consecutive >= BinUpFrames) up = 1;
       end else begin
         consecutive = 0;
-        whole_run = 0;
+        whole_run   = 0;
       end
     endfunction
 
@@ -223,13 +225,13 @@ package tb_bin_model_pkg;
   endfunction
 
   typedef struct {
-    real          arrive_time;
-    real          start_time;
-    int           epoch;
-    bit           good;
-    longint       serial;
-    longint       count;
-    bin_head_t    head;
+    real       arrive_time;
+    real       start_time;
+    int        epoch;
+    bit        good;
+    longint    serial;
+    longint    count;
+    bin_head_t head;
   } arrival_t;
 
   typedef struct {
@@ -386,7 +388,7 @@ package tb_bin_model_pkg;
     // Sender and receiver resets
 
     function void clear_sender(int side);
-      tx_number[side] = 0;
+      tx_number[side]   = 0;
       tx_position[side] = -1;
       writes[side].delete();
     endfunction
@@ -414,7 +416,7 @@ package tb_bin_model_pkg;
     endfunction
 
     function void side_reset(int side);
-      in_reset[side] = 1;
+      in_reset[side]   = 1;
       reset_time[side] = $realtime;
       reset_epoch[side]++;
       // Shared counts repeat after a reset, so the AGC records start again on both sides
@@ -440,7 +442,7 @@ package tb_bin_model_pkg;
       early_queue[side].delete();
       late_queue[side].delete();
       mail_queue[side].delete();
-      rx_position[side] = -1;
+      rx_position[side]   = -1;
       rx_next_known[side] = 0;
       expected[side].delete();
       model_up_seen[side] = 0;
@@ -466,7 +468,8 @@ package tb_bin_model_pkg;
       arrival.serial = slot;
       arrival.count = count;
       arrival.head = head;
-      if (count >= 0 && enabled[receiver] && !in_reset[receiver]) good_by_count[receiver][count] = good;
+      if (count >= 0 && enabled[receiver] && !in_reset[receiver])
+        good_by_count[receiver][count] = good;
       early_queue[receiver].push_back(arrival);
       late_queue[receiver].push_back(arrival);
       mail_queue[receiver].push_back(arrival);
@@ -476,12 +479,12 @@ package tb_bin_model_pkg;
     function bit heard(int side, arrival_t arrival);
       return enabled[side] && !in_reset[side] &&
              arrival.arrive_time - (FrameChips * LinkChipCycles - 40) * period[other(side)] >=
-             listening_time[side];
+          listening_time[side];
     endfunction
 
     // Arrivals up to now, in order
     function void take_arrivals(int side, real now_time);
-      bit was_up;
+      bit  was_up;
       real margin_time;
       margin_time = ArrivalMarginCycles * period[side];
       while (early_queue[side].size() > 0 && early_queue[side][0].arrive_time - margin_time <= now_time) begin
@@ -515,9 +518,11 @@ package tb_bin_model_pkg;
     function int count_range(int first, int last);
       int steps;
       int number;
-      steps = 0;
+      steps  = 0;
       number = first;
-      while (number != next_mail_number(last) && steps < MailNumbers) begin
+      while (number != next_mail_number(
+          last
+      ) && steps < MailNumbers) begin
         number = next_mail_number(number);
         steps++;
       end
@@ -601,20 +606,36 @@ package tb_bin_model_pkg;
       mail_take(side, now_time + DeliveryEarlyCycles * period[side]);
       delivered[side]++;
       if (expected[side].size() == 0) begin
-        check(0, $sformatf("side %0d delivered word %08h number %0d that the model does not deliver",
-                           side, word, number));
+        check(0, $sformatf(
+              "side %0d delivered word %08h number %0d that the model does not deliver",
+              side,
+              word,
+              number
+              ));
         return;
       end
       delivery = expected[side].pop_front();
-      check(now_time >= delivery.due_time - DeliveryEarlyCycles * period[side],
-            $sformatf("side %0d delivered number %0d %0.1f ns before its last byte arrived",
-                      side, number, delivery.due_time - now_time));
-      check(word == delivery.word && number == delivery.number,
-            $sformatf("side %0d delivered word %08h number %0d, model %08h number %0d",
-                      side, word, number, delivery.word, delivery.number));
-      check(lost == delivery.lost,
-            $sformatf("side %0d lost count %0d at delivery of number %0d, model %0d",
-                      side, lost, number, delivery.lost));
+      check(now_time >= delivery.due_time - DeliveryEarlyCycles * period[side], $sformatf(
+            "side %0d delivered number %0d %0.1f ns before its last byte arrived",
+            side,
+            number,
+            delivery.due_time - now_time
+            ));
+      check(word == delivery.word && number == delivery.number, $sformatf(
+            "side %0d delivered word %08h number %0d, model %08h number %0d",
+            side,
+            word,
+            number,
+            delivery.word,
+            delivery.number
+            ));
+      check(lost == delivery.lost, $sformatf(
+            "side %0d lost count %0d at delivery of number %0d, model %0d",
+            side,
+            lost,
+            number,
+            delivery.lost
+            ));
       lost_reported[side] = lost;
     endfunction
 
@@ -632,16 +653,27 @@ package tb_bin_model_pkg;
           missing++;
         end
         if (next == raised.size()) begin
-          check(0, $sformatf("side %0d took %s event %0d of %0d with argument %0h, which the model does not raise there",
-                             side, name, index + 1, taken.size(), taken[index]));
+          check(0, $sformatf(
+                "side %0d took %s event %0d of %0d with argument %0h, which the model does not raise there",
+                side,
+                name,
+                index + 1,
+                taken.size(),
+                taken[index]
+                ));
           return;
         end
         next++;
       end
       missing += raised.size() - next;
-      check(missing <= events_dropped[side],
-            $sformatf("side %0d took %0d %s events, model %0d, with %0d events dropped", side,
-                      taken.size(), name, raised.size(), events_dropped[side]));
+      check(missing <= events_dropped[side], $sformatf(
+            "side %0d took %0d %s events, model %0d, with %0d events dropped",
+            side,
+            taken.size(),
+            name,
+            raised.size(),
+            events_dropped[side]
+            ));
     endfunction
 
     function void check_events(int side);
@@ -658,8 +690,9 @@ package tb_bin_model_pkg;
           now_time > expected[side][0].due_time + DeliveryLateCycles * period[side]) begin
         delivery_t delivery;
         delivery = expected[side].pop_front();
-        check(0, $sformatf("side %0d never delivered number %0d word %08h", side, delivery.number,
-                           delivery.word));
+        check(0, $sformatf(
+              "side %0d never delivered number %0d word %08h", side, delivery.number, delivery.word
+              ));
       end
     endfunction
 
@@ -675,43 +708,57 @@ package tb_bin_model_pkg;
     // Frames without a byte name the last message started, 0 before any since the reset
     function void mail_sent_field(int side, bin_head_t head);
       if (!head.mail_valid) begin
-        check(tx_position[side] < 0 || tx_position[side] == BinMailBytes - 1,
-              $sformatf("side %0d stopped a message after byte %0d", side, tx_position[side]));
+        check(tx_position[side] < 0 || tx_position[side] == BinMailBytes - 1, $sformatf(
+              "side %0d stopped a message after byte %0d", side, tx_position[side]));
         tx_position[side] = -1;
-        check(head.mail_byte == 0 && head.mail_pos == 0 &&
-              int'(head.mail_num) == tx_number[side],
-              $sformatf("side %0d sent number %0d position %0d byte %02h without mail_valid, last message started %0d",
-                        side, head.mail_num, head.mail_pos, head.mail_byte, tx_number[side]));
+        check(head.mail_byte == 0 && head.mail_pos == 0 && int'(head.mail_num) == tx_number[side],
+              $sformatf(
+              "side %0d sent number %0d position %0d byte %02h without mail_valid, last message started %0d",
+              side,
+              head.mail_num,
+              head.mail_pos,
+              head.mail_byte,
+              tx_number[side]
+              ));
         return;
       end
       if (tx_position[side] < 0 || tx_position[side] == BinMailBytes - 1) begin
         mail_write_t write;
-        check(head.mail_pos == 0,
-              $sformatf("side %0d started a message at position %0d", side, head.mail_pos));
+        check(head.mail_pos == 0, $sformatf(
+              "side %0d started a message at position %0d", side, head.mail_pos));
         if (writes[side].size() == 0) begin
-          check(0, $sformatf("side %0d sent message %0d that the host never wrote", side,
-                             head.mail_num));
+          check(0, $sformatf(
+                "side %0d sent message %0d that the host never wrote", side, head.mail_num));
           tx_position[side] = -1;
           return;
         end
         write = writes[side].pop_front();
-        check(int'(head.mail_num) == next_mail_number(tx_number[side]),
-              $sformatf("side %0d numbered a message %0d after %0d", side, head.mail_num,
-                        tx_number[side]));
+        check(int'(head.mail_num) == next_mail_number(tx_number[side]), $sformatf(
+              "side %0d numbered a message %0d after %0d", side, head.mail_num, tx_number[side]));
         tx_number[side] = int'(head.mail_num);
         tx_word[side] = write.word;
         tx_position[side] = 0;
         sent[side]++;
       end else begin
-        check(int'(head.mail_pos) == tx_position[side] + 1 &&
-              int'(head.mail_num) == tx_number[side],
-              $sformatf("side %0d sent number %0d position %0d after number %0d position %0d",
-                        side, head.mail_num, head.mail_pos, tx_number[side], tx_position[side]));
+        check(
+            int'(head.mail_pos) == tx_position[side] + 1 && int'(head.mail_num) == tx_number[side],
+            $sformatf(
+            "side %0d sent number %0d position %0d after number %0d position %0d",
+            side,
+            head.mail_num,
+            head.mail_pos,
+            tx_number[side],
+            tx_position[side]
+            ));
         tx_position[side] = int'(head.mail_pos);
       end
-      check(head.mail_byte == tx_word[side][8*head.mail_pos+:8],
-            $sformatf("side %0d sent byte %02h at position %0d of word %08h", side, head.mail_byte,
-                      head.mail_pos, tx_word[side]));
+      check(head.mail_byte == tx_word[side][8*head.mail_pos+:8], $sformatf(
+            "side %0d sent byte %02h at position %0d of word %08h",
+            side,
+            head.mail_byte,
+            head.mail_pos,
+            tx_word[side]
+            ));
     endfunction
 
     // Both sides pair the same two samples, delayed by K, and agree bit for bit
@@ -720,36 +767,52 @@ package tb_bin_model_pkg;
       sample = count - BinAgcPairDelay - AgcSampleLag;
       agc_linked_slots++;
       // Only samples whose frames arrived good on both sides are bit-equal
-      if (!(good_by_count[0].exists(sample + 1) && good_by_count[0][sample+1] &&
-            good_by_count[1].exists(sample + 1) && good_by_count[1][sample+1])) begin
+      if (!(good_by_count[0].exists(
+              sample + 1
+          ) && good_by_count[0][sample+1] && good_by_count[1].exists(
+              sample + 1
+          ) && good_by_count[1][sample+1])) begin
         return;
       end
       agc_good_samples++;
       // Both sides decide from the same two frames, so they pair the same samples
       if (own_by_count[other(side)].exists(count)) begin
-        check(linked_by_count[other(side)].exists(count),
-              $sformatf("shared slot %0d paired on side %0d only", count, side));
+        check(linked_by_count[other(side)].exists(count), $sformatf(
+              "shared slot %0d paired on side %0d only", count, side));
       end
       if (linked_by_count[other(side)].exists(count)) begin
         agc_pairs++;
-        check(linked_by_count[other(side)][count] == linked_by_count[side][count],
-              $sformatf("linked attenuation of shared slot %0d: side %0d %0d, side %0d %0d", count,
-                        side, linked_by_count[side][count], other(side),
-                        linked_by_count[other(side)][count]));
+        check(linked_by_count[other(side)][count] == linked_by_count[side][count], $sformatf(
+              "linked attenuation of shared slot %0d: side %0d %0d, side %0d %0d",
+              count,
+              side,
+              linked_by_count[side][count],
+              other(
+                  side
+              ),
+              linked_by_count[other(
+                  side
+              )][count]
+              ));
       end
       if (own_by_count[0].exists(sample) && own_by_count[1].exists(sample)) begin
         logic [AgcAttenW-1:0] want;
         logic [AgcAttenW-1:0] first;
         logic [AgcAttenW-1:0] second;
-        first = link_value(own_by_count[0][sample]);
+        first  = link_value(own_by_count[0][sample]);
         second = link_value(own_by_count[1][sample]);
-        want = first > second ? first : second;
-        check(linked_by_count[side][count] == want,
-              $sformatf("side %0d linked attenuation %0d in shared slot %0d, model %0d (%0d, %0d)",
-                        side, linked_by_count[side][count], count, want, own_by_count[0][sample],
-                        own_by_count[1][sample]));
-        check(linked_by_count[side][count] >= own_by_count[side][sample],
-              $sformatf("side %0d linked attenuation below its own", side));
+        want   = first > second ? first : second;
+        check(linked_by_count[side][count] == want, $sformatf(
+              "side %0d linked attenuation %0d in shared slot %0d, model %0d (%0d, %0d)",
+              side,
+              linked_by_count[side][count],
+              count,
+              want,
+              own_by_count[0][sample],
+              own_by_count[1][sample]
+              ));
+        check(linked_by_count[side][count] >= own_by_count[side][sample], $sformatf(
+              "side %0d linked attenuation below its own", side));
       end
     endfunction
 
@@ -758,12 +821,15 @@ package tb_bin_model_pkg;
     function void check_agc_unpaired(int side, longint count);
       longint sample;
       sample = count - BinAgcPairDelay - AgcSampleLag;
-      if (!(good_by_count[0].exists(sample + 1) && good_by_count[0][sample+1] &&
-            good_by_count[1].exists(sample + 1) && good_by_count[1][sample+1])) begin
+      if (!(good_by_count[0].exists(
+              sample + 1
+          ) && good_by_count[0][sample+1] && good_by_count[1].exists(
+              sample + 1
+          ) && good_by_count[1][sample+1])) begin
         return;
       end
-      check(!linked_by_count[other(side)].exists(count),
-            $sformatf("shared slot %0d paired on side %0d only", count, other(side)));
+      check(!linked_by_count[other(side)].exists(count), $sformatf(
+            "shared slot %0d paired on side %0d only", count, other(side)));
     endfunction
 
     // Follower grid against the leader grid plus the offset, in cycles
@@ -780,8 +846,8 @@ package tb_bin_model_pkg;
     function bit leader_slot(int side, real tick_time, output longint count, output int error);
       real target_time;
       real best;
-      int best_index;
-      best_index = -1;
+      int  best_index;
+      best_index  = -1;
       target_time = tick_time - offset[side] * period[side];
       for (int i = 0; i < leader_tick_time.size(); i++) begin
         real distance;

@@ -271,10 +271,10 @@ module tb_control;
       if (scrub_mem.we) begin
         scrub_writebacks <= scrub_writebacks + 1;
       end else begin
-        scrub_reads  <= scrub_reads + 1;
+        scrub_reads <= scrub_reads + 1;
         scrub_rvalid <= 1'b1;
-        scrub_rdata  <= {20'h5A5A5, scrub_mem.addr};
-        scrub_corr   <= (scrub_mem.ram == RamCoef) && (scrub_mem.addr == CorrectedAddr);
+        scrub_rdata <= {20'h5A5A5, scrub_mem.addr};
+        scrub_corr <= (scrub_mem.ram == RamCoef) && (scrub_mem.addr == CorrectedAddr);
         scrub_double <= ((scrub_mem.ram == RamHist) && (scrub_mem.addr == DoubleAddr)) ||
             ((scrub_mem.ram == RamCoef) && (scrub_mem.addr == FitDoubleAddr));
         if (scrub_mem.ram == RamCoef && int'(scrub_mem.addr) > scrub_coef_last) begin
@@ -468,7 +468,7 @@ module tb_control;
   always @(posedge clk) begin
     if (bin.mail_tx_valid) begin
       bin_mail_writes <= bin_mail_writes + 1;
-      bin_mail_word <= bin.mail_tx_word;
+      bin_mail_word   <= bin.mail_tx_word;
       if (!bin.mail_tx_ready) begin
         errors++;
         $error("mailbox word offered while the sender cannot take it");
@@ -1681,15 +1681,15 @@ module tb_control;
                  value, 1'b0);
       port_model[port_regs[r].addr] = value & port_regs[r].keep;
       // Read in the transfer right after the write
-      port_read($sformatf("%s, register 0x%03h", what, port_regs[r].addr), port_regs[r].addr,
-                data, 1'b0);
-      expect_equal($sformatf("%s, register 0x%03h after its write", what, port_regs[r].addr),
-                   data, port_model[port_regs[r].addr]);
+      port_read($sformatf("%s, register 0x%03h", what, port_regs[r].addr), port_regs[r].addr, data,
+                1'b0);
+      expect_equal($sformatf("%s, register 0x%03h after its write", what, port_regs[r].addr), data,
+                   port_model[port_regs[r].addr]);
     end
     // Back-to-back reads of all of them
     foreach (port_regs[r]) begin
-      port_read($sformatf("%s, second read of 0x%03h", what, port_regs[r].addr),
-                port_regs[r].addr, data, 1'b0);
+      port_read($sformatf("%s, second read of 0x%03h", what, port_regs[r].addr), port_regs[r].addr,
+                data, 1'b0);
       expect_equal($sformatf("%s, second read of 0x%03h", what, port_regs[r].addr), data,
                    port_model[port_regs[r].addr]);
     end
@@ -1910,7 +1910,7 @@ module tb_control;
     expect_equal("mailbox word", bin_mail_word, 32'hCAFE_F00D);
     check_reg(RegBinMailTx, '1, 32'd0);
     bin_tx_busy = 1'b1;
-    bin_tx_num = 4'd7;
+    bin_tx_num  = 4'd7;
     write_reg(RegBinMailTx, 32'h1111_1111, 1'b1);
     expect_equal("no word offered while busy", bin_mail_writes, writes + 1);
     bin_rx_valid = 1'b1;
@@ -1926,7 +1926,7 @@ module tb_control;
     expect_equal("received word reads", bin_rx_reads, writes + 1);
     check_reg(RegBinMailStatus, '1, {16'd3, 4'd0, 4'd9, 4'd7, 2'd0, 1'b1, 1'b1});
     expect_equal("status read is no word read", bin_rx_reads, writes + 1);
-    bin_tx_busy = 1'b0;
+    bin_tx_busy  = 1'b0;
     bin_rx_valid = 1'b0;
 
     // Interrupt causes, bits 7 to 10
@@ -2000,7 +2000,7 @@ module tb_control;
       bank = compute_map.bank;
       wait_compute_tick();
       count = bin.shared_count;
-      due = late || ((count - slot) < 32'h8000_0000);
+      due   = late || ((count - slot) < 32'h8000_0000);
       @(negedge clk);
       expect_equal($sformatf("%s, compute tick %0d at count %0d", what, t, count - slot),
                    compute_map.bank != bank, due);
@@ -2165,7 +2165,7 @@ module tb_control;
   longint last_write_cycle = -1;
   longint mute_rise_cycle = -1;
   longint mute_fall_cycle = -1;
-  logic rcv_mute_q = 1'b1;
+  logic   rcv_mute_q = 1'b1;
 
   always @(posedge clk) begin
     if (psel && penable && pready && pwrite) last_write_cycle <= cycle;
@@ -2219,7 +2219,7 @@ module tb_control;
     pstrb = 4'hF;
     @(negedge clk);
     penable = 1'b1;
-    strobe = 1'b1;
+    strobe  = 1'b1;
     finish_access("write with a strobe", unused, err, waited);
     strobe = 1'b0;
     expect_equal("write with a strobe, PSLVERR", err, 0);
@@ -2238,7 +2238,7 @@ module tb_control;
     paddr = addr;
     @(negedge clk);
     penable = 1'b1;
-    strobe = 1'b1;
+    strobe  = 1'b1;
     @(negedge clk);
     strobe = 1'b0;
     finish_access("read with a strobe", data, err, waited);
@@ -2356,8 +2356,8 @@ module tb_control;
     for (int i = 0; i < int'(FitPathWords) + 3; i++) begin
       index = i % int'(FitPathWords);
       port_read($sformatf("tap %0d", index), RegAfcTapData, data, 1'b0);
-      expect_equal($sformatf("tap %0d", index), data,
-                   {{(32 - AfcTapW) {afc_taps[index][AfcTapW-1]}}, afc_taps[index]});
+      expect_equal($sformatf("tap %0d", index), data, {
+                   {(32 - AfcTapW) {afc_taps[index][AfcTapW-1]}}, afc_taps[index]});
     end
     check_reg(RegAfcTapAddr, '1, 32'h8000_0003);
 
@@ -2579,7 +2579,7 @@ module tb_control;
     start_block_reset_with_write(RegAcCtrl, 32'h0);
     @(negedge clk);
     link_locked = 1'b1;
-    link_state = 2'd2;
+    link_state  = 2'd2;
     check_rcv_mute("no map", 1'b1);
     write_reg(RegCtrl, 32'h1, 1'b0);
     wait_cycles(3);
@@ -2633,13 +2633,13 @@ module tb_control;
     raise_and_expect("framer fault", EvFaultFramer, 1'b0, 6'h08);
     @(negedge clk);
     link_locked = 1'b0;
-    link_state = 2'd0;
+    link_state  = 2'd0;
     wait_cycles(4);
     expect_equal("link loss mutes stimulation", mute_out, 1);
     check_rcv_mute("link loss", 1'b0);
     @(negedge clk);
     link_locked = 1'b1;
-    link_state = 2'd2;
+    link_state  = 2'd2;
     wait_mute_release();
     drain_log();
 
@@ -2727,7 +2727,8 @@ module tb_control;
     check_reg(RegCoefAddr, '1, 32'h8000_0000 | 32'(CoefWordsAll));
     expect_equal("filter word below the paths", coef_model[FitPathBase-1], 32'hC000_0001);
     expect_equal("first fitted word", coef_model[FitPathBase], 32'hC000_0002);
-    expect_equal("last fitted word", coef_model[CoefWordsAll-1], 32'hC000_0000 + 32'(FitPathWords + 1));
+    expect_equal("last fitted word", coef_model[CoefWordsAll-1],
+                 32'hC000_0000 + 32'(FitPathWords + 1));
 
     // While running only the fitted-path words are open
     write_reg(RegCtrl, 32'h1, 1'b0);

@@ -51,7 +51,7 @@ module tb_decimator;
       .rear          (rear),
       .aux           (aux),
       .mic_excluded_o(mic_excluded),
-      .events           (evt)
+      .events        (evt)
   );
 
   initial begin

@@ -12,7 +12,7 @@ module tb_framer;
   logic clk = 1'b0;
   logic rst_n;
   logic blk_rst_n;
-  bit hold_events;
+  bit   hold_events;
   always #5 clk = !clk;
 
   blw_tick_if tick ();
@@ -388,8 +388,13 @@ module tb_framer;
         checks++;
         if (expected_events.size() == 0) fail("no fault event waits at the datapath reset");
         if (!events.valid || events.evt !== expected_events[0] || events.lost != '0) begin
-          fail($sformatf("held fault event in reset: valid %b event %02x arg %06x lost %0d",
-                         events.valid, events.evt.code, events.evt.arg, events.lost));
+          fail($sformatf(
+               "held fault event in reset: valid %b event %02x arg %06x lost %0d",
+               events.valid,
+               events.evt.code,
+               events.evt.arg,
+               events.lost
+               ));
         end
         if (link_tx !== 1'b0 && phase > ResetPhase) fail("line not low in reset");
       end else begin

@@ -29,15 +29,15 @@ module tb_link_super;
   logic bt_line;
 
   blw_link_super dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
       .blk_rst_ni(rst_n),
-      .tick     (tick),
-      .map      (map),
-      .bt_rx_i  (bt_line),
-      .cmd      (cmd),
-      .link_ctrl(link_ctrl),
-      .events   (evt)
+      .tick      (tick),
+      .map       (map),
+      .bt_rx_i   (bt_line),
+      .cmd       (cmd),
+      .link_ctrl (link_ctrl),
+      .events    (evt)
   );
 
   // Reference CRC-16/CCITT-FALSE, bit by bit
@@ -1011,7 +1011,7 @@ module tb_link_super;
     int loss_slot;
     int lost_before;
     int drops_before;
-    lost_before = lost_events;
+    lost_before  = lost_events;
     drops_before = lock_drops;
     stim_percent = 100;
     wait_slots(2);
@@ -1051,7 +1051,7 @@ module tb_link_super;
     int lost_before;
     int strobe_phase;
     int drops_before;
-    lost_before = lost_events;
+    lost_before  = lost_events;
     drops_before = lock_drops;
     strobe_phase = -1;
     for (int tries = 0; tries < 8 && strobe_phase != 0; tries++) begin
@@ -1078,9 +1078,10 @@ module tb_link_super;
     while (slot_number < loss_slot) @(posedge clk);
     check(link_ctrl.locked, "loss_tick_unlocked: lock lost before the tick of the idle slot");
     while (phase != 2) @(posedge clk);
-    check(!link_ctrl.locked && lock_drops == drops_before + 1 && lock_drop_phase == 1 &&
+    check(
+        !link_ctrl.locked && lock_drops == drops_before + 1 && lock_drop_phase == 1 &&
               !unlocked_next,
-          "loss_tick_unlocked: lock not lost at the tick of the idle slot");
+        "loss_tick_unlocked: lock not lost at the tick of the idle slot");
     check(issue_tx[issue] == 0, "loss_tick_unlocked: command sent in the slot that loses the link");
     check(issue_end[issue] == 0 && link_ctrl.queue_level == 1,
           "loss_tick_unlocked: command left the queue at the loss");

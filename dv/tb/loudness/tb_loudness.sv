@@ -32,7 +32,7 @@ module tb_loudness;
   blw_event_if fault ();
 
   blw_loudness dut (
-      .clk_i (clk_i),
+      .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .blk_rst_ni(blk_rst_ni),
       .map       (map),
@@ -126,8 +126,8 @@ module tb_loudness;
     if (!fault.valid || fault.evt.code != EvFaultLoudness ||
         fault.evt.arg != EventArgW'(force_chan) || fault.lost != '0) begin
       errors++;
-      $error("%s: fault event valid %0b code %0h arg %0d lost %0d, want channel %0d held",
-             when, fault.valid, fault.evt.code, fault.evt.arg, fault.lost, force_chan);
+      $error("%s: fault event valid %0b code %0h arg %0d lost %0d, want channel %0d held", when,
+             fault.valid, fault.evt.code, fault.evt.arg, fault.lost, force_chan);
     end
   endtask
 
@@ -186,10 +186,10 @@ module tb_loudness;
     map.elec_disable = '0;
     load_map(0);
     in.valid = 1'b0;
-    in.chan  = '0;
-    in.last  = 1'b0;
-    in.data  = '0;
-    rst_ni   = 1'b0;
+    in.chan = '0;
+    in.last = 1'b0;
+    in.data = '0;
+    rst_ni = 1'b0;
     blk_rst_ni = 1'b0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;

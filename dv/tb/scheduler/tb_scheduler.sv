@@ -321,8 +321,8 @@ module tb_scheduler;
     if (poison_before_reset && latest.reset_flushed && !latest.poisoned) n_poison_cleared++;
     poison_before_reset = 1'b0;
     flushed = latest.flushed || mute_rise;
-    whole   = latest.done && latest.count == latest.received;
-    ev.arg  = EventArgW'(frame_count);
+    whole = latest.done && latest.count == latest.received;
+    ev.arg = EventArgW'(frame_count);
     if (latest.poisoned) begin
       ev.code = EvListPoisoned;
       expected_events.push_back(ev);
@@ -698,8 +698,9 @@ module tb_scheduler;
              n_overrun, n_stale, n_incomplete, n_late);
     $display("late or incomplete but not watched %0d (after a reset %0d), skipped passes %0d",
              n_unwatched, n_reset_quiet, n_skipped);
-    $display("poisoned %0d (after a reset %0d, cleared by a reset %0d), flushed by a mute %0d, releases %0d, swaps %0d",
-             n_poisoned, n_reset_poisoned, n_poison_cleared, n_flushed, n_release, n_swaps);
+    $display(
+        "poisoned %0d (after a reset %0d, cleared by a reset %0d), flushed by a mute %0d, releases %0d, swaps %0d",
+        n_poisoned, n_reset_poisoned, n_poison_cleared, n_flushed, n_release, n_swaps);
     if (n_issued == 0 || n_drop[DropBank] == 0 || n_drop[DropDisabled] == 0 || n_drop[DropInterval] == 0 ||
         n_drop[DropRepeat] == 0 || n_drop[DropCount] == 0 || n_stale == 0 || n_incomplete == 0 ||
         n_unwatched == 0 || n_skipped == 0 || resets_done < 2 || n_reset_quiet == 0 ||
