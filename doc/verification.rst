@@ -1020,6 +1020,18 @@ event_burst             coefficient and history corrections in the same cycle, 2
                         one is either logged or counted in ``EVENT_COUNT.DROPPED``
 event_stall             the testbench hook stalls the log while back frames fail their CRC. One
                         ``BtCrcError`` is logged and the others counted
+soft_reset_events       the testbench hook stalls the log while the loudness unit holds a
+                        ``FaultLoudness`` and the supervisor a ``BtCrcError`` and a ``CmdDone``. A
+                        soft reset is written with the log still stalled, and with its access
+                        cycle two cycles before to two cycles after the first cycle in which the
+                        log can take an event again. Every held event is logged or counted in
+                        ``DROPPED``, ``FAULT_STATUS`` bit 2 and ``FAULT_TIME[2]`` are set, and one
+                        ``LinkLost`` is logged
+scrub_soft_reset        a soft reset 500 to 504 cycles after ``SCRUB_CTRL`` enables the scrubber
+                        with the block stopped, in five runs after a block reset each, then 24 soft
+                        resets spread over the slot while the block stimulates with ``INTERVAL``
+                        64. A planted single-bit error is corrected once, the sweeps go on,
+                        ``SCRUB_CTRL`` is kept, and no bound checker fires
 event_frontend_burst    the codec runs at twice and at half its word rate in turn, so the resampler
                         drops words (``I2sSlip`` arg 1) and repeats them (arg 0) at most reads,
                         while a stuck front capsule sets and clears ``MicFlags``. In the fast
@@ -1379,6 +1391,10 @@ Ports during the soft reset         reset_state, reset_edges    pdm_clk_o and li
 Ports after the soft reset          reset_edges, reset_state    CMD_PUSH served in the first cycle,
                                                                 COEF_DATA refused until the 1,024-cycle
                                                                 clearing ends, then served
+Events held at a soft reset         soft_reset_events           logged after the reset or counted, fault
+                                                                bit and FAULT_TIME set
+Scrub read aborted by a soft reset  scrub_soft_reset            request dropped while its responder is
+                                                                in reset, word read again
 ==================================  ==========================  ========================================
 
 Host port and registers
