@@ -1678,7 +1678,9 @@ the leader against its shared count of the slot lined up with that frame. The li
 no longer locked when the frame's ``count_low`` differs from bits 3:0 of that shared
 count, or when the frame completes a whole count c (below) that differs from it. For
 either check ``STATE`` reads up from the fifth cycle after the frame's good strobe, and
-the next lock learns the offset again. The checks catch a leader that was reset while
+the next lock learns the offset again. The checks start with the frame after the one at
+which the present lock has learned its offset, so a lock that still waits for a whole
+count checks no frame. The checks catch a leader that was reset while
 its new grid fell inside the lock window and all of its frames while down were lost
 (:doc:`protocol`, reset_in_window). ``count_low`` shows such a restart at the first good
 frame after the gap, unless the new count is a multiple of 16 away from the old one.

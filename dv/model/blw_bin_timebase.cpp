@@ -146,9 +146,11 @@ void BinTimebaseModel::take_good(const Pending& frame) {
 
   // A locked follower falls back to up when the leader's count no longer fits the learned
   // offset: count_low in every frame, and the whole count where the frame completes one.
+  // The checks wait until the present lock has learned its offset.
   const bool was_locked = link_.status.state == kBinLocked;
   link_.good(frame.fields, phase_error(), !frame.strobe_seen);
-  if (follower && was_locked && count_valid_ && from_leader && link_.status.state == kBinLocked) {
+  if (follower && was_locked && count_valid_ && learned_in_lock_ && from_leader &&
+      link_.status.state == kBinLocked) {
     const uint32_t ours = slot_count(aligned);
     const bool low_differs = (ours ^ static_cast<uint32_t>(frame.fields.count_low)) & 0xFu;
     if (low_differs || (whole_count && far_count != ours)) {
