@@ -279,12 +279,6 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - A scrub read that is in flight when a soft reset stops the scrubber reports
   no double-bit error. The word is kept and its error is reported at its next
   read by the MAC or the scrubber.
-- `scrub_soft_reset` fails and is listed in `dv/tests/known_failures_top.txt`.
-  When a soft reset aborts a scrub read that waits for its
-  grant, the scrubber drops its request, and the control checker's assertion
-  that an ungranted request stays up fires. The word is read again after the
-  reset and the ports are right: `SCRUB_CTRL` is kept, the sweeps go on and the
-  planted single-bit error is corrected once.
 - In `ded_swap` the error found by the scrubber is only bounded to 40,000
   cycles from its injection, because the scrub position is not visible at the
   ports. The latency tests locate the worst onset within 20 cycles.
@@ -386,15 +380,6 @@ Binaural link:
   the link has run; `bin_link_loss`, `bin_mailbox`, `bin_timed_commit` and
   `bin_relock_commit` compare those events with the binaural model instead.
   `BinStep` is compared within 6 cycles.
-- `bin_leader_reset_16 2` (CI list) is listed in
-  `dv/tests/known_failures_top.txt`. The leader's restart moves the shared
-  count by 405 slots, and the follower falls to up at the first leader frame
-  after the gap and locks again at the second, as the model expects. At the
-  third frame, which still cannot complete a whole count, the block stays
-  locked, while the model applies the count check of a locked follower with
-  `COUNT_VALID` at 1 and falls to up once more until the fourth frame. The
-  specification does not say whether the check waits for the new offset after
-  a re-lock. Seed 1, which moves the count by 400 slots, passes.
 - A far frame whose last chip a line cut leaves short is taken as bad by the
   reference model, as the block did in the one run that shows it. The
   specification does not say how the receiver decides such a chip.
