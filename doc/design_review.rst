@@ -594,3 +594,78 @@ run times held.
        ``AcPathError``, the host rewrites the word while the block runs, a restart
        reloads both paths, and a restart that needs the unmended path mutes the
        receiver alone within a sample.
+
+Findings on the block with the acoustic path
+--------------------------------------------
+
+These faults were shown on concrete cases, at the ports or by reading the RTL, in the
+block as it stood with the acoustic path. After each mend the RTL was searched for the
+same cause, and the places found there are listed as their own rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - 37
+     - CIS with 6 channels and F = 7, ``bt_timeout`` 14. A host command waits for the
+       only idle slot of the frame, and the slot tick that starts it also expires the
+       silence timeout. The supervisor was still locked in that cycle, so it handed the
+       command to the framer, carried its sent mark into the lost state and escaped the
+       failure at the loss. After the re-lock the command was sent again with its old
+       number, and the implant executed it twice. A status frame with the locked bit
+       clear on a tick did the same.
+     - high
+     - No host command is handed over in a cycle that ends the locked state. It stays
+       queued and goes out after the re-lock with a new number. The supervisor's checker
+       asserts that no host command leaves in such a cycle.
+     - ``cmd_at_link_loss`` 1 to 5 (``make test-top``): one execution after the re-lock,
+       with the loss at the tick, one cycle after it and nine cycles before it, with
+       ``cmd_retries`` 2 and 0. The supervisor's unit testbench places both causes on
+       the tick.
+   * - 38
+     - A command's retry waits for an idle slot when its late ack arrives. The command
+       ends and the next one takes the offer at once, and the checker's rule that an
+       offered command stays stable fired, although the ports were right.
+     - low
+     - The checker allows a new offer after a command's end, as long as the new command
+       has not been sent yet.
+     - ``cmd_late_ack 1`` (``make test-top``), the supervisor's unit testbench.
+   * - 39
+     - A follower locked with a valid count, the leader reset in a slot whose count is a
+       multiple of 16, its new grid 3 cycles from the old one and its next six frames
+       lost. ``count_low`` matched, so the follower stayed locked with a shared count
+       884,336 slots off for as long as the link held, and a timed commit would swap on
+       the two sides in different slots.
+     - high
+     - A locked follower also compares the whole count whenever a frame completes one.
+       The checks start once the present lock has learned its offset.
+     - ``bin_leader_reset_16`` 1 and 2 (``make test-top``): fall to up, re-lock, the
+       leader's count and ``BinCountJump`` as predicted, for moves of 400 and 405
+       slots. The binaural unit testbench (``reset_on_whole_count``).
+   * - 40
+     - An event that a unit held for the log when a soft reset started (one that lost
+       the log's arbitration in that cycle, or one behind another event of its unit) was
+       cleared with its unit, with no record, no count in ``DROPPED`` and no
+       ``FAULT_STATUS`` bit.
+     - medium
+     - Every unit keeps its event places and its event port on the block reset, and a
+       unit in reset raises no event. A shared checker asserts both for every unit.
+     - ``soft_reset_events 1`` (``make test-top``): a held ``FaultLoudness``,
+       ``BtCrcError`` and ``CmdDone`` are logged after soft resets at five offsets, and
+       the fault bit and ``FAULT_TIME`` are set. The loudness and framer unit testbenches
+       hold a fault through a datapath reset.
+   * - 41
+     - ``SCRUB_CTRL`` enabled, then a soft reset about 500 cycles later. The scrubber
+       drops a read that waits for its grant when the datapath reset aborts it, and the
+       control checker's rule that an ungranted request stays up fired, although the
+       word is read again after the reset.
+     - low
+     - The checker exempts the cycles of the datapath reset and the RAM clearing, and
+       asserts that an aborted request is low in the next cycle.
+     - ``scrub_soft_reset 1`` (``make test-top``): soft resets 500 to 504 cycles after
+       the enable and 24 more while the block stimulates. The control unit testbench.
