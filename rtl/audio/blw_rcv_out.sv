@@ -2,7 +2,8 @@
 // modulator that drives rcv_pdm_o, with rcv_en_o for the class-D driver. The comparator
 // checks every interpolated sample against the map's MPO, and against the larger of
 // the old and new MPO for ten slots after a change. Overloads of the modulator are
-// counted per slot and become a fault when they repeat within the map's window.
+// counted per slot and become a fault when they repeat within the map's window. The
+// overload count behind the event arguments runs on the block reset, like AC_COUNTS.
 
 module blw_rcv_out
   import blw_pkg::*;
@@ -192,11 +193,14 @@ module blw_rcv_out
     end
   end
 
-  // Like AC_COUNTS, the count is kept while the path is off
+  // Overload count for the event arguments
+  // The count must equal AC_COUNTS.OVERLOADS, so it sits on the block reset and is kept
+  // through a soft reset and while the path is off. It steps only at the edges that set
+  // overload_q, to avoid counting a slot that ends in the first cycle of a soft reset.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!blk_rst_ni) begin
       overload_count_q <= '0;
-    end else if (active && overload_slot && overload_count_q != '1) begin
+    end else if (rst_ni && active && overload_slot && overload_count_q != '1) begin
       overload_count_q <= overload_count_q + 1'b1;
     end
   end

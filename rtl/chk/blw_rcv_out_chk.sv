@@ -2,9 +2,12 @@
 
 module blw_rcv_out_chk
   import blw_pkg::*;
-(
+#(
+    parameter int unsigned CountW = 16
+) (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      blk_rst_ni,
     input logic                      slot_tick_i,
     input logic                      active_i,
     input logic                      muted_i,
@@ -17,6 +20,7 @@ module blw_rcv_out_chk
     input logic                      fault_mpo_i,
     input logic                      overload_i,
     input logic                      fault_overload_i,
+    input logic        [ CountW-1:0] overload_count_i,
     input logic                      event_valid_i,
     input logic                      event_ready_i,
     input event_t                    event_i,
@@ -34,6 +38,10 @@ module blw_rcv_out_chk
   logic [1:0] cause_q;
   logic event_held_q;
   event_t event_q;
+  logic blk_run_q;
+  logic dp_reset_q;
+  logic [CountW-1:0] overload_count_q;
+  logic [CountW-1:0] overload_count_next;
 
   assign magnitude  = interp_data_i[SampleW-1] ? SampleW'(-interp_data_i) : SampleW'(interp_data_i);
   assign over_bound = magnitude > {1'b0, mpo_limit_i, AcMpoShift'(0)};
@@ -41,15 +49,21 @@ module blw_rcv_out_chk
   // Last cycle's view. A sample above the bound is due for a report when the next cycle
   // finds the comparator armed and the bound unchanged.
   always_ff @(posedge clk_i) begin
-    en_q         <= rcv_en_i;
-    mpo_limit_q  <= mpo_limit_i;
-    slot_tick_q  <= slot_tick_i;
-    off_q        <= !active_i;
-    report_due_q <= active_i && interp_valid_i && over_bound;
-    cause_q      <= {cause_q[0], interp_valid_i && (over_bound || slot_tick_i)};
-    event_held_q <= event_valid_i && !event_ready_i;
-    event_q      <= event_i;
+    en_q             <= rcv_en_i;
+    mpo_limit_q      <= mpo_limit_i;
+    slot_tick_q      <= slot_tick_i;
+    off_q            <= !active_i;
+    report_due_q     <= active_i && interp_valid_i && over_bound;
+    cause_q          <= {cause_q[0], interp_valid_i && (over_bound || slot_tick_i)};
+    event_held_q     <= event_valid_i && !event_ready_i;
+    event_q          <= event_i;
+    blk_run_q        <= blk_rst_ni;
+    dp_reset_q       <= !rst_ni;
+    overload_count_q <= overload_count_i;
   end
+
+  assign overload_count_next = (overload_i && overload_count_q != '1) ? overload_count_q + 1'b1
+      : overload_count_q;
 
   // Mute reaches the modulator in one cycle
   rcv_mute_input_a :
@@ -86,6 +100,15 @@ module blw_rcv_out_chk
   rcv_overload_fault_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_overload_i |-> overload_i);
 
+  // The overload count steps with the overload strobe, as AC_COUNTS does a cycle later,
+  // and holds through a datapath reset
+  rcv_count_step_a :
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+    blk_run_q |-> overload_count_i == overload_count_next);
+  rcv_count_reset_a :
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+    blk_run_q && dp_reset_q |-> overload_count_i == overload_count_q);
+
   // Event handshake
   rcv_event_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -108,9 +131,12 @@ module blw_rcv_out_chk
 
 endmodule
 
-bind blw_rcv_out blw_rcv_out_chk u_blw_rcv_out_chk (
+bind blw_rcv_out blw_rcv_out_chk #(
+    .CountW(CountW)
+) u_blw_rcv_out_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .blk_rst_ni       (blk_rst_ni),
     .slot_tick_i      (tick.slot_tick),
     .active_i         (active),
     .muted_i          (muted),
@@ -123,6 +149,7 @@ bind blw_rcv_out blw_rcv_out_chk u_blw_rcv_out_chk (
     .fault_mpo_i      (fault_mpo_q),
     .overload_i       (overload_q),
     .fault_overload_i (fault_overload_q),
+    .overload_count_i (overload_count_q),
     .event_valid_i    (events.valid),
     .event_ready_i    (events.ready),
     .event_i          (events.evt),
