@@ -5,6 +5,7 @@ module tb_rcv_model
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    input  logic                      blk_rst_ni,
     input  logic                      slot_tick_i,
     input  logic                      rise_en_i,
     input  logic                      sample_valid_i,
@@ -216,7 +217,6 @@ module tb_rcv_model
       fault_mpo_o <= 0;
       overload_o <= 0;
       fault_overload_o <= 0;
-      overload_count_o <= 0;
       mpo_limit_o <= 0;
     end else begin
       muted = active_i && mute_i;
@@ -333,6 +333,9 @@ module tb_rcv_model
       end
       overload_o <= overload_slot;
     end
+
+    // Like AC_COUNTS, the count is cleared by the block reset alone
+    if (!blk_rst_ni) overload_count_o <= 0;
   end
 
 endmodule

@@ -15,6 +15,7 @@ module tb_rcv_out;
 
   logic clk;
   logic rst_n;
+  logic blk_rst_n;
   longint unsigned cycle;
   int unsigned errors;
 
@@ -30,7 +31,7 @@ module tb_rcv_out;
   blw_rcv_out u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .blk_rst_ni(rst_n),
+      .blk_rst_ni(blk_rst_n),
       .tick      (tick),
       .map       (map),
       .rcv_sample(rcv_sample),
@@ -292,6 +293,7 @@ module tb_rcv_out;
   tb_rcv_model u_model (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .blk_rst_ni       (blk_rst_n),
       .slot_tick_i      (slot_tick),
       .rise_en_i        (rise_en),
       .sample_valid_i   (sample_valid),
@@ -379,9 +381,14 @@ module tb_rcv_out;
 
   // Event log
   // A taken event must be the oldest expected one of its kind, with its argument. The
-  // stall test checks only that every event is taken or counted lost.
+  // stall test checks only that every event is taken or counted lost. The event port
+  // runs on through a soft reset.
+  bit watch_overload_arg;
+  int unsigned overload_args_seen;
+  logic [EventArgW-1:0] first_overload_arg;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (blk_rst_n) begin
       events_lost += int'(events.lost);
       if (events.valid && events.ready) begin
         logic [EventArgW-1:0] want;
@@ -399,10 +406,15 @@ module tb_rcv_out;
             want  = expect_fault_overload.pop_front();
             found = 1'b1;
           end
-          EvAcOverload:
-          if (expect_overload.size() > 0) begin
-            want  = expect_overload.pop_front();
-            found = 1'b1;
+          EvAcOverload: begin
+            if (watch_overload_arg) begin
+              if (overload_args_seen == 0) first_overload_arg = events.evt.arg;
+              overload_args_seen++;
+            end
+            if (expect_overload.size() > 0) begin
+              want  = expect_overload.pop_front();
+              found = 1'b1;
+            end
           end
           default: ;
         endcase
@@ -566,9 +578,11 @@ module tb_rcv_out;
   task automatic block_reset();
     @(negedge clk);
     rst_n = 1'b0;
+    blk_rst_n = 1'b0;
     timebase_reset = 1'b1;
     repeat (20) @(negedge clk);
     rst_n = 1'b1;
+    blk_rst_n = 1'b1;
     timebase_reset = 1'b0;
   endtask
 
@@ -950,10 +964,12 @@ module tb_rcv_out;
     // Block reset, timebase included, with a sample in the first cycle after it
     @(negedge clk);
     rst_n = 1'b0;
+    blk_rst_n = 1'b0;
     timebase_reset = 1'b1;
     repeat (17) @(negedge clk);
     check(!rcv_pdm && !rcv_en, "outputs not 0 during the block reset");
     rst_n = 1'b1;
+    blk_rst_n = 1'b1;
     timebase_reset = 1'b0;
     extra_valid = 1'b1;
     extra_data = 1 << 20;
@@ -971,6 +987,58 @@ module tb_rcv_out;
     wait_slots(20);
     check(rcv_en, "driver not enabled after the soft reset");
     $display("resets: block and soft reset in mid-traffic, a sample in the first cycle after each");
+  endtask
+
+  // Overload count through a soft reset
+  task automatic full_scale_burst();
+    source = SrcConst;
+    source_const = FullScale - 1;
+    wait_slots(2);
+    source = SrcZero;
+    wait_slots(150);
+  endtask
+
+  task automatic soft_reset_count_test();
+    int overloads_before;
+    int bursts;
+    logic [15:0] count_before;
+    @(negedge clk);
+    mute_on_fault = 1'b0;
+    mpo = 16'(MpoCeiling);
+    ovl_window = 16'd4;
+    overloads_before = count_overload;
+    bursts = 0;
+    while (count_overload - overloads_before < 3 && bursts < 6) begin
+      full_scale_burst();
+      bursts++;
+    end
+    check(count_overload - overloads_before >= 3,
+          "fewer than three overloads before the soft reset");
+    while (expect_overload.size() > 0 || expect_fault_overload.size() > 0) @(negedge clk);
+    count_before = model_count;
+
+    // Soft reset of 16 cycles with the block reset high
+    wait_cycles(555);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (16) @(negedge clk);
+    rst_n = 1'b1;
+    check(model_count == count_before, "model count moved in the soft reset");
+
+    watch_overload_arg = 1'b1;
+    overload_args_seen = 0;
+    bursts = 0;
+    while (overload_args_seen == 0 && bursts < 3) begin
+      full_scale_burst();
+      bursts++;
+    end
+    watch_overload_arg = 1'b0;
+    $display(
+        "soft reset: %0d overloads before it, first AcOverload after it with arg %0d, model %0d",
+        count_before, first_overload_arg, count_before + 16'd1);
+    check(overload_args_seen > 0, "no AcOverload after the soft reset");
+    check(first_overload_arg == EventArgW'(count_before + 16'd1),
+          "AcOverload after the soft reset does not continue the count");
   endtask
 
   task automatic off_test();
@@ -1040,6 +1108,9 @@ module tb_rcv_out;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
+    blk_rst_n = 1'b0;
+    watch_overload_arg = 1'b0;
+    overload_args_seen = 0;
     timebase_reset = 1'b1;
     ppm = 0.0;
     ppm_acc = 0.0;
@@ -1070,6 +1141,7 @@ module tb_rcv_out;
     reset_receiver();
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
+    blk_rst_n = 1'b1;
     timebase_reset = 1'b0;
 
     // Off after reset
@@ -1092,6 +1164,7 @@ module tb_rcv_out;
     step_test();
     off_test();
     reset_test();
+    soft_reset_count_test();
     stall_test();
 
     wait_slots(4);
