@@ -611,7 +611,10 @@ AGC               out                   17 cycles        none
 ================  ====================  ===============  =====================================
 
 Every event source holds its events until the control unit takes them, and counts
-the ones it has to drop (the interface specification, Event log). Every sample
+the ones it has to drop (the interface specification, Event log). The front end and
+the beamformer run their event places and event port on the block reset input
+``blk_rst_ni`` and the rest of their logic on the datapath reset ``rst_ni``. An event
+raised before a soft reset is therefore still logged after it. Every sample
 stream carries at most one sample per slot, and its receiver takes every sample (the
 bound checkers assert both).
 

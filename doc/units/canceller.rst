@@ -22,6 +22,8 @@ Ports and timing
 ================  =========  ==============================================================
 Port              Direction  Use
 ================  =========  ==============================================================
+``rst_ni``        in         datapath reset (block or soft reset), low active
+``blk_rst_ni``    in         block reset alone, for the event places and the event port
 ``front``         in         front microphone sample m_0(n) from the front end
 ``rear``          in         rear microphone sample m_1(n)
 ``reference``     in         receiver sample r(n) of the same slot, zero while muted
@@ -261,9 +263,13 @@ Resets
 ------
 
 ``rst_ni`` is the datapath reset, so the block reset and the soft reset do the same
-here: taps, fitted copies, history, estimates, power estimates, run counts, loader
-and pending events go to zero, and path_ok is 0 for both microphones. The first
-sequence with ``ac.enable`` set after the reset is a start and loads both paths.
+here: taps, fitted copies, history, estimates, power estimates, run counts and the
+loader go to zero, and path_ok is 0 for both microphones. The first sequence with
+``ac.enable`` set after the reset is a start and loads both paths.
+
+The event places and the event port run on ``blk_rst_ni``. An event raised before a
+soft reset is still offered to the log after it, and only the block reset clears it.
+No new event is raised while ``rst_ni`` is low.
 
 Verification
 ------------

@@ -26,6 +26,8 @@ come from the compute-side view.
 ====================  =====  =========================================================
 Port                  Dir    Use
 ====================  =====  =========================================================
+``rst_ni``            in     datapath reset (block or soft reset), low active
+``blk_rst_ni``        in     block reset alone, for the overload count and the events
 ``tick``              in     ``slot_tick`` (the sample tick) and ``pdm_rise_en``
 ``map``               in     ``valid``, ``fields.ac.enable``, ``fields.ac.mpo``,
                              ``fields.ac.ovl_window``
@@ -44,7 +46,8 @@ not active, every register of the unit holds its reset value, so ``rcv_pdm_o`` a
 Three things are kept: the count of PDM enables since the slot tick, the overload count,
 and events already raised, which are still offered to the event log. Leaving the
 active state clears the unit in the next cycle, and an active unit starts from the
-reset values. The datapath reset (block or soft reset) clears everything.
+reset values. The datapath reset clears everything except the overload count and the
+events, which only the block reset clears (see Reset).
 
 The unit is *muted* while it is active and ``rcv_mute`` is 1. A muted unit keeps the
 interpolator at its reset values and forces the modulator input to zero in the cycle
@@ -279,8 +282,15 @@ its overload in cycle 5 after its enable and counts in the slot where that cycle
 falls, so the update at the last enable of a slot (index 127) counts in the next slot,
 and a report in the cycle of a slot tick still counts in the slot that ends. At the
 slot tick that ends such a slot the unit raises ``overload`` for one cycle (in the
-cycle after the tick) and an ``AcOverload`` event whose arg 15:0 is the unit's overload
-count after it (16 bits, saturating, cleared only by the datapath reset).
+cycle after the tick) and an ``AcOverload`` event whose arg 15:0 is the overload count
+after it.
+
+The unit keeps its own copy of ``AC_COUNTS.OVERLOADS`` for the argument. The copy is
+16 bits wide, saturates at 65,535 like the register, steps at the clock edge that
+raises ``overload`` and is cleared only by the block reset. The control unit counts the
+same strobe one cycle later, so the argument always equals ``AC_COUNTS.OVERLOADS``
+after the overload. For example, three overloads, a soft reset and one more overload
+give the arguments 1, 2, 3 and 4.
 
 An overload is a fault when the previous overload was at most W slot ticks earlier,
 where W is ``ac.ovl_window`` and a window of 0 counts as 1. Two overloads in
@@ -298,6 +308,10 @@ still full is dropped and counted on ``events.lost``. The event register offers
 the control unit do not wait for the event log, so ``AC_FAULT`` is set even when the
 log is full.
 
+The three holds and the event register run on ``blk_rst_ni``. An event raised before a
+soft reset is still offered to the log during and after it, and is taken or counted
+lost like any other. A unit in datapath reset raises no new event.
+
 Latency
 -------
 
@@ -312,13 +326,20 @@ stream: 3.40 samples (0.142 ms) from the slot tick that takes a sample, so at mo
 Reset
 -----
 
-The block reset and the soft reset both reach the unit as the datapath reset. Every
-register returns to its reset value, so both outputs are 0 during the reset and the
-unit starts again as described under Ports and state. The overload count, pending
-events and the held MPO are cleared as well. The sticky fault bits and ``AC_COUNTS``
-live in the control unit, which keeps them through a soft reset, so after a soft reset
-the overload count in event arguments starts again from zero while ``AC_COUNTS`` does
-not.
+The block reset and the soft reset both reach the unit as the datapath reset on
+``rst_ni``. Every register of the datapath returns to its reset value, so both outputs
+are 0 during the reset and the unit starts again as described under Ports and state.
+The held MPO and the count of slots since the last overload are cleared as well, so
+the first overload after a reset is never a fault.
+
+The overload count, the event holds and the event register run on ``blk_rst_ni``, the
+block reset alone, because the interface specification keeps ``AC_COUNTS`` and the
+events that a unit holds for the log through a soft reset. After a soft reset the
+count in the event arguments goes on from where it stood. The count does not step
+while ``rst_ni`` is low. An overload whose slot ends in the first cycle of the reset is
+neither counted nor strobed, so the control unit does not count it either. The bound
+checker asserts that the count steps only with ``overload`` and holds through a
+datapath reset (``rcv_count_step_a`` and ``rcv_count_reset_a``).
 
 The reset takes hold at the first clock edge with ``rst_ni`` low. Until that edge both
 outputs hold their power-up values, like every other output of the block. The clock
@@ -375,7 +396,9 @@ full-scale tone with 4-cycle timebase steps                 the slot      slots,
                                                             that ends     model predicts
 Mute to modulator input zero                                one cycle     one cycle
 Delay of a 1 kHz tone from its sample's valid at phase 700  4.4 samples   4.13 samples
-Every output and event against the cycle model              no mismatch   15.47 million cycles,
+First ``AcOverload`` after a 16-cycle soft reset with the     count before  argument 5 after 4
+block reset high                                            it plus one   overloads
+Every output and event against the cycle model              no mismatch   16.64 million cycles,
                                                                           none
 ==========================================================  ============  ====================
 
@@ -417,7 +440,10 @@ The testbench also mutes and releases at random phases, steps the timebase by 70
 cycles while muted, turns the path off through ``ac.enable`` and through the map's
 validity, applies a block reset (timebase included) and a soft reset in mid-traffic
 with a sample in the first cycle after each, and stalls the event log so that events
-are counted lost. Run alone on the coverage build that ``make coverage`` uses, the
+are counted lost. It drives the block reset and the datapath reset apart. After at
+least three overloads it holds ``rst_ni`` low for 16 cycles with ``blk_rst_ni`` high, and
+the argument of the next ``AcOverload`` must continue the count of the cycle model,
+which keeps its count on the block reset as ``AC_COUNTS`` does. Run alone on the coverage build that ``make coverage`` uses, the
 testbench covers all 309 lines and 118 of the 119 branches of the three RTL files. The
 branch it misses is the saturation of the count of slots since the last overload, which
 needs more than 131,071 quiet slots (5.5 s). It reaches the checker's five cover points
