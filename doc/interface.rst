@@ -2327,7 +2327,7 @@ Code  Event                 Source               Argument
 0x83  ``FaultFramer``       framer               electrode in 12:8, level in 7:0
 0x84  ``FaultWatchdog``     control              0
 0x85  ``FaultAcMpo``        receiver             magnitude of the interpolated sample in 23:0
-0x86  ``FaultAcOverload``   receiver             0
+0x86  ``FaultAcOverload``   receiver             ``AC_COUNTS.OVERLOADS`` after this overload
 0x87  ``FaultAcRam``        acoustic             alignment RAM address in 7:0
 0x88  ``FaultAcPath``       canceller            microphone in bit 0
 ====  ====================  ===================  =============================================

@@ -463,6 +463,12 @@ int64_t wrap_bits(int64_t value, int width) {
 
 void ReceiverModel::reset() { *this = ReceiverModel{}; }
 
+void ReceiverModel::soft_reset() {
+  const int overloads = overload_count_;
+  reset();
+  overload_count_ = overloads;
+}
+
 // every register of the unit to its reset value, the cycle count kept
 // every register of the unit to its reset value, except the count of enables since the slot
 // tick and the overload count
@@ -677,13 +683,14 @@ void AcModel::block_reset() {
   guard_resets_ = 0;
   ran_ = false;
   store_.reset();
+  receiver_.reset();
   datapath_reset();
 }
 
 void AcModel::datapath_reset() {
   afc_.reset();
   path_.reset();
-  receiver_.reset();
+  receiver_.soft_reset();
   beams_.clear();
   references_.clear();
   reset_cycle_ = cycle_;

@@ -171,6 +171,8 @@ struct ReceiverInputs {
 class ReceiverModel {
  public:
   void reset();
+  // the datapath reset, which keeps the overload count for the event arguments
+  void soft_reset();
   // One clock cycle. pdm() and enable() then give the flop values of the next cycle. Strobes
   // raised in this cycle are returned as AC_FAULT bits and the overload flag.
   void clock(const ReceiverInputs& in, std::vector<AcEvent>& events, unsigned& fault_strobes, bool& overload_strobe);

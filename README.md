@@ -338,16 +338,6 @@ Acoustic path:
   largest band gain of 40 dB with them on, so the probe can show only 13 dB of
   added stable gain against the 15 dB target, with the shift off and at 12 Hz.
   The open and phone paths meet the target there.
-- The reference model clears its copy of the receiver's overload count at a soft
-  reset, while the receiver keeps it on the block reset, as `AC_COUNTS` is kept.
-  The model would therefore predict the `AcOverload` and `FaultAcOverload`
-  arguments after a soft reset too low. No top-level test raises an overload
-  after a soft reset, so no test shows the difference yet. The receiver's unit
-  testbench checks the kept count against its own model.
-- The event table of the interface specification gives `FaultAcOverload` the
-  argument 0, while the receiver and the reference model log the overload count
-  there, as the receiver output's design document (Overload) describes. The
-  specification and the design have not been brought together yet.
 - The reference model leaves `AFC_TAP_DATA`, `AC_STATUS.ADAPTING`, `RAMPING`,
   `LIMITING` and `ALIGN_INIT` open once the acoustic path has run, because
   they change inside the canceller's sequence or at cycles that the model does
