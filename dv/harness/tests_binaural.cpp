@@ -1745,6 +1745,18 @@ CountMatch follower_counts_match(BinPair& pair, int offset, uint64_t from, uint6
   return match;
 }
 
+// Both sides locked, then six more slots so that the follower has learned the count
+static bool lock_both(Harness& h, BinPair& pair) {
+  BinSide& leader = pair.leader();
+  BinSide& follower = pair.follower();
+  const bool locked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
+                      leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles);
+  h.expect(locked, "both sides lock");
+  if (!locked) return false;
+  follower.run_slots(6);
+  return true;
+}
+
 int test_bin_relock_commit(Harness& h) {
   if (!require_ports(h)) return 1;
   BinRun run = run_from_args(h);
@@ -1755,11 +1767,7 @@ int test_bin_relock_commit(Harness& h) {
   enable_link(pair, run);
   BinSide& leader = pair.leader();
   BinSide& follower = pair.follower();
-  const bool locked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
-                      leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles);
-  h.expect(locked, "both sides lock");
-  if (!locked) return 1;
-  follower.run_slots(6);
+  if (!lock_both(h, pair)) return 1;
   const MapDesc map_a = make_map(bin_spec());
   MapSpec spec_b = bin_spec();
   spec_b.t_level = 50;
@@ -1869,11 +1877,7 @@ int test_bin_leader_reset_16(Harness& h) {
   enable_link(pair, run);
   BinSide& leader = pair.leader();
   BinSide& follower = pair.follower();
-  const bool locked = follower.run_until([&] { return follower.status().state == kBinLocked; }, 60 * kBinSlotCycles) &&
-                      leader.run_until([&] { return leader.status().state == kBinLocked; }, 20 * kBinSlotCycles);
-  h.expect(locked, "both sides lock");
-  if (!locked) return 1;
-  follower.run_slots(6);
+  if (!lock_both(h, pair)) return 1;
   h.expect(follower.status().count_valid, "the follower has learned the leader's count");
 
   // run the leader to the slot whose TIMESTAMP is old_count
