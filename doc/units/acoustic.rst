@@ -361,8 +361,11 @@ Events and checks
 
 The unit has one event source. A fault (``EvFaultAcRam``) waits in its own place and
 leaves before a waiting correction (``EvRamCorrected``), and a second event of a kind
-that is still waiting is dropped and counted on ``lost``. The ``fault_align_ram`` strobe
-reaches control in the cycle of the double error, whether the event is taken or not.
+that is still waiting is dropped and counted on ``lost``. The port is driven straight
+from the two places, so when a double error arrives while a correction waits, the port
+shows the fault from the next cycle with ``valid`` still high, and the correction
+follows once the fault is taken. The ``fault_align_ram`` strobe reaches control in the
+cycle of the double error, whether the event is taken or not.
 
 The bound checker ``blw_ac_path_chk`` asserts the following:
 
@@ -374,7 +377,9 @@ The bound checker ``blw_ac_path_chk`` asserts the following:
   other time, and no beam sample arrives within 179 cycles of the previous one,
 * the crossovers and the shift only start when idle,
 * no read reaches the RAM while it is being cleared,
-* an event stays unchanged until it is taken, and a double error always raises one.
+* an offered event stays valid until it is taken, and it stays unchanged unless a double
+  error in the cycle before replaces a waiting correction with the fault,
+* a double error always raises an event.
 
 Ports
 ~~~~~

@@ -128,13 +128,23 @@ module blw_ac_path_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_req_i && !ram_we_i |-> !align_init_i)
   else $error("%m: alignment RAM read while it is being cleared");
 
-  // Events stay until taken, and a double error always raises one
+  // Events stay until taken, and a double error always raises one. The port reads the
+  // places directly, so a double error replaces a waiting correction on the port.
   a_event_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    event_valid_i && !event_ready_i |=> event_valid_i && $stable(
+    event_valid_i && !event_ready_i |=> event_valid_i)
+  else $error("%m: event withdrawn before it was taken");
+
+  a_event_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    event_valid_i && !event_ready_i |=> $stable(
       event_i
-  ))
-  else $error("%m: event changed before it was taken");
+  ) || ($past(
+      fault_i
+  ) && $past(
+      event_i.code
+  ) == EvRamCorrected && event_i.code == EvFaultAcRam))
+  else $error("%m: event changed before it was taken, not to a new double error");
 
   a_fault_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_i |=> event_valid_i)
