@@ -163,11 +163,17 @@ module blw_bin_link_chk
   mail_delivery_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mail_rx_new_i |-> mail_rx_valid_i);
 
-  // Event handshake
+  // Event handshake. The port shows the lowest pending place, and the places are in code
+  // order, so a waiting event can only give way to one with a lower code.
   event_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_i && !event_ready_i |=> event_valid_i && $stable(
+      event_valid_i && !event_ready_i |=> event_valid_i);
+  event_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_i && !event_ready_i |=> $stable(
       event_i
+  ) || event_i.code < $past(
+      event_i.code
   ));
   event_code_binaural_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
