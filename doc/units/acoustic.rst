@@ -410,13 +410,14 @@ cycles apart, on two seeds: tones in each band over 70 dB, the frequency shift, 
 at two alignment delays, a tone at a delay of 255 (which only the path off can reach),
 mutes and volume ramps, overdrive at the largest band gain with five MPO and release
 settings, planted RAM errors (one of them on the word the RAM still shows when the first
-sample after a reset skips its read), and two resets in mid-traffic, each followed by a
+sample after a reset skips its read, and a correction held at a port that is not ready
+while a double error in the next word replaces it), and two resets in mid-traffic, each followed by a
 sample in the first cycle after it.
 
 ===================================================  ===========  ================================
 Quantity                                             Target       Measured (seed 1)
 ===================================================  ===========  ================================
-receiver samples against the bit-true model          all equal    50,192 equal, 2 lost to resets
+receiver samples against the bit-true model          all equal    50,220 equal, 2 lost to resets
 band levels against the double-precision model,      0.5 dB       0.003 dB worst (0.005 dB on
 32 tones over 70 dB in four bands                                 seed 2)
 receiver samples above their clamp level             none         none, 552 at the clamp level
@@ -425,7 +426,7 @@ frequency                                                         120.0 dB (20 H
 alignment delay of 240 samples                       240          240 (peak after 24 and 264)
 unmute ramp to unity, samples with ``ramping`` high  255          255 (10.6 ms)
 mute, host and after the volume step                 zero         every muted sample zero
-RAM errors, events as the model gives                6            6 (2 double errors)
+RAM errors, events as the model gives                8            8 (3 double errors)
 RAM clear after each of three resets                 256 cycles   256 cycles
 line and branch coverage of the unit                 90 %         100 % and 100 %
 ===================================================  ===========  ================================

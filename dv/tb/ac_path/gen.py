@@ -327,14 +327,15 @@ class Plan:
             self.param_sets.append(p)
         return self.param_index[key]
 
-    def add(self, values, p, mute=0, volume=VOL_ONE, late_mute=None, reset=0, flips=()):
+    def add(self, values, p, mute=0, volume=VOL_ONE, late_mute=None, reset=0, flips=(), hold=0):
         pid = self.param_id(p)
         start = len(self.samples)
         for n, v in enumerate(values):
             self.samples.append(dict(x=int(v), pid=pid, mute=mute, volume=volume,
                                      late=late_mute if n == 0 else None,
                                      reset=reset if n == 0 else 0,
-                                     flips=list(flips) if n == 0 else []))
+                                     flips=list(flips) if n == 0 else [],
+                                     hold=hold))
         return start
 
 
@@ -434,6 +435,12 @@ def build(rng):
     plan.add(tone(700, -10, 20, 2.0), ram, flips=[("prev", 1, [0, 29]), ("prev", 4, [12])])
     plan.add(tone(700, -10, 40, 2.5), ram)
 
+    # The port is held not ready from the read of a single error to after the read of a
+    # double error in the next word, so the fault arrives while the correction waits
+    plan.add(tone(700, -10, 6, 0.4), ram, flips=[("prev", 2, [14]), ("prev", 1, [2, 21])])
+    plan.add(tone(700, -10, 2, 0.7), ram, hold=1)
+    plan.add(tone(700, -10, 20, 0.9), ram)
+
     # Resets in mid-traffic, each followed by a sample in the first cycle after it
     plan.add(tone(700, -10, 30), ram)
     # The sample lost to the first reset reads a word with a single error, and the RAM
@@ -444,11 +451,32 @@ def build(rng):
     return plan
 
 
+class EventPlaces:
+    """One place per code on the unit's port, the fault before the correction."""
+
+    ORDER = (0x87, 0x40)
+
+    def __init__(self):
+        self.held = {}
+
+    def raise_events(self, raised):
+        for code, arg in raised:
+            if code in self.held:
+                raise SystemExit(f"plan drops an event with code {code:#x} at a held port")
+            self.held[code] = arg
+
+    def release(self):
+        taken = [(code, self.held[code]) for code in self.ORDER if code in self.held]
+        self.held = {}
+        return taken
+
+
 def run(plan):
     model = BitTrue()
     reference = Reference()
     expected, status, ref_out, events, lost_at = [], [], [], [], []
     write_before = []
+    ports = EventPlaces()
     for n, s in enumerate(plan.samples):
         p = plan.param_sets[s["pid"]]
         if s["reset"]:
@@ -465,10 +493,15 @@ def run(plan):
         init = bool(s["reset"]) or n == 0
         mute_vol = s["mute"]
         mute_out = s["mute"] or (s["late"] is not None)
-        out, ramping, limiting = model.step(s["x"], p, init, mute_vol, mute_out, s["volume"], events)
+        raised = []
+        out, ramping, limiting = model.step(s["x"], p, init, mute_vol, mute_out, s["volume"], raised)
+        ports.raise_events(raised)
+        if not s["hold"]:
+            events += ports.release()
         expected.append(out)
         status.append((ramping, limiting))
         ref_out.append(reference.step(s["x"], p, mute_vol, mute_out, s["volume"]))
+    events += ports.release()
     for n in lost_at:
         expected[n] = None
     return expected, status, ref_out, events
@@ -505,6 +538,7 @@ def main():
                       s["reset"], len(flips) and sum(len(b) for _, b in flips)]
             fields += [v for pair in flat for v in pair]
             fields += [0 if e is None else 1, (e or 0) & 0xFFFFFF, int(status[n][0]), int(status[n][1])]
+            fields += [s["hold"]]
             f.write(" ".join(str(v) for v in fields) + "\n")
 
     with open(out / "events.txt", "w") as f:

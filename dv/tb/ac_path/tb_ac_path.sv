@@ -9,7 +9,7 @@ module tb_ac_path;
   localparam int unsigned MaxEvents = 64;
   localparam int unsigned MaxChecks = 128;
   localparam int unsigned ParamFields = 27;
-  localparam int unsigned SampleFields = 17;
+  localparam int unsigned SampleFields = 18;
   localparam int unsigned SampleSpacing = 300;
   localparam int unsigned Latency = 179;
   localparam int unsigned LateMuteOffset = Latency - 5;
@@ -207,8 +207,10 @@ module tb_ac_path;
     end
   end
 
-  // Events, taken in one cycle of three
-  assign events.ready = (cycle % 3 == 0);
+  // Events, taken in one cycle of three unless a sample holds the port
+  logic hold_events;
+
+  assign events.ready = (cycle % 3 == 0) && !hold_events;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -266,8 +268,9 @@ module tb_ac_path;
   endtask
 
   task automatic send(input int n);
-    beam.valid <= 1'b1;
-    beam.data  <= SampleW'(sample_table[n][0]);
+    hold_events <= sample_table[n][17][0];
+    beam.valid  <= 1'b1;
+    beam.data   <= SampleW'(sample_table[n][0]);
     @(posedge clk);
     beam.valid <= 1'b0;
   endtask
@@ -456,6 +459,7 @@ module tb_ac_path;
     rst_n = 1'b0;
     beam.valid = 1'b0;
     beam.data = '0;
+    hold_events = 1'b0;
     map.fields = '0;
     ac_ctrl.rcv_mute = 1'b0;
     ac_ctrl.volume = '0;
