@@ -323,7 +323,13 @@ before and some other event waits, in which case that event goes first. Faults a
 other events each keep the index of the source they served last, and the next grant of
 that class goes to the first waiting source above it, wrapping round to index 0. Every
 source is served within 2 x 24 - 1 = 47 cycles of offering an event, which the log's
-checker asserts, and a fault within 17 cycles, since nine sources can offer faults. A
+checker asserts, and a fault within 17 cycles, since nine sources can offer faults.
+The supervisor, the binaural link and the acoustic path drive their ports straight from
+their places, so while one of them waits, a new event in a lower place takes over the
+port (a double error in the alignment RAM replaces a waiting ``RamCorrected``, for
+example). The checker holds these three to staying valid until taken, and every other
+source to an unchanged event. A change between a fault and another event starts a new
+wait for the bound. A
 taken event is always acknowledged. It is stored when the log holds fewer than 28 records, or fewer than 32 for a fault, and is
 otherwise dropped and counted in EVENT_COUNT. Every unit port also carries ``lost``,
 the number of events that the unit dropped in that cycle because their place was still
@@ -475,7 +481,9 @@ release), CMD_PUSH with every opcode, LINK_STATUS.VALID_FRAMES for several count
 fault muting and the release rule, link loss, FAULT_TIME[5] after a block reset with the
 link lost (kept at 0 through a clear while lost, then stamped by a loss after a lock
 and by a soft reset of a locked link), a flipped bank bit found by the CRC sweep, the watchdog, a full log with the reserved fault entries, fault-first
-arbitration, events dropped at three sources in one cycle and over two cycles (18 in
+arbitration, the supervisor, binaural and acoustic ports each switching to a lower place
+while they wait behind a fault (each source's lower event logged before its higher one),
+events dropped at three sources in one cycle and over two cycles (18 in
 all, added to ``DROPPED``), impedance auto disable, a clear of ELEC_AUTO_DISABLE in the
 cycle of a report that does not set the bit (cleared) and of one that does (kept),
 CMD_DONE for two commands in a row that end with the same status and number, a report

@@ -12,6 +12,8 @@ module tb_control;
   localparam int PollLimit = 200_000;
   localparam int NumUnitSources = 11;
   localparam int SrcFilterbank = 2;
+  localparam int SrcSupervisor = 6;
+  localparam int SrcBinaural = 7;
   localparam int SrcAfc = 8;
   localparam int SrcAcPath = 9;
   localparam int SrcReceiver = 10;
@@ -1462,6 +1464,112 @@ module tb_control;
     check_reg(RegEventCount, '1, {data[31:16] + 16'd18, 16'd0});
   endtask
 
+  // The supervisor, binaural link and acoustic path offer their lowest pending place, so
+  // a lower event that arrives while a higher one waits replaces it on the port. Each of
+  // these sources is modelled with two places here, and a canceller fault holds them off
+  // for the first cycle, since faults go first.
+  task automatic test_event_switch();
+    localparam int Switching = 3;
+    int source[Switching];
+    event_t low[Switching];
+    event_t high[Switching];
+    bit low_held[Switching];
+    bit high_held[Switching];
+    bit taken[Switching];
+    bit fault_taken;
+    int switched;
+    int seen_low[Switching];
+    int seen_high[Switching];
+    int steps;
+    logic [31:0] data;
+    logic [31:0] count_before;
+    event_t record;
+    bit known;
+
+    source = '{SrcSupervisor, SrcBinaural, SrcAcPath};
+    high = '{
+        '{code: EvCmdDone, arg: 24'h53},
+        '{code: EvBinMailLost, arg: 24'h2},
+        '{code: EvRamCorrected, arg: {2'(RamAlign), 14'd0, 8'h5A}}
+    };
+    low = '{
+        '{code: EvLinkLost, arg: 24'h0},
+        '{code: EvBinState, arg: 24'h6},
+        '{code: EvFaultAcRam, arg: 24'h5B}
+    };
+    drain_log();
+    read_reg(RegEventCount, count_before);
+
+    // Every higher place first, the canceller fault with them
+    @(negedge clk);
+    ev_valid[SrcAfc] = 1'b1;
+    ev_evt[SrcAfc]   = '{code: EvFaultAcPath, arg: 24'h1};
+    for (int s = 0; s < Switching; s++) begin
+      high_held[s] = 1'b1;
+      low_held[s]  = 1'b0;
+    end
+    switched = 0;
+    steps = 0;
+    while ((ev_valid[SrcAfc] || high_held.or() || low_held.or()) && steps < 100) begin
+      for (int s = 0; s < Switching; s++) begin
+        ev_valid[source[s]] = low_held[s] || high_held[s];
+        ev_evt[source[s]]   = low_held[s] ? low[s] : high[s];
+      end
+      #1;
+      fault_taken = ev_valid[SrcAfc] && ev_ready[SrcAfc];
+      for (int s = 0; s < Switching; s++) taken[s] = ev_valid[source[s]] && ev_ready[source[s]];
+      @(negedge clk);
+      if (fault_taken) ev_valid[SrcAfc] = 1'b0;
+      for (int s = 0; s < Switching; s++) begin
+        if (taken[s] && low_held[s]) low_held[s] = 1'b0;
+        else if (taken[s]) high_held[s] = 1'b0;
+      end
+
+      // The lower events arrive while the higher ones wait
+      if (steps == 0) begin
+        for (int s = 0; s < Switching; s++) begin
+          if (high_held[s]) begin
+            low_held[s] = 1'b1;
+            switched++;
+          end
+        end
+      end
+      steps++;
+    end
+    for (int s = 0; s < Switching; s++) ev_valid[source[s]] = 1'b0;
+    expect_equal("ports that switched while waiting", switched, Switching);
+    expect_equal("switching sources served", steps < 100, 1);
+
+    // The fault first, then each source's lower place before its higher one
+    next_event("fault ahead of the switching ports", EvFaultAcPath, 24'h1, 1'b1);
+    for (int s = 0; s < Switching; s++) begin
+      seen_low[s]  = 0;
+      seen_high[s] = 0;
+    end
+    for (int r = 0; r < 2 * Switching; r++) begin
+      read_reg(RegEventData, data);
+      record = '{code: event_code_e'(data[31:24]), arg: data[23:0]};
+      known  = 1'b0;
+      for (int s = 0; s < Switching; s++) begin
+        if (record == low[s]) begin
+          seen_low[s]++;
+          known = 1'b1;
+          expect_equal($sformatf("source %0d lower place before its higher one", source[s]),
+                       seen_high[s], 0);
+        end else if (record == high[s]) begin
+          seen_high[s]++;
+          known = 1'b1;
+        end
+      end
+      expect_equal($sformatf("record 0x%08h from a switching port", data), known, 1);
+    end
+    for (int s = 0; s < Switching; s++) begin
+      expect_equal($sformatf("source %0d lower place logged", source[s]), seen_low[s], 1);
+      expect_equal($sformatf("source %0d higher place logged", source[s]), seen_high[s], 1);
+    end
+    check_reg(RegEventCount, '1, {count_before[31:16], 16'd0});
+  endtask
+
   task automatic test_impedance();
     logic [15:0] low;
     logic [15:0] high;
@@ -2800,6 +2908,7 @@ module tb_control;
     test_crc_sweep();
     test_watchdog();
     test_event_log();
+    test_event_switch();
     test_impedance();
     test_scrubber();
     test_sweep_two_banks();
