@@ -291,6 +291,12 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - No top-level test floods the event log with faults. The log's assertion holds
   every source to the 47-cycle bound but does not check the 17-cycle bound of a
   fault, and the event-log proof checks the arbitration rule with three sources.
+  The proof assumes sources that keep their event until it is taken, so the ports
+  that switch to a lower place while they wait (supervisor, binaural link,
+  acoustic path) are checked only in simulation. The log's checker names these
+  three by their source numbers at its bind, which must follow the source order
+  of the control unit. A switch between a fault and another event restarts that
+  source's 47-cycle count, so the bound is not checked across such a switch.
 - Some specified behaviour has no top-level check because it cannot be placed
   or seen from the ports; doc/verification.rst (Test plan) lists each item with
   its reason.
