@@ -19,51 +19,54 @@ the rest of the block and get no runs of their own.
 Results
 -------
 
-The figures below come from the design files of commit 4b11bb2, which adds the acoustic
-path: the two cancellers (``blw_afc``), the forward path with its alignment RAM on the
-1P 256x32 macro (``blw_ac_path``) and the receiver output (``blw_rcv_out``). The release
-does **not** pass ``make pnr`` as a whole. The layout meets timing at both corners
-with no router DRC violation, the routed netlist equals the synthesized one, and the
-synthesized netlist leaves reset from X and passes ``boot_commit_run``. The synthesized
-netlist could not be proved equal to the RTL within the checker's budget, so neither
-netlist is proved equal to the RTL. The README's known issues list this.
+The figures below come from the design files of commit 0e280c7, which keeps the events
+that units hold for the log through a soft reset, holds a host command back at the tick
+that loses the link, checks a follower's whole shared count and keeps the receiver's
+overload count through a soft reset. The block passes ``make pnr`` as a whole. The
+layout meets timing at both corners with no router DRC violation, the synthesized netlist
+is proved equal to the RTL and the routed netlist to the synthesized one, and the
+synthesized netlist leaves reset from X and passes ``boot_commit_run``. The whole
+``make pnr`` took 10 minutes on an otherwise quiet machine with 8 cores.
 
 =====================================  ==============================================  =======
 Check (make target)                    Figure                                          Result
 =====================================  ==============================================  =======
 Elaboration (``elab``)                 no latch, loop, undriven or multiply driven     pass
-                                       net; one warning (see below)
-Synthesis (``synth``)                  setup slack 0.040 ns by the layout estimate     pass
+                                       net
+Synthesis (``synth``)                  setup slack 0.009 ns by the layout estimate     pass
                                        at the slow corner
-Layout (``pnr``)                       setup slack +1.437 ns slow, +6.765 ns fast      pass
-                                       hold slack +0.152 ns slow, +0.259 ns fast
+Layout (``pnr``)                       setup slack +1.841 ns slow, +6.573 ns fast      pass
+                                       hold slack +0.301 ns slow, +0.238 ns fast
                                        0 router DRC violations, 0 wiring faults,
                                        power grid connected
-Synthesized = RTL (``equiv``)          no answer within the 900 s budget               fail
-Routed = synthesized                   equivalent register by register in 35.7 s       pass
+Synthesized = RTL (``equiv``)          equivalent, 799 compare points, in 98 s         pass
+Routed = synthesized                   equivalent register by register in 9 s          pass
 (``equiv-layout``)
 Reset from X (``gate-reset``)          10,243 checks over 4 slots, seed 1              pass
 ``boot_commit_run`` on the             every frame equal to the reference model,       pass
-synthesized netlist (``gate-top``)     245 s
-Routed = RTL, direct                   not run                                         not in
+synthesized netlist (``gate-top``)     132 s
+Routed = RTL, direct                   see Equivalence                                 not in
 (``pnr-signoff-direct``)                                                               the pass
 =====================================  ==============================================  =======
 
 ``make synth`` was run on its own on commits a033f3d and 8206ef2, and as the first step
-of the layout on 4b11bb2. Between the two, the shift and the crossovers of the forward path
-came to share one multiply-accumulate module. All netlists below have 49,900 registers.
+of the layout on 4b11bb2 and 0e280c7. Between a033f3d and 4b11bb2, the shift and the
+crossovers of the forward path came to share one multiply-accumulate module. The netlists
+before 0e280c7 have 49,900 registers, and that of 0e280c7 has 49,901.
 
-=========================  ==============  ==============  ==============  ============
-Figure (``make synth``)    a033f3d         4b11bb2         8206ef2         Release 1.2
-=========================  ==============  ==============  ==============  ============
-Cells                      360,522         360,164         360,227         234,044
-Area, macros included      6.124 mm²       6.127 mm²       6.121 mm²       4.16 mm²
-Setup slack, estimate      0.045 ns        0.040 ns        0.002 ns        0.070 ns
-=========================  ==============  ==============  ==============  ============
+=========================  ==============  ==============  ==============  ==============  ============
+Figure (``make synth``)    a033f3d         4b11bb2         8206ef2         0e280c7         Release 1.2
+=========================  ==============  ==============  ==============  ==============  ============
+Cells                      360,522         360,164         360,227         360,007         234,044
+Area, macros included      6.124 mm²       6.127 mm²       6.121 mm²       6.115 mm²       4.16 mm²
+Setup slack, estimate      0.045 ns        0.040 ns        0.002 ns        0.009 ns        0.070 ns
+=========================  ==============  ==============  ==============  ==============  ============
 
-The last ``make synth`` ran on the later commit 8206ef2, which was not laid out. Its
-latest path is in the envelope unit again, from ``re_square_q`` into ``energy_q``, with
-only 2 ps to spare by the estimate.
+The latest path of the estimate on 0e280c7 runs inside the shared multiply-accumulate of
+the frequency shift, from ``u_shift.u_mac.product_first_q`` into ``acc_q``, as on 4b11bb2.
+On 8206ef2, which was not laid out, it ran in the envelope unit, from ``re_square_q``
+into ``energy_q``, with only 2 ps to spare by the estimate. As in earlier releases the
+estimate is pessimistic against the layout.
 
 Synthesis times the slow corner only. The fast corner is timed after layout. The new
 units account for most of the growth (cells and area of 4b11bb2):
@@ -81,18 +84,11 @@ In the canceller, the tap and fitted-copy arrays (2 x 64 words of 24 bits each) 
 history (128 x 24 bits) account for about three quarters of the unit's gates. They are
 flops because a finished load is applied to all 64 taps of a microphone in one cycle.
 
-The latest path of the synthesis estimate on 4b11bb2 runs inside the shared
-multiply-accumulate of the frequency shift, from ``u_shift.u_mac.product_first_q`` into
-its accumulator ``acc_q``, at 0.040 ns. On a033f3d it ran from ``re_square_q`` into
-``energy_q`` in the envelope unit, at 0.045 ns. As in earlier releases the estimate is
-pessimistic against the layout.
-
 The elaboration check printed one warning on both commits: the modulator of the receiver
 reads its feedback table with a two-bit weight code, and code 3 lies past the table's
 three columns. Code 3 is never loaded after reset, but simulation gives x there and the
 netlist may give any value. The RTL has since been changed to map every other code to the
-nominal column. That change is not part of the layout, and ``make elab`` on 8206ef2
-prints no warning.
+nominal column, and ``make elab`` prints no warning on 8206ef2 and 0e280c7.
 
 Die size and layout attempts
 ----------------------------
@@ -103,7 +99,8 @@ the placement at about 49 % utilization, close to that of release 1.2. The three
 still sit in one row under the top edge of the core, and the 256x32 macro is placed to
 the right of the other two, with the same 60 µm gap and its own power straps.
 
-We needed two layouts:
+The acoustic path needed two layouts, and 0e280c7 was laid out once with the settings
+of the second:
 
 ======================  ========  =============  =============  ================  ========
 Layout                  Hold      Setup slack    Hold slack     Hold buffers      Result
@@ -113,6 +110,8 @@ a033f3d                 0.2 ns    +2.620 /       -0.003 /       36,871          
                                   +6.797 ns      +0.121 ns
 4b11bb2                 0.3 ns    +1.437 /       +0.152 /       48,802            pass
                                   +6.765 ns      +0.259 ns
+0e280c7                 0.3 ns    +1.841 /       +0.301 /       48,851            pass
+                                  +6.573 ns      +0.238 ns
 ======================  ========  =============  =============  ================  ========
 
 The first layout missed hold by 3 ps at the slow corner, from ``paddr_i[5]`` into the
@@ -130,10 +129,10 @@ Hold repair
 -----------
 
 The layout repairs hold at both corners with 0.3 ns kept in hand (``HOLD_SLACK_MARGIN``
-in ``syn/config.mk``). After clock tree synthesis 47,987 endpoints were short of the
-margin, and the repair inserted 47,598 buffers. After global routing it inserted 1,204
-more, for 2,292 endpoints that the routes had pushed back under the margin. The routed
-block has 439,214 cells besides the fill cells and the macros, so the 48,802 hold
+in ``syn/config.mk``). On 0e280c7, after clock tree synthesis 48,084 endpoints were short
+of the margin, and the repair inserted 47,743 buffers. After global routing it inserted
+1,108 more, for 2,063 endpoints that the routes had pushed back under the margin. The
+routed block has 440,530 cells besides the fill cells and the macros, so the 48,851 hold
 buffers are 11.1 % of it:
 
 ===========================================  =========  ==============  ============
@@ -142,13 +141,16 @@ Layout                                       Margin     Hold buffers    Of the c
 Release 1.2                                  0.2 ns     22,130          9.5 %
 a033f3d, acoustic path                       0.2 ns     36,871          8.7 %
 4b11bb2, acoustic path                       0.3 ns     48,802          11.1 %
+0e280c7                                      0.3 ns     48,851          11.1 %
 ===========================================  =========  ==============  ============
 
 Setup slack at the slow corner fell from +2.620 to +1.437 ns between the two layouts,
 which differ in the margin and in the forward path's shared multiply-accumulate. We did
 not run them apart to tell which change cost the slack. The worst setup path of the
-second layout ends in the map sweep (``u_control.u_sweep.clean_q``). The hold buffers stay well above the aim of 5 % of the cells,
-and the known issues in the README list this.
+second layout ends in the map sweep (``u_control.u_sweep.clean_q``), and that of 0e280c7
+in the read data register of the host port (``u_control.u_regs.rdata_q[1]``). The hold
+buffers stay well above the aim of 5 % of the cells, and the known issues in the README
+list this.
 
 Equivalence
 -----------
@@ -169,9 +171,10 @@ answer within its budget of 900 s fails like a difference does.
 Synthesis writes its intermediate stages next to the netlist, and the checker reads them
 as hints. They guide the search and nothing in them is taken as proved.
 
-On this release the proof of the synthesized netlist did not finish. We ran it four
-times, with the stages as hints, while the layout or the netlist simulation used the
-other cores:
+The proof of the synthesized netlist with the acoustic path first did not finish. We
+ran it four times on a033f3d and 4b11bb2, with the stages as hints, while the layout or
+the netlist simulation used the other cores, and once on 0e280c7 with the machine to
+itself:
 
 ==========  ==========  =========  ============  ======================================
 Netlist     Threads     Wall       CPU           Outcome
@@ -183,22 +186,23 @@ a033f3d     3           888 s      647 s         no answer, 49,230 compare point
 4b11bb2     3           1,369 s    2,221 s       no answer, no relation between the
                                                  registers found (budget raised to
                                                  1,380 s, outside the pass)
+0e280c7     8           98 s       331 s         equivalent, all 799 compare points,
+                                                 7.1 GB at most
 ==========  ==========  =========  ============  ======================================
 
-None of the last three runs had started comparing points when its budget ran out (the
-report of the first was not kept). The block is 54 % larger than release 1.2, and the
-build machine was shared with other jobs, so the checker got well under one core per
-thread. A fourth run with the budget raised to 1,380 s, outside the pass, also ended without an
-answer and had compared no point. We did not run it on an idle machine. Proving the block
-unit by unit, with each unit synthesized as its own netlist, is the next step, because
-the units are kept as modules in synthesis already.
+None of the three runs on a shared machine whose reports were kept had started comparing
+points when its budget ran out. The netlists of 4b11bb2 and 0e280c7 differ in a few
+small RTL changes (157 cells in the count), so the earlier misses most likely came from
+the shared machine rather than the netlist. We have not run 4b11bb2 again on a quiet
+machine to show it. A run on a shared machine can still end without an answer within the
+900 s budget, and it then fails.
 
 The routed netlist is proved equal to the synthesized one register by register, because
 the layout moves no register. The floorplan step of the flow removes unused instances,
-and on this release that took out two registers whose outputs nothing reads (a valid
-flag of the log2 in the forward path's limiter and one of the beamformer's margin
-exp2), so the routed netlist has 49,898 registers against 49,900. The proof paired all
-the others and passed. Together with a proof of the synthesized netlist against
+and with the acoustic path that took out two registers whose outputs nothing reads (a
+valid flag of the log2 in the forward path's limiter and one of the beamformer's margin
+exp2), so the routed netlist of 0e280c7 has 49,899 registers against 49,901. The proof
+paired all the others and passed. Together with a proof of the synthesized netlist against
 the RTL, this makes the same one-way claim for the routed netlist. Without the first
 proof the second one shows only that the layout did not change the logic.
 
@@ -233,7 +237,7 @@ The testbench checks two things against the specification:
 
 Up to release 1.2 the testbench left the binaural and receiver ports unconnected, so
 ``bin_rx_i`` floated and those outputs were not checked. This release connects and checks
-all of them. The netlists of both a033f3d and 4b11bb2 passed with seed 1. No output
+all of them. The netlists of a033f3d, 4b11bb2 and 0e280c7 passed with seed 1. No output
 stayed unknown, so no unreset register had to be traced. The SRAM models start with
 random words drawn from the seed, not with x, so this run does not show what a read of an
 uncleared word would do. The filterbank and the acoustic path clear their RAMs after
@@ -266,9 +270,10 @@ the implant model and the scoreboard and compared with the reference model. A ne
 build also leaves out the VPI access to the map banks, which only fault tests use.
 
 ``boot_commit_run`` loads the coefficients and a CIS map of eight channels, commits it,
-and runs 400 slots with the implant's checks and the scoreboard on. On the netlist of
-4b11bb2 it ran 1,228,884 cycles and compared 480 frames (401 of them STIM) with the
-reference model, with no mismatch, and matched all 778 host responses (245 s). This
+and runs 400 slots with the implant's checks and the scoreboard on. On the netlists of
+4b11bb2 and 0e280c7 it ran 1,228,884 cycles and compared 480 frames (401 of them STIM)
+with the reference model, with no mismatch, and matched all 778 host responses (245 s
+and 132 s). This
 simulation is two-state and starts from random register values, as the harness does on
 the RTL. The reset from unknown values is covered by the testbench above.
 
@@ -287,14 +292,12 @@ testbench probe and found no samples to compare.
 What was not run
 ----------------
 
-* The proof of the synthesized netlist against the RTL to an answer (see Equivalence),
-  and so no proof of either netlist against the RTL.
 * Other top-level tests on the netlist. Each takes about as long as
   ``boot_commit_run`` and can be run by the same build with ``TOP_TEST``.
 * Netlist simulation with timing (SDF back-annotation). The static timing of the layout
   at both corners stands for it.
 * The reset from X on the routed netlist, with a 16-cycle reset and with seeds 2 and 3.
-* The direct proof of the routed netlist against the RTL (``make signoff-direct``).
-* Equivalence at reduced sizes or unit by unit.
-* A layout of the RTL after 4b11bb2. Later changes to ``rtl/`` are not covered by these
+* Equivalence at reduced sizes or unit by unit, which the whole-block proof no longer
+  needs on a quiet machine.
+* A layout of the RTL after 0e280c7. Later changes to ``rtl/`` are not covered by these
   figures.

@@ -192,13 +192,13 @@ which are given here, come from the runs named in Build and test.
 | Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there and passed in 367 s run alone (see the known issues) | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
-| Setup slack after layout, slow / fast corner | 0 ns or more | +1.437 / +6.765 ns | `make pnr` |
-| Hold slack after layout, slow / fast corner | 0 ns or more | +0.152 / +0.259 ns | `make pnr` |
+| Setup slack after layout, slow / fast corner | 0 ns or more | +1.841 / +6.573 ns | `make pnr` |
+| Hold slack after layout, slow / fast corner | 0 ns or more | +0.301 / +0.238 ns | `make pnr` |
 | Router DRC violations, wiring faults | none | none | `make pnr` |
-| Synthesized netlist against the RTL, routed against synthesized | equivalent | no answer within the 900 s budget (missed, see the known issues); routed equals synthesized | `make pnr` |
+| Synthesized netlist against the RTL, routed against synthesized | equivalent | both equivalent (98 s and 9 s) | `make pnr` |
 | Reset from X on the synthesized netlist | every control output known | known (10,243 checks) | `make pnr` |
 | Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, 480 frames equal to the reference model | `make pnr` |
-| Cells after synthesis | | 360,164 (49,900 registers, 6.13 mm² with the three macros); release 1.2 had 234,044. The layout added 48,802 hold buffers. The synthesis estimate leaves 0.040 ns of setup slack at the slow corner | `make pnr` |
+| Cells after synthesis | | 360,007 (49,901 registers, 6.12 mm² with the three macros); release 1.2 had 234,044. The layout added 48,851 hold buffers. The synthesis estimate leaves 0.009 ns of setup slack at the slow corner | `make pnr` |
 
 ### Acoustic path
 
@@ -230,17 +230,11 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 ## Known issues
 
-- The hold repair inserts 48,802 buffers (11.1 % of the cells) against an aim of
+- The hold repair inserts 48,851 buffers (11.1 % of the cells) against an aim of
   under 5 %. The block with the acoustic path needs a 0.3 ns margin, because at
   0.2 ns (36,871 buffers, 8.7 %) the routes left the APB address input
   `paddr_i[5]` 3 ps short of hold at the slow corner. Release 1.2 had 22,130
   (9.5 %) at 0.2 ns (`doc/signoff.rst`, Hold repair); no RTL cause was found.
-- `make pnr` does not pass with the acoustic path: the synthesized netlist
-  (360,164 cells) was not proved equal to the RTL. Three runs ended with no
-  answer within the 900 s budget on a shared build machine, before comparing
-  any point, so neither netlist is proved equal to the RTL. The layout, the
-  routed-against-synthesized proof, the reset from X and `boot_commit_run` on
-  the netlist pass. A unit-by-unit proof has not been written.
 - `ac_latency` on the synthesized netlist (outside `make pnr`) fails its two
   receiver-sample checks, because a netlist build has no testbench probe and
   no sample reaches the comparison. `rcv_pdm_o` and `rcv_en_o` equal the
@@ -310,8 +304,8 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 Acoustic path:
 
-- The acoustic path is not released, and the version stays 1.2, because
-  `make pnr` does not pass with it (above) and the items below are open.
+- The acoustic path is not released, and the version stays 1.2, because the
+  items below are open.
 - Long-list runs (`make test-top-long`, the acoustic entries run alone on the
   present RTL): `ac_stable` 1 and 2 (closed and open fits), `ac_band_gain 2`
   (32 points over 70 dB), `ac_noise 2`, `ac_follower_noise 1` (200 ppm fast)
