@@ -828,6 +828,61 @@ FaultSeen observe_fault(Harness& h, uint64_t planted, uint32_t fault_bit, int ev
   return seen;
 }
 
+struct OverloadBurst {
+  bool muted = false;
+  std::vector<LogEntry> overloads;
+  std::vector<LogEntry> faults;
+  uint32_t counts = 0;
+  uint32_t ac_fault = 0;
+};
+
+// Forces 0.9 of full scale into the receiver until repeated overloads mute it. The log is read
+// empty before AC_COUNTS, so every record of the burst is older than the count read.
+OverloadBurst force_overloads(Harness& h) {
+  OverloadBurst burst;
+  burst.muted = run_forced(h, kHookRcvSampleHigh, [&] { return receiver_enable(h) == 0; }, 20 * kSample);
+  h.run(2);
+  const std::vector<LogEntry> log = drain_log(h);
+  burst.overloads = entries_of(log, kEvAcOverload);
+  burst.faults = entries_of(log, kEvFaultAcOverload);
+  burst.counts = h.read(kRegAcCounts);
+  burst.ac_fault = h.read(kRegAcFault);
+  return burst;
+}
+
+// The k-th overload since the block reset logs k. A burst's AcOverload arguments therefore
+// run on from the count before it and end at the count read after it, and a FaultAcOverload
+// carries the argument of the AcOverload logged in its slot.
+void check_arguments(Harness& h, const OverloadBurst& burst, uint32_t before, const std::string& what) {
+  const uint32_t after = burst.counts & 0xFFFF;
+  std::string args;
+  for (auto& record : burst.overloads) args += " " + std::to_string(record.arg);
+  args += " /";
+  for (auto& record : burst.faults) args += " " + std::to_string(record.arg);
+  std::printf("%s: AC_COUNTS.OVERLOADS %u before, %u after, AcOverload / FaultAcOverload arguments%s, AC_FAULT 0x%X\n",
+              what.c_str(), before, after, args.c_str(), burst.ac_fault);
+
+  h.expect(burst.muted, what + ": repeated overloads mute the receiver");
+  h.expect(burst.overloads.size() >= 2, what + ": at least two AcOverload records");
+  h.expect(after == before + burst.overloads.size(), what + ": AC_COUNTS.OVERLOADS grows by one per AcOverload record");
+  uint32_t expected = before;
+  for (auto& record : burst.overloads) {
+    ++expected;
+    if (record.arg != expected)
+      std::printf("%s: AcOverload in slot %u logs %u, expected %u\n", what.c_str(), record.time, record.arg, expected);
+    h.expect(record.arg == expected, what + ": every AcOverload argument is AC_COUNTS.OVERLOADS after its overload");
+  }
+  h.expect(!burst.faults.empty(), what + ": FaultAcOverload logged");
+  for (auto& record : burst.faults) {
+    bool paired = false;
+    for (auto& overload : burst.overloads) paired = paired || (overload.time == record.time && overload.arg == record.arg);
+    h.expect(paired, what + ": FaultAcOverload argument " + std::to_string(record.arg) +
+                         " equals that of the AcOverload logged in its slot");
+  }
+  h.expect(burst.ac_fault & kAcFaultOverload, what + ": AC_FAULT shows OVERLOAD");
+  h.expect(!(burst.ac_fault & kAcFaultMpo), what + ": the raised MPO kept the comparator quiet");
+}
+
 // Clears AC_FAULT and expects the receiver back with its volume ramp
 void clear_and_resume(Harness& h, uint32_t bits, const std::string& what) {
   h.write(kRegAcFault, bits);
@@ -908,6 +963,60 @@ int test_ac_fault_overload(Harness& h) {
   const uint64_t after = h.cycle;
   h.run(3 * kMs);
   h.expect(mute_rise_after(h, planted) == 0 && stim_after(h, after) > 0, "stimulation goes on through the overload fault");
+  return 0;
+}
+
+int test_ac_overload_soft_reset(Harness& h) {
+  AcMap ac;
+  ac.ovl_window = 24000;
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(2 * kMs);
+  h.expect(h.read(kRegAcCounts) == 0, "AC_COUNTS reads 0 before the first overload");
+
+  // raised MPO, as in ac_fault_overload
+  std::string reason;
+  MapImage image = build_image(electric_map());
+  put_acoustic(image, ac);
+  const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
+  plant_outside(h);
+  const bool planted_ok = patch_compute_bank(h, 22, raised, reason);
+  h.expect(planted_ok, "MPO raised in the compute bank: " + (planted_ok ? std::string("done") : reason));
+  if (!planted_ok) return 1;
+  h.run(2 * kSample);
+
+  // overloads before the soft reset
+  const OverloadBurst first = force_overloads(h);
+  check_arguments(h, first, 0, "before the soft reset");
+  const uint32_t kept = first.counts;
+
+  // soft reset
+  h.run(std::uniform_int_distribution<int>(400, 2400)(h.random));
+  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
+  const uint64_t soft = h.cycle;
+  h.write(kRegCtrl, kCtrlRun | kCtrlSoftReset);
+  bool ended = false;
+  for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
+  h.expect(ended, "SOFT_RESET clears by itself");
+  const ApbResult counts = h.apb(false, kRegAcCounts, 0, 0xF, 0);
+  std::printf("AC_COUNTS 0x%08X before the soft reset, 0x%08X in the first access after it\n", kept, counts.data);
+  h.expect(!counts.error && counts.data == kept, "AC_COUNTS kept across the soft reset");
+  h.expect(h.read(kRegAcFault) & kAcFaultOverload, "AC_FAULT.OVERLOAD kept across the soft reset");
+
+  // The kept fault holds the receiver muted until it is cleared.
+  h.run(2 * kSample);
+  h.expect(enable_rise_after(h, soft) == 0, "the receiver stays muted while AC_FAULT.OVERLOAD is set");
+  clear_and_resume(h, kAcFaultOverload, "after the soft reset");
+  h.run((kQuickVolume / kAcVolumeStep + 4) * kSample);
+  h.expect((h.read(kRegAcCounts) & 0xFFFF) == (kept & 0xFFFF), "AC_COUNTS.OVERLOADS unchanged while the receiver plays again");
+
+  // overloads after the soft reset
+  const OverloadBurst second = force_overloads(h);
+  check_arguments(h, second, kept & 0xFFFF, "after the soft reset");
+
+  const bool stim = h.wait_for_stim(40 * kMs);
+  h.expect(stim, "stimulation comes back after the soft reset");
+  h.run(2 * kMs);
   return 0;
 }
 
@@ -1293,6 +1402,7 @@ const std::vector<TestEntry>& acoustic_test_table() {
       {"ac_fit_measure", test_ac_fit_measure, 40000000},
       {"ac_fault_mpo", test_ac_fault_mpo, 6000000},
       {"ac_fault_overload", test_ac_fault_overload, 6000000},
+      {"ac_overload_soft_reset", test_ac_overload_soft_reset, 10000000},
       {"ac_fault_align_ram", test_ac_fault_align_ram, 8000000},
       {"ac_fitted_path", test_ac_fitted_path, 12000000},
       {"ac_electric_faults", test_ac_electric_faults, 8000000},

@@ -351,6 +351,12 @@ Acoustic path:
   rightly flags the forced samples, so assertions are switched off in the one
   cycle of each forced sample. Verilator switches all assertions together, so no
   other checker is armed in those cycles either.
+- `ac_overload_soft_reset` checks the `AcOverload` and `FaultAcOverload`
+  arguments against `AC_COUNTS` and the counting rule, but not against the
+  reference model. The forced samples and the raised MPO are unknown to the
+  model, so its acoustic predictions stop where the MPO is raised, and no
+  top-level test shows that the model keeps its overload count through a soft
+  reset.
 - The receiver samples, the cancelled microphone samples, `rcv_en_o` and
   `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
   test, but not in the two-block runs, not in a netlist build (which has no
