@@ -1277,11 +1277,11 @@ ac_fault_mpo            the receiver sample forced to full scale for one sample 
 ac_fault_overload       the MPO raised to 65,535 in the compute bank (CRC signed anew) and the
                         receiver sample forced to 0.9 of full scale by the probe, because loud
                         noise with the raised MPO gave a single overload in 20 ms
-ac_overload_soft_reset  the overloads of ``ac_fault_overload`` until the receiver mutes, a soft
-                        reset, the fault cleared and the receiver playing again, then a second
-                        burst: ``AC_COUNTS`` is kept, and the ``AcOverload`` arguments of both
-                        bursts run on from the count before each burst to the count read after
-                        it, each ``FaultAcOverload`` carrying the argument of the overload in
+ac_overload_soft_reset  the forced overloads of ``ac_fault_overload`` until the receiver mutes, a
+                        soft reset, the fault cleared and a second burst once the receiver plays
+                        again. ``AC_COUNTS`` must be kept, and the ``AcOverload`` arguments of
+                        each burst run on from the count before it to the count read after it,
+                        with every ``FaultAcOverload`` carrying the argument of the overload in
                         its slot
 ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
                         samples so that reads reach back to them, and no further fault once every
