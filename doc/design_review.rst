@@ -669,3 +669,29 @@ same cause, and the places found there are listed as their own rows.
        asserts that an aborted request is low in the next cycle.
      - ``scrub_soft_reset 1`` (``make test-top``): soft resets 500 to 504 cycles after
        the enable and 24 more while the block stimulates. The control unit testbench.
+   * - 42
+     - Same cause as 38 and 41, in two more checkers. The supervisor, the binaural link
+       and the acoustic path offer the lowest pending place straight from their places,
+       so a new event in a lower place (``LinkLost`` behind ``CmdDone``, ``BinState``
+       behind ``BinMailLost``, ``FaultAcRam`` behind ``RamCorrected``) legally switches
+       the offer of a source that waits for the log. The event log's checker and the
+       acoustic path's and binaural link's own checkers required the offer to stay
+       unchanged and would have fired.
+     - low
+     - These three sources must stay valid until taken but may switch their offer to a
+       lower place. Every source with a registered port keeps the strict rule, and the
+       wait bound is still checked per source.
+     - The control unit testbench switches all three ports while they wait behind a
+       fault, and the acoustic path's testbench replaces a waiting correction by a
+       double error. No top-level test produces such a switch.
+   * - 43
+     - Same cause as 40. Three overloads, a soft reset, one more overload: the receiver
+       logged ``AcOverload`` with argument 1 while ``AC_COUNTS.OVERLOADS`` read 4,
+       because the receiver's own count sat on the datapath reset while ``AC_COUNTS`` is
+       kept.
+     - low
+     - The receiver keeps its overload count on the block reset, so every argument
+       equals ``AC_COUNTS.OVERLOADS`` after its overload. ``FaultAcOverload`` carries
+       the same count, as the event table now says.
+     - ``ac_overload_soft_reset`` 1 and 2 (``make test-top``), against ``AC_COUNTS``
+       and the counting rule, and the receiver's unit testbench.
