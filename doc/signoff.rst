@@ -45,7 +45,7 @@ Routed = synthesized                   equivalent register by register in 9 s   
 Reset from X (``gate-reset``)          10,243 checks over 4 slots, seed 1              pass
 ``boot_commit_run`` on the             every frame equal to the reference model,       pass
 synthesized netlist (``gate-top``)     132 s
-Routed = RTL, direct                   see Equivalence                                 not in
+Routed = RTL, direct                   no answer within the 900 s budget               not in
 (``pnr-signoff-direct``)                                                               the pass
 =====================================  ==============================================  =======
 
@@ -207,8 +207,10 @@ the RTL, this makes the same one-way claim for the routed netlist. Without the f
 proof the second one shows only that the layout did not change the logic.
 
 The direct proof of the routed netlist against the RTL is not part of the pass of
-``make pnr``. On release 1.1 it ended with no answer after its 900 s budget, and it was
-not run on this release. It can be run on its own with ``make signoff-direct``.
+``make pnr``, and it runs on its own as ``make signoff-direct``. On 0e280c7 it ended
+with no answer after 894 s of its 900 s budget (1,373 s of processor time on 8 threads,
+while a CI run shared the machine), having found no relation between the registers, as
+on release 1.1. The two proofs above make the same claim for the routed netlist.
 
 Note what these proofs leave out. The block has one clock, so the checker's guard
 against clock-domain crossings has nothing to check, and the asynchronous inputs are
