@@ -106,16 +106,10 @@ lines or branches, or an unreached cover point fails it), `make budget` (the
 error budget of the fixed-point chain), `make elab` (the synthesis front end
 refuses latches, combinational loops, undriven and multiply driven nets),
 `make formal` (SymbiYosys proofs) and `make mutants`. `.ci/run` installs what
-it needs and calls it. On this 8-core machine a `.ci/run` from a clean clone of
-the tree with the acoustic path reached the end of `make coverage` after 60
-minutes: the coverage build of the top-level harness alone took 22 minutes, and
-the top-level list 16,762 s of processor time (1,656 s of it the `ac_*` tests;
-release 1.2's list took 10,137 s). That run stopped at the coverage gate on the
-cover point of `ac_follower_step`, which was then moved into the CI list, so
-`make formal` and `make mutants` were run apart on the present tree (see the
-known issues). The run printed a processor time of 368 minutes up to that
-point, and half of a run's processor time is the floor for a machine with two
-cores.
+it needs and calls it. On this 8-core machine a `.ci/run` from a clean clone of the present tree
+passed whole in 55 minutes (297 minutes of processor time). The top-level list
+took 12,989 s of processor time, and half of a run's processor time is the
+floor for a machine with two cores.
 Other targets run outside CI:
 
 | Target | What it does |
@@ -187,7 +181,7 @@ which are given here, come from the runs named in Build and test.
 | I2S input from a codec 300 ppm off the sample tick | no slip; error of the resampled tone within -70 dB | no slip; -93.3 dB over 3 s (+300 ppm, `bin_aux_resampler` 1) and -71.0 dB (-300 ppm, `bin_aux_resampler` 2); unit testbench -78.9 / -79.0 dB at 10 kHz and -81.8 dB at 8 kHz (`i2s_resamp`) | `make test-top-long`, `make test-unit` |
 | Binaural link disabled | frames as without the link | 606 frames per block (527 STIM), equal to each block alone, 2,560-cycle slots (`bin_disabled_alone`) | `make test-top` |
 | Both blocks of every two-block test against their own reference model | every frame equal | 17,879 link frames (7,661 STIM) and 14,250 binaural frames compared field by field over the 23 two-block runs, 0 differ; 32,129 frame starts on the predicted follower grid, 0 off it; 107,513 `BIN_STATUS` reads, all matched; 222,727 host responses matched (scored up to a commit written with `ARM` set, see the known issues) | `make test-top` |
-| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,437 of 5,460), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point but `cov_ctrl_receiver_pull_in`, whose test has since moved into the CI list (Acoustic path) | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,439 of 5,462), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point of the test plan reached | `make coverage` |
 | Same, the RTL that the binaural link and the acoustic path added or changed (`dv/coverage/new_rtl.csv`) | 90 % each, the new cover points | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156) | `make coverage` |
 | Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there and passed in 367 s run alone (see the known issues) | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
@@ -219,9 +213,9 @@ long-list figures from the acoustic entries of `tests_long.list` run alone.
 | Canceller, added stable gain over the canceller off, closed, open and telephone paths | 15 dB | 36, 34 and 37 dB (`afc` seed 1) | `make coverage` |
 | Canceller, howl after a 10 dB path change | none later than 500 ms | ends 286, 276 and 215 ms after the change (`afc` seed 1) | `make coverage` |
 | Canceller, loss of a 2 s pure tone with the frequency shift on | 3 dB | 1.85, 1.87 and 1.87 dB (`afc` seed 1) | `make coverage` |
-| Line and branch coverage, whole block | 90 % each | 99.6 % lines (5,437 of 5,460), 99.0 % branches (1,970 of 1,989) | `make coverage` |
+| Line and branch coverage, whole block | 90 % each | 99.6 % lines (5,439 of 5,462), 99.0 % branches (1,970 of 1,989) | `make coverage` |
 | Same, new and changed RTL of the binaural link and the acoustic path (`dv/coverage/new_rtl.csv`) | 90 % each | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156); every file of the forward path 100 %, `blw_afc.sv` 98.6 % and 97.7 %, `blw_rcv_out.sv` 100 % and 97.1 % | `make coverage` |
-| Cover points of the acoustic units and control | every one reached | 25 of 26 in that run; `cov_ctrl_receiver_pull_in` is reached by `ac_follower_step`, which ran in the long list then and is in the CI list now | `make coverage` |
+| Cover points of the acoustic units and control | every one reached | 26 of 26 (`cov_ctrl_receiver_pull_in` 1,193 times) | `make coverage` |
 | Formal proofs of the acoustic path | pass | `ac_clamp` (no sample leaving the clamp above its MPO, k-induction of length 24), `rcv_mute` (a mute zeroes the modulator input in the next cycle, k-induction of length 2, and on the modulator alone, length 4) | `make formal` |
 | Mutants of the acoustic share and the row that replaced a pruned one | every one killed or proved equivalent, at most two waived | rows 44 to 50 run alone: 4 killed, 3 proved equivalent, 0 survived | `make mutants` |
 
@@ -291,10 +285,9 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
-- CI misses its half-hour aim on 8 cores (about 60 minutes to the end of
-  `make coverage`, see Build and test) and cannot pass within CI's two-hour
-  limit on a machine with two cores: 368 minutes of processor time up to the
-  end of `make coverage` give at least 184 minutes there. The top-level list's
+- CI misses its half-hour aim on 8 cores (55 minutes, see Build and test) and
+  cannot pass within CI's two-hour limit on a machine with two cores: 297
+  minutes of processor time give at least 149 minutes there. The top-level list's
   processor time grew by about 65 % with the acoustic path, most of it in tests
   that keep the path off: the forward path runs on every beam sample whether
   the path is enabled or not, and every cycle of the larger design is
@@ -320,11 +313,9 @@ Acoustic path:
   the forward gain alone within 13 ms). The closed and open fits close it in the
   long list only. The canceller-off run counts as howling when its level has
   risen by 10 dB, not when the limiter engages.
-- The slot-length cover task of `make formal` timed out at 600 s in the run on
-  the present tree, at a machine load of about 14, while the other 25 tasks
-  passed; run alone right after, it passed in 367 s. The run to the
-  coverage gate did not reach `make formal` and `make mutants`; both were run
-  apart on the present tree (`make mutants` passed whole, 46 rows).
+- The slot-length cover task of `make formal` takes 135 s on an otherwise idle
+  machine within its 600 s budget, and once timed out at a machine load of about
+  14, so a busy machine can fail CI there.
 - The line and branch figures of `blw_afc.sv` count the positive and negative
   saturation of its shared saturation function as never run, although
   `cov_afc_error_saturated` is reached 35 times. This has not been traced.
