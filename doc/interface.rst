@@ -367,9 +367,9 @@ cleared and every other bit 0 except ``MUTED``.
 IRQ_STATUS (0x00C) and IRQ_ENABLE (0x010)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two registers have the same bits. ``irq_o`` is the OR over the bits that are
-pending and enabled. ``irq_o`` shows that OR one cycle later.
-A pending bit is set by its cause and cleared by writing 1 to it.
+The two registers have the same bits. ``irq_o`` shows, one cycle later, the OR over the
+bits that are pending and enabled. A pending bit is set by its cause and cleared by
+writing 1 to it.
 When a cause and a clear of the same bit fall in one cycle, the bit stays set.
 
 ====  ================  ====================================================================
@@ -583,14 +583,15 @@ STATUS  31:16   ``SWEEPS``        completed sweeps over both RAMs, wrapping
 ======  ======  ================  ===========================================================
 
 The scrubber reads coefficient words 0 to 1,663 (the fitted paths included) and then
-history words 0 to 1,023, waiting ``INTERVAL`` cycles before each read, in cycles that
-the MAC leaves free. A word takes ``INTERVAL`` + 5 cycles when the MAC leaves the RAM
-free. A word with a single-bit error is written back corrected and logged
-(``ScrubCorrected``). A double-bit error in a filter word or a history word raises the
-RAM fault and logs one ``FaultRamDed``, as a double-bit error found by any other read
-does, so each read that finds one gives exactly one record. A double-bit error in a
-fitted-path word gives no ``FaultRamDed``. The filterbank marks the word bad and logs
-``AcPathError`` instead (`Fitted feedback paths`_). A sweep covers 2,688 words.
+history words 0 to 1,023. It waits ``INTERVAL`` cycles before each read, and the read
+is granted in a cycle that the MAC leaves free. A word takes ``INTERVAL`` + 5 cycles
+when the MAC leaves the RAM free. A word with a single-bit error is written back
+corrected and logged (``ScrubCorrected``). A double-bit error in a filter word or a
+history word raises the RAM fault and logs one ``FaultRamDed``, as a double-bit error
+found by any other read does, so each read that finds one gives exactly one record. A
+double-bit error in a fitted-path word gives no ``FaultRamDed``. The filterbank marks
+the word bad and logs ``AcPathError`` instead (`Fitted feedback paths`_). A sweep
+covers 2,688 words.
 
 Acoustic path registers (0x0D0 to 0x0E8)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1033,8 +1034,8 @@ below 17 samples           a sample is repeated         0
 above 46 samples           a sample is dropped          1
 =========================  ===========================  ====================
 
-A codec within the range that stops raises no ``I2sSlip``. The exact arithmetic, from the cycle in
-which a word is written to the rounding of the output, is given in
+A codec within the range that stops raises no ``I2sSlip``. The exact arithmetic, from
+the cycle in which a word is written to the rounding of the output, is given in
 :doc:`units/audio`.
 
 Resolution
@@ -1252,11 +1253,11 @@ and its CRC matches. The receiver decides at the end of the middle half of the l
 chip. Let c be the cycle in which the last chip starts on ``bt_rx_i`` (the edge in the
 middle of the last bit) and d, from 0 to 9, the number of cycles from cycle c + 2 to the
 next ``bt_sample_en`` (slot phase a multiple of 10). The frame's valid or error strobe
-is then high in cycle c + 113 + d, and the supervisor's state and its counts change at
-the end of that cycle, and ``IMPEDANCE[e]``, ``ELEC_AUTO_DISABLE`` and
+is then high in cycle c + 113 + d. The supervisor's state and its counts change at the
+end of that cycle, and ``IMPEDANCE[e]``, ``ELEC_AUTO_DISABLE`` and
 ``IRQ_STATUS.IMP_REPORT`` at the end of the next. A Manchester violation gives the
-error strobe at the decision point of the second chip of the bad pair. A frame with a CRC error or a Manchester violation in its data
-logs ``BtCrcError``. Other kinds are
+error strobe at the decision point of the second chip of the bad pair. A frame with a
+CRC error or a Manchester violation in its data logs ``BtCrcError``. Other kinds are
 ignored but count as valid frames. For example, a status heartbeat with seq 0 and
 payload 0x0001 has the CRC 0xDCBD.
 
@@ -1303,9 +1304,8 @@ other. Every other kind carries no locked bit.
 
 The supervisor reads ``bt_timeout``, ``cmd_timeout`` and ``cmd_retries`` from the
 playout-side map, the map of the list now playing, at every slot tick. A swap changes
-them at its playout boundary, and the new values apply at once to a silence or a
-command timeout already being counted. The boundary tick itself still uses the old
-map's values.
+them at the end of its boundary tick, which still uses the old map's values, and the
+new values apply at once to a silence or a command timeout already being counted.
 
 The link loss timeout is ``bt_timeout`` slot ticks, an unsigned count. Values 1 to 36
 are used as they are, and 0, values above 36 and the absence of a map give 36, so the
@@ -2062,16 +2062,18 @@ tick), when all of the following hold:
   and it was complete at that boundary.
 
 The first five conditions are sampled in the cycle of the list's compute tick and
-again at its boundary. A list is armed for release exactly when
-``STATUS.RELEASE_ARMED`` is 1 in the cycle of its compute tick.
-The link counts as locked from the cycle after the strobe that locks it (`States`_). A
-list that is not armed plays idle, and a later list can release. Arming matters only
-for a release. While ``mute_o`` is 0 a complete list plays.
-The clean sweep also restarts at every bank
-switch of a swap. ``STATUS.RELEASE_ARMED`` shows the first five conditions. At the boundary where the last one is met, that list
-plays and ``mute_o`` falls in the next cycle. A host mute or a cleared ``RUN`` mutes
-within one slot like a fault, but is not logged as one. A host mute or a cleared
-``RUN`` flushes the lists only when it raises ``mute_o``, and poisons no list.
+again at its boundary. ``STATUS.RELEASE_ARMED`` shows them, and a list is armed for
+release exactly when it is 1 in the cycle of the list's compute tick. The link counts
+as locked from the cycle after the strobe that locks it (`States`_). The clean sweep
+also restarts at every bank switch of a swap.
+
+Arming matters only for a release. While ``mute_o`` is 0 a complete list plays. While
+it is 1 a list that is not armed plays idle, and a later list can release. At the
+boundary where the last condition is met, that list plays and ``mute_o`` falls in the
+next cycle.
+
+A host mute or a cleared ``RUN`` mutes within one slot like a fault, but is not logged
+as one. It flushes the lists only when it raises ``mute_o``, and poisons no list.
 
 Acoustic path
 -------------
@@ -2100,8 +2102,8 @@ Receiver output
 driver and changes only at the receiver's sample boundary, once per slot, at the phase
 that :doc:`units/receiver` gives. The one exception is the path being switched off. When
 a swap brings a map with ``ac.enable`` at 0 to the compute side, ``rcv_en_o`` and
-``rcv_pdm_o`` are 0 from the second cycle after that compute tick,
-so the driver never plays the cleared modulator.
+``rcv_pdm_o`` are 0 from the second cycle after that compute tick, so the driver never
+plays the cleared modulator.
 While ``rcv_en_o`` is 0 the modulator input is zero. The limiter and the clamp keep every
 24 kHz receiver sample at or below ``ac.mpo`` << 7 x 43,690 / 65,536 in magnitude, which
 leaves room for the interpolator's overshoot of at most 1.5. A comparator that is
@@ -2419,13 +2421,13 @@ Run-time electrode disable in the same frame as a map swap
     once per pass, in the cycle after the last channel record. That cycle is 1,611
     cycles after the compute tick (phase 2,211), plus one cycle for each cycle in which
     a scrub write-back held the pass. A write whose access cycle comes before it leaves
-    the electrode out of the list, and a write in that cycle or later does not. A list that was already
-    being ranked may still hold it, and the scheduler drops any entry for it that issues
-    later (``PulseDropped``, check 2), whichever map the entry came from. In n-of-m such
-    a slot stays idle rather than going to the next channel in rank. The electrode's map enable
-    bit is taken from the map the list was computed with for selection, and from the
-    playing map at issue and in the framer. No STIM frame for a run-time disabled
-    electrode starts from the slot after the write on.
+    the electrode out of the list, and a write in that cycle or later does not. A list
+    that was already being ranked may still hold it, and the scheduler drops any entry
+    for it that issues later (``PulseDropped``, check 2), whichever map the entry came
+    from. In n-of-m such a slot stays idle rather than going to the next channel in
+    rank. The electrode's map enable bit is taken from the map the list was computed
+    with for selection, and from the playing map at issue and in the framer. No STIM
+    frame for a run-time disabled electrode starts from the slot after the write on.
 
 Run-time disable against a pulse being issued
     The scheduler checks the disable mask at the slot tick and the framer one cycle

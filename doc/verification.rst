@@ -279,9 +279,11 @@ project's own generators through ``dv/model/gen_model_tables.py``, which writes
 :doc:`units/filterbank`, :doc:`units/frame`, :doc:`units/link` and :doc:`interface`.
 The model does not read any signal of the design to make a prediction.
 
-The specification leaves some times open: in which cycle after a run-time disable the
-selector marks its candidates, when the link locks, whether a list is armed for release
-while the link state is not known, and when a pass that the testbench held ends. An
+The specification leaves some times open: when the link locks, whether a list is armed
+for release while the link state is not known, and when a pass that the testbench held
+ends. The model places the selector's read of the run-time disable mask 1,610 cycles
+after the compute tick, one cycle before the read that :doc:`interface` (Requests that
+meet) gives, and keeps no second hypothesis for it. An
 impedance report takes effect 113 to 124 cycles after its last chip starts (the
 receiver's decision point of :doc:`interface` and one cycle for the register), and the map
 verdict comes 649 cycles after the commit, which every ``CHECK_BUSY`` read is compared
@@ -2004,8 +2006,9 @@ cycles after injection (ded_swap)        that finds it               pending, fo
                                                                      history RAM 1,897 and 63
 Comparator mismatch to mute              one slot (2,560 cycles)     1 cycle after the corrupted
 (loudness_mismatch)                                                  record
-Scrubber read rate (scrubber)            INTERVAL + 5 cycles         16 cycles per INTERVAL step
-                                         per read                    plus 5 per read
+Scrubber read rate (scrubber)            INTERVAL + 5 cycles         16 more per read for an
+                                         per read                    INTERVAL step of 16, plus 5
+                                                                     per read
 Events of a same-cycle burst             each logged or counted      200 raised, 28 logged, 172
 (event_burst)                                                        counted
 Glitched back frames (bt_glitch)         no frame lost               40 frames, 3,840 glitches,

@@ -365,12 +365,12 @@ on the tick            10 kHz   2 s         -80.0 dB          -81.2 dB          
 None of these runs slipped, the fill stayed within 31 to 33 samples, and the delay
 stayed within 0.0002 samples of its mean after the first second. A codec 3,000 ppm fast
 slipped 35 times in one second, each reported as a drop, and one 3,000 ppm slow slipped
-34 times without a drop. Every slip moved the read position by exactly one sample. A codec within the range that stops gives silence within three periods
-and no slip, and the resampler starts again after it returns. Four sample periods lengthened
-by almost a period each, as a follower's step lengthens its slot, left the fill within
-31 to 33 samples without a slip. A full-scale square wave
-overshoots between its samples and the output saturates at both rails without
-wrapping. The bounds come from the kernel
+34 times without a drop. Every slip moved the read position by exactly one sample. A
+codec within the range that stops gives silence within three periods and no slip, and
+the resampler starts again after it returns. Four sample periods lengthened by almost
+a period each, as a follower's step lengthens its slot, left the fill within 31 to 33
+samples without a slip. A full-scale square wave overshoots between its samples and
+the output saturates at both rails without wrapping. The bounds come from the kernel
 alone. Its worst error at any fixed position, which the generator prints, is -75.3 dB
 for tones up to 8 kHz and -69.2 dB up to 10 kHz.
 

@@ -202,8 +202,8 @@ makes the corrected E wrap, and each wrap of the correction counts as one slot. 
 offset is the far count less the count of slot n - k, plus those wraps, formed in two
 registered stages of one 32-bit add each. ``BIN_SHARED_COUNT`` is ``TIMESTAMP`` plus the
 offset through one more adder, so it takes a new offset in the cycle in which
-``COUNT_VALID`` rises. A new offset that differs from the old one by more than one raises
-``BinCountJump`` with the difference.
+``COUNT_VALID`` rises. A new offset learned while ``COUNT_VALID`` is already 1 raises
+``BinCountJump`` with the difference when it differs from the old one by more than one.
 
 While a follower is locked with a learned offset, every frame from the leader is checked
 against it. The low four bits of the offset that the frame gives must equal those of

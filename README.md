@@ -261,6 +261,11 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
   Tests that plant faults declare them from the cycle of injection, and from
   then on accept a fault mute and a `ListPoisoned` record that the model
   cannot foresee.
+- The reference model places the selector's read of the run-time disable mask
+  1,610 cycles after the compute tick, one cycle before the read that the
+  interface specification gives (Requests that meet). For a write in the cycle
+  before the read it therefore predicts the electrode in the list. This
+  follows from reading the model and the RTL and has not been seen in a run.
 - The list handover proof reads internal register names of the scheduler in
   its helper invariants, so a rename there breaks the proof (it then fails, it
   does not pass). The event log proof reads the flop array of the log's RAM
