@@ -3,8 +3,9 @@
 module blw_event_reset_chk
   import blw_pkg::*;
 #(
-    parameter int unsigned Raises     = 1,
-    parameter bit          StablePort = 1'b1
+    parameter int unsigned              Raises           = 1,
+    parameter bit                       StablePort       = 1'b1,
+    parameter logic        [Raises-1:0] FirstCycleRaises = '0
 ) (
     input logic                    clk_i,
     input logic                    blk_rst_ni,
@@ -16,9 +17,18 @@ module blw_event_reset_chk
     input event_t                  evt_i
 );
 
-  // No event raised or counted in reset
+  // Nothing raised or counted in reset. The registered strobes named in
+  // FirstCycleRaises are the exception in the first reset cycle, where they still carry
+  // a cause found before the reset.
   assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
-      !rst_ni |-> (raise_i == '0) && (lost_i == '0));
+      !rst_ni |-> (raise_i & ~FirstCycleRaises) == '0);
+
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni) !rst_ni && !$past(
+      rst_ni
+  ) |-> (raise_i == '0) && (lost_i == '0));
+
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+      !rst_ni && (raise_i == '0) |-> (lost_i == '0));
 
   // An offered event stays offered until taken, soft reset or not
   assert property (@(posedge clk_i) disable iff (!blk_rst_ni) valid_i && !ready_i |=> valid_i);
