@@ -231,16 +231,23 @@ module blw_frontend
 
   // Events
   // A new event that finds one of its kind still pending is dropped and
-  // counted, so the log keeps the first flags of a burst.
+  // counted, so the log keeps the first flags of a burst. The health flags are
+  // registered after the change that raises them, so a change seen in the first
+  // reset cycle came before the reset and is still raised. A slip is decoded in the
+  // cycle that moves the read position, a move the reset cancels.
   logic evt_free;
+  logic mic_raise;
+  logic slip_raise;
   logic mic_move;
   logic slip_move;
   logic mic_lost;
   logic slip_lost;
 
-  assign evt_free  = !evt_valid_q || events.ready;
-  assign mic_move  = evt_free && mic_pending;
-  assign slip_move = evt_free && !mic_pending && slip_pending;
+  assign mic_raise  = mic_event;
+  assign slip_raise = slip && rst_ni;
+  assign evt_free   = !evt_valid_q || events.ready;
+  assign mic_move   = evt_free && mic_pending;
+  assign slip_move  = evt_free && !mic_pending && slip_pending;
 
   blw_event_hold #(
       .ArgW  (EventArgW),
@@ -248,7 +255,7 @@ module blw_frontend
   ) u_mic_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(mic_event && rst_ni),
+      .raise_count_i(mic_raise),
       .arg_i        (mic_event_arg),
       .take_i       (mic_move),
       .held_o       (mic_pending),
@@ -262,7 +269,7 @@ module blw_frontend
   ) u_slip_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(slip && rst_ni),
+      .raise_count_i(slip_raise),
       .arg_i        (EventArgW'(slip_drop)),
       .take_i       (slip_move),
       .held_o       (slip_pending),

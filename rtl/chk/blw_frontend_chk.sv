@@ -67,13 +67,14 @@ bind blw_frontend blw_frontend_chk u_blw_frontend_chk (
 );
 
 bind blw_frontend blw_event_reset_chk #(
-    .Raises    (2),
-    .StablePort(1'b1)
+    .Raises          (2),
+    .StablePort      (1'b1),
+    .FirstCycleRaises(2'b10)
 ) u_blw_event_reset_chk (
     .clk_i     (clk_i),
     .blk_rst_ni(blk_rst_ni),
     .rst_ni    (rst_ni),
-    .raise_i   ({mic_event && rst_ni, slip && rst_ni}),
+    .raise_i   ({mic_raise, slip_raise}),
     .lost_i    (events.lost),
     .valid_i   (events.valid),
     .ready_i   (events.ready),

@@ -196,15 +196,14 @@ bind blw_link_super blw_link_super_chk u_link_super_chk (
 );
 
 bind blw_link_super blw_event_reset_chk #(
-    .Raises    (5),
-    .StablePort(1'b0)
+    .Raises          (5),
+    .StablePort      (1'b0),
+    .FirstCycleRaises(5'b00001)
 ) u_blw_event_reset_chk (
     .clk_i(clk_i),
     .blk_rst_ni(blk_rst_ni),
     .rst_ni(rst_ni),
-    .raise_i({
-      lost_raise, locked_raise, rst_ni && cmd_failed, rst_ni && cmd_done, rst_ni && rx_error
-    }),
+    .raise_i({lost_raise, locked_raise, failed_raise, done_raise, crc_raise}),
     .lost_i(events.lost),
     .valid_i(events.valid),
     .ready_i(events.ready),

@@ -401,8 +401,14 @@ module blw_link_super
   assign event_take = events.valid && events.ready;
 
   // One place per kind, each taken when its code is on the port
+  // A CRC error is registered by the receiver after the frame, so one that shows in
+  // the first reset cycle was found before the reset and is still raised. The other
+  // raises are decoded from our state in their cycle and wait for the reset to end.
   logic lost_raise;
   logic locked_raise;
+  logic failed_raise;
+  logic done_raise;
+  logic crc_raise;
   logic lost_drop;
   logic locked_drop;
   logic failed_drop;
@@ -415,6 +421,9 @@ module blw_link_super
 
   assign lost_raise   = rst_ni && (state_q == LinkLocked) && (state_d == LinkLost);
   assign locked_raise = rst_ni && (state_q != LinkLocked) && (state_d == LinkLocked);
+  assign failed_raise = rst_ni && cmd_failed;
+  assign done_raise   = rst_ni && cmd_done;
+  assign crc_raise    = rx_error;
 
   blw_event_hold #(
       .ArgW  (1),
@@ -450,7 +459,7 @@ module blw_link_super
   ) u_failed_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(rst_ni && cmd_failed),
+      .raise_count_i(failed_raise),
       .arg_i        ({cmd_seq_q, head.opcode}),
       .take_i       (event_take && (event_out.code == EvCmdFailed)),
       .held_o       (failed_pending),
@@ -464,7 +473,7 @@ module blw_link_super
   ) u_done_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(rst_ni && cmd_done),
+      .raise_count_i(done_raise),
       .arg_i        ({cmd_seq_q, head.opcode}),
       .take_i       (event_take && (event_out.code == EvCmdDone)),
       .held_o       (done_pending),
@@ -478,7 +487,7 @@ module blw_link_super
   ) u_crc_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(rst_ni && rx_error),
+      .raise_count_i(crc_raise),
       .arg_i        (1'b0),
       .take_i       (event_take && (event_out.code == EvBtCrcError)),
       .held_o       (crc_pending),

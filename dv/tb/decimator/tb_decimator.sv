@@ -11,6 +11,7 @@ module tb_decimator;
 
   logic clk;
   logic rst_n;
+  logic dp_rst_n = 1'b1;
 
   blw_tick_if tick ();
   blw_map_if map ();
@@ -38,7 +39,7 @@ module tb_decimator;
 
   blw_frontend u_dut (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_ni        (rst_n && dp_rst_n),
       .blk_rst_ni    (rst_n),
       .tick          (tick),
       .pdm_data_i    (pdm_data),
@@ -59,10 +60,16 @@ module tb_decimator;
     forever #5 clk = ~clk;
   end
 
+  // The health checks stay off for the bit-exact run
+  localparam int unsigned StuckClocks = 64;
+  bit health_on = 1'b0;
+
   always_comb begin
-    map.valid = 1'b0;
+    map.valid = health_on;
     map.bank = 1'b0;
     map.fields = '0;
+    map.fields.mic_stuck_clocks = 16'(StuckClocks);
+    map.fields.mic_recovery_hold = 16'hFFFF;
     map.derived = '0;
     map.elec_disable = '0;
   end
@@ -78,8 +85,13 @@ module tb_decimator;
   always @(posedge pdm_clk) if (rst_n) front_index++;
   always @(negedge pdm_clk) if (rst_n) rear_index++;
 
+  // A front microphone stuck at 1 next to a rear one that toggles every period
+  bit front_stuck = 1'b0;
+
   always_comb begin
-    if (pdm_clk) begin
+    if (front_stuck) begin
+      pdm_data = pdm_clk ? 1'b1 : rear_index[0];
+    end else if (pdm_clk) begin
       pdm_data = (front_index == 0) ? 1'b0 : pdm_bits[front_index-1][1];
     end else begin
       pdm_data = (rear_index == 0) ? 1'b0 : pdm_bits[rear_index-1][0];
@@ -99,8 +111,21 @@ module tb_decimator;
   real front_seq[MaxSlots];
   real rear_seq[MaxSlots];
 
+  // Microphone flag records, taken at once
+  int unsigned flag_records;
+  int unsigned flag_lost;
+  logic [EventArgW-1:0] flag_arg;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && evt.valid && evt.ready && evt.evt.code == EvMicFlags) begin
+      flag_records++;
+      flag_arg <= evt.evt.arg;
+    end
+    if (rst_n && health_on) flag_lost += int'(evt.lost);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !health_on) begin
       if (evt.valid) events++;
       if (front.valid !== rear.valid || front.valid !== aux.valid) begin
         errors++;
@@ -204,6 +229,30 @@ module tb_decimator;
     if (events != 0) begin
       errors++;
       $error("%0d unexpected events", events);
+    end
+
+    // The front microphone goes stuck, and a soft reset starts in the cycle in which
+    // its flag change shows. The change came before the reset and is logged once.
+    flag_records = 0;
+    flag_lost = 0;
+    @(negedge clk);
+    health_on   = 1'b1;
+    front_stuck = 1'b1;
+    do @(negedge clk); while (!u_dut.mic_event);
+    dp_rst_n = 1'b0;
+    repeat (16) @(negedge clk);
+    dp_rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    checks++;
+    if (flag_records != 1 || flag_arg != EventArgW'(8'h41)) begin
+      errors++;
+      $error("flags change at the soft reset: %0d MicFlags records, arg 0x%0h, expected one 0x41",
+             flag_records, flag_arg);
+    end
+    checks++;
+    if (flag_lost != 0) begin
+      errors++;
+      $error("%0d events lost at the soft reset", flag_lost);
     end
     if (errors == 0 && checks > num_slots) begin
       $display("%0d samples per microphone bit-exact", num_slots);

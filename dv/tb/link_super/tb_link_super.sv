@@ -18,6 +18,7 @@ module tb_link_super;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic blk_rst_n;
   always #5 clk = !clk;
 
   blw_tick_if tick ();
@@ -31,7 +32,7 @@ module tb_link_super;
   blw_link_super dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .blk_rst_ni(rst_n),
+      .blk_rst_ni(blk_rst_n),
       .tick      (tick),
       .map       (map),
       .bt_rx_i   (bt_line),
@@ -571,11 +572,11 @@ module tb_link_super;
   end
 
   always @(posedge clk) begin
-    if (rst_n) lost_total += int'(evt.lost);
+    if (blk_rst_n) lost_total += int'(evt.lost);
   end
 
   always @(posedge clk) begin
-    if (rst_n && evt.valid && evt.ready) begin
+    if (blk_rst_n && evt.valid && evt.ready) begin
       unique case (evt.evt.code)
         EvLinkLost: lost_events++;
         EvLinkLocked: locked_events++;
@@ -618,8 +619,11 @@ module tb_link_super;
   int lock_rises = 0;
   int lock_drops = 0;
 
+  // A drop that already shows in the first cycle of a soft reset was made before it,
+  // and the supervisor logs it
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (locked_q && !link_ctrl.locked) lock_drops++;
       locked_q <= 1'b0;
     end else begin
       locked_q <= link_ctrl.locked;
@@ -684,9 +688,13 @@ module tb_link_super;
     check(issue_end[issue] != 0, {where, ": command did not end"});
   endtask
 
-  task automatic soft_reset();
-    @(posedge clk);
-    #1 rst_n = 1'b0;
+  // The reset's first cycle is the next one, or the current one with at_once
+  task automatic soft_reset(input bit at_once = 1'b0);
+    if (!at_once) begin
+      @(posedge clk);
+      #1;
+    end
+    rst_n = 1'b0;
     frames_in_row = 0;
     repeat (16) @(posedge clk);
     for (int i = head_issue; i < issues; i++) issue_end[i] = 3;
@@ -1094,6 +1102,75 @@ module tb_link_super;
           "loss_tick_unlocked: command not done once after the re-lock");
   endtask
 
+  // A CRC error found just before a soft reset shows in the reset's first cycle, and
+  // is still logged once
+  task automatic case_crc_at_reset();
+    int crc_before;
+    int waited;
+    crc_before   = crc_events;
+    corrupt_chip = 1'b0;
+    corrupt_next = 1;
+    wait (corrupt_next == 0);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 10 * SlotCycles) $fatal(1, "crc_at_reset: no frame error");
+    end while (!dut.rx_error);
+    soft_reset(1'b1);
+    wait_slots(2);
+    check(
+        crc_events - crc_before == 1, $sformatf(
+        "crc_at_reset: %0d error events for the bad frame before the reset", crc_events - crc_before
+        ));
+    wait_locked(QuietSlots + 60, "crc_at_reset");
+  endtask
+
+  // The lock ends by an unlocked status frame in the cycle before a soft reset, or in
+  // the reset's first cycle. The first is our loss and logs LinkLost once. The second is
+  // the reset's, and control logs it.
+  task automatic case_unlocked_at_reset(input bit in_reset);
+    int lost_before;
+    int waited;
+    lost_before   = lost_events;
+    unlocked_next = 1'b1;
+    wait (!unlocked_next);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 10 * SlotCycles) $fatal(1, "unlocked_at_reset: no status frame");
+    end while (!dut.rx_valid);
+    check(link_ctrl.locked, "unlocked_at_reset: not locked at the status frame");
+    soft_reset(in_reset);
+    wait_slots(1);
+    check(lost_events - lost_before == (in_reset ? 0 : 1), $sformatf(
+          "unlocked_at_reset: %0d LinkLost events, reset in the strobe's cycle %0d",
+          lost_events - lost_before,
+          in_reset
+          ));
+    wait_locked(QuietSlots + 60, "unlocked_at_reset");
+  endtask
+
+  // The lock ends by silence in the cycle before a soft reset, and LinkLost is logged once
+  task automatic case_silence_at_reset();
+    int lost_before;
+    int waited;
+    lost_before = lost_events;
+    wait (line_active && chip_index == 2);
+    coil_on = 1'b0;
+    waited  = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > (LinkTimeoutMax + 8) * SlotCycles) $fatal(1, "silence_at_reset: no timeout");
+    end while (!(tick.slot_tick && !dut.rx_valid && ticks_since_valid + 1 >= link_limit()));
+    check(link_ctrl.locked, "silence_at_reset: not locked at the timeout");
+    soft_reset();
+    coil_on = 1'b1;
+    wait_slots(1);
+    check(lost_events - lost_before == 1, $sformatf(
+          "silence_at_reset: %0d LinkLost events", lost_events - lost_before));
+    wait_locked(QuietSlots + 60, "silence_at_reset");
+  endtask
+
   // A late ack ends a command whose retry waits for an idle slot. The next command takes
   // its place on the port, and no retry frame goes out.
   task automatic case_late_ack_waiting_retry();
@@ -1155,10 +1232,12 @@ module tb_link_super;
 
   initial begin
     rst_n = 1'b0;
+    blk_rst_n = 1'b0;
     bt_rx = 1'b0;
     evt.ready = 1'b1;
     repeat (20) @(posedge clk);
     #1 rst_n = 1'b1;
+    blk_rst_n  = 1'b1;
     reset_slot = slot_number;
 
     $display("%0t: boot", $time);
@@ -1199,6 +1278,13 @@ module tb_link_super;
     case_loss_tick_silence();
     $display("%0t: loss_tick_unlocked", $time);
     case_loss_tick_unlocked();
+    $display("%0t: crc_at_reset", $time);
+    case_crc_at_reset();
+    $display("%0t: unlocked_at_reset", $time);
+    case_unlocked_at_reset(1'b0);
+    case_unlocked_at_reset(1'b1);
+    $display("%0t: silence_at_reset", $time);
+    case_silence_at_reset();
     $display("%0t: late_ack_waiting_retry", $time);
     case_late_ack_waiting_retry();
     $display("%0t: random", $time);
