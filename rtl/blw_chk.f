@@ -35,6 +35,7 @@ chk/blw_handover_formal_chk.sv
 chk/blw_i2s_rx_chk.sv
 chk/blw_i2s_resamp_chk.sv
 chk/blw_link_framer_chk.sv
+chk/blw_link_loss_chk.sv
 chk/blw_link_super_chk.sv
 chk/blw_loudness_chk.sv
 chk/blw_map_banks_formal_chk.sv

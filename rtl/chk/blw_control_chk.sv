@@ -19,9 +19,10 @@ module blw_control_chk
     input logic                            compute_switch,
     input logic                            playout_switch,
     input logic           [NumSources-1:0] src_valid,
-    input event_t                          src_evt       [NumSources],
+    input event_t                          src_evt        [NumSources],
     input logic                            mute_o,
     input logic                            dp_rst_no,
+    input logic                            reset_link_lost,
     input logic                            fb_init_busy_i,
     input logic                            scrub_req,
     input logic                            scrub_gnt,
@@ -82,6 +83,12 @@ module blw_control_chk
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < 16'(SlotCycles));
+
+  // The lock seen dropping in the first reset cycle was dropped by the supervisor
+  // before the reset, and its record is the supervisor's
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dp_rst_no && $past(
+      dp_rst_no
+  ) |-> !reset_link_lost);
 
   // Scrub port
   // The scrubber withdraws a waiting read when the datapath reset or the RAM clearing

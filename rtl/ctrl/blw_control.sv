@@ -531,21 +531,26 @@ module blw_control
   end
 
   // Link lost by a soft reset
-  // The supervisor restarts in the lost state without raising LinkLost, because a unit
-  // in reset raises no event. We log the loss of a locked link here when the lock drops
-  // while the reset is asserted.
+  // The supervisor raises LinkLost itself when it leaves the locked state, but not
+  // when the datapath reset clears its state. That reset lands at the end of the
+  // first reset cycle, so we log only a drop seen from the second reset cycle on. A
+  // drop seen in the first reset cycle was made by the supervisor in the cycle before,
+  // which has raised its own record.
   logic link_locked_q;
+  logic reset_held_q;
   logic reset_link_lost;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       link_locked_q <= 1'b0;
+      reset_held_q  <= 1'b0;
     end else begin
       link_locked_q <= link.locked;
+      reset_held_q  <= !dp_rst_no;
     end
   end
 
-  assign reset_link_lost = link_locked_q && !link.locked && !dp_rst_no;
+  assign reset_link_lost = link_locked_q && !link.locked && !dp_rst_no && reset_held_q;
 
   // Internal events, each held until the log takes it
   logic [NumSources-1:NumUnitSources] internal_set;

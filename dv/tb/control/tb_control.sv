@@ -1131,6 +1131,79 @@ module tb_control;
     drain_log();
   endtask
 
+  // The supervisor model ends the lock next to a soft reset's access cycle. A drop made
+  // before the reset carries the model's own LinkLost record, one that the reset makes
+  // carries none, and either way the log holds one LinkLost and drops nothing.
+  task automatic lock_end_at_soft_reset(input string what, input int drop_cycle);
+    logic [31:0] data;
+    logic [15:0] dropped;
+    int records;
+    int waited;
+    drain_log();
+    read_reg(RegEventCount, data);
+    dropped = data[31:16];
+    @(negedge clk);
+    link_locked  = 1'b1;
+    link_state   = 2'd2;
+    follow_reset = 1'b1;
+
+    // Drop cycle counted from the access cycle, the first reset cycle being 1. A drop in
+    // the first reset cycle or later is the reset's, which the model follows alone.
+    fork
+      write_reg(RegCtrl, 32'h4, 1'b0);
+      if (drop_cycle < 1) begin
+        repeat (drop_cycle + 3) @(negedge clk);
+        link_locked = 1'b0;
+        link_state = 2'd0;
+        ev_valid[SrcSupervisor] = 1'b1;
+        ev_evt[SrcSupervisor] = '{code: EvLinkLost, arg: 24'h0};
+        #1;
+        waited = 0;
+        while (!ev_ready[SrcSupervisor]) begin
+          @(negedge clk);
+          #1;
+          if (++waited > 1000) $fatal(1, "%s: supervisor LinkLost never taken", what);
+        end
+        @(posedge clk);
+        #1;
+        ev_valid[SrcSupervisor] = 1'b0;
+      end
+    join
+
+    waited = 0;
+    while (dp_rst_n) begin
+      @(negedge clk);
+      if (++waited > 100) $fatal(1, "%s: soft reset never started", what);
+    end
+    while (!dp_rst_n) @(negedge clk);
+    follow_reset = 1'b0;
+    wait_cycles(4);
+
+    records = 0;
+    read_reg(RegEventCount, data);
+    expect_equal({what, ", DROPPED"}, data[31:16], dropped);
+    for (int i = 0; i < 40 && data[5:0] != 0; i++) begin
+      read_reg(RegEventData, data);
+      if (data[31:24] == EvLinkLost) records++;
+      read_reg(RegEventCount, data);
+    end
+    expect_equal({what, ", LinkLost records"}, records, 1);
+
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state  = 2'd2;
+    wait_cycles(2);
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+  endtask
+
+  task automatic test_lock_end_at_soft_reset();
+    lock_end_at_soft_reset("lock ended in the setup cycle", -1);
+    lock_end_at_soft_reset("lock ended in the access cycle", 0);
+    lock_end_at_soft_reset("lock ended by the soft reset", 1);
+    drain_log();
+  endtask
+
   // A read that waits for its grant is dropped when the RAM clearing or the datapath reset
   // takes the responder, and the same word is read once the responder is back
   task automatic scrub_wait_read(output ram_id_e ram, output logic [CoefAddrW-1:0] addr);
@@ -2901,6 +2974,7 @@ module tb_control;
     test_coefficients();
     test_soft_reset_timing();
     test_soft_reset_link_loss();
+    test_lock_end_at_soft_reset();
     test_scrub_abort();
     test_maps();
     run_and_release();
