@@ -1029,6 +1029,19 @@ soft_reset_events       the testbench hook stalls the log while the loudness uni
                         log can take an event again. Every held event is logged or counted in
                         ``DROPPED``, ``FAULT_STATUS`` bit 2 and ``FAULT_TIME[2]`` are set, and one
                         ``LinkLost`` is logged
+link_lost_soft_reset    a soft reset is written with its access cycle near the cycle that ends
+                        the lock while the block stimulates (CIS, 6 channels, F = 8). With
+                        ``+cause=unlocked`` that cycle is the valid strobe of a status frame with
+                        the locked bit 0, placed at slot phase 411 and computed from the frame's
+                        start on ``bt_rx_i``, and the access goes from two cycles before it to two
+                        after. With ``+cause=silence`` it is the slot tick of the silence timeout,
+                        and with ``+cause=commands`` (long list) the tick at which the 15th
+                        command in a row fails, each from one cycle before to one after. Every
+                        loss must log exactly one ``LinkLost`` with the slot of the loss, which
+                        ``FAULT_TIME[5]`` must hold too, leave ``DROPPED`` alone, set
+                        ``LINK_LOSS``, ``FAULT`` and ``LINK_CHANGE``, raise ``mute_o`` within one
+                        slot, send the first RELOCK in the 37th slot after the reset and lock
+                        again with stimulation back
 scrub_soft_reset        a soft reset 500 to 504 cycles after ``SCRUB_CTRL`` enables the scrubber
                         with the block stopped, in five runs after a block reset each, then 24 soft
                         resets spread over the slot while the block stimulates with ``INTERVAL``
@@ -1401,6 +1414,8 @@ Ports after the soft reset          reset_edges, reset_state    CMD_PUSH served 
                                                                 clearing ends, then served
 Events held at a soft reset         soft_reset_events           logged after the reset or counted, fault
                                                                 bit and FAULT_TIME set
+Soft reset at a link loss           link_lost_soft_reset        one LinkLost with the slot of the loss,
+                                                                FAULT_TIME, mute and re-lock
 Scrub read aborted by a soft reset  scrub_soft_reset            request dropped while its responder is
                                                                 in reset, word read again
 ==================================  ==========================  ========================================

@@ -356,10 +356,234 @@ int test_cmd_late_ack(Harness& h) {
   return 0;
 }
 
+namespace {
+
+constexpr uint32_t kIrqFault = 1u << 1;
+constexpr uint32_t kIrqLinkChange = 1u << 5;
+constexpr uint32_t kLinkLossBit = 1u << kFaultLinkLoss;
+constexpr uint64_t kSoftResetCycles = 16;
+
+// TIMESTAMP in any cycle, from one read whose first access cycle is known
+struct SlotClock {
+  SlotGrid grid;
+  uint64_t read_cycle = 0;
+  uint32_t read_value = 0;
+  uint32_t at(uint64_t cycle) const {
+    return read_value + static_cast<uint32_t>(grid.slot_of(cycle - 1) - grid.slot_of(read_cycle - 1));
+  }
+  long slot_at_or_after(uint64_t cycle) const { return grid.slot_of(cycle) + (grid.phase(cycle) ? 1 : 0); }
+};
+
+SlotClock calibrate(Harness& h, const SlotGrid& grid) {
+  SlotClock clock;
+  clock.grid = grid;
+  clock.read_cycle = h.cycle + 1;
+  clock.read_value = h.apb(false, kRegTimestamp, 0, 0xF, 0).data;
+  return clock;
+}
+
+uint64_t write_soft_reset(Harness& h, uint64_t access) {
+  if (h.cycle + 1 > access) h.abort_test("soft reset access cycle " + std::to_string(access) + " already passed");
+  run_to(h, access - 1);
+  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
+  const ApbResult result = h.apb(true, kRegCtrl, kCtrlRun | kCtrlSoftReset, 0xF, 0);
+  h.ctrl_shadow = kCtrlRun;
+  h.expect(!result.error, "the soft reset write completes without PSLVERR");
+  return access;
+}
+
+std::vector<int> offset_list(const std::string& text) {
+  std::vector<int> offsets;
+  size_t from = 0;
+  while (from < text.size()) {
+    const size_t comma = text.find(',', from);
+    offsets.push_back(std::stoi(text.substr(from, comma - from)));
+    if (comma == std::string::npos) break;
+    from = comma + 1;
+  }
+  return offsets;
+}
+
+}  // namespace
+
+// A soft reset written around the cycle in which a status frame, the silence timeout or the 15th
+// failed command ends the lock. Each loss must give one LinkLost.
+int test_link_lost_soft_reset(Harness& h) {
+  const std::string cause = h.arg("cause", "unlocked");
+  if (cause != "unlocked" && cause != "silence" && cause != "commands") h.abort_test("unknown cause " + cause);
+  const int strobe_phase = std::stoi(h.arg("strobe_phase", "411"));
+  const std::vector<int> offsets = offset_list(h.arg("offsets", cause == "unlocked" ? "-2,-1,0,1,2" : "-1,0,1"));
+  std::vector<BackFrame> back;
+  auto previous = h.implant.on_back_frame;
+  h.implant.on_back_frame = [&back, previous](uint32_t head, bool corrupted, uint64_t start) {
+    if (previous) previous(head, corrupted, start);
+    back.push_back({start, head});
+  };
+  auto next_back = [&] {
+    const size_t seen = back.size();
+    if (!h.run_until([&] { return back.size() > seen; }, 2 * kBackFrameCycles)) h.abort_test("no back frame");
+  };
+
+  MapDesc map = make_map(cis_spec(6, 8));
+  map.bt_timeout = 12;
+  map.cmd_timeout = 32;
+  map.cmd_retries = 0;
+  // Reports are switched off, so a back frame with nothing to answer is a status frame.
+  h.implant.options.impedance_reports = false;
+  h.boot();
+  if (!h.commit(map)) return 1;
+  h.run_slots(3);
+  if (h.frames.empty()) h.abort_test("no forward frame before RUN");
+  const SlotGrid grid = grid_of(h);
+
+  // Move the back frames so that every valid strobe falls at the chosen slot phase, which keeps
+  // a loss by a status frame and its record inside one slot.
+  const uint64_t start_phase =
+      ((static_cast<int64_t>(strobe_phase) - 113 - static_cast<int64_t>(kBackFrameCycles - kBackChipCycles)) % kSlotCycles +
+       kSlotCycles) % kSlotCycles;
+  if (start_phase % 10 != 8 || strobe_phase < 8 || strobe_phase > 2400)
+    h.abort_test("strobe phase " + std::to_string(strobe_phase) + " cannot be used");
+  next_back();
+  h.implant.options.telemetry_loss = true;
+  run_to(h, grid.tick(grid.slot_of(h.cycle) + 1) + start_phase);
+  h.implant.options.telemetry_loss = false;
+  next_back();
+  if (grid.phase(back.back().start) != start_phase) h.abort_test("back frames not moved");
+
+  h.start_run();
+  if (!h.wait_for_stim(40 * kMs)) {
+    h.expect(false, "stimulation starts within 40 ms of RUN");
+    return 1;
+  }
+  h.run_slots(4);
+  const SlotClock clock = calibrate(h, grid);
+
+  for (const int offset : offsets) {
+    const std::string label = cause + ", access at offset " + std::to_string(offset);
+    if ((h.read(kRegLinkStatus) & 3) != kStateLocked) h.abort_test(label + ": not locked before the loss");
+    h.write(kRegFaultClear, kLinkLossBit);
+    h.write(kRegIrqStatus, kIrqAll);
+    drain_log(h);
+    const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+
+    // the cycle that ends the lock: a strobe, or the slot tick of a timeout
+    uint64_t anchor = 0;
+    uint64_t back_cadence = 0;
+    if (cause == "unlocked") {
+      h.implant.options.forward_error_rate = 1.0;
+      for (int frames = 0; frames < 4 && anchor == 0; ++frames) {
+        next_back();
+        if (back.back().head == 0) anchor = valid_strobe(grid, back.back().start);
+      }
+      if (anchor == 0) h.abort_test(label + ": no status frame with the locked bit 0");
+    } else if (cause == "silence") {
+      next_back();
+      h.implant.options.telemetry_loss = true;
+      back_cadence = back.back().start;
+      const uint64_t last_valid = valid_strobe(grid, back[back.size() - 2].start);
+      anchor = grid.tick(grid.slot_of(last_valid) + map.bt_timeout);
+    } else {
+      // with every ack lost, 15 status polls fail in a row, each at the tick of its slot + cmd_timeout
+      const uint64_t from = h.cycle;
+      h.implant.options.drop_acks = true;
+      int pushed = 0;
+      const uint64_t limit = h.cycle + 700L * kSlotCycles;
+      while (command_frames(h, from, kCmdStatusPoll).size() < 15) {
+        if (h.cycle > limit) h.abort_test(label + ": the 15th command did not go out");
+        if (pushed < 15 && (h.read(kRegCmdStatus) & kCmdLevelMask) < 2) {
+          h.write(kRegCmdPush, (static_cast<uint32_t>(kCmdStatusPoll) << 24) | static_cast<uint32_t>(0x300 + pushed));
+          ++pushed;
+        }
+        h.run_slots(1);
+      }
+      const std::vector<FwdFrame> sent = command_frames(h, from, kCmdStatusPoll);
+      anchor = grid.tick(grid.slot_of(sent[14].start_cycle) + map.cmd_timeout);
+    }
+    const bool at_tick = cause != "unlocked";
+
+    const uint64_t access = write_soft_reset(h, static_cast<uint64_t>(static_cast<int64_t>(anchor) + offset));
+    h.implant.options.forward_error_rate = 0.0;
+    h.implant.options.drop_acks = false;
+    if (back_cadence) {
+      // the implant speaks again on its old frame grid, after the reset has ended
+      while (back_cadence < access + kSoftResetCycles + 4) back_cadence += kBackFrameCycles;
+      run_to(h, back_cadence);
+      h.implant.options.telemetry_loss = false;
+    }
+
+    bool ended = false;
+    for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
+    h.expect(ended, label + ": SOFT_RESET clears by itself");
+    const uint32_t faults = h.read(kRegFaultStatus);
+    const uint32_t irq = h.read(kRegIrqStatus);
+    const uint32_t fault_time = h.read(kRegFaultTime + 4 * kFaultLinkLoss);
+    const uint32_t state = h.read(kRegLinkStatus) & 3;
+
+    // The lock ends with the anchor cycle when the write comes in that cycle or later, and with
+    // the first reset cycle otherwise. At a tick the specification leaves open whether a loss by
+    // the reset is stamped before or after the tick, and whether the supervisor's record is taken
+    // in the tick cycle itself.
+    const uint64_t loss = offset >= 0 ? anchor + 1 : access + 1;
+    const uint32_t stamp_high = clock.at(loss + 1);
+    const uint32_t fault_low = at_tick && offset < 0 ? clock.at(loss) : stamp_high;
+    const uint32_t record_low = at_tick ? clock.at(anchor) : stamp_high;
+
+    const bool relocked = h.run_until(
+        [&] {
+          h.run(256);
+          return (h.read(kRegLinkStatus) & 3) == kStateLocked;
+        },
+        200L * kSlotCycles);
+    const uint64_t locked_at = h.cycle;
+    const bool resumed = h.wait_for_stim(40L * kSlotCycles);
+    const uint32_t dropped = (h.read(kRegEventCount) >> 16) - dropped_before;
+    const std::vector<LogEntry> log = drain_log(h);
+
+    const std::vector<FwdFrame> relocks = command_frames(h, access, kCmdRelock);
+    const long relock_due = clock.slot_at_or_after(access + 1 + kSoftResetCycles) + 36;
+    const long relock_slot = relocks.empty() ? -1 : grid.slot_of(relocks.front().start_cycle);
+    const uint64_t mute_rise = mute_rise_after(h, std::min(anchor, loss) - 1);
+    const uint64_t muted_from = std::min(anchor, loss) + kSlotCycles;
+    std::printf("link_lost_soft_reset: %s: loss cycle %llu (slot phase %llu), access cycle %llu, FAULT_STATUS 0x%02X, "
+                "FAULT_TIME[5] %u (expected %u to %u), IRQ_STATUS 0x%04X, RELOCK in slot %ld (due %ld), log",
+                label.c_str(), static_cast<unsigned long long>(anchor), static_cast<unsigned long long>(grid.phase(anchor)),
+                static_cast<unsigned long long>(access), faults, fault_time, fault_low, stamp_high, irq, relock_slot,
+                relock_due);
+    for (auto& entry : log) std::printf(" 0x%02X:%03X@%u", entry.code, entry.arg, entry.time);
+    std::printf("\n");
+
+    int lost_records = 0;
+    bool stamps_right = true;
+    for (auto& entry : log)
+      if (entry.code == kEvLinkLost) {
+        ++lost_records;
+        stamps_right = stamps_right && entry.time >= record_low && entry.time <= stamp_high;
+      }
+    h.expect(lost_records == 1, label + ": one LinkLost for the one loss (" + std::to_string(lost_records) + " logged)");
+    h.expect(stamps_right, label + ": LinkLost carries the TIMESTAMP of the loss");
+    h.expect(count_record(log, kEvLinkLocked) == 1 && first_record(log, kEvLinkLost) < first_record(log, kEvLinkLocked),
+             label + ": one LinkLocked, after the LinkLost");
+    h.expect(dropped == 0, label + ": DROPPED does not move");
+    h.expect(state == kStateLost && (faults & kLinkLossBit), label + ": lost after the soft reset, FAULT_STATUS.LINK_LOSS set");
+    h.expect(fault_time >= fault_low && fault_time <= stamp_high, label + ": FAULT_TIME[5] holds the TIMESTAMP of the loss");
+    h.expect((irq & kIrqFault) && (irq & kIrqLinkChange), label + ": IRQ_STATUS.FAULT and LINK_CHANGE set");
+    h.expect(mute_rise != 0 && mute_rise <= muted_from, label + ": mute_o rises within one slot of the loss");
+    h.expect(stim_to(h, -1, muted_from, locked_at) == 0, label + ": no STIM frame until the re-lock");
+    h.expect(relock_slot == relock_due, label + ": the first RELOCK goes out in the 37th slot after the reset");
+    h.expect(relocked && resumed, label + ": the link locks again and stimulation resumes");
+    // every record read here was compared with the model's prediction
+    h.expect(h.reference.active() && h.reference.supervisor().certain(), label + ": the model follows the link");
+    if (!relocked) return 1;
+    h.run_slots(2);
+  }
+  return 0;
+}
+
 const std::vector<TestEntry>& link_test_table() {
   static const std::vector<TestEntry> table = {
       {"cmd_at_link_loss", test_cmd_at_link_loss, 8000000},
       {"cmd_late_ack", test_cmd_late_ack, 6000000},
+      {"link_lost_soft_reset", test_link_lost_soft_reset, 8000000},
   };
   return table;
 }

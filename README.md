@@ -117,7 +117,7 @@ Other targets run outside CI:
 | `make test` | unit testbenches in the team simulator, the top-level list on Verilator, the error budget |
 | `make test-unit-verilator` | every unit testbench under Verilator |
 | `make test-top` | the top-level list on Verilator without coverage |
-| `make test-top-long` | random seeds 4 to 8, the latency entries with more onset phases, the stimulating alignment runs from a small grid error (`bin_align_stim` 3 and 4), and the resampler runs of 0.4 s and 3 s (`bin_aux_resampler`) |
+| `make test-top-long` | random seeds 4 to 8, the latency entries with more onset phases, the stimulating alignment runs from a small grid error (`bin_align_stim` 3 and 4), the resampler runs of 0.4 s and 3 s (`bin_aux_resampler`), and the soft reset at the 15th failed command (`link_lost_soft_reset` 3) |
 | `make test-top-sim` | the top-level list on the team simulator |
 | `make model` | the Murphi models of the link protocol, the map swap and the binaural link |
 | `make synth` | full-size synthesis and timing at the slow corner |
@@ -272,11 +272,15 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - A scrub read that is in flight when a soft reset stops the scrubber reports
   no double-bit error. The word is kept and its error is reported at its next
   read by the MAC or the scrubber.
-- When the silence timeout or a status frame with the locked bit 0 ends the
-  lock in the cycle before a soft reset starts, two `LinkLost` records are
-  logged for the one loss: the supervisor's own, which its place keeps through
-  the reset, and the control unit's record of a lock that falls while the reset
-  is asserted. This was found by reading the RTL and has not been run.
+- When the silence timeout, a status frame with the locked bit 0 or the 15th
+  failed command in a row ends the lock in the cycle before a soft reset
+  starts, two `LinkLost` records are logged for the one loss: the supervisor's
+  own, which its place keeps through the reset, and the control unit's record
+  of a lock that falls while the reset is asserted. `link_lost_soft_reset`
+  fails for it in its two entries of the top-level list (seeds 1 and 2) and
+  in its long-list entry (seed 3), each at the one offset where the write's
+  access cycle is the cycle that ends the lock. It is not listed as a known
+  failure, so the top-level list fails until the design is corrected.
 - In `ded_swap` the error found by the scrubber is only bounded to 40,000
   cycles from its injection, because the scrub position is not visible at the
   ports. The latency tests locate the worst onset within 20 cycles.
