@@ -654,7 +654,9 @@ same cause, and the places found there are listed as their own rows.
        ``FAULT_STATUS`` bit.
      - medium
      - Every unit keeps its event places and its event port on the block reset, and a
-       unit in reset raises no event. A shared checker asserts both for every unit.
+       unit in reset raises no event for a cause that arises in the reset. A shared
+       checker asserts both for every unit. A registered strobe that carries a cause of
+       the cycle before the reset is raised in its first cycle (row 44).
      - ``soft_reset_events 1`` (``make test-top``): a held ``FaultLoudness``,
        ``BtCrcError`` and ``CmdDone`` are logged after soft resets at five offsets, and
        the fault bit and ``FAULT_TIME`` are set. The loudness and framer unit testbenches
@@ -695,3 +697,36 @@ same cause, and the places found there are listed as their own rows.
        the same count, as the event table now says.
      - ``ac_overload_soft_reset`` 1 and 2 (``make test-top``), against ``AC_COUNTS``
        and the counting rule, and the receiver's unit testbench.
+   * - 44
+     - Left by the fix of 40. A map with 6 channels and F = 8, the acoustic path on with
+       ``afc_tap_bound`` 1, so each canceller has about one guard reset a sample, and a
+       soft reset whose write has its access cycle in the cycle in which a guard reset is
+       found. The guard-reset strobe is registered, so it fell in the first cycle of the
+       datapath reset. ``AC_COUNTS.GUARD_RESETS`` counted it, but the canceller gated its
+       raise with the reset, so there was no ``AcGuardReset`` record and ``DROPPED`` did
+       not move. Reading the RTL showed the same gate on the receiver's overload and MPO
+       excess, the alignment RAM errors and the canceller's load failure, whose
+       ``AC_FAULT`` bits were set without a record.
+     - medium
+     - A registered strobe raises its event without the reset gate, so a cause found
+       before the reset is raised in the reset's first cycle, as the filterbank does for
+       its RAM errors. The front end's flag and slip strobes and the supervisor's CRC
+       error do the same. ``blw_event_reset_chk`` takes a ``FirstCycleRaises`` mask of
+       these raises and allows them in that cycle alone.
+     - ``ac_guard_soft_reset`` and ``ac_strobe_soft_reset`` (``make test-top``),
+       against the rule that every count in ``AC_COUNTS`` and every ``AC_FAULT`` bit has
+       its record or a ``DROPPED`` count. Cases in the canceller (``afc``), receiver
+       output (``rcv_out``) and acoustic path (``ac_path``) unit testbenches.
+   * - 45
+     - CIS with 6 channels and F = 8, ``RUN`` 1 and the link locked. The implant sends
+       a status frame with the locked bit 0, and the host writes ``SOFT_RESET`` with its
+       access cycle in the cycle of that frame's valid strobe. The supervisor logged the
+       loss it made and kept the record through the reset, and the control unit saw the
+       lock fall while the reset was asserted and logged a second ``LinkLost`` with the
+       same timestamp. A silence timeout in that cycle did the same.
+     - low
+     - The control unit logs a loss at a soft reset only for a drop that the reset made,
+       which is a lock still held in the reset's first cycle. A lock that the supervisor
+       ends in the write's access cycle or earlier has the supervisor's record alone.
+     - ``link_lost_soft_reset`` (``make test-top``), against one ``LinkLost`` record for
+       each loss of the lock. A case in the control unit testbench.

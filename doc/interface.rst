@@ -153,6 +153,14 @@ re-lock (`Link supervisor`_). The supervisor's sequence counter restarts at 0, a
 re-lock clears the number that the implant remembers, so a new command is not taken
 for a repeat of an old one.
 
+Every loss of the locked state raises exactly one ``LinkLost``, whichever cycle the
+soft reset falls in. When the supervisor ends the lock itself (silence timeout, a
+status frame with the locked bit 0, or the 15th failed command in a row) in the access
+cycle of the ``SOFT_RESET`` write or earlier, the supervisor raises ``LinkLost`` and
+keeps the event through the reset. A lock that is still held when the datapath reset
+starts is ended by the reset, and the control unit raises its ``LinkLost``. A soft reset
+that finds the link not locked raises none.
+
 A coefficient access that is in progress when ``SOFT_RESET`` is written completes
 first, and the datapath reset starts after it has ended.
 
@@ -170,10 +178,37 @@ All other registers stay accessible during the soft reset.
 Every unit keeps the events that it holds for the log, and its event port, on the block
 reset alone. An event that is still waiting when the soft reset starts is therefore
 logged after it, or counted in ``DROPPED`` as any other, and a fault among them sets its
-``FAULT_STATUS`` bit and ``FAULT_TIME`` when it is logged. A unit in reset raises no new
-event, with one exception. The filterbank registers the RAM errors of each read before
-it raises them, so an error found by a read in the cycle before the reset is raised in
-its first cycle and logged like any other.
+``FAULT_STATUS`` bit and ``FAULT_TIME`` when it is logged.
+
+A unit raises an event for every cause that it found before the datapath reset, and
+none for a cause that arises while it is in reset. The reset starts in the cycle after
+the access cycle of the ``SOFT_RESET`` write. The strobes in the table below are
+registered one cycle after their cause, so a cause found in the write's access cycle
+shows in the first cycle of the reset. Such a strobe raises its event in that cycle,
+and the event is logged after the reset or counted in ``DROPPED`` like any other. From
+the second cycle of the reset until its end, a unit in reset raises nothing.
+
+==============  ===============================  ========================================
+Unit            Registered strobe                Events
+==============  ===============================  ========================================
+front end       microphone health flags          ``MicFlags``
+front end       I2S slip                         ``I2sSlip``
+filterbank      RAM error found by a read        ``FaultRamDed``, ``RamCorrected``
+supervisor      back-telemetry CRC error         ``BtCrcError``
+canceller       fitted-path load failure         ``FaultAcPath``
+canceller       guard reset                      ``AcGuardReset``
+acoustic path   alignment RAM error              ``FaultAcRam``, ``RamCorrected``
+receiver        MPO excess                       ``FaultAcMpo``
+receiver        modulator overload               ``AcOverload``, ``FaultAcOverload``
+==============  ===============================  ========================================
+
+``AC_COUNTS`` and ``AC_FAULT`` take the same strobes in the same cycle. Every overload and
+guard reset that ``AC_COUNTS`` counts, and every ``AC_FAULT`` bit that a cause sets,
+therefore has its record in the log or a count in ``DROPPED``. For example, a guard
+reset found in the write's access cycle strobes in the first cycle of the reset, adds
+one to ``AC_COUNTS.GUARD_RESETS`` and is logged as ``AcGuardReset`` after the reset.
+``AcRestart`` has no registered strobe, because it is raised when a load applies. A
+restart that would fall in the reset does not happen and raises nothing.
 
 Host port (APB4)
 ----------------
@@ -1340,10 +1375,10 @@ counts as a valid frame and is otherwise ignored. In the relocking state a CRC e
 timeout or a status frame with the locked bit 0 returns to lost. The relock ack itself is not one of the four valid frames
 that lead to the locked state.
 
-Leaving the locked state raises the link-loss fault, sets ``IRQ_STATUS.FAULT`` and
-``LINK_CHANGE``, and logs ``LinkLost``. A soft reset of a locked link does the same,
-and its ``LinkLost`` is logged by the control unit, because the supervisor and its
-pending events are held in reset. Reaching the locked state logs ``LinkLocked`` and sets
+Leaving the locked state for any cause, a soft reset included, raises the link-loss
+fault, sets ``IRQ_STATUS.FAULT`` and ``LINK_CHANGE``, and logs one ``LinkLost``. At a
+soft reset the record comes from the supervisor or from the control unit, as
+`Soft datapath reset`_ gives. Reaching the locked state logs ``LinkLocked`` and sets
 ``LINK_CHANGE``. Stimulation resumes at a later playout boundary under the release rules
 (`Mute and release`_), with a list computed after the lock. In the worst case a RELOCK
 goes out just before the implant can hear it, and the next one follows 36 slots later

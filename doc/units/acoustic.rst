@@ -356,6 +356,13 @@ phase and the write pointer go to their reset values, and the alignment RAM is c
 again before use. A beam sample in the first cycle after reset is taken and gives its
 receiver sample (zero, because the RAM is being cleared).
 
+The two event places and the port run on ``blk_rst_ni``, so an event that waits when a
+soft reset starts is offered after it. The decoder's error flags are registered, so an
+error that it finds in the cycle before a datapath reset shows in the reset's first
+cycle. The unit raises ``EvFaultAcRam`` or ``EvRamCorrected`` there, and the
+``fault_align_ram`` strobe reaches control in the same cycle. Nothing is raised in a
+later cycle of the reset.
+
 Events and checks
 ~~~~~~~~~~~~~~~~~
 

@@ -614,7 +614,10 @@ Every event source holds its events until the control unit takes them, and count
 the ones it has to drop (the interface specification, Event log). The front end and
 the beamformer run their event places and event port on the block reset input
 ``blk_rst_ni`` and the rest of their logic on the datapath reset ``rst_ni``. An event
-raised before a soft reset is therefore still logged after it. Every sample
+raised before a soft reset is therefore still logged after it. The front end registers
+its flag and slip strobes, so flags or a slip found in the cycle before a datapath
+reset raise ``MicFlags`` or ``I2sSlip`` in the reset's first cycle. No other event is
+raised while ``rst_ni`` is low. Every sample
 stream carries at most one sample per slot, and its receiver takes every sample (the
 bound checkers assert both).
 

@@ -269,7 +269,13 @@ loader go to zero, and path_ok is 0 for both microphones. The first sequence wit
 
 The event places and the event port run on ``blk_rst_ni``. An event raised before a
 soft reset is still offered to the log after it, and only the block reset clears it.
-No new event is raised while ``rst_ni`` is low.
+The guard-reset and load-failure strobes are registered, so a guard reset or a failed
+load found in the cycle before a datapath reset strobes in the reset's first cycle. The
+unit raises ``AcGuardReset`` or ``FaultAcPath`` with that strobe, and the control unit
+counts it or sets ``AC_FAULT.PATH`` in the same cycle. ``AcRestart`` is raised only
+when a load applies at a sequence start, which the reset prevents, so a restart that
+would fall in the reset raises nothing. No other event is raised while ``rst_ni`` is
+low.
 
 Verification
 ------------

@@ -367,7 +367,7 @@ Source index      Code              Argument
 18                EvScrubCorrected  RAM in [23:22], word address in [11:0]
 19                EvFaultRamDed     RAM in [23:22], word address in [11:0]
 20                EvImpDisable      electrode
-21                EvLinkLost        0, for a soft reset of a locked link
+21                EvLinkLost        0, for a lock that a soft reset ends
 22                EvTimedLate       0 late at the check, 1 count jump, 2 count lost
 23                EvTimedCancel     0
 ================  ================  =============================================
@@ -375,11 +375,13 @@ Source index      Code              Argument
 The three acoustic sources sit between the binaural link and our own events, so with no
 acoustic event pending the log takes events in the same order as before.
 
-The supervisor keeps its pending events through a soft reset, but it restarts in the
-lost state without raising ``LinkLost``, because a unit in reset raises no event. Source
-21 therefore logs the loss of the lock when ``link.locked`` falls while the soft reset is
-asserted, so that a soft reset of a locked link leaves a record of the fault interrupt it
-causes.
+A lock that is still held in the first cycle of a datapath reset is ended by the reset
+at the end of that cycle. The supervisor is then in reset and raises nothing, so source
+21 logs the loss. It raises ``EvLinkLost`` only when ``link.locked`` was 1 in the
+reset's first cycle and is 0 in the next. A lock that the supervisor ends itself in the
+cycle before the reset has already been raised into the supervisor's own place, which
+keeps it through the reset, and source 21 does not log it again. Every loss of the lock
+therefore gives one record.
 
 Watchdog and scrubber
 ---------------------
@@ -416,9 +418,11 @@ canceller may answer the index through one register stage.
 
 The four fault strobes set the AC_FAULT bits directly. A strobe wins over a W1C write
 in the same cycle, as for IRQ_STATUS. The overload and guard-reset strobes count into
-two 16-bit saturating counters. IRQ bit 11 is set by any fault strobe and bit 12 by a
-guard-reset strobe or by the log taking an EvAcPathError record (a record dropped by a
-full log still counts, because the log takes it from its source).
+two 16-bit saturating counters. The strobes are taken in every cycle, the first cycle
+of a datapath reset included, where the units raise the events of the same strobes.
+IRQ bit 11 is set by any fault strobe and bit 12 by a guard-reset strobe or by the log
+taking an EvAcPathError record (a record dropped by a full log still counts, because the
+log takes it from its source).
 
 The receiver mute is one flop, set by the block reset:
 

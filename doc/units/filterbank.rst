@@ -278,7 +278,10 @@ their bad marks and the path flags.
 
 The host and scrub logic and the event queue sit on the block reset, so a transfer
 already granted completes during a soft reset, and a queued fault survives it. The
-tree, the MAC and the sweep of the history RAM sit on the datapath reset.
+error flags of each decoded read are registered before the queue and the correction
+slot, so an error decoded in the cycle before a datapath reset is raised in the reset's
+first cycle and logged or counted like any other. The tree, the MAC and the sweep of the
+history RAM sit on the datapath reset.
 
 Host port
 ---------

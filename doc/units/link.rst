@@ -197,8 +197,12 @@ supervisor updates ``LAST_DONE``, ``LAST_FAILED`` and ``LAST_SEQ`` and raises
 ``link.cmd_end`` for one cycle as they change, which sets ``IRQ_STATUS.CMD_DONE`` in
 control. The events (``LinkLost``, ``LinkLocked``, ``CmdFailed``, ``CmdDone``,
 ``BtCrcError``) have one place each, and the port shows the first that is held in that
-order. A soft reset clears the supervisor and those places, so the control unit logs the
-``LinkLost`` of a soft reset that finds the link locked.
+order. The places and the port run on ``blk_rst_ni``, so a soft reset keeps what they
+hold. The supervisor raises ``LinkLost`` for every lock that it ends itself, also in
+the last cycle before a datapath reset. A lock that is still held when the reset starts
+is ended by the reset, the supervisor raises nothing for it, and the control unit logs
+it. ``blw_bt_rx`` registers its error strobe, so a CRC error found in the cycle before
+the reset raises ``BtCrcError`` in the reset's first cycle.
 
 The head is offered to the framer while locked, but not in a cycle in which the silence
 timeout or a status frame with the locked bit 0 ends the lock. A head taken in that

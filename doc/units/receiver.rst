@@ -310,7 +310,12 @@ log is full.
 
 The three holds and the event register run on ``blk_rst_ni``. An event raised before a
 soft reset is still offered to the log during and after it, and is taken or counted
-lost like any other. A unit in datapath reset raises no new event.
+lost like any other. The ``overload``, ``fault_overload`` and ``fault_mpo`` strobes
+are registered, so an overload whose slot ends in the cycle before a datapath reset,
+or an excess found in that cycle, strobes in the reset's first cycle. The unit raises
+its events with those strobes, and the control unit counts them and sets ``AC_FAULT``
+in the same cycle, so the log and the registers agree. Nothing is raised in a later
+cycle of the reset.
 
 Latency
 -------
@@ -396,7 +401,7 @@ full-scale tone with 4-cycle timebase steps                 the slot      slots,
                                                             that ends     model predicts
 Mute to modulator input zero                                one cycle     one cycle
 Delay of a 1 kHz tone from its sample's valid at phase 700  4.4 samples   4.13 samples
-First ``AcOverload`` after a 16-cycle soft reset with the     count before  argument 5 after 4
+First ``AcOverload`` after a 16-cycle soft reset with the   count before  argument 5 after 4
 block reset high                                            it plus one   overloads
 Every output and event against the cycle model              no mismatch   16.64 million cycles,
                                                                           none

@@ -272,11 +272,6 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - A scrub read that is in flight when a soft reset stops the scrubber reports
   no double-bit error. The word is kept and its error is reported at its next
   read by the MAC or the scrubber.
-- When the silence timeout or a status frame with the locked bit 0 ends the
-  lock in the cycle before a soft reset starts, two `LinkLost` records are
-  logged for the one loss: the supervisor's own, which its place keeps through
-  the reset, and the control unit's record of a lock that falls while the reset
-  is asserted. This was found by reading the RTL and has not been run.
 - In `ded_swap` the error found by the scrubber is only bounded to 40,000
   cycles from its injection, because the scrub position is not visible at the
   ports. The latency tests locate the worst onset within 20 cycles.
@@ -352,22 +347,9 @@ Acoustic path:
   rightly flags the forced samples, so assertions are switched off in the one
   cycle of each forced sample. Verilator switches all assertions together, so no
   other checker is armed in those cycles either.
-- In four bindings of the soft-reset event checker (front end, acoustic path,
-  receiver output and link supervisor) the raise input is formed as the reset
-  gate and the raise together, so its rule that nothing is raised in reset
-  cannot fail there. The checks that an offered event stays offered still hold.
-  `cmd_held_stable_a` and `cmd_withdrawn_on_state_change_a` of the supervisor's
+- `cmd_held_stable_a` and `cmd_withdrawn_on_state_change_a` of the supervisor's
   checker accept a change of offer after any end of a command, where only an
   ack can make it legal.
-- A unit in datapath reset raises no event, and that also drops strobes that
-  record a cause of the cycle before the reset. A receiver overload whose slot
-  ends there, an MPO excess found there, an alignment RAM error decoded there and
-  the canceller's registered load failure and guard resets reach the event
-  places in the first cycle of the reset and are neither logged nor counted in
-  `DROPPED`, while `AC_FAULT` and `AC_COUNTS` record them. The
-  filterbank raises its registered RAM errors in that cycle. This was found by
-  reading the RTL. No test places such a strobe, and the receiver's testbench
-  also passes with the gate taken off its `AcOverload` place.
 - `ac_overload_soft_reset` checks the `AcOverload` and `FaultAcOverload`
   arguments against `AC_COUNTS` and the counting rule, but not against the
   reference model. The forced samples and the raised MPO are unknown to the
