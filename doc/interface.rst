@@ -181,8 +181,9 @@ logged after it, or counted in ``DROPPED`` as any other, and a fault among them 
 ``FAULT_STATUS`` bit and ``FAULT_TIME`` when it is logged.
 
 A unit raises an event for every cause that it found before the datapath reset, and
-none for a cause that arises while it is in reset. The reset starts in the cycle after
-the access cycle of the ``SOFT_RESET`` write. The strobes in the table below are
+none for a cause that arises while it is in reset. With no coefficient access in
+progress, the reset starts in the cycle after the access cycle of the ``SOFT_RESET``
+write. The strobes in the table below are
 registered one cycle after their cause, so a cause found in the write's access cycle
 shows in the first cycle of the reset. Such a strobe raises its event in that cycle,
 and the event is logged after the reset or counted in ``DROPPED`` like any other. From
@@ -192,7 +193,6 @@ the second cycle of the reset until its end, a unit in reset raises nothing.
 Unit            Registered strobe                Events
 ==============  ===============================  ========================================
 front end       microphone health flags          ``MicFlags``
-front end       I2S slip                         ``I2sSlip``
 filterbank      RAM error found by a read        ``FaultRamDed``, ``RamCorrected``
 supervisor      back-telemetry CRC error         ``BtCrcError``
 canceller       fitted-path load failure         ``FaultAcPath``

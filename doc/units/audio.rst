@@ -614,10 +614,11 @@ Every event source holds its events until the control unit takes them, and count
 the ones it has to drop (the interface specification, Event log). The front end and
 the beamformer run their event places and event port on the block reset input
 ``blk_rst_ni`` and the rest of their logic on the datapath reset ``rst_ni``. An event
-raised before a soft reset is therefore still logged after it. The front end registers
-its flag and slip strobes, so flags or a slip found in the cycle before a datapath
-reset raise ``MicFlags`` or ``I2sSlip`` in the reset's first cycle. No other event is
-raised while ``rst_ni`` is low. Every sample
+raised before a soft reset is therefore still logged after it. The microphone health
+monitor registers its flag strobe, so flags found in the cycle before a datapath reset
+raise ``MicFlags`` in the reset's first cycle. No other event is raised while
+``rst_ni`` is low, and a slip that the resampler would decode in a reset cycle does
+not happen. Every sample
 stream carries at most one sample per slot, and its receiver takes every sample (the
 bound checkers assert both).
 
