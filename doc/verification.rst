@@ -1285,6 +1285,19 @@ ac_overload_soft_reset  the forced overloads of ``ac_fault_overload`` until the 
                         each burst run on from the count before it to the count read after it,
                         with every ``FaultAcOverload`` carrying the argument of the overload in
                         its slot
+ac_guard_soft_reset     6 channels, F = 8, tap bound 1 and 1.5 kHz tones at 0.3 and 0.25 of full
+                        scale, so both cancellers make a guard reset in every slot. Reading
+                        ``AC_COUNTS`` back to back finds the phase of each canceller's strobe, and
+                        soft resets are written with their access cycle swept from 4 cycles before
+                        each strobe to 2 after it (``+margin`` widens the sweep). After each reset
+                        the guard resets come back, and every one that ``AC_COUNTS`` counts must be
+                        logged as ``AcGuardReset`` or counted in ``DROPPED``, with the ``AC_FAULT``
+                        bits matching the fault records. The model counts a guard reset when its
+                        canceller sequence starts, so its acoustic predictions are turned off
+                        before the first read. ``+strobe=path`` (seed 2) marks the rear fitted path
+                        bad with a double-bit error and sweeps the reset across the failed load of
+                        an ``AFC_RESTART`` instead, where ``AC_FAULT.PATH`` must come with a
+                        ``FaultAcPath`` record or a count in ``DROPPED``
 ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
                         samples so that reads reach back to them, and no further fault once every
                         word read has been written after the flips

@@ -1390,6 +1390,451 @@ int test_ac_resets(Harness& h) {
   return 0;
 }
 
+// ------------------------------------------------------------------------------------------
+// Canceller strobes in the first cycle of a soft reset: a guard reset that AC_COUNTS counts and
+// a load failure that sets AC_FAULT.PATH are logged or counted in DROPPED, whatever the phase
+
+namespace {
+
+namespace guard_soft_reset {
+
+constexpr int kFrameSlots = 8;
+constexpr double kToneHz = 1500.0;
+// A fault event is taken within 17 cycles of its raise, so the log is read this long after a
+// soft reset.
+constexpr uint64_t kSettleCycles = 64;
+constexpr long kReturnSlots = 200;
+
+struct SlotGrid {
+  uint64_t origin = 0;
+  uint64_t phase(uint64_t cycle) const { return (cycle - origin) % kSlotCycles; }
+  uint64_t slot(uint64_t cycle) const { return (cycle - origin) / kSlotCycles; }
+  uint64_t at(uint64_t slot, uint64_t phase) const { return origin + slot * kSlotCycles + phase; }
+  uint64_t next(uint64_t from, uint64_t phase) const {
+    const uint64_t cycle = at(slot(from), phase);
+    return cycle >= from ? cycle : cycle + kSlotCycles;
+  }
+};
+
+// slot ticks from the forward frames, which start their first chip at phase kFrameStartPhase + 1
+bool slot_grid(Harness& h, SlotGrid& grid) {
+  h.expect(!h.frames.empty(), "forward frames seen, so the slot grid is known");
+  if (h.frames.empty()) return false;
+  grid.origin = (h.frames.back().start_cycle - (kFrameStartPhase + 1)) % kSlotCycles;
+  return true;
+}
+
+void run_to(Harness& h, uint64_t cycle) {
+  if (cycle > h.cycle) h.run(cycle - h.cycle);
+}
+
+// A read in a strobe's own cycle still returns the old value, so a change between reads with
+// access cycles a and b puts the strobe in a to b - 1. Returns those ranges as cycles.
+std::vector<std::pair<uint64_t, uint64_t>> locate_strobes(Harness& h, uint32_t address, int shift, uint32_t mask,
+                                                          uint64_t until) {
+  std::vector<std::pair<uint64_t, uint64_t>> found;
+  uint64_t last_access = h.cycle + 1;
+  uint32_t last = (h.apb(false, address, 0, 0xF, 0).data >> shift) & mask;
+  while (h.cycle < until) {
+    const uint64_t access = h.cycle + 1;
+    const uint32_t value = (h.apb(false, address, 0, 0xF, 0).data >> shift) & mask;
+    if (value != last) found.push_back({last_access, access - 1});
+    last = value;
+    last_access = access;
+  }
+  return found;
+}
+
+// Narrows strobe ranges, given as offsets, by those of a poll that started at another offset
+void merge_ranges(std::vector<std::pair<uint64_t, uint64_t>>& strobes, uint64_t first, uint64_t last) {
+  for (auto& strobe : strobes)
+    if (first <= strobe.second && last >= strobe.first) {
+      strobe.first = std::max(strobe.first, first);
+      strobe.second = std::min(strobe.second, last);
+      return;
+    }
+  strobes.push_back({first, last});
+}
+
+// Writes RUN and SOFT_RESET with the access cycle given and waits for the reset to end
+bool soft_reset_at(Harness& h, uint64_t access) {
+  if (access <= h.cycle + 1) h.abort_test("soft reset access cycle already passed");
+  run_to(h, access - 1);
+  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
+  const ApbResult result = h.apb(true, kRegCtrl, kCtrlRun | kCtrlSoftReset, 0xF, 0);
+  h.expect(!result.error, "soft reset write completes without PSLVERR");
+  h.ctrl_shadow = kCtrlRun;
+  bool ended = false;
+  for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
+  h.expect(ended, "SOFT_RESET clears by itself");
+  return ended;
+}
+
+AcMap issue_map() {
+  AcMap ac;
+  ac.enable = true;
+  ac.afc_adapt = true;
+  ac.afc_tap_bound = 1;
+  ac.afc_bulk = 1;
+  ac.align_delay = 10;
+  ac.afc_mu = 64;
+  ac.mpo = 30000;
+  return ac;
+}
+
+bool bring_up(Harness& h, const AcMap& ac) {
+  if (!require_receiver(h)) return false;
+  h.pdm.front.signal = [](double t) { return 0.3 * std::sin(2.0 * kPi * kToneHz * t); };
+  h.pdm.rear.signal = [](double t) { return 0.25 * std::sin(2.0 * kPi * kToneHz * t); };
+  use_acoustic(h, ac);
+  h.boot();
+  load_fitted_paths(h, fitted_path(kFitOpen, 0.0, ac.afc_bulk));
+  if (!h.commit(make_map(cis_spec(6, kFrameSlots)))) return false;
+  h.write(kRegAcVolume, kAcVolumeOne);
+  h.start_run();
+  const bool playing = h.run_until([&] { return receiver_enable(h) != 0; }, 20 * kMs);
+  h.expect(playing, "rcv_en_o rises within 20 ms of RUN");
+  h.run(2 * kMs);
+  return playing;
+}
+
+long count_of(const std::vector<LogEntry>& log, int code, int arg = -1) {
+  long count = 0;
+  for (auto& entry : log) count += entry.code == code && (arg < 0 || static_cast<int>(entry.arg & 1) == arg);
+  return count;
+}
+
+// AC_COUNTS read first and the log after it, at a phase where no strobe is due, so the records
+// read belong to exactly the strobes that the count holds
+struct Mark {
+  uint32_t guard = 0;
+  uint32_t overloads = 0;
+  uint32_t dropped = 0;
+  uint32_t faults = 0;
+};
+
+Mark take_mark(Harness& h, std::vector<LogEntry>& log) {
+  Mark mark;
+  const uint32_t counts = h.read(kRegAcCounts);
+  mark.guard = counts >> 16;
+  mark.overloads = counts & 0xFFFF;
+  collect_log(h, log);
+  mark.dropped = h.read(kRegEventCount) >> 16;
+  mark.faults = h.read(kRegAcFault);
+  return mark;
+}
+
+struct Trial {
+  uint64_t phase = 0;
+  long counted = 0;
+  long logged = 0;
+  long dropped = 0;
+  long at_reset = 0;
+  long slots = 0;
+  bool back = false;
+};
+
+// Every guard reset and overload counted in a window is logged or dropped. The log is read
+// every slot and each canceller holds one place per kind, so nothing else can be dropped. An
+// AC_FAULT bit without its record needs a drop of its own, which the balance then leaves open.
+bool check_window(Harness& h, const Mark& from, const Mark& to, const std::vector<LogEntry>& log,
+                  const std::string& label, Trial& trial) {
+  trial.counted = static_cast<long>(to.guard) - static_cast<long>(from.guard);
+  trial.logged = count_of(log, kEvAcGuardReset);
+  trial.dropped = static_cast<long>(to.dropped) - static_cast<long>(from.dropped);
+  const long overloads = static_cast<long>(to.overloads) - static_cast<long>(from.overloads);
+  const long overload_records = count_of(log, kEvAcOverload);
+  long unlogged_faults = 0;
+  const uint32_t faults = to.faults & ~from.faults;
+  for (int bit = 0; bit < 4; ++bit) {
+    const long records = count_of(log, kEvFaultAcMpo + bit);
+    const bool set = faults & (1u << bit);
+    if (set && records == 0) ++unlogged_faults;
+    char text[200];
+    std::snprintf(text, sizeof text, "%s: AC_FAULT bit %d %s and %ld code 0x%02X records; a fault record comes with its bit",
+                  label.c_str(), bit, set ? "set" : "clear", records, kEvFaultAcMpo + bit);
+    h.expect(set || records == 0, text);
+  }
+  const long missing = trial.counted + overloads - trial.logged - overload_records;
+  const bool balanced = unlogged_faults ? missing <= trial.dropped - unlogged_faults : missing == trial.dropped;
+  char text[320];
+  std::snprintf(text, sizeof text,
+                "%s: AC_COUNTS.GUARD_RESETS grew by %ld, %ld AcGuardReset records, DROPPED grew by %ld "
+                "(overloads %ld counted, %ld logged); every counted guard reset is logged or counted in DROPPED",
+                label.c_str(), trial.counted, trial.logged, trial.dropped, overloads, overload_records);
+  h.expect(balanced, text);
+  if (faults) {
+    std::printf("ac_guard_soft_reset: %s: AC_FAULT 0x%X set in the window\n", label.c_str(), faults);
+    h.write(kRegAcFault, faults);
+  }
+  return balanced;
+}
+
+bool both_mics(const std::vector<LogEntry>& log, size_t from) {
+  bool front = false;
+  bool rear = false;
+  for (size_t i = from; i < log.size(); ++i)
+    if (log[i].code == kEvAcGuardReset) {
+      front = front || (log[i].arg & 1) == 0;
+      rear = rear || (log[i].arg & 1) == 1;
+    }
+  return front && rear;
+}
+
+// Reads the log at the quiet phase of every slot until two slots in a row hold guard resets
+// of both cancellers
+bool wait_guard_resets(Harness& h, const SlotGrid& grid, uint64_t quiet, std::vector<LogEntry>& log, Mark& mark,
+                       long& slots) {
+  int in_row = 0;
+  for (slots = 0; slots < kReturnSlots && in_row < 2; ++slots) {
+    run_to(h, grid.next(h.cycle + 1, quiet));
+    const size_t before = log.size();
+    mark = take_mark(h, log);
+    in_row = both_mics(log, before) ? in_row + 1 : 0;
+  }
+  return in_row == 2;
+}
+
+int guard_case(Harness& h, int margin, bool verbose) {
+  const AcMap ac = issue_map();
+  if (!bring_up(h, ac)) return 1;
+  SlotGrid grid;
+  if (!slot_grid(h, grid)) return 1;
+
+  // guard resets of both cancellers in every slot
+  std::vector<LogEntry> log;
+  Mark mark;
+  long slots = 0;
+  const uint64_t settle_from = h.cycle;
+  const bool steady = wait_guard_resets(h, grid, grid.phase(h.cycle), log, mark, slots);
+  std::printf("ac_guard_soft_reset: guard resets of both cancellers in every slot %.1f ms after the receiver started\n",
+              static_cast<double>(h.cycle - settle_from) / kMs + 2.0);
+  h.expect(steady, "both cancellers make a guard reset in every slot");
+  if (!steady) return 1;
+
+  // The model runs a canceller's whole sequence in the cycle its reference arrives, so it counts
+  // a guard reset some hundred cycles before the design's strobe, and also one that a soft reset
+  // cuts off. We read AC_COUNTS in both places, so the acoustic registers and records are left
+  // to the checks of this test.
+  h.declare_acoustic_outside();
+
+  // their strobes, from AC_COUNTS read back to back, one slot per start offset of the reads
+  std::vector<std::pair<uint64_t, uint64_t>> strobes;
+  size_t changes = 0;
+  for (uint64_t shift = 0; shift < 3; ++shift) {
+    run_to(h, grid.next(h.cycle + 1, 0) + shift);
+    for (auto& range : locate_strobes(h, kRegAcCounts, 16, 0xFFFF, h.cycle + kSlotCycles - 16)) {
+      const uint64_t first = grid.phase(range.first);
+      merge_ranges(strobes, first, first + (range.second - range.first));
+      ++changes;
+    }
+  }
+  std::sort(strobes.begin(), strobes.end());
+  std::string where;
+  for (auto& strobe : strobes) where += " " + std::to_string(strobe.first) + " to " + std::to_string(strobe.second);
+  std::printf("ac_guard_soft_reset: %zu AC_COUNTS changes in three slots, guard-reset strobes at phases%s\n", changes,
+              where.c_str());
+  h.expect(changes == 6 && strobes.size() == 2, "two guard-reset strobes per slot, each at a fixed slot phase");
+  if (strobes.size() != 2) return 1;
+  // the quiet phase lies half a slot from the strobes, so a mark never splits a strobe from its record
+  const uint64_t quiet = (strobes[1].second + kSlotCycles / 2) % kSlotCycles;
+
+  // A reset that starts in the strobe's cycle has its access cycle one earlier.
+  std::vector<Trial> trials;
+  std::vector<uint64_t> lost;
+  run_to(h, grid.next(h.cycle + 1, quiet));
+  log.clear();
+  mark = take_mark(h, log);
+  log.clear();
+  for (size_t s = 0; s < strobes.size(); ++s) {
+    const uint64_t first = strobes[s].first - 1 - static_cast<uint64_t>(margin);
+    const uint64_t last = strobes[s].second - 1 + static_cast<uint64_t>(margin);
+    std::vector<long> at_reset;
+    for (uint64_t phase = first; phase <= last; ++phase) {
+      Trial trial;
+      trial.phase = phase;
+      const Mark start = mark;
+      if (!soft_reset_at(h, grid.next(h.cycle + 2, phase))) return 1;
+      trial.at_reset = static_cast<long>(h.read(kRegAcCounts) >> 16) - static_cast<long>(start.guard);
+      trial.back = wait_guard_resets(h, grid, quiet, log, mark, trial.slots);
+      const std::string label = "soft reset at phase " + std::to_string(phase);
+      h.expect(trial.back, label + ": guard resets of both cancellers come back within " + std::to_string(kReturnSlots) +
+                               " slots");
+      if (!check_window(h, start, mark, log, label, trial)) lost.push_back(phase);
+      if (verbose)
+        std::printf("ac_guard_soft_reset: access phase %llu: counted %ld, logged %ld, dropped %ld, %ld counted by the "
+                    "reset's end, back after %ld slots\n",
+                    static_cast<unsigned long long>(phase), trial.counted, trial.logged, trial.dropped, trial.at_reset,
+                    trial.slots);
+      at_reset.push_back(trial.at_reset);
+      trials.push_back(trial);
+      log.clear();
+      if (!trial.back) return 1;
+    }
+    // one reset too early for the strobe and one late enough for it to be counted
+    char text[160];
+    std::snprintf(text, sizeof text, "the sweep of phases %llu to %llu starts before strobe %zu and ends after it",
+                  static_cast<unsigned long long>(first), static_cast<unsigned long long>(last), s);
+    h.expect(at_reset.front() < at_reset.back(), text);
+  }
+
+  // the strobes keep their phases through the resets
+  run_to(h, grid.next(h.cycle + 1, 0));
+  const auto again = locate_strobes(h, kRegAcCounts, 16, 0xFFFF, h.cycle + kSlotCycles);
+  bool same = again.size() == 2;
+  for (size_t i = 0; same && i < again.size(); ++i)
+    same = grid.phase(again[i].first) <= strobes[i].second && grid.phase(again[i].second) >= strobes[i].first;
+  h.expect(same, "the guard-reset strobes keep their phases through the soft resets");
+
+  long counted = 0;
+  long logged = 0;
+  long dropped = 0;
+  for (auto& trial : trials) {
+    counted += trial.counted;
+    logged += trial.logged;
+    dropped += trial.dropped;
+  }
+  std::string phases;
+  for (uint64_t phase : lost) phases += " " + std::to_string(phase);
+  std::printf("ac_guard_soft_reset: %zu soft resets: %ld guard resets counted, %ld logged, %ld dropped; phases with a "
+              "guard reset neither logged nor dropped:%s\n",
+              trials.size(), counted, logged, dropped, phases.empty() ? " none" : phases.c_str());
+  return 0;
+}
+
+// The rear path is marked bad, so each AFC_RESTART fails the rear load at once. The guard is
+// off, so loads come only from the restarts and from the start after each soft reset.
+int path_case(Harness& h, int margin, bool verbose) {
+  AcMap ac = issue_map();
+  ac.afc_tap_bound = 0;
+  if (!bring_up(h, ac)) return 1;
+  SlotGrid grid;
+  if (!slot_grid(h, grid)) return 1;
+
+  // double-bit error in tap 5 of the rear path, marked by the scrubber
+  const int word = kFitPathBase + kAfcTaps + 5;
+  std::string reason;
+  plant_outside(h);
+  const bool injected = flip_ram_bit(kCoefRam, word, 0, reason) && flip_ram_bit(kCoefRam, word, 1, reason);
+  h.expect(injected, "double-bit error planted in the rear fitted path" + (injected ? std::string() : ": " + reason));
+  if (!injected) return 1;
+  h.write(kRegScrubCtrl, kScrubEnable | (4u << 16));
+  const bool marked = h.run_until([&] { return !(h.read(kRegAcStatus) & kAcStatusPathValid1); }, 60 * kMs);
+  h.write(kRegScrubCtrl, 0);
+  h.expect(marked, "the scrubber marks the rear fitted path bad");
+  if (!marked) return 1;
+  h.expect(h.read(kRegAcFault) == 0, "no AC_FAULT before a load needs the marked path");
+
+  // the strobe's offset from a restart written at a fixed phase, one restart per frame and per
+  // start offset of the reads
+  const uint64_t write_phase = kSlotCycles - 500;
+  uint64_t slot = grid.slot(h.cycle) + 2;
+  std::vector<std::pair<uint64_t, uint64_t>> strobes;
+  size_t changes = 0;
+  long records = 0;
+  for (uint64_t shift = 0; shift < 3; ++shift) {
+    if (shift) slot += kFrameSlots;
+    drain_log(h);
+    h.write(kRegAcFault, kAcFaultPath);
+    run_to(h, grid.at(slot, write_phase) - 1);
+    const uint64_t restart = h.cycle + 1;
+    h.apb(true, kRegAcCtrl, kAcCtrlAfcRestart, 0xF, 0);
+    h.run(shift);
+    for (auto& range : locate_strobes(h, kRegAcFault, 3, 1, restart + 2 * kSlotCycles)) {
+      merge_ranges(strobes, range.first - restart, range.second - restart);
+      ++changes;
+    }
+    const std::vector<LogEntry> log = drain_log(h);
+    records += count_of(log, kEvFaultAcPath, 1);
+    h.expect(count_of(log, kEvFaultAcPath, 0) == 0, "no FaultAcPath for the front canceller, whose path is valid");
+  }
+  h.expect(changes == 3 && strobes.size() == 1,
+           "each AFC_RESTART with the rear path marked sets AC_FAULT.PATH once, at a fixed offset");
+  h.expect(records == 3, "each failed rear load logs one FaultAcPath");
+  if (strobes.size() != 1) return 1;
+  const uint64_t early = strobes[0].first;
+  const uint64_t late = strobes[0].second;
+  std::printf("ac_guard_soft_reset: the rear load failure strobes %llu to %llu cycles after the AFC_RESTART access, "
+              "slot phases %llu to %llu\n",
+              static_cast<unsigned long long>(early), static_cast<unsigned long long>(late),
+              static_cast<unsigned long long>((write_phase + early) % kSlotCycles),
+              static_cast<unsigned long long>((write_phase + late) % kSlotCycles));
+
+  // one restart and one soft reset per frame, each restart at the same frame position
+  std::vector<uint64_t> lost;
+  std::vector<bool> before;
+  // the start after each soft reset loads the marked path again
+  auto check_restart_load = [&](bool pending) {
+    const uint32_t faults = h.read(kRegAcFault);
+    const std::vector<LogEntry> log = drain_log(h);
+    if (pending)
+      h.expect((faults & kAcFaultPath) && count_of(log, kEvFaultAcPath, 1) == 1,
+               "the start after a soft reset fails the rear load again, with AC_FAULT.PATH and one FaultAcPath");
+    h.write(kRegAcFault, kAcFaultPath);
+  };
+  for (uint64_t offset = early - 1 - static_cast<uint64_t>(margin); offset <= late - 1 + static_cast<uint64_t>(margin);
+       ++offset) {
+    slot += kFrameSlots;
+    run_to(h, grid.at(slot, write_phase) - 200);
+    check_restart_load(!before.empty());
+    const uint32_t dropped_before = h.read(kRegEventCount) >> 16;
+    run_to(h, grid.at(slot, write_phase) - 1);
+    const uint64_t access = h.cycle + 1;
+    h.apb(true, kRegAcCtrl, kAcCtrlAfcRestart, 0xF, 0);
+    if (!soft_reset_at(h, access + offset)) return 1;
+
+    // read before the start after the reset loads the path again
+    h.run(kSettleCycles);
+    const bool fault = h.read(kRegAcFault) & kAcFaultPath;
+    const std::vector<LogEntry> log = drain_log(h);
+    const long dropped = static_cast<long>(h.read(kRegEventCount) >> 16) - static_cast<long>(dropped_before);
+    const long rear = count_of(log, kEvFaultAcPath, 1);
+    const long front = count_of(log, kEvFaultAcPath, 0);
+    const uint64_t phase = grid.phase(access + offset);
+    if (verbose)
+      std::printf("ac_guard_soft_reset: access %llu cycles after the restart (phase %llu): AC_FAULT.PATH %d, FaultAcPath "
+                  "logged %ld, dropped %ld\n",
+                  static_cast<unsigned long long>(offset), static_cast<unsigned long long>(phase), fault ? 1 : 0, rear,
+                  dropped);
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "soft reset at phase %llu, %llu cycles after AFC_RESTART: AC_FAULT.PATH %s, %ld FaultAcPath records, "
+                  "DROPPED grew by %ld; a load failure that sets AC_FAULT.PATH is logged or counted in DROPPED",
+                  static_cast<unsigned long long>(phase), static_cast<unsigned long long>(offset), fault ? "set" : "clear",
+                  rear, dropped);
+    const bool balanced = rear + dropped == (fault ? 1 : 0);
+    h.expect(balanced, text);
+    h.expect(front == 0, "no FaultAcPath for the front canceller, whose path is valid");
+    if (!balanced) lost.push_back(phase);
+    before.push_back(fault);
+  }
+  run_to(h, grid.at(slot + kFrameSlots, write_phase) - 200);
+  check_restart_load(true);
+  h.expect(!before.empty() && !before.front() && before.back(),
+           "the sweep starts before the load failure and ends after it");
+
+  std::string phases;
+  for (uint64_t phase : lost) phases += " " + std::to_string(phase);
+  std::printf("ac_guard_soft_reset: %zu soft resets around the rear load failure; phases with AC_FAULT.PATH set and no "
+              "record or drop:%s\n",
+              before.size(), phases.empty() ? " none" : phases.c_str());
+  return 0;
+}
+
+}  // namespace guard_soft_reset
+
+}  // namespace
+
+int test_ac_guard_soft_reset(Harness& h) {
+  const std::string strobe = h.arg("strobe", "guard");
+  const int margin = std::stoi(h.arg("margin", strobe == "path" ? "4" : "3"));
+  const bool verbose = h.options.verbose || h.arg("verbose", "0") != "0";
+  if (strobe == "guard") return guard_soft_reset::guard_case(h, margin, verbose);
+  if (strobe == "path") return guard_soft_reset::path_case(h, margin, verbose);
+  h.abort_test("+strobe must be guard or path");
+  return 1;
+}
+
 const std::vector<TestEntry>& acoustic_test_table() {
   static const std::vector<TestEntry> table = {
       {"ac_selftest", test_ac_selftest, 200000},
@@ -1410,6 +1855,7 @@ const std::vector<TestEntry>& acoustic_test_table() {
       {"ac_mute_loop", test_ac_mute_loop, 8000000},
       {"ac_mpo_swap", test_ac_mpo_swap, 6000000},
       {"ac_resets", test_ac_resets, 10000000},
+      {"ac_guard_soft_reset", test_ac_guard_soft_reset, 12000000},
   };
   return table;
 }
