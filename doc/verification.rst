@@ -1285,6 +1285,26 @@ ac_overload_soft_reset  the forced overloads of ``ac_fault_overload`` until the 
                         each burst run on from the count before it to the count read after it,
                         with every ``FaultAcOverload`` carrying the argument of the overload in
                         its slot
+ac_strobe_soft_reset    a registered strobe in the first cycle of a soft reset, one kind per entry
+                        (``+kind``): a single overload, an overload that is a fault, an MPO excess
+                        and an alignment RAM double error. The causes are those of
+                        ``ac_fault_overload``, ``ac_fault_mpo`` and ``ac_fault_align_ram``, the last
+                        with a delay of one sample so that only one read finds a flipped word. For
+                        the receiver we copy the model's receiver once ``rcv_pdm_o`` and
+                        ``rcv_en_o`` have followed it for three slots, and run the copy ahead on
+                        the forced samples to find the overload strobe (phase 1) or the rise enable
+                        of the first excess (strobe 5 cycles later). The alignment strobe is placed
+                        4 cycles after the sample's ``beam.valid``. The ``SOFT_RESET`` access cycle
+                        is swept over five cycles around the one before the strobe, one soft reset
+                        each, with the log read empty before and after. Every count of
+                        ``AC_COUNTS`` and every new ``AC_FAULT`` bit must have its record or a count
+                        in ``DROPPED``, the ``AcOverload`` arguments must rise one count per
+                        overload, the ``FaultAcMpo`` argument must be the model's magnitude and the
+                        ``FaultAcRam`` argument the address read (the pointer counts receiver
+                        samples since the reset), and classes 0 to 4 of ``FAULT_STATUS`` and
+                        ``FAULT_TIME`` must stay clear. The outcome must turn from no strobe to a
+                        strobe within the sweep, which shows that one reset met the strobe in its
+                        first cycle
 ac_fault_align_ram      double-bit errors in every word of the alignment RAM, with a delay of 48
                         samples so that reads reach back to them, and no further fault once every
                         word read has been written after the flips

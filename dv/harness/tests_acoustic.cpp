@@ -13,6 +13,8 @@
 
 #include "acoustic.h"
 #include "blw_ac_chain.h"
+#include "blw_ac_model.h"
+#include "blw_audio_model.h"
 #include "blw_crc.h"
 #include "blw_link_model.h"
 #include "fault_inject.h"
@@ -1390,6 +1392,365 @@ int test_ac_resets(Harness& h) {
   return 0;
 }
 
+// ------------------------------------------------------------------------------------------
+// A registered acoustic strobe in the first cycle of a soft reset
+
+namespace {
+
+enum class StrobeKind { kOverload, kFaultOverload, kMpo, kAlign };
+
+constexpr int kSweepLow = -2;
+constexpr int kSweepHigh = 2;
+constexpr int kPdmPeriod = 20;
+constexpr uint64_t kPathCycles = 179;
+// cycles from the rise enable of an excess sample, and from beam.valid of a double error, to
+// the registered strobe
+constexpr uint64_t kMpoStrobeDelay = 5;
+constexpr uint64_t kAlignStrobeDelay = 4;
+constexpr int32_t kForcedFull = 8388607;
+constexpr int32_t kForcedHigh = 7549747;
+constexpr int kPredictSlots = 40;
+
+struct SlotGrid {
+  uint64_t tick0 = 0;
+  uint64_t phase(uint64_t cycle) const { return (cycle - tick0) % kSlotCycles; }
+};
+
+// rcv_pdm_o and rcv_en_o against the acoustic model, compared after each step
+struct ModelPins {
+  uint64_t last_model_cycle = UINT64_MAX;
+  long compared = 0;
+  long differ = 0;
+
+  void after_step(Harness& h) {
+    const acoustic::AcModel& model = h.audio->acoustic();
+    if (model.cycle() == last_model_cycle) return;
+    last_model_cycle = model.cycle();
+    int bit = 0;
+    int enable = 0;
+    read_rcv_ports(*h.top, bit, enable);
+    ++compared;
+    differ += bit != model.rcv_pdm() || enable != model.rcv_en();
+  }
+};
+
+struct Registers {
+  uint32_t counts = 0;
+  uint32_t faults = 0;
+  uint32_t dropped = 0;
+  uint32_t fault_status = 0;
+  std::array<uint32_t, 5> fault_time{};
+};
+
+Registers read_registers(Harness& h) {
+  Registers value;
+  value.counts = h.read(kRegAcCounts);
+  value.faults = h.read(kRegAcFault);
+  value.dropped = h.read(kRegEventCount) >> 16;
+  value.fault_status = h.read(kRegFaultStatus);
+  for (int f = 0; f < 5; ++f) value.fault_time[static_cast<size_t>(f)] = h.read(kRegFaultTime + 4u * static_cast<uint32_t>(f));
+  return value;
+}
+
+struct Prediction {
+  bool found = false;
+  uint64_t strobe = 0;
+  uint32_t arg = 0;
+  // the model's own strobe, printed beside the prediction
+  uint64_t model_strobe = 0;
+};
+
+// Runs a copy of the acoustic model's receiver ahead from this cycle, with every receiver
+// sample forced. The copy is exact only while the model has followed the pins up to here.
+Prediction predict_receiver(Harness& h, StrobeKind kind, const SlotGrid& grid, uint64_t valid, int32_t forced, int mpo,
+                            int window) {
+  acoustic::ReceiverModel model = h.audio->acoustic().receiver();
+  Prediction result;
+  const int64_t bound = int64_t{mpo} << 7;
+  bool excess_in_slot = false;
+  const uint64_t end = h.cycle + static_cast<uint64_t>(kPredictSlots) * kSlotCycles;
+  for (uint64_t cycle = h.cycle; cycle < end; ++cycle) {
+    acoustic::ReceiverInputs in;
+    in.active = true;
+    in.mpo = mpo;
+    in.ovl_window = window;
+    in.rcv_mute = false;
+    in.slot_tick = grid.phase(cycle) == 0;
+    in.rise = grid.phase(cycle) % kPdmPeriod == kPdmPeriod - 1;
+    in.sample_valid = cycle >= valid && (cycle - valid) % kSample == 0;
+    in.sample = forced;
+    const size_t before = model.interpolated.size();
+    std::vector<acoustic::AcEvent> events;
+    unsigned strobes = 0;
+    bool overload = false;
+    model.clock(in, events, strobes, overload);
+    if (in.slot_tick) excess_in_slot = false;
+
+    if (kind == StrobeKind::kMpo) {
+      if ((strobes & (1u << acoustic::kAcFaultBitMpo)) && result.model_strobe == 0) result.model_strobe = cycle;
+      if (in.rise && model.interpolated.size() > before && !excess_in_slot && !result.found) {
+        const int64_t u = model.interpolated.back();
+        const int64_t magnitude = u < 0 ? -u : u;
+        if (magnitude > bound) {
+          excess_in_slot = true;
+          result.found = true;
+          result.strobe = cycle + kMpoStrobeDelay;
+          result.arg = static_cast<uint32_t>(magnitude);
+        }
+      }
+      if (result.found && result.model_strobe) break;
+    } else if (overload) {
+      const bool fault = strobes & (1u << acoustic::kAcFaultBitOverload);
+      if (kind == StrobeKind::kOverload || fault) {
+        result.found = true;
+        result.strobe = cycle;
+        result.model_strobe = cycle;
+        break;
+      }
+    }
+  }
+  return result;
+}
+
+struct Outcome {
+  int offset = 0;
+  bool strobed = false;
+};
+
+}  // namespace
+
+int test_ac_strobe_soft_reset(Harness& h) {
+  const std::string name = h.arg("kind", "");
+  StrobeKind kind = StrobeKind::kOverload;
+  if (name == "overload") kind = StrobeKind::kOverload;
+  else if (name == "fault_overload") kind = StrobeKind::kFaultOverload;
+  else if (name == "mpo") kind = StrobeKind::kMpo;
+  else if (name == "align") kind = StrobeKind::kAlign;
+  else h.abort_test("+kind must be overload, fault_overload, mpo or align");
+  const bool overloads = kind == StrobeKind::kOverload || kind == StrobeKind::kFaultOverload;
+  const std::string what = "ac_strobe_soft_reset " + name;
+
+  AcMap ac;
+  if (overloads) ac.ovl_window = 24000;
+  if (kind == StrobeKind::kMpo) ac.mpo = mpo_field(-6.0);
+  // with a delay of one sample only the first read after the flips finds a planted word
+  if (kind == StrobeKind::kAlign) ac.align_delay = 1;
+
+  // receiver samples since the last datapath reset, which is the alignment RAM's write pointer
+  uint64_t last_valid = 0;
+  long samples_since_reset = 0;
+  ProbeSubscription watch([&](const ProbeEvent& event) {
+    if (event.point != kProbeRcvSample || Verilated::threadContextp() != h.context.get()) return;
+    last_valid = h.cycle;
+    ++samples_since_reset;
+  });
+  if (!bring_up_acoustic(h, ac, kQuickVolume)) return 1;
+  if (!h.audio) h.abort_test("the harness has no audio model to predict the receiver");
+  h.pdm.source.set_tone(0.05, 1000.0);
+  h.run(2 * kMs);
+  if (h.frames.empty() || last_valid == 0) h.abort_test("no link frame or receiver sample after the start");
+  const SlotGrid grid{h.frames.front().start_cycle - static_cast<uint64_t>(kFrameStartPhase + 1)};
+  std::printf("%s: receiver samples at slot phase %llu\n", what.c_str(), static_cast<unsigned long long>(grid.phase(last_valid)));
+
+  plant_outside(h);
+  int mpo = ac.mpo;
+  if (overloads) {
+    // raised MPO, as in ac_fault_overload
+    std::string reason;
+    MapImage image = build_image(electric_map());
+    put_acoustic(image, ac);
+    const uint32_t raised = (image[22] & 0xFFFFu) | (0xFFFFu << 16);
+    const bool patched = patch_compute_bank(h, 22, raised, reason);
+    h.expect(patched, "MPO raised in the compute bank: " + (patched ? std::string("done") : reason));
+    if (!patched) return 1;
+    mpo = 0xFFFF;
+    h.run(12 * kSample);
+  }
+  const uint32_t hook = kind == StrobeKind::kMpo ? kHookRcvSampleForce : kHookRcvSampleHigh;
+  const int32_t forced = kind == StrobeKind::kMpo ? kForcedFull : kForcedHigh;
+
+  // assertions off in the cycle of each forced receiver sample, as in run_forced
+  uint64_t forced_until = 0;
+  auto forced_edge = [&](uint64_t cycle) {
+    return cycle <= forced_until && cycle >= last_valid && (cycle - last_valid) % kSample == 0;
+  };
+  auto step = [&] {
+    const bool edge = forced_edge(h.cycle);
+    if (edge) h.context->assertOn(false);
+    h.step();
+    if (edge) h.context->assertOn(true);
+  };
+
+  std::vector<Outcome> outcomes;
+  for (int offset = kSweepLow; offset <= kSweepHigh; ++offset) {
+    const std::string round = what + " offset " + std::to_string(offset);
+
+    // the model must follow the pins before its receiver is copied
+    ModelPins pins;
+    for (uint64_t i = 0; i < 3 * kSlotCycles; ++i) {
+      h.step();
+      pins.after_step(h);
+    }
+    if (kind != StrobeKind::kAlign)
+      h.expect(pins.compared > 0 && pins.differ == 0,
+               round + ": rcv_pdm_o and rcv_en_o follow the acoustic model before the force (" + std::to_string(pins.differ) +
+                   " of " + std::to_string(pins.compared) + " cycles differ)");
+
+    drain_log(h);
+    const Registers before = read_registers(h);
+
+    // place the cause mid-slot, well away from the next receiver sample
+    uint64_t place = last_valid + 600;
+    while (place <= h.cycle) place += kSample;
+    h.run(place - h.cycle);
+    const uint64_t next_valid = last_valid + ((h.cycle - last_valid) / kSample + 1) * kSample;
+    Prediction prediction;
+    uint32_t align_address = 0;
+    if (kind == StrobeKind::kAlign) {
+      std::string reason;
+      bool injected = true;
+      for (int word = 0; word < 256 && injected; ++word)
+        injected = flip_ram_bit(kAlignRam, word, 0, reason) && flip_ram_bit(kAlignRam, word, 1, reason);
+      h.expect(injected, round + ": double-bit errors planted in the alignment RAM" + (injected ? std::string() : ": " + reason));
+      if (!injected) return 1;
+      // the next beam sample is written at the pointer and reads the word before it
+      align_address = static_cast<uint32_t>((samples_since_reset - 1) & 255);
+      prediction.found = true;
+      prediction.strobe = next_valid - kPathCycles + kAlignStrobeDelay;
+      prediction.arg = align_address;
+    } else {
+      prediction = predict_receiver(h, kind, grid, next_valid, forced, mpo, ac.ovl_window);
+      set_probe_hooks(probe_hooks() | hook);
+      forced_until = UINT64_MAX;
+    }
+    h.expect(prediction.found, round + ": the model predicts the strobe within " + std::to_string(kPredictSlots) + " slots");
+    if (!prediction.found) return 1;
+
+    // SOFT_RESET written with its access cycle one cycle before the strobe plus the offset
+    const uint64_t access = prediction.strobe - 1 + static_cast<uint64_t>(static_cast<int64_t>(offset));
+    h.expect(h.cycle + 1 < access, round + ": the strobe is predicted ahead of the write");
+    if (h.cycle + 1 >= access) return 1;
+    h.allow_cut_frame(access - kSlotCycles, access + 3 * kSlotCycles);
+    while (h.cycle + 1 < access) step();
+    const bool edge = forced_edge(access - 1) || forced_edge(access);
+    if (edge) h.context->assertOn(false);
+    const ApbResult write = h.apb(true, kRegCtrl, kCtrlRun | kCtrlSoftReset, 0xF, 0);
+    if (edge) h.context->assertOn(true);
+    h.expect(!write.error && write.waits == 0 && write.done_cycle == access + 1,
+             round + ": the SOFT_RESET write has its access cycle at the planned cycle");
+    samples_since_reset = 0;
+    set_probe_hooks(probe_hooks() & ~hook);
+    if (kind != StrobeKind::kAlign) forced_until = h.cycle + 4;
+    for (int i = 0; i < 4; ++i) step();
+
+    // the receiver stays muted by the host until the model can follow it again
+    h.write(kRegAcCtrl, kAcCtrlRcvMute);
+    bool ended = false;
+    for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
+    h.expect(ended, round + ": SOFT_RESET clears by itself");
+    h.run(4 * kSlotCycles);
+
+    const std::vector<LogEntry> log = drain_log(h);
+    const Registers after = read_registers(h);
+    const std::vector<LogEntry> overload_records = entries_of(log, kEvAcOverload);
+    const std::vector<LogEntry> fault_overloads = entries_of(log, kEvFaultAcOverload);
+    const std::vector<LogEntry> mpo_records = entries_of(log, kEvFaultAcMpo);
+    const std::vector<LogEntry> ram_records = entries_of(log, kEvFaultAcRam);
+    const std::vector<LogEntry> path_records = entries_of(log, kEvFaultAcPath);
+    const std::vector<LogEntry> guard_records = entries_of(log, kEvAcGuardReset);
+
+    // every count and every new AC_FAULT bit has its record or a count in DROPPED
+    const uint32_t overloads_before = before.counts & 0xFFFF;
+    const uint32_t overloads_after = after.counts & 0xFFFF;
+    const uint32_t guards_before = before.counts >> 16;
+    const uint32_t guards_after = after.counts >> 16;
+    const uint32_t new_faults = after.faults & ~before.faults;
+    const long counted = static_cast<long>(overloads_after - overloads_before);
+    long missing = counted - static_cast<long>(overload_records.size());
+    missing += static_cast<long>(guards_after - guards_before) - static_cast<long>(guard_records.size());
+    const std::pair<uint32_t, size_t> fault_records[] = {{kAcFaultMpo, mpo_records.size()},
+                                                         {kAcFaultOverload, fault_overloads.size()},
+                                                         {kAcFaultAlignRam, ram_records.size()},
+                                                         {kAcFaultPath, path_records.size()}};
+    for (auto& entry : fault_records) missing += (new_faults & entry.first) && entry.second == 0;
+    const long dropped = static_cast<long>(after.dropped - before.dropped);
+
+    const bool strobed = kind == StrobeKind::kOverload        ? counted > 0
+                         : kind == StrobeKind::kFaultOverload ? (new_faults & kAcFaultOverload) != 0
+                         : kind == StrobeKind::kMpo           ? (new_faults & kAcFaultMpo) != 0
+                                                              : (new_faults & kAcFaultAlignRam) != 0;
+    outcomes.push_back({offset, strobed});
+    std::string args;
+    for (auto& record : overload_records) args += " " + std::to_string(record.arg);
+    args += " /";
+    for (auto& record : fault_overloads) args += " " + std::to_string(record.arg);
+    char model_note[64] = "";
+    if (prediction.model_strobe)
+      std::snprintf(model_note, sizeof model_note, " (the model's own strobe %+lld)",
+                    static_cast<long long>(prediction.model_strobe) - static_cast<long long>(prediction.strobe));
+    std::printf("%s: access at slot phase %llu, reset from %+lld cycles of the predicted strobe%s; AC_COUNTS.OVERLOADS %u "
+                "to %u, AC_FAULT 0x%X to 0x%X, records AcOverload / FaultAcOverload%s, FaultAcMpo %zu, FaultAcRam %zu, "
+                "DROPPED +%ld, without a record %ld\n",
+                round.c_str(), static_cast<unsigned long long>(grid.phase(access)),
+                static_cast<long long>(access + 1) - static_cast<long long>(prediction.strobe), model_note, overloads_before,
+                overloads_after, before.faults, after.faults, args.c_str(), mpo_records.size(), ram_records.size(), dropped,
+                missing);
+
+    h.expect(missing == dropped, round + ": every overload and guard reset counted in AC_COUNTS and every AC_FAULT bit set has "
+                                         "its record or a count in EVENT_COUNT.DROPPED (" +
+                                     std::to_string(missing) + " without a record, DROPPED +" + std::to_string(dropped) + ")");
+    h.expect(overload_records.size() <= static_cast<size_t>(std::max(counted, 0L)),
+             round + ": no AcOverload record beyond the count");
+    uint32_t previous = overloads_before;
+    bool rising = true;
+    for (auto& record : overload_records) {
+      rising = rising && record.arg > previous && record.arg <= overloads_after;
+      previous = record.arg;
+    }
+    h.expect(rising, round + ": AcOverload arguments rise within the counts before and after, one count per overload");
+    for (auto& record : fault_overloads) {
+      bool paired = false;
+      for (auto& overload : overload_records) paired = paired || (overload.time == record.time && overload.arg == record.arg);
+      h.expect(paired || (record.arg > overloads_before && record.arg <= overloads_after),
+               round + ": FaultAcOverload argument " + std::to_string(record.arg) + " is the count after its overload");
+    }
+    for (auto& record : mpo_records)
+      h.expect(record.arg == prediction.arg, round + ": FaultAcMpo argument " + std::to_string(record.arg) +
+                                                 " is the magnitude of the interpolated sample, " +
+                                                 std::to_string(prediction.arg));
+    for (auto& record : ram_records)
+      h.expect(record.arg == align_address,
+               round + ": FaultAcRam argument " + std::to_string(record.arg) + " is the address read, " +
+                   std::to_string(align_address));
+    h.expect(mpo_records.size() <= 1 && ram_records.size() <= 1, round + ": at most one MPO and one RAM fault record per cause");
+    const std::array<uint32_t, 5> no_time{};
+    h.expect((after.fault_status & 0x1F) == 0 && after.fault_time == no_time && before.fault_time == no_time,
+             round + ": no FAULT_STATUS bit and no FAULT_TIME of classes 0 to 4 from an acoustic fault");
+
+    // the receiver plays again with nothing planted
+    h.write(kRegAcFault, 0xF);
+    h.expect(h.wait_for_stim(40 * kMs), round + ": stimulation comes back after the soft reset");
+    h.write(kRegAcCtrl, 0);
+    h.expect(h.run_until([&] { return receiver_enable(h) != 0; }, 4 * kSlotCycles), round + ": the receiver plays again");
+  }
+
+  // The outcome turns from no strobe to a strobe between two neighbouring offsets, so the later
+  // one met the strobe in the first cycle of its reset.
+  std::string line;
+  int first_strobed = kSweepHigh + 1;
+  bool monotone = true;
+  for (size_t i = 0; i < outcomes.size(); ++i) {
+    line += " " + std::to_string(outcomes[i].offset) + (outcomes[i].strobed ? ":strobe" : ":none");
+    if (outcomes[i].strobed && first_strobed > kSweepHigh) first_strobed = outcomes[i].offset;
+    if (i > 0 && outcomes[i - 1].strobed && !outcomes[i].strobed) monotone = false;
+  }
+  std::printf("%s: outcomes by offset%s; the strobe met the first reset cycle at offset %d\n", what.c_str(), line.c_str(),
+              first_strobed);
+  h.expect(monotone && first_strobed > kSweepLow && first_strobed <= kSweepHigh,
+           what + ": the sweep brackets the strobe, so one soft reset met it in its first cycle");
+  return 0;
+}
+
 const std::vector<TestEntry>& acoustic_test_table() {
   static const std::vector<TestEntry> table = {
       {"ac_selftest", test_ac_selftest, 200000},
@@ -1410,6 +1771,7 @@ const std::vector<TestEntry>& acoustic_test_table() {
       {"ac_mute_loop", test_ac_mute_loop, 8000000},
       {"ac_mpo_swap", test_ac_mpo_swap, 6000000},
       {"ac_resets", test_ac_resets, 10000000},
+      {"ac_strobe_soft_reset", test_ac_strobe_soft_reset, 4000000},
   };
   return table;
 }

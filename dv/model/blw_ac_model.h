@@ -294,6 +294,7 @@ class AcModel {
   uint64_t cycle() const { return cycle_; }
   const CancellerModel& canceller() const { return afc_; }
   const ForwardPathModel& path() const { return path_; }
+  const ReceiverModel& receiver() const { return receiver_; }
 
   std::deque<AcEvent> events;
   std::deque<ReceiverSample> samples;

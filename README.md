@@ -366,14 +366,28 @@ Acoustic path:
   places in the first cycle of the reset and are neither logged nor counted in
   `DROPPED`, while `AC_FAULT` and `AC_COUNTS` record them. The
   filterbank raises its registered RAM errors in that cycle. This was found by
-  reading the RTL. No test places such a strobe, and the receiver's testbench
-  also passes with the gate taken off its `AcOverload` place.
+  reading the RTL. `ac_strobe_soft_reset` places the receiver's overload, its
+  overload fault, the MPO excess and the alignment RAM error in that cycle, and
+  each of its four entries fails: the count or the `AC_FAULT` bit has no record
+  and `DROPPED` does not move. The entries are not listed in
+  `dv/tests/known_failures_top.txt`, because the repair is to land with them, so
+  the CI list fails until then. The canceller's load failure and guard resets
+  are not placed by that test, and the receiver's testbench also passes with
+  the gate taken off its `AcOverload` place.
 - `ac_overload_soft_reset` checks the `AcOverload` and `FaultAcOverload`
   arguments against `AC_COUNTS` and the counting rule, but not against the
   reference model. The forced samples and the raised MPO are unknown to the
   model, so its acoustic predictions stop where the MPO is raised, and no
   top-level test shows that the model keeps its overload count through a soft
   reset.
+- The acoustic model raises the MPO comparator's strobe in cycle 4 after the
+  rise enable, where the receiver output specification and the design have
+  cycle 5 (`ac_strobe_soft_reset +kind=mpo` met the design's strobe with the
+  soft reset starting in cycle 5). Its datapath reset also discards a receiver
+  strobe that is due in the reset's first cycle, so it predicts neither the
+  record nor the count of such an overload. Neither is compared in a run,
+  because an MPO excess or an overload needs a forced sample, after which the
+  model's acoustic records and registers are left open.
 - The receiver samples, the cancelled microphone samples, `rcv_en_o` and
   `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
   test, but not in the two-block runs, not in a netlist build (which has no
