@@ -356,6 +356,14 @@ Acoustic path:
   model, so its acoustic predictions stop where the MPO is raised, and no
   top-level test shows that the model keeps its overload count through a soft
   reset.
+- The acoustic model raises the MPO comparator's strobe in cycle 4 after the
+  rise enable, where the receiver output specification and the design have
+  cycle 5 (`ac_strobe_soft_reset +kind=mpo` met the design's strobe with the
+  soft reset starting in cycle 5). Its datapath reset also discards a receiver
+  strobe that is due in the reset's first cycle, so it predicts neither the
+  record nor the count of such an overload. Neither is compared in a run,
+  because an MPO excess or an overload needs a forced sample, after which the
+  model's acoustic records and registers are left open.
 - The receiver samples, the cancelled microphone samples, `rcv_en_o` and
   `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
   test, but not in the two-block runs, not in a netlist build (which has no
