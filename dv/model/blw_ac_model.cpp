@@ -335,8 +335,8 @@ int64_t ForwardPathModel::compress(int band, int64_t x, const AcBandDesc& desc) 
   return saturate(round_shift(x * mantissa, 15 - shift), kWideWidth);
 }
 
-int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, bool clearing, bool mute_volume,
-                               bool mute_out, std::vector<AcEvent>& events, unsigned& fault_strobes) {
+int32_t ForwardPathModel::align(int32_t beam, const AcDesc& ac, bool clearing, std::vector<AcEvent>& events,
+                                unsigned& fault_strobes) {
   auto raise = [&](int code, uint32_t arg) {
     AcEvent event;
     event.index = index;
@@ -345,25 +345,27 @@ int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, 
     events.push_back(event);
   };
 
-  // alignment delay
   const uint32_t write_at = write_pointer_;
   write_pointer_ = (write_pointer_ + 1) & 255;
-  if (clearing) {
-    aligned = 0;
-  } else {
-    align_[write_at] = beam;
-    align_flips_[write_at] = 0;
-    const uint32_t read_at = (write_at - static_cast<uint32_t>(ac.align_delay & 255)) & 255;
-    const int flips = align_flips_[read_at];
-    aligned = align_[read_at];
-    if (flips == 1) {
-      raise(kAcRamCorrected, (2u << 22) | read_at);
-    } else if (flips >= 2) {
-      aligned = 0;
-      raise(kAcFaultRam, read_at);
-      fault_strobes |= 1u << kAcFaultBitAlignRam;
-    }
+  if (clearing) return 0;
+  align_[write_at] = beam;
+  align_flips_[write_at] = 0;
+  const uint32_t read_at = (write_at - static_cast<uint32_t>(ac.align_delay & 255)) & 255;
+  const int flips = align_flips_[read_at];
+  if (flips == 1) {
+    raise(kAcRamCorrected, (2u << 22) | read_at);
+  } else if (flips >= 2) {
+    raise(kAcFaultRam, read_at);
+    fault_strobes |= 1u << kAcFaultBitAlignRam;
+    return 0;
   }
+  return align_[read_at];
+}
+
+int32_t ForwardPathModel::step(int32_t beam, const AcDesc& ac, uint32_t volume, bool clearing, bool mute_volume,
+                               bool mute_out, std::vector<AcEvent>& events, unsigned& fault_strobes) {
+  // alignment delay
+  aligned = align(beam, ac, clearing, events, fault_strobes);
 
   // crossovers as a tree, middle first
   const int f0 = ac.xover[0] & 15;
@@ -509,15 +511,36 @@ void ReceiverModel::take_sample(int32_t sample) {
   }
 }
 
-void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events, unsigned& fault_strobes,
-                          bool& overload_strobe) {
-  auto raise = [&](int code, uint32_t arg, uint64_t cycle) {
+// strobes and events decided in the cycle before
+void ReceiverModel::strobes(uint64_t now, std::vector<AcEvent>& events, unsigned& fault_strobes,
+                            bool& overload_strobe) const {
+  auto raise = [&](int code, uint32_t arg) {
     AcEvent event;
-    event.cycle = cycle;
+    event.cycle = now;
     event.code = code;
     event.arg = arg;
     events.push_back(event);
   };
+  if (mpo_strobe_ == now) {
+    fault_strobes |= 1u << kAcFaultBitMpo;
+    raise(kAcFaultMpo, mpo_magnitude_ & 0xFFFFFF);
+  }
+  if (overload_strobe_ == now) {
+    overload_strobe = true;
+    if (overload_fault_) {
+      fault_strobes |= 1u << kAcFaultBitOverload;
+      raise(kAcFaultOverload, static_cast<uint32_t>(overload_count_));
+    }
+    raise(kAcOverload, static_cast<uint32_t>(overload_count_));
+  }
+}
+
+void ReceiverModel::first_reset_cycle(std::vector<AcEvent>& events, unsigned& fault_strobes, bool& overload_strobe) {
+  strobes(cycle_, events, fault_strobes, overload_strobe);
+}
+
+void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events, unsigned& fault_strobes,
+                          bool& overload_strobe) {
   const uint64_t now = cycle_++;
   if (!in.active) {
     clear();
@@ -528,19 +551,7 @@ void ReceiverModel::clock(const ReceiverInputs& in, std::vector<AcEvent>& events
   }
   cleared_ = false;
 
-  // strobes and events decided in the cycle before
-  if (mpo_strobe_ == now) {
-    fault_strobes |= 1u << kAcFaultBitMpo;
-    raise(kAcFaultMpo, mpo_magnitude_ & 0xFFFFFF, now);
-  }
-  if (overload_strobe_ == now) {
-    overload_strobe = true;
-    if (overload_fault_) {
-      fault_strobes |= 1u << kAcFaultBitOverload;
-      raise(kAcFaultOverload, static_cast<uint32_t>(overload_count_), now);
-    }
-    raise(kAcOverload, static_cast<uint32_t>(overload_count_), now);
-  }
+  strobes(now, events, fault_strobes, overload_strobe);
 
   // comparator bound, the held MPO running for ten slot ticks after a change
   if ((in.mpo & 0xFFFF) != mpo_taken_) {
@@ -696,6 +707,30 @@ void AcModel::datapath_reset() {
   reset_cycle_ = cycle_;
   restart_pending_ = false;
   mute_ = true;
+}
+
+// A registered strobe whose cause came in the cycle before the reset shows in its first
+// cycle, so its event is raised and it is counted. Causes in later cycles raise nothing.
+void AcModel::soft_reset() {
+  std::vector<AcEvent> raised;
+  unsigned strobes = 0;
+
+  // alignment read of the beam sample in flight
+  for (const PendingBeam& beam : beams_) {
+    if (beam.cycle + static_cast<uint64_t>(timing_.align_strobe) > cycle_) continue;
+    const long index = path_.index;
+    path_.align(beam.beam, beam.ac, beam.clearing, raised, strobes);
+    take(raised, index);
+  }
+
+  // receiver strobes
+  bool overload = false;
+  receiver_.first_reset_cycle(raised, strobes, overload);
+  if (overload) overloads_ = std::min(overloads_ + 1, kCountLimit);
+  take(raised, path_.index - 1);
+
+  faults_ |= strobes;
+  datapath_reset();
 }
 
 bool AcModel::owns(uint32_t address) { return address >= kRegAcCtrl && address <= kRegAcCounts && !(address & 3); }

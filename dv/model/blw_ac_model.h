@@ -120,6 +120,8 @@ class ForwardPathModel {
   // arrives. mute_volume and mute_out: rcv_mute at the volume step and as the sample leaves.
   int32_t step(int32_t beam, const AcDesc& ac, uint32_t volume, bool clearing, bool mute_volume, bool mute_out,
                std::vector<AcEvent>& events, unsigned& fault_strobes);
+  // the alignment write and read of one beam sample, with its RAM report
+  int32_t align(int32_t beam, const AcDesc& ac, bool clearing, std::vector<AcEvent>& events, unsigned& fault_strobes);
   bool ramping() const { return ramping_; }
   bool limiting() const { return reduction_ != 0; }
   uint32_t applied_volume() const { return volume_; }
@@ -176,6 +178,8 @@ class ReceiverModel {
   // One clock cycle. pdm() and enable() then give the flop values of the next cycle. Strobes
   // raised in this cycle are returned as AC_FAULT bits and the overload flag.
   void clock(const ReceiverInputs& in, std::vector<AcEvent>& events, unsigned& fault_strobes, bool& overload_strobe);
+  // the strobes that the next cycle would show, when it is the first cycle of a datapath reset
+  void first_reset_cycle(std::vector<AcEvent>& events, unsigned& fault_strobes, bool& overload_strobe);
   int pdm() const { return pdm_; }
   int enable() const { return enable_; }
   uint64_t cycles() const { return cycle_; }
@@ -189,6 +193,7 @@ class ReceiverModel {
  private:
   void clear();
   void take_sample(int32_t x);
+  void strobes(uint64_t now, std::vector<AcEvent>& events, unsigned& fault_strobes, bool& overload_strobe) const;
 
   uint64_t cycle_ = 0;
   bool cleared_ = false;
@@ -240,6 +245,9 @@ struct AcTiming {
   int sequence_delay = 1;
   // cycles after reset in which the alignment RAM is cleared
   int align_clear_cycles = 256;
+  // beam.valid to the RAM fault strobe of its alignment read: copy, write, read, decode, then
+  // the strobe register
+  int align_strobe = 4;
 };
 
 // The rest of the block as the acoustic path sees it in one cycle
@@ -268,6 +276,8 @@ class AcModel {
   void block_reset();
   // datapath reset (block or soft): the units start again, the registers are kept
   void datapath_reset();
+  // soft reset, called in its first cycle in place of clock()
+  void soft_reset();
 
   // One cycle. Call it before the sample hand-overs of the same cycle.
   void clock(const AcCycle& in);

@@ -144,6 +144,17 @@ void AudioModel::reset() {
   if (on_reset) on_reset();
 }
 
+void AudioModel::soft_reset() {
+  if (resamp_idle_ != kResampStopCycles) {
+    while (!resamp_slips_.empty() && resamp_slips_.front().cycle <= cycle_) {
+      raise(kAudioI2sSlip, static_cast<uint32_t>(resamp_slips_.front().drop));
+      resamp_slips_.pop_front();
+    }
+  }
+  acoustic_->soft_reset();
+  reset();
+}
+
 void AudioModel::set_map(const MapDesc* map, int view) {
   config_ = Config{};
   map_valid_ = map != nullptr;

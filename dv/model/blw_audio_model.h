@@ -78,6 +78,9 @@ class AudioModel {
   // Datapath reset (block or soft): clears every state of the audio half, including the
   // synchronizers. The next clock() call is the first cycle out of reset.
   void reset();
+  // Soft reset, called in its first cycle in place of clock(). Strobes that the first cycle
+  // would show raise their events, then the datapath reset follows.
+  void soft_reset();
 
   // Compute-side map view from the next clock() call on, nullptr while the view is not valid.
   // The view number changes at every swap, which the cancellers need.

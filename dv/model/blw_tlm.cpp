@@ -590,7 +590,9 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
   if (use_audio) {
     if (lead.in_datapath_reset(cycle)) {
       if (!audio_in_reset_) {
-        audio_->reset();
+        // a strobe of the reset's first cycle may wait in its unit until the reset ends
+        audio_->soft_reset();
+        offer_audio_events(cycle, static_cast<uint64_t>(timing.soft_reset_cycles));
         model_inputs_.clear();
         design_inputs_.clear();
         design_pass_open_ = false;
@@ -608,26 +610,7 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
       audio_->set_receiver_terms(lead.running(), cause_from_[1] <= cycle, receiver_watchdog_);
       audio_->clock(slot, phase, pdm_data, i2s_sck, i2s_ws, i2s_sd);
       if (audio_->acoustic().ran()) irq_.acoustic_open = true;
-      // the front end's and the beamformer's events, each offered through its source's port
-      AudioEvent event;
-      while (audio_->pop_event(event)) {
-        PredictedRecord record;
-        record.code = event.code;
-        record.arg = event.arg;
-        record.earliest = cycle - 1;
-        record.latest = cycle + kAudioTakeCycles;
-        if (event.code >= acoustic::kAcOverload) {
-          // The acoustic units' cycles within a slot are not all given as figures, so their
-          // records may come up to a slot either side of the model's cycle.
-          const uint64_t slot_cycles = static_cast<uint64_t>(kSlotCycles);
-          record.earliest = cycle > slot_cycles ? cycle - slot_cycles : 0;
-          record.latest = cycle + slot_cycles + kAudioTakeCycles;
-        }
-        // fitted-path errors and corrections come from RAM contents the model does not hold
-        if (event.code == acoustic::kAcPathError || event.code == acoustic::kAcRamCorrected) continue;
-        if (event.code >= acoustic::kAcOverload && cycle >= acoustic_outside_from_) continue;
-        broadcast(record);
-      }
+      offer_audio_events(cycle, 0);
       AudioSample sample;
       while (audio_->pop(sample)) {
         ++samples;
@@ -668,6 +651,30 @@ void ReferenceModel::clock(uint64_t cycle, int mute_o, int irq_o, int pdm_data, 
       kept.resize(static_cast<size_t>(max_hypotheses));
     }
     hypotheses_ = std::move(kept);
+  }
+}
+
+// The front end's, the beamformer's and the acoustic units' events, each offered through
+// its source's port. wait: cycles the log may take beyond the usual.
+void ReferenceModel::offer_audio_events(uint64_t cycle, uint64_t wait) {
+  AudioEvent event;
+  while (audio_->pop_event(event)) {
+    PredictedRecord record;
+    record.code = event.code;
+    record.arg = event.arg;
+    record.earliest = cycle - 1;
+    record.latest = cycle + wait + kAudioTakeCycles;
+    if (event.code >= acoustic::kAcOverload) {
+      // The acoustic units' cycles within a slot are not all given as figures, so their
+      // records may come up to a slot either side of the model's cycle.
+      const uint64_t slot_cycles = static_cast<uint64_t>(kSlotCycles);
+      record.earliest = cycle > slot_cycles ? cycle - slot_cycles : 0;
+      record.latest = cycle + wait + slot_cycles + kAudioTakeCycles;
+    }
+    // fitted-path errors and corrections come from RAM contents the model does not hold
+    if (event.code == acoustic::kAcPathError || event.code == acoustic::kAcRamCorrected) continue;
+    if (event.code >= acoustic::kAcOverload && cycle >= acoustic_outside_from_) continue;
+    broadcast(record);
   }
 }
 

@@ -243,6 +243,7 @@ class ReferenceModel {
   void observe_record(const ObservedRecord& seen);
   void settle_records(uint64_t before_cycle);
   void broadcast(const PredictedRecord& record);
+  void offer_audio_events(uint64_t cycle, uint64_t wait);
   void fail(const std::string& text);
 
   std::vector<PlayoutModel> hypotheses_;
