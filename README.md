@@ -359,11 +359,21 @@ Acoustic path:
 - The acoustic model raises the MPO comparator's strobe in cycle 4 after the
   rise enable, where the receiver output specification and the design have
   cycle 5 (`ac_strobe_soft_reset +kind=mpo` met the design's strobe with the
-  soft reset starting in cycle 5). Its datapath reset also discards a receiver
-  strobe that is due in the reset's first cycle, so it predicts neither the
-  record nor the count of such an overload. Neither is compared in a run,
+  soft reset starting in cycle 5). The model raises and counts a receiver
+  strobe or an alignment RAM error that is due in the first cycle of a datapath
+  reset, as the specification gives, but no run compares that prediction,
   because an MPO excess or an overload needs a forced sample, after which the
   model's acoustic records and registers are left open.
+- The reference model raises and counts each canceller's guard reset when the
+  canceller's sequence starts, up to 350 cycles before the design strobes it.
+  A soft reset that cuts a sequence therefore leaves a guard reset in the
+  model that the design never makes, and an `AC_COUNTS` read inside a sequence
+  can differ. `ac_guard_soft_reset 1` turns the model's acoustic predictions
+  off before it polls `AC_COUNTS`, and its own checks decide the run.
+- The reference model raises `MicFlags` at slot phase 424, two cycles before
+  the flags change in the design, so a soft reset written with its access
+  cycle at phase 424 or 425 would get a record predicted that the design does
+  not raise. No test writes a soft reset there.
 - The receiver samples, the cancelled microphone samples, `rcv_en_o` and
   `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
   test, but not in the two-block runs, not in a netlist build (which has no
