@@ -373,7 +373,7 @@ Acoustic path:
 - The reference model raises `MicFlags` at slot phase 424, two cycles before
   the flags change in the design, so a soft reset written with its access
   cycle at phase 424 or 425 would get a record predicted that the design does
-  not raise. No test writes a soft reset there.
+  not raise. No run was made with the access cycle there.
 - The receiver samples, the cancelled microphone samples, `rcv_en_o` and
   `rcv_pdm_o` are compared with the bit-true model in every single-block RTL
   test, but not in the two-block runs, not in a netlist build (which has no
