@@ -150,6 +150,9 @@ module blw_ac_path
   assign ac_ctrl.fault_align_ram = align_double;
 
   // Events: the fault leaves before a waiting correction
+  // The error strobes are registers that the datapath reset clears, so in reset they can
+  // be high in its first cycle only, with a read made before it. They raise there, as
+  // AC_FAULT counts the double error.
   logic                  fault_held;
   logic [ EventArgW-1:0] fault_arg;
   logic [ EventArgW-1:0] fault_arg_held;
@@ -178,7 +181,7 @@ module blw_ac_path
   ) u_fault_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(EventLostW'(rst_ni && align_double)),
+      .raise_count_i(EventLostW'(align_double)),
       .arg_i        (fault_arg),
       .take_i       (take_fault),
       .held_o       (fault_held),
@@ -192,7 +195,7 @@ module blw_ac_path
   ) u_fix_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(EventLostW'(rst_ni && align_single)),
+      .raise_count_i(EventLostW'(align_single)),
       .arg_i        (fix_arg),
       .take_i       (take_fix),
       .held_o       (fix_held),

@@ -41,11 +41,14 @@ module blw_afc_events
   logic evt_valid_q;
   event_t evt_q;
 
-  // Raises
+  // Raises. Path faults and guard resets come from registers that the datapath reset
+  // clears, so in reset they can be high in its first cycle only, with a cause found
+  // before it. They raise there, as AC_FAULT and AC_COUNTS count them. A restart is formed
+  // in the cycle itself and does not take effect in reset, so it stays gated.
   always_comb begin
     for (int unsigned m = 0; m < AfcMics; m++) begin
-      raise[m] = rst_ni && fault_i && (fault_mic_i == m[0]);
-      raise[AfcMics+m] = rst_ni && guard_i[m];
+      raise[m] = fault_i && (fault_mic_i == m[0]);
+      raise[AfcMics+m] = guard_i[m];
       raise[2*AfcMics+m] = rst_ni && restart_i[m];
       raise_arg[m] = ArgW'(m);
       raise_arg[AfcMics+m] = {guard_power_i, m[0]};

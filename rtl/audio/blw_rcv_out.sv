@@ -195,8 +195,9 @@ module blw_rcv_out
 
   // Overload count for the event arguments
   // The count must equal AC_COUNTS.OVERLOADS, so it sits on the block reset and is kept
-  // through a soft reset and while the path is off. It steps only at the edges that set
-  // overload_q, to avoid counting a slot that ends in the first cycle of a soft reset.
+  // through a soft reset and while the path is off. It steps at exactly the edges that set
+  // overload_q, so each AcOverload and FaultAcOverload carries the count including its own
+  // overload, also one whose strobe falls in the first cycle of a soft reset.
   always_ff @(posedge clk_i) begin
     if (!blk_rst_ni) begin
       overload_count_q <= '0;
@@ -206,6 +207,9 @@ module blw_rcv_out
   end
 
   // Events
+  // The three strobes are registers that the datapath reset clears, so in reset they can
+  // be high in its first cycle only, with a cause found before it. They raise there, as
+  // AC_FAULT and AC_COUNTS count them.
   logic event_free;
   logic mpo_pending;
   logic fault_overload_pending;
@@ -233,7 +237,7 @@ module blw_rcv_out
   ) u_mpo_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(rst_ni && fault_mpo_q),
+      .raise_count_i(fault_mpo_q),
       .arg_i        (mpo_arg_q),
       .take_i       (mpo_move),
       .held_o       (mpo_pending),
@@ -247,7 +251,7 @@ module blw_rcv_out
   ) u_fault_overload_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(rst_ni && fault_overload_q),
+      .raise_count_i(fault_overload_q),
       .arg_i        (EventArgW'(overload_count_q)),
       .take_i       (fault_overload_move),
       .held_o       (fault_overload_pending),
@@ -261,7 +265,7 @@ module blw_rcv_out
   ) u_overload_hold (
       .clk_i        (clk_i),
       .rst_ni       (blk_rst_ni),
-      .raise_count_i(rst_ni && overload_q),
+      .raise_count_i(overload_q),
       .arg_i        (EventArgW'(overload_count_q)),
       .take_i       (overload_move),
       .held_o       (overload_pending),

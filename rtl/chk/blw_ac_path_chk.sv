@@ -6,6 +6,7 @@ module blw_ac_path_chk
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      blk_rst_ni,
     input logic                      beam_valid_i,
     input logic                      out_valid_i,
     input logic signed [SampleW-1:0] out_data_i,
@@ -23,6 +24,8 @@ module blw_ac_path_chk
     input logic                      limiting_i,
     input logic                      ramping_i,
     input logic                      fault_i,
+    input logic                      fault_counted_i,
+    input logic                      fault_raise_i,
     input logic                      single_i,
     input logic                      event_valid_i,
     input logic                      event_ready_i,
@@ -150,6 +153,12 @@ module blw_ac_path_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_i |=> event_valid_i)
   else $error("%m: alignment RAM double error without an event");
 
+  // Every counted double error is raised in the same cycle, also in the first cycle of a
+  // datapath reset
+  a_fault_raise :
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni) fault_counted_i == fault_raise_i)
+  else $error("%m: AC_FAULT strobe and fault raise differ");
+
   // Cover points
   cov_ac_clamp_hit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -173,39 +182,43 @@ module blw_ac_path_chk
 endmodule
 
 bind blw_ac_path blw_ac_path_chk u_blw_ac_path_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .beam_valid_i (beam.valid),
-    .out_valid_i  (rcv_sample.valid),
-    .out_data_i   (rcv_sample.data),
-    .clamp_i      (clamp_level),
-    .mpo_i        (map.fields.ac.mpo),
-    .mute_i       (ac_ctrl.rcv_mute),
-    .ram_req_i    (u_align.ram_req),
-    .ram_we_i     (u_align.ram_we),
-    .align_init_i (align_init),
-    .xover_start_i(aligned_valid),
-    .xover_busy_i (u_xover.busy_q),
-    .shift_start_i(gained_valid),
-    .shift_busy_i (u_shift.busy_q),
-    .shift_on_i   (shift_hz_q != '0),
-    .limiting_i   (limiting),
-    .ramping_i    (ramping),
-    .fault_i      (align_double),
-    .single_i     (align_single),
-    .event_valid_i(events.valid),
-    .event_ready_i(events.ready),
-    .event_i      (events.evt)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .blk_rst_ni     (blk_rst_ni),
+    .beam_valid_i   (beam.valid),
+    .out_valid_i    (rcv_sample.valid),
+    .out_data_i     (rcv_sample.data),
+    .clamp_i        (clamp_level),
+    .mpo_i          (map.fields.ac.mpo),
+    .mute_i         (ac_ctrl.rcv_mute),
+    .ram_req_i      (u_align.ram_req),
+    .ram_we_i       (u_align.ram_we),
+    .align_init_i   (align_init),
+    .xover_start_i  (aligned_valid),
+    .xover_busy_i   (u_xover.busy_q),
+    .shift_start_i  (gained_valid),
+    .shift_busy_i   (u_shift.busy_q),
+    .shift_on_i     (shift_hz_q != '0),
+    .limiting_i     (limiting),
+    .ramping_i      (ramping),
+    .fault_i        (align_double),
+    .fault_counted_i(ac_ctrl.fault_align_ram),
+    .fault_raise_i  (u_fault_hold.raise_count_i != '0),
+    .single_i       (align_single),
+    .event_valid_i  (events.valid),
+    .event_ready_i  (events.ready),
+    .event_i        (events.evt)
 );
 
 bind blw_ac_path blw_event_reset_chk #(
-    .Raises    (2),
-    .StablePort(1'b0)
+    .Raises          (2),
+    .StablePort      (1'b0),
+    .FirstCycleRaises(2'b11)
 ) u_blw_event_reset_chk (
     .clk_i     (clk_i),
     .blk_rst_ni(blk_rst_ni),
     .rst_ni    (rst_ni),
-    .raise_i   ({rst_ni && align_double, rst_ni && align_single}),
+    .raise_i   ({u_fault_hold.raise_count_i != '0, u_fix_hold.raise_count_i != '0}),
     .lost_i    (events.lost),
     .valid_i   (events.valid),
     .ready_i   (events.ready),

@@ -5,6 +5,7 @@ module blw_afc_chk
 (
     input logic                       clk_i,
     input logic                       rst_ni,
+    input logic                       blk_rst_ni,
     input logic                       front_valid_i,
     input logic                       rear_valid_i,
     input logic signed [ SampleW-1:0] front_i,
@@ -28,6 +29,10 @@ module blw_afc_chk
     input logic                       update_mic_i,
     input logic        [ AfcMics-1:0] apply_i,
     input logic        [ AfcMics-1:0] guard_reset_i,
+    input logic                       guard_counted_i,
+    input logic        [ AfcMics-1:0] guard_raise_i,
+    input logic                       fault_counted_i,
+    input logic        [ AfcMics-1:0] fault_raise_i,
     input logic                       req_valid_i,
     input logic                       req_ready_i,
     input logic        [AfcTapIdxW:0] req_index_i,
@@ -75,6 +80,13 @@ module blw_afc_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_i != '0 |-> start_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(guard_reset_i[0] && guard_reset_i[1]));
 
+  // Every counted guard reset and path fault is raised in the same cycle, also in the
+  // first cycle of a datapath reset
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+      guard_counted_i == (guard_raise_i != '0));
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+      fault_counted_i == (fault_raise_i != '0));
+
   // Fit port request held until taken, responses never ahead of requests
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i && !req_ready_i |=> req_valid_i && $stable(
@@ -107,6 +119,7 @@ endmodule
 bind blw_afc blw_afc_chk u_blw_afc_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .blk_rst_ni(blk_rst_ni),
     .front_valid_i(front.valid),
     .rear_valid_i(rear.valid),
     .front_i(front.data),
@@ -130,6 +143,10 @@ bind blw_afc blw_afc_chk u_blw_afc_chk (
     .update_mic_i(update_mic_q),
     .apply_i(apply),
     .guard_reset_i(guard_reset),
+    .guard_counted_i(ac_ctrl.guard_reset),
+    .guard_raise_i(u_events.raise[2*AfcMics-1:AfcMics]),
+    .fault_counted_i(ac_ctrl.fault_path),
+    .fault_raise_i(u_events.raise[AfcMics-1:0]),
     .req_valid_i(fit.req_valid),
     .req_ready_i(fit.req_ready),
     .req_index_i(fit.req_index),
@@ -140,8 +157,9 @@ bind blw_afc blw_afc_chk u_blw_afc_chk (
 );
 
 bind blw_afc_events blw_event_reset_chk #(
-    .Raises    (6),
-    .StablePort(1'b1)
+    .Raises          (6),
+    .StablePort      (1'b1),
+    .FirstCycleRaises(6'b001111)
 ) u_blw_event_reset_chk (
     .clk_i     (clk_i),
     .blk_rst_ni(blk_rst_ni),

@@ -21,6 +21,12 @@ module blw_rcv_out_chk
     input logic                      overload_i,
     input logic                      fault_overload_i,
     input logic        [ CountW-1:0] overload_count_i,
+    input logic                      mpo_counted_i,
+    input logic                      mpo_raise_i,
+    input logic                      fault_overload_counted_i,
+    input logic                      fault_overload_raise_i,
+    input logic                      overload_counted_i,
+    input logic                      overload_raise_i,
     input logic                      event_valid_i,
     input logic                      event_ready_i,
     input event_t                    event_i,
@@ -109,6 +115,17 @@ module blw_rcv_out_chk
   assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
     blk_run_q && dp_reset_q |-> overload_count_i == overload_count_q);
 
+  // Every counted fault and overload is raised in the same cycle, also in the first cycle
+  // of a datapath reset
+  rcv_raise_mpo_a :
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni) mpo_counted_i == mpo_raise_i);
+  rcv_raise_fault_overload_a :
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+    fault_overload_counted_i == fault_overload_raise_i);
+  rcv_raise_overload_a :
+  assert property (@(posedge clk_i) disable iff (!blk_rst_ni)
+    overload_counted_i == overload_raise_i);
+
   // Event handshake
   rcv_event_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -134,39 +151,48 @@ endmodule
 bind blw_rcv_out blw_rcv_out_chk #(
     .CountW(CountW)
 ) u_blw_rcv_out_chk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .blk_rst_ni       (blk_rst_ni),
-    .slot_tick_i      (tick.slot_tick),
-    .active_i         (active),
-    .muted_i          (muted),
-    .modulator_input_i(modulator_input),
-    .interp_valid_i   (interp_valid),
-    .interp_data_i    (interp_data),
-    .mpo_i            (mpo_q),
-    .mpo_limit_i      (mpo_limit),
-    .armed_i          (armed_q),
-    .fault_mpo_i      (fault_mpo_q),
-    .overload_i       (overload_q),
-    .fault_overload_i (fault_overload_q),
-    .overload_count_i (overload_count_q),
-    .event_valid_i    (events.valid),
-    .event_ready_i    (events.ready),
-    .event_i          (events.evt),
-    .rcv_pdm_i        (rcv_pdm_o),
-    .rcv_en_i         (rcv_en_o)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .blk_rst_ni              (blk_rst_ni),
+    .slot_tick_i             (tick.slot_tick),
+    .active_i                (active),
+    .muted_i                 (muted),
+    .modulator_input_i       (modulator_input),
+    .interp_valid_i          (interp_valid),
+    .interp_data_i           (interp_data),
+    .mpo_i                   (mpo_q),
+    .mpo_limit_i             (mpo_limit),
+    .armed_i                 (armed_q),
+    .fault_mpo_i             (fault_mpo_q),
+    .overload_i              (overload_q),
+    .fault_overload_i        (fault_overload_q),
+    .overload_count_i        (overload_count_q),
+    .mpo_counted_i           (ac_ctrl.fault_mpo),
+    .mpo_raise_i             (u_mpo_hold.raise_count_i),
+    .fault_overload_counted_i(ac_ctrl.fault_overload),
+    .fault_overload_raise_i  (u_fault_overload_hold.raise_count_i),
+    .overload_counted_i      (ac_ctrl.overload),
+    .overload_raise_i        (u_overload_hold.raise_count_i),
+    .event_valid_i           (events.valid),
+    .event_ready_i           (events.ready),
+    .event_i                 (events.evt),
+    .rcv_pdm_i               (rcv_pdm_o),
+    .rcv_en_i                (rcv_en_o)
 );
 
 bind blw_rcv_out blw_event_reset_chk #(
-    .Raises    (3),
-    .StablePort(1'b1)
+    .Raises          (3),
+    .StablePort      (1'b1),
+    .FirstCycleRaises(3'b111)
 ) u_blw_event_reset_chk (
-    .clk_i     (clk_i),
+    .clk_i(clk_i),
     .blk_rst_ni(blk_rst_ni),
-    .rst_ni    (rst_ni),
-    .raise_i   ({rst_ni && fault_mpo_q, rst_ni && fault_overload_q, rst_ni && overload_q}),
-    .lost_i    (events.lost),
-    .valid_i   (events.valid),
-    .ready_i   (events.ready),
-    .evt_i     (events.evt)
+    .rst_ni(rst_ni),
+    .raise_i({
+      u_mpo_hold.raise_count_i, u_fault_overload_hold.raise_count_i, u_overload_hold.raise_count_i
+    }),
+    .lost_i(events.lost),
+    .valid_i(events.valid),
+    .ready_i(events.ready),
+    .evt_i(events.evt)
 );

@@ -448,6 +448,14 @@ def build(rng):
     plan.add(tone(700, -10, 1, 0.2), ram, flips=[("prev", 8, [9])])
     plan.add(tone(700, -10, 300, 0.3), ram, reset=1)
     plan.add(tone(700, -10, 300, 0.6), ram, reset=2)
+
+    # Soft resets (kind 3) that begin in the cycle reporting the read error of the sample
+    # before. That sample is lost, but the error was found before the reset, so its event
+    # is still raised: a double error first, then a single one.
+    plan.add(tone(700, -10, 1, 0.8), ram, flips=[("prev", 8, [4, 19])])
+    plan.add(tone(700, -10, 30, 0.9), ram, reset=3)
+    plan.add(tone(700, -10, 1, 1.1), ram, flips=[("prev", 8, [11])])
+    plan.add(tone(700, -10, 30, 1.3), ram, reset=3)
     return plan
 
 

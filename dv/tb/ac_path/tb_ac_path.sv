@@ -15,6 +15,7 @@ module tb_ac_path;
   localparam int unsigned LateMuteOffset = Latency - 5;
   localparam int unsigned ResetOffsetXover = 60;
   localparam int unsigned ResetOffsetLimit = Latency - 8;
+  localparam int unsigned ResetOffsetError = 4;
   localparam int unsigned ResetCycles = 3;
   localparam int unsigned AlignClearCycles = 256;
   localparam int unsigned HilbertCentre = 23;
@@ -25,6 +26,7 @@ module tb_ac_path;
 
   logic clk;
   logic rst_n;
+  logic dp_rst_n;
 
   blw_tick_if tick ();
   blw_map_if map ();
@@ -35,7 +37,7 @@ module tb_ac_path;
 
   blw_ac_path u_dut (
       .clk_i     (clk),
-      .rst_ni    (rst_n),
+      .rst_ni    (dp_rst_n),
       .blk_rst_ni(rst_n),
       .tick      (tick),
       .map       (map),
@@ -149,7 +151,7 @@ module tb_ac_path;
     int expected;
     int magnitude;
     int clamp;
-    if (rst_n && rcv_sample.valid) begin
+    if (dp_rst_n && rcv_sample.valid) begin
       checks++;
       if (pending_index.size() == 0) begin
         errors++;
@@ -201,13 +203,14 @@ module tb_ac_path;
   end
 
   always @(posedge clk) begin
-    if (rst_n && beam.valid) begin
+    if (dp_rst_n && beam.valid) begin
       pending_index.push_back(current_index);
       pending_cycle.push_back(cycle);
     end
   end
 
-  // Events, taken in one cycle of three unless a sample holds the port
+  // Events, taken in one cycle of three unless a sample holds the port. The log and the
+  // AC_FAULT strobe count run on the block reset, through a soft reset.
   logic hold_events;
 
   assign events.ready = (cycle % 3 == 0) && !hold_events;
@@ -234,12 +237,26 @@ module tb_ac_path;
     end
   end
 
+  // A soft reset of kind 3 starts in the cycle that reports the read error of the sample
+  // before, so its first cycle must carry that report
+  logic dp_rst_q;
+  int   error_resets;
+  int   error_reset_hits;
+
+  always @(posedge clk) begin
+    dp_rst_q <= dp_rst_n;
+    if (rst_n && !dp_rst_n && dp_rst_q && (ac_ctrl.fault_align_ram || u_dut.align_single)) begin
+      error_reset_hits++;
+    end
+  end
+
   // RAM clear length after every reset
   int init_cycles;
   int init_runs;
+  int resets_planned;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dp_rst_n) begin
       init_cycles <= 0;
     end else if (ac_ctrl.align_init) begin
       init_cycles <= init_cycles + 1;
@@ -445,18 +462,32 @@ module tb_ac_path;
     $fclose(fd);
   endtask
 
-  // Reset in the slot of the sample before n, at the offset its flag names
+  // Reset in the slot of the sample before n, at the offset its flag names. Kinds 1 and 2
+  // are block resets, kind 3 is a soft reset that leaves the event port running.
   task automatic reset_during(input int kind);
-    repeat ((kind == 1 ? ResetOffsetXover : ResetOffsetLimit) - 1) @(posedge clk);
-    rst_n <= 1'b0;
+    int offset;
+    unique case (kind)
+      1: offset = ResetOffsetXover;
+      2: offset = ResetOffsetLimit;
+      default: offset = ResetOffsetError;
+    endcase
+    repeat (offset - 1) @(posedge clk);
+    dp_rst_n <= 1'b0;
+    if (kind == 3) begin
+      error_resets++;
+    end else begin
+      rst_n <= 1'b0;
+    end
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
+    dp_rst_n <= 1'b1;
     pending_index.delete();
     pending_cycle.delete();
   endtask
 
   initial begin
     rst_n = 1'b0;
+    dp_rst_n = 1'b0;
     beam.valid = 1'b0;
     beam.data = '0;
     hold_events = 1'b0;
@@ -475,11 +506,18 @@ module tb_ac_path;
     clamp_hits = 0;
     matched = 0;
     init_runs = 0;
+    error_resets = 0;
+    error_reset_hits = 0;
     load();
+    resets_planned = 0;
+    for (int n = 0; n < num_samples; n++) begin
+      if (sample_table[n][5] != 0) resets_planned++;
+    end
 
     apply_controls(0);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    dp_rst_n <= 1'b1;
 
     // Sample 0 in the first cycle after reset
     for (int n = 0; n < num_samples; n++) begin
@@ -519,9 +557,15 @@ module tb_ac_path;
              num_events, lost_events, double_strobes, expected_doubles);
     end
     checks++;
-    if (init_runs != 3) begin
+    if (init_runs != resets_planned + 1) begin
       errors++;
-      $error("%0d alignment RAM clears for three resets", init_runs);
+      $error("%0d alignment RAM clears for %0d resets", init_runs, resets_planned + 1);
+    end
+    checks++;
+    if (error_resets == 0 || error_reset_hits != error_resets) begin
+      errors++;
+      $error("%0d of %0d soft resets began with a read error report", error_reset_hits,
+             error_resets);
     end
 
     for (int k = 0; k < num_checks; k++) begin
@@ -542,6 +586,7 @@ module tb_ac_path;
     $display(
         "%0d RAM events as the model gives (%0d double errors), %0d resets with a %0d-cycle clear",
         events_seen, double_strobes, init_runs, AlignClearCycles);
+    $display("%0d soft resets began in the cycle of a read error report", error_reset_hits);
     if (errors == 0 && checks > num_samples) begin
       $display("TEST PASSED");
     end else begin

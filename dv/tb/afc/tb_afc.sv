@@ -23,8 +23,14 @@ module tb_afc;
   localparam real ToneAbove = 10.0;
   localparam longint MaxCycles = 64'd2_000_000_000;
 
+  typedef int int_queue_t[$];
+
   logic clk;
   logic rst_n;
+  logic soft_rst_n;
+  logic dp_rst_n;
+
+  assign dp_rst_n = rst_n && soft_rst_n;
 
   blw_tick_if tick ();
   blw_map_if map ();
@@ -39,7 +45,7 @@ module tb_afc;
 
   blw_afc u_dut (
       .clk_i     (clk),
-      .rst_ni    (rst_n),
+      .rst_ni    (dp_rst_n),
       .blk_rst_ni(rst_n),
       .tick      (tick),
       .map       (map),
@@ -105,7 +111,7 @@ module tb_afc;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dp_rst_n) begin
       rsp_valid_q   <= '0;
       fit.req_ready <= 1'b0;
     end else begin
@@ -147,13 +153,43 @@ module tb_afc;
     end
   end
 
-  // Guard and fault strobes, counted against the events
+  // Guard and fault strobes, counted against the events on the block reset as AC_COUNTS
+  // and AC_FAULT count them
   int guard_strobes;
   int fault_strobes;
+  int events_lost;
   always @(posedge clk) begin
     if (rst_n) begin
       if (ac_ctrl.guard_reset) guard_strobes++;
       if (ac_ctrl.fault_path) fault_strobes++;
+      events_lost += int'(evt.lost);
+    end
+  end
+
+  // Offsets of the guard and fault strobes from the reference that started their
+  // sequence, and those strobes in the first cycle of a soft reset
+  localparam int KindGuard = 0;
+  localparam int KindFault = 1;
+  localparam int Kinds = 2;
+  localparam int KindCode[Kinds] = '{8'h72, 8'h88};
+
+  longint unsigned edge_count;
+  longint unsigned reference_edge;
+  int strobe_offsets[Kinds][$];
+  int first_cycle_strobes;
+  logic dp_rst_q;
+
+  always @(posedge clk) begin
+    edge_count++;
+    dp_rst_q <= dp_rst_n;
+    if (dp_rst_n && reference.valid) reference_edge = edge_count;
+    if (rst_n && ac_ctrl.guard_reset) begin
+      strobe_offsets[KindGuard].push_back(int'(edge_count - reference_edge));
+      if (!dp_rst_n && dp_rst_q) first_cycle_strobes++;
+    end
+    if (rst_n && ac_ctrl.fault_path) begin
+      strobe_offsets[KindFault].push_back(int'(edge_count - reference_edge));
+      if (!dp_rst_n && dp_rst_q) first_cycle_strobes++;
     end
   end
 
@@ -313,6 +349,16 @@ module tb_afc;
     return sat24(longint'($floor(v + 0.5)));
   endfunction
 
+  // Soft reset asked of check_period: the kind and mic of the strobe it waits for, and the
+  // reset's first cycle relative to that strobe
+  int soft_kind;
+  int soft_mic;
+  int soft_delta;
+  int strobe_offset[Kinds][AfcMics];
+  bit soft_done;
+  int strobes_at_start[Kinds];
+  int strobe_resets;
+
   // One sample period: microphones, outputs, reference, then the loads and status
   task automatic check_period(bit reset_inside = 0);
     longint mic[AfcMics];
@@ -322,8 +368,12 @@ module tb_afc;
     conditions_t c;
     bit active;
     int reset_at;
+    int_queue_t planned;
 
     active = map_valid && fields.ac.enable;
+    strobes_at_start[KindGuard] = guard_strobes;
+    strobes_at_start[KindFault] = fault_strobes;
+    foreach (strobe_offsets[k]) strobe_offsets[k].delete();
     for (int m = 0; m < AfcMics; m++) begin
       mic[m] = mic_sample(m);
       expected[m] = model.subtract(m, mic[m], active);
@@ -404,6 +454,17 @@ module tb_afc;
       return;
     end
 
+    if (soft_mic >= 0) begin
+      planned = model_args(KindCode[soft_kind], reference_count);
+      foreach (planned[i]) begin
+        if (planned[i] == soft_mic) begin
+          soft_reset_at(strobe_offset[soft_kind][soft_mic] + soft_delta);
+          soft_done = 1;
+          return;
+        end
+      end
+    end
+
     tick_clock(CheckPeriod - 300);
     check(ac_ctrl.adapting == {model.adapting[1], model.adapting[0]}, $sformatf(
           "adapting %b, expected %b%b", ac_ctrl.adapting, model.adapting[1], model.adapting[0]));
@@ -453,6 +514,78 @@ module tb_afc;
         front_out.valid && front_out.data == SampleW'(expected[0])
           && rear_out.data == SampleW'(expected[1]),
         "sample in the first cycle after reset");
+    tick_clock(CheckPeriod - 10);
+  endtask
+
+  // Arguments of one code that the model raised for one window, in the order of the sequence
+  function automatic int_queue_t model_args(int code, int window);
+    int_queue_t args;
+    foreach (model.events[i]) begin
+      if (model.events[i].window == window && model.events[i].code == code) begin
+        args.push_back(model.events[i].arg);
+      end
+    end
+    return args;
+  endfunction
+
+  // Soft reset whose first cycle is the given number of cycles after the reference. A guard
+  // reset or path fault is raised exactly when its counted strobe came before the reset or
+  // in its first cycle, so of each kind the model keeps the earliest events of the window,
+  // as many as there were strobes.
+  task automatic soft_reset_at(int first_cycle);
+    int window;
+    int kept[Kinds];
+    int strobes[Kinds];
+    bit counted;
+    int first_cycle_before;
+    model_event_t events_kept[$];
+    window = reference_count;
+    first_cycle_before = first_cycle_strobes;
+    if (reference_edge + longint'(first_cycle) < edge_count + 1) begin
+      fail("soft reset asked before the current cycle");
+    end
+    tick_clock(int'(reference_edge + longint'(first_cycle) - 1 - edge_count));
+    soft_rst_n = 1'b0;
+    tick_clock(3);
+    soft_rst_n = 1'b1;
+    if (soft_delta == 0) begin
+      check(first_cycle_strobes > first_cycle_before, $sformatf(
+            "no strobe of code %02x in the first cycle of the soft reset", KindCode[soft_kind]));
+      strobe_resets++;
+    end
+    model.reset();
+    for (int m = 0; m < AfcMics; m++) begin
+      ram_requests[m] = 0;
+      ram_responses[m] = 0;
+      model_load_window[m] = 0;
+    end
+    strobes[KindGuard] = guard_strobes - strobes_at_start[KindGuard];
+    strobes[KindFault] = fault_strobes - strobes_at_start[KindFault];
+    kept = '{default: 0};
+    foreach (model.events[i]) begin
+      counted = 1;
+      for (int k = 0; k < Kinds; k++) begin
+        if (model.events[i].window == window && model.events[i].code == KindCode[k]) begin
+          if (kept[k] < strobes[k]) begin
+            kept[k]++;
+          end else begin
+            counted = 0;
+            if (k == KindGuard) model.guard_resets--;
+            else model.faults--;
+          end
+        end
+      end
+      if (counted) events_kept.push_back(model.events[i]);
+    end
+    model.events = events_kept;
+    for (int k = 0; k < Kinds; k++) begin
+      check(kept[k] == strobes[k], $sformatf(
+            "%0d strobes of code %02x up to the soft reset, the model has %0d",
+            strobes[k],
+            KindCode[k],
+            kept[k]
+            ));
+    end
     tick_clock(CheckPeriod - 10);
   endtask
 
@@ -613,6 +746,10 @@ module tb_afc;
     check_period(1);
     repeat (30) check_period();
 
+    // Soft resets around a tap-distance reset and a path fault of each mic: the cause in
+    // the reset's first cycle, the strobe there, and the strobe one cycle before the reset
+    soft_reset_checks();
+
     // Random conditions
     for (int block = 0; block < 40; block++) begin
       int choice;
@@ -652,6 +789,77 @@ module tb_afc;
              model.saturated_gains, model.saturated_estimates);
     $display("checks: %0d samples, %0d events, %0d guard resets, %0d path faults, %0d restarts",
              samples_checked, events_compared, model.guard_resets, model.faults, model.restarts);
+  endtask
+
+  task automatic soft_reset_checks();
+    int learned[Kinds][AfcMics];
+    int lost_before;
+    int resets_done;
+    int_queue_t args;
+    compare_events();
+    evt_ready_percent = 100;
+    learned = '{default: 0};
+    lost_before = events_lost;
+    resets_done = 0;
+    strobe_resets = 0;
+
+    for (int kind = 0; kind < Kinds; kind++) begin
+      // Tap-distance resets in most sequences, or a path refused at once by every restart
+      if (kind == KindGuard) begin
+        fields.ac.afc_tap_bound = 16'd1;
+        fields.ac.afc_mu = 8'd255;
+      end else begin
+        fields.ac.afc_tap_bound = 16'd0;
+        fields.ac.afc_mu = 8'd64;
+        ram_path_valid[0] = 0;
+        ram_path_valid[1] = 0;
+      end
+
+      // Strobe offsets from sequences whose strobes of this kind the model names one by one
+      for (int n = 0; n < 100 && !(learned[kind][0] && learned[kind][1]); n++) begin
+        if (kind == KindFault) pulse_restart();
+        check_period();
+        args = model_args(KindCode[kind], reference_count);
+        if (args.size() == strobe_offsets[kind].size() && args.size() > 0) begin
+          foreach (args[i]) begin
+            if (args[i] < AfcMics) begin
+              strobe_offset[kind][args[i]] = strobe_offsets[kind][i];
+              learned[kind][args[i]] = 1;
+            end
+          end
+        end
+      end
+      check(learned[kind][0] && learned[kind][1], $sformatf(
+            "no strobe of code %02x for each mic to time the soft resets", KindCode[kind]));
+
+      for (int m = 0; m < AfcMics; m++) begin
+        for (int delta = -1; delta <= 1; delta++) begin
+          soft_kind  = kind;
+          soft_mic   = m;
+          soft_delta = delta;
+          soft_done  = 0;
+          for (int n = 0; n < 100 && !soft_done; n++) begin
+            if (kind == KindFault) pulse_restart();
+            check_period();
+          end
+          soft_mic = -1;
+          resets_done += soft_done;
+          repeat (4) check_period();
+        end
+      end
+    end
+    compare_events();
+    $display("soft resets: %0d of 12 met their strobe, %0d began in the cycle of their strobe",
+             resets_done, strobe_resets);
+    check(resets_done == 12 && strobe_resets == 4, "a soft reset found no strobe to meet");
+    check(events_lost == lost_before, "event counted lost with the port always ready");
+
+    write_fitted(1, 0.1, 1.0);
+    commit_map();
+    fields.ac.afc_tap_bound = 16'd0;
+    fields.ac.afc_mu = 8'd64;
+    evt_ready_percent = 50;
+    repeat (20) check_period();
   endtask
 
   // Closed loop
@@ -1029,6 +1237,14 @@ module tb_afc;
   initial begin
     string only;
     rst_n = 1'b0;
+    soft_rst_n = 1'b1;
+    soft_kind = KindGuard;
+    soft_mic = -1;
+    soft_delta = 0;
+    first_cycle_strobes = 0;
+    events_lost = 0;
+    edge_count = 0;
+    reference_edge = 0;
     map_valid = 1'b0;
     map_bank = 1'b0;
     fields = '0;

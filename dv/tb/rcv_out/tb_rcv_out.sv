@@ -354,6 +354,15 @@ module tb_rcv_out;
       if (u_dut.modulator_input !== model_input) begin
         mismatch("modulator input", u_dut.modulator_input, model_input);
       end
+      if (u_dut.mpo_limit !== model_limit) mismatch("MPO limit", u_dut.mpo_limit, model_limit);
+    end
+  end
+
+  // Strobes and the events they raise, taken at the clock edge and on the block reset. A
+  // strobe in the first cycle of a soft reset carries a cause found before it, so
+  // AC_COUNTS, AC_FAULT and the log count it as any other.
+  always @(posedge clk) begin
+    if (blk_rst_n) begin
       if (ac_ctrl.fault_mpo !== model_fault_mpo) begin
         mismatch("fault_mpo", ac_ctrl.fault_mpo, model_fault_mpo);
       end
@@ -362,7 +371,6 @@ module tb_rcv_out;
       if (ac_ctrl.fault_overload !== model_fault_overload) begin
         mismatch("fault_overload", ac_ctrl.fault_overload, model_fault_overload);
       end
-      if (u_dut.mpo_limit !== model_limit) mismatch("MPO limit", u_dut.mpo_limit, model_limit);
 
       if (model_fault_mpo) begin
         expect_mpo.push_back(EventArgW'(model_mpo_magnitude));
@@ -1067,6 +1075,85 @@ module tb_rcv_out;
     wait_slots(5);
   endtask
 
+  // Soft resets around a strobe: one cycle before it, so its cause falls in the reset, in
+  // its cycle, and one cycle after it. The event must arrive exactly when the model's
+  // strobe is high, with the overload count including its own overload.
+  int unsigned first_cycle_overloads;
+  int unsigned first_cycle_overload_faults;
+  int unsigned first_cycle_mpo_faults;
+  bit reset_first_q;
+
+  always @(posedge clk) begin
+    reset_first_q <= rst_n;
+    if (blk_rst_n && !rst_n && reset_first_q) begin
+      if (model_overload) first_cycle_overloads++;
+      if (model_fault_overload) first_cycle_overload_faults++;
+      if (model_fault_mpo) first_cycle_mpo_faults++;
+    end
+  end
+
+  task automatic soft_reset_at(int offset, bit on_mpo);
+    if (offset < 0) begin
+      do @(negedge clk); while (!slot_tick);
+    end else begin
+      do @(negedge clk); while (!(on_mpo ? model_fault_mpo : model_fault_overload));
+      repeat (offset) @(negedge clk);
+    end
+    rst_n = 1'b0;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic soft_reset_event_test();
+    int unsigned lost_before;
+    @(negedge clk);
+    mute_on_fault = 1'b0;
+    ready_prob = 1.0;
+    ovl_window = 16'd100;
+    lost_before = events_lost;
+    first_cycle_overloads = 0;
+    first_cycle_overload_faults = 0;
+    first_cycle_mpo_faults = 0;
+
+    // Overloads, repeated within the window, meeting the reset where one is also a fault
+    mpo = 16'(MpoCeiling);
+    source = SrcConst;
+    source_const = FullScale - 1;
+    for (int offset = -1; offset <= 1; offset++) begin
+      wait_slots(3);
+      soft_reset_at(offset, 1'b0);
+    end
+    source = SrcZero;
+    wait_slots(150);
+
+    // MPO excess, one per slot
+    mpo = 16'd2000;
+    source = SrcTone;
+    tone_amp = 0.5;
+    tone_hz = 1000.0;
+    for (int offset = 0; offset <= 1; offset++) begin
+      wait_slots(3);
+      soft_reset_at(offset, 1'b1);
+    end
+    source = SrcZero;
+    mpo = 16'(MpoCeiling);
+    wait_slots(10);
+
+    $display(
+        "soft reset events: first reset cycles held %0d overloads, %0d overload faults and %0d MPO faults, %0d events counted lost",
+        first_cycle_overloads, first_cycle_overload_faults, first_cycle_mpo_faults,
+        events_lost - lost_before);
+    check(
+        first_cycle_overloads == 1 && first_cycle_overload_faults == 1 &&
+              first_cycle_mpo_faults == 1,
+        "not one soft reset begun in the cycle of each strobe");
+    check(
+        expect_mpo.size() == 0 && expect_overload.size() == 0 && expect_fault_overload.size() == 0,
+        "an event of a strobe in the first cycle of a soft reset never arrived");
+    check(events_lost == lost_before, "event counted lost with the log always ready");
+    ready_prob = 0.7;
+  endtask
+
   task automatic stall_test();
     int raised_before;
     int got_before;
@@ -1165,6 +1252,7 @@ module tb_rcv_out;
     off_test();
     reset_test();
     soft_reset_count_test();
+    soft_reset_event_test();
     stall_test();
 
     wait_slots(4);
