@@ -1835,6 +1835,8 @@ int test_ac_guard_soft_reset(Harness& h) {
   if (strobe == "path") return guard_soft_reset::path_case(h, margin, verbose);
   h.abort_test("+strobe must be guard or path");
   return 1;
+}
+
 // A registered acoustic strobe in the first cycle of a soft reset
 
 namespace {
