@@ -710,8 +710,8 @@ same cause, and the places found there are listed as their own rows.
      - medium
      - A registered strobe raises its event without the reset gate, so a cause found
        before the reset is raised in the reset's first cycle, as the filterbank does for
-       its RAM errors. The front end's flag and slip strobes and the supervisor's CRC
-       error do the same. ``blw_event_reset_chk`` takes a ``FirstCycleRaises`` mask of
+       its RAM errors. The front end's flag strobe and the supervisor's CRC error do the
+       same. ``blw_event_reset_chk`` takes a ``FirstCycleRaises`` mask of
        these raises and allows them in that cycle alone.
      - ``ac_guard_soft_reset`` and ``ac_strobe_soft_reset`` (``make test-top``),
        against the rule that every count in ``AC_COUNTS`` and every ``AC_FAULT`` bit has
@@ -728,5 +728,6 @@ same cause, and the places found there are listed as their own rows.
      - The control unit logs a loss at a soft reset only for a drop that the reset made,
        which is a lock still held in the reset's first cycle. A lock that the supervisor
        ends in the write's access cycle or earlier has the supervisor's record alone.
+       ``blw_link_loss_chk`` asserts one raise for each fall of the lock.
      - ``link_lost_soft_reset`` (``make test-top``), against one ``LinkLost`` record for
        each loss of the lock. A case in the control unit testbench.
