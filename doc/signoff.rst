@@ -19,51 +19,57 @@ the rest of the block and get no runs of their own.
 Results
 -------
 
-The figures below come from the design files of commit 0e280c7, which keeps the events
-that units hold for the log through a soft reset, holds a host command back at the tick
-that loses the link, checks a follower's whole shared count and keeps the receiver's
-overload count through a soft reset. The block passes ``make pnr`` as a whole. The
-layout meets timing at both corners with no router DRC violation, the synthesized netlist
-is proved equal to the RTL and the routed netlist to the synthesized one, and the
-synthesized netlist leaves reset from X and passes ``boot_commit_run``. The whole
-``make pnr`` took 10 minutes on an otherwise quiet machine with 8 cores.
+The figures below come from the design files of commit 146aa35, which raises the events
+of registered strobes that fall in the first cycle of a soft reset and logs one
+``LinkLost`` for a lock that ends in the access cycle of the ``SOFT_RESET`` write. It was
+laid out anew rather than patched, so there are no ECO scripts. The block passes
+``make pnr`` as a whole. The layout meets timing at both corners with no router DRC
+violation, the synthesized netlist is proved equal to the RTL and the routed netlist to
+the synthesized one, and the synthesized netlist leaves reset from X and passes
+``boot_commit_run``. The whole ``make pnr`` took 12 minutes on an otherwise quiet machine
+with 8 cores.
 
 =====================================  ==============================================  =======
 Check (make target)                    Figure                                          Result
 =====================================  ==============================================  =======
 Elaboration (``elab``)                 no latch, loop, undriven or multiply driven     pass
                                        net
-Synthesis (``synth``)                  setup slack 0.009 ns by the layout estimate     pass
+Synthesis (``synth``)                  setup slack 0.014 ns by the layout estimate     pass
                                        at the slow corner
-Layout (``pnr``)                       setup slack +1.841 ns slow, +6.573 ns fast      pass
-                                       hold slack +0.301 ns slow, +0.238 ns fast
+Layout (``pnr``)                       setup slack +2.408 ns slow, +6.923 ns fast      pass
+                                       hold slack +0.359 ns slow, +0.254 ns fast
                                        0 router DRC violations, 0 wiring faults,
                                        power grid connected
-Synthesized = RTL (``equiv``)          equivalent, 799 compare points, in 98 s         pass
-Routed = synthesized                   equivalent register by register in 9 s          pass
+Synthesized = RTL (``equiv``)          equivalent, 799 compare points, in 108 s        pass
+Routed = synthesized                   equivalent register by register in 9.4 s        pass
 (``equiv-layout``)
 Reset from X (``gate-reset``)          10,243 checks over 4 slots, seed 1              pass
 ``boot_commit_run`` on the             every frame equal to the reference model,       pass
-synthesized netlist (``gate-top``)     132 s
+synthesized netlist (``gate-top``)     158 s
 Routed = RTL, direct                   no answer within the 900 s budget               not in
 (``pnr-signoff-direct``)                                                               the pass
 =====================================  ==============================================  =======
 
 ``make synth`` was run on its own on commits a033f3d and 8206ef2, and as the first step
-of the layout on 4b11bb2 and 0e280c7. Between a033f3d and 4b11bb2, the shift and the
-crossovers of the forward path came to share one multiply-accumulate module. The netlists
-before 0e280c7 have 49,900 registers, and that of 0e280c7 has 49,901.
+of the layout on 4b11bb2, 0e280c7 and 146aa35. Between a033f3d and 4b11bb2, the shift
+and the crossovers of the forward path came to share one multiply-accumulate module. The
+netlists before 0e280c7 have 49,900 registers, that of 0e280c7 has 49,901, and that of
+146aa35 has 49,902, the new one being the control unit's record that the datapath reset
+was already asserted in the cycle before.
 
-=========================  ==============  ==============  ==============  ==============  ============
-Figure (``make synth``)    a033f3d         4b11bb2         8206ef2         0e280c7         Release 1.2
-=========================  ==============  ==============  ==============  ==============  ============
-Cells                      360,522         360,164         360,227         360,007         234,044
-Area, macros included      6.124 mm²       6.127 mm²       6.121 mm²       6.115 mm²       4.16 mm²
-Setup slack, estimate      0.045 ns        0.040 ns        0.002 ns        0.009 ns        0.070 ns
-=========================  ==============  ==============  ==============  ==============  ============
+=========================  ==============  ==============  ==============  ==============  ==============  ============
+Figure (``make synth``)    a033f3d         4b11bb2         8206ef2         0e280c7         146aa35         Release 1.2
+=========================  ==============  ==============  ==============  ==============  ==============  ============
+Cells                      360,522         360,164         360,227         360,007         360,917         234,044
+Area, macros included      6.124 mm²       6.127 mm²       6.121 mm²       6.115 mm²       6.123 mm²       4.16 mm²
+Setup slack, estimate      0.045 ns        0.040 ns        0.002 ns        0.009 ns        0.014 ns        0.070 ns
+=========================  ==============  ==============  ==============  ==============  ==============  ============
 
-The latest path of the estimate on 0e280c7 runs inside the shared multiply-accumulate of
-the frequency shift, from ``u_shift.u_mac.product_first_q`` into ``acc_q``, as on 4b11bb2.
+The latest path of the estimate on 146aa35 runs from the compute bank select of the map
+swap (``u_control.u_swap.compute_bank_q``) into the noise reduction's attenuation product
+(``u_noise_red.atten_product_q``). On 0e280c7 it ran inside the shared multiply-accumulate
+of the frequency shift, from ``u_shift.u_mac.product_first_q`` into ``acc_q``, as on
+4b11bb2.
 On 8206ef2, which was not laid out, it ran in the envelope unit, from ``re_square_q``
 into ``energy_q``, with only 2 ps to spare by the estimate. As in earlier releases the
 estimate is pessimistic against the layout.
@@ -99,8 +105,8 @@ the placement at about 49 % utilization, close to that of release 1.2. The three
 still sit in one row under the top edge of the core, and the 256x32 macro is placed to
 the right of the other two, with the same 60 µm gap and its own power straps.
 
-The acoustic path needed two layouts, and 0e280c7 was laid out once with the settings
-of the second:
+The acoustic path needed two layouts, and 0e280c7 and 146aa35 were each laid out once
+with the settings of the second:
 
 ======================  ========  =============  =============  ================  ========
 Layout                  Hold      Setup slack    Hold slack     Hold buffers      Result
@@ -112,6 +118,8 @@ a033f3d                 0.2 ns    +2.620 /       -0.003 /       36,871          
                                   +6.765 ns      +0.259 ns
 0e280c7                 0.3 ns    +1.841 /       +0.301 /       48,851            pass
                                   +6.573 ns      +0.238 ns
+146aa35                 0.3 ns    +2.408 /       +0.359 /       49,006            pass
+                                  +6.923 ns      +0.254 ns
 ======================  ========  =============  =============  ================  ========
 
 The first layout missed hold by 3 ps at the slow corner, from ``paddr_i[5]`` into the
@@ -129,11 +137,12 @@ Hold repair
 -----------
 
 The layout repairs hold at both corners with 0.3 ns kept in hand (``HOLD_SLACK_MARGIN``
-in ``syn/config.mk``). On 0e280c7, after clock tree synthesis 48,084 endpoints were short
-of the margin, and the repair inserted 47,743 buffers. After global routing it inserted
-1,108 more, for 2,063 endpoints that the routes had pushed back under the margin. The
-routed block has 440,530 cells besides the fill cells and the macros, so the 48,851 hold
-buffers are 11.1 % of it:
+in ``syn/config.mk``). On 146aa35, after clock tree synthesis 48,064 endpoints were short
+of the margin, and the repair inserted 47,825 buffers. After global routing it inserted
+1,181 more, for 2,347 endpoints that the routes had pushed back under the margin. The
+routed netlist has 434,980 cells besides the macros (fill cells are not in it), so the
+49,006 hold buffers are 11.3 % of it. The earlier rows count the cells of the routed
+block besides the fill cells and the macros:
 
 ===========================================  =========  ==============  ============
 Layout                                       Margin     Hold buffers    Of the cells
@@ -142,13 +151,15 @@ Release 1.2                                  0.2 ns     22,130          9.5 %
 a033f3d, acoustic path                       0.2 ns     36,871          8.7 %
 4b11bb2, acoustic path                       0.3 ns     48,802          11.1 %
 0e280c7                                      0.3 ns     48,851          11.1 %
+146aa35                                      0.3 ns     49,006          11.3 %
 ===========================================  =========  ==============  ============
 
 Setup slack at the slow corner fell from +2.620 to +1.437 ns between the two layouts,
 which differ in the margin and in the forward path's shared multiply-accumulate. We did
 not run them apart to tell which change cost the slack. The worst setup path of the
-second layout ends in the map sweep (``u_control.u_sweep.clean_q``), and that of 0e280c7
-in the read data register of the host port (``u_control.u_regs.rdata_q[1]``). The hold
+second layout ends in the map sweep (``u_control.u_sweep.clean_q``), that of 0e280c7
+in the read data register of the host port (``u_control.u_regs.rdata_q[1]``), and that of
+146aa35 in the CRC register of the map sweep (``u_control.u_sweep.u_crc.state_q[24]``). The hold
 buffers stay well above the aim of 5 % of the cells, and the known issues in the README
 list this.
 
@@ -173,8 +184,8 @@ as hints. They guide the search and nothing in them is taken as proved.
 
 The proof of the synthesized netlist with the acoustic path first did not finish. We
 ran it four times on a033f3d and 4b11bb2, with the stages as hints, while the layout or
-the netlist simulation used the other cores, and once on 0e280c7 with the machine to
-itself:
+the netlist simulation used the other cores, and once each on 0e280c7 and 146aa35 with
+the machine to itself:
 
 ==========  ==========  =========  ============  ======================================
 Netlist     Threads     Wall       CPU           Outcome
@@ -188,6 +199,7 @@ a033f3d     3           888 s      647 s         no answer, 49,230 compare point
                                                  1,380 s, outside the pass)
 0e280c7     8           98 s       331 s         equivalent, all 799 compare points,
                                                  7.1 GB at most
+146aa35     8           108 s      not kept      equivalent, all 799 compare points
 ==========  ==========  =========  ============  ======================================
 
 None of the three runs on a shared machine whose reports were kept had started comparing
@@ -201,8 +213,8 @@ The routed netlist is proved equal to the synthesized one register by register, 
 the layout moves no register. The floorplan step of the flow removes unused instances,
 and with the acoustic path that took out two registers whose outputs nothing reads (a
 valid flag of the log2 in the forward path's limiter and one of the beamformer's margin
-exp2), so the routed netlist of 0e280c7 has 49,899 registers against 49,901. The proof
-paired all the others and passed. Together with a proof of the synthesized netlist against
+exp2), so the routed netlist of 146aa35 has 49,900 registers against 49,902 (0e280c7 had
+49,899 against 49,901). The proof paired all the others and passed. Together with a proof of the synthesized netlist against
 the RTL, this makes the same one-way claim for the routed netlist. Without the first
 proof the second one shows only that the layout did not change the logic.
 

@@ -1398,15 +1398,7 @@ int test_ac_resets(Harness& h) {
 
 namespace {
 
-namespace guard_soft_reset {
-
-constexpr int kFrameSlots = 8;
-constexpr double kToneHz = 1500.0;
-// A fault event is taken within 17 cycles of its raise, so the log is read this long after a
-// soft reset.
-constexpr uint64_t kSettleCycles = 64;
-constexpr long kReturnSlots = 200;
-
+// Slot ticks and phases
 struct SlotGrid {
   uint64_t origin = 0;
   uint64_t phase(uint64_t cycle) const { return (cycle - origin) % kSlotCycles; }
@@ -1417,6 +1409,15 @@ struct SlotGrid {
     return cycle >= from ? cycle : cycle + kSlotCycles;
   }
 };
+
+namespace guard_soft_reset {
+
+constexpr int kFrameSlots = 8;
+constexpr double kToneHz = 1500.0;
+// A fault event is taken within 17 cycles of its raise, so the log is read this long after a
+// soft reset.
+constexpr uint64_t kSettleCycles = 64;
+constexpr long kReturnSlots = 200;
 
 // slot ticks from the forward frames, which start their first chip at phase kFrameStartPhase + 1
 bool slot_grid(Harness& h, SlotGrid& grid) {
@@ -1854,11 +1855,6 @@ constexpr uint64_t kAlignStrobeDelay = 4;
 constexpr int32_t kForcedFull = 8388607;
 constexpr int32_t kForcedHigh = 7549747;
 constexpr int kPredictSlots = 40;
-
-struct SlotGrid {
-  uint64_t tick0 = 0;
-  uint64_t phase(uint64_t cycle) const { return (cycle - tick0) % kSlotCycles; }
-};
 
 // rcv_pdm_o and rcv_en_o against the acoustic model, compared after each step
 struct ModelPins {

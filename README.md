@@ -186,13 +186,13 @@ which are given here, come from the runs named in Build and test.
 | Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there and passed in 367 s run alone (see the known issues) | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
-| Setup slack after layout, slow / fast corner | 0 ns or more | +1.841 / +6.573 ns | `make pnr` |
-| Hold slack after layout, slow / fast corner | 0 ns or more | +0.301 / +0.238 ns | `make pnr` |
+| Setup slack after layout, slow / fast corner | 0 ns or more | +2.408 / +6.923 ns | `make pnr` |
+| Hold slack after layout, slow / fast corner | 0 ns or more | +0.359 / +0.254 ns | `make pnr` |
 | Router DRC violations, wiring faults | none | none | `make pnr` |
-| Synthesized netlist against the RTL, routed against synthesized | equivalent | both equivalent (98 s and 9 s) | `make pnr` |
+| Synthesized netlist against the RTL, routed against synthesized | equivalent | both equivalent (108 s and 9.4 s) | `make pnr` |
 | Reset from X on the synthesized netlist | every control output known | known (10,243 checks) | `make pnr` |
 | Top-level test on the synthesized netlist | passes | `boot_commit_run` passes, 480 frames equal to the reference model | `make pnr` |
-| Cells after synthesis | | 360,007 (49,901 registers, 6.12 mm² with the three macros); release 1.2 had 234,044. The layout added 48,851 hold buffers. The synthesis estimate leaves 0.009 ns of setup slack at the slow corner | `make pnr` |
+| Cells after synthesis | | 360,917 (49,902 registers, 6.12 mm² with the three macros); release 1.2 had 234,044. The layout added 49,006 hold buffers. The synthesis estimate leaves 0.014 ns of setup slack at the slow corner | `make pnr` |
 
 ### Acoustic path
 
@@ -224,7 +224,7 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 
 ## Known issues
 
-- The hold repair inserts 48,851 buffers (11.1 % of the cells) against an aim of
+- The hold repair inserts 49,006 buffers (11.3 % of the cells) against an aim of
   under 5 %. The block with the acoustic path needs a 0.3 ns margin, because at
   0.2 ns (36,871 buffers, 8.7 %) the routes left the APB address input
   `paddr_i[5]` 3 ps short of hold at the slow corner. Release 1.2 had 22,130
