@@ -269,6 +269,12 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
   such a list. A pass held past a whole slot also sees new samples written on
   the 12 and 6 kHz streams, so its results are wrong, but that list is always
   late and never plays.
+- The interface specification (Soft datapath reset, and Requests that meet) says
+  that a coefficient access in progress when `SOFT_RESET` is written completes
+  first and that the datapath reset starts after it. The register block asserts
+  the datapath reset in the cycle after the write and holds only the reset's
+  last cycle until the coefficient port is idle. This was found by reading the
+  RTL and has not been run.
 - A scrub read that is in flight when a soft reset stops the scrubber reports
   no double-bit error. The word is kept and its error is reported at its next
   read by the MAC or the scrubber.
