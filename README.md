@@ -107,9 +107,13 @@ error budget of the fixed-point chain), `make elab` (the synthesis front end
 refuses latches, combinational loops, undriven and multiply driven nets),
 `make formal` (SymbiYosys proofs) and `make mutants`. `.ci/run` installs what
 it needs and calls it. On this 8-core machine a `.ci/run` from a clean clone of the present tree
-passed whole in 55 minutes (297 minutes of processor time). The top-level list
-took 12,989 s of processor time, and half of a run's processor time is the
-floor for a machine with two cores.
+passed whole in 98 minutes (543 minutes of processor time). The same run on the
+tree before the soft-reset mends took 55 minutes and 297 minutes earlier the same
+day. The tests added with the mends account for under 1,100 s of the list's
+processor time, so most of the growth lies outside them and has not been traced. The top-level list took 23,767 s of
+processor time, and half of a run's processor time is the floor for a machine
+with two cores. After that run the list was put in the order of its measured
+times, longest first, because its longest test had started last.
 Other targets run outside CI:
 
 | Target | What it does |
@@ -161,7 +165,7 @@ which are given here, come from the runs named in Build and test.
 | Same, a channel with rate divider 8, F = 6 | (8F + P - 1) slots + 2,400 cycles = 53.938 slots | 53.902 slots | `make test-top` |
 | D, last PDM bit of the newest sample to its list's first frame | 2,400 cycles | 2,309 cycles by design; the list changes 2,309 to 2,329 cycles before its first frame at the ports (20-cycle search step) | `make test-top` |
 | Link frames and audio samples against the bit-true reference model | every frame equal | 70,815 frames (45,559 STIM, both blocks of every two-block run included) and 265,005 audio samples at five probe points, 0 differ | `make test-top` |
-| Event log records, host accesses, register reads, command slots and `irq_o` against the reference model | every prediction equal | 1,591 log records read, 955 of them predicted, all matched; 1,181,864 host access responses and 1,181,958 access-cycle counts, all matched; 803,199 register reads, all matched; 144 command slots matched; `irq_o` compared in 181.5 million cycles, 0 mismatches | `make test-top` |
+| Event log records, host accesses, register reads, command slots and `irq_o` against the reference model | every prediction equal | 2,293 log records read, 1,279 of them predicted, all matched; 1,419,170 host access responses and 1,419,264 access-cycle counts, all matched; 967,903 register reads, all matched; 254 command slots matched; `irq_o` compared in 232.2 million cycles, 0 mismatches | `make test-top` |
 | Reproducibility, the same stimulus in a second model with other power-up values | equal pins and frames | every pin equal in every slot (`reproducible`) | `make test-top` |
 | Aggregate rate, 6-channel CIS at F = 6 | 24,000 pulses per second | 24,000, zero overlaps (`rate_24k`) | `make test-top` |
 | Overlaps and rate violations | zero | zero in every test, random seeds 1 to 3, 14, 16 and 21 included, and on the follower of every two-block run | `make test-top` |
@@ -181,9 +185,9 @@ which are given here, come from the runs named in Build and test.
 | I2S input from a codec 300 ppm off the sample tick | no slip; error of the resampled tone within -70 dB | no slip; -93.3 dB over 3 s (+300 ppm, `bin_aux_resampler` 1) and -71.0 dB (-300 ppm, `bin_aux_resampler` 2); unit testbench -78.9 / -79.0 dB at 10 kHz and -81.8 dB at 8 kHz (`i2s_resamp`) | `make test-top-long`, `make test-unit` |
 | Binaural link disabled | frames as without the link | 606 frames per block (527 STIM), equal to each block alone, 2,560-cycle slots (`bin_disabled_alone`) | `make test-top` |
 | Both blocks of every two-block test against their own reference model | every frame equal | 17,879 link frames (7,661 STIM) and 14,250 binaural frames compared field by field over the 23 two-block runs, 0 differ; 32,129 frame starts on the predicted follower grid, 0 off it; 107,513 `BIN_STATUS` reads, all matched; 222,727 host responses matched (scored up to a commit written with `ARM` set, see the known issues) | `make test-top` |
-| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,439 of 5,462), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point of the test plan reached | `make coverage` |
-| Same, the RTL that the binaural link and the acoustic path added or changed (`dv/coverage/new_rtl.csv`) | 90 % each, the new cover points | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156) | `make coverage` |
-| Formal proofs | pass | 25 of 26 tasks pass in one `make formal` on the present tree at a machine load of about 14: 14 proofs, all unbounded, and the covers; the slot-length cover task timed out at 600 s there and passed in 367 s run alone (see the known issues) | `make formal` |
+| Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,441 of 5,464), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point of the test plan reached | `make coverage` |
+| Same, the RTL that the binaural link and the acoustic path added or changed (`dv/coverage/new_rtl.csv`) | 90 % each, the new cover points | 99.6 % lines (3,218 of 3,231), 99.0 % branches (1,144 of 1,156) | `make coverage` |
+| Formal proofs | pass | 26 of 26 tasks pass in the `.ci/run` named in Build and test: 14 proofs, all unbounded, and the covers; the slot-length cover task took 232 s there, and it once timed out at 600 s on a machine at a load of about 14 (see the known issues) | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
 | Setup slack after layout, slow / fast corner | 0 ns or more | +2.408 / +6.923 ns | `make pnr` |
@@ -213,8 +217,8 @@ long-list figures from the acoustic entries of `tests_long.list` run alone.
 | Canceller, added stable gain over the canceller off, closed, open and telephone paths | 15 dB | 36, 34 and 37 dB (`afc` seed 1) | `make coverage` |
 | Canceller, howl after a 10 dB path change | none later than 500 ms | ends 286, 276 and 215 ms after the change (`afc` seed 1) | `make coverage` |
 | Canceller, loss of a 2 s pure tone with the frequency shift on | 3 dB | 1.85, 1.87 and 1.87 dB (`afc` seed 1) | `make coverage` |
-| Line and branch coverage, whole block | 90 % each | 99.6 % lines (5,439 of 5,462), 99.0 % branches (1,970 of 1,989) | `make coverage` |
-| Same, new and changed RTL of the binaural link and the acoustic path (`dv/coverage/new_rtl.csv`) | 90 % each | 99.6 % lines (3,216 of 3,229), 99.0 % branches (1,144 of 1,156); every file of the forward path 100 %, `blw_afc.sv` 98.6 % and 97.7 %, `blw_rcv_out.sv` 100 % and 97.1 % | `make coverage` |
+| Line and branch coverage, whole block | 90 % each | 99.6 % lines (5,441 of 5,464), 99.0 % branches (1,970 of 1,989) | `make coverage` |
+| Same, new and changed RTL of the binaural link and the acoustic path (`dv/coverage/new_rtl.csv`) | 90 % each | 99.6 % lines (3,218 of 3,231), 99.0 % branches (1,144 of 1,156); every file of the forward path 100 %, `blw_afc.sv` 98.6 % and 97.7 %, `blw_rcv_out.sv` 100 % and 97.1 % | `make coverage` |
 | Cover points of the acoustic units and control | every one reached | 26 of 26 (`cov_ctrl_receiver_pull_in` 1,193 times) | `make coverage` |
 | Formal proofs of the acoustic path | pass | `ac_clamp` (no sample leaving the clamp above its MPO, k-induction of length 24), `rcv_mute` (a mute zeroes the modulator input in the next cycle, k-induction of length 2, and on the modulator alone, length 4) | `make formal` |
 | Mutants of the acoustic share and the row that replaced a pruned one | every one killed or proved equivalent, at most two waived | rows 44 to 50 run alone: 4 killed, 3 proved equivalent, 0 survived | `make mutants` |
@@ -296,9 +300,9 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
-- CI misses its half-hour aim on 8 cores (55 minutes, see Build and test) and
-  cannot pass within CI's two-hour limit on a machine with two cores: 297
-  minutes of processor time give at least 149 minutes there. The top-level list's
+- CI misses its half-hour aim on 8 cores (98 minutes, see Build and test) and
+  cannot pass within CI's two-hour limit on a machine with two cores: 543
+  minutes of processor time give at least 272 minutes there. The top-level list's
   processor time grew by about 65 % with the acoustic path, most of it in tests
   that keep the path off: the forward path runs on every beam sample whether
   the path is enabled or not, and every cycle of the larger design is
