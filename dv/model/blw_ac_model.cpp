@@ -711,7 +711,7 @@ void AcModel::datapath_reset() {
 
 // A registered strobe whose cause came in the cycle before the reset shows in its first
 // cycle, so its event is raised and it is counted. Causes in later cycles raise nothing.
-void AcModel::soft_reset() {
+void AcModel::first_reset_cycle() {
   std::vector<AcEvent> raised;
   unsigned strobes = 0;
 
@@ -730,7 +730,6 @@ void AcModel::soft_reset() {
   take(raised, path_.index - 1);
 
   faults_ |= strobes;
-  datapath_reset();
 }
 
 bool AcModel::owns(uint32_t address) { return address >= kRegAcCtrl && address <= kRegAcCounts && !(address & 3); }

@@ -276,8 +276,9 @@ class AcModel {
   void block_reset();
   // datapath reset (block or soft): the units start again, the registers are kept
   void datapath_reset();
-  // soft reset, called in its first cycle in place of clock()
-  void soft_reset();
+  // the strobes of a soft reset's first cycle, called in place of clock() and followed by
+  // datapath_reset()
+  void first_reset_cycle();
 
   // One cycle. Call it before the sample hand-overs of the same cycle.
   void clock(const AcCycle& in);

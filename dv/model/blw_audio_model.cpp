@@ -145,13 +145,7 @@ void AudioModel::reset() {
 }
 
 void AudioModel::soft_reset() {
-  if (resamp_idle_ != kResampStopCycles) {
-    while (!resamp_slips_.empty() && resamp_slips_.front().cycle <= cycle_) {
-      raise(kAudioI2sSlip, static_cast<uint32_t>(resamp_slips_.front().drop));
-      resamp_slips_.pop_front();
-    }
-  }
-  acoustic_->soft_reset();
+  acoustic_->first_reset_cycle();
   reset();
 }
 

@@ -78,8 +78,9 @@ class AudioModel {
   // Datapath reset (block or soft): clears every state of the audio half, including the
   // synchronizers. The next clock() call is the first cycle out of reset.
   void reset();
-  // Soft reset, called in its first cycle in place of clock(). Strobes that the first cycle
-  // would show raise their events, then the datapath reset follows.
+  // Soft reset, called in its first cycle in place of clock(). The acoustic units' registered
+  // strobes that the first cycle would show raise their events, then the datapath reset
+  // follows. A slip due in that cycle is decoded in reset and raises nothing.
   void soft_reset();
 
   // Compute-side map view from the next clock() call on, nullptr while the view is not valid.
