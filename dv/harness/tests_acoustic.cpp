@@ -997,9 +997,7 @@ int test_ac_overload_soft_reset(Harness& h) {
   h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
   const uint64_t soft = h.cycle;
   h.write(kRegCtrl, kCtrlRun | kCtrlSoftReset);
-  bool ended = false;
-  for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
-  h.expect(ended, "SOFT_RESET clears by itself");
+  wait_soft_reset_end(h);
   const ApbResult counts = h.apb(false, kRegAcCounts, 0, 0xF, 0);
   std::printf("AC_COUNTS 0x%08X before the soft reset, 0x%08X in the first access after it\n", kept, counts.data);
   h.expect(!counts.error && counts.data == kept, "AC_COUNTS kept across the soft reset");
@@ -1427,10 +1425,6 @@ bool slot_grid(Harness& h, SlotGrid& grid) {
   return true;
 }
 
-void run_to(Harness& h, uint64_t cycle) {
-  if (cycle > h.cycle) h.run(cycle - h.cycle);
-}
-
 // A read in a strobe's own cycle still returns the old value, so a change between reads with
 // access cycles a and b puts the strobe in a to b - 1. Returns those ranges as cycles.
 std::vector<std::pair<uint64_t, uint64_t>> locate_strobes(Harness& h, uint32_t address, int shift, uint32_t mask,
@@ -1460,17 +1454,10 @@ void merge_ranges(std::vector<std::pair<uint64_t, uint64_t>>& strobes, uint64_t 
 }
 
 // Writes RUN and SOFT_RESET with the access cycle given and waits for the reset to end
-bool soft_reset_at(Harness& h, uint64_t access) {
+bool reset_with_access_at(Harness& h, uint64_t access) {
   if (access <= h.cycle + 1) h.abort_test("soft reset access cycle already passed");
-  run_to(h, access - 1);
-  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
-  const ApbResult result = h.apb(true, kRegCtrl, kCtrlRun | kCtrlSoftReset, 0xF, 0);
-  h.expect(!result.error, "soft reset write completes without PSLVERR");
-  h.ctrl_shadow = kCtrlRun;
-  bool ended = false;
-  for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
-  h.expect(ended, "SOFT_RESET clears by itself");
-  return ended;
+  soft_reset_at(h, access, kCtrlRun);
+  return wait_soft_reset_end(h);
 }
 
 AcMap issue_map() {
@@ -1657,7 +1644,7 @@ int guard_case(Harness& h, int margin, bool verbose) {
       Trial trial;
       trial.phase = phase;
       const Mark start = mark;
-      if (!soft_reset_at(h, grid.next(h.cycle + 2, phase))) return 1;
+      if (!reset_with_access_at(h, grid.next(h.cycle + 2, phase))) return 1;
       trial.at_reset = static_cast<long>(h.read(kRegAcCounts) >> 16) - static_cast<long>(start.guard);
       trial.back = wait_guard_resets(h, grid, quiet, log, mark, trial.slots);
       const std::string label = "soft reset at phase " + std::to_string(phase);
@@ -1784,7 +1771,7 @@ int path_case(Harness& h, int margin, bool verbose) {
     run_to(h, grid.at(slot, write_phase) - 1);
     const uint64_t access = h.cycle + 1;
     h.apb(true, kRegAcCtrl, kAcCtrlAfcRestart, 0xF, 0);
-    if (!soft_reset_at(h, access + offset)) return 1;
+    if (!reset_with_access_at(h, access + offset)) return 1;
 
     // read before the start after the reset loads the path again
     h.run(kSettleCycles);
@@ -2085,9 +2072,7 @@ int test_ac_strobe_soft_reset(Harness& h) {
 
     // the receiver stays muted by the host until the model can follow it again
     h.write(kRegAcCtrl, kAcCtrlRcvMute);
-    bool ended = false;
-    for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
-    h.expect(ended, round + ": SOFT_RESET clears by itself");
+    wait_soft_reset_end(h, round);
     h.run(4 * kSlotCycles);
 
     const std::vector<LogEntry> log = drain_log(h);

@@ -78,4 +78,25 @@ uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle) {
   return boundary ? list_tick_of(boundary) : 0;
 }
 
+void run_to(Harness& h, uint64_t cycle) {
+  if (cycle > h.cycle) h.run(cycle - h.cycle);
+}
+
+uint64_t soft_reset_at(Harness& h, uint64_t access_cycle, uint32_t ctrl) {
+  if (h.cycle + 1 < access_cycle) h.run(access_cycle - h.cycle - 1);
+  h.allow_cut_frame(h.cycle > kSlotCycles ? h.cycle - kSlotCycles : 0, h.cycle + 3 * kSlotCycles);
+  const uint64_t access = h.cycle + 1;
+  const ApbResult result = h.apb(true, kRegCtrl, ctrl | kCtrlSoftReset, 0xF, 0);
+  h.expect(!result.error, "soft reset write completes without PSLVERR");
+  h.ctrl_shadow = ctrl;
+  return access;
+}
+
+bool wait_soft_reset_end(Harness& h, const std::string& label) {
+  bool ended = false;
+  for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
+  h.expect(ended, (label.empty() ? "" : label + ": ") + "SOFT_RESET clears by itself");
+  return ended;
+}
+
 }  // namespace blw

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "harness.h"
@@ -45,5 +46,13 @@ uint64_t mute_rise_after(const Harness& h, uint64_t from);
 uint64_t list_tick_of(uint64_t boundary_frame_start);
 // Compute tick of the list that a STIM frame at this cycle belongs to, 0 when no boundary frame precedes it
 uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle);
+
+// Runs until h.cycle is the given cycle, or not at all if it has passed
+void run_to(Harness& h, uint64_t cycle);
+// Writes CTRL with the soft reset so that its access cycle is the given one, or the next
+// cycle if that has passed, and returns the access cycle
+uint64_t soft_reset_at(Harness& h, uint64_t access_cycle, uint32_t ctrl);
+// Reads CTRL until SOFT_RESET has cleared itself, within 40 reads
+bool wait_soft_reset_end(Harness& h, const std::string& label = "");
 
 }  // namespace blw

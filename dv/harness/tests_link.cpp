@@ -86,10 +86,6 @@ const FwdFrame* frame_in_slot(const Harness& h, long slot) {
   return nullptr;
 }
 
-void run_to(Harness& h, uint64_t cycle) {
-  if (cycle > h.cycle) h.run(cycle - h.cycle);
-}
-
 long executions(const Harness& h, size_t from, int opcode) {
   long count = 0;
   for (size_t i = from; i < h.implant.executed.size(); ++i) count += h.implant.executed[i].second == opcode;
@@ -384,12 +380,7 @@ SlotClock calibrate(Harness& h, const SlotGrid& grid) {
 
 uint64_t write_soft_reset(Harness& h, uint64_t access) {
   if (h.cycle + 1 > access) h.abort_test("soft reset access cycle " + std::to_string(access) + " already passed");
-  run_to(h, access - 1);
-  h.allow_cut_frame(h.cycle - kSlotCycles, h.cycle + 3 * kSlotCycles);
-  const ApbResult result = h.apb(true, kRegCtrl, kCtrlRun | kCtrlSoftReset, 0xF, 0);
-  h.ctrl_shadow = kCtrlRun;
-  h.expect(!result.error, "the soft reset write completes without PSLVERR");
-  return access;
+  return soft_reset_at(h, access, kCtrlRun);
 }
 
 std::vector<int> offset_list(const std::string& text) {
@@ -511,9 +502,7 @@ int test_link_lost_soft_reset(Harness& h) {
       h.implant.options.telemetry_loss = false;
     }
 
-    bool ended = false;
-    for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
-    h.expect(ended, label + ": SOFT_RESET clears by itself");
+    wait_soft_reset_end(h, label);
     const uint32_t faults = h.read(kRegFaultStatus);
     const uint32_t irq = h.read(kRegIrqStatus);
     const uint32_t fault_time = h.read(kRegFaultTime + 4 * kFaultLinkLoss);

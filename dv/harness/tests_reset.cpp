@@ -33,24 +33,6 @@ void print_entries(const char* test, const std::vector<LogEntry>& log) {
   for (auto& entry : log) std::printf("%s:   event 0x%02X arg 0x%06X at slot %u\n", test, entry.code, entry.arg, entry.time);
 }
 
-// Writes CTRL with the soft reset so that its access cycle is exactly the given cycle
-uint64_t soft_reset_at(Harness& h, uint64_t access_cycle, uint32_t ctrl) {
-  if (h.cycle + 1 < access_cycle) h.run(access_cycle - h.cycle - 1);
-  h.allow_cut_frame(h.cycle > kSlotCycles ? h.cycle - kSlotCycles : 0, h.cycle + 3 * kSlotCycles);
-  const uint64_t access = h.cycle + 1;
-  const ApbResult result = h.apb(true, kRegCtrl, ctrl | kCtrlSoftReset, 0xF, 0);
-  h.expect(!result.error, "soft reset write completes without PSLVERR");
-  h.ctrl_shadow = ctrl;
-  return access;
-}
-
-bool wait_soft_reset_end(Harness& h) {
-  bool ended = false;
-  for (int i = 0; i < 40 && !ended; ++i) ended = !(h.apb(false, kRegCtrl, 0, 0xF, 0).data & kCtrlSoftReset);
-  h.expect(ended, "SOFT_RESET clears by itself");
-  return ended;
-}
-
 bool wait_locked(Harness& h) {
   const bool locked = h.run_until(
       [&] {
