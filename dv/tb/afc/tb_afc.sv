@@ -483,6 +483,16 @@ module tb_afc;
     tick_clock(CheckPeriod - 300 - 2 - 4 - 20);
   endtask
 
+  // Model and RAM port counts back to their reset state
+  task automatic reset_model();
+    model.reset();
+    for (int m = 0; m < AfcMics; m++) begin
+      ram_requests[m] = 0;
+      ram_responses[m] = 0;
+      model_load_window[m] = 0;
+    end
+  endtask
+
   // Reset in mid-traffic, then a sample in the first cycle after it
   task automatic do_reset();
     longint mic[AfcMics];
@@ -491,12 +501,7 @@ module tb_afc;
     compare_events();
     rst_n = 1'b0;
     tick_clock(3);
-    model.reset();
-    for (int m = 0; m < AfcMics; m++) begin
-      ram_requests[m] = 0;
-      ram_responses[m] = 0;
-      model_load_window[m] = 0;
-    end
+    reset_model();
     rst_n  = 1'b1;
     active = map_valid && fields.ac.enable;
     for (int m = 0; m < AfcMics; m++) begin
@@ -553,12 +558,7 @@ module tb_afc;
             "no strobe of code %02x in the first cycle of the soft reset", KindCode[soft_kind]));
       strobe_resets++;
     end
-    model.reset();
-    for (int m = 0; m < AfcMics; m++) begin
-      ram_requests[m] = 0;
-      ram_responses[m] = 0;
-      model_load_window[m] = 0;
-    end
+    reset_model();
     strobes[KindGuard] = guard_strobes - strobes_at_start[KindGuard];
     strobes[KindFault] = fault_strobes - strobes_at_start[KindFault];
     kept = '{default: 0};

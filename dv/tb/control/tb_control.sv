@@ -1100,8 +1100,18 @@ module tb_control;
     report_valid = 1'b0;
   endtask
 
+  // Supervisor model locked again, link-loss fault and interrupts cleared
+  task automatic relock_link();
+    @(negedge clk);
+    link_locked = 1'b1;
+    link_state  = 2'd2;
+    wait_cycles(2);
+    write_reg(RegFaultClear, 32'h20, 1'b0);
+    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+  endtask
+
   // A soft reset takes a locked link to lost, and control logs the loss because the
-  // supervisor's own pending events go with the reset. A lost link logs nothing.
+  // supervisor raises nothing in reset. A lost link logs nothing.
   task automatic test_soft_reset_link_loss();
     logic [31:0] data;
     drain_log();
@@ -1122,12 +1132,7 @@ module tb_control;
       end
     end
     follow_reset = 1'b0;
-    @(negedge clk);
-    link_locked = 1'b1;
-    link_state  = 2'd2;
-    wait_cycles(2);
-    write_reg(RegFaultClear, 32'h20, 1'b0);
-    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+    relock_link();
     drain_log();
   endtask
 
@@ -1189,12 +1194,7 @@ module tb_control;
     end
     expect_equal({what, ", LinkLost records"}, records, 1);
 
-    @(negedge clk);
-    link_locked = 1'b1;
-    link_state  = 2'd2;
-    wait_cycles(2);
-    write_reg(RegFaultClear, 32'h20, 1'b0);
-    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+    relock_link();
   endtask
 
   task automatic test_lock_end_at_soft_reset();
@@ -1262,12 +1262,7 @@ module tb_control;
     write_reg(RegScrubCtrl, 32'h0, 1'b0);
 
     follow_reset = 1'b0;
-    @(negedge clk);
-    link_locked = 1'b1;
-    link_state  = 2'd2;
-    wait_cycles(2);
-    write_reg(RegFaultClear, 32'h20, 1'b0);
-    write_reg(RegIrqStatus, 32'h7E, 1'b0);
+    relock_link();
     drain_log();
   endtask
 
