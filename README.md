@@ -107,13 +107,17 @@ error budget of the fixed-point chain), `make elab` (the synthesis front end
 refuses latches, combinational loops, undriven and multiply driven nets),
 `make formal` (SymbiYosys proofs) and `make mutants`. `.ci/run` installs what
 it needs and calls it. On this 8-core machine a `.ci/run` from a clean clone of the present tree
-passed whole in 98 minutes (543 minutes of processor time). The same run on the
-tree before the soft-reset mends took 55 minutes and 297 minutes earlier the same
-day. The tests added with the mends account for under 1,100 s of the list's
-processor time, so most of the growth lies outside them and has not been traced. The top-level list took 23,767 s of
-processor time, and half of a run's processor time is the floor for a machine
-with two cores. After that run the list was put in the order of its measured
-times, longest first, because its longest test had started last.
+passed whole in 80 minutes (498 minutes of processor time; 72 unit and 152
+top-level tests passed, the top-level list took 21,181 s of processor time).
+The last run before the soft-reset mends took 55 minutes and 297 minutes, with
+a list of 12,989 s. The eight tests added with the mends take 860 s of that list.
+Four other tests of the list (`random` 2, `faults` 2, `accuracy_tone_6k` 1,
+`mic_saturated` 1), each run on coverage builds of the tree before the mends
+and of the present tree, side by side on this machine, took the same processor
+time within 7 %. The rest of the growth therefore does not come from the changed
+code, and the earlier run was not repeated on the machine of today. Half of a
+run's processor time is the floor for a machine with two cores. The list runs
+in the order of its measured times, longest first.
 Other targets run outside CI:
 
 | Target | What it does |
@@ -187,7 +191,7 @@ which are given here, come from the runs named in Build and test.
 | Both blocks of every two-block test against their own reference model | every frame equal | 17,879 link frames (7,661 STIM) and 14,250 binaural frames compared field by field over the 23 two-block runs, 0 differ; 32,129 frame starts on the predicted follower grid, 0 off it; 107,513 `BIN_STATUS` reads, all matched; 222,727 host responses matched (scored up to a commit written with `ARM` set, see the known issues) | `make test-top` |
 | Line and branch coverage of `rtl/`, unit and top-level tests, generated constant tables left out (`dv/coverage/generated.csv`) | 90 % each, every cover point of the test plan | 99.6 % lines (5,441 of 5,464), 99.0 % branches (1,970 of 1,989); with the generated tables 99.7 % and 99.4 %; every cover point of the test plan reached | `make coverage` |
 | Same, the RTL that the binaural link and the acoustic path added or changed (`dv/coverage/new_rtl.csv`) | 90 % each, the new cover points | 99.6 % lines (3,218 of 3,231), 99.0 % branches (1,144 of 1,156) | `make coverage` |
-| Formal proofs | pass | 26 of 26 tasks pass in the `.ci/run` named in Build and test: 14 proofs, all unbounded, and the covers; the slot-length cover task took 232 s there, and it once timed out at 600 s on a machine at a load of about 14 (see the known issues) | `make formal` |
+| Formal proofs | pass | 26 of 26 tasks pass in the `.ci/run` named in Build and test: 14 proofs, all unbounded, and the covers; the slot-length cover task took 189 s there, and it once timed out at 600 s on a machine at a load of about 14 (see the known issues) | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 46 rows (30 of release 1.0, 10 of the binaural link, the acoustic share and one row that replaced a pruned one): 35 killed, 9 proved equivalent, 2 waived (a reset value that is always loaded before it is read, and an AGC saturation value that an attenuating gain never reaches), 0 survived, in one `make mutants` on the present tree | `make mutants` |
 | Murphi models | no violation, under 5 minutes each | pass, run again for this release: link protocol 5.4 million states in 23 s, map swap 1.2 million in 22 s, binaural lock and timed commit 1.6 million in 65 s, binaural mailbox 4.2 million in 89 s; every check fails on its deliberate fault. The models are those of release 1.1 and do not model the slot-tick rule or the pairing from the frames' state | `make model` |
 | Setup slack after layout, slow / fast corner | 0 ns or more | +2.408 / +6.923 ns | `make pnr` |
@@ -300,9 +304,9 @@ unit. The figures and the commit are recorded in `doc/signoff.rst`.
 - CI runs the unit and top-level lists once, on Verilator with coverage. The
   team simulator runs the unit list in `make test` and the mutants, and builds
   the top-level harness (`make test-top-sim`), about five times slower.
-- CI misses its half-hour aim on 8 cores (98 minutes, see Build and test) and
-  cannot pass within CI's two-hour limit on a machine with two cores: 543
-  minutes of processor time give at least 272 minutes there. The top-level list's
+- CI misses its half-hour aim on 8 cores (80 minutes, see Build and test) and
+  cannot pass within CI's two-hour limit on a machine with two cores: 498
+  minutes of processor time give at least 249 minutes there. The top-level list's
   processor time grew by about 65 % with the acoustic path, most of it in tests
   that keep the path off: the forward path runs on every beam sample whether
   the path is enabled or not, and every cycle of the larger design is
