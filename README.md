@@ -114,8 +114,9 @@ a list of 12,989 s. The eight tests added with the mends take 860 s of that list
 Four other tests of the list (`random` 2, `faults` 2, `accuracy_tone_6k` 1,
 `mic_saturated` 1), each run on coverage builds of the tree before the mends
 and of the present tree, side by side on this machine, took the same processor
-time within 7 %. The rest of the growth therefore does not come from the changed
-code, and the earlier run was not repeated on the machine of today. Half of a
+time within 7 %, so these did not grow with the changed code. The earlier run
+was not repeated on this machine, and the rest of the growth was not traced
+test by test. Half of a
 run's processor time is the floor for a machine with two cores. The list runs
 in the order of its measured times, longest first.
 Other targets run outside CI:
