@@ -1455,7 +1455,6 @@ void merge_ranges(std::vector<std::pair<uint64_t, uint64_t>>& strobes, uint64_t 
 
 // Writes RUN and SOFT_RESET with the access cycle given and waits for the reset to end
 bool reset_with_access_at(Harness& h, uint64_t access) {
-  if (access <= h.cycle + 1) h.abort_test("soft reset access cycle already passed");
   soft_reset_at(h, access, kCtrlRun);
   return wait_soft_reset_end(h);
 }

@@ -83,7 +83,9 @@ void run_to(Harness& h, uint64_t cycle) {
 }
 
 uint64_t soft_reset_at(Harness& h, uint64_t access_cycle, uint32_t ctrl) {
-  if (h.cycle + 1 < access_cycle) h.run(access_cycle - h.cycle - 1);
+  if (access_cycle < h.cycle + 1)
+    h.abort_test("soft reset access cycle " + std::to_string(access_cycle) + " already passed");
+  run_to(h, access_cycle - 1);
   h.allow_cut_frame(h.cycle > kSlotCycles ? h.cycle - kSlotCycles : 0, h.cycle + 3 * kSlotCycles);
   const uint64_t access = h.cycle + 1;
   const ApbResult result = h.apb(true, kRegCtrl, ctrl | kCtrlSoftReset, 0xF, 0);

@@ -49,8 +49,8 @@ uint64_t list_tick_before(const Harness& h, uint64_t stim_cycle);
 
 // Runs until h.cycle is the given cycle, or not at all if it has passed
 void run_to(Harness& h, uint64_t cycle);
-// Writes CTRL with the soft reset so that its access cycle is the given one, or the next
-// cycle if that has passed, and returns the access cycle
+// Writes CTRL with the soft reset so that its access cycle is the given one, and returns it.
+// A cycle that has passed ends the test.
 uint64_t soft_reset_at(Harness& h, uint64_t access_cycle, uint32_t ctrl);
 // Reads CTRL until SOFT_RESET has cleared itself, within 40 reads
 bool wait_soft_reset_end(Harness& h, const std::string& label = "");

@@ -378,11 +378,6 @@ SlotClock calibrate(Harness& h, const SlotGrid& grid) {
   return clock;
 }
 
-uint64_t write_soft_reset(Harness& h, uint64_t access) {
-  if (h.cycle + 1 > access) h.abort_test("soft reset access cycle " + std::to_string(access) + " already passed");
-  return soft_reset_at(h, access, kCtrlRun);
-}
-
 std::vector<int> offset_list(const std::string& text) {
   std::vector<int> offsets;
   size_t from = 0;
@@ -492,7 +487,7 @@ int test_link_lost_soft_reset(Harness& h) {
     }
     const bool at_tick = cause != "unlocked";
 
-    const uint64_t access = write_soft_reset(h, static_cast<uint64_t>(static_cast<int64_t>(anchor) + offset));
+    const uint64_t access = soft_reset_at(h, static_cast<uint64_t>(static_cast<int64_t>(anchor) + offset), kCtrlRun);
     h.implant.options.forward_error_rate = 0.0;
     h.implant.options.drop_acks = false;
     if (back_cadence) {
